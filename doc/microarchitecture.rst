@@ -1,0 +1,201 @@
+Microarchitecture
+=================
+
+The block has two halves joined by a two-bank channel-state memory.
+Preprocessing turns each subcarrier's channel matrix into detection state and writes it into the filling bank.
+Detection reads the draining bank once for every received vector.
+Both halves run on ``clk`` and work on different packets, so the next packet's preprocessing overlaps the current packet's detection.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - rate
+   * - job control
+     - ``gmd_job_ctrl``
+     - one APB transfer at a time
+   * - channel ingest
+     - ``gmd_chan_ingest``
+     - one row per cycle, one subcarrier per 8 cycles
+   * - Gram array
+     - ``gmd_gram_array``
+     - one 8x8 upper triangle per 8 cycles
+   * - block Hermitian inverter
+     - ``gmd_inverter`` with ``gmd_ldl_core``
+     - one subcarrier per 8 cycles
+   * - channel-state memory
+     - ``gmd_state_mem``
+     - one word written and one read per cycle, never in the same bank
+   * - detection sequencer
+     - ``gmd_det_seq``
+     - one vector per 2 cycles
+   * - linear detector
+     - ``gmd_linear_det``
+     - one vector per 2 cycles
+   * - max-log demapper
+     - ``gmd_demapper``
+     - 40 LLRs per cycle
+   * - LLR assembler and output buffer
+     - ``gmd_llr_assembler``
+     - one beat per cycle
+
+Units connect through the interfaces in ``rtl/if``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface
+     - from
+     - to
+     - contents
+   * - ``gmd_pre_ctrl_if``
+     - job control
+     - channel ingest
+     - queue head, packet start, ABORT.PRE, channel progress and framing errors
+   * - ``gmd_row_if``
+     - channel ingest
+     - Gram array, inverter
+     - one normalized row per cycle with its subcarrier tag
+   * - ``gmd_gram_if``
+     - Gram array
+     - inverter
+     - upper triangle of P with the tag
+   * - ``gmd_ldl_if``
+     - inverter schedule
+     - LDL^H core
+     - one 4x4 Hermitian matrix in, its inverse out
+   * - ``gmd_state_wr_if``
+     - inverter
+     - state memory
+     - two state words per subcarrier
+   * - ``gmd_bank_if``
+     - job control
+     - state memory
+     - bank states, squash, write retirement
+   * - ``gmd_det_ctrl_if``
+     - job control
+     - detection sequencer
+     - head of the detection order, bank release, ABORT.DET
+   * - ``gmd_state_rd_if``
+     - detection sequencer
+     - state memory
+     - state word reads
+   * - ``gmd_det_if``
+     - detection sequencer
+     - linear detector
+     - one vector half and its state word per cycle
+   * - ``gmd_est_if``
+     - linear detector
+     - demapper
+     - unbiased estimates and SINRs of half the streams
+   * - ``gmd_llr_if``
+     - demapper, erasure path
+     - LLR assembler
+     - LLRs of half the streams
+   * - ``gmd_credit_if``
+     - LLR assembler
+     - detection sequencer
+     - output beat credits and per-path record retirement
+   * - ``gmd_cmpl_if``
+     - LLR assembler
+     - job control
+     - one event per record written into the output buffer
+
+Number formats
+--------------
+
+All fixed-point values are two's complement unless marked unsigned.
+``Qm.n`` has m integer bits including the sign and n fraction bits, ``Um.n`` is unsigned.
+A complex value packs the real part in the low half and the imaginary part in the high half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - channel gains H, received vector y
+     - Q1.15
+   * - noise variance per antenna
+     - U0.32
+   * - normalized rows H_n and folded rows H_n W
+     - Q1.15
+   * - block exponent e
+     - unsigned, 0 to 15
+   * - Gram entries P, regularization lambda
+     - 38 bits, 30 fraction bits (lambda unsigned)
+   * - regularization floor register
+     - U2.30
+   * - inverter matrices
+     - 24-bit mantissas per component with one signed 8-bit exponent per matrix
+   * - unsigned float ``ufloat_t``
+     - 16-bit mantissa in [2^15, 2^16) or zero, signed 6-bit exponent, value mant x 2^(exp-15)
+   * - stored G
+     - Q1.15 mantissas with a signed 6-bit exponent per row
+   * - unbiased estimates
+     - Q4.14, in units of the normalized constellation
+   * - LLR
+     - 8 bits, saturated to [-127, 127]
+
+Whitening and normalization
+---------------------------
+
+With W the diagonal of whitening factors w_k = sqrt(sigma_min^2 / sigma_k^2) and e the block exponent of the subcarrier, ingest delivers H_n = 2^e W H for the Gram array and H_n W for the inverter's delay line.
+The Gram array forms P = H_n^H H_n + lambda I with lambda = max(4^e sigma_min^2, REG_FLOOR).
+The inverter forms P^-1 and the stored MMSE weights G = 2^e P^-1 H_n^H W, so detection computes G y on the raw received vector.
+The regularization lambda is the noise variance of the scaled, whitened system, and the bias and SINR below use it.
+
+State layout
+------------
+
+Every subcarrier has two state words in its bank, at addresses 2 sc and 2 sc + 1.
+A word is 1,280 bits in builds with more than four receive antennas and 1,024 bits otherwise.
+Word h holds the streams h S/2 to (h + 1) S/2 - 1, with S the build's stream count, so each half of the linear detector reads one word.
+
+MMSE state
+~~~~~~~~~~
+
+Each stream k has a block of B = 32 NUM_RX + 50 bits (306 in the large build, 178 in the small one).
+The block of the j-th stream of a word starts at bit j B.
+Bits above the last field are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits within the block
+     - contents
+   * - ``g``
+     - 32 NUM_RX - 1 : 0
+     - row k of G, antenna 0 in the low 32 bits, Q1.15 mantissas
+   * - ``g_exp``
+     - 32 NUM_RX + 5 : 32 NUM_RX
+     - signed row exponent, G_kj = mantissa x 2^(g_exp - 15)
+   * - ``bias``
+     - 32 NUM_RX + 27 : 32 NUM_RX + 6
+     - ``ufloat_t``, beta_k = 1 / mu_k with mu_k = 1 - lambda [P^-1]_kk
+   * - ``sinr``
+     - 32 NUM_RX + 49 : 32 NUM_RX + 28
+     - ``ufloat_t``, SINR_k = 1 / (lambda [P^-1]_kk) - 1, zero when not positive
+
+Word 1 carries two more fields after its S/2 stream blocks, starting at bit S/2 x B (1,224 in the large build, 356 in the small one).
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - contents
+   * - ``order``
+     - 3 S
+     - V-BLAST order, entry 0 in the low 3 bits: used streams by ascending [P^-1]_kk, ties to the lower index, then unused streams in index order
+   * - ``ill``
+     - 1
+     - the subcarrier is ill-conditioned
+
+Streams at or above the packet's stream count carry zero ``g``, ``bias`` and ``sinr``.
+
+The linear detector forms the unbiased estimate x_k = beta_k sum_j G_kj y_j.
