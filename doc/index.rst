@@ -1,0 +1,20 @@
+Garganey-MIMO
+=============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   microarchitecture
+   units/ingest
+   units/gram
+   units/inverter
+   units/ldl_core
+   units/state_mem
+   units/det_seq
+   units/linear_det
+   units/demapper
+   units/llr_assembler
+   numerics_study
+   verification
+   design_review

@@ -1,0 +1,236 @@
+Interface
+=========
+
+Garganey-MIMO takes per-subcarrier channel matrices and received vectors on two AXI4-Stream inputs and emits one record of 8-bit LLRs per received vector on an AXI4-Stream output.
+Software configures it and pushes packet descriptors through an APB4 slave.
+Everything runs on one clock.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``NUM_RX``
+     - ``NUM_STREAMS``
+     - ``MAX_SUBCARRIERS``
+     - stream width ``AXIS_W``
+   * - large
+     - 8
+     - 8
+     - 1,024
+     - 256
+   * - small
+     - 4
+     - 4
+     - 256
+     - 128
+
+``AXIS_W`` is 32 bits times the larger of ``NUM_RX`` and ``NUM_STREAMS``.
+A 2x2 build with a few subcarriers exists only for formal proofs.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 360 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - byte address, word aligned
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - write strobes
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``prdata``
+     - out
+     - 32
+     - read data
+   * - ``pready``
+     - out
+     - 1
+     - transfer done
+   * - ``pslverr``
+     - out
+     - 1
+     - transfer error
+   * - ``s_axis_chan_tdata``
+     - in
+     - ``AXIS_W``
+     - noise beat or channel row
+   * - ``s_axis_chan_tvalid``, ``s_axis_chan_tready``
+     - in, out
+     - 1
+     - channel stream handshake
+   * - ``s_axis_chan_tlast``
+     - in
+     - 1
+     - last beat of a packet's channel stream
+   * - ``s_axis_vec_tdata``
+     - in
+     - ``AXIS_W``
+     - received vector
+   * - ``s_axis_vec_tvalid``, ``s_axis_vec_tready``
+     - in, out
+     - 1
+     - vector stream handshake
+   * - ``s_axis_vec_tlast``
+     - in
+     - 1
+     - last vector of a packet
+   * - ``m_axis_llr_tdata``
+     - out
+     - 320
+     - 40 LLR lanes of 8 bits, lane 0 in bits 7:0
+   * - ``m_axis_llr_tkeep``
+     - out
+     - 40
+     - one bit per valid lane
+   * - ``m_axis_llr_tuser``
+     - out
+     - 34
+     - record sideband, below
+   * - ``m_axis_llr_tvalid``, ``m_axis_llr_tready``
+     - out, in
+     - 1
+     - LLR stream handshake
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - last beat of a record
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``.
+While it is low, ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``pready``, ``m_axis_llr_tvalid`` and ``irq`` are low, so no port accepts or offers a transfer.
+Reset empties the descriptor queue, the completion queue and the output buffer, frees both banks, clears every status bit and returns every register to its reset value.
+A transfer offered in the first cycle after ``rst_n`` rises is accepted normally.
+Beats that were in flight on either input stream when reset was asserted are not remembered, so the upstream must restart both streams at a packet boundary.
+There is one clock domain and one reset.
+
+Packets and streams
+-------------------
+
+Every packet is announced by a descriptor (see the register map) before its beats arrive.
+Descriptors claim packets on both input streams in the order they were pushed.
+Both streams are framed by the descriptor's counts.
+``tlast`` is expected on a packet's last beat of each stream and is only checked.
+A missing, early or late ``tlast`` sets the framing-error status with the packet ID and changes nothing else, so a fault upstream never makes the block consume another packet's beats.
+A descriptor that is rejected claims no beats, and software must not let the upstream send its packet.
+
+Channel stream
+~~~~~~~~~~~~~~
+
+A packet's channel stream is one noise beat followed by ``num_sc`` x ``num_rx`` row beats, subcarrier by subcarrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - contents
+   * - noise beat
+     - 32k + 31 : 32k
+     - noise variance of antenna k, U0.32, in the units of |y|^2
+   * - row beat k of a subcarrier
+     - 32s + 31 : 32s
+     - H[k][s], the gain from stream s to antenna k, {Q, I} with I in the low half, Q1.15
+
+Fields of antennas at or above ``num_rx`` and of streams at or above ``num_streams`` are ignored.
+
+Vector stream
+~~~~~~~~~~~~~
+
+A packet's vector stream is ``num_sym`` x ``num_sc`` beats, every subcarrier of a symbol before the next symbol.
+Bits 32k + 31 : 32k of a beat hold y[k], the received sample of antenna k, {Q, I} Q1.15.
+Every beat taken yields exactly one LLR record, in the order the beats were taken.
+
+LLR records
+~~~~~~~~~~~
+
+A record holds the LLRs of one vector.
+Stream s contributes 2c_s LLRs, with c_s the bits per axis of its constellation, and the record holds the streams in index order.
+A record of at most 40 LLRs takes one beat, a longer one takes two (eight streams of 1024-QAM give 80).
+LLR n of the record is lane n mod 40 of beat n div 40.
+``tkeep`` is all ones on a full beat and marks the low lanes in use on the last beat, and unused lanes carry zero.
+``tlast`` marks the record's last beat, and ``tuser`` is the same on both beats of a record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tuser`` bits
+     - field
+     - contents
+   * - 7:0
+     - ``pkt_id``
+     - packet ID from the descriptor
+   * - 19:8
+     - ``sym``
+     - symbol index within the packet
+   * - 29:20
+     - ``sc``
+     - subcarrier index
+   * - 30
+     - ``ill``
+     - the subcarrier was flagged ill-conditioned in preprocessing
+   * - 31
+     - ``erasure``
+     - the vector was discarded after an abort and every LLR is zero
+   * - 32
+     - ``first``
+     - first record of the packet
+   * - 33
+     - ``last``
+     - last record of the packet
+
+An erasure record has the same length, ``tkeep`` and indices as the record it replaces.
+
+Constellations and bit order
+----------------------------
+
+Each axis of a stream with constellation code c (1 to 5 for QPSK to 1024-QAM) carries c bits.
+Level i of an axis, for i = 0 to 2^c - 1, has amplitude a_i = 2i - (2^c - 1) in grid units and the Gray label g = i xor (i >> 1).
+The grid is scaled to unit average symbol energy by k_mod = 1 / sqrt(2 (4^c - 1) / 3).
+The most significant label bit of an axis is therefore 1 for positive amplitudes.
+A stream's 2c LLRs are the I-axis bits from the most significant down, then the Q-axis bits in the same order.
+No standard's bit order is claimed.
+
+An LLR is positive when bit 0 is the more likely value.
+The block computes the max-log LLR of each bit per axis from the unbiased MMSE estimate, scales it by the stream's post-detection SINR and by the packet's LLR scale (U4.4 from the descriptor), rounds it and saturates it to [-127, 127].
+The unit sections fix every rounding point.
+
+Registers
+---------
+
+.. include:: registers.rst
