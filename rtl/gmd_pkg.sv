@@ -4,7 +4,6 @@ package gmd_pkg;
   // BUILD CEILINGS
   localparam int unsigned MAX_RX = 8;
   localparam int unsigned MAX_STREAMS = 8;
-  localparam int unsigned MAX_SUBCARRIERS = 1024;
   localparam int unsigned DRSD_MAX_STREAMS = 4;
 
   // PORT FORMATS
