@@ -1,0 +1,51 @@
+# Synthesis of one top at the ASAP7 slow corner: gatesyn tools/synth.tcl TOP FILELIST OUTDIR [NAME=VALUE ..]
+lassign $argv top file_list out_dir
+set overrides [lrange $argv 3 end]
+file mkdir $out_dir
+
+# LIBRARIES
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach group {AO INVBUF OA SIMPLE} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
+}
+read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# SOURCES
+proc read_list {path files_var params_var} {
+  upvar $files_var files
+  upvar $params_var params
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*} $line ""]]
+    if {$line eq ""} continue
+    if {[string match "-G*" $line]} {
+      lappend params [string range $line 2 end]
+    } elseif {[string match "-f *" $line]} {
+      read_list [string trim [string range $line 3 end]] files params
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+}
+set files {}
+set params {}
+read_list $file_list files params
+set params [concat $params $overrides]
+set options {}
+foreach param $params { lappend options -parameter $param }
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+read_rtl -top $top {*}$options {*}$files
+link_design $top
+read_sdc syn/gmd.sdc
+
+# SYNTHESIS
+if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS) }
+synthesize -effort medium -goal speed
+write_verilog $out_dir/$top.v
+report_worst_slack -max
+report_worst_slack -min
+report_checks -path_count 3 -format full
+report_design_area
