@@ -1,0 +1,16 @@
+# Garganey-MIMO timing constraints, ASAP7 (time unit ps)
+set clock_period 2780
+set input_max 700
+set input_min 50
+set output_max 700
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Inputs and outputs cross to neighbouring blocks on the same clock.
+set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
