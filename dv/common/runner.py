@@ -6,7 +6,20 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
-BUILD = REPO / "build" / "sim"
+BUILD = REPO / "build" / os.environ.get("GMD_BUILD_TAG", "sim")
+
+# A mutant run points the RTL at a mutated copy of rtl/.
+RTL_ROOT = Path(os.environ.get("GMD_RTL_ROOT", REPO))
+
+
+def resolve(source):
+    """Repository-relative source path, with rtl/ taken from RTL_ROOT."""
+    path = Path(source)
+    if path.is_absolute():
+        return path
+    if path.parts[0] == "rtl":
+        return RTL_ROOT / path
+    return REPO / path
 
 # Simulation builds check assertions and start every flop from a random value.
 SIM_ARGS = [
@@ -24,11 +37,11 @@ SIM_ARGS = [
 def rtl_files(list_file="rtl/gmd.f"):
     """Source files of a .f list, relative paths resolved against the repository."""
     files = []
-    for line in (REPO / list_file).read_text().splitlines():
+    for line in resolve(list_file).read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line or line.startswith("-") or line.startswith("+"):
             continue
-        files.append(REPO / line)
+        files.append(resolve(line))
     return files
 
 
@@ -41,7 +54,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
         args += ["--coverage-line", "--coverage-user"]
     runner = get_runner("verilator")
     runner.build(
-        sources=[REPO / s if not Path(s).is_absolute() else s for s in sources],
+        sources=[resolve(s) for s in sources],
         hdl_toplevel=toplevel,
         parameters=parameters or {},
         build_args=args,
