@@ -69,6 +69,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
         testcase=testcase,
+        results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
     )
     total, failed = get_results(results)
