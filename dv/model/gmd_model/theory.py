@@ -1,0 +1,102 @@
+import numpy as np
+
+from . import constellation
+from .formats import LLR_MAX, LLR_SCALE_FRAC
+
+
+def whiten(h, noise_var):
+    """Whitened channel W H and the common noise variance, w_k = sqrt(sigma_min^2 / sigma_k^2)."""
+    noise_var = np.asarray(noise_var, dtype=np.float64)
+    sigma2 = noise_var.min()
+    weights = np.sqrt(sigma2 / noise_var)
+    return h * weights[:, None], weights, sigma2
+
+
+def mmse(h, noise_var):
+    """Float64 MMSE of every subcarrier of h, shape (..., rx, streams).
+
+    Returns G (on the raw received vector), diag(P^-1), the bias mu and the post-detection
+    SINR, with lambda = sigma^2 of the whitened system.
+    """
+    h_white, weights, sigma2 = whiten(h, noise_var)
+    streams = h.shape[-1]
+    gram = np.conj(np.swapaxes(h_white, -1, -2)) @ h_white + sigma2 * np.eye(streams)
+    p_inv = np.linalg.inv(gram)
+    g = p_inv @ np.conj(np.swapaxes(h_white, -1, -2)) * weights
+    p_inv_diag = np.real(np.diagonal(p_inv, axis1=-2, axis2=-1))
+    mu = 1.0 - sigma2 * p_inv_diag
+    sinr = 1.0 / (sigma2 * p_inv_diag) - 1.0
+    return {"g": g, "p_inv": p_inv, "p_inv_diag": p_inv_diag, "mu": mu, "sinr": sinr,
+            "sigma2": sigma2}
+
+
+def unbiased_estimates(h, y, noise_var):
+    """Unbiased MMSE estimates x = (G y) / mu and the SINR, per vector.
+
+    h has shape (sc, rx, streams) and y (sym, sc, rx).
+    """
+    result = mmse(h, noise_var)
+    biased = np.einsum("csr,ncr->ncs", result["g"], y)
+    return biased / result["mu"], result["sinr"]
+
+
+def error_sinr(estimates, x):
+    """Error-vector SINR per stream, E|x|^2 / E|x_hat - x|^2 over the leading axes."""
+    axes = tuple(range(estimates.ndim - 1))
+    error = np.mean(np.abs(estimates - x) ** 2, axis=axes)
+    return np.mean(np.abs(x) ** 2, axis=axes) / error
+
+
+def axis_distance_gaps(value, code):
+    """Per-bit min distance with bit 1 minus min distance with bit 0, on one axis.
+
+    value holds normalized axis amplitudes. Returns shape (..., c), MSB first.
+    """
+    amp = constellation.k_mod(code) * constellation.levels(code)
+    table = constellation.level_bits(code).astype(bool)
+    dist = (np.asarray(value)[..., None] - amp) ** 2
+    gaps = []
+    for bit in range(constellation.axis_bits(code)):
+        ones = table[:, bit]
+        gaps.append(dist[..., ones].min(axis=-1) - dist[..., ~ones].min(axis=-1))
+    return np.stack(gaps, axis=-1)
+
+
+def maxlog_stream(estimate, sinr, code):
+    """Max-log LLRs of one stream under the Gaussian model of the unbiased estimate.
+
+    The estimate's error is taken as circular Gaussian with variance 1 / SINR, so every axis
+    is demapped on its own and LLR = SINR x (d_min(b=1) - d_min(b=0)). Returns (..., 2c) in
+    the record's bit order, I bits MSB first, then Q bits.
+    """
+    sinr = np.asarray(sinr)[..., None]
+    gap_i = axis_distance_gaps(np.real(estimate), code)
+    gap_q = axis_distance_gaps(np.imag(estimate), code)
+    return sinr * np.concatenate([gap_i, gap_q], axis=-1)
+
+
+def maxlog_brute(estimate, variance, code):
+    """Max-log LLRs over all M points in two dimensions, for checking maxlog_stream."""
+    symbols, bits = constellation.points(code)
+    dist = np.abs(np.asarray(estimate)[..., None] - symbols) ** 2
+    llrs = []
+    for bit in range(bits.shape[1]):
+        ones = bits[:, bit] == 1
+        llrs.append(dist[..., ones].min(axis=-1) - dist[..., ~ones].min(axis=-1))
+    return np.stack(llrs, axis=-1) / np.asarray(variance)[..., None]
+
+
+def maxlog_record(estimates, sinr, qam):
+    """Float LLRs of every vector, streams concatenated in record order, shape (..., bits)."""
+    parts = [maxlog_stream(estimates[..., s], sinr[..., s], qam[s]) for s in range(len(qam))]
+    return np.concatenate(parts, axis=-1)
+
+
+def scale_llrs(llrs, llr_scale):
+    """Float LLRs times the packet's LLR scale (U4.4 code), saturated to the 8-bit range."""
+    return np.clip(np.asarray(llrs) * llr_scale / 2.0**LLR_SCALE_FRAC, -LLR_MAX, LLR_MAX)
+
+
+def hard_bits(llrs):
+    """Hard decisions, bit 0 where the LLR is positive."""
+    return (np.asarray(llrs) < 0).astype(np.int8)
