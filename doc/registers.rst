@@ -1,0 +1,496 @@
+Job control sits behind the APB4 slave.
+Software writes a descriptor into staging registers and pushes it into an 8-deep descriptor queue.
+Job control starts the packet at the head of the queue in a free bank, keeps every started packet in an 8-entry detection-order queue until its last LLR record reaches the output buffer, and then writes its outcome into an 8-deep completion queue that software reads and pops.
+Status bits are sticky and raise ``irq`` through an enable mask.
+
+Every register is 32 bits wide at a word-aligned byte address.
+``paddr[1:0]`` are ignored.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x474D0100
+     - block ID and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - build parameters
+   * - 0x008
+     - ``LEVELS``
+     - RO
+     - 0x00000000
+     - queue levels and bank states
+   * - 0x010
+     - ``DESC0``
+     - RW
+     - 0x00000000
+     - staging: packet ID, mode, stream and antenna counts, LLR scale
+   * - 0x014
+     - ``DESC1``
+     - RW
+     - 0x00000000
+     - staging: constellation code per stream
+   * - 0x018
+     - ``DESC2``
+     - RW
+     - 0x00000000
+     - staging: subcarrier and symbol counts
+   * - 0x01C
+     - ``PUSH``
+     - WO
+     - none
+     - any write validates the staged descriptor and pushes it
+   * - 0x020
+     - ``STATUS``
+     - W1C
+     - 0x00000000
+     - sticky status
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - interrupt enable per status bit
+   * - 0x028
+     - ``FRAME_ID``
+     - RO
+     - 0x00000000
+     - packet IDs of the last framing errors
+   * - 0x030
+     - ``REG_FLOOR``
+     - RW
+     - 0x00000400
+     - regularization floor
+   * - 0x034
+     - ``CONFIG``
+     - RW
+     - 0x00000002
+     - ill-conditioning threshold
+   * - 0x038
+     - ``ABORT``
+     - WO
+     - none
+     - abort one packet in one stage
+   * - 0x040
+     - ``CMPL0``
+     - RO
+     - 0x00000000
+     - completion queue head: valid, packet ID, outcome, ill-conditioned count
+   * - 0x044
+     - ``CMPL1``
+     - RO
+     - 0x00000000
+     - completion queue head: records
+   * - 0x048
+     - ``CMPL2``
+     - RO
+     - 0x00000000
+     - completion queue head: erasure records
+   * - 0x04C
+     - ``CMPL_POP``
+     - WO
+     - none
+     - any write pops the completion queue head
+
+Bits not listed in the field tables below read as zero and ignore writes.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - contents
+   * - ``ID``
+     - 31:16
+     - ``BLOCK``
+     - 0x474D
+   * - ``ID``
+     - 15:8
+     - ``MAJOR``
+     - 1
+   * - ``ID``
+     - 7:0
+     - ``MINOR``
+     - 0
+   * - ``BUILD``
+     - 3:0
+     - ``NUM_RX``
+     - receive antennas of the build
+   * - ``BUILD``
+     - 7:4
+     - ``NUM_STREAMS``
+     - streams of the build
+   * - ``BUILD``
+     - 26:16
+     - ``MAX_SUBCARRIERS``
+     - subcarriers per packet of the build
+   * - ``LEVELS``
+     - 3:0
+     - ``DESC_LEVEL``
+     - descriptors in the descriptor queue, 0 to 8
+   * - ``LEVELS``
+     - 7:4
+     - ``STARTED``
+     - packets started and not completed, 0 to 8
+   * - ``LEVELS``
+     - 11:8
+     - ``CMPL_LEVEL``
+     - entries in the completion queue, 0 to 8
+   * - ``LEVELS``
+     - 17:16
+     - ``BANK0``
+     - state of bank 0 (0 free, 1 filling, 2 ready, 3 draining)
+   * - ``LEVELS``
+     - 19:18
+     - ``BANK1``
+     - state of bank 1, same encoding
+   * - ``LEVELS``
+     - 21:20
+     - ``SQUASH``
+     - bit b is set while bank b drops its writes after an ABORT.PRE
+   * - ``DESC0``
+     - 7:0
+     - ``PKT_ID``
+     - packet ID
+   * - ``DESC0``
+     - 8
+     - ``MODE``
+     - 0 MMSE, 1 DRSD
+   * - ``DESC0``
+     - 9
+     - ``COUNTER_HYP``
+     - DRSD counter-hypotheses enabled
+   * - ``DESC0``
+     - 19:16
+     - ``STREAMS``
+     - streams in the packet
+   * - ``DESC0``
+     - 23:20
+     - ``ANTENNAS``
+     - receive antennas in the packet
+   * - ``DESC0``
+     - 31:24
+     - ``LLR_SCALE``
+     - LLR scale, U4.4
+   * - ``DESC1``
+     - 3s + 2 : 3s
+     - ``QAM<s>``
+     - constellation code of stream s, s = 0 to 7 (0 none, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM, 5 1024-QAM)
+   * - ``DESC2``
+     - 10:0
+     - ``SUBCARRIERS``
+     - subcarriers in the packet
+   * - ``DESC2``
+     - 27:16
+     - ``SYMBOLS``
+     - OFDM symbols in the packet
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 0
+     - ``DESC_ERR``
+     - a pushed descriptor was illegal and dropped
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 1
+     - ``OVERFLOW``
+     - a legal descriptor was pushed into a full queue and dropped
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 2
+     - ``ABORT_MISS``
+     - an abort found no packet to act on
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 3
+     - ``ABORTED``
+     - an abort acted on a packet
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 4
+     - ``CHAN_FRAME``
+     - ``tlast`` of the channel stream was missing, early or late
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 5
+     - ``VEC_FRAME``
+     - ``tlast`` of the vector stream was missing, early or late
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 6
+     - ``ILL``
+     - a subcarrier was flagged ill-conditioned
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 7
+     - ``CMPL_AVAIL``
+     - the completion queue is not empty (a level in ``STATUS``, not sticky, not cleared by a write)
+   * - ``FRAME_ID``
+     - 7:0
+     - ``CHAN_ID``
+     - packet ID of the last channel framing error
+   * - ``FRAME_ID``
+     - 15:8
+     - ``VEC_ID``
+     - packet ID of the last vector framing error
+   * - ``REG_FLOOR``
+     - 31:0
+     - ``FLOOR``
+     - regularization floor REG_FLOOR, U2.30 (reset value 2^-20)
+   * - ``CONFIG``
+     - 2:0
+     - ``ILL_SHIFT``
+     - a subcarrier is ill-conditioned when an unpadded pivot is below lambda x 2^ILL_SHIFT
+   * - ``ABORT``
+     - 7:0
+     - ``PKT_ID``
+     - packet to abort
+   * - ``ABORT``
+     - 8
+     - ``STAGE``
+     - 0 PRE (preprocessing), 1 DET (detection)
+   * - ``CMPL0``
+     - 7:0
+     - ``PKT_ID``
+     - packet ID
+   * - ``CMPL0``
+     - 9:8
+     - ``OUTCOME``
+     - 0 OK, 1 ABORTED
+   * - ``CMPL0``
+     - 26:16
+     - ``ILL_COUNT``
+     - subcarriers flagged ill-conditioned
+   * - ``CMPL0``
+     - 31
+     - ``VALID``
+     - the completion queue is not empty
+   * - ``CMPL1``
+     - 22:0
+     - ``RECORDS``
+     - LLR records of the packet
+   * - ``CMPL2``
+     - 22:0
+     - ``ERASURES``
+     - erasure records among them
+
+``CMPL0`` to ``CMPL2`` read as zero while the completion queue is empty.
+``REG_FLOOR`` and ``ILL_SHIFT`` are copied when a packet starts, so a write affects only packets started after it.
+
+Bus behaviour
+~~~~~~~~~~~~~
+
+Every transfer completes with zero wait states.
+``pready`` is low while ``rst_n`` is low and in the first cycle after it rises, and high otherwise.
+A transfer whose setup phase falls in that first cycle is therefore not delayed.
+A transfer to an address outside the map completes with ``pslverr`` high, reads zero and writes nothing.
+Every mapped address completes without error.
+Writes to RO registers are ignored, and WO registers read as zero.
+``pprot`` is ignored.
+
+A write to an RW register updates only the byte lanes whose ``pstrb`` bit is set.
+A write to ``STATUS`` clears only bits that are one in ``pwdata`` within lanes whose ``pstrb`` bit is set.
+``PUSH``, ``ABORT`` and ``CMPL_POP`` act on every write whatever ``pstrb`` holds, and ``ABORT`` takes all of ``pwdata``.
+
+Reads return the registers as they are in the access cycle.
+A write to an RW or W1C register takes effect at the end of its access cycle.
+``PUSH``, ``ABORT`` and ``CMPL_POP`` act in the cycle after the access cycle, which is before the next transfer can complete, so software always reads their effect.
+The exception is the answer to an ABORT.DET passed to the detection sequencer, which sets ``ABORTED`` or ``ABORT_MISS`` in the second cycle after the access cycle.
+
+Descriptors
+~~~~~~~~~~~
+
+A push takes the descriptor from ``DESC0`` to ``DESC2`` as they stand.
+The staging registers keep their values, so software rewrites only the fields that change between packets.
+The descriptor is dropped and ``DESC_ERR`` is set when any of the following holds:
+
+* ``STREAMS`` is 0 or above the build's ``NUM_STREAMS``
+* ``ANTENNAS`` is below ``STREAMS`` or above the build's ``NUM_RX``
+* a stream s below ``STREAMS`` has ``QAM<s>`` outside 1 to 5
+* ``SUBCARRIERS`` is 0 or above the build's ``MAX_SUBCARRIERS``
+* ``SYMBOLS`` is 0
+* ``MODE`` is DRSD, because the DRSD datapath is not built
+* ``PKT_ID`` equals the ID of an outstanding packet, that is, one in the descriptor queue or one started and not yet completed
+
+Codes of streams at or above ``STREAMS`` are ignored, and so is ``COUNTER_HYP`` in MMSE mode.
+A legal descriptor pushed while the queue holds 8 is dropped and sets ``OVERFLOW``.
+An illegal descriptor sets only ``DESC_ERR``, whatever the queue level.
+A dropped descriptor claims no stream beats and never produces a completion.
+
+Packet start
+~~~~~~~~~~~~
+
+A packet starts in a cycle in which all of these hold:
+
+* the descriptor queue is not empty
+* a bank is free
+* channel ingest reports the packet's noise beat taken (``noise_ready``)
+* packets started and not completed plus entries in the completion queue number fewer than 8
+
+The packet takes bank 0 if it is free and bank 1 otherwise.
+Its descriptor leaves the descriptor queue for the detection-order queue together with its bank, and the bank goes from free to filling.
+Ingest receives the bank, ``REG_FLOOR`` and ``ILL_SHIFT`` with the start.
+Because every started packet has a completion entry reserved, the completion queue never overflows, and packets wait to start (stalling the channel stream) while software leaves completions unread.
+
+Banks and detection order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank moves through four states, which ``LEVELS`` shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - event
+   * - free
+     - filling
+     - a packet starts in the bank
+   * - filling
+     - ready
+     - the state memory retires the packet's last subcarrier (not dropped)
+   * - ready
+     - draining
+     - the sequencer takes the packet, unless it is a drain
+   * - draining
+     - free
+     - the sequencer releases the bank after the packet's last state read
+   * - filling
+     - free
+     - an ABORT.PRE has squashed the packet (below)
+   * - filling or ready
+     - free
+     - the packet was aborted by ABORT.DET before detection took it (below)
+
+Detection takes packets strictly in start order, which is push order.
+The packet at the head of the detection-order queue is offered to the sequencer with its descriptor, its bank and a drain flag.
+It is ready to be taken when its bank is ready or when it is a drain.
+A drain never reads its bank, and every one of its vectors yields an erasure record.
+
+Completions
+~~~~~~~~~~~
+
+The LLR assembler reports every record that enters the output buffer with its packet ID and erasure flag.
+Records arrive in start order, so they always belong to the oldest started packet.
+Job control counts the records and erasure records of that packet.
+At its last record it writes a completion entry into the completion queue and the packet stops being outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``PKT_ID``
+     - the descriptor's packet ID
+   * - ``OUTCOME``
+     - ABORTED if any abort acted on the packet, OK otherwise
+   * - ``RECORDS``
+     - every record of the packet, ``SUBCARRIERS`` x ``SYMBOLS``
+   * - ``ERASURES``
+     - erasure records among them
+   * - ``ILL_COUNT``
+     - subcarriers retired into the bank with the ill-conditioned flag, not counting dropped ones
+
+``ILL_COUNT`` is exact for every packet that detection took as a normal packet.
+For a packet aborted before detection took it, the count stops at its completion and covers only the subcarriers retired by then.
+
+Aborts
+~~~~~~
+
+A write to ``ABORT`` names a packet and a stage.
+An abort acts on that packet only when it is in the named stage and has not been aborted before.
+When it acts, ``ABORTED`` is set and the packet's outcome becomes ABORTED.
+Otherwise it changes nothing but ``ABORT_MISS``.
+Exactly one of the two bits is set by every abort write.
+
+ABORT.PRE acts when the named packet is the one whose channel stream ingest is receiving, from its start up to ingest's last channel beat of the packet (``chan_done``).
+Ingest discards the packet's remaining channel beats by count, and the bank drops the writes of its subcarriers still in flight.
+The bank stays filling while it drops writes and goes free once the packet's channel stream is complete and no subcarrier of its remains in flight.
+The packet stays in the detection order as a drain.
+
+ABORT.DET acts in two ways.
+
+* If the packet is in the descriptor queue or started and not yet taken by the sequencer, job control marks it as a drain. It is still preprocessed normally, so its channel stream is consumed, but its bank goes free when its last subcarrier retires (or at once if the bank is already ready) and is never read.
+* If the sequencer has taken the packet, the abort is passed to the sequencer. The vectors taken before it complete normally, and each remaining vector of the packet is taken and yields an erasure record. Once the packet's last vector has been taken the abort misses.
+
+A packet that is not outstanding, or that has completed, is never hit, so an abort with a stale ID always misses even when a later packet is being processed.
+
+Status and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+``STATUS`` bits 0 to 6 are set by their events and stay set until software writes one to them.
+``CMPL_AVAIL`` follows the completion queue.
+``CHAN_FRAME`` and ``VEC_FRAME`` also load the packet ID into their field of ``FRAME_ID``, which keeps the last ID of each stream.
+``ILL`` is set by every subcarrier retired with the ill-conditioned flag and not dropped.
+
+``irq`` is high while any bit of ``STATUS`` is set together with its bit in ``IRQ_ENABLE``.
+It is a level, so a handler clears the status bits it served, or pops the completion queue empty, before it returns.
+
+Driver sequences
+~~~~~~~~~~~~~~~~
+
+To submit a packet:
+
+#. Read ``LEVELS`` and wait while ``DESC_LEVEL`` is 8.
+#. Write ``DESC0``, ``DESC1`` and ``DESC2`` (only those that change).
+#. Write ``PUSH``.
+#. Read ``STATUS``. If ``DESC_ERR`` or ``OVERFLOW`` is set, the packet was not taken and its upstream must not send it. Write one to the bit to clear it.
+
+To collect completions, enable ``CMPL_AVAIL`` in ``IRQ_ENABLE`` or poll ``CMPL0``, then repeat while ``CMPL0.VALID`` is set:
+
+#. Read ``CMPL0``, ``CMPL1`` and ``CMPL2``.
+#. Write ``CMPL_POP``.
+
+To abort a packet, write ``ABORT`` with its ID and stage, read ``STATUS`` and check ``ABORTED`` or ``ABORT_MISS``, and clear the bit that is set.
+
+Requests in the same cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+"The cycle" of a push, abort or pop below is the cycle in which it acts, one after its access cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - push and packet start
+     - Both happen. A push to a full queue from which a packet starts in the same cycle is accepted.
+   * - push and the completion of the packet with the same ID
+     - The completing packet still counts as outstanding, so the push is a descriptor error.
+   * - push and an abort
+     - Cannot meet, because both are APB writes and act in different cycles.
+   * - a status event and a write of one to the same bit
+     - The bit stays set.
+   * - a read of ``CMPL0`` to ``CMPL2`` and a completion entering the queue
+     - The read returns the queue as it was before the entry, so an empty queue reads ``VALID`` = 0.
+   * - ``CMPL_POP`` and a completion entering the queue
+     - Both happen.
+   * - ``CMPL_POP`` on an empty queue
+     - Ignored.
+   * - ABORT.PRE and the packet's last channel beat (``chan_done``)
+     - The abort misses, because the channel input is complete.
+   * - ABORT.PRE and the start of the named packet
+     - The abort misses, because the packet is not yet filling.
+   * - ABORT.DET and the sequencer taking the named packet
+     - The abort acts in job control and the packet is taken as a drain.
+   * - ABORT.DET and the packet's last vector being taken
+     - The abort misses.
+   * - ABORT.DET marking a packet and its last subcarrier retiring
+     - The bank goes free.
+   * - framing errors on both streams
+     - Both bits are set and both IDs are loaded.
+   * - an ill-conditioned retire and the completion of a packet aborted before detection
+     - The retire is counted in ``STATUS.ILL`` but not in the completion entry.
+
+Reset
+~~~~~
+
+``rst_n`` empties the descriptor, detection-order and completion queues, frees both banks, clears ``STATUS`` and returns every register to the reset value in the map.
+The staging registers are cleared too.
+Packets that were outstanding at reset produce no completion.
