@@ -1,0 +1,137 @@
+Detection sequencer
+===================
+
+The detection sequencer ``gmd_det_seq`` takes received vectors from ``s_axis_vec`` and sends each one, with its subcarrier's state and a tag, to the MMSE datapath or to the erasure path.
+It works on one packet at a time, the head of job control's detection order, and counts the packet's vectors from the descriptor held in that order entry.
+It never reads a descriptor or any per-packet value from a bank.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``, ``rst_n``
+     - input
+     - clock and synchronous reset, active low
+   * - ``s_axis_vec_tdata``
+     - input, ``AXIS_W``
+     - received vector, antenna k in bits 32k + 31 : 32k, {Q, I} Q1.15
+   * - ``s_axis_vec_tvalid``, ``s_axis_vec_tready``
+     - input, output
+     - vector handshake
+   * - ``s_axis_vec_tlast``
+     - input
+     - last vector of a packet, only checked
+   * - ``ctrl``
+     - ``gmd_det_ctrl_if.seq``
+     - detection order head, bank release, ABORT.DET and framing errors
+   * - ``rd``
+     - ``gmd_state_rd_if.seq``
+     - state word reads
+   * - ``det``
+     - ``gmd_det_if.src``
+     - vector halves with their state words to the linear detector
+   * - ``erase``
+     - ``gmd_llr_if.src``
+     - erasure halves to the LLR assembler, ``LANES`` = ``NUM_STREAMS`` / 2
+   * - ``credit``
+     - ``gmd_credit_if.seq``
+     - output buffer credits and record retirement
+
+``AXIS_W`` is 32 bits times the larger of ``NUM_RX`` and ``NUM_STREAMS``, and only the low ``NUM_RX`` antennas are passed on.
+Parameters are ``NUM_RX``, ``NUM_STREAMS``, ``MAX_SUBCARRIERS`` and ``CREDITS`` (64, the output buffer depth in beats).
+
+Packets
+-------
+
+``ctrl.head_take`` is asserted for one cycle when no packet is active and the head entry has ``head_valid`` and ``head_ready`` set.
+The sequencer copies ``head_desc``, ``head_bank`` and ``head_drain`` in that cycle, and job control must show the next entry (or ``head_valid`` low) from the following cycle.
+The first vector of the packet can be taken in the cycle after ``head_take``.
+
+A packet has ``num_sym`` x ``num_sc`` vectors, subcarrier index running fastest.
+The packet stays active until its last vector is taken, and ``ctrl.vec_done`` is asserted in the cycle after that.
+``head_take`` for the next packet comes at the earliest in the cycle after the last take, so at full rate there is no gap between packets.
+
+Vectors
+-------
+
+``s_axis_vec_tready`` is high when all of these hold, and it never depends on ``tvalid``:
+
+* a packet is active and has vectors left,
+* no vector was taken in the previous cycle,
+* the credit count is at least the record's beats (1 when ``rec_llrs`` is at most 40, else 2),
+* the in-flight record counts of the paths other than the vector's own path are zero.
+
+A vector taken in cycle t gets the tag below and goes to the erasure path when the packet is a drain or has been hit by ABORT.DET, and to the MMSE datapath otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tag field
+     - value
+   * - ``pkt_id``, ``num_streams``, ``qam``, ``llr_scale``
+     - from the packet's descriptor
+   * - ``sym``, ``sc``
+     - symbol and subcarrier index of the vector
+   * - ``first``, ``last``
+     - first and last vector of the packet
+   * - ``erasure``
+     - 1 on the erasure path
+   * - ``rec_llrs``
+     - ``rec_llr_count(qam, num_streams)``
+
+MMSE vectors read the state words of their subcarrier from the packet's bank, word 0 in cycle t + 1 and word 1 in cycle t + 2.
+The linear detector gets half 0 with word 0 in cycle t + 4 and half 1 with word 1 in cycle t + 5, both with the same ``y`` (the low ``NUM_RX`` antennas of ``tdata``) and tag.
+
+Erasure vectors read nothing.
+The erasure port carries half 0 in cycle t + 4 and half 1 in cycle t + 5, with every LLR zero, ``ill`` low and ``tag.erasure`` set.
+
+``ctrl.bank_release`` is asserted with ``release_bank`` in cycle t + 2 of the packet's last vector, together with its word-1 read.
+A drain never reads its bank and never asserts ``bank_release``.
+
+Credits and paths
+-----------------
+
+The credit count starts at ``CREDITS`` after reset.
+A taken vector removes its record's beats, and every ``credit.beat_return`` pulse adds one.
+
+The sequencer keeps an in-flight record count for each path (MMSE, DRSD, erasure).
+A taken vector adds one to its own path, and every ``credit.rec_done`` pulse removes one from ``credit.rec_path``.
+Because a vector is only taken while the other paths have no record in flight, records reach the output buffer in the order their vectors were taken.
+A path change therefore waits for the old path to empty.
+
+ABORT.DET
+---------
+
+An ABORT.DET in cycle t hits when all of these hold:
+
+* ``abort_id`` equals the active packet's ID,
+* the packet is not a drain and has not been hit before,
+* the packet still has at least one vector to take after any vector taken in cycle t.
+
+Exactly one of ``abort_hit`` and ``abort_miss`` is asserted in cycle t + 1.
+A vector taken in cycle t is detected normally, and every vector taken from cycle t + 1 on goes to the erasure path.
+After a hit, ``bank_release`` is asserted in cycle t + 2, which is at or after the packet's last state read.
+An abort of a packet that job control has not yet handed over with ``head_take``, or whose last vector has been taken, is a miss.
+
+Framing
+-------
+
+``tlast`` of every taken vector is compared with the count.
+On a mismatch ``ctrl.frame_err`` is asserted in cycle t + 1 with ``frame_err_id`` set to the packet ID, and nothing else changes.
+
+Reset
+-----
+
+While ``rst_n`` is low ``s_axis_vec_tready`` is low.
+Reset drops the active packet, every vector in the pipeline and the counts, and the credit count returns to ``CREDITS``.
+The output buffer and job control must be reset with the sequencer.
+
+Checks
+------
+
+The bound checker ``gmd_det_seq_chk`` asserts the vector handshake (``tvalid`` and ``tdata`` held until taken), ``tready`` low in reset, one output vector four cycles after each take on exactly one path, the word order of the reads, the abort answer and the credit and count ranges.
