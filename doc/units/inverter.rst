@@ -1,0 +1,304 @@
+Block Hermitian inverter
+========================
+
+The inverter ``gmd_inverter`` turns the regularized Gram matrix P of a subcarrier and its folded rows H_n W into the two MMSE state words of that subcarrier.
+It follows the 8x8 transceiver paper's block inversion (Section II, Strassen's partition with A^-1 B taken as (C A^-1)^H) and its time-shared matrix units.
+Two 4x4 complex multiply units, one 4x4 add unit and the LDL^H core ``gmd_ldl_core`` run a constant 8-cycle schedule.
+In every cycle the units work for different subcarriers, so one subcarrier enters and one leaves every 8 cycles with a fixed latency and no stall.
+
+For the large build (``NUM_STREAMS`` > 4) we partition P into the 4x4 blocks A, B, C = B^H and D and form
+
+* A^-1 on the core,
+* X = C A^-1 and the Schur complement E = D - X B,
+* E^-1 on the core,
+* Y = E^-1 X and F = A^-1 + X^H Y,
+* P^-1 = [F, -Y^H; -Y, E^-1] and G = 2^e P^-1 H_f^H in 4x4 blocks, with H_f = H_n W the folded rows.
+
+A^-1 B is never formed.
+For ``NUM_STREAMS`` <= 4 the whole P, padded to 4x4, is one core call and G needs no add.
+The bias, SINR and V-BLAST order come from diag(P^-1) through ``gmd_inv_post``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``
+     - input
+     - clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low, clears the valid pipeline and the schedule phase
+   * - ``rows``
+     - ``gmd_row_if.dst``
+     - normalized and folded rows, ``NUM_RX`` consecutive cycles per subcarrier
+   * - ``gram``
+     - ``gmd_gram_if.dst``
+     - upper triangle of P with the subcarrier tag
+   * - ``state_wr``
+     - ``gmd_state_wr_if.src``
+     - two state words per subcarrier
+
+Parameters are ``NUM_RX``, ``NUM_STREAMS`` and ``MAX_SUBCARRIERS``, and the unit elaborates at 8/8, 4/4 and 2/2.
+The unit contains the core and ``gmd_inv_post``.
+
+Input contract
+~~~~~~~~~~~~~~
+
+* ``gram.valid`` is high for one cycle per subcarrier, at least 8 cycles apart.
+* The rows of a subcarrier arrive on ``rows`` before its ``gram.valid``, with the same ``bank`` and ``sc`` in the tag.
+* A subcarrier's word 1 is written less than 256 cycles after its first row, because the delay line keeps the rows of 32 subcarriers per bank.
+* Streams at or above ``tag.num_streams`` carry 2^30 on P's diagonal and zeros off it, and their h_fold entries are zero.
+
+There is no ready signal.
+The checker ``gmd_inverter_chk`` asserts the spacing and that ``state_wr`` writes word 0 and then word 1 of every subcarrier.
+
+Number formats
+--------------
+
+Inside the inverter every 4x4 matrix M is held in block floating point: 16 complex entries, each component a signed mantissa m of ``INV_MANT_W`` = 24 bits, and one signed exponent x of ``INV_EXP_W`` = 8 bits for the whole matrix.
+An entry's value is m x 2^(x - 22).
+The LDL^H core uses the same convention for its request and response.
+
+Two helpers are used throughout:
+
+* round(v) = floor(v + 1/2), so ties go toward plus infinity,
+* bitlen(u) is the number of bits of a non-negative integer u (bitlen(0) = 0, bitlen(1) = 1).
+
+Block normalization
+~~~~~~~~~~~~~~~~~~~
+
+Every matrix result is an exact set of integer components c with a common weight 2^t.
+Its normalization N(c, t) returns 24-bit mantissas and an exponent:
+
+1. u = c for c >= 0 and u = -c - 1 for c < 0, U = the bitwise OR of u over every component of the matrix, p = bitlen(U).
+2. If every c is zero, every mantissa is 0 and x = -128.
+3. Otherwise, with r = p - 22, the mantissa is round(c / 2^r) when r > 0 and c x 2^(-r) when r <= 0, and x = t + p, clamped to [-128, 127].
+
+The mantissas then lie in [-2^22, 2^22], one bit short of the field, and the value is unchanged except for the rounding.
+The normalization is carried out over all 32 components of the result, including the lower triangle of matrices that are Hermitian in exact arithmetic.
+
+Hermitian operands
+~~~~~~~~~~~~~~~~~~
+
+A matrix held as its upper triangle U (the core's request and response, and A and D) is expanded as H(U): entry (i, j) is U_ij for i < j, conj(U_ji) for i > j, and (Re U_ii, 0) on the diagonal.
+Conjugation negates the imaginary component exactly, since the arithmetic below is wider than the mantissa.
+
+Input conversion
+----------------
+
+P arrives as 38-bit signed components with 30 fraction bits, so t = -30.
+The diagonal's imaginary parts are taken as zero.
+
+* ``NUM_STREAMS`` > 4: A is the upper triangle of rows and columns 0 to 3, D that of 4 to 7, and B the full block of rows 0 to 3 and columns 4 to 7. Each is normalized on its own, A and D over their 10 upper entries, B over its 16.
+* ``NUM_STREAMS`` <= 4: A is P, padded to 4x4 with 2^30 on the diagonal and zeros elsewhere.
+
+The folded rows enter as Q_sa, the 4x4 block of H_f^H for stream block s and antenna block a.
+Entry (i, j) of Q_sa is conj(h_fold[4a + j][4s + i]), the mantissa is the Q1.15 value times 2^7, and the exponent is 0.
+Rows at or above ``NUM_RX`` and streams at or above ``NUM_STREAMS`` are zero.
+
+Regularization at a matrix exponent
+-----------------------------------
+
+The core compares pivots with lambda (``tag.lambda``, unsigned, 30 fraction bits) at the exponent x of its request.
+With L the integer ``tag.lambda`` and k = 8 + x, the request carries lambda_mant = round(L / 2^k) for k > 0 and L x 2^(-k) for k <= 0, saturated to 2^24 - 1.
+
+Matrix units
+------------
+
+Multiply unit
+~~~~~~~~~~~~~
+
+R = M_a M_b, where either operand can be a Hermitian expansion, a conjugate transpose or a block of H_f^H.
+Each component of R is the exact integer sum over k of the products of mantissas, with t = x_a + x_b - 44, and R = N(c, t).
+
+Add unit
+~~~~~~~~
+
+R = s_a M_a + s_b M_b with signs s_a and s_b of +1 or -1.
+With x = max(x_a, x_b), each operand's mantissas are shifted right arithmetically (floor) by min(x - x_own, 31).
+The components c = s_a a' + s_b b' are exact, t = x - 22, and R = N(c, t).
+
+Sequence
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - operation
+     - unit
+   * - A^-1
+     - core(A), pad mask streams 0 to 3
+     - core
+   * - X
+     - B^H H(A^-1)
+     - multiply
+   * - XB
+     - X B
+     - multiply
+   * - E
+     - H(D) - XB
+     - add
+   * - E^-1
+     - core(upper triangle of E, diagonal imaginary parts zero, exponent x_E), pad mask streams 4 to 7
+     - core
+   * - Y
+     - H(E^-1) X
+     - multiply
+   * - Z
+     - X^H Y
+     - multiply
+   * - F
+     - H(A^-1) + Z
+     - add
+   * - G_0a
+     - F Q_0a - Y^H Q_1a, for each antenna block a
+     - 2 multiplies, add
+   * - G_1a
+     - -Y Q_0a + H(E^-1) Q_1a, for each antenna block a
+     - 2 multiplies, add
+
+F, Y and the products keep all 16 entries as computed, Hermitian or not.
+For ``NUM_STREAMS`` <= 4 the sequence is A^-1 = core(A) and G_0a = H(A^-1) Q_0a.
+There is one antenna block when ``NUM_RX`` <= 4 and two otherwise.
+
+Core requests carry ``req_pad`` bit i set when stream 4s + i is at or above ``tag.num_streams`` (s is 0 for A and 1 for E), ``req_ill_shift`` from the tag, and lambda_mant at the request's exponent.
+The subcarrier is ill-conditioned when ``rsp_ill`` is set on either of its core responses.
+
+Weights and state
+-----------------
+
+G rows
+~~~~~~
+
+Row k of G is made of row k mod 4 of G_s0 and, with two antenna blocks, of G_s1 (s = k div 4).
+With x the larger of the blocks' exponents, each block's mantissas are shifted right arithmetically by min(x - x_own, 31).
+Over the row's aligned components m', u and p are formed as in the block normalization.
+
+* If every m' is zero, the mantissas and ``g_exp`` are 0.
+* Otherwise, with r = p - 15, the mantissa is round(m' / 2^r), clamped to 32767, when r > 0 and m' x 2^(-r) when r <= 0.
+* ``g_exp`` = x + p - 22 + e, clamped to [-32, 31].
+
+The row is then G_kj = mantissa x 2^(g_exp - 15), with the 2^e of the block exponent folded in.
+
+Post-processing inputs
+~~~~~~~~~~~~~~~~~~~~~~
+
+``gmd_inv_post`` receives for stream k the real part of [P^-1]_kk with its matrix exponent, together with ``tag.lambda`` and ``tag.num_streams``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - streams
+     - ``NUM_STREAMS`` > 4
+     - ``NUM_STREAMS`` <= 4
+   * - 0 to 3
+     - Re F_kk, x_F
+     - Re A^-1_kk, core response exponent
+   * - 4 to 7
+     - Re E^-1_(k-4)(k-4), core response exponent
+     - none
+
+State words
+~~~~~~~~~~~
+
+The words follow the Microarchitecture note, section "State layout".
+Word h holds streams h S/2 to (h + 1) S/2 - 1, each with its G row, ``g_exp``, and ``bias`` and ``sinr`` from the post-processing.
+Word 1 also carries ``order`` from the post-processing and ``ill``.
+Streams at or above ``tag.num_streams`` carry zero ``g``, ``g_exp``, ``bias`` and ``sinr``.
+``state_wr.bank``, ``sc`` and ``last_sc`` come from the tag, and ``state_wr.ill`` repeats the ``ill`` bit with word 1.
+
+Schedule
+--------
+
+A free-running phase counter runs from 0 to 7.
+A subcarrier's A request goes to the core at phase 0, and every later operation of it happens at a fixed offset from that cycle.
+The table gives the operation that each unit starts at each phase in the large build.
+Each entry belongs to a different subcarrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - multiply 0
+     - multiply 1
+     - add
+     - core
+   * - 0
+     - XB
+     -
+     -
+     - A request
+   * - 1
+     - X
+     -
+     - G_00
+     -
+   * - 2
+     - F Q_00
+     - Y^H Q_10
+     - G_01
+     -
+   * - 3
+     - F Q_01
+     - Y^H Q_11
+     - F
+     -
+   * - 4
+     -
+     - Z
+     -
+     - E request
+   * - 5
+     -
+     - Y
+     - G_10
+     -
+   * - 6
+     - Y Q_00
+     - E^-1 Q_10
+     - G_11
+     -
+   * - 7
+     - Y Q_01
+     - E^-1 Q_11
+     - E
+     -
+
+A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl cycles after its request.
+Every operation starts at the first cycle of its phase at which its operands are available, which gives these offsets from the A request (T = 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - start
+   * - X
+     - T_X, the first cycle at or after L_ldl + 1 with phase 1
+   * - XB, E
+     - T_X + 7, T_X + 14
+   * - E request
+     - T_X + 27
+   * - Y
+     - T_Y, the first cycle at or after T_X + 28 + L_ldl with phase 5
+   * - Z, F
+     - T_Y + 7, T_Y + 14
+   * - G products
+     - T_Y + 21, 22, 25 and 26
+   * - G adds
+     - T_Y + 28, 29, 32 and 33
+   * - word 0 and word 1 written
+     - T_W and T_W + 4, with T_W = T_Y + 39
+
+In the small build the G products start at T_G, the first cycle at or after L_ldl + 1 with phase 2, on both multiply units (antenna blocks 0 and 1), and T_W = T_G + 11.
+
+Latency
+-------
+
+A subcarrier whose ``gram.valid`` is at cycle a has its A request at the first cycle at or after a + 5 with phase 0, so it waits 5 to 12 cycles.
+The inverter's share of L_pre runs from ``gram.valid`` to the word 1 write and is the wait plus T_W + 4.
