@@ -111,8 +111,10 @@ def shift_round(value, shift):
         return (value + (1 << (shift - 1))) >> shift
     value = np.asarray(value, dtype=np.int64)
     shift = np.asarray(shift, dtype=np.int64)
-    left = value << np.maximum(-shift, 0)
-    positive = np.maximum(shift, 1)
+    left = value << np.clip(-shift, 0, 63)
+
+    # Right shifts stop at 62, which gives the same result for |value| < 2^61.
+    positive = np.clip(shift, 1, 62)
     right = (value + (np.int64(1) << (positive - 1))) >> positive
     return np.where(shift > 0, right, left)
 
@@ -124,7 +126,7 @@ def shift_floor(value, shift):
         return value >> shift if shift >= 0 else value << -shift
     value = np.asarray(value, dtype=np.int64)
     shift = np.asarray(shift, dtype=np.int64)
-    return np.where(shift >= 0, value >> np.maximum(shift, 0), value << np.maximum(-shift, 0))
+    return np.where(shift >= 0, value >> np.clip(shift, 0, 63), value << np.clip(-shift, 0, 63))
 
 
 def quantize(value, frac, width):

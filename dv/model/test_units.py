@@ -1,0 +1,107 @@
+import numpy as np
+import pytest
+
+from gmd_model import constellation, demapper, linear_det, state, theory
+from gmd_model.channels import generator
+from gmd_model.formats import ufloat_pack
+
+
+@pytest.mark.parametrize("code", constellation.QAM_CODES)
+def test_demapper_constants(code):
+    k = constellation.k_mod(code)
+    assert demapper.RECIP_KMOD[code] == round(2048 / k)
+    mant, exp = demapper.KMOD_SQ[code]
+    assert 2**15 <= mant < 2**16
+    assert abs(mant * 2.0**exp / k**2 - 1) < 2**-15
+
+
+@pytest.mark.parametrize("code", constellation.QAM_CODES)
+def test_axis_metric_matches_sliced_form(code):
+    rng = generator(f"axis metric {code}")
+    count = 1 << code
+    z = rng.integers(-(count + 2) * 1024, (count + 2) * 1024, 4000)
+    metrics = demapper.axis_metrics(z, code)
+    amp = constellation.levels(code)
+    labels = constellation.gray_labels(code)
+    for bit in range(code):
+        ones = (labels >> bit) & 1 == 1
+        near1 = amp[ones][np.argmin((z[:, None] - 1024 * amp[ones]) ** 2, axis=1)]
+        near0 = amp[~ones][np.argmin((z[:, None] - 1024 * amp[~ones]) ** 2, axis=1)]
+        assert np.array_equal(metrics[:, bit], (near0 - near1) * (2 * z - 1024 * (near0 + near1)))
+
+
+@pytest.mark.parametrize("code", constellation.QAM_CODES)
+def test_demapper_tracks_float_maxlog(code):
+    rng = generator(f"demapper float {code}")
+    span = (1 << code) * constellation.k_mod(code)
+    est = np.round(rng.uniform(-span, span, (4000, 2)) * 2**14).astype(np.int64)
+    sinr = 10 ** rng.uniform(0.0, 3.0, 4000)
+    exp = np.floor(np.log2(sinr)).astype(np.int64)
+    mant = np.floor(sinr / 2.0 ** (exp - 15)).astype(np.int64)
+    llrs = demapper.demap_stream(est, mant, exp, code, 24)
+    values = (est[:, 0] + 1j * est[:, 1]) / 2**14
+    exact = theory.scale_llrs(theory.maxlog_stream(values, mant * 2.0 ** (exp - 15), code), 24)
+
+    # Z carries 10 fraction bits of a grid unit, so the error grows with SINR / k_mod
+    bound = 1.0 + 2.0 * sinr[:, None] * 1.5 * 2.0**-10 / constellation.k_mod(code) * 0.5
+    assert np.all(np.abs(llrs - exact) <= bound)
+    assert np.all(np.abs(llrs) <= 127)
+
+
+def test_demapper_lanes_and_erasure():
+    est = np.array([[8000, -3000]] * 8, dtype=np.int64)
+    mant = np.full(8, 40000)
+    exp = np.full(8, 4)
+    qam = [1, 5, 2, 0, 3, 4, 5, 1]
+    lanes = demapper.demap_lanes(est, mant, exp, qam, 6, 16)
+    assert np.all(lanes[0, 2:] == 0) and np.any(lanes[1] != 0)
+    assert np.all(lanes[3] == 0) and np.all(lanes[6:] == 0)
+    assert lanes[0, 0] < 0 and lanes[0, 1] > 0
+    assert np.all(demapper.demap_lanes(est, mant, exp, qam, 6, 16, erasure=1) == 0)
+    assert np.all(demapper.demap_lanes(est, mant, exp, qam, 6, 0) == 0)
+
+
+@pytest.mark.parametrize("num_rx", [8, 4, 2])
+def test_state_words_round_trip(num_rx):
+    rng = generator(f"state words {num_rx}")
+    streams = [state.StreamState(g=[tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+                                    for _ in range(num_rx)],
+                                 g_exp=int(rng.integers(-32, 32)),
+                                 bias=int(rng.integers(0, 1 << 22)), sinr=int(rng.integers(0, 1 << 22)))
+               for _ in range(num_rx)]
+    entry = state.SubcarrierState(streams=streams, order=list(rng.permutation(num_rx)), ill=1)
+    words = state.pack_words(entry, num_rx, num_rx)
+    assert state.unpack_words(words, num_rx, num_rx) == entry
+    assert (words[1] >> state.ill_bit(num_rx, num_rx)) & 1 == 1
+    assert state.ill_bit(8, 8) == 1248
+
+
+def test_linear_det_matches_float():
+    rng = generator("linear det float")
+    g = rng.integers(-32768, 32768, (500, 8, 2))
+    y = rng.integers(-4096, 4096, (500, 8, 2))
+    g_exp = rng.integers(-6, 4, 500)
+    bias_mant = rng.integers(32768, 65536, 500)
+    bias_exp = rng.integers(-1, 2, 500)
+    x, _ = linear_det.linear_det(g, g_exp, bias_mant, bias_exp, y)
+    gc = (g[..., 0] + 1j * g[..., 1]) * 2.0 ** (g_exp[:, None] - 15)
+    yc = (y[..., 0] + 1j * y[..., 1]) / 2**15
+    exact = (gc * yc).sum(axis=1) * bias_mant * 2.0 ** (bias_exp - 15)
+    inside = (np.abs(exact.real) < 7.9) & (np.abs(exact.imag) < 7.9) & (np.abs(exact / (bias_mant * 2.0 ** (bias_exp - 15))) < 15.9)
+    assert inside.sum() > 300
+    assert np.allclose(x[inside, 0] / 2**14, exact[inside].real, atol=2.0**-13 + 2.0**-19 * 4)
+    assert np.allclose(x[inside, 1] / 2**14, exact[inside].imag, atol=2.0**-13 + 2.0**-19 * 4)
+
+
+def test_linear_det_vector_zero_bias_stream():
+    entry = state.SubcarrierState(
+        streams=[state.StreamState(g=[(16384, 0)] * 8, g_exp=0, bias=ufloat_pack(32768, 0),
+                                   sinr=ufloat_pack(40000, 3)) for _ in range(4)]
+        + [state.StreamState(g=[(0, 0)] * 8) for _ in range(4)],
+        order=list(range(8)), ill=1)
+    words = state.pack_words(entry, 8, 8)
+    y = np.array([[1024, -512]] * 8)
+    est, sinr, ill = linear_det.linear_det_vector(words, y, 8, 8)
+    # sum over 8 antennas of 0.5 x y, bias 1
+    assert est[0].tolist() == [2048, -1024]
+    assert np.all(est[4:] == 0) and ill == 1 and sinr[0] == ufloat_pack(40000, 3)
