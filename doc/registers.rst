@@ -410,14 +410,15 @@ Otherwise it changes nothing but ``ABORT_MISS``.
 Exactly one of the two bits is set by every abort write.
 
 ABORT.PRE acts when the named packet is the one whose channel stream ingest is receiving, from its start up to ingest's last channel beat of the packet (``chan_done``).
-Ingest discards the packet's remaining channel beats by count, and the bank drops the writes of its subcarriers still in flight.
-The bank stays filling while it drops writes and goes free once the packet's channel stream is complete and no subcarrier of its remains in flight.
+Ingest discards the packet's remaining channel beats by count and issues no further subcarrier of the packet, and the bank drops the writes of its subcarriers still in flight.
+Ingest still reports the packet's last channel beat (``chan_done``) when it discards it.
+The bank stays filling while it drops writes and goes free once the packet's channel stream is complete and no subcarrier of its remains in flight, counted from ingest's issues and the state memory's retirements.
 The packet stays in the detection order as a drain.
 
 ABORT.DET acts in two ways.
 
 * If the packet is in the descriptor queue or started and not yet taken by the sequencer, job control marks it as a drain. It is still preprocessed normally, so its channel stream is consumed, but its bank goes free when its last subcarrier retires (or at once if the bank is already ready) and is never read.
-* If the sequencer has taken the packet, the abort is passed to the sequencer. The vectors taken before it complete normally, and each remaining vector of the packet is taken and yields an erasure record. Once the packet's last vector has been taken the abort misses.
+* If the sequencer has taken the packet and has not yet taken its last vector (``vec_done``), the abort is passed to the sequencer, which answers one cycle later. The vectors taken before it complete normally, and each remaining vector of the packet is taken and yields an erasure record. Once the packet's last vector has been taken the abort misses without reaching the sequencer.
 
 A packet that is not outstanding, or that has completed, is never hit, so an abort with a stale ID always misses even when a later packet is being processed.
 

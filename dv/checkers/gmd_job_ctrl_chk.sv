@@ -1,0 +1,152 @@
+// APB, queue and bank invariants of gmd_job_ctrl, bound to every instance.
+module gmd_job_ctrl_chk
+  import gmd_pkg::*;
+  import gmd_job_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  pwrite,
+
+    // QUEUES
+    input logic [         LEVEL_W-1:0] desc_level,
+    input logic [         LEVEL_W-1:0] started,
+    input logic [$clog2(CMPL_DEPTH):0] cmpl_level,
+    input logic                        cmpl_full,
+    input logic                        start,
+    input logic                        any_free,
+    input logic                        order_retire,
+    input logic [        PKT_ID_W-1:0] retire_id,
+
+    // BANKS
+    input bank_state_e [BANKS-1:0] bank_state,
+    input logic        [BANKS-1:0] bank_squash,
+
+    // UNIT INTERFACES
+    input logic                det_head_valid,
+    input logic                det_head_ready,
+    input logic                det_head_take,
+    input logic                det_bank_release,
+    input logic                det_release_bank,
+    input logic                det_abort,
+    input logic                det_abort_hit,
+    input logic                det_abort_miss,
+    input logic                bank_retire,
+    input logic                bank_retire_bank,
+    input logic                sc_issue,
+    input logic                sc_issue_bank,
+    input logic                cmpl_rec,
+    input logic [PKT_ID_W-1:0] cmpl_rec_id
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB
+  pready_low_after_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !pready);
+  setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+  access_holds_until_ready :
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ));
+  slverr_only_in_access :
+  assert property (pslverr |-> psel && penable && pready);
+
+  // QUEUES
+  desc_level_in_range :
+  assert property (desc_level <= LEVEL_W'(DESC_DEPTH));
+  started_in_range :
+  assert property (started <= LEVEL_W'(CMPL_DEPTH));
+  completion_reserved :
+  assert property (
+      (LEVEL_W + 1)'(started) + (LEVEL_W + 1)'(cmpl_level) <= (LEVEL_W + 1)'(CMPL_DEPTH));
+  no_completion_overflow :
+  assert property (cmpl_full |-> !order_retire);
+  start_needs_free_bank :
+  assert property (start |-> any_free);
+  record_has_packet :
+  assert property (cmpl_rec |-> started != '0);
+  record_of_oldest_packet :
+  assert property (cmpl_rec |-> cmpl_rec_id == retire_id);
+
+  // BANKS
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    free_goes_filling :
+    assert property (bank_state[b] == BANK_FREE |=> bank_state[b] inside {BANK_FREE, BANK_FILLING});
+    draining_entered_from_ready :
+    assert property (bank_state[b] != BANK_DRAINING ##1 bank_state[b] == BANK_DRAINING |-> $past(
+        bank_state[b]
+    ) == BANK_READY);
+    ready_entered_from_filling :
+    assert property (bank_state[b] != BANK_READY ##1 bank_state[b] == BANK_READY |-> $past(
+        bank_state[b]
+    ) == BANK_FILLING);
+    draining_leaves_to_free :
+    assert property (
+        bank_state[b] == BANK_DRAINING |=> bank_state[b] inside {BANK_DRAINING, BANK_FREE});
+    squash_only_while_filling :
+    assert property (bank_squash[b] |-> bank_state[b] == BANK_FILLING);
+  end
+
+  // UNIT INTERFACES
+  take_only_when_ready :
+  assert property (det_head_take |-> det_head_valid && det_head_ready);
+  release_only_draining :
+  assert property (det_bank_release |-> bank_state[det_release_bank] == BANK_DRAINING);
+  retire_only_filling :
+  assert property (bank_retire |-> bank_state[bank_retire_bank] == BANK_FILLING);
+  issue_only_filling :
+  assert property (sc_issue |-> bank_state[sc_issue_bank] == BANK_FILLING);
+  abort_answered :
+  assert property (det_abort |=> det_abort_hit != det_abort_miss);
+  no_unasked_answer :
+  assert property (det_abort_hit || det_abort_miss |-> $past(det_abort));
+
+endmodule
+
+bind gmd_job_ctrl gmd_job_ctrl_chk u_job_ctrl_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .paddr           (paddr),
+    .pwrite          (pwrite),
+    .desc_level      (desc_level),
+    .started         (started),
+    .cmpl_level      (cmpl_level),
+    .cmpl_full       (cmpl_full),
+    .start           (start),
+    .any_free        (any_free),
+    .order_retire    (order_retire),
+    .retire_id       (retire_id),
+    .bank_state      (bank_state),
+    .bank_squash     (bank_squash),
+    .det_head_valid  (det_ctrl.head_valid),
+    .det_head_ready  (det_ctrl.head_ready),
+    .det_head_take   (det_ctrl.head_take),
+    .det_bank_release(det_ctrl.bank_release),
+    .det_release_bank(det_ctrl.release_bank),
+    .det_abort       (det_ctrl.abort),
+    .det_abort_hit   (det_ctrl.abort_hit),
+    .det_abort_miss  (det_ctrl.abort_miss),
+    .bank_retire     (bank.retire),
+    .bank_retire_bank(bank.retire_bank),
+    .sc_issue        (pre_ctrl.sc_issue),
+    .sc_issue_bank   (pre_ctrl.sc_issue_bank),
+    .cmpl_rec        (cmpl.rec),
+    .cmpl_rec_id     (cmpl.rec_id)
+);

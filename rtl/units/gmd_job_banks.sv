@@ -1,0 +1,131 @@
+// Bank states, in-flight subcarrier counts and write squashing.
+module gmd_job_banks
+  import gmd_pkg::*;
+  import gmd_job_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // START
+    input  logic               start,
+    input  logic               start_bank,
+    input  logic [ENTRY_W-1:0] start_entry,
+    input  logic               start_discard,  // packet already aborted by ABORT.DET
+    output logic               any_free,
+    output logic               free_bank,
+
+    // PREPROCESSING PROGRESS
+    input logic chan_done,
+    input logic input_bank,
+    input logic sc_issue,
+    input logic sc_issue_bank,
+    input logic retire,
+    input logic retire_bank,
+    input logic retire_last,
+    input logic retire_ill,
+    input logic retire_dropped,
+
+    // ABORTS
+    input logic squash_set,   // ABORT.PRE on input_bank
+    input logic discard_set,  // ABORT.DET before detection
+    input logic discard_bank,
+
+    // DETECTION
+    input logic take,           // a packet that is not a drain
+    input logic take_bank,
+    input logic release_valid,
+    input logic release_bank,
+
+    // ENTRY LINK
+    input  logic               entry_retire,
+    input  logic [ENTRY_W-1:0] entry_retired,
+    output logic               ill_inc,
+    output logic [ENTRY_W-1:0] ill_entry,
+
+    output bank_state_e [BANKS-1:0] state,
+    output logic        [BANKS-1:0] squash
+);
+
+  logic [SC_CNT_W-1:0] inflight    [BANKS];
+  logic [   BANKS-1:0] input_done;
+  logic [   BANKS-1:0] discard;
+  logic [   BANKS-1:0] linked;
+  logic [ ENTRY_W-1:0] linked_entry[BANKS];
+
+  assign any_free  = (state[0] == BANK_FREE) || (state[1] == BANK_FREE);
+  assign free_bank = (state[0] != BANK_FREE);
+
+  // STATE PER BANK
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        state[b]      <= BANK_FREE;
+        squash[b]     <= 1'b0;
+        discard[b]    <= 1'b0;
+        input_done[b] <= 1'b0;
+        inflight[b]   <= '0;
+        linked[b]     <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        logic issue_here;
+        logic retire_here;
+        logic discard_now;
+        issue_here  = sc_issue && (sc_issue_bank == b[0]);
+        retire_here = retire && (retire_bank == b[0]);
+        discard_now = discard[b] || (discard_set && (discard_bank == b[0]));
+
+        inflight[b] <= inflight[b] + SC_CNT_W'(issue_here) - SC_CNT_W'(retire_here);
+        if (discard_set && (discard_bank == b[0])) discard[b] <= 1'b1;
+        if (squash_set && (input_bank == b[0])) squash[b] <= 1'b1;
+        if (chan_done && (input_bank == b[0])) input_done[b] <= 1'b1;
+        if (entry_retire && (linked_entry[b] == entry_retired)) linked[b] <= 1'b0;
+
+        unique case (state[b])
+          BANK_FREE: begin
+            if (start && (start_bank == b[0])) begin
+              state[b]      <= BANK_FILLING;
+              discard[b]    <= start_discard;
+              squash[b]     <= 1'b0;
+              input_done[b] <= 1'b0;
+              linked[b]     <= 1'b1;
+            end
+          end
+          BANK_FILLING: begin
+            if (squash[b]) begin
+              // Wait for the last in-flight subcarrier and for ingest to discard the
+              // packet's remaining beats, or a late write would land in the next packet.
+              if (input_done[b] && (inflight[b] == '0) && !issue_here) begin
+                state[b]  <= BANK_FREE;
+                squash[b] <= 1'b0;
+                linked[b] <= 1'b0;
+              end
+            end else if (retire_here && retire_last && !retire_dropped) begin
+              state[b]  <= discard_now ? BANK_FREE : BANK_READY;
+              linked[b] <= 1'b0;
+            end
+          end
+          BANK_READY: begin
+            if (discard_now) state[b] <= BANK_FREE;
+            else if (take && (take_bank == b[0])) state[b] <= BANK_DRAINING;
+          end
+          BANK_DRAINING: begin
+            if (release_valid && (release_bank == b[0])) state[b] <= BANK_FREE;
+          end
+          default: state[b] <= BANK_FREE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (start && (start_bank == b[0]) && (state[b] == BANK_FREE)) linked_entry[b] <= start_entry;
+    end
+  end
+
+  // ILL-CONDITIONED SUBCARRIERS
+  assign ill_inc   = retire && retire_ill && !retire_dropped && linked[retire_bank];
+  assign ill_entry = linked_entry[retire_bank];
+
+endmodule

@@ -1,0 +1,19 @@
+// Status bits and queue widths shared by the job control modules.
+package gmd_job_pkg;
+
+  localparam int unsigned LEVEL_W = 4;  // queue levels 0 to 8
+  localparam int unsigned ENTRY_W = 3;  // index into an 8-entry queue
+  localparam int unsigned COUNT_W = gmd_pkg::SYM_W + gmd_pkg::SC_CNT_W;  // records per packet
+
+  // STATUS BITS
+  localparam int unsigned STATUS_W = 8;
+  localparam int unsigned ST_DESC_ERR = 0;
+  localparam int unsigned ST_OVERFLOW = 1;
+  localparam int unsigned ST_ABORT_MISS = 2;
+  localparam int unsigned ST_ABORTED = 3;
+  localparam int unsigned ST_CHAN_FRAME = 4;
+  localparam int unsigned ST_VEC_FRAME = 5;
+  localparam int unsigned ST_ILL = 6;
+  localparam int unsigned ST_CMPL_AVAIL = 7;  // level, not sticky
+
+endpackage
