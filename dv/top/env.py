@@ -1,0 +1,235 @@
+"""Top-level environment: clock, reset, APB, the three streams, monitors and scoreboard."""
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, with_timeout
+from cocotbext.apb import Apb4Bus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from top import regs
+from top.scoreboard import Scoreboard
+
+CLOCK_PS = 2778
+
+
+class DescriptorRefused(Exception):
+    pass
+
+
+# PAUSE PATTERNS
+def never():
+    while True:
+        yield False
+
+
+def random_gaps(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+def bursts(rng, busy, idle):
+    """Alternating runs of pause and flow, lengths drawn uniformly up to the given bounds."""
+    while True:
+        for _ in range(rng.randint(1, idle)):
+            yield True
+        for _ in range(rng.randint(1, busy)):
+            yield False
+
+
+def long_holds(rng, probability, hold):
+    """Random pauses with an occasional hold of the given length."""
+    while True:
+        if rng.random() < 0.002:
+            for _ in range(hold):
+                yield True
+        yield rng.random() < probability
+
+
+class TopEnv:
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.num_rx = int(cocotb.plusargs.get("NUM_RX", 8))
+        self.num_streams = int(cocotb.plusargs.get("NUM_STREAMS", 8))
+        self.max_subcarriers = int(cocotb.plusargs.get("MAX_SUBCARRIERS", 1024))
+        self.long = bool(int(cocotb.plusargs.get("GMD_LONG", 0)))
+
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        dut.rst_n.value = 0
+        self.apb = ApbMaster(Apb4Bus.from_entity(dut), dut.clk)
+        self.apb.log.setLevel(logging.WARNING)
+        self.regs = regs.Registers(self.apb, regs.load())
+        self.map = self.regs.map
+
+        self.chan = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_chan"), dut.clk,
+                                    dut.rst_n, reset_active_level=False)
+        self.vec = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_vec"), dut.clk,
+                                   dut.rst_n, reset_active_level=False)
+        self.llr = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_llr"), dut.clk,
+                                 dut.rst_n, reset_active_level=False)
+        for port in (self.chan, self.vec, self.llr):
+            port.log.setLevel(logging.WARNING)
+
+        self.scoreboard = Scoreboard(log=self.log)
+        self.cycle = 0
+        self.vectors_taken = 0
+        self.chan_taken = 0
+        self.trace = None  # per-cycle handshake trace while measuring
+        self.pending = {}
+        self.record_event = Event()
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._collect())
+
+    # RESET
+    async def reset(self, cycles=8):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    # MONITORS
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not dut.rst_n.value:
+                continue
+            vec = bool(dut.s_axis_vec_tvalid.value) and bool(dut.s_axis_vec_tready.value)
+            chan = bool(dut.s_axis_chan_tvalid.value) and bool(dut.s_axis_chan_tready.value)
+            llr = bool(dut.m_axis_llr_tvalid.value) and bool(dut.m_axis_llr_tready.value)
+            self.vectors_taken += vec
+            self.chan_taken += chan
+            if self.trace is not None and (vec or chan or llr):
+                self.trace.append((self.cycle, vec, chan, llr,
+                                   llr and bool(dut.m_axis_llr_tlast.value)))
+
+    async def _collect(self):
+        while True:
+            frame = await self.llr.recv(compact=False)
+            self.scoreboard.check_frame(frame)
+            self.record_event.set()
+
+    # APB
+    async def read(self, register):
+        return await self.regs.read(register)
+
+    async def write(self, register, value=None, **fields):
+        await self.regs.write(register, value, **fields)
+
+    async def status(self):
+        return await self.regs.fields("STATUS")
+
+    async def clear_status(self, *names):
+        word = 0
+        for name in names or self.map.reg("STATUS").fields:
+            word |= self.map.field("STATUS", name).mask
+        await self.write("STATUS", word)
+
+    async def levels(self):
+        return await self.regs.fields("LEVELS")
+
+    async def stage_descriptor(self, desc):
+        words = regs.descriptor_words(self.map, desc)
+        for register, word in zip(("DESC0", "DESC1", "DESC2"), words):
+            await self.write(register, word)
+
+    async def push(self, desc):
+        """Stage and push a descriptor, and return the STATUS bits it raised."""
+        await self.stage_descriptor(desc)
+        await self.write("PUSH", 1)
+        status = await self.status()
+        raised = [name for name in ("DESC_ERR", "OVERFLOW") if status[name]]
+        if raised:
+            await self.clear_status(*raised)
+        return raised
+
+    async def abort(self, pkt_id, stage):
+        """Write ABORT and return the answer, 'ABORTED' or 'ABORT_MISS', clearing it."""
+        stage_code = self.map.const(f"STAGE_{stage}")
+        await self.write("ABORT", PKT_ID=pkt_id, STAGE=stage_code)
+        await ClockCycles(self.dut.clk, 2)
+        status = await self.status()
+        answers = [name for name in ("ABORTED", "ABORT_MISS") if status[name]]
+        assert len(answers) == 1, f"abort of {pkt_id} raised {answers}"
+        await self.clear_status(*answers)
+        return answers[0]
+
+    async def completion(self):
+        """Pop and return the completion queue head, or None when it is empty."""
+        head = await self.regs.fields("CMPL0")
+        if not head["VALID"]:
+            return None
+        head.update(await self.regs.fields("CMPL1"))
+        head.update(await self.regs.fields("CMPL2"))
+        await self.write("CMPL_POP", 1)
+        return head
+
+    async def completions(self):
+        entries = []
+        while (entry := await self.completion()) is not None:
+            entries.append(entry)
+        return entries
+
+    # STREAMS
+    def send_beats(self, source, beats, tlasts):
+        """Queue beats on a source, cutting a frame after every beat with tlast.
+
+        Beats after the last tlast wait for the next call, because the source can only end
+        a frame with tlast. A missing tlast therefore joins two packets in one frame.
+        """
+        width = len(source.bus.tdata) // 8
+        pending = self.pending.setdefault(source, [])
+        for beat, last in zip(beats, tlasts):
+            pending.append(int(beat).to_bytes(width, "little"))
+            if last:
+                source.send_nowait(AxiStreamFrame(b"".join(pending)))
+                pending.clear()
+
+    async def submit(self, packet, expect_refusal=None, chan_fault=None, vec_fault=None):
+        """Push a packet's descriptor, queue its beats and its expected records."""
+        raised = await self.push(packet.descriptor())
+        if expect_refusal is not None:
+            assert raised == [expect_refusal], (
+                f"packet {packet.pkt_id}: expected {expect_refusal}, status raised {raised}")
+            return
+        if raised:
+            raise DescriptorRefused(f"packet {packet.pkt_id} refused: {raised}")
+        self.queue_beats(packet, chan_fault, vec_fault)
+
+    def queue_beats(self, packet, chan_fault=None, vec_fault=None):
+        self.send_beats(self.chan, *packet.chan_stream(chan_fault))
+        self.send_beats(self.vec, *packet.vec_stream(vec_fault))
+        self.scoreboard.expect(packet.records)
+
+    async def wait_records(self, timeout_cycles):
+        """Wait until every expected record has arrived, or fail after timeout_cycles."""
+        start = self.cycle
+        while self.scoreboard.pending:
+            if self.cycle - start > timeout_cycles:
+                raise AssertionError(
+                    f"timeout after {timeout_cycles} cycles: {self.scoreboard.summary()}, "
+                    f"{self.vectors_taken} vectors taken, {self.chan_taken} channel beats taken")
+            await ClockCycles(self.dut.clk, 64)
+
+    async def wait_cycles(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+
+    def set_output_pause(self, generator):
+        self.llr.set_pause_generator(generator)
+
+    def set_input_gaps(self, chan=None, vec=None):
+        self.chan.set_pause_generator(chan)
+        self.vec.set_pause_generator(vec)
+
+    def finish(self):
+        """Final bookkeeping: the scoreboard is clean and every vector gave one record."""
+        self.scoreboard.assert_clean()
+        assert not any(self.pending.values()), "beats left unsent after a missing tlast"
+        assert self.scoreboard.received == self.vectors_taken, (
+            f"{self.vectors_taken} vectors taken, {self.scoreboard.received} records")

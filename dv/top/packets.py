@@ -1,0 +1,203 @@
+"""Packets for the top-level tests, built from the reference model's generators."""
+
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+MODEL = Path(__file__).resolve().parents[1] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+import gmd_model  # noqa: E402
+from gmd_model import channels, constellation, descriptor, formats  # noqa: E402
+
+from top.scoreboard import Record  # noqa: E402
+
+LLR_SCALE_ONE = 1 << formats.LLR_SCALE_FRAC
+REG_FLOOR_RESET = 0x400
+ILL_SHIFT_RESET = formats.ILL_SHIFT_RESET
+
+
+Build = descriptor.Build
+LARGE = descriptor.LARGE
+SMALL = descriptor.SMALL
+
+
+@dataclass
+class Packet:
+    pkt_id: int
+    link: channels.Link
+    build: Build
+    llr_scale: int = LLR_SCALE_ONE
+    reg_floor: int = REG_FLOOR_RESET
+    ill_shift: int = ILL_SHIFT_RESET
+    mode: int = formats.MODE_MMSE
+    counter_hyp: int = 0
+    records: list = field(default_factory=list)
+    junk_seed: int = None  # fill ignored lanes with noise
+    ill: np.ndarray = None  # per subcarrier, from the model
+    estimates: np.ndarray = None  # bit-true Q4.14, (sym, sc, streams, 2)
+
+    @property
+    def num_rx(self):
+        return self.link.num_rx
+
+    @property
+    def num_streams(self):
+        return self.link.num_streams
+
+    @property
+    def num_sc(self):
+        return self.link.num_sc
+
+    @property
+    def num_sym(self):
+        return self.link.num_sym
+
+    @property
+    def vectors(self):
+        return self.num_sc * self.num_sym
+
+    @property
+    def qam(self):
+        codes = [int(code) for code in self.link.qam]
+        return codes + [0] * (formats.MAX_STREAMS - len(codes))
+
+    @property
+    def ill_count(self):
+        return int(np.count_nonzero(self.ill)) if self.ill is not None else 0
+
+    def descriptor(self):
+        return descriptor.Descriptor(
+            pkt_id=self.pkt_id, num_streams=self.num_streams, num_rx=self.num_rx, qam=self.qam,
+            num_sc=self.num_sc, num_sym=self.num_sym, llr_scale=self.llr_scale, mode=self.mode,
+            counter_hyp=self.counter_hyp)
+
+    # PORT BEATS
+    def junk(self, lanes_used, lanes, width, salt):
+        """Random fill of the lanes that the block must ignore, zero unless junk_seed is set."""
+        if self.junk_seed is None or lanes_used >= lanes:
+            return 0
+        rng = np.random.default_rng([self.junk_seed, salt])
+        word = 0
+        for lane in range(lanes_used, lanes):
+            word |= int(rng.integers(0, 1 << width)) << (lane * width)
+        return word
+
+    def chan_beats(self):
+        lanes = self.build.axis_w // formats.CPLX_W
+        beats = [beat for beat, _ in descriptor.channel_beats(
+            self.link.noise_port, self.link.h_port, self.num_rx)]
+        beats[0] |= self.junk(self.num_rx, lanes, formats.NOISE_W, 0)
+        for index in range(1, len(beats)):
+            beats[index] |= self.junk(self.num_streams, lanes, formats.CPLX_W, index)
+        return beats
+
+    def vec_beats(self):
+        lanes = self.build.axis_w // formats.CPLX_W
+        beats = [beat for beat, _ in descriptor.vector_beats(self.link.y_port)]
+        return [beat | self.junk(self.num_rx, lanes, formats.CPLX_W, -1 - index)
+                for index, beat in enumerate(beats)]
+
+    @staticmethod
+    def framed(beats, fault):
+        """tlast per beat: on the last beat, or moved by a framing fault.
+
+        "missing" drops it, "early" moves it one beat ahead, and "first" adds one on the
+        first beat, which is where a late tlast of the previous packet lands.
+        """
+        tlasts = [False] * len(beats)
+        tlasts[-1] = fault not in ("missing", "early")
+        if fault == "early":
+            tlasts[-2] = True
+        if fault == "first":
+            tlasts[0] = True
+        return beats, tlasts
+
+    def chan_stream(self, fault=None):
+        return self.framed(self.chan_beats(), fault)
+
+    def vec_stream(self, fault=None):
+        return self.framed(self.vec_beats(), fault)
+
+    # EXPECTATIONS
+    def erasures(self):
+        return [record.erased() for record in self.records]
+
+    def set_erasable(self):
+        for record in self.records:
+            record.erasable = True
+
+
+def expected_records(packet, llrs, ill):
+    """Records of every vector of a packet from the model's LLRs, (sym, sc, bits)."""
+    records = []
+    last_index = packet.vectors - 1
+    for sym in range(packet.num_sym):
+        for sc in range(packet.num_sc):
+            index = sym * packet.num_sc + sc
+            records.append(Record(packet.pkt_id, sym, sc, tuple(int(v) for v in llrs[sym, sc]),
+                                  ill=bool(ill[sc]), first=index == 0, last=index == last_index))
+    return records
+
+
+def run_model(packet):
+    """Bit-true LLRs, estimates and ill flags of a packet, from the reference model."""
+    result = gmd_model.detect_packet(
+        h_port=packet.link.h_port, noise_port=packet.link.noise_port, y_port=packet.link.y_port,
+        qam=packet.link.qam, llr_scale=packet.llr_scale, reg_floor=packet.reg_floor,
+        ill_shift=packet.ill_shift, num_rx=packet.build.num_rx,
+        num_streams=packet.build.num_streams)
+    packet.ill = np.asarray(result["ill"], dtype=bool)
+    packet.estimates = np.asarray(result["estimates"])
+    packet.records = expected_records(packet, result["llrs"], packet.ill)
+    return packet
+
+
+def make_packet(name, pkt_id, build, num_rx=None, num_streams=None, qam=3, num_sc=16, num_sym=2,
+                snr_db=25.0, rho=0.0, peak=0.9, spread_db=0.0, sc_gain=None, llr_scale=None,
+                reg_floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT_RESET, model=True):
+    """A random packet on a seed named by name, with its expected records when model is set."""
+    link = channels.make_link(name, num_rx or build.num_rx, num_streams or build.num_streams,
+                              qam, num_sc, num_sym, snr_db, rho=rho, peak=peak,
+                              spread_db=spread_db, sc_gain=sc_gain)
+    packet = Packet(pkt_id, link, build, llr_scale=llr_scale or LLR_SCALE_ONE,
+                    reg_floor=reg_floor, ill_shift=ill_shift)
+    return run_model(packet) if model else packet
+
+
+def link_from_channel(name, h, noise_var, qam, num_sym, peak=0.9):
+    """A packet's link on a given channel (sc, rx, streams) and noise, in the model's formats.
+
+    The scale to the ports follows the model's generator: the largest I or Q component of H
+    and y lands at peak of full scale, and the noise variances follow its square.
+    """
+    rng = channels.generator(name)
+    num_sc, num_rx, num_streams = h.shape
+    noise_var = np.asarray(noise_var, dtype=np.float64)
+    qam = np.broadcast_to(np.asarray(qam, dtype=np.int64), (num_streams,)).copy()
+    x = np.zeros((num_sym, num_sc, num_streams), dtype=np.complex128)
+    bits = []
+    for stream in range(num_streams):
+        symbols, stream_bits = constellation.random_symbols(rng, qam[stream], (num_sym, num_sc))
+        x[..., stream] = symbols
+        bits.append(stream_bits)
+    noise = channels.complex_normal(rng, (num_sym, num_sc, num_rx), noise_var)
+    y = np.einsum("crs,ncs->ncr", h, x) + noise
+    largest = max(np.abs(h.real).max(), np.abs(h.imag).max(), np.abs(y.real).max(),
+                  np.abs(y.imag).max())
+    scale = peak / largest
+    noise_port = np.clip(np.floor(noise_var * scale**2 * 2.0**formats.NOISE_FRAC + 0.5), 0,
+                         2.0**formats.NOISE_W - 1).astype(np.int64)
+    return channels.Link(qam=qam, h=h, noise_var=noise_var, x=x, bits=bits, y=y, scale=scale,
+                         h_port=channels.to_port_iq(h, scale), y_port=channels.to_port_iq(y, scale),
+                         noise_port=noise_port)
+
+
+def packet_from_channel(name, pkt_id, build, h, noise_var, qam, num_sym, peak=0.9, model=True,
+                        **options):
+    packet = Packet(pkt_id, link_from_channel(name, h, noise_var, qam, num_sym, peak), build,
+                    **options)
+    return run_model(packet) if model else packet
