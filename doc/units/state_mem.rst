@@ -41,8 +41,9 @@ Writes
 ------
 
 A write presented in cycle t is registered and reaches the RAM in cycle t + 1.
-It is dropped when ``bank.squash`` of its bank is set in cycle t.
+It is dropped when ``bank.squash`` of its bank is set in cycle t, or when its bank is in the ``BANK_DRAINING`` state in cycle t.
 A dropped write changes nothing in either bank.
+The second case is a protocol fault that the checker reports, and the drop keeps the packet under detection intact.
 
 Every word-1 write, written or dropped, makes one retire event in cycle t + 1.
 
@@ -60,7 +61,7 @@ Every word-1 write, written or dropped, makes one retire event in cycle t + 1.
    * - ``retire_ill``
      - ``wr.ill`` of cycle t
    * - ``retire_dropped``
-     - ``bank.squash[wr.bank]`` of cycle t
+     - ``bank.squash[wr.bank]`` of cycle t (a drop in a draining bank is not flagged)
 
 A read request presented in the retire cycle or later returns the new word.
 Word-0 writes make no event, and the memory does not check that word 0 came first.
