@@ -412,7 +412,9 @@ Exactly one of the two bits is set by every abort write.
 ABORT.PRE acts when the named packet is the one whose channel stream ingest is receiving, from its start up to ingest's last channel beat of the packet (``chan_done``).
 Ingest discards the packet's remaining channel beats by count and issues no further subcarrier of the packet, and the bank drops the writes of its subcarriers still in flight.
 Ingest still reports the packet's last channel beat (``chan_done``) when it discards it.
-The bank stays filling while it drops writes and goes free once the packet's channel stream is complete and no subcarrier of its remains in flight, counted from ingest's issues and the state memory's retirements.
+The bank stays filling while it drops writes.
+It goes free once the packet's channel stream is complete, no subcarrier of the packet remains in flight (counted from ingest's issues and the state memory's retirements) and at least 16 cycles have passed since the abort.
+The 16 cycles cover a subcarrier that ingest had already sent on its way when the abort arrived.
 The packet stays in the detection order as a drain.
 
 ABORT.DET acts in two ways.

@@ -46,6 +46,14 @@ module gmd_job_banks
     output logic        [BANKS-1:0] squash
 );
 
+  // A subcarrier that ingest emitted just before an ABORT.PRE can still issue some cycles
+  // later, after the packet's last beat and with nothing counted in flight. We hold the
+  // squash for two subcarrier periods so that such a late issue is counted before the bank
+  // can go free.
+  localparam int unsigned SQUASH_HOLD = 2 * SC_PERIOD;
+  localparam int unsigned HOLD_W = $clog2(SQUASH_HOLD + 1);
+
+  logic [  HOLD_W-1:0] squash_age  [BANKS];
   logic [SC_CNT_W-1:0] inflight    [BANKS];
   logic [   BANKS-1:0] input_done;
   logic [   BANKS-1:0] discard;
@@ -64,6 +72,7 @@ module gmd_job_banks
         discard[b]    <= 1'b0;
         input_done[b] <= 1'b0;
         inflight[b]   <= '0;
+        squash_age[b] <= '0;
         linked[b]     <= 1'b0;
       end
     end else begin
@@ -77,7 +86,12 @@ module gmd_job_banks
 
         inflight[b] <= inflight[b] + SC_CNT_W'(issue_here) - SC_CNT_W'(retire_here);
         if (discard_set && (discard_bank == b[0])) discard[b] <= 1'b1;
-        if (squash_set && (input_bank == b[0])) squash[b] <= 1'b1;
+        if (squash_set && (input_bank == b[0])) begin
+          squash[b]     <= 1'b1;
+          squash_age[b] <= '0;
+        end else if (squash[b] && (squash_age[b] != HOLD_W'(SQUASH_HOLD))) begin
+          squash_age[b] <= squash_age[b] + 1'b1;
+        end
         if (chan_done && (input_bank == b[0])) input_done[b] <= 1'b1;
         if (entry_retire && (linked_entry[b] == entry_retired)) linked[b] <= 1'b0;
 
@@ -93,9 +107,8 @@ module gmd_job_banks
           end
           BANK_FILLING: begin
             if (squash[b]) begin
-              // Wait for the last in-flight subcarrier and for ingest to discard the
-              // packet's remaining beats, or a late write would land in the next packet.
-              if (input_done[b] && (inflight[b] == '0) && !issue_here) begin
+              if (input_done[b] && (inflight[b] == '0) && !issue_here &&
+                  (squash_age[b] == HOLD_W'(SQUASH_HOLD))) begin
                 state[b]  <= BANK_FREE;
                 squash[b] <= 1'b0;
                 linked[b] <= 1'b0;
