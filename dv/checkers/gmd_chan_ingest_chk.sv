@@ -1,0 +1,60 @@
+// Channel handshake and row emission rules of gmd_chan_ingest, bound to every instance.
+module gmd_chan_ingest_chk
+  import gmd_pkg::*;
+#(
+    parameter  int unsigned NUM_RX = 8,
+    localparam int unsigned ROW_W  = $clog2(NUM_RX)
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 s_axis_chan_tvalid,
+    input logic                 s_axis_chan_tready,
+    input logic                 head_valid,
+    input logic                 pkt_active,
+    input logic                 start,
+    input logic                 noise_ready,
+    input logic                 row_valid,
+    input logic     [ROW_W-1:0] row_index,
+    input logic                 row_last,
+    input pre_tag_t             row_tag,
+    input logic                 sc_issue,
+    input logic     [      1:0] slot_busy,
+    input logic     [      1:0] slot_ready
+);
+
+  logic first_row;
+
+  assign first_row = row_valid && row_index == '0;
+
+  // CHANNEL HANDSHAKE
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready);
+  beat_is_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_chan_tvalid && s_axis_chan_tready |-> head_valid || pkt_active);
+  start_after_noise :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> noise_ready);
+
+  // ROW EMISSION
+  rows_start_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !$past(row_valid && !row_last) |-> row_index == '0);
+  rows_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !row_last |=> row_valid && row_index == $past(
+      row_index
+  ) + 1'b1 && row_tag == $past(
+      row_tag
+  ));
+  last_on_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> row_last == (row_index == ROW_W'(NUM_RX - 1)));
+  subcarrier_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) first_row |=> !first_row [* (SC_PERIOD - 1)]);
+  issue_with_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_issue == first_row);
+
+  // SLOTS
+  ready_implies_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_ready & ~slot_busy) == '0);
+
+endmodule
+
+bind gmd_chan_ingest gmd_chan_ingest_chk #(.NUM_RX(NUM_RX)) u_chan_ingest_chk (.*);
