@@ -1,0 +1,239 @@
+LDL^H core and inverse post-processing
+=====================================
+
+The LDL^H core ``gmd_ldl_core`` inverts one 4x4 Hermitian positive-definite matrix in block floating point.
+It is a plain pipeline with a fixed latency and no stall, and the inverter issues at most one request every 4 cycles.
+We factor A = U^H D U with U unit upper triangular by fraction-free elimination, so the loop from one pivot to the next holds no reciprocal.
+The reciprocals of the pivots, U, V = U^-1 and A^-1 = V D^-1 V^H are formed after the factorization, without a loop.
+
+The post-processing unit ``gmd_inv_post`` turns diag(P^-1) into each stream's bias and SINR and sorts the streams into the V-BLAST order with ``gmd_sort_net``.
+Both units share the Newton-Raphson reciprocal ``gmd_recip``.
+
+Conventions
+-----------
+
+All quantities below are integers unless stated.
+A complex value is worked on per component and c* is its conjugate.
+We use these helpers:
+
+* rnd(v, s) = floor((v + 2^(s-1)) / 2^s) for s > 0 and v x 2^(-s) for s <= 0, so ties go toward plus infinity,
+* sat_n(v) clamps v to [-2^(n-1), 2^(n-1) - 1],
+* bitlen(u) is the number of bits of u >= 0 (bitlen(0) = 0, bitlen(1) = 1),
+* mag(c) = c for c >= 0 and -c - 1 for c < 0, and OR is the bitwise OR over a set of mag values.
+
+The block floating point of the inverter applies at the ports: an entry with mantissa m and matrix exponent x has the value m x 2^(x - 22).
+
+Parameters
+----------
+
+The widths are constants in ``gmd_ldl_pkg`` and may change after the word-length study.
+The values below are the current ones, and every formula is written in terms of the names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - ``MW``
+     - 24
+     - request and response mantissa (``INV_MANT_W``)
+   * - ``S_W``
+     - 32
+     - signed component of the working matrix, normalized to bitlen 30 = ``S_W`` - 2
+   * - ``LAM_W``
+     - 40
+     - unsigned working lambda
+   * - ``RW``
+     - 26
+     - pivot reciprocal, U1.25
+   * - ``GW``, ``DW``
+     - 25, 25
+     - mantissas of the scale Gamma and of the pivot reciprocal delta
+   * - ``VW``, ``VF``
+     - 40, 22
+     - signed components of U and V, 22 fraction bits
+   * - ``ZW``, ``ZH``
+     - 36, 10
+     - signed components of the inverse and the headroom above the largest pivot reciprocal
+   * - ``ZT``
+     - 24
+     - ``ZW`` - 2 - ``ZH``, the bit length given to the largest pivot reciprocal
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``
+     - input
+     - clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low, clears the valid pipeline
+   * - ``ldl``
+     - ``gmd_ldl_if.core``
+     - request and response, fields as in ``rtl/if/gmd_ldl_if.sv``
+
+Every request is answered exactly L_ldl = 48 cycles later: when ``req_valid`` is high in cycle T, ``rsp_valid`` is high in cycle T + 48 with the response and ``req_tag``.
+The core accepts a request in every cycle, but the interface contract is at least 4 cycles between requests and the checker ``gmd_ldl_core_chk`` asserts it.
+
+Request
+-------
+
+The request carries the upper triangle a_ik (i <= k, row-major, entry e of ``req_a`` is the e-th pair in that order), the exponent x, lambda_mant L (unsigned, at the exponent x), the pad mask and ill_shift.
+The imaginary parts of a_ii are taken as zero.
+The matrix must be positive definite for the result to be meaningful, but every input gives the defined output below.
+
+Factorization
+-------------
+
+The working matrix starts as S^(0) = a, with Lambda_0 = L, Gamma_0 = (g_0, gamma_0) = (2^(GW-1), -(GW-1)).
+Step j, for j = 0 to 3 in order, works on S^(j):
+
+1. The raw pivot is pi_j = Re S^(j)_jj.
+2. Unpadded streams (``req_pad[j]`` = 0) are flagged when pi_j < Lambda_j x 2^ill_shift.
+3. The pivot is p_j = max(pi_j, 1) for a padded stream and max(pi_j, min(Lambda_j, 2^(S_W - 2)), 1) otherwise.
+4. Row j is kept: w_jk = S^(j)_jk for k > j.
+5. For j < 3 and every j < i <= k <= 3, R_ik = p_j S^(j)_ik - (S^(j)_ji)* S^(j)_jk, exact.
+6. With U the OR of mag over the real and imaginary parts of every R_ik of step 5, sigma_j = bitlen(U) - (S_W - 2), or 0 when U = 0.
+7. S^(j+1)_ik = rnd(R_ik, sigma_j) per component for j < i <= k, and Lambda_(j+1) = min(rnd(p_j Lambda_j, sigma_j), 2^LAM_W - 1).
+8. With P = g_j p_j and b = bitlen(P), Gamma_(j+1) = (floor(P / 2^(b - GW)), gamma_j + b - GW - sigma_j).
+
+Entries of S^(j+1) outside rows and columns j+1 to 3 are not used again.
+The diagonal of every S^(j) stays real, since the imaginary parts of a_ii are zero.
+``rsp_ill`` is set when any stream was flagged in step 2, and padded pivots are never flagged or clamped (the guard at 1 only keeps a broken padded input finite).
+
+In exact arithmetic S^(j) is the Schur complement after j eliminations times Gamma_j = g_j 2^gamma_j, so the true pivot is d_j = p_j / Gamma_j.
+Lambda_j is lambda at the same scale, and the comparison in steps 2 and 3 is the comparison of d_j with lambda.
+
+Reciprocals and U
+-----------------
+
+For each j, with beta_j = bitlen(p_j), the reciprocal Y_j = recip(p_j x 2^(31 - beta_j)) of ``gmd_recip`` with ``IN_W`` = 31 and ``OUT_W`` = ``RW`` approximates 2^(beta_j + RW - 1) / p_j.
+
+* The pivot reciprocal delta_j = 1 / d_j is (Delta_j, epsilon_j): with Q = g_j Y_j and b = bitlen(Q), Delta_j = floor(Q / 2^(b - DW)) and epsilon_j = gamma_j - beta_j - (RW - 1) + b - DW, so delta_j = Delta_j 2^epsilon_j.
+* For j < k, u_jk = sat_VW(rnd(w_jk Y_j, beta_j + RW - 1 - VF)) per component, so U = u 2^-VF.
+
+Inverse of U
+------------
+
+V is unit upper triangular, V_jj = 2^VF, and its strict upper triangle is
+
+* v_01 = sat_VW(-u_01), v_12 = sat_VW(-u_12), v_23 = sat_VW(-u_23),
+* v_jk = sat_VW(rnd(-u_jk 2^VF - sum over m = j+1 to k-1 of v_jm u_mk, VF)) for (j, k) = (0, 2), (1, 3) and (0, 3), with exact complex products.
+
+Inverse
+-------
+
+With epsilon_max the largest epsilon_j, the inverse is formed at the weight 2^zeta, zeta = epsilon_max + DW - ZT, in two steps:
+
+1. a_jm = sat_ZW(rnd(V_jm Delta_m, VF + DW - ZT + epsilon_max - epsilon_m)) per component for j <= m (this is V D^-1),
+2. z_jk = sat_ZW(rnd(sum over m = k to 3 of a_jm (V_km)*, VF)) per component for j <= k, with exact complex products.
+
+The diagonal z_jj is real, and its imaginary part is returned as 0.
+The largest pivot reciprocal lands at bit length ``ZT``, which leaves ``ZH`` bits for entries of A^-1 above it (the largest such ratio seen on the study channels is below 2^7).
+
+Response
+--------
+
+The 20 components of z (the ten upper entries, diagonal imaginary parts zero) are normalized as the inverter normalizes its results, with the weight t = zeta + 22 - x:
+
+* U is the OR of mag over the 20 components and p = bitlen(U),
+* when every component is zero, every mantissa is 0 and ``rsp_exp`` = -128,
+* otherwise, with r = p - 22, the mantissa is rnd(z, r) and ``rsp_exp`` is t + p clamped to [-128, 127].
+
+``rsp_inv`` holds the mantissas in the order of ``req_a``.
+
+Reciprocal
+----------
+
+``gmd_recip`` takes x with ``IN_W`` bits and its top bit set (value x / 2^IN_W in [0.5, 1)) and returns Y with ``OUT_W`` bits (value Y / 2^(OUT_W - 1), U1.(OUT_W - 1)) after 13 cycles.
+It uses no divide.
+
+The seed comes from a 64-entry constant table indexed by the 6 bits below the top bit, i = floor(x / 2^(IN_W - 7)) - 64:
+
+* seed_i = floor(2^17 / (129 + 2 i) + 1/2), 10 bits, U1.9 (seed_0 = 1016, seed_1 = 1001, seed_63 = 514).
+
+Two Newton-Raphson iterations y' = y (2 - x y) follow, each on an input y with A bits (U1.(A - 1)), with B fraction bits for the error term and an output of A' bits:
+
+1. e = rnd(x y, IN_W + A - 1 - B),
+2. f = 2^(B+1) - e,
+3. y' = min(rnd(y f, B + A - A'), 2^A' - 1).
+
+The first iteration has A = 10, B = 20, A' = 20, and the second A = 20, B = ``OUT_W`` + 4, A' = ``OUT_W``.
+The result is within 2 LSB of 2^(IN_W + OUT_W - 1) / x for x above 2^(IN_W - 1), and 2^OUT_W - 1 for x = 2^(IN_W - 1).
+
+Post-processing
+---------------
+
+``gmd_inv_post`` takes one subcarrier per cycle and answers 22 cycles later with its tag.
+Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m_k 2^(x_k - 22), and lambda = L 2^-30 with L the 38-bit ``in_lambda``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - description
+   * - ``in_valid``
+     - 1
+     - one subcarrier
+   * - ``in_diag_mant``, ``in_diag_exp``
+     - ``NUM_STREAMS`` x 24, ``NUM_STREAMS`` x 8
+     - m_k and x_k, signed
+   * - ``in_lambda``
+     - 38
+     - L, unsigned, 30 fraction bits
+   * - ``in_num_streams``
+     - 4
+     - streams in use, 1 to ``NUM_STREAMS``
+   * - ``in_tag``
+     - ``TAG_W``
+     - returned with the result
+   * - ``out_bias``, ``out_sinr``
+     - ``NUM_STREAMS`` x ``ufloat_t``
+     - beta_k and SINR_k
+   * - ``out_order``
+     - ``NUM_STREAMS`` x 3
+     - V-BLAST order, entry 0 first
+
+Bias and SINR
+~~~~~~~~~~~~~
+
+t_k = lambda [P^-1]_kk is taken with 40 fraction bits, T = floor(L m_k 2^(x_k - 12)) for m_k > 0 (a left shift when x_k > 12) and T = 0 for m_k <= 0.
+Streams k >= ``in_num_streams`` get a zero ``bias`` and ``sinr`` (mantissa and exponent 0).
+For a used stream:
+
+* T >= 2^40 (t_k >= 1): ``sinr`` and ``bias`` are zero.
+* T = 0: ``sinr`` is the largest value (mantissa 2^16 - 1, exponent 31) and ``bias`` is 1.0 (mantissa 2^15, exponent 0).
+* Otherwise, with W = 2^40 - T, beta_T = bitlen(T), beta_W = bitlen(W), the recip inputs are X_T = floor(T 2^(40 - beta_T) / 2^10) and X_W = floor(W 2^(40 - beta_W) / 2^10) with ``IN_W`` = 30, and Y_T, Y_W are their reciprocals with ``OUT_W`` = 20.
+
+  * SINR: with Q = X_W Y_T and b = bitlen(Q), the mantissa is floor(Q / 2^(b - 16)) and the exponent is b - 50 + beta_W - beta_T.
+  * Bias: the mantissa is floor(Y_W / 2^4) and the exponent is 40 - beta_W.
+
+An exponent above 31 gives the largest value and one below -32 gives zero.
+The SINR is thus (1 - t_k) / t_k and the bias 1 / (1 - t_k), each truncated.
+
+Order
+~~~~~
+
+Each stream gets a 33-bit key, and ``out_order`` lists the stream indices by ascending key, equal keys by ascending index:
+
+* a used stream with m_k > 0 has {0, x_k + bitlen(m_k) + 128 as 9 bits, m_k 2^(23 - bitlen(m_k)) as 23 bits},
+* a used stream with m_k <= 0 has 0,
+* an unused stream has 2^33 - 1.
+
+The key orders the streams by [P^-1]_kk, so unused streams follow the used ones in index order.
+``gmd_sort_net`` is an odd-even transposition network of ``NUM_STREAMS`` compare-exchange ranks, one register level each, and the index breaks ties inside it.
+
+Verification
+------------
+
+The unit tests compare every output bit with an implementation of this section in the testbench, and check the float64 residual.
+For a positive-definite request whose pivots were not clamped, max |A A^-1 - I| must stay below 2^-20 times the 2-norm condition number of A.
+A is the request's matrix and A^-1 the response, both taken exactly from their mantissas and exponents.
