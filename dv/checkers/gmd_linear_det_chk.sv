@@ -1,0 +1,67 @@
+// Interface timing of gmd_linear_det, bound to every instance.
+module gmd_linear_det_chk
+  import gmd_pkg::*;
+#(
+    parameter int unsigned LATENCY = 9
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input logic     in_valid,
+    input logic     in_half,
+    input vec_tag_t in_tag,
+    input logic     out_valid,
+    input logic     out_half,
+    input logic     out_ill,
+    input vec_tag_t out_tag
+);
+
+  localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
+
+  logic [COUNT_W-1:0] since_reset;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HALF ORDER
+  in_half_one_follows :
+  assert property (in_valid && !in_half |=> in_valid && in_half);
+  in_half_zero_leads :
+  assert property (in_valid && in_half |-> $past(in_valid && !in_half));
+  out_half_one_follows :
+  assert property (out_valid && !out_half |=> out_valid && out_half);
+  out_half_zero_leads :
+  assert property (out_valid && out_half |-> $past(out_valid && !out_half));
+
+  // FIXED LATENCY
+  // The pipeline is empty for LATENCY cycles after reset, whatever was presented before it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != COUNT_W'(LATENCY)) since_reset <= since_reset + 1'b1;
+  end
+
+  out_valid_delay :
+  assert property (out_valid == (since_reset == COUNT_W'(LATENCY) && $past(in_valid, LATENCY)));
+  out_half_delay :
+  assert property (out_valid |-> out_half == $past(in_half, LATENCY));
+  out_tag_delay :
+  assert property (out_valid |-> out_tag == $past(in_tag, LATENCY));
+
+  // ILL ON BOTH HALVES
+  out_ill_whole_vector :
+  assert property (out_valid && out_half |-> out_ill == $past(out_ill));
+
+endmodule
+
+bind gmd_linear_det gmd_linear_det_chk u_linear_det_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (det.valid),
+    .in_half  (det.half),
+    .in_tag   (det.tag),
+    .out_valid(est.valid),
+    .out_half (est.half),
+    .out_ill  (est.ill),
+    .out_tag  (est.tag)
+);

@@ -1,0 +1,219 @@
+// Max-log LLRs of one stream, from its unbiased estimate and SINR.
+module gmd_demap_stream
+  import gmd_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic signed [       EST_W-1:0]            in_est_re,
+    input  logic signed [       EST_W-1:0]            in_est_im,
+    input  ufloat_t                                   in_sinr,
+    input  logic        [             2:0]            in_axis_bits,  // 0 for a silent stream
+    input  logic        [ LLR_SCALE_W-1:0]            in_llr_scale,
+    output logic        [MAX_SYM_BITS-1:0][LLR_W-1:0] out_llr
+);
+
+  localparam int unsigned RECIP_W = 16;  // 1/k_mod, U5.11
+  localparam int unsigned GRID_PROD_W = EST_W + RECIP_W + 1;
+  localparam int unsigned GRID_SHIFT = EST_FRAC + 11 - 10;
+  localparam int unsigned Z_W = 19;  // grid value, Q9.10
+  localparam int unsigned Z_FRAC = 10;
+  localparam int unsigned LEVEL_W = 7;
+  localparam int unsigned GAIN_W = 2 * FMANT_W;
+  localparam int unsigned SCALE_W = FMANT_W + LLR_SCALE_W;
+  localparam int unsigned COUNT_W = $clog2(SCALE_W) + 1;
+  localparam int unsigned WEIGHT_W = 16;
+  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned OFFSET_W = Z_W + 2;  // 2Z - 1024 (a0 + a1)
+  localparam int unsigned METRIC_W = OFFSET_W + LEVEL_W - 1;
+  localparam int unsigned PRODUCT_W = METRIC_W + WEIGHT_W;
+
+  typedef enum logic {
+    AXIS_I = 1'b0,
+    AXIS_Q = 1'b1
+  } axis_e;
+
+  // CONSTANT TABLES
+  function automatic logic [RECIP_W-1:0] recip_kmod(input logic [2:0] axis_bits);
+    case (axis_bits)
+      3'd1: return 16'd2896;
+      3'd2: return 16'd6476;
+      3'd3: return 16'd13273;
+      3'd4: return 16'd26703;
+      3'd5: return 16'd53484;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [FMANT_W-1:0] kmod_sq_mant(input logic [2:0] axis_bits);
+    case (axis_bits)
+      3'd1: return 16'd32768;
+      3'd2: return 16'd52429;
+      3'd3: return 16'd49932;
+      3'd4: return 16'd49345;
+      3'd5: return 16'd49200;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic signed [FEXP_W-1:0] kmod_sq_exp(input logic [2:0] axis_bits);
+    case (axis_bits)
+      3'd1: return -6'sd16;
+      3'd2: return -6'sd19;
+      3'd3: return -6'sd21;
+      3'd4: return -6'sd23;
+      3'd5: return -6'sd25;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] leading_zeros(input logic [SCALE_W-1:0] value);
+    for (int b = SCALE_W - 1; b >= 0; b--) begin
+      if (value[b]) return COUNT_W'(SCALE_W - 1 - b);
+    end
+    return COUNT_W'(SCALE_W);
+  endfunction
+
+  logic        [            2:0] axis_bits_q  [         2:5];
+  logic signed [     FEXP_W-1:0] sinr_exp_q   [         2:4];
+  logic        [LLR_SCALE_W-1:0] llr_scale_q;
+
+  logic signed [GRID_PROD_W-1:0] grid_prod_re;
+  logic signed [GRID_PROD_W-1:0] grid_prod_im;
+  logic        [    FMANT_W-1:0] gain;
+
+  logic signed [        Z_W-1:0] z_re;
+  logic signed [        Z_W-1:0] z_im;
+  logic        [    SCALE_W-1:0] scale;
+
+  logic        [    SCALE_W-1:0] scale_q;
+  logic        [    COUNT_W-1:0] zeros;
+
+  logic        [   WEIGHT_W-1:0] weight_q     [         5:7];
+  logic signed [    SHIFT_W-1:0] shift_q      [         5:8];
+
+  logic signed [        Z_W-1:0] axis_z       [           2];
+  logic signed [    LEVEL_W-1:0] axis_diff    [           2] [MAX_AXIS_BITS];
+  logic signed [    LEVEL_W-1:0] axis_sum     [           2] [MAX_AXIS_BITS];
+
+  logic signed [    LEVEL_W-1:0] lane_diff    [MAX_SYM_BITS];
+  logic signed [   OFFSET_W-1:0] lane_offset  [MAX_SYM_BITS];
+  logic signed [   METRIC_W-1:0] metric       [MAX_SYM_BITS];
+  logic signed [  PRODUCT_W-1:0] product      [MAX_SYM_BITS];
+
+  // SIDEBAND DELAY
+  always_ff @(posedge clk) begin
+    axis_bits_q[2] <= in_axis_bits;
+    sinr_exp_q[2]  <= in_sinr.exp;
+    llr_scale_q    <= in_llr_scale;
+    for (int stage = 3; stage <= 5; stage++) axis_bits_q[stage] <= axis_bits_q[stage-1];
+    for (int stage = 3; stage <= 4; stage++) sinr_exp_q[stage] <= sinr_exp_q[stage-1];
+  end
+
+  // GRID AND GAIN PRODUCTS
+  always_ff @(posedge clk) begin
+    grid_prod_re <= in_est_re * $signed({1'b0, recip_kmod(in_axis_bits)});
+    grid_prod_im <= in_est_im * $signed({1'b0, recip_kmod(in_axis_bits)});
+    gain <= FMANT_W'((GAIN_W'(in_sinr.mant) * GAIN_W'(kmod_sq_mant(in_axis_bits))) >> FMANT_W);
+  end
+
+  // GRID ROUNDING AND LLR SCALE
+  always_ff @(posedge clk) begin
+    z_re  <= Z_W'((grid_prod_re + GRID_PROD_W'(2 ** (GRID_SHIFT - 1))) >>> GRID_SHIFT);
+    z_im  <= Z_W'((grid_prod_im + GRID_PROD_W'(2 ** (GRID_SHIFT - 1))) >>> GRID_SHIFT);
+    scale <= gain * llr_scale_q;
+  end
+
+  // NEAREST LEVELS
+  gmd_demap_axis #(
+      .Z_W    (Z_W),
+      .Z_FRAC (Z_FRAC),
+      .LEVEL_W(LEVEL_W)
+  ) u_axis_i (
+      .clk         (clk),
+      .in_z        (z_re),
+      .in_axis_bits(axis_bits_q[3]),
+      .out_z       (axis_z[AXIS_I]),
+      .out_diff    (axis_diff[AXIS_I]),
+      .out_sum     (axis_sum[AXIS_I])
+  );
+
+  gmd_demap_axis #(
+      .Z_W    (Z_W),
+      .Z_FRAC (Z_FRAC),
+      .LEVEL_W(LEVEL_W)
+  ) u_axis_q (
+      .clk         (clk),
+      .in_z        (z_im),
+      .in_axis_bits(axis_bits_q[3]),
+      .out_z       (axis_z[AXIS_Q]),
+      .out_diff    (axis_diff[AXIS_Q]),
+      .out_sum     (axis_sum[AXIS_Q])
+  );
+
+  // SCALE NORMALIZATION
+  always_ff @(posedge clk) begin
+    scale_q <= scale;
+    zeros   <= leading_zeros(scale);
+  end
+
+  always_ff @(posedge clk) begin
+    weight_q[5] <= WEIGHT_W'((scale_q << zeros) >> (SCALE_W - WEIGHT_W));
+    shift_q[5] <= SHIFT_W'(sinr_exp_q[4]) + SHIFT_W'(kmod_sq_exp(
+        axis_bits_q[4]
+    )) - SHIFT_W'(zeros) - SHIFT_W'(5);
+    for (int stage = 6; stage <= 7; stage++) weight_q[stage] <= weight_q[stage-1];
+    for (int stage = 6; stage <= 8; stage++) shift_q[stage] <= shift_q[stage-1];
+  end
+
+  // LANE ROUTING
+  // Lane j carries I-axis bit c-1-j, then Q-axis bit 2c-1-j. A zero difference silences
+  // the lanes past 2c and a silent stream, because every later stage keeps zero at zero.
+  for (genvar j = 0; j < MAX_SYM_BITS; j++) begin : g_lane
+    logic                      used;
+    axis_e                     axis;
+    logic        [        2:0] bit_index;
+    logic signed [LEVEL_W-1:0] diff;
+    logic signed [LEVEL_W-1:0] sum;
+    logic signed [    Z_W-1:0] z;
+
+    always_comb begin
+      used      = 1'b1;
+      axis      = AXIS_I;
+      bit_index = '0;
+      if (j < int'(axis_bits_q[5])) begin
+        bit_index = 3'(int'(axis_bits_q[5]) - 1 - j);
+      end else if (j < 2 * int'(axis_bits_q[5])) begin
+        axis      = AXIS_Q;
+        bit_index = 3'(2 * int'(axis_bits_q[5]) - 1 - j);
+      end else begin
+        used = 1'b0;
+      end
+      diff = axis_diff[axis][bit_index];
+      sum  = axis_sum[axis][bit_index];
+      z    = axis_z[axis];
+    end
+
+    always_ff @(posedge clk) begin
+      lane_diff[j]   <= used ? diff : '0;
+      lane_offset[j] <= (OFFSET_W'(z) <<< 1) - (OFFSET_W'(sum) <<< Z_FRAC);
+    end
+
+    // METRIC AND SCALE PRODUCTS
+    always_ff @(posedge clk) begin
+      metric[j]  <= lane_diff[j] * lane_offset[j];
+      product[j] <= metric[j] * $signed({1'b0, weight_q[7]});
+    end
+
+    gmd_lindet_round #(
+        .IN_W     (PRODUCT_W),
+        .OUT_W    (LLR_W),
+        .SHIFT_W  (SHIFT_W),
+        .SYMMETRIC(1'b1)
+    ) u_round (
+        .clk      (clk),
+        .in_value (product[j]),
+        .in_shift (shift_q[8]),
+        .out_value(out_llr[j])
+    );
+  end
+
+endmodule
