@@ -270,35 +270,51 @@ Each entry belongs to a different subcarrier.
      - E
      -
 
-A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl cycles after its request.
-Every operation starts at the first cycle of its phase at which its operands are available, which gives these offsets from the A request (T = 0):
+A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl = 48 cycles after its request.
+The post-processing answers 22 cycles after its input.
+Every operation starts at the first cycle of its phase at which its operands are available, and the G products wait one more period so that the bias and SINR of the subcarrier are ready when its words are written.
+This gives these offsets from the A request (T = 0):
 
 .. list-table::
    :header-rows: 1
 
    * - operation
      - start
+     - with L_ldl = 48
    * - X
      - T_X, the first cycle at or after L_ldl + 1 with phase 1
+     - 49
    * - XB, E
      - T_X + 7, T_X + 14
+     - 56, 63
    * - E request
      - T_X + 27
+     - 76
    * - Y
      - T_Y, the first cycle at or after T_X + 28 + L_ldl with phase 5
+     - 125
    * - Z, F
      - T_Y + 7, T_Y + 14
+     - 132, 139
+   * - post-processing input
+     - T_Y + 21
+     - 146
    * - G products
-     - T_Y + 21, 22, 25 and 26
+     - T_Y + 29, 30, 33 and 34
+     - 154, 155, 158, 159
    * - G adds
-     - T_Y + 28, 29, 32 and 33
+     - T_Y + 36, 37, 40 and 41
+     - 161, 162, 165, 166
    * - word 0 and word 1 written
-     - T_W and T_W + 4, with T_W = T_Y + 39
+     - T_W = T_Y + 47 and T_W + 4
+     - 172, 176
 
-In the small build the G products start at T_G, the first cycle at or after L_ldl + 1 with phase 2, on both multiply units (antenna blocks 0 and 1), and T_W = T_G + 11.
+With four streams or fewer, the post-processing input is at L_ldl + 1 and the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 14 with phase 2 (66).
+The words are written at T_W = T_G + 11 (77) and T_W + 4.
 
 Latency
 -------
 
-A subcarrier whose ``gram.valid`` is at cycle a has its A request at the first cycle at or after a + 5 with phase 0, so it waits 5 to 12 cycles.
+A subcarrier whose ``gram.valid`` is at cycle a has its A request at the first cycle at or after a + 6 with phase 0, so it waits 6 to 13 cycles.
 The inverter's share of L_pre runs from ``gram.valid`` to the word 1 write and is the wait plus T_W + 4.
+That is 182 to 189 cycles in the large build and 87 to 94 cycles with four streams or fewer.

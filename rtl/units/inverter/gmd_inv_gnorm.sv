@@ -1,0 +1,92 @@
+// Row normalization of four rows of G to Q1.15 mantissas with one exponent per row.
+module gmd_inv_gnorm
+  import gmd_pkg::*;
+  import gmd_inv_pkg::*;
+#(
+    parameter int unsigned GROUPS = 2  // antenna blocks
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           in_en,
+    input  cmat_t [GROUPS-1:0]                             in_block,
+    input  mexp_t [GROUPS-1:0]                             in_x,
+    input  logic  [ EXP_W-1:0]                             in_e,
+    output logic                                           out_en,
+    output logic  [   DIM-1:0][DIM*GROUPS-1:0][CPLX_W-1:0] out_g,
+    output logic  [   DIM-1:0][   G_EXP_W-1:0]             out_exp
+);
+
+  localparam int unsigned ROW_COMPS = 2 * DIM * GROUPS;
+  localparam int unsigned SHIFT_W = $clog2(ALIGN_MAX + 1);
+
+  // ALIGNMENT
+  mexp_t x_max;
+
+  always_comb begin
+    x_max = in_x[0];
+    for (int unsigned g = 1; g < GROUPS; g++) begin
+      if (in_x[g] > x_max) x_max = in_x[g];
+    end
+  end
+
+  logic    [DIM-1:0][ROW_COMPS-1:0][INV_MANT_W-1:0] aligned_q;
+  weight_t                                          weight_q;
+  logic                                             en_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) en_q <= 1'b0;
+    else en_q <= in_en;
+  end
+
+  logic [GROUPS-1:0][SHIFT_W-1:0] shift;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      logic [INV_EXP_W:0] gap;
+      gap = (INV_EXP_W + 1)'(x_max) - (INV_EXP_W + 1)'(in_x[g]);
+      shift[g] = (int'(gap) > ALIGN_MAX) ? SHIFT_W'(ALIGN_MAX) : SHIFT_W'(gap);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_en) begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        for (int unsigned r = 0; r < DIM; r++) begin
+          for (int unsigned c = 0; c < DIM; c++) begin
+            aligned_q[r][2*(DIM*g+c)]   <= in_block[g][mat_index(r, c)].re >>> shift[g];
+            aligned_q[r][2*(DIM*g+c)+1] <= in_block[g][mat_index(r, c)].im >>> shift[g];
+          end
+        end
+      end
+      weight_q <= weight_t'(x_max) - weight_t'(INV_FRAC) + weight_t'(in_e);
+    end
+  end
+
+  // ROW NORMALIZATION
+  logic [DIM-1:0] row_en;
+
+  for (genvar r = 0; r < DIM; r++) begin : g_row
+    gmd_cmat_norm #(
+        .N     (ROW_COMPS),
+        .IN_W  (INV_MANT_W),
+        .OUT_W (G_MANT_W),
+        .TARGET(G_MANT_W - 1),
+        .X_W   (G_EXP_W),
+        .X_MIN (-(2 ** (G_EXP_W - 1))),
+        .X_MAX (2 ** (G_EXP_W - 1) - 1),
+        .X_ZERO(0)
+    ) u_norm (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_en    (en_q),
+        .in_comp  (aligned_q[r]),
+        .in_weight(weight_q),
+        .out_en   (row_en[r]),
+        .out_mant (out_g[r]),
+        .out_x    (out_exp[r])
+    );
+  end
+
+  assign out_en = &row_en;
+
+endmodule

@@ -1,0 +1,199 @@
+// Schedule and datapath of the one-call inversion and of G for builds of up to four streams.
+module gmd_inv_single
+  import gmd_pkg::*;
+  import gmd_inv_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 4
+) (
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic            [    PHASE_W-1:0]                              phase,
+    // launch from the front end
+    input  logic                                                           launch,
+    input  cupper_t                                                        a_upper,
+    input  mexp_t                                                          a_x,
+    input  logic            [ INV_MANT_W-1:0]                              a_lambda,
+    input  pre_tag_t                                                       tag,
+    // LDL^H core
+           gmd_ldl_if.sched                                                ldl,
+    // row delay line
+    output logic                                                           h_rd_en,
+    output logic                                                           h_rd_bank,
+    output logic            [       SC_W-1:0]                              h_rd_sc,
+    input  logic            [        DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
+    // row normalization
+    output logic                                                           gn_en,
+    output cmat_t                                                          gn_block,
+    output mexp_t                                                          gn_x,
+    output logic            [      EXP_W-1:0]                              gn_e,
+    // post-processing
+    output logic                                                           post_valid,
+    output logic            [NUM_STREAMS-1:0][ INV_MANT_W-1:0]             post_diag_mant,
+    output logic            [NUM_STREAMS-1:0][  INV_EXP_W-1:0]             post_diag_exp,
+    output pre_tag_t                                                       post_tag,
+    // state word strobe, one cycle before the write
+    output logic                                                           wr_en,
+    output logic                                                           wr_word,
+    output pre_tag_t                                                       wr_tag,
+    output logic                                                           wr_ill
+);
+
+  // OFFSETS FROM THE A REQUEST
+  localparam int unsigned L = LDL_LATENCY;
+  localparam int unsigned T_A_RSP = L;
+  localparam int unsigned T_POST = L + 1;
+  localparam int unsigned T_G = t_g_single(L);
+  localparam int unsigned T_G_OUT = T_G + MUL_LATENCY;
+  localparam int unsigned T_WORD = t_word(L, 1'b0) - 1;
+  localparam int unsigned STAGES = (T_WORD + 4) / PERIOD + 1;
+  localparam int SLOT = int'(PERIOD);
+
+  function automatic logic [PHASE_W-1:0] phase_of(input int offset);
+    return PHASE_W'((offset + SLOT) % SLOT);
+  endfunction
+
+  function automatic int unsigned lag(input int written, input int used);
+    return 1 + (used - 2 - written) / SLOT;
+  endfunction
+
+  // PER-SUBCARRIER PIPES
+  logic     [STAGES-1:0] live;
+  logic     [STAGES-1:0] ill;
+  logic     [STAGES-1:0] ill_next;
+  pre_tag_t              tags     [STAGES];
+  logic                  shift;
+
+  assign shift = (phase == phase_of(-1));
+
+  always_comb begin
+    ill_next = ill;
+    ill_next[T_A_RSP/PERIOD] = ill_next[T_A_RSP/PERIOD] |
+        (ldl.rsp_valid && ldl.rsp_ill && (phase == phase_of(T_A_RSP)));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      ill  <= '0;
+    end else if (shift) begin
+      live <= {live[STAGES-2:0], launch};
+      ill  <= {ill_next[STAGES-2:0], 1'b0};
+    end else begin
+      ill <= ill_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shift) begin
+      tags[0] <= tag;
+      for (int unsigned k = 1; k < STAGES; k++) tags[k] <= tags[k-1];
+    end
+  end
+
+  function automatic logic due(input int unsigned offset);
+    return (phase == phase_of(offset)) && live[offset/PERIOD];
+  endfunction
+
+  // CORE REQUEST AND RESPONSE
+  function automatic logic [DIM-1:0] pad_mask(input logic [STREAM_CNT_W-1:0] num_streams);
+    logic [DIM-1:0] mask;
+    for (int unsigned i = 0; i < DIM; i++) mask[i] = (i >= num_streams);
+    return mask;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ldl.req_valid <= 1'b0;
+    else ldl.req_valid <= shift && launch;
+  end
+
+  always_ff @(posedge clk) begin
+    if (shift) begin
+      ldl.req_a           <= a_upper;
+      ldl.req_exp         <= a_x;
+      ldl.req_lambda_mant <= a_lambda;
+      ldl.req_pad         <= pad_mask(tag.num_streams);
+      ldl.req_ill_shift   <= tag.ill_shift;
+      ldl.req_tag         <= {1'b0, tag.sc};
+    end
+  end
+
+  cupper_t a_inv;
+  mexp_t   a_inv_x;
+  cupper_t a_inv_ring;
+  mexp_t   a_inv_ring_x;
+
+  always_ff @(posedge clk) begin
+    if (phase == phase_of(T_A_RSP)) begin
+      a_inv   <= ldl.rsp_inv;
+      a_inv_x <= ldl.rsp_exp;
+    end
+  end
+
+  // A^-1 waits for the post-processing, which is slower than the G path.
+  gmd_inv_mdelay #(
+      .WIDTH($bits(cupper_t) + INV_EXP_W),
+      .LAG  (lag(T_A_RSP + 1, T_G))
+  ) u_a_inv_delay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (phase == phase_of(T_A_RSP + 1)),
+      .wr_data({a_inv, a_inv_x}),
+      .rd_en  (phase == phase_of(T_G - 1)),
+      .rd_data({a_inv_ring, a_inv_ring_x})
+  );
+
+  // G = A^-1 Q
+  localparam int unsigned Q_SHIFT = INV_FRAC - (IQ_W - 1);
+
+  cmat_t q;
+
+  always_comb begin
+    q = '0;
+    for (int unsigned i = 0; i < DIM; i++) begin
+      for (int unsigned j = 0; j < DIM; j++) begin
+        if (i < NUM_STREAMS) begin
+          q[mat_index(i, j)].re = mant_t'($signed(h_rows[j][i][IQ_W-1:0])) <<< Q_SHIFT;
+          q[mat_index(i, j)].im = mant_t'($signed(h_rows[j][i][CPLX_W-1:IQ_W])) <<< Q_SHIFT;
+        end
+      end
+    end
+  end
+
+  gmd_cmat_mul u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_a     (herm_mat(a_inv_ring)),
+      .in_a_conj(herm_conj()),
+      .in_a_x   (a_inv_ring_x),
+      .in_b     (q),
+      .in_b_conj('1),
+      .in_b_x   ('0),
+      .out_mat  (gn_block),
+      .out_x    (gn_x)
+  );
+
+  assign h_rd_en   = (phase == phase_of(T_G - 1));
+  assign h_rd_bank = tags[(T_G-1)/PERIOD].bank;
+  assign h_rd_sc   = tags[(T_G-1)/PERIOD].sc;
+  assign gn_en     = due(T_G_OUT);
+  assign gn_e      = tags[T_G_OUT/PERIOD].e;
+
+  // POST-PROCESSING FEED
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
+      post_diag_mant[k] = a_inv[upper_index(k, k, DIM)].re;
+      post_diag_exp[k]  = a_inv_x;
+    end
+  end
+
+  assign post_valid = due(T_POST);
+  assign post_tag = tags[T_POST/PERIOD];
+
+  // WORD STROBES
+  // Both words come from the same normalized rows, which hold until the next subcarrier.
+  assign wr_en = due(T_WORD) || due(T_WORD + 4);
+  assign wr_word = (phase == phase_of(T_WORD + 4));
+  assign wr_tag = wr_word ? tags[(T_WORD+4)/PERIOD] : tags[T_WORD/PERIOD];
+  assign wr_ill = wr_word ? ill[(T_WORD+4)/PERIOD] : ill[T_WORD/PERIOD];
+
+endmodule
