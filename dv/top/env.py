@@ -1,11 +1,10 @@
 """Top-level environment: clock, reset, APB, the three streams, monitors and scoreboard."""
 
 import logging
-import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -30,30 +29,20 @@ def random_gaps(rng, probability):
         yield rng.random() < probability
 
 
-def bursts(rng, busy, idle):
-    """Alternating runs of pause and flow, lengths drawn uniformly up to the given bounds."""
+def long_holds(rng, probability, hold, period=1500):
+    """Random pauses, and a hold of the given length once every period cycles."""
     while True:
-        for _ in range(rng.randint(1, idle)):
+        for _ in range(period):
+            yield rng.random() < probability
+        for _ in range(hold):
             yield True
-        for _ in range(rng.randint(1, busy)):
-            yield False
-
-
-def long_holds(rng, probability, hold):
-    """Random pauses with an occasional hold of the given length."""
-    while True:
-        if rng.random() < 0.002:
-            for _ in range(hold):
-                yield True
-        yield rng.random() < probability
 
 
 class TopEnv:
 
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut):
         self.dut = dut
         self.log = dut._log
-        self.rng = random.Random(seed)
         self.num_rx = int(cocotb.plusargs.get("NUM_RX", 8))
         self.num_streams = int(cocotb.plusargs.get("NUM_STREAMS", 8))
         self.max_subcarriers = int(cocotb.plusargs.get("MAX_SUBCARRIERS", 1024))
@@ -81,7 +70,6 @@ class TopEnv:
         self.chan_taken = 0
         self.trace = None  # per-cycle handshake trace while measuring
         self.pending = {}
-        self.record_event = Event()
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._collect())
 
@@ -113,7 +101,6 @@ class TopEnv:
         while True:
             frame = await self.llr.recv(compact=False)
             self.scoreboard.check_frame(frame)
-            self.record_event.set()
 
     # APB
     async def read(self, register):

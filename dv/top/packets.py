@@ -12,11 +12,12 @@ if str(MODEL) not in sys.path:
 
 import gmd_model  # noqa: E402
 from gmd_model import channels, constellation, descriptor, formats  # noqa: E402
+from gmd_model import packet as model_packet  # noqa: E402
 
 from top.scoreboard import Record  # noqa: E402
 
 LLR_SCALE_ONE = 1 << formats.LLR_SCALE_FRAC
-REG_FLOOR_RESET = 0x400
+REG_FLOOR_RESET = model_packet.REG_FLOOR_RESET
 ILL_SHIFT_RESET = formats.ILL_SHIFT_RESET
 
 
@@ -38,7 +39,8 @@ class Packet:
     records: list = field(default_factory=list)
     junk_seed: int = None  # fill ignored lanes with noise
     ill: np.ndarray = None  # per subcarrier, from the model
-    estimates: np.ndarray = None  # bit-true Q4.14, (sym, sc, streams, 2)
+    words: list = None  # state words per subcarrier, from the model
+    completion: object = None  # completion entry, from the model
 
     @property
     def num_rx(self):
@@ -98,7 +100,7 @@ class Packet:
     def vec_beats(self):
         lanes = self.build.axis_w // formats.CPLX_W
         beats = [beat for beat, _ in descriptor.vector_beats(self.link.y_port)]
-        return [beat | self.junk(self.num_rx, lanes, formats.CPLX_W, -1 - index)
+        return [beat | self.junk(self.num_rx, lanes, formats.CPLX_W, 1 << 20 | index)
                 for index, beat in enumerate(beats)]
 
     @staticmethod
@@ -132,7 +134,7 @@ class Packet:
 
 
 def expected_records(packet, llrs, ill):
-    """Records of every vector of a packet from the model's LLRs, (sym, sc, bits)."""
+    """Records of every vector of a packet from LLRs (sym, sc, bits) and flags per subcarrier."""
     records = []
     last_index = packet.vectors - 1
     for sym in range(packet.num_sym):
@@ -143,17 +145,38 @@ def expected_records(packet, llrs, ill):
     return records
 
 
+def erasure_records(packet):
+    """Erasure records of every vector of a packet, which need no model run."""
+    count = gmd_model.record.record_llr_count(packet.qam, packet.num_streams)
+    records = expected_records(packet, np.zeros((packet.num_sym, packet.num_sc, count), int),
+                               np.zeros(packet.num_sc, bool))
+    return [record.erased() for record in records]
+
+
+def record_of(beats):
+    """Scoreboard record of the model's beats."""
+    llrs, user = gmd_model.record.unpack_record(beats)
+    return Record(user["pkt_id"], user["sym"], user["sc"], tuple(int(v) for v in llrs),
+                  ill=bool(user["ill"]), erasure=bool(user["erasure"]), first=bool(user["first"]),
+                  last=bool(user["last"]))
+
+
 def run_model(packet):
-    """Bit-true LLRs, estimates and ill flags of a packet, from the reference model."""
-    result = gmd_model.detect_packet(
-        h_port=packet.link.h_port, noise_port=packet.link.noise_port, y_port=packet.link.y_port,
-        qam=packet.link.qam, llr_scale=packet.llr_scale, reg_floor=packet.reg_floor,
-        ill_shift=packet.ill_shift, num_rx=packet.build.num_rx,
-        num_streams=packet.build.num_streams)
-    packet.ill = np.asarray(result["ill"], dtype=bool)
-    packet.estimates = np.asarray(result["estimates"])
-    packet.records = expected_records(packet, result["llrs"], packet.ill)
+    """Bit-true state, records and completion of a packet from the reference model."""
+    pre, beats, completion = model_packet.run_packet(
+        packet.descriptor(), packet.link.noise_port, packet.link.h_port, packet.link.y_port,
+        packet.build, floor=packet.reg_floor, ill_shift=packet.ill_shift)
+    packet.ill = np.asarray(pre.ill, dtype=bool)
+    packet.words = pre.words
+    packet.records = [record_of(record) for record in beats]
+    packet.completion = completion
     return packet
+
+
+def model_estimates(packet):
+    """Bit-true Q4.14 estimates of every vector, complex (sym, sc, streams)."""
+    est, _, _ = model_packet.estimates(packet.words, packet.link.y_port, packet.build)
+    return est[..., 0] + 1j * est[..., 1]
 
 
 def make_packet(name, pkt_id, build, num_rx=None, num_streams=None, qam=3, num_sc=16, num_sym=2,

@@ -124,6 +124,8 @@ class Scoreboard:
     mismatched: int = 0
     tally: dict = field(default_factory=dict)
     erasing: set = field(default_factory=set)  # packets whose records have turned to erasures
+    keep: bool = False  # keep every received record, by packet
+    kept: dict = field(default_factory=dict)
 
     def expect(self, records):
         self.expected.extend(records)
@@ -145,6 +147,8 @@ class Scoreboard:
         tally = self.tally.setdefault(record.pkt_id, PacketTally())
         tally.records += 1
         tally.erasures += record.erasure
+        if self.keep:
+            self.kept.setdefault(record.pkt_id, []).append(record)
         if not self.expected:
             self.mismatched += 1
             self.error(f"record {index} {record.key()}: no record expected")

@@ -210,3 +210,59 @@ def test_header_packs_descriptors_like_the_model():
                                            llr_scale=0x9C, mode=1, counter_hyp=1)
     words = regs.descriptor_words(regmap, desc)
     assert words == desc.words()
+
+
+# PACKET BUILDER
+
+def test_packet_beats_follow_the_stream_formats():
+    from top import packets
+
+    packet = packets.make_packet("builder", 9, packets.SMALL, num_rx=3, num_streams=2, qam=[1, 5],
+                                 num_sc=3, num_sym=2, model=False)
+    chan = packet.chan_beats()
+    assert len(chan) == 1 + 3 * 3
+    fmt = gmd_model.formats
+    for antenna in range(3):
+        assert (chan[0] >> (32 * antenna)) & 0xFFFFFFFF == packet.link.noise_port[antenna]
+    assert chan[0] >> 96 == 0
+    row = chan[1 + 2 * 3 + 1]  # subcarrier 2, antenna 1
+    for stream in range(2):
+        lane = (row >> (32 * stream)) & 0xFFFFFFFF
+        assert fmt.unpack_complex(lane, 16) == tuple(packet.link.h_port[2, 1, stream])
+    vec = packet.vec_beats()
+    assert len(vec) == 6
+    lane = (vec[4] >> 64) & 0xFFFFFFFF  # symbol 1, subcarrier 1, antenna 2
+    assert fmt.unpack_complex(lane, 16) == tuple(packet.link.y_port[1, 1, 2])
+
+    # Ignored lanes carry noise only when asked to
+    packet.junk_seed = 5
+    assert [b & ((1 << 96) - 1) for b in packet.chan_beats()[:1]] == chan[:1]
+    assert packet.chan_beats()[0] >> 96 != 0
+    assert all(b & ((1 << 64) - 1) == c for b, c in zip(packet.chan_beats()[1:], chan[1:]))
+    assert all(b & ((1 << 96) - 1) == c for b, c in zip(packet.vec_beats(), vec))
+
+
+def test_framing_faults():
+    from top.packets import Packet
+
+    beats = list(range(5))
+    assert Packet.framed(beats, None)[1] == [False] * 4 + [True]
+    assert Packet.framed(beats, "missing")[1] == [False] * 5
+    assert Packet.framed(beats, "early")[1] == [False] * 3 + [True, False]
+    assert Packet.framed(beats, "first")[1] == [True] + [False] * 3 + [True]
+
+
+def test_model_records_and_erasures():
+    from top import packets
+
+    packet = packets.make_packet("records", 4, packets.SMALL, qam=[5, 1, 3, 2], num_sc=5,
+                                 num_sym=2)
+    assert len(packet.records) == 10
+    assert [r.key() for r in packet.records[:6]] == [(4, 0, sc) for sc in range(5)] + [(4, 1, 0)]
+    assert packet.records[0].first and packet.records[-1].last
+    assert all(len(r.llrs) == 2 * (5 + 1 + 3 + 2) for r in packet.records)
+    assert all(bool(r.ill) == bool(packet.ill[r.sc]) for r in packet.records)
+    erased = packets.erasure_records(packet)
+    assert [r.key() for r in erased] == [r.key() for r in packet.records]
+    assert all(r.erasure and set(r.llrs) == {0} and len(r.llrs) == 22 for r in erased)
+    assert packet.completion.records == 10
