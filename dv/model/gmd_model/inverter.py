@@ -1,0 +1,135 @@
+import numpy as np
+
+from . import blockfloat as bf
+from . import inv_post, ldl
+from .formats import G_EXP_W, P_FRAC
+
+BLOCK = 4
+Q_SHIFT = 7  # Q1.15 to a mantissa with 22 fraction bits
+G_MANT_MAX = 32767
+
+
+def lambda_mant(lam, x):
+    """lambda at a request exponent x, saturated to 24 bits."""
+    lam = np.asarray(lam, dtype=np.int64)
+    k = 8 + np.asarray(x, dtype=np.int64)
+    right = np.clip(k, 1, 62)
+    rounded = (lam + (np.int64(1) << (right - 1))) >> right
+    value = np.where(k > 0, rounded, lam << np.clip(-k, 0, 40))
+    return np.minimum(value, (1 << 24) - 1)
+
+
+def convert_hermitian(block):
+    """A or D from P: normalized over the upper triangle, diagonal imaginary parts zero."""
+    diagonal = np.eye(BLOCK, dtype=bool)
+    block = np.where(diagonal[..., None] & (np.arange(2) == 1), 0, block)
+    upper = np.triu(np.ones((BLOCK, BLOCK), dtype=bool))
+    return bf.normalize(block, np.full(block.shape[:-3], -P_FRAC), mask=upper)
+
+
+def q_blocks(h_fold, num_rx_build, num_streams_build):
+    """Q_sa = 4x4 blocks of H_f^H as (mant, x), indexed [s][a]."""
+    h = np.asarray(h_fold, dtype=np.int64)
+    lead = h.shape[:-3]
+    rx_blocks = 2 if num_rx_build > BLOCK else 1
+    stream_blocks = 2 if num_streams_build > BLOCK else 1
+    padded = np.zeros(lead + (BLOCK * rx_blocks, BLOCK * stream_blocks, 2), dtype=np.int64)
+    padded[..., :h.shape[-3], :h.shape[-2], :] = h
+    # H_f^H entry (stream, antenna) = conj(h_fold[antenna][stream])
+    herm = np.swapaxes(padded, -3, -2) * np.array([1, -1])
+    zero_exp = np.zeros(lead, dtype=np.int64)
+    return [[(herm[..., BLOCK * s:BLOCK * (s + 1), BLOCK * a:BLOCK * (a + 1), :] << Q_SHIFT, zero_exp)
+             for a in range(rx_blocks)] for s in range(stream_blocks)]
+
+
+def core_call(matrix, lam, stream_base, num_streams, ill_shift):
+    """One LDL^H core request from a (mant, x) matrix; the lower triangle is not sent."""
+    mant, x = matrix
+    mant = np.where(np.eye(BLOCK, dtype=bool)[..., None] & (np.arange(2) == 1), 0, mant)
+    pad = np.broadcast_to(stream_base + np.arange(BLOCK) >= num_streams, np.shape(x) + (BLOCK,))
+    return ldl.ldl_core(mant, x, lambda_mant(lam, x), pad, ill_shift)
+
+
+def g_rows(blocks, e):
+    """Rows of G (mant (..., S, RX, 2) Q1.15, g_exp (..., S)) from the G_sa blocks."""
+    rows_mant = []
+    rows_exp = []
+    for stream_block in blocks:
+        exps = np.stack([x for _, x in stream_block], axis=-1)
+        x = exps.max(axis=-1)
+        aligned = [m >> np.minimum(x - xa, bf.SHIFT_CAP)[..., None, None, None] for m, xa in stream_block]
+        aligned = np.concatenate(aligned, axis=-2)  # (..., 4, RX, 2)
+        u = np.where(aligned >= 0, aligned, -aligned - 1)
+        merged = np.bitwise_or.reduce(u.reshape(u.shape[:-2] + (-1,)), axis=-1)  # (..., 4)
+        p = bf.bitlen(merged)
+        r = (p - 15)[..., None, None]
+        right = np.clip(r, 1, 62)
+        rounded = np.minimum((aligned + (np.int64(1) << (right - 1))) >> right, G_MANT_MAX)
+        mant = np.where(r > 0, rounded, aligned << np.clip(-r, 0, 62))
+        zero = np.all(aligned == 0, axis=(-2, -1))
+        g_exp = np.clip(x[..., None] + p - bf.MANT_FRAC + np.asarray(e)[..., None],
+                        -(1 << (G_EXP_W - 1)), (1 << (G_EXP_W - 1)) - 1)
+        rows_mant.append(np.where(zero[..., None, None], 0, mant))
+        rows_exp.append(np.where(zero, 0, g_exp))
+    return np.concatenate(rows_mant, axis=-3), np.concatenate(rows_exp, axis=-1)
+
+
+def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
+    """Inverter of a batch of subcarriers, bit for bit.
+
+    p: int64 (n, S, S, 2) full Gram matrices (as from gram.gram), h_fold: int64 (n, NUM_RX, S, 2),
+    e, lam: int64 (n,) from the tag, num_streams and ill_shift: ints of the packet.
+    Returns a dict of int64 arrays: g (n, S, NUM_RX, 2), g_exp (n, S), the post-processing
+    inputs diag_mant (n, S) and diag_exp (n, S), ill (n,), and the intermediate matrices.
+    """
+    p = np.asarray(p, dtype=np.int64)
+    count = p.shape[0]
+    lam = np.asarray(lam, dtype=np.int64)
+    q = q_blocks(h_fold, num_rx_build, num_streams_build)
+    rx_blocks = len(q[0])
+    trace = {}
+
+    if num_streams_build > BLOCK:
+        a = convert_hermitian(p[:, :BLOCK, :BLOCK])
+        d = convert_hermitian(p[:, BLOCK:, BLOCK:])
+        b = bf.normalize(p[:, :BLOCK, BLOCK:], np.full(count, -P_FRAC))
+        a_inv, ill_a = core_call(a, lam, 0, num_streams, ill_shift)
+        a_inv_h = (bf.hermitian(a_inv[0]), a_inv[1])
+        x = bf.multiply((bf.conj_transpose(b[0]), b[1]), a_inv_h)
+        xb = bf.multiply(x, b)
+        e_mat = bf.add((bf.hermitian(d[0]), d[1]), xb, 1, -1)
+        e_inv, ill_e = core_call(e_mat, lam, BLOCK, num_streams, ill_shift)
+        e_inv_h = (bf.hermitian(e_inv[0]), e_inv[1])
+        y = bf.multiply(e_inv_h, x)
+        z = bf.multiply((bf.conj_transpose(x[0]), x[1]), y)
+        f = bf.add(a_inv_h, z)
+        y_h = (bf.conj_transpose(y[0]), y[1])
+        blocks = [[bf.add(bf.multiply(f, q[0][blk]), bf.multiply(y_h, q[1][blk]), 1, -1)
+                   for blk in range(rx_blocks)],
+                  [bf.add(bf.multiply(y, q[0][blk]), bf.multiply(e_inv_h, q[1][blk]), -1, 1)
+                   for blk in range(rx_blocks)]]
+        diag_mant = np.concatenate([np.diagonal(f[0][..., 0], axis1=-2, axis2=-1),
+                                    np.diagonal(e_inv[0][..., 0], axis1=-2, axis2=-1)], axis=-1)
+        diag_exp = np.concatenate([np.repeat(f[1][:, None], BLOCK, axis=1),
+                                   np.repeat(e_inv[1][:, None], BLOCK, axis=1)], axis=-1)
+        ill = ill_a | ill_e
+        trace.update(a=a, b=b, d=d, a_inv=a_inv, x=x, xb=xb, e=e_mat, e_inv=e_inv, y=y, z=z, f=f)
+    else:
+        size = p.shape[-2]
+        padded = np.zeros((count, BLOCK, BLOCK, 2), dtype=np.int64)
+        padded[:, range(BLOCK), range(BLOCK), 0] = 1 << P_FRAC
+        padded[:, :size, :size] = p
+        a = convert_hermitian(padded)
+        a_inv, ill = core_call(a, lam, 0, num_streams, ill_shift)
+        a_inv_h = (bf.hermitian(a_inv[0]), a_inv[1])
+        blocks = [[bf.multiply(a_inv_h, q[0][blk]) for blk in range(rx_blocks)]]
+        diag_mant = np.diagonal(a_inv[0][..., 0], axis1=-2, axis2=-1)[:, :size]
+        diag_exp = np.repeat(a_inv[1][:, None], size, axis=1)
+        trace.update(a=a, a_inv=a_inv)
+
+    g, g_exp = g_rows(blocks, e)
+    streams = p.shape[-2]
+    rx = np.asarray(h_fold).shape[-3]
+    trace.update(g_blocks=blocks)
+    return {"g": g[:, :streams, :rx], "g_exp": g_exp[:, :streams], "diag_mant": diag_mant,
+            "diag_exp": diag_exp, "ill": np.asarray(ill, dtype=np.int64), "trace": trace}

@@ -1,0 +1,126 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import demapper, gram, ingest, inv_post, inverter, record, state
+from .descriptor import Completion
+from .formats import ILL_SHIFT_RESET, OUTCOME_ABORTED, ufloat_unpack
+from .linear_det import linear_det
+
+REG_FLOOR_RESET = 0x400  # 2^-20, U2.30
+
+
+@dataclass
+class Preprocessed:
+    """Stored state of a packet: two words per subcarrier and the ill-conditioned flags."""
+
+    words: list  # [(word0, word1)] per subcarrier, Python ints
+    ill: np.ndarray  # (sc,)
+    ingest: dict = field(repr=False, default_factory=dict)
+    gram: np.ndarray = field(repr=False, default=None)
+    inverter: dict = field(repr=False, default_factory=dict)
+    post: dict = field(repr=False, default_factory=dict)
+
+
+def pad_to_build(desc, noise_port, h_port, build):
+    noise = np.zeros(build.num_rx, dtype=np.int64)
+    noise[:desc.num_rx] = np.asarray(noise_port)[:desc.num_rx]
+    h = np.zeros((desc.num_sc, build.num_rx, build.num_streams, 2), dtype=np.int64)
+    h_port = np.asarray(h_port, dtype=np.int64)
+    h[:, :desc.num_rx, :desc.num_streams] = h_port[:desc.num_sc, :desc.num_rx, :desc.num_streams]
+    return noise, h
+
+
+def preprocess(desc, noise_port, h_port, build, floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT_RESET):
+    """State words of every subcarrier of a packet.
+
+    noise_port: (num_rx,) U0.32, h_port: int64 (num_sc, num_rx, num_streams, 2) Q1.15.
+    """
+    noise, h = pad_to_build(desc, noise_port, h_port, build)
+    rows = ingest.ingest(noise, h, desc.num_rx, desc.num_streams, floor)
+    p = gram.gram(rows["h_norm"], rows["lambda"], desc.num_streams)
+    inv = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], desc.num_streams, ill_shift,
+                          build.num_rx, build.num_streams)
+    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], rows["lambda"], desc.num_streams)
+
+    used = np.arange(build.num_streams) < desc.num_streams
+    g = np.where(used[None, :, None, None], inv["g"], 0)
+    g_exp = np.where(used[None, :], inv["g_exp"], 0)
+    words = []
+    for sc in range(desc.num_sc):
+        streams = [state.StreamState(g=[tuple(int(v) for v in g[sc, k, j]) for j in range(build.num_rx)],
+                                     g_exp=int(g_exp[sc, k]),
+                                     bias=int(post["bias"][sc, k]) if used[k] else 0,
+                                     sinr=int(post["sinr"][sc, k]) if used[k] else 0)
+                   for k in range(build.num_streams)]
+        entry = state.SubcarrierState(streams=streams, order=[int(v) for v in post["order"][sc]],
+                                      ill=int(inv["ill"][sc]))
+        words.append(tuple(state.pack_words(entry, build.num_rx, build.num_streams)))
+    return Preprocessed(words=words, ill=inv["ill"].copy(), ingest=rows, gram=p, inverter=inv, post=post)
+
+
+def unpack_states(words, build):
+    """Arrays of every subcarrier's fields for vectorized detection."""
+    entries = [state.unpack_words(pair, build.num_rx, build.num_streams) for pair in words]
+    g = np.array([[s.g for s in entry.streams] for entry in entries], dtype=np.int64)
+    g_exp = np.array([[s.g_exp for s in entry.streams] for entry in entries], dtype=np.int64)
+    bias = np.array([[ufloat_unpack(s.bias) for s in entry.streams] for entry in entries], dtype=np.int64)
+    sinr = np.array([[ufloat_unpack(s.sinr) for s in entry.streams] for entry in entries], dtype=np.int64)
+    ill = np.array([entry.ill for entry in entries], dtype=np.int64)
+    return g, g_exp, bias, sinr, ill
+
+
+def estimates(words, y_port, build):
+    """Q4.14 unbiased estimates (sym, sc, S, 2) and the state fields, as the linear detector forms them."""
+    g, g_exp, bias, sinr, ill = unpack_states(words, build)
+    y = np.zeros(np.shape(y_port)[:2] + (build.num_rx, 2), dtype=np.int64)
+    y[:, :, :np.shape(y_port)[2]] = y_port
+    est, _ = linear_det(g[None], g_exp[None], bias[None, ..., 0], bias[None, ..., 1], y[:, :, None])
+    return est, sinr, ill
+
+
+def detect(desc, words, y_port, build, erase_from=None):
+    """LLR records of a packet's vectors, each a list of beats.
+
+    y_port: int64 (num_sym, num_sc, num_rx, 2). Vectors at position erase_from and later
+    (counted in stream order) yield erasure records, so erase_from = 0 models a drain.
+    """
+    total = desc.num_sym * desc.num_sc
+    erase_from = total if erase_from is None else erase_from
+    if erase_from > 0:
+        est, sinr, ill = estimates(words, y_port, build)
+        llrs = [demapper.demap_stream(est[..., s, :], sinr[None, :, s, 0], sinr[None, :, s, 1],
+                                      desc.qam[s], desc.llr_scale) for s in range(desc.num_streams)]
+        llrs = np.concatenate(llrs, axis=-1)
+    records = []
+    count = desc.rec_llrs()
+    for index in range(total):
+        sym, sc = divmod(index, desc.num_sc)
+        flags = {"first": int(index == 0), "last": int(index == total - 1)}
+        if index < erase_from:
+            beats = record.pack_record(llrs[sym, sc], desc.pkt_id, sym, sc, ill=int(ill[sc]), **flags)
+        else:
+            beats = record.pack_record([0] * count, desc.pkt_id, sym, sc, erasure=1, **flags)
+        records.append(beats)
+    return records
+
+
+def completion(desc, records, ill_count, aborted):
+    erasures = sum(record.unpack_tuser(beats[0].tuser)["erasure"] for beats in records)
+    return Completion(pkt_id=desc.pkt_id, outcome=OUTCOME_ABORTED if aborted else 0,
+                      records=len(records), erasures=erasures, ill_count=ill_count)
+
+
+def run_packet(desc, noise_port, h_port, y_port, build, floor=REG_FLOOR_RESET,
+               ill_shift=ILL_SHIFT_RESET, erase_from=None):
+    """Stored state, records and completion entry of one packet.
+
+    erase_from is the number of vectors detected normally before an ABORT.DET hit (None
+    without an abort, 0 for a drain). The completion's ill_count is exact unless the packet
+    is a drain, for which it is None because it depends on when the abort came.
+    """
+    pre = preprocess(desc, noise_port, h_port, build, floor, ill_shift)
+    records = detect(desc, pre.words, y_port, build, erase_from)
+    aborted = erase_from is not None
+    ill_count = int(pre.ill.sum()) if erase_from != 0 else None
+    return pre, records, completion(desc, records, ill_count, aborted)
