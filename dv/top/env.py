@@ -1,5 +1,3 @@
-"""Top-level environment: clock, reset, APB, the three streams, monitors and scoreboard."""
-
 import logging
 
 import cocotb

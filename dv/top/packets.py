@@ -1,5 +1,3 @@
-"""Packets for the top-level tests, built from the reference model's generators."""
-
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""Register map read from the C header, and APB access by register and field name."""
-
 import re
 from dataclasses import dataclass, field
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""In-order, bit-exact comparison of LLR records with the reference model."""
-
 from collections import deque
 from dataclasses import dataclass, field
 

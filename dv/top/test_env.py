@@ -1,5 +1,3 @@
-"""Plain pytest checks of the top-level environment's own pieces."""
-
 import pytest
 from cocotbext.axi import AxiStreamFrame
 

@@ -1,5 +1,3 @@
-"""Top-level tests of gmd_top against the reference model."""
-
 import os
 import random
 from pathlib import Path
@@ -113,7 +111,7 @@ async def throughput(dut):
     env = await start(dut, 12)
     build = build_of(env)
     num_sc = build.max_sc
-    count = 4 if env.long else 2
+    count = 5 if env.long else 3
     packet_list = [
         make_packet(f"rate-{index}", 40 + index, build, qam=5, num_sc=num_sc, num_sym=5,
                     snr_db=30.0)
@@ -528,11 +526,15 @@ async def framing(dut):
 
 
 # ABORTS
-async def hold_after(env, source, count_attribute, target):
+async def hold_after(env, source, count_attribute, target, limit=200000):
     """Pause a source once the given handshake count reaches target."""
-    while getattr(env, count_attribute) < target:
+    for _ in range(limit):
+        if getattr(env, count_attribute) >= target:
+            source.pause = True
+            return
         await RisingEdge(env.dut.clk)
-    source.pause = True
+    raise AssertionError(f"{count_attribute} stuck at {getattr(env, count_attribute)}, "
+                         f"waiting for {target}")
 
 
 @cocotb.test()
