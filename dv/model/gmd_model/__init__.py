@@ -1,3 +1,6 @@
-from . import channels, constellation, formats, record, theory
+from . import (blockfloat, channels, constellation, demapper, descriptor, formats, gram, ingest,
+               inv_post, inverter, ldl, linear_det, packet, recip, record, state, theory)
 
-__all__ = ["channels", "constellation", "formats", "record", "theory"]
+__all__ = ["blockfloat", "channels", "constellation", "demapper", "descriptor", "formats", "gram",
+           "ingest", "inv_post", "inverter", "ldl", "linear_det", "packet", "recip", "record",
+           "state", "theory"]
