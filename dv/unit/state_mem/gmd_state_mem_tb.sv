@@ -1,5 +1,5 @@
 // Flat-port wrapper of gmd_state_mem for the unit test.
-module tb_state_mem
+module gmd_state_mem_tb
   import gmd_pkg::*;
 #(
     parameter int unsigned NUM_RX = 8,

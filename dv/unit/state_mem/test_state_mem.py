@@ -226,11 +226,11 @@ SOURCES = [
     "rtl/lib/gmd_ram_1p.sv",
     "rtl/units/gmd_state_mem.sv",
     "dv/checkers/gmd_state_mem_chk.sv",
-    "dv/unit/state_mem/tb_state_mem.sv",
+    "dv/unit/state_mem/gmd_state_mem_tb.sv",
 ]
 
 
 @pytest.mark.parametrize("num_rx", [8, 4])
 def test_state_mem(num_rx):
-    run(f"state_mem_{num_rx}", "tb_state_mem", SOURCES, "test_state_mem", Path(__file__).parent,
+    run(f"state_mem_{num_rx}", "gmd_state_mem_tb", SOURCES, "test_state_mem", Path(__file__).parent,
         parameters={"NUM_RX": num_rx, "NUM_STREAMS": num_rx, "MAX_SUBCARRIERS": MAX_SC})

@@ -1,0 +1,135 @@
+// Input order, buffer bounds and output handshake of gmd_llr_assembler, bound to every instance.
+module gmd_llr_assembler_chk
+  import gmd_pkg::*;
+#(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned PTR_W = 6
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  demap_valid,
+    input logic                  demap_half,
+    input logic                  erase_valid,
+    input logic                  erase_half,
+    input logic                  buffer_write,
+    input logic [       PTR_W:0] wr_ptr,
+    input logic [       PTR_W:0] rd_ptr,
+    input logic [LLR_BEAT_W-1:0] tdata,
+    input logic [ LLR_LANES-1:0] tkeep,
+    input logic [   TUSER_W-1:0] tuser,
+    input logic                  tvalid,
+    input logic                  tready,
+    input logic                  tlast
+);
+
+  logic                       in_valid;
+  logic                       in_half;
+  logic                       half0_open;  // half 0 seen, half 1 pending
+  logic                       in_record;  // first beat of a record taken, more to come
+  logic                       have_prev;
+  llr_user_t                  user;
+  logic      [  PKT_ID_W-1:0] prev_pkt_id;
+  logic      [     SYM_W-1:0] prev_sym;
+  logic      [      SC_W-1:0] prev_sc;
+  logic      [LLR_BEAT_W-1:0] keep_bits;
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      keep_bits[lane*LLR_W+:LLR_W] = {LLR_W{tkeep[lane]}};
+    end
+  end
+
+  assign in_valid = demap_valid || erase_valid;
+  assign in_half = demap_valid ? demap_half : erase_half;
+  assign user = llr_user_t'(tuser);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half0_open <= 1'b0;
+      in_record  <= 1'b0;
+      have_prev  <= 1'b0;
+    end else begin
+      if (in_valid) half0_open <= !in_half;
+      if (tvalid && tready) begin
+        in_record <= !tlast;
+        if (!in_record) begin
+          have_prev <= 1'b1;
+          prev_pkt_id <= user.pkt_id;
+          prev_sym <= user.sym;
+          prev_sc <= user.sc;
+        end
+      end
+    end
+  end
+
+  // INPUT
+  one_port_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !(demap_valid && erase_valid));
+
+  half0_then_half1 :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half == half0_open);
+
+  // BUFFER
+  no_write_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write |-> (PTR_W + 1)'(wr_ptr - rd_ptr) < (PTR_W + 1)'(DEPTH));
+
+  // OUTPUT HANDSHAKE
+  tvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tvalid);
+
+  beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tkeep
+  ) && $stable(
+      tuser
+  ) && $stable(
+      tlast
+  ));
+
+  // RECORD SHAPE
+  keep_is_low_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid |-> tkeep != '0 && (tkeep & (tkeep + 1'b1)) == '0);
+
+  full_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep);
+
+  lanes_outside_keep_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> (tdata & ~keep_bits) == '0);
+
+  // RECORD ORDER
+  first_record_at_origin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && !in_record && user.first |-> user.sc == '0 && user.sym == '0);
+
+  records_in_vector_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && !in_record && have_prev && !user.first && user.pkt_id == prev_pkt_id |->
+      (user.sym == prev_sym && user.sc == prev_sc + 1'b1) ||
+      (user.sym == prev_sym + 1'b1 && user.sc == '0));
+
+endmodule
+
+bind gmd_llr_assembler gmd_llr_assembler_chk #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_llr_assembler_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .demap_valid (demap.valid),
+    .demap_half  (demap.half),
+    .erase_valid (erase.valid),
+    .erase_half  (erase.half),
+    .buffer_write(rec_valid),
+    .wr_ptr      (wr_ptr),
+    .rd_ptr      (rd_ptr),
+    .tdata       (m_axis_llr_tdata),
+    .tkeep       (m_axis_llr_tkeep),
+    .tuser       (m_axis_llr_tuser),
+    .tvalid      (m_axis_llr_tvalid),
+    .tready      (m_axis_llr_tready),
+    .tlast       (m_axis_llr_tlast)
+);
