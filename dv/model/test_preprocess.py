@@ -73,3 +73,10 @@ def test_gram_matches_float():
     upper = gram.upper_triangle(p)
     assert upper.shape == (16, 36, 2)
     assert np.array_equal(upper[:, gram.upper_index(2, 5, 8)], p[:, 2, 5])
+
+
+def test_gram_upper_round_trip():
+    link = channels.make_link("gram upper", 4, 4, 2, 8, 1, 20.0)
+    h_norm, _, _ = ingest.normalize_rows(link.h_port, np.full(4, 1 << 16), 4, 4)
+    p = gram.gram(h_norm, np.full(8, 99), 4)
+    assert np.array_equal(gram.from_upper(gram.upper_triangle(p), 4), p)

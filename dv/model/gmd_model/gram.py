@@ -41,3 +41,14 @@ def upper_triangle(p):
     size = p.shape[-2]
     rows, cols = np.triu_indices(size)
     return p[..., rows, cols, :]
+
+
+def from_upper(p_upper, size):
+    """Full Hermitian P (..., S, S, 2) from p_upper (..., S (S + 1) / 2, 2)."""
+    p_upper = np.asarray(p_upper, dtype=np.int64)
+    rows, cols = np.triu_indices(size)
+    full = np.zeros(p_upper.shape[:-2] + (size, size, 2), dtype=np.int64)
+    full[..., rows, cols, :] = p_upper
+    full[..., cols, rows, 0] = p_upper[..., 0]
+    full[..., cols, rows, 1] = -p_upper[..., 1]
+    return full

@@ -1,7 +1,7 @@
 import numpy as np
 
 from . import blockfloat as bf
-from . import inv_post, ldl
+from . import inv_post, ldl, state
 from .formats import G_EXP_W, P_FRAC
 
 BLOCK = 4
@@ -133,3 +133,26 @@ def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_
     trace.update(g_blocks=blocks)
     return {"g": g[:, :streams, :rx], "g_exp": g_exp[:, :streams], "diag_mant": diag_mant,
             "diag_exp": diag_exp, "ill": np.asarray(ill, dtype=np.int64), "trace": trace}
+
+
+def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
+    """Both state words of every subcarrier, as the inverter writes them.
+
+    Arguments as for invert(). Returns ([(word0, word1)] Python ints per subcarrier, ill (n,),
+    the invert() result and the post-processing result).
+    """
+    inv = invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build)
+    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], lam, num_streams)
+    words = []
+    for sc in range(inv["g"].shape[0]):
+        streams = []
+        for k in range(num_streams_build):
+            used = k < num_streams
+            g = [tuple(int(v) for v in inv["g"][sc, k, j]) if used else (0, 0) for j in range(num_rx_build)]
+            streams.append(state.StreamState(g=g, g_exp=int(inv["g_exp"][sc, k]) if used else 0,
+                                             bias=int(post["bias"][sc, k]) if used else 0,
+                                             sinr=int(post["sinr"][sc, k]) if used else 0))
+        entry = state.SubcarrierState(streams=streams, order=[int(v) for v in post["order"][sc]],
+                                      ill=int(inv["ill"][sc]))
+        words.append(tuple(state.pack_words(entry, num_rx_build, num_streams_build)))
+    return words, inv["ill"].copy(), inv, post

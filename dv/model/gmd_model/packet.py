@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demapper, gram, ingest, inv_post, inverter, record, state
+from . import demapper, gram, ingest, inverter, record, state
 from .descriptor import Completion
 from .formats import ILL_SHIFT_RESET, OUTCOME_ABORTED, ufloat_unpack
 from .linear_det import linear_det
@@ -39,24 +39,10 @@ def preprocess(desc, noise_port, h_port, build, floor=REG_FLOOR_RESET, ill_shift
     noise, h = pad_to_build(desc, noise_port, h_port, build)
     rows = ingest.ingest(noise, h, desc.num_rx, desc.num_streams, floor)
     p = gram.gram(rows["h_norm"], rows["lambda"], desc.num_streams)
-    inv = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], desc.num_streams, ill_shift,
-                          build.num_rx, build.num_streams)
-    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], rows["lambda"], desc.num_streams)
-
-    used = np.arange(build.num_streams) < desc.num_streams
-    g = np.where(used[None, :, None, None], inv["g"], 0)
-    g_exp = np.where(used[None, :], inv["g_exp"], 0)
-    words = []
-    for sc in range(desc.num_sc):
-        streams = [state.StreamState(g=[tuple(int(v) for v in g[sc, k, j]) for j in range(build.num_rx)],
-                                     g_exp=int(g_exp[sc, k]),
-                                     bias=int(post["bias"][sc, k]) if used[k] else 0,
-                                     sinr=int(post["sinr"][sc, k]) if used[k] else 0)
-                   for k in range(build.num_streams)]
-        entry = state.SubcarrierState(streams=streams, order=[int(v) for v in post["order"][sc]],
-                                      ill=int(inv["ill"][sc]))
-        words.append(tuple(state.pack_words(entry, build.num_rx, build.num_streams)))
-    return Preprocessed(words=words, ill=inv["ill"].copy(), ingest=rows, gram=p, inverter=inv, post=post)
+    words, ill, inv, post = inverter.state_words(p, rows["h_fold"], rows["e"], rows["lambda"],
+                                                 desc.num_streams, ill_shift, build.num_rx,
+                                                 build.num_streams)
+    return Preprocessed(words=words, ill=ill, ingest=rows, gram=p, inverter=inv, post=post)
 
 
 def unpack_states(words, build):
