@@ -1,5 +1,8 @@
 // Shared definitions
 rtl/gmd_pkg.sv
+rtl/units/gmd_job_pkg.sv
+rtl/units/inverter/gmd_ldl_pkg.sv
+rtl/units/inverter/gmd_inv_pkg.sv
 rtl/if/gmd_pre_ctrl_if.sv
 rtl/if/gmd_row_if.sv
 rtl/if/gmd_gram_if.sv
@@ -17,5 +20,48 @@ rtl/if/gmd_cmpl_if.sv
 rtl/lib/gmd_ram_1p.sv
 rtl/lib/gmd_ram_1r1w.sv
 rtl/lib/gmd_fifo.sv
+// Units
+rtl/units/gmd_apb_regs.sv
+rtl/units/gmd_chan_ingest.sv
+rtl/units/gmd_chan_whiten.sv
+rtl/units/gmd_demap_axis.sv
+rtl/units/gmd_demap_stream.sv
+rtl/units/gmd_demapper.sv
+rtl/units/gmd_det_seq.sv
+rtl/units/gmd_gram_array.sv
+rtl/units/gmd_job_banks.sv
+rtl/units/gmd_job_ctrl.sv
+rtl/units/gmd_job_desc_queue.sv
+rtl/units/gmd_job_order.sv
+rtl/units/gmd_lindet_round.sv
+rtl/units/gmd_linear_det.sv
+rtl/units/gmd_llr_assembler.sv
+rtl/units/gmd_rsqrt.sv
+rtl/units/gmd_rsqrt_seed.sv
+rtl/units/gmd_state_mem.sv
+rtl/units/inverter/gmd_cmat_add.sv
+rtl/units/inverter/gmd_cmat_mul.sv
+rtl/units/inverter/gmd_cmat_norm.sv
+rtl/units/inverter/gmd_inv_block.sv
+rtl/units/inverter/gmd_inv_front.sv
+rtl/units/inverter/gmd_inv_gnorm.sv
+rtl/units/inverter/gmd_inv_hline.sv
+rtl/units/inverter/gmd_inv_mdelay.sv
+rtl/units/inverter/gmd_inv_pack.sv
+rtl/units/inverter/gmd_inv_post.sv
+rtl/units/inverter/gmd_inv_single.sv
+rtl/units/inverter/gmd_inverter.sv
+rtl/units/inverter/gmd_ldl_cdot.sv
+rtl/units/inverter/gmd_ldl_core.sv
+rtl/units/inverter/gmd_ldl_delay.sv
+rtl/units/inverter/gmd_ldl_elim.sv
+rtl/units/inverter/gmd_ldl_mul.sv
+rtl/units/inverter/gmd_ldl_pivot.sv
+rtl/units/inverter/gmd_ldl_row.sv
+rtl/units/inverter/gmd_ldl_scale.sv
+rtl/units/inverter/gmd_ldl_solve.sv
+rtl/units/inverter/gmd_recip.sv
+rtl/units/inverter/gmd_recip_iter.sv
+rtl/units/inverter/gmd_sort_net.sv
 // Top
 rtl/gmd_top.sv

@@ -4,7 +4,6 @@ package gmd_pkg;
   // BUILD CEILINGS
   localparam int unsigned MAX_RX = 8;
   localparam int unsigned MAX_STREAMS = 8;
-  localparam int unsigned DRSD_MAX_STREAMS = 4;
 
   // PORT FORMATS
   localparam int unsigned IQ_W = 16;  // Q1.15 per component
@@ -13,7 +12,6 @@ package gmd_pkg;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned LLR_LANES = 40;
   localparam int unsigned LLR_BEAT_W = LLR_LANES * LLR_W;
-  localparam int signed LLR_MAX = 127;  // symmetric saturation
 
   // DESCRIPTOR FIELDS
   localparam int unsigned PKT_ID_W = 8;

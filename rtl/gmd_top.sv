@@ -45,4 +45,174 @@ module gmd_top
     output logic                    irq
 );
 
+  localparam int unsigned WORD_W = state_word_w(NUM_RX);
+  localparam int unsigned LANES = NUM_STREAMS / 2;
+  localparam int unsigned OUT_BEATS = 64;  // output buffer depth, also the sequencer's credits
+
+  // UNIT INTERFACES
+  gmd_pre_ctrl_if pre_ctrl ();
+  gmd_bank_if bank ();
+  gmd_det_ctrl_if det_ctrl ();
+  gmd_cmpl_if cmpl ();
+  gmd_row_if #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) rows ();
+  gmd_gram_if #(.NUM_STREAMS(NUM_STREAMS)) gram ();
+  gmd_state_wr_if #(.WORD_W(WORD_W)) state_wr ();
+  gmd_state_rd_if #(.WORD_W(WORD_W)) state_rd ();
+  gmd_det_if #(
+      .NUM_RX(NUM_RX),
+      .WORD_W(WORD_W)
+  ) det ();
+  gmd_est_if #(.LANES(LANES)) estimates ();
+  gmd_llr_if #(.LANES(LANES)) demap_llr ();
+  gmd_llr_if #(.LANES(LANES)) erase_llr ();
+  gmd_credit_if credit ();
+
+  logic chan_tready;
+  logic vec_tready;
+  logic llr_tvalid;
+  logic ctrl_pready;
+  logic ctrl_irq;
+
+  // JOB CONTROL
+  gmd_job_ctrl #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
+  ) u_job_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(ctrl_pready),
+      .pslverr(pslverr),
+      .irq(ctrl_irq),
+      .pre_ctrl(pre_ctrl),
+      .bank(bank),
+      .det_ctrl(det_ctrl),
+      .cmpl(cmpl)
+  );
+
+  // PREPROCESSING
+  gmd_chan_ingest #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
+  ) u_chan_ingest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_chan_tdata(s_axis_chan_tdata),
+      .s_axis_chan_tvalid(s_axis_chan_tvalid),
+      .s_axis_chan_tready(chan_tready),
+      .s_axis_chan_tlast(s_axis_chan_tlast),
+      .ctrl(pre_ctrl),
+      .rows(rows)
+  );
+
+  gmd_gram_array #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_gram_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rows(rows),
+      .gram(gram)
+  );
+
+  gmd_inverter #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
+  ) u_inverter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rows(rows),
+      .gram(gram),
+      .state_wr(state_wr)
+  );
+
+  // CHANNEL-STATE MEMORY
+  gmd_state_mem #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
+  ) u_state_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr(state_wr),
+      .bank(bank),
+      .rd(state_rd)
+  );
+
+  // DETECTION
+  gmd_det_seq #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_SUBCARRIERS(MAX_SUBCARRIERS),
+      .CREDITS(OUT_BEATS)
+  ) u_det_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_vec_tdata(s_axis_vec_tdata),
+      .s_axis_vec_tvalid(s_axis_vec_tvalid),
+      .s_axis_vec_tready(vec_tready),
+      .s_axis_vec_tlast(s_axis_vec_tlast),
+      .ctrl(det_ctrl),
+      .rd(state_rd),
+      .det(det),
+      .erase(erase_llr),
+      .credit(credit)
+  );
+
+  gmd_linear_det #(
+      .NUM_RX(NUM_RX),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_linear_det (
+      .clk(clk),
+      .rst_n(rst_n),
+      .det(det),
+      .est(estimates)
+  );
+
+  gmd_demapper #(.NUM_STREAMS(NUM_STREAMS)) u_demapper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .est(estimates),
+      .llr(demap_llr)
+  );
+
+  gmd_llr_assembler #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .DEPTH(OUT_BEATS)
+  ) u_llr_assembler (
+      .clk(clk),
+      .rst_n(rst_n),
+      .demap(demap_llr),
+      .erase(erase_llr),
+      .credit(credit),
+      .cmpl(cmpl),
+      .m_axis_llr_tdata(m_axis_llr_tdata),
+      .m_axis_llr_tkeep(m_axis_llr_tkeep),
+      .m_axis_llr_tuser(m_axis_llr_tuser),
+      .m_axis_llr_tvalid(llr_tvalid),
+      .m_axis_llr_tready(m_axis_llr_tready),
+      .m_axis_llr_tlast(m_axis_llr_tlast)
+  );
+
+  // RESET GATING
+  // The handshake outputs follow rst_n directly, so nothing is offered or accepted in the first reset cycle.
+  assign s_axis_chan_tready = chan_tready && rst_n;
+  assign s_axis_vec_tready  = vec_tready && rst_n;
+  assign m_axis_llr_tvalid  = llr_tvalid && rst_n;
+  assign pready             = ctrl_pready && rst_n;
+  assign irq                = ctrl_irq && rst_n;
+
 endmodule

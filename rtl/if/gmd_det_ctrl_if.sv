@@ -16,7 +16,10 @@ interface gmd_det_ctrl_if;
   logic                vec_done;  // last vector of the current packet taken
 
   // ABORT.DET, matched by packet ID inside the sequencer
+  // The name clashes only with a C++ word inside the simulator's generated model, which mangles it.
+  // verilator lint_off SYMRSVDWORD
   logic                abort;
+  // verilator lint_on SYMRSVDWORD
   logic [PKT_ID_W-1:0] abort_id;
   logic                abort_hit;  // one cycle after abort
   logic                abort_miss;

@@ -21,7 +21,10 @@ interface gmd_ldl_if #(
   logic [ENTRIES-1:0][2*INV_MANT_W-1:0]    rsp_inv;  // upper triangle of A^-1
   logic signed [INV_EXP_W-1:0]             rsp_exp;
   logic                                    rsp_ill;  // an unpadded pivot was below the threshold
+  // The inverter's fixed schedule knows which subcarrier a response belongs to, so the tag is optional.
+  // verilator lint_off UNUSEDSIGNAL
   logic [TAG_W-1:0]                        rsp_tag;
+  // verilator lint_on UNUSEDSIGNAL
 
   modport sched(
       output req_valid, req_a, req_exp, req_lambda_mant, req_pad, req_ill_shift, req_tag,

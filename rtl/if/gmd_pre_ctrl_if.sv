@@ -4,7 +4,10 @@ interface gmd_pre_ctrl_if;
 
   // QUEUE HEAD
   logic                   head_valid;  // descriptor queue not empty
+  // Ingest reads only the counts and the packet ID of the descriptor.
+  // verilator lint_off UNUSEDSIGNAL
   desc_t                  head_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                   noise_ready;  // head packet's noise beat taken and whitening done
 
   // START
@@ -19,7 +22,10 @@ interface gmd_pre_ctrl_if;
   logic                   sc_issue_bank;
 
   // ABORT.PRE, already matched to the filling packet by job control
+  // The name clashes only with a C++ word inside the simulator's generated model, which mangles it.
+  // verilator lint_off SYMRSVDWORD
   logic                   abort;
+  // verilator lint_on SYMRSVDWORD
 
   // FRAMING
   logic                   frame_err;
