@@ -1,10 +1,10 @@
 import numpy as np
 import pytest
 
-from gmd_model import channels, descriptor, record, state
+from gmd_model import channels, descriptor, record, state, theory
 from gmd_model.descriptor import LARGE, PROOF, SMALL, Descriptor, descriptor_error
 from gmd_model.formats import OUTCOME_ABORTED, OUTCOME_OK
-from gmd_model.packet import preprocess, run_packet
+from gmd_model.packet import estimates, preprocess, run_packet
 
 
 def make(name, build, streams, rx, qam, num_sc, num_sym, snr_db=25.0, **options):
@@ -115,3 +115,29 @@ def test_channel_and_vector_beats():
     vectors = descriptor.vector_beats(link.y_port)
     assert len(vectors) == 8 and vectors[-1][1] == 1
     assert descriptor.unpack_iq_beat(vectors[4 + 1][0], 5) == [tuple(v) for v in link.y_port[1, 1].tolist()]
+
+
+def test_rank_deficient_with_noise_at_the_floor():
+    link, desc = make("rank deficient floor", LARGE, 8, 8, 3, 8, 2)
+    h = link.h_port.copy()
+    h[:, :, 4:] = h[:, :, :4]
+    noise = np.zeros(8, dtype=np.int64)
+    pre, records, done = run_packet(desc, noise, h, link.y_port, LARGE)
+    assert np.all(pre.ill == 1) and done.ill_count == 8
+    assert pre.ingest["sigma_min2"] == 16
+    assert np.all(pre.ingest["lambda"] >= 0x400)
+    assert len(records) == 16
+
+
+def test_one_antenna_far_above_the_others():
+    h = channels.channel_matrices(channels.generator("one antenna"), 64, 8, 4)
+    h[:, 0] *= 8.0
+    h[:, 1:] /= 64.0
+    link = channels.make_link("one antenna", 8, 4, 2, 64, 50, 30.0, h=h)
+    desc = Descriptor(pkt_id=1, num_streams=4, num_rx=8, qam=list(link.qam), num_sc=64, num_sym=50)
+    pre = preprocess(desc, link.noise_port, link.h_port, LARGE)
+    est, _, _ = estimates(pre.words, link.y_port, LARGE)
+    exact, _ = theory.unbiased_estimates(link.h_quantized(), link.y_quantized(), link.noise_quantized())
+    fixed = (est[..., :4, 0] + 1j * est[..., :4, 1]) / 2.0**14
+    loss = 10 * np.log10(theory.error_sinr(exact, link.x) / theory.error_sinr(fixed, link.x))
+    assert np.all(np.abs(loss) <= 0.3)

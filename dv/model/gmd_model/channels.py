@@ -99,7 +99,7 @@ def to_port_iq(values, scale):
 
 
 def make_link(name, num_rx, num_streams, qam, num_sc, num_sym, snr_db, rho=0.0, peak=0.9,
-              spread_db=0.0, sc_gain=None, fit="all"):
+              spread_db=0.0, sc_gain=None, fit="all", h=None):
     """Random packet on a fixed seed derived from name.
 
     One scale per packet maps floats to the ports: the largest I or Q component of H and y
@@ -107,12 +107,14 @@ def make_link(name, num_rx, num_streams, qam, num_sc, num_sym, snr_db, rho=0.0, 
     its square, so they are in the units of y^2. sc_gain, cycled over the subcarriers, scales
     each subcarrier's channel and not its noise, as a frequency-selective gain would. A
     subcarrier with gain g then peaks near g of the packet's peak, at snr_db + 20 log10(g).
-    With fit="h" only H sets the scale, so H reaches peak and y may saturate.
+    With fit="h" only H sets the scale, so H reaches peak and y may saturate. A given h
+    (sc, rx, streams) replaces the random channel, and the noise still follows snr_db.
     """
     rng = generator(name)
     qam = np.broadcast_to(np.asarray(qam, dtype=np.int64), (num_streams,)).copy()
 
-    h = channel_matrices(rng, num_sc, num_rx, num_streams, rho)
+    random_h = channel_matrices(rng, num_sc, num_rx, num_streams, rho)
+    h = random_h if h is None else np.asarray(h, dtype=np.complex128)
     if sc_gain is not None:
         gains = np.resize(np.asarray(sc_gain, dtype=np.float64), num_sc)
         h = h * gains[:, None, None]

@@ -15,7 +15,9 @@ def lambda_mant(lam, x):
     k = 8 + np.asarray(x, dtype=np.int64)
     right = np.clip(k, 1, 62)
     rounded = (lam + (np.int64(1) << (right - 1))) >> right
-    value = np.where(k > 0, rounded, lam << np.clip(-k, 0, 40))
+    # Any nonzero lambda shifted left by 28 or more saturates, so larger shifts are cut there.
+    shifted = np.where(k <= -28, np.where(lam > 0, 1 << 28, 0), lam << np.clip(-k, 0, 27))
+    value = np.where(k > 0, rounded, shifted)
     return np.minimum(value, (1 << 24) - 1)
 
 
