@@ -1,0 +1,638 @@
+"""Job control against stand-ins for ingest, state memory, sequencer and assembler."""
+
+import random
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from common.runner import run
+from unit.job_ctrl.jc_env import BANK_DRAINING, BANK_FILLING, BANK_FREE, BANK_READY, REGS, Env, Packet
+
+OK, ABORTED = REGS["OUTCOME_OK"], REGS["OUTCOME_ABORTED"]
+ST_DESC_ERR = REGS["STATUS_DESC_ERR"]
+ST_OVERFLOW = REGS["STATUS_OVERFLOW"]
+ST_ABORT_MISS = REGS["STATUS_ABORT_MISS"]
+ST_ABORTED = REGS["STATUS_ABORTED"]
+ST_CHAN_FRAME = REGS["STATUS_CHAN_FRAME"]
+ST_VEC_FRAME = REGS["STATUS_VEC_FRAME"]
+ST_ILL = REGS["STATUS_ILL"]
+ST_CMPL_AVAIL = REGS["STATUS_CMPL_AVAIL"]
+PRE, DET = False, True
+
+
+def build():
+    args = cocotb.plusargs
+    return int(args["NUM_RX"]), int(args["NUM_STREAMS"]), int(args["MAX_SUBCARRIERS"])
+
+
+async def new_env(dut):
+    env = Env(dut)
+    await env.start()
+    return env
+
+
+async def expect_status(env, bits, mask=0x7F):
+    status = await env.status()
+    assert status & mask == bits, f"STATUS 0x{status:02x}, expected 0x{bits:02x} in 0x{mask:02x}"
+    await env.clear_status()
+
+
+async def abort_and_check(env, pkt_id, det, hit):
+    await env.abort(pkt_id, det)
+    await env.clocks(2)
+    await expect_status(env, ST_ABORTED if hit else ST_ABORT_MISS, ST_ABORTED | ST_ABORT_MISS)
+
+
+async def collect(env, count, limit=20000):
+    got = []
+    for _ in range(limit):
+        entry = await env.pop_completion()
+        if entry is not None:
+            got.append(entry)
+            if len(got) == count:
+                return got
+        else:
+            await env.clocks(8)
+    raise AssertionError(f"only {len(got)} of {count} completions arrived")
+
+
+def check_completions(env, got, aborted=()):
+    """Compare completions with what the stand-ins produced, in start order."""
+    assert [entry["pkt_id"] for entry in got] == env.start_order[:len(got)]
+    expected = {entry["pkt_id"]: entry for entry in env.expected}
+    for entry in got:
+        pkt_id = entry["pkt_id"]
+        assert entry["records"] == expected[pkt_id]["records"], entry
+        assert entry["erasures"] == expected[pkt_id]["erasures"], entry
+        if pkt_id in aborted:
+            assert entry["outcome"] == ABORTED, entry
+            assert entry["ill"] <= env.ill_counts[pkt_id], entry
+        else:
+            assert entry["outcome"] == OK, entry
+            assert entry["erasures"] == 0, entry
+            assert entry["ill"] == env.ill_counts[pkt_id], entry
+
+
+# BUS AND REGISTERS
+@cocotb.test()
+async def register_map(dut):
+    env = await new_env(dut)
+    num_rx, num_streams, max_sc = build()
+    assert await env.read("ID") == REGS["ID_RESET"]
+    assert await env.read("BUILD") == num_rx | (num_streams << 4) | (max_sc << 16)
+    resets = {"LEVELS": 0, "DESC0": 0, "DESC1": 0, "DESC2": 0, "STATUS": 0, "IRQ_ENABLE": 0,
+              "FRAME_ID": 0, "REG_FLOOR": REGS["REG_FLOOR_RESET"], "CONFIG": REGS["CONFIG_RESET"],
+              "CMPL0": 0, "CMPL1": 0, "CMPL2": 0, "PUSH": 0, "ABORT": 0, "CMPL_POP": 0}
+    for name, value in resets.items():
+        assert await env.read(name) == value, name
+
+    # writable bits
+    for name, bits in (("DESC0", 0xFFFF03FF), ("DESC1", 0x00FFFFFF), ("DESC2", 0x0FFF07FF),
+                       ("REG_FLOOR", 0xFFFFFFFF), ("CONFIG", 0x7), ("IRQ_ENABLE", 0xFF)):
+        await env.write(name, 0xFFFFFFFF)
+        assert await env.read(name) == bits, name
+        await env.write(name, 0)
+        assert await env.read(name) == 0, name
+
+    # byte strobes
+    await env.write("REG_FLOOR", 0x11223344)
+    await env.write("REG_FLOOR", 0xAABBCCDD, strb=0b0101)
+    assert await env.read("REG_FLOOR") == 0x11BB33DD
+    await env.write("CONFIG", 5, strb=0)
+    assert await env.read("CONFIG") == 0
+
+    # read-only registers ignore writes without an error
+    await env.write("ID", 0)
+    await env.write("LEVELS", 0xFFFFFFFF)
+    assert await env.read("ID") == REGS["ID_RESET"]
+    assert await env.read("LEVELS") == 0
+
+    # unmapped addresses
+    for address in (0x00C, 0x02C, 0x03C, 0x050, 0x100, 0xFFC):
+        assert await env.apb.read(address, error_expected=True) == 0
+        await env.apb.write(address, 0xFFFFFFFF, error_expected=True)
+    assert await env.read("LEVELS") == 0
+    assert await env.read("STATUS") == 0
+
+    # the low address bits are ignored
+    assert await env.apb.read(REGS["ID"] + 2) == REGS["ID_RESET"]
+
+
+@cocotb.test()
+async def access_after_reset(dut):
+    env = await new_env(dut)
+    await env.write("IRQ_ENABLE", 0x55)
+    await env.write("REG_FLOOR", 0x1234)
+
+    # pready is low in reset
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.pready.value)
+    await RisingEdge(dut.clk)
+
+    # setup phase in the first cycle after reset, access in the second: no wait state
+    dut.rst_n.value = 1
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = REGS["REG_FLOOR"]
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await ReadOnly()
+    assert int(dut.pready.value)
+    assert int(dut.prdata.value) == REGS["REG_FLOOR_RESET"]
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    assert await env.read("IRQ_ENABLE") == 0
+
+    # access phase in the first cycle after reset: one wait state
+    dut.rst_n.value = 0
+    await env.clocks(2)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = REGS["IRQ_ENABLE"]
+    dut.pwdata.value = 0x3
+    dut.pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    await ReadOnly()
+    assert not int(dut.pready.value)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.pready.value)
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    assert await env.read("IRQ_ENABLE") == 0x3
+
+
+# DESCRIPTORS
+@cocotb.test()
+async def illegal_descriptors(dut):
+    env = await new_env(dut)
+    num_rx, num_streams, max_sc = build()
+    env.allow_start = False
+
+    def legal(pkt_id):
+        return Packet(pkt_id, num_sc=4, num_sym=1, streams=num_streams, antennas=num_rx,
+                      qam=[1 + s % 5 for s in range(num_streams)])
+
+    cases = []
+    p = legal(1); p.streams = 0; cases.append(("no streams", p))
+    p = legal(2); p.streams = num_streams + 1; p.qam = [1] * (num_streams + 1); p.antennas = 15
+    cases.append(("too many streams", p))
+    p = legal(3); p.antennas = num_streams - 1; cases.append(("fewer antennas than streams", p))
+    p = legal(4); p.antennas = num_rx + 1; cases.append(("too many antennas", p))
+    p = legal(5); p.qam[0] = 0; cases.append(("code 0 on stream 0", p))
+    p = legal(6); p.qam[num_streams - 1] = 6; cases.append(("code 6 on the last stream", p))
+    p = legal(7); p.qam[num_streams - 1] = 7; cases.append(("code 7 on the last stream", p))
+    p = legal(8); p.num_sc = 0; cases.append(("no subcarriers", p))
+    p = legal(9); p.num_sc = max_sc + 1; cases.append(("too many subcarriers", p))
+    p = legal(10); p.num_sym = 0; cases.append(("no symbols", p))
+    p = legal(11); p.mode = 1; p.streams = 2; p.qam = [1, 1]; cases.append(("DRSD", p))
+    for label, packet in cases:
+        await env.push(packet)
+        await expect_status(env, ST_DESC_ERR)
+        assert (await env.levels())["desc"] == 0, label
+
+    # boundary values are legal, and codes of unused streams are ignored
+    p = legal(20); p.num_sc = max_sc; p.num_sym = 4095; p.counter_hyp = 1
+    await env.push(p)
+    p = Packet(21, num_sc=1, num_sym=1, streams=1, antennas=1, qam=[5, 0, 7, 6])
+    await env.push(p)
+    await expect_status(env, 0)
+    assert (await env.levels())["desc"] == 2
+
+    # duplicate of a queued packet
+    await env.push(Packet(21, num_sc=2, num_sym=2))
+    await expect_status(env, ST_DESC_ERR)
+    assert (await env.levels())["desc"] == 2
+
+
+@cocotb.test()
+async def duplicate_of_started_packet(dut):
+    env = await new_env(dut)
+    env.allow_take = False
+    await env.push(Packet(0x40, num_sc=3, num_sym=2))
+    await env.wait_for(lambda: len(env.started) == 1)
+    await env.push(Packet(0x40, num_sc=3, num_sym=2))
+    await expect_status(env, ST_DESC_ERR)
+    assert (await env.levels())["started"] == 1
+    env.allow_take = True
+    got = await collect(env, 1)
+    check_completions(env, got)
+
+    # after completion the ID is free again
+    await env.push(Packet(0x40, num_sc=3, num_sym=2))
+    await expect_status(env, 0)
+    got += await collect(env, 1)
+    check_completions(env, got)
+
+
+@cocotb.test()
+async def full_queue(dut):
+    env = await new_env(dut)
+    env.allow_start = False
+    for pkt_id in range(8):
+        await env.push(Packet(pkt_id, num_sc=2, num_sym=1))
+    assert (await env.levels())["desc"] == 8
+    await env.push(Packet(8, num_sc=2, num_sym=1))
+    await expect_status(env, ST_OVERFLOW)
+    assert (await env.levels())["desc"] == 8
+
+    # illegal while full sets only DESC_ERR
+    await env.push(Packet(9, num_sc=0, num_sym=1))
+    await expect_status(env, ST_DESC_ERR)
+
+    # push acting in the cycle of a start: both happen
+    desc0, desc1, desc2 = Packet(10, num_sc=2, num_sym=1).regs()
+    env.packets[10] = Packet(10, num_sc=2, num_sym=1)
+    await env.write("DESC0", desc0)
+    await env.write("DESC1", desc1)
+    await env.write("DESC2", desc2)
+    env.at_setup(REGS["PUSH"], 2, {"noise_ready": 1})
+    await env.write("PUSH", 1)
+    await env.clocks(3)
+    assert len(env.started) == 1
+    await expect_status(env, 0)
+    assert (await env.levels())["desc"] == 8
+
+    env.allow_start = True
+    got = await collect(env, 9)
+    assert env.start_order == [0, 1, 2, 3, 4, 5, 6, 7, 10]
+    check_completions(env, got)
+
+
+@cocotb.test()
+async def twelve_unread_completions(dut):
+    env = await new_env(dut)
+    packets = [Packet(0x80 + n, num_sc=3 + n % 4, num_sym=1 + n % 3, ill={n % 3}) for n in range(12)]
+    for packet in packets:
+        while (await env.levels())["desc"] == 8:
+            await env.clocks(10)
+        await env.push(packet)
+
+    # eight completions fill the reservation and nothing more starts
+    await env.wait_for(lambda: len(env.expected) == 8)
+    await env.clocks(200)
+    levels = await env.levels()
+    assert levels == {"desc": 4, "started": 0, "cmpl": 8, "bank0": BANK_FREE, "bank1": BANK_FREE,
+                      "squash": 0}, levels
+    assert len(env.started) == 8
+
+    got = await collect(env, 12)
+    assert [entry["pkt_id"] for entry in got] == [p.pkt_id for p in packets]
+    check_completions(env, got)
+    assert all(entry["ill"] == 1 for entry in got)
+
+
+@cocotb.test()
+async def bank_overlap(dut):
+    env = await new_env(dut)
+    env.allow_take = False
+    await env.push(Packet(1, num_sc=4, num_sym=6))
+    await env.push(Packet(2, num_sc=4, num_sym=6))
+    await env.push(Packet(3, num_sc=4, num_sym=2))
+    await env.wait_for(lambda: env.bank_log[0][-1] == BANK_READY and env.bank_log[1][-1] == BANK_READY)
+    assert len(env.started) == 2
+    levels = await env.levels()
+    assert (levels["bank0"], levels["bank1"]) == (BANK_READY, BANK_READY)
+    env.allow_take = True
+    got = await collect(env, 3)
+    check_completions(env, got)
+    assert [entry[1] for entry in env.started] == [0, 1, 0]
+    assert env.bank_log[0] == [BANK_FREE, BANK_FILLING, BANK_READY, BANK_DRAINING, BANK_FREE,
+                               BANK_FILLING, BANK_READY, BANK_DRAINING, BANK_FREE]
+    assert env.bank_log[1] == [BANK_FREE, BANK_FILLING, BANK_READY, BANK_DRAINING, BANK_FREE]
+    # packet 3 filled bank 0 while packet 2 was draining bank 1
+    assert (BANK_FILLING, BANK_DRAINING) in env.bank_pairs
+    assert env.started[0][2] == REGS["REG_FLOOR_RESET"] and env.started[0][3] == 2
+
+
+@cocotb.test()
+async def floor_and_shift_copied_at_start(dut):
+    env = await new_env(dut)
+    env.allow_start = False
+    await env.push(Packet(1, num_sc=2, num_sym=1))
+    await env.write("REG_FLOOR", 0xCAFE0001)
+    await env.write("CONFIG", 5)
+    env.allow_start = True
+    await env.wait_for(lambda: len(env.started) == 1)
+    await env.write("REG_FLOOR", 7)
+    await env.write("CONFIG", 1)
+    await env.push(Packet(2, num_sc=2, num_sym=1))
+    await collect(env, 2)
+    assert env.started[0][2:] == (0xCAFE0001, 5)
+    assert env.started[1][2:] == (7, 1)
+
+
+# ABORTS
+@cocotb.test()
+async def abort_pre(dut):
+    env = await new_env(dut)
+    env.issue_gap = 4
+    env.allow_take = False
+
+    # hit while the channel stream is open; the next packet is untouched
+    num_sc = min(20, build()[2])
+    await env.push(Packet(0x11, num_sc=num_sc, num_sym=2, ill={0, 1, 15}))
+    await env.push(Packet(0x12, num_sc=5, num_sym=2, ill={2}))
+    await env.wait_for(lambda: env.ingest is not None and env.ingest["next_sc"] >= 4)
+    await env.abort(0x11, PRE)
+    levels = await env.levels()
+    assert levels["squash"] == 1 and levels["bank0"] == BANK_FILLING
+    await expect_status(env, ST_ABORTED, ST_ABORTED | ST_ABORT_MISS)
+    assert env.pre_aborts == [0x11]
+    await env.wait_for(lambda: env.bank_log[0][-1] == BANK_FREE)
+    assert BANK_READY not in env.bank_log[0]
+
+    # misses: after the last channel beat, a queued packet, an unknown ID, an aborted packet
+    await env.wait_for(lambda: len(env.started) == 2 and env.ingest is None)
+    await abort_and_check(env, 0x12, PRE, hit=False)
+    env.allow_start = False
+    await env.push(Packet(0x13, num_sc=2, num_sym=1))
+    await abort_and_check(env, 0x13, PRE, hit=False)
+    await abort_and_check(env, 0x77, PRE, hit=False)
+    await abort_and_check(env, 0x11, PRE, hit=False)
+    await abort_and_check(env, 0x11, DET, hit=False)
+    assert env.pre_aborts == [0x11]
+
+    env.allow_start = True
+    env.allow_take = True
+    got = await collect(env, 3)
+    check_completions(env, got, aborted={0x11})
+    assert env.taken[0] == (0x11, 1, 0)
+    assert got[0]["erasures"] == 2 * num_sc
+
+
+@cocotb.test()
+async def abort_pre_against_last_beat(dut):
+    env = await new_env(dut)
+    env.issue_gap = 4
+    env.allow_take = False
+    env.hold_chan_done = True
+    await env.push(Packet(0x21, num_sc=6, num_sym=1))
+    await env.wait_for(lambda: env.ingest is not None and env.ingest.get("held"))
+
+    # the last channel beat is reported in the cycle the abort acts
+    env.at_setup(REGS["ABORT"], 2, {"chan_done": 1})
+    await abort_and_check(env, 0x21, PRE, hit=False)
+    env.ingest = None
+    env.hold_chan_done = False
+    assert env.pre_aborts == []
+    env.allow_take = True
+    got = await collect(env, 1)
+    check_completions(env, got)
+
+
+@cocotb.test()
+async def abort_det(dut):
+    env = await new_env(dut)
+    env.vector_gap = 3
+
+    # hit on the packet being detected
+    await env.push(Packet(0x31, num_sc=4, num_sym=10, ill={1}))
+    await env.wait_for(lambda: env.seq is not None and env.seq["taken"] > 5)
+    await abort_and_check(env, 0x31, DET, hit=True)
+    assert env.det_forwards == [0x31]
+    await abort_and_check(env, 0x31, DET, hit=False)
+    got = await collect(env, 1)
+    check_completions(env, got, aborted={0x31})
+    assert 0 < got[0]["erasures"] < 40
+    assert got[0]["ill"] == 1
+
+    # queued packet: taken as a drain, its bank never drains
+    env.allow_start = False
+    await env.push(Packet(0x32, num_sc=4, num_sym=2))
+    await abort_and_check(env, 0x32, DET, hit=True)
+    log_length = len(env.bank_log[0])
+    env.allow_start = True
+    got += await collect(env, 1)
+    assert env.taken[-1][:2] == (0x32, 1)
+    await env.wait_for(lambda: env.bank_log[0][-1] == BANK_FREE)
+    assert BANK_DRAINING not in env.bank_log[0][log_length:]
+
+    # filling packet: its bank goes free at the last retire without becoming ready
+    env.allow_take = False
+    await env.push(Packet(0x33, num_sc=8, num_sym=2))
+    await env.wait_for(lambda: len(env.started) == 3 and env.ill_counts is not None
+                       and env.bank_log[env.started[-1][1]][-1] == BANK_FILLING)
+    bank = env.started[-1][1]
+    log_length = len(env.bank_log[bank])
+    await abort_and_check(env, 0x33, DET, hit=True)
+    await env.wait_for(lambda: env.bank_log[bank][-1] == BANK_FREE)
+    assert env.bank_log[bank][log_length:] == [BANK_FREE]
+
+    # ready packet: its bank goes free at once
+    await env.push(Packet(0x34, num_sc=3, num_sym=2))
+    await env.wait_for(lambda: len(env.started) == 4)
+    bank = env.started[-1][1]
+    await env.wait_for(lambda: env.bank_log[bank][-1] == BANK_READY)
+    await abort_and_check(env, 0x34, DET, hit=True)
+    assert env.bank_log[bank][-1] == BANK_FREE
+    env.allow_take = True
+    got += await collect(env, 2)
+    check_completions(env, got, aborted={0x31, 0x32, 0x33, 0x34})
+    assert all(entry["erasures"] == entry["records"] for entry in got[1:])
+    assert env.det_forwards == [0x31]
+
+
+@cocotb.test()
+async def abort_det_after_last_vector(dut):
+    env = await new_env(dut)
+    env.hold_records = True
+    await env.push(Packet(0x41, num_sc=3, num_sym=2))
+    await env.wait_for(lambda: len(env.taken) == 1 and env.seq is None)
+    await env.clocks(4)
+    await abort_and_check(env, 0x41, DET, hit=False)
+    assert env.det_forwards == []
+    env.hold_records = False
+    got = await collect(env, 1)
+    check_completions(env, got)
+
+
+@cocotb.test()
+async def stale_id_race(dut):
+    env = await new_env(dut)
+    env.vector_gap = 3
+
+    # A completes and B is filling: an abort of A misses in either stage
+    await env.push(Packet(0x51, num_sc=2, num_sym=2))
+    got = await collect(env, 1)
+    env.issue_gap = 6
+    await env.push(Packet(0x52, num_sc=6, num_sym=4))
+    await env.wait_for(lambda: len(env.started) == 2 and env.ingest is not None)
+    await abort_and_check(env, 0x51, PRE, hit=False)
+    await abort_and_check(env, 0x51, DET, hit=False)
+
+    # B is being detected while A's ID is stale
+    await env.wait_for(lambda: env.seq is not None and env.seq["pkt_id"] == 0x52)
+    await abort_and_check(env, 0x51, DET, hit=False)
+    assert env.det_forwards == []
+
+    # A's vectors are all taken and its records still held while B is taken
+    env.hold_records = True
+    await env.push(Packet(0x53, num_sc=2, num_sym=1))
+    await env.push(Packet(0x54, num_sc=2, num_sym=8))
+    await env.wait_for(lambda: len(env.taken) == 4)
+    await abort_and_check(env, 0x53, DET, hit=False)
+    env.hold_records = False
+    got += await collect(env, 3)
+    check_completions(env, got)
+
+
+# STATUS AND INTERRUPT
+@cocotb.test()
+async def status_clear_against_set(dut):
+    env = await new_env(dut)
+    env.scheduled[env.cycle + 2] = {"chan_frame_err": 1, "chan_frame_err_id": 0x3C}
+    await env.clocks(4)
+    assert await env.status() == ST_CHAN_FRAME
+    assert await env.read("FRAME_ID") == 0x3C
+
+    # a set in the access cycle of the clearing write wins
+    env.at_setup(REGS["STATUS"], 1, {"chan_frame_err": 1, "chan_frame_err_id": 0x3D,
+                                     "vec_frame_err": 1, "vec_frame_err_id": 0x7E})
+    await env.write("STATUS", ST_CHAN_FRAME)
+    assert await env.status() == ST_CHAN_FRAME | ST_VEC_FRAME
+    assert await env.read("FRAME_ID") == 0x7E3D
+
+    # strobes and bits select what is cleared
+    await env.write("STATUS", 0xFF, strb=0b1110)
+    assert await env.status() == ST_CHAN_FRAME | ST_VEC_FRAME
+    await env.write("STATUS", ST_VEC_FRAME)
+    assert await env.status() == ST_CHAN_FRAME
+    await env.write("STATUS", ST_CHAN_FRAME)
+    assert await env.status() == 0
+    assert await env.read("FRAME_ID") == 0x7E3D
+
+
+@cocotb.test()
+async def interrupt_mask(dut):
+    env = await new_env(dut)
+
+    async def irq():
+        # A write returns in its access cycle, so look one cycle later.
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        value = int(dut.irq.value)
+        await RisingEdge(dut.clk)
+        return value
+
+    await env.push(Packet(1, num_sc=0, num_sym=1))
+    assert await env.status() == ST_DESC_ERR
+    assert await irq() == 0
+    await env.write("IRQ_ENABLE", 0xFF & ~ST_DESC_ERR)
+    assert await irq() == 0
+    await env.write("IRQ_ENABLE", ST_DESC_ERR)
+    assert await irq() == 1
+    await env.clear_status(ST_DESC_ERR)
+    assert await irq() == 0
+
+    # completion available is a level
+    await env.write("IRQ_ENABLE", ST_CMPL_AVAIL)
+    await env.push(Packet(2, num_sc=2, num_sym=1))
+    await env.wait_for(lambda: len(env.expected) == 1)
+    await env.clocks(2)
+    assert await irq() == 1
+    await env.clear_status(ST_CMPL_AVAIL)
+    assert await env.status() == ST_CMPL_AVAIL
+    assert await irq() == 1
+    got = await collect(env, 1)
+    check_completions(env, got)
+    assert await env.status() == 0
+    assert await irq() == 0
+
+
+# RESET
+@cocotb.test()
+async def reset_in_traffic(dut):
+    env = await new_env(dut)
+    env.vector_gap = 3
+    await env.write("IRQ_ENABLE", 0xFF)
+    await env.write("REG_FLOOR", 0x99)
+    for n in range(6):
+        await env.push(Packet(0x60 + n, num_sc=5, num_sym=3, ill={1}))
+    await env.wait_for(lambda: len(env.expected) >= 1 and env.seq is not None)
+    await env.apb.wait()
+    dut.rst_n.value = 0
+    await env.clocks(3)
+    dut.rst_n.value = 1
+    await env.clocks(1)
+    levels = await env.levels()
+    assert levels == {"desc": 0, "started": 0, "cmpl": 0, "bank0": BANK_FREE, "bank1": BANK_FREE,
+                      "squash": 0}
+    assert await env.status() == 0
+    assert await env.read("REG_FLOOR") == REGS["REG_FLOOR_RESET"]
+    assert await env.read("IRQ_ENABLE") == 0
+    assert await env.read("CMPL0") == 0
+    assert not int(dut.irq.value)
+
+    # traffic after reset, with IDs that were outstanding before it
+    for n in range(3):
+        await env.push(Packet(0x60 + n, num_sc=3, num_sym=2))
+    got = await collect(env, 3)
+    check_completions(env, got)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    rng = random.Random(7)
+    env = await new_env(dut)
+    got = []
+    aborted = set()
+    next_id = 0
+    pushed = 0
+    for _ in range(40):
+        env.vector_gap = rng.choice([1, 2, 3])
+        env.issue_gap = rng.choice([2, 3, 5])
+        if (await env.levels())["desc"] < 8:
+            packet = Packet(next_id, num_sc=rng.randint(1, 8), num_sym=rng.randint(1, 4),
+                            ill={rng.randint(0, 7)})
+            next_id += 1
+            await env.push(packet)
+            pushed += 1
+        if rng.random() < 0.3 and env.start_order:
+            target = rng.choice(env.start_order[-3:])
+            await env.abort(target, rng.random() < 0.5)
+            await env.clocks(2)
+            status = await env.status()
+            assert bool(status & ST_ABORTED) != bool(status & ST_ABORT_MISS), hex(status)
+            if status & ST_ABORTED:
+                aborted.add(target)
+            await env.clear_status(ST_ABORTED | ST_ABORT_MISS)
+        entry = await env.pop_completion()
+        if entry is not None:
+            got.append(entry)
+        await env.clocks(rng.randint(0, 30))
+    got += await collect(env, pushed - len(got))
+    check_completions(env, got, aborted=aborted)
+    assert set(entry["pkt_id"] for entry in got if entry["outcome"] == ABORTED) == aborted
+
+
+BUILDS = {"small": (4, 4, 256), "large": (8, 8, 1024), "proof": (2, 2, 16)}
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_job_ctrl(build):
+    num_rx, num_streams, max_sc = BUILDS[build]
+    run(f"job_ctrl_{build}", "gmd_job_ctrl_tb",
+        ["rtl/gmd_pkg.sv", "rtl/if/gmd_pre_ctrl_if.sv", "rtl/if/gmd_bank_if.sv",
+         "rtl/if/gmd_det_ctrl_if.sv", "rtl/if/gmd_cmpl_if.sv", "rtl/lib/gmd_fifo.sv",
+         "rtl/units/gmd_job_pkg.sv", "rtl/units/gmd_apb_regs.sv",
+         "rtl/units/gmd_job_desc_queue.sv", "rtl/units/gmd_job_order.sv",
+         "rtl/units/gmd_job_banks.sv", "rtl/units/gmd_job_ctrl.sv",
+         "dv/checkers/gmd_fifo_chk.sv", "dv/checkers/gmd_job_ctrl_chk.sv",
+         "dv/unit/job_ctrl/gmd_job_ctrl_tb.sv"],
+        "test_job_ctrl", Path(__file__).parent,
+        parameters={"NUM_RX": num_rx, "NUM_STREAMS": num_streams, "MAX_SUBCARRIERS": max_sc},
+        plusargs=[f"+NUM_RX={num_rx}", f"+NUM_STREAMS={num_streams}",
+                  f"+MAX_SUBCARRIERS={max_sc}"])
