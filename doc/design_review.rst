@@ -1,0 +1,108 @@
+Design review
+=============
+
+The plan was reviewed twice by reviewers who had no part in it and had only the requirements and the plan.
+They worked concrete cases through it and reported the faults below, each with its failing case.
+Every fix is in the specification, and the last column names the test or run that covers it.
+A test named here is in ``make test`` unless the row says otherwise.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-01
+     - high
+     - Discarding up to ``tlast`` took the next packet's ``tlast``, so an ABORT.DET after packet N's last vector discarded all of N+1, and a lost channel ``tlast`` hung the block.
+     - Both streams are framed by descriptor counts, ``tlast`` is only checked, and an abort discards by count and nothing once the packet's input is complete.
+     - top-level ``framing``, ``abort_det_after_last_vector``, ``abort_pre_mid_packet``
+   * - DR-02
+     - high
+     - Vectors discarded by an abort produced no record (2x2, 4 vectors, ABORT.DET after the first gave one record).
+     - A discarded vector yields an erasure record of the packet's length through the erasure path under the same credits.
+     - top-level scoreboard counts one record per vector in every test, ``gmd_top_chk``
+   * - DR-03
+     - high
+     - Eight unread completions and a ninth packet completing had nowhere to put its outcome.
+     - A packet starts only while unread completions plus started packets are fewer than 8.
+     - top-level ``completion_backlog``, job control unit test
+   * - DR-04
+     - high
+     - The mode-change hold was per packet pair, so an MMSE packet could overtake a DRSD tail across a drain.
+     - The sequencer counts records in flight per path and feeds one path only while the others are empty.
+     - detection sequencer unit test, top-level ``drain_then_other_size``
+   * - DR-05
+     - high
+     - The permuted Cholesky unit had no pivot floor, so duplicated columns at sigma^2 near zero gave full-confidence LLRs of random sign.
+     - Cholesky pivots get the same regularization and flag as the inverter's.
+     - not built yet (DRSD), rule in the specification
+   * - DR-06
+     - high
+     - The block exponent e was applied to H and lost, so sigma^2 was added 4^e too weak and G came out scaled by 2^-e.
+     - e travels with the subcarrier, lambda = max(4^e sigma^2, floor) is added to P, and e enters G's row exponents.
+     - inverter unit test and top-level ``corner_channels`` at 1, 0.2 and 0.01 of full scale
+   * - DR-07
+     - high
+     - The regularized R made the SIC lanes measure ||y - Hx||^2 + sigma^2 ||x||^2 instead of D of (8.20).
+     - Each layer subtracts sigma^2 |x_i|^2, and the invariant is the requirements' own.
+     - not built yet (DRSD), rule in the specification
+   * - DR-08
+     - medium
+     - Identity padding only below four streams put sigma^2 pivots into E at 6 streams and cost about 0.7 dB.
+     - Every unused stream is padded with 1.0 at P's scale, and padded pivots are excluded from the clamp and the flag.
+     - inverter unit test, top-level ``corner_channels`` with 5, 6 and 7 streams at 35 dB
+   * - DR-09
+     - medium
+     - The bank was freed at its last record, leaving a gap per packet.
+     - The bank is freed at its last state read, and S_min packets of 5 symbols at 1,024 subcarriers run without a gap.
+     - top-level ``throughput``
+   * - DR-10
+     - medium
+     - The 4x4 block of nearest levels is not the 16 nearest points.
+     - The candidate generator takes the Euclidean 16 nearest with a stated tie rule.
+     - not built yet (DRSD)
+   * - DR-11
+     - high
+     - At 64-QAM the lanes never see all 64 points, so sign agreement with full sets cannot be measured there.
+     - None in hardware. Sign agreement is measured at QPSK and 16-QAM and the cut set's agreement is reported at 64-QAM.
+     - not built yet (DRSD)
+   * - DR-12
+     - medium
+     - 32 complex multipliers covered G y only, while whitening and bias removal needed 32 more real multipliers.
+     - Whitening is folded into the stored G, and bias removal has its own real multipliers.
+     - linear detector unit test, top-level ``throughput``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-13
+     - high
+     - Two 16-QAM streams with identical columns, sigma^2 = 1e-6 and a floor of 1e-4: replacing the low pivot by the floor reported 20 dB SINR for streams that interfere at equal power, so the decoder got confident wrong bits.
+     - lambda = max(4^e sigma^2, REG_FLOOR) is added to P's diagonal and used for bias and SINR, the pivot clamp only guards rounding, and the flag has its own threshold lambda x 2^ILL_SHIFT.
+     - model ``test_rank_deficient_with_noise_at_the_floor``, top-level ``corner_channels``
+   * - DR-14
+     - high
+     - A packet aborted while filling became a drain, but the next packet overwrote the bank's shadow descriptor, so the drain discarded the wrong number of vectors.
+     - Every started packet's descriptor is held in its detection-order entry, and drains never read a bank.
+     - top-level ``drain_then_other_size``
+   * - DR-15
+     - high
+     - An ABORT.DET written for packet A after A finished acted on packet B, which had started draining meanwhile.
+     - The abort carries the packet ID and acts only when that packet is in the named stage, otherwise it sets ``ABORT_MISS``. IDs of outstanding packets must be unique.
+     - top-level ``abort_stale_id``, job control unit test
