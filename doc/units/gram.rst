@@ -99,6 +99,23 @@ The other outputs are undefined while ``gram.valid`` is low.
    * - 4
      - regularization, padding and output registers
 
+Verification
+------------
+
+The unit test ``dv/unit/gram/test_gram.py`` runs at 8/8, 4/4 and 2/2 against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``random_subcarriers``
+     - 120 subcarriers back to back or with gaps, rows at full scale, small, sparse and at -1.0, random stream counts and lambda up to its cap
+   * - ``full_scale_corners``
+     - every gain at -1.0 with the largest lambda, every gain at +1.0, one stream with the rest padded, and an all-zero matrix
+   * - ``reset_mid_subcarrier``
+     - reset between rows of a subcarrier, then three exact subcarriers
+
 Checker
 -------
 

@@ -228,6 +228,14 @@ Emission of a subcarrier starts at least ``SC_PERIOD`` cycles after the previous
 A slot is written from the cycle after its emission starts, so row 0 of a subcarrier is taken only when its slot is empty or its emission has started.
 Slots are used alternately.
 
+Storage
+-------
+
+Both slots sit in one ``gmd_ram_1r1w`` of 2 ``NUM_RX`` words, and slot j holds row k at address j ``NUM_RX`` + k.
+A word holds the whitened row (32 bits per component, stream s at bit 64s, I below Q) and w_k above it, so it is 64 ``NUM_STREAMS`` + 17 bits wide (529 bits and 8,464 bits in all in the large build, 273 and 2,192 in the small one).
+Rows are written two cycles after their beat is taken and read once, in order, when the subcarrier is emitted.
+The noise path keeps r, z and M of every antenna in flops and uses one reciprocal square root pipeline of 10 stages, fed one antenna per cycle.
+
 Abort
 -----
 
@@ -255,6 +263,31 @@ Reset
 
 Reset empties both slots and the noise path, clears every valid bit and forgets the packet being taken.
 ``s_axis_chan_tready`` is low while ``rst_n`` is low, and a beat offered in the first cycle after reset is taken if the conditions above hold.
+
+Verification
+------------
+
+The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and checks every row, tag and event against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``random_packets``
+     - 14 packets of random shape with random gaps on ``tvalid`` and random start delays, subcarriers at 1, 0.2 and 0.01 of full scale, one loud antenna with the rest near zero, variances at and below the floor, a beat offered before any descriptor, and L_w
+   * - ``stream_counts``
+     - every stream count from 1 to ``NUM_STREAMS`` with 1, as many and ``NUM_RX`` antennas
+   * - ``sustained_rate``
+     - two back-to-back 40-subcarrier packets with no gaps: first rows exactly 8 cycles apart, row 0 11 cycles after its last beat, and no stall of the row beats in the large build
+   * - ``tlast_faults``
+     - ``tlast`` missing, early, on the noise beat and late, each with its packet ID
+   * - ``abort_mid_packet``
+     - abort after the first row, in the middle, before and after the last beat, with the packets before and after checked bit for bit
+   * - ``abort_when_finished``
+     - an abort after the packet was emitted changes nothing
+   * - ``reset_mid_packet``
+     - reset in the middle of a packet, ``tready`` low during reset, and the following packets exact
 
 Checker
 -------

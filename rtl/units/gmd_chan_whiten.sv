@@ -51,7 +51,8 @@ module gmd_chan_whiten
   logic [    RX_IDX_W-1:0]              prod_idx;
   logic [            40:0]              prod;
   logic [             3:0]              prod_diff;
-  logic [            41:0]              prod_rounded;
+  logic [            17:0]              prod_shifted;
+  logic [            17:0]              prod_rounded;
   logic [    RX_IDX_W-1:0]              factor_idx;
 
   // SEQUENCER
@@ -138,14 +139,15 @@ module gmd_chan_whiten
     prod_diff <= shifts[min_idx] - shifts[factor_idx];
   end
 
-  // The product can reach 2^41 when the quietest antenna has the larger mantissa, so round in 42 bits.
-  assign prod_rounded = (42'(prod) + (42'(1) << (6'd23 + 6'(prod_diff)))) >> (6'd24 + 6'(prod_diff));
+  // Shift first and round on the short result, so the add stays narrow.
+  assign prod_shifted = 18'(prod >> (6'd23 + 6'(prod_diff)));
+  assign prod_rounded = 18'((19'(prod_shifted) + 19'd1) >> 1);
 
   always_ff @(posedge clk) begin
     if (prod_valid) begin
       if (STREAM_CNT_W'(prod_idx) >= num_rx_q) begin
         white[prod_idx] <= '0;
-      end else if (prod_rounded >= 42'(WHITE_ONE)) begin
+      end else if (prod_rounded >= 18'(WHITE_ONE)) begin
         white[prod_idx] <= WHITE_ONE;
       end else begin
         white[prod_idx] <= WHITE_W'(prod_rounded);
