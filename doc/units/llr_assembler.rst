@@ -85,7 +85,8 @@ An erasure record has every lane zero, ``erasure`` set, ``ill`` low and the same
 Output buffer and credits
 -------------------------
 
-The buffer is a ``gmd_ram_1r1w`` of 64 beats, 361 bits each (320 data, a 6-bit lane count, ``tuser`` and ``tlast``), followed by an output register and a two-beat skid register.
+The buffer is a ``gmd_ram_1r1w`` of 64 beats, 395 bits each (``tdata``, ``tkeep``, ``tuser`` and ``tlast``), followed by an output register and a two-beat skid register.
+A read is issued only while the output register, the skid and the read in flight hold fewer than three beats, so ``tready`` does not reach the RAM enable.
 Beats leave in the order they were written, under any pattern of ``tready``.
 
 .. list-table::

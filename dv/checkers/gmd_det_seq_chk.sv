@@ -1,0 +1,142 @@
+// Handshake, ordering and flow-control invariants of gmd_det_seq, bound to every instance.
+module gmd_det_seq_chk
+  import gmd_pkg::*;
+#(
+    parameter int unsigned AXIS_W   = 256,
+    parameter int unsigned CREDITS  = 64,
+    parameter int unsigned CREDIT_W = 7
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [  AXIS_W-1:0]               tdata,
+    input logic                              tvalid,
+    input logic                              tready,
+    input logic                              tlast,
+    input logic                              take,
+    input logic                              active,
+    input logic                              head_take,
+    input logic                              abort,
+    input logic                              abort_hit,
+    input logic                              abort_miss,
+    input logic                              abort_release,
+    input logic                              last_read_release,
+    input logic                              rd_req,
+    input logic                              rd_word,
+    input logic [    SC_W-1:0]               rd_sc,
+    input logic                              rd_bank,
+    input logic                              rsp_valid,
+    input logic                              det_valid,
+    input logic                              det_half,
+    input logic                              erase_valid,
+    input logic                              erase_half,
+    input logic                              line_valid,
+    input logic                              line_erase,
+    input logic [CREDIT_W-1:0]               credits,
+    input logic [         2:0][CREDIT_W-1:0] inflight
+);
+
+  localparam int unsigned TAKE_TO_OUTPUT = 4;
+
+  logic out_first_half;
+  assign out_first_half = (det_valid && !det_half) || (erase_valid && !erase_half);
+
+  // VECTOR HANDSHAKE
+  tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tready);
+
+  tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ));
+
+  no_take_between_halves :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take);
+
+  // PACKETS
+  head_take_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> !active);
+
+  // ONE OUTPUT PER TAKEN VECTOR
+  take_yields_output :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> ##TAKE_TO_OUTPUT out_first_half);
+
+  output_has_take :
+  assert property (@(posedge clk) disable iff (!rst_n) out_first_half |-> $past(
+      take, TAKE_TO_OUTPUT
+  ));
+
+  one_path_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(det_valid && erase_valid));
+
+  halves_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_first_half |=> (det_valid && det_half) || (erase_valid && erase_half));
+
+  // STATE READS
+  word1_follows_word0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req && !rd_word |=> rd_req && rd_word && $stable(
+      rd_sc
+  ) && $stable(
+      rd_bank
+  ));
+
+  response_matches_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == (line_valid && !line_erase));
+
+  one_release_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(abort_release && last_read_release));
+
+  // ABORT ANSWER
+  abort_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> abort_hit != abort_miss);
+
+  answer_needs_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_hit || abort_miss |-> $past(abort));
+
+  // CREDITS AND PATHS
+  credits_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(CREDITS));
+
+  one_path_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {inflight[2] != '0, inflight[1] != '0, inflight[0] != '0}
+  ));
+
+endmodule
+
+bind gmd_det_seq gmd_det_seq_chk #(
+    .AXIS_W  (AXIS_W),
+    .CREDITS (CREDITS),
+    .CREDIT_W(CREDIT_W)
+) u_det_seq_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tdata            (s_axis_vec_tdata),
+    .tvalid           (s_axis_vec_tvalid),
+    .tready           (s_axis_vec_tready),
+    .tlast            (s_axis_vec_tlast),
+    .take             (take),
+    .active           (active),
+    .head_take        (ctrl.head_take),
+    .abort            (ctrl.abort),
+    .abort_hit        (ctrl.abort_hit),
+    .abort_miss       (ctrl.abort_miss),
+    .abort_release    (abort_release),
+    .last_read_release(s1_valid && s1_half && !s1_erase && s1_tag.last),
+    .rd_req           (rd.req),
+    .rd_word          (rd.word),
+    .rd_sc            (rd.sc),
+    .rd_bank          (rd.bank),
+    .rsp_valid        (rd.rsp_valid),
+    .det_valid        (det.valid),
+    .det_half         (det.half),
+    .erase_valid      (erase.valid),
+    .erase_half       (erase.half),
+    .line_valid       (dl_valid[STATE_RD_LAT-1]),
+    .line_erase       (dl_erase[STATE_RD_LAT-1]),
+    .credits          (credits),
+    .inflight         (inflight)
+);

@@ -1,0 +1,616 @@
+"""Detection side (sequencer, state memory, LLR assembler) with job control, inverter and
+datapath stand-ins: counting, record order, drains, ABORT.DET, paths, credits and reset."""
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from common.runner import run
+from unit.llr_assembler.tags import DESC_FIELDS, MAX_SYM_BITS, pack_fields, pad_qam, unpack_fields
+
+from gmd_model import record  # noqa: E402  (path set up by tags)
+from gmd_model.constellation import axis_bits  # noqa: E402
+from gmd_model.formats import LLR_W, pack_lanes  # noqa: E402
+from gmd_model.record import Beat  # noqa: E402
+
+from unit.llr_assembler.tags import TAG_FIELDS  # noqa: E402
+
+FREE, FILLING, READY, DRAINING = range(4)
+CREDITS = 64
+TAKE_TO_DET = 4
+
+
+@dataclass
+class Packet:
+    pkt_id: int
+    num_streams: int
+    qam: list
+    num_sc: int
+    num_sym: int
+    llr_scale: int
+    pre_abort: bool = False  # squashed while filling, becomes a drain
+    bad_tlast: int = -1  # vector index carrying a wrong tlast, -1 for none
+    bank: int = 0
+    drain: bool = False
+    ready: bool = False
+    hit: bool = False
+    taken: int = 0
+    states: dict = field(default_factory=dict)
+
+    @property
+    def vectors(self):
+        return self.num_sc * self.num_sym
+
+    @property
+    def rec_llrs(self):
+        return record.record_llr_count(self.qam, self.num_streams)
+
+    def desc_word(self):
+        return pack_fields(DESC_FIELDS, dict(pkt_id=self.pkt_id, num_streams=self.num_streams,
+                                             num_rx=self.num_streams, qam=self.qam,
+                                             num_sc=self.num_sc, num_sym=self.num_sym,
+                                             llr_scale=self.llr_scale))
+
+
+def signed_llr(byte):
+    value = byte - 256 if byte >= 128 else byte
+    return max(value, -127)
+
+
+def datapath_lanes(word, y, y_bytes, half, streams_per_half):
+    """The demapper stand-in's LLR lanes of one half, a fixed function of its state word and y."""
+    lanes = []
+    for i in range(streams_per_half):
+        stream = []
+        for j in range(MAX_SYM_BITS):
+            index = i * MAX_SYM_BITS + j
+            byte = ((word >> (8 * index)) ^ (y >> (8 * (index % y_bytes))) ^ (half * 0x5B)) & 0xFF
+            stream.append(signed_llr(byte))
+        lanes.append(stream)
+    return lanes
+
+
+class Env:
+    def __init__(self, dut, rng, latency=8, ready="random", valid_rate=0.8, fill_rate=0.7):
+        self.dut = dut
+        self.rng = rng
+        self.latency = latency
+        self.ready_mode = ready
+        self.valid_rate = valid_rate
+        self.fill_rate = fill_rate
+        self.num_rx = len(dut.det_y) // 32
+        self.streams = len(dut.demap_llr) // (MAX_SYM_BITS * 8) * 2
+        self.word_w = len(dut.wr_data)
+        self.axis_w = len(dut.s_axis_vec_tdata)
+        self.cycle = 0
+        self.reset_state()
+
+    def reset_state(self):
+        # job control and inverter stand-ins
+        self.pushed = deque()  # packets waiting for a bank
+        self.order = deque()  # detection order
+        self.bank_state = [FREE, FREE]
+        self.squash = [0, 0]
+        self.free_next = []
+        self.release_seen = []
+        self.fill = None  # [packet, next word index]
+        self.retires = deque()
+        self.abort_at = {}  # cycle -> packet ID
+        self.expect_answer = None
+        # sequencer reference
+        self.active = None
+        self.expect_release = {}  # cycle -> bank
+        self.expect_vec_done = set()
+        self.expect_frame_err = {}
+        # vector source
+        self.vectors = deque()  # (packet, index, y, tlast)
+        self.offer = None
+        # datapath stand-in
+        self.det_expect = deque()
+        self.demap_due = deque()
+        # scoreboard
+        self.beats = deque()
+        self.taken_beats = 0
+        self.beats_out = 0
+        self.taken_path = {0: 0, 2: 0}
+        self.entered_path = {0: 0, 2: 0}
+        self.records_out = 0
+        self.takes = []
+        self.valid_cycles = []
+        self.hits = 0
+        self.misses = 0
+        self.frame_errs = 0
+        self.drained = 0
+
+    # STIMULUS
+    def push(self, packet):
+        self.pushed.append(packet)
+        for index in range(packet.vectors):
+            y = self.rng.getrandbits(self.axis_w)
+            tlast = int(index == packet.vectors - 1)
+            if index == packet.bad_tlast:
+                tlast ^= 1
+            self.vectors.append((packet, index, y, tlast))
+
+    def random_packet(self, pkt_id, max_sc=12, max_sym=3):
+        num_streams = self.rng.randint(1, self.streams)
+        if self.rng.random() < 0.5:
+            qam = pad_qam([self.rng.choice((1, 5)) for _ in range(num_streams)])
+        else:
+            qam = pad_qam([self.rng.randint(1, 5) for _ in range(num_streams)])
+        return Packet(pkt_id, num_streams, qam, self.rng.randint(1, max_sc),
+                      self.rng.randint(1, max_sym), self.rng.getrandbits(8))
+
+    # JOB CONTROL AND INVERTER STAND-INS
+    def job_control(self):
+        dut = self.dut
+        # job control frees a bank in the cycle after its release
+        for bank in self.free_next:
+            self.bank_state[bank] = FREE
+        self.free_next = self.release_seen
+        self.release_seen = []
+
+        # retire events
+        if int(dut.retire.value):
+            bank, last, dropped = self.retires.popleft()
+            assert int(dut.retire_bank.value) == bank
+            assert int(dut.retire_last.value) == last
+            assert int(dut.retire_dropped.value) == dropped
+            if last:
+                packet = self.fill_done
+                if dropped:
+                    packet.drain = True
+                    self.squash[bank] = 0
+                    self.bank_state[bank] = FREE
+                else:
+                    self.bank_state[bank] = READY
+                packet.ready = True
+        else:
+            assert not self.retires
+
+        # start preprocessing of the next pushed packet
+        if self.fill is None and self.pushed:
+            free = [b for b in (0, 1) if self.bank_state[b] == FREE]
+            if free:
+                packet = self.pushed.popleft()
+                packet.bank = free[0]
+                self.bank_state[packet.bank] = FILLING
+                self.order.append(packet)
+                self.fill = [packet, 0]
+
+        # one state word per cycle at most
+        dut.wr_valid.value = 0
+        if self.fill is not None and self.rng.random() < self.fill_rate:
+            packet, index = self.fill
+            sc, word = divmod(index, 2)
+            if packet.pre_abort and index == packet.vectors // packet.num_sym:
+                self.squash[packet.bank] = 1
+            data = self.rng.getrandbits(self.word_w)
+            last = int(sc == packet.num_sc - 1)
+            dut.wr_valid.value = 1
+            dut.wr_bank.value = packet.bank
+            dut.wr_sc.value = sc
+            dut.wr_word.value = word
+            dut.wr_data.value = data
+            dut.wr_last_sc.value = last
+            dut.wr_ill.value = 0
+            if not self.squash[packet.bank]:
+                packet.states[(sc, word)] = data
+            if word:
+                self.retires.append((packet.bank, last, self.squash[packet.bank]))
+            self.fill[1] += 1
+            if self.fill[1] == 2 * packet.num_sc:
+                self.fill_done = packet
+                self.fill = None
+
+        # head of the detection order
+        head = self.order[0] if self.order else None
+        dut.head_valid.value = int(head is not None)
+        if head is not None:
+            dut.head_desc.value = head.desc_word()
+            dut.head_bank.value = head.bank
+            dut.head_drain.value = int(head.drain)
+            dut.head_ready.value = int(head.ready)
+        else:
+            dut.head_ready.value = 0
+
+        # ABORT.DET
+        dut.abort_det.value = 0
+        if self.cycle in self.abort_at:
+            dut.abort_det.value = 1
+            dut.abort_id.value = self.abort_at[self.cycle]
+
+        dut.bank_state.value = self.bank_state[0] | (self.bank_state[1] << 2)
+        dut.bank_squash.value = self.squash[0] | (self.squash[1] << 1)
+
+    # SEQUENCER OUTPUTS
+    def check_control(self):
+        dut = self.dut
+        release = int(dut.bank_release.value)
+        want = self.expect_release.pop(self.cycle, None)
+        assert release == int(want is not None), f"cycle {self.cycle}: bank_release {release}"
+        if release:
+            assert int(dut.release_bank.value) == want
+            self.release_seen.append(want)
+        assert int(dut.vec_done.value) == int(self.cycle in self.expect_vec_done), \
+            f"cycle {self.cycle}: vec_done"
+        self.expect_vec_done.discard(self.cycle)
+        frame_id = self.expect_frame_err.pop(self.cycle, None)
+        assert int(dut.frame_err.value) == int(frame_id is not None), f"cycle {self.cycle}: frame_err"
+        if frame_id is not None:
+            assert int(dut.frame_err_id.value) == frame_id
+            self.frame_errs += 1
+        if self.expect_answer is not None:
+            hit = self.expect_answer
+            assert int(dut.abort_hit.value) == int(hit), f"cycle {self.cycle}: abort_hit"
+            assert int(dut.abort_miss.value) == int(not hit), f"cycle {self.cycle}: abort_miss"
+            self.expect_answer = None
+        else:
+            assert int(dut.abort_hit.value) == 0 and int(dut.abort_miss.value) == 0
+
+    # DATAPATH STAND-IN
+    def datapath(self):
+        dut = self.dut
+        if int(dut.det_valid.value):
+            half = int(dut.det_half.value)
+            tag = int(dut.det_tag.value)
+            y = int(dut.det_y.value)
+            word = int(dut.det_state.value)
+            want = self.det_expect.popleft()
+            assert (half, tag, y, word) == want, f"cycle {self.cycle}: det half {half} differs"
+            lanes = datapath_lanes(word, y, self.num_rx * 4, half, self.streams // 2)
+            flat = pack_lanes([v for stream in lanes for v in stream], LLR_W)
+            self.demap_due.append((self.cycle + self.latency, half, flat, tag))
+        dut.demap_valid.value = 0
+        if self.demap_due and self.demap_due[0][0] == self.cycle:
+            _, half, flat, tag = self.demap_due.popleft()
+            dut.demap_valid.value = 1
+            dut.demap_half.value = half
+            dut.demap_llr.value = flat
+            dut.demap_ill.value = 0
+            dut.demap_tag.value = tag
+
+    # VECTOR SOURCE
+    def drive_vector(self):
+        dut = self.dut
+        if self.offer is None and self.vectors and self.rng.random() < self.valid_rate:
+            self.offer = self.vectors.popleft()
+        dut.s_axis_vec_tvalid.value = int(self.offer is not None)
+        if self.offer is not None:
+            dut.s_axis_vec_tdata.value = self.offer[2]
+            dut.s_axis_vec_tlast.value = self.offer[3]
+
+    def ready_now(self):
+        if self.ready_mode == "always":
+            return 1
+        phase = (self.cycle // 400) % 4
+        if phase == 1:
+            return int((self.cycle % 150) >= 120)
+        return int(self.rng.random() < (0.8 if phase == 0 else 0.35))
+
+    # EVENTS AT THE COMING EDGE
+    def on_edge(self):
+        dut = self.dut
+        if int(dut.head_take.value):
+            packet = self.order.popleft()
+            assert packet.ready
+            assert self.active is None, "head_take while a packet is active"
+            self.active = packet
+            if not packet.drain:
+                self.bank_state[packet.bank] = DRAINING
+        take = self.offer is not None and int(dut.s_axis_vec_tready.value)
+        if take:
+            self.take_vector()
+        if self.cycle in self.abort_at:
+            packet = self.active
+            pkt_id = self.abort_at[self.cycle]
+            hit = (packet is not None and packet.pkt_id == pkt_id and not packet.drain and
+                   not packet.hit and packet.taken < packet.vectors)
+            if hit:
+                packet.hit = True
+                self.expect_release[self.cycle + 2] = packet.bank
+                self.hits += 1
+            else:
+                self.misses += 1
+            self.expect_answer = hit
+        if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tready.value):
+            got = Beat(tdata=int(dut.m_axis_llr_tdata.value), tkeep=int(dut.m_axis_llr_tkeep.value),
+                       tuser=int(dut.m_axis_llr_tuser.value), tlast=int(dut.m_axis_llr_tlast.value))
+            want = self.beats.popleft()
+            assert got == want, f"cycle {self.cycle}: beat {self.beats_out} got {got} want {want}"
+            self.beats_out += 1
+            self.valid_cycles.append(self.cycle)
+
+    def take_vector(self):
+        packet, index, y, tlast = self.offer
+        self.offer = None
+        active = self.active
+        assert active is packet, f"cycle {self.cycle}: vector of packet {packet.pkt_id} taken " \
+            f"while {active.pkt_id if active else None} is active"
+        assert index == packet.taken
+        sym, sc = divmod(index, packet.num_sc)
+        first = int(index == 0)
+        last = int(index == packet.vectors - 1)
+        erasure = packet.drain or packet.hit
+        path = 2 if erasure else 0
+        other = 0 if erasure else 2
+        assert self.taken_path[other] == self.entered_path[other], \
+            f"cycle {self.cycle}: path change while records are in flight"
+        self.taken_path[path] += 1
+        count = packet.rec_llrs
+        beats = record.record_beats(count)
+        self.taken_beats += beats
+        assert self.taken_beats - self.beats_out <= CREDITS, "more beats in flight than credits"
+        packet.taken += 1
+        self.takes.append(self.cycle)
+        tag = pack_fields(TAG_FIELDS, dict(pkt_id=packet.pkt_id, sym=sym, sc=sc, first=first,
+                                           last=last, erasure=int(erasure),
+                                           num_streams=packet.num_streams, qam=packet.qam,
+                                           llr_scale=packet.llr_scale, rec_llrs=count))
+        if erasure:
+            llrs = [0] * count
+            self.drained += 1
+        else:
+            y_low = y & ((1 << (32 * self.num_rx)) - 1)
+            halves = []
+            for half in (0, 1):
+                word = packet.states[(sc, half)]
+                self.det_expect.append((half, tag, y_low, word))
+                halves += datapath_lanes(word, y_low, self.num_rx * 4, half, self.streams // 2)
+            llrs = []
+            for s in range(packet.num_streams):
+                llrs += halves[s][:2 * axis_bits(packet.qam[s])]
+            if last:
+                self.expect_release[self.cycle + 2] = packet.bank
+        self.beats.extend(record.pack_record(llrs, pkt_id=packet.pkt_id, sym=sym, sc=sc,
+                                             erasure=int(erasure), first=first, last=last))
+        if tlast != last:
+            self.expect_frame_err[self.cycle + 1] = packet.pkt_id
+        if last:
+            self.expect_vec_done.add(self.cycle + 1)
+            self.active = None
+
+    def count_records(self):
+        dut = self.dut
+        if int(dut.cmpl_rec.value):
+            path = 2 if int(dut.cmpl_rec_erasure.value) else 0
+            self.entered_path[path] += 1
+
+    # ONE CYCLE
+    async def step(self):
+        self.count_records()
+        self.check_control()
+        self.datapath()
+        self.job_control()
+        self.drive_vector()
+        self.dut.m_axis_llr_tready.value = self.ready_now()
+        await ReadOnly()
+        self.on_edge()
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("s_axis_vec_tvalid", "s_axis_vec_tlast", "head_valid", "head_ready",
+                     "head_drain", "head_bank", "abort_det", "wr_valid", "demap_valid",
+                     "bank_squash", "bank_state", "m_axis_llr_tready"):
+            getattr(dut, name).value = 0
+        dut.head_desc.value = 0
+        dut.s_axis_vec_tdata.value = 0
+        dut.abort_id.value = 0
+
+    def idle(self):
+        return not (self.vectors or self.offer or self.beats or self.pushed or self.order or
+                    self.active or self.demap_due)
+
+
+async def start(dut, rng, **kwargs):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    env = Env(dut, rng, **kwargs)
+    env.idle_inputs()
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return env
+
+
+async def run_until_idle(env, limit):
+    for _ in range(limit):
+        await env.step()
+        if env.idle():
+            break
+    for _ in range(4):
+        await env.step()
+    assert env.idle(), f"not idle after {limit} cycles: {len(env.beats)} beats outstanding"
+
+
+@cocotb.test()
+async def packets_in_order(dut):
+    """Random packets, constellations and stream counts under random and held backpressure."""
+    env = await start(dut, random.Random(1))
+    packets = [env.random_packet(pkt_id) for pkt_id in range(48)]
+    for packet in packets:
+        env.push(packet)
+    await run_until_idle(env, 12000)
+    assert len(env.takes) == sum(packet.vectors for packet in packets)
+    assert env.entered_path[0] == len(env.takes) and env.drained == 0
+
+
+@cocotb.test()
+async def drains_and_framing(dut):
+    """Packets squashed while filling become drains, and a wrong tlast only raises frame_err."""
+    env = await start(dut, random.Random(2))
+    plan = [False, True, False, True, True, False]
+    for pkt_id, pre_abort in enumerate(plan):
+        packet = env.random_packet(0x40 + pkt_id)
+        packet.pre_abort = pre_abort
+        if pkt_id == 2:
+            packet.bad_tlast = 0 if packet.vectors > 1 else -1
+        if pkt_id == 5:
+            packet.bad_tlast = packet.vectors - 1
+        env.push(packet)
+    await run_until_idle(env, 8000)
+    assert env.drained > 0
+    assert env.frame_errs >= 1
+
+
+@cocotb.test()
+async def abort_det_hits_and_misses(dut):
+    """ABORT.DET in mid-packet, on the last vector, on another ID and on a drain."""
+    rng = random.Random(3)
+    env = await start(dut, rng, latency=20)
+    packets = []
+    for pkt_id in range(6):
+        packet = env.random_packet(0x80 + pkt_id, max_sc=10, max_sym=3)
+        packet.num_sc = max(packet.num_sc, 4)
+        packet.num_sym = max(packet.num_sym, 2)
+        packets.append(packet)
+        env.push(packet)
+    packets[4].pre_abort = True
+
+    # aborts are placed on the fly: after a few takes of each packet, or on its last vector
+    plan = {0: "middle", 1: "last", 2: "other", 3: "twice", 4: "drain", 5: "middle"}
+    done = set()
+    for _ in range(12000):
+        active = env.active
+        if active is not None and active.pkt_id not in done:
+            kind = plan[active.pkt_id - 0x80]
+            nxt = env.cycle + 1
+            if kind == "middle" and active.taken >= 2:
+                env.abort_at[nxt] = active.pkt_id
+                done.add(active.pkt_id)
+            elif (kind == "last" and active.taken == active.vectors - 1 and
+                  env.offer is not None and int(dut.s_axis_vec_tready.value)):
+                env.abort_at[env.cycle] = active.pkt_id
+                done.add(active.pkt_id)
+            elif kind == "other" and active.taken >= 1:
+                env.abort_at[nxt] = 0x33
+                done.add(active.pkt_id)
+            elif kind == "twice" and active.taken >= 1:
+                env.abort_at[nxt] = active.pkt_id
+                env.abort_at[nxt + 3] = active.pkt_id
+                done.add(active.pkt_id)
+            elif kind == "drain":
+                env.abort_at[nxt] = active.pkt_id
+                done.add(active.pkt_id)
+        await env.step()
+        if env.idle() and len(done) == len(plan):
+            break
+    for _ in range(4):
+        await env.step()
+    assert env.idle()
+    assert env.hits == 3, env.hits
+    assert env.misses == 4, env.misses
+
+
+@cocotb.test()
+async def same_cycle_abort_on_last_vector(dut):
+    """An abort in the cycle the last vector is taken misses, and the vector is detected."""
+    env = await start(dut, random.Random(4), latency=6, valid_rate=1.0)
+    packet = Packet(0x21, env.streams, pad_qam([5] + [1] * (env.streams - 1)), 3, 1, 0x10)
+    env.push(packet)
+    env.push(Packet(0x22, env.streams, pad_qam([2] * env.streams), 2, 1, 0x10))
+    placed = False
+    for _ in range(3000):
+        if not placed and env.active is packet and packet.taken == packet.vectors - 1:
+            if env.offer is not None and int(dut.s_axis_vec_tready.value):
+                env.abort_at[env.cycle] = packet.pkt_id
+                placed = True
+        await env.step()
+        if env.idle() and placed:
+            break
+    for _ in range(4):
+        await env.step()
+    assert placed and env.idle()
+    assert env.misses == 1 and env.hits == 0
+    assert env.drained == 0
+
+
+@cocotb.test()
+async def full_rate_never_stalls(dut):
+    """Back-to-back 5-symbol packets, every stream 1024-QAM, tready high: one take every two
+    cycles and no gap on the output, at the largest datapath latency the specification allows."""
+    env = await start(dut, random.Random(5), latency=48, ready="always", valid_rate=1.0,
+                      fill_rate=1.0)
+    qam = pad_qam([5] * env.streams)
+    for pkt_id in range(4):
+        env.push(Packet(pkt_id, env.streams, qam, 24, 5, 0x10))
+    await run_until_idle(env, 4000)
+    takes = env.takes
+    assert len(takes) == 4 * 24 * 5
+    assert all(b - a == 2 for a, b in zip(takes, takes[1:])), "input stalled"
+    beats = record.record_beats(record.record_llr_count(qam, env.streams))
+    cycles = env.valid_cycles
+    assert len(cycles) == len(takes) * beats
+    assert cycles[-1] - cycles[0] == 2 * (len(takes) - 1) + beats - 1, "output stalled"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in mid-packet, then a vector offered in the first cycle after reset."""
+    env = await start(dut, random.Random(6))
+    for pkt_id in range(3):
+        env.push(env.random_packet(pkt_id, max_sc=16, max_sym=4))
+    for _ in range(150):
+        await env.step()
+    assert env.takes, "no vector taken before the reset"
+    dut.rst_n.value = 0
+    env.idle_inputs()
+    dut.s_axis_vec_tvalid.value = 1
+    dut.m_axis_llr_tready.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert int(dut.s_axis_vec_tready.value) == 0
+        assert int(dut.m_axis_llr_tvalid.value) == 0
+    env.reset_state()
+    env.cycle += 3
+
+    # job control has a ready drain at the head, so tready can rise right after reset
+    packet = Packet(0x55, env.streams, pad_qam([3] * env.streams), 2, 1, 0x20)
+    packet.drain = True
+    packet.ready = True
+    env.order.append(packet)
+    for index in range(packet.vectors):
+        env.vectors.append((packet, index, 0, int(index == packet.vectors - 1)))
+    env.offer = env.vectors.popleft()
+    dut.rst_n.value = 1
+    env.valid_rate = 1.0
+    await env.step()
+    assert env.active is packet
+    await run_until_idle(env, 500)
+    assert env.drained == packet.vectors
+
+
+SOURCES = [
+    "rtl/gmd_pkg.sv",
+    "rtl/if/gmd_state_wr_if.sv",
+    "rtl/if/gmd_bank_if.sv",
+    "rtl/if/gmd_det_ctrl_if.sv",
+    "rtl/if/gmd_state_rd_if.sv",
+    "rtl/if/gmd_det_if.sv",
+    "rtl/if/gmd_llr_if.sv",
+    "rtl/if/gmd_credit_if.sv",
+    "rtl/if/gmd_cmpl_if.sv",
+    "rtl/lib/gmd_ram_1p.sv",
+    "rtl/lib/gmd_ram_1r1w.sv",
+    "rtl/units/gmd_state_mem.sv",
+    "rtl/units/gmd_det_seq.sv",
+    "rtl/units/gmd_llr_assembler.sv",
+    "dv/checkers/gmd_state_mem_chk.sv",
+    "dv/checkers/gmd_det_seq_chk.sv",
+    "dv/checkers/gmd_llr_assembler_chk.sv",
+    "dv/unit/det_seq/gmd_det_seq_tb.sv",
+]
+
+
+@pytest.mark.parametrize("size", [8, 4])
+def test_det_seq(size):
+    run(f"det_seq_{size}", "gmd_det_seq_tb", SOURCES, "test_det_seq", Path(__file__).parent,
+        parameters={"NUM_RX": size, "NUM_STREAMS": size, "MAX_SUBCARRIERS": 64})

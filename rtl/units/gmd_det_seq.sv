@@ -1,0 +1,300 @@
+// Detection sequencer: vector counting, state reads, path choice, credits and ABORT.DET.
+module gmd_det_seq
+  import gmd_pkg::*;
+#(
+    parameter int unsigned NUM_RX = 8,
+    parameter int unsigned NUM_STREAMS = 8,
+    // verilator lint_off UNUSEDPARAM
+    // Counts come from the descriptor, but every detection unit takes the same build parameters.
+    parameter int unsigned MAX_SUBCARRIERS = 1024,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned CREDITS = 64,
+    localparam int unsigned AXIS_W = CPLX_W * ((NUM_RX > NUM_STREAMS) ? NUM_RX : NUM_STREAMS)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic               [AXIS_W-1:0] s_axis_vec_tdata,
+    input  logic                            s_axis_vec_tvalid,
+    output logic                            s_axis_vec_tready,
+    input  logic                            s_axis_vec_tlast,
+           gmd_det_ctrl_if.seq              ctrl,
+           gmd_state_rd_if.seq              rd,
+           gmd_det_if.src                   det,
+           gmd_llr_if.src                   erase,
+           gmd_credit_if.seq                credit
+);
+
+  localparam int unsigned STATE_RD_LAT = 3;
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned PATHS = 3;
+  localparam int unsigned Y_W = NUM_RX * CPLX_W;
+
+  typedef logic [NUM_RX-1:0][CPLX_W-1:0] vec_t;
+
+  // Record length from the descriptor as a balanced adder tree, so it fits one cycle.
+  function automatic logic [REC_LLR_W-1:0] record_llrs(input logic [MAX_STREAMS-1:0][QAM_W-1:0] qam,
+                                                       input logic [STREAM_CNT_W-1:0] num_streams);
+    logic [  MAX_STREAMS-1:0][3:0] stream_llrs;
+    logic [MAX_STREAMS/2-1:0][4:0] pair_llrs;
+    logic [MAX_STREAMS/4-1:0][5:0] quad_llrs;
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      stream_llrs[s] = (s < num_streams) ? {qam_axis_bits(qam[s]), 1'b0} : 4'd0;
+    end
+    for (int p = 0; p < MAX_STREAMS / 2; p++) begin
+      pair_llrs[p] = 5'(stream_llrs[2*p]) + 5'(stream_llrs[2*p+1]);
+    end
+    for (int q = 0; q < MAX_STREAMS / 4; q++) begin
+      quad_llrs[q] = 6'(pair_llrs[2*q]) + 6'(pair_llrs[2*q+1]);
+    end
+    return REC_LLR_W'(quad_llrs[0]) + REC_LLR_W'(quad_llrs[1]);
+  endfunction
+
+  // PACKET CONTEXT
+  logic active;  // packet started with vectors left
+  logic [PKT_ID_W-1:0] pkt_id;
+  logic [STREAM_CNT_W-1:0] pkt_streams;
+  logic [MAX_STREAMS-1:0][QAM_W-1:0] pkt_qam;
+  logic [LLR_SCALE_W-1:0] pkt_scale;
+  logic [SC_CNT_W-1:0] pkt_num_sc;
+  logic [SYM_W-1:0] pkt_num_sym;
+  logic pkt_bank;
+  logic pkt_erase;  // drain or hit by ABORT.DET
+  logic [REC_LLR_W-1:0] head_llrs;
+  logic [REC_LLR_W-1:0] pkt_llrs;
+  logic pkt_two_beats;
+  logic [SC_W-1:0] sc;
+  logic [SYM_W-1:0] sym;
+  logic sc_end;
+  logic sym_end;
+  logic first;
+
+  // FLOW CONTROL
+  logic [CREDIT_W-1:0] credits;
+  logic [PATHS-1:0][CREDIT_W-1:0] inflight;
+  logic credit_ok;
+  logic path_clear;
+  logic take;
+  logic vec_last;
+  path_e take_path;
+
+  // ABORT
+  logic abort_match;
+  logic abort_release;
+  logic abort_bank;
+
+  // ISSUE STAGE
+  logic s1_valid;
+  logic s1_half;
+  logic s1_erase;
+  logic s1_bank;
+  vec_t s1_y;
+  vec_tag_t s1_tag;
+
+  // READ DELAY LINE
+  logic [STATE_RD_LAT-1:0] dl_valid;
+  logic [STATE_RD_LAT-1:0] dl_half;
+  logic [STATE_RD_LAT-1:0] dl_erase;
+  vec_t dl_y[STATE_RD_LAT];
+  vec_tag_t dl_tag[STATE_RD_LAT];
+
+  // VECTOR ACCEPT
+  assign vec_last = sc_end && sym_end;
+  assign credit_ok = (credits > CREDIT_W'(1)) || (!pkt_two_beats && credits != '0);
+  assign path_clear = (inflight[PATH_DRSD] == '0) &&
+      (pkt_erase ? (inflight[PATH_MMSE] == '0) : (inflight[PATH_ERASE] == '0));
+  assign s_axis_vec_tready = rst_n && active && !(s1_valid && !s1_half) && credit_ok && path_clear;
+  assign take = s_axis_vec_tvalid && s_axis_vec_tready;
+  assign take_path = pkt_erase ? PATH_ERASE : PATH_MMSE;
+
+  // Mode, antenna count and counter-hypotheses only matter to preprocessing and the DRSD path.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_desc;
+  assign unused_desc = ^{ctrl.head_desc.mode, ctrl.head_desc.counter_hyp, ctrl.head_desc.num_rx};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl.head_take = rst_n && !active && ctrl.head_valid && ctrl.head_ready;
+  assign head_llrs = record_llrs(ctrl.head_desc.qam, ctrl.head_desc.num_streams);
+
+  // PACKET START AND COUNTING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (ctrl.head_take) begin
+      active <= 1'b1;
+    end else if (take && vec_last) begin
+      active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctrl.head_take) begin
+      pkt_id <= ctrl.head_desc.pkt_id;
+      pkt_streams <= ctrl.head_desc.num_streams;
+      pkt_qam <= ctrl.head_desc.qam;
+      pkt_scale <= ctrl.head_desc.llr_scale;
+      pkt_num_sc <= ctrl.head_desc.num_sc;
+      pkt_num_sym <= ctrl.head_desc.num_sym;
+      pkt_bank <= ctrl.head_bank;
+      pkt_llrs <= head_llrs;
+      pkt_two_beats <= head_llrs > REC_LLR_W'(LLR_LANES);
+      sc <= '0;
+      sym <= '0;
+      sc_end <= ctrl.head_desc.num_sc == SC_CNT_W'(1);
+      sym_end <= ctrl.head_desc.num_sym == SYM_W'(1);
+      first <= 1'b1;
+    end else if (take) begin
+      first <= 1'b0;
+      if (sc_end) begin
+        sc <= '0;
+        sc_end <= pkt_num_sc == SC_CNT_W'(1);
+        sym <= sym + 1'b1;
+        sym_end <= (SYM_W + 1)'(sym) + (SYM_W + 1)'(2) == (SYM_W + 1)'(pkt_num_sym);
+      end else begin
+        sc <= sc + 1'b1;
+        sc_end <= SC_CNT_W'(sc) + SC_CNT_W'(2) == pkt_num_sc;
+      end
+    end
+  end
+
+  // The erase flag is reset so that a stale value never steers the path check after reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pkt_erase <= 1'b0;
+    end else if (ctrl.head_take) begin
+      pkt_erase <= ctrl.head_drain;
+    end else if (abort_match) begin
+      pkt_erase <= 1'b1;
+    end
+  end
+
+  // ABORT.DET
+  assign abort_match = ctrl.abort && active && !pkt_erase && (ctrl.abort_id == pkt_id) &&
+      !(take && vec_last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl.abort_hit  <= 1'b0;
+      ctrl.abort_miss <= 1'b0;
+      abort_release   <= 1'b0;
+    end else begin
+      ctrl.abort_hit  <= abort_match;
+      ctrl.abort_miss <= ctrl.abort && !abort_match;
+      abort_release   <= ctrl.abort_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_match) abort_bank <= pkt_bank;
+  end
+
+  // PROGRESS AND FRAMING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl.vec_done  <= 1'b0;
+      ctrl.frame_err <= 1'b0;
+    end else begin
+      ctrl.vec_done  <= take && vec_last;
+      ctrl.frame_err <= take && (s_axis_vec_tlast != vec_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) ctrl.frame_err_id <= pkt_id;
+  end
+
+  assign ctrl.bank_release = abort_release || (s1_valid && s1_half && !s1_erase && s1_tag.last);
+  assign ctrl.release_bank = abort_release ? abort_bank : s1_bank;
+
+  // CREDITS AND IN-FLIGHT RECORDS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= CREDIT_W'(CREDITS);
+    end else begin
+      credits <= credits + CREDIT_W'(credit.beat_return) -
+          (take ? (pkt_two_beats ? CREDIT_W'(2) : CREDIT_W'(1)) : '0);
+    end
+  end
+
+  for (genvar p = 0; p < PATHS; p++) begin : g_inflight
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        inflight[p] <= '0;
+      end else begin
+        inflight[p] <= inflight[p] + CREDIT_W'(take && take_path == path_e'(p)) -
+            CREDIT_W'(credit.rec_done && credit.rec_path == path_e'(p));
+      end
+    end
+  end
+
+  // ISSUE STAGE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= take || (s1_valid && !s1_half);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      s1_half <= 1'b0;
+      s1_erase <= pkt_erase;
+      s1_bank <= pkt_bank;
+      s1_y <= vec_t'(s_axis_vec_tdata[Y_W-1:0]);
+      s1_tag.pkt_id <= pkt_id;
+      s1_tag.sym <= sym;
+      s1_tag.sc <= sc;
+      s1_tag.first <= first;
+      s1_tag.last <= vec_last;
+      s1_tag.erasure <= pkt_erase;
+      s1_tag.num_streams <= pkt_streams;
+      s1_tag.qam <= pkt_qam;
+      s1_tag.llr_scale <= pkt_scale;
+      s1_tag.rec_llrs <= pkt_llrs;
+    end else begin
+      s1_half <= 1'b1;
+    end
+  end
+
+  // STATE READS
+  assign rd.req  = s1_valid && !s1_erase;
+  assign rd.bank = s1_bank;
+  assign rd.sc   = s1_tag.sc;
+  assign rd.word = s1_half;
+
+  // READ DELAY LINE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dl_valid <= '0;
+    end else begin
+      dl_valid <= {dl_valid[STATE_RD_LAT-2:0], s1_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dl_half[0] <= s1_half;
+    dl_erase[0] <= s1_erase;
+    dl_y[0] <= s1_y;
+    dl_tag[0] <= s1_tag;
+    for (int i = 1; i < STATE_RD_LAT; i++) begin
+      dl_half[i] <= dl_half[i-1];
+      dl_erase[i] <= dl_erase[i-1];
+      dl_y[i] <= dl_y[i-1];
+      dl_tag[i] <= dl_tag[i-1];
+    end
+  end
+
+  // OUTPUTS
+  assign det.valid = rd.rsp_valid;
+  assign det.half = dl_half[STATE_RD_LAT-1];
+  assign det.y = dl_y[STATE_RD_LAT-1];
+  assign det.state = rd.rsp_data;
+  assign det.tag = dl_tag[STATE_RD_LAT-1];
+
+  assign erase.valid = dl_valid[STATE_RD_LAT-1] && dl_erase[STATE_RD_LAT-1];
+  assign erase.half = dl_half[STATE_RD_LAT-1];
+  assign erase.llr = '0;
+  assign erase.ill = 1'b0;
+  assign erase.tag = dl_tag[STATE_RD_LAT-1];
+
+endmodule
