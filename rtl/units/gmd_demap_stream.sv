@@ -25,6 +25,7 @@ module gmd_demap_stream
   localparam int unsigned OFFSET_W = Z_W + 2;  // 2Z - 1024 (a0 + a1)
   localparam int unsigned METRIC_W = OFFSET_W + LEVEL_W - 1;
   localparam int unsigned PRODUCT_W = METRIC_W + WEIGHT_W;
+  localparam int unsigned BIT_SLOTS = 8;
 
   typedef enum logic {
     AXIS_I = 1'b0,
@@ -93,6 +94,10 @@ module gmd_demap_stream
   logic signed [        Z_W-1:0] axis_z       [           2];
   logic signed [    LEVEL_W-1:0] axis_diff    [           2] [MAX_AXIS_BITS];
   logic signed [    LEVEL_W-1:0] axis_sum     [           2] [MAX_AXIS_BITS];
+
+  // Label bit tables padded to the reach of a 3-bit index
+  logic signed [    LEVEL_W-1:0] diff_table   [           2] [    BIT_SLOTS];
+  logic signed [    LEVEL_W-1:0] sum_table    [           2] [    BIT_SLOTS];
 
   logic signed [    LEVEL_W-1:0] lane_diff    [MAX_SYM_BITS];
   logic signed [   OFFSET_W-1:0] lane_offset  [MAX_SYM_BITS];
@@ -164,6 +169,19 @@ module gmd_demap_stream
     for (int stage = 6; stage <= 8; stage++) shift_q[stage] <= shift_q[stage-1];
   end
 
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < BIT_SLOTS; p++) begin
+        diff_table[a][p] = '0;
+        sum_table[a][p]  = '0;
+      end
+      for (int p = 0; p < MAX_AXIS_BITS; p++) begin
+        diff_table[a][p] = axis_diff[a][p];
+        sum_table[a][p]  = axis_sum[a][p];
+      end
+    end
+  end
+
   // LANE ROUTING
   // Lane j carries I-axis bit c-1-j, then Q-axis bit 2c-1-j. A zero difference silences
   // the lanes past 2c and a silent stream, because every later stage keeps zero at zero.
@@ -187,8 +205,8 @@ module gmd_demap_stream
       end else begin
         used = 1'b0;
       end
-      diff = axis_diff[axis][bit_index];
-      sum  = axis_sum[axis][bit_index];
+      diff = diff_table[axis][bit_index];
+      sum  = sum_table[axis][bit_index];
       z    = axis_z[axis];
     end
 
