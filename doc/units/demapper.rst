@@ -180,3 +180,51 @@ A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 10.
      - shift with one guard bit
    * - 10
      - rounding and saturation, output registers
+
+Implementation notes
+--------------------
+
+* Each stream has its own pipeline (``gmd_demap_stream``) with two axis slicers (``gmd_demap_axis``), ten metric multipliers and ten scale multipliers.
+* A silent lane gets a zero a0 - a1, and zero stays zero through the later stages.
+* The slicer takes the nearest level i, and for each label bit p the run index r = (i + 2^p) >> (p + 1). Bit p of the label is bit 0 of r, and the nearest level of the other partition lies just below or just above the run, on the side of Z. At the first and the last run only one side exists.
+* Synthesis of the large build at the ASAP7 slow corner meets the 2.78 ns clock by the layout estimate, with about 85,000 cells, 7,300 of them registers.
+
+Verification
+------------
+
+The unit test ``dv/unit/demapper/test_demapper.py`` runs at ``NUM_STREAMS`` of 8, 4 and 2 and takes its expected values from the reference model, which finds every partition minimum by brute force over all levels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+     - result
+   * - ``full_rate_mixed``
+     - 600 vectors back to back, a random code per stream (unknown codes included), random stream counts, LLR scales and SINRs, estimates near points, beyond the grid, on boundaries, at the rails and uniform
+     - pass at all three sizes
+   * - ``every_constellation``
+     - each constellation on all streams with every estimate style, with idle cycles between some vectors
+     - pass at all three sizes
+   * - ``decision_boundaries``
+     - every estimate whose Z lands exactly on a level or a decision boundary, from -(M + 2) to M + 2 grid units
+     - pass at all three sizes
+   * - ``saturation_and_scale``
+     - stream counts 1 to S, SINR exponents from -32 to 31, zero and full SINR mantissas, LLR scales 0, 1, 16 and 255
+     - pass at all three sizes
+   * - ``erasure_and_silent_streams``
+     - erasure vectors and unknown codes
+     - pass at all three sizes
+   * - ``reset_under_traffic``
+     - reset with halves in flight, then three exact vectors
+     - pass at all three sizes
+
+Checker
+-------
+
+``gmd_demapper_chk`` is bound to every instance and asserts:
+
+* half 1 directly after half 0, on both ports,
+* ``llr.valid``, ``llr.half``, ``llr.ill`` and ``llr.tag`` equal to the input 10 cycles earlier, with an empty pipeline for 10 cycles after reset,
+* zero in every lane past 2c and in every lane of a silent stream,
+* no LLR equal to -128.

@@ -144,3 +144,43 @@ The accuracy tests read the estimates through fixed hierarchical names in the to
 
 These are the output registers themselves, so they carry the same values as ``est`` in the same cycle.
 A test samples them after the rising edge of ``clk`` in any cycle with ``est_valid_q`` high.
+
+Implementation notes
+--------------------
+
+* Both roundings share one two-stage block, ``gmd_lindet_round``. The first stage shifts with one guard bit and clamps shifts that can no longer change the result, and the second adds the half and saturates.
+* Synthesis of the large build at the ASAP7 slow corner meets the 2.78 ns clock by the layout estimate, with about 88,000 cells, 9,900 of them registers.
+
+Verification
+------------
+
+The unit test ``dv/unit/linear_det/test_linear_det.py`` runs at 8/8, 4/4 and 2/2 and takes its expected values from the reference model.
+It checks every output half in the cycle the latency fixes, including ``est_q``, ``est_valid_q`` and ``est_half_q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+     - result
+   * - ``full_rate``
+     - 400 vectors back to back, random stream counts with zero state above them, 10 % with extreme exponents and samples
+     - pass at all three sizes
+   * - ``gaps_and_extremes``
+     - 300 vectors with idle cycles between them, 60 % extreme, saturation of x reached
+     - pass at all three sizes
+   * - ``ill_follows_word_one``
+     - alternating ``ill`` with the opposite value planted at the same bit of word 0
+     - pass at all three sizes
+   * - ``reset_under_traffic``
+     - reset with vectors in flight, then two exact vectors
+     - pass at all three sizes
+
+Checker
+-------
+
+``gmd_linear_det_chk`` is bound to every instance and asserts:
+
+* half 1 directly after half 0, on both ports,
+* ``est.valid``, ``est.half`` and ``est.tag`` equal to the input 9 cycles earlier, with an empty pipeline for 9 cycles after reset,
+* the same ``est.ill`` on both halves of a vector.
