@@ -2,29 +2,35 @@
 module gmd_chan_ingest_chk
   import gmd_pkg::*;
 #(
-    parameter  int unsigned NUM_RX = 8,
-    localparam int unsigned ROW_W  = $clog2(NUM_RX)
+    parameter int unsigned NUM_RX = 8,
+    parameter int unsigned NUM_STREAMS = 8,
+    localparam int unsigned ROW_W = $clog2(NUM_RX),
+    localparam int unsigned AXIS_W = CPLX_W * ((NUM_RX > NUM_STREAMS) ? NUM_RX : NUM_STREAMS)
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 s_axis_chan_tvalid,
-    input logic                 s_axis_chan_tready,
-    input logic                 head_valid,
-    input logic                 pkt_active,
-    input logic                 start,
-    input logic                 noise_ready,
-    input logic                 row_valid,
-    input logic     [ROW_W-1:0] row_index,
-    input logic                 row_last,
-    input pre_tag_t             row_tag,
-    input logic                 sc_issue,
-    input logic     [      1:0] slot_busy,
-    input logic     [      1:0] slot_ready
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic     [AXIS_W-1:0] s_axis_chan_tdata,
+    input logic                  s_axis_chan_tvalid,
+    input logic                  s_axis_chan_tlast,
+    input logic                  s_axis_chan_tready,
+    input logic                  head_valid,
+    input logic                  pkt_active,
+    input logic                  start,
+    input logic                  noise_ready,
+    input logic                  row_valid,
+    input logic     [ ROW_W-1:0] row_index,
+    input logic                  row_last,
+    input pre_tag_t              row_tag,
+    input logic                  sc_issue,
+    input logic     [       1:0] slot_busy,
+    input logic     [       1:0] slot_ready
 );
 
   logic first_row;
+  logic [AXIS_W:0] beat;
 
   assign first_row = row_valid && row_index == '0;
+  assign beat = {s_axis_chan_tdata, s_axis_chan_tlast};
 
   // CHANNEL HANDSHAKE
   ready_low_in_reset :
@@ -32,6 +38,12 @@ module gmd_chan_ingest_chk
   beat_is_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_chan_tvalid && s_axis_chan_tready |-> head_valid || pkt_active);
+  // The upstream, not ingest, must hold a beat that is not taken.
+  upstream_holds_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_chan_tvalid && !s_axis_chan_tready |=> s_axis_chan_tvalid && $stable(
+      beat
+  ));
   start_after_noise :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> noise_ready);
 
@@ -57,4 +69,7 @@ module gmd_chan_ingest_chk
 
 endmodule
 
-bind gmd_chan_ingest gmd_chan_ingest_chk #(.NUM_RX(NUM_RX)) u_chan_ingest_chk (.*);
+bind gmd_chan_ingest gmd_chan_ingest_chk #(
+    .NUM_RX(NUM_RX),
+    .NUM_STREAMS(NUM_STREAMS)
+) u_chan_ingest_chk (.*);

@@ -180,8 +180,9 @@ class Bench:
             await self.step()
         self.in_reset = False
 
-    def push(self, packet):
-        self.queue.append(packet)
+    def push(self, packet, claim=True):
+        if claim:
+            self.queue.append(packet)
         for index, (tdata, tlast) in enumerate(beats_of(packet, self.stream_total, self.lanes)):
             self.beats.append([packet, index, tdata, tlast])
 
@@ -360,21 +361,23 @@ async def random_packets(dut):
     await bench.reset()
     rx_total, stream_total = bench.rx_total, bench.stream_total
 
-    # an unclaimed beat waits
-    bench.beats.append([None, 0, rng.getrandbits(bench.lanes * 32), False])
-    for _ in range(6):
-        await bench.step()
-        assert not bench.taken, "a beat was taken with no descriptor"
-    bench.current = None
-    bench.beats = []
-
     packets = []
     for n in range(14):
         packet = random_packet(rng, 0x40 + n, rx_total, stream_total,
                                num_rx=rx_total if n == 0 else None,
                                num_streams=stream_total if n == 0 else None)
         packets.append(packet)
-        bench.push(packet)
+        bench.push(packet, claim=n > 0)
+
+    # the first noise beat waits for its descriptor
+    bench.queue = []
+    bench.gap = 0.0
+    for _ in range(6):
+        await bench.step()
+        assert not bench.taken, "a beat was taken with no descriptor"
+    assert int(dut.s_axis_chan_tvalid.value)
+    bench.queue = list(packets)
+    bench.gap = 0.3
     await bench.run_until_idle()
     bench.check_packets(packets)
     bench.check_done(packets)
