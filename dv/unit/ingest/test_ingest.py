@@ -54,6 +54,7 @@ class Packet:
         self.floor = floor
         self.ill_shift = ill_shift
         self.bank = None
+        self.start_cycle = None
         self.aborted_at = None
 
     @property
@@ -205,6 +206,7 @@ class Bench:
             if self.start_wait == 0:
                 packet = self.queue.pop(0)
                 packet.bank = self.starts % 2
+                packet.start_cycle = self.cycle
                 self.starts += 1
                 self.started.append(packet)
                 dut.start.value = 1
@@ -226,7 +228,7 @@ class Bench:
         if self.abort_plan is not None and not self.in_reset:
             packet, count = self.abort_plan
             taken = sum(1 for _, p, _ in self.taken if p is packet)
-            if packet in self.started and taken >= count:
+            if packet.start_cycle is not None and packet.start_cycle < self.cycle and taken >= count:
                 dut.abort_pre.value = 1
                 packet.aborted_at = self.cycle
                 self.abort_cycles.append(self.cycle)
@@ -435,6 +437,24 @@ async def sustained_rate(dut):
 
 
 @cocotb.test()
+async def single_antenna_burst(dut):
+    """One row per subcarrier fills both slots at once, and intake waits for a slot to free."""
+    rng = random.Random(38)
+    bench = Bench(dut, rng, gap=0.0, start_delay=(0, 0))
+    await bench.reset()
+    packets = [random_packet(rng, 20 + n, bench.rx_total, bench.stream_total, num_sc=24, num_rx=1)
+               for n in range(2)]
+    for packet in packets:
+        bench.push(packet)
+    await bench.run_until_idle()
+    groups = bench.check_packets(packets)
+    bench.check_done(packets)
+    for packet in packets:
+        cycles = [g[0] for g in groups if g[1][0][5]["bank"] == packet.bank]
+        assert {b - a for a, b in zip(cycles, cycles[1:])} == {SC_PERIOD}
+
+
+@cocotb.test()
 async def tlast_faults(dut):
     """Missing, early, late and noise-beat tlast raise a framing error with the right ID and nothing else."""
     rng = random.Random(34)
@@ -469,7 +489,7 @@ async def tlast_faults(dut):
 async def abort_mid_packet(dut):
     """An abort drops the rest of its packet by count, and the packets around it are untouched."""
     rng = random.Random(35)
-    for trial in range(4):
+    for trial in range(8):
         bench = Bench(dut, rng, gap=0.2 * (trial % 2))
         if trial == 0:
             await bench.reset()
@@ -482,14 +502,16 @@ async def abort_mid_packet(dut):
         for packet in (before, victim, after):
             bench.push(packet)
         total = 1 + victim.num_sc * victim.num_rx
-        bench.abort_plan = (victim, [2, total // 2, total - 1, total][trial])
+        counts = [2, total // 2, total - 1, total, 1, rng.randint(1, total), rng.randint(1, total),
+                  rng.randint(1, 1 + 2 * victim.num_rx)]
+        bench.abort_plan = (victim, counts[trial])
         await bench.run_until_idle()
         assert victim.aborted_at is not None, "abort was never applied"
         groups = bench.check_packets([before, victim, after])
         bench.check_done([before, victim, after])
         assert not bench.frame_errors
         emitted = sum(1 for g in groups if g[1][0][5]["bank"] == victim.bank)
-        assert emitted < victim.num_sc or trial == 3, f"trial {trial}: abort dropped nothing"
+        assert emitted < victim.num_sc or trial not in (0, 1, 4), f"trial {trial}: abort dropped nothing"
 
 
 @cocotb.test()
