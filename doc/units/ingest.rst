@@ -248,6 +248,7 @@ When it is high in a cycle:
 * ``chan_done`` still pulses after the packet's last beat.
 
 An abort after every subcarrier of the packet has started changes nothing.
+An abort in the same cycle as ``start`` refers to the packet started before, never to the one being started.
 Note that the subcarrier with ``last`` set is not emitted when it was dropped.
 The other packet in ingest (an older one still in a slot, or the next one in the noise path) is not touched.
 
@@ -280,10 +281,12 @@ The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and che
      - every stream count from 1 to ``NUM_STREAMS`` with 1, as many and ``NUM_RX`` antennas
    * - ``sustained_rate``
      - two back-to-back 40-subcarrier packets with no gaps: first rows exactly 8 cycles apart, row 0 11 cycles after its last beat, and no stall of the row beats in the large build
+   * - ``single_antenna_burst``
+     - one antenna, so both slots fill at once and intake waits for a slot, first rows still 8 cycles apart
    * - ``tlast_faults``
      - ``tlast`` missing, early, on the noise beat and late, each with its packet ID
    * - ``abort_mid_packet``
-     - abort after the first row, in the middle, before and after the last beat, with the packets before and after checked bit for bit
+     - eight abort points from right after the noise beat to after the last beat, with the packets before and after checked bit for bit
    * - ``abort_when_finished``
      - an abort after the packet was emitted changes nothing
    * - ``reset_mid_packet``
