@@ -241,6 +241,35 @@ async def reset_in_traffic(dut):
     assert harness.records == records_before + 1
 
 
+@cocotb.test()
+async def latencies(dut):
+    """Record events and the first beat come at the stated cycles after half 1."""
+    rng = random.Random(12)
+    harness = await start(dut, rng)
+    streams = harness.streams
+    for sc, qam in enumerate(([5] * streams, [1] * streams)):
+        qam = qam + [0] * (8 - streams)
+        beats = record.record_beats(record.record_llr_count(qam, streams))
+        harness.queue_vector(7, 0, sc + 1, qam, streams, 0)
+        events = {}
+        for cycle in range(16):
+            if cycle == 1:
+                half1_cycle = cycle
+            harness.drive_input()
+            if int(dut.rec_done.value):
+                events.setdefault("rec_done", cycle)
+            if int(dut.beat_return.value):
+                events.setdefault("beat_return", cycle)
+            valid = harness.check_outputs(True)
+            if valid:
+                events.setdefault("first_beat", cycle)
+            await FallingEdge(dut.clk)
+        assert events["rec_done"] == half1_cycle + 2 + beats, events
+        assert events["first_beat"] == half1_cycle + 6, events
+        assert events["beat_return"] == events["first_beat"] + 1, events
+        assert not harness.expected
+
+
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/if/gmd_llr_if.sv",
