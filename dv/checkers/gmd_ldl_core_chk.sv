@@ -1,0 +1,63 @@
+// Request spacing and fixed response latency of gmd_ldl_core, bound to every instance.
+module gmd_ldl_core_chk
+  import gmd_pkg::*;
+#(
+    parameter int unsigned TAG_W   = 8,
+    parameter int unsigned LATENCY = gmd_ldl_pkg::CORE_LATENCY
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          req_valid,
+    input logic        [    TAG_W-1:0]                   req_tag,
+    input logic                                          rsp_valid,
+    input logic        [          9:0][2*INV_MANT_W-1:0] rsp_inv,
+    input logic signed [INV_EXP_W-1:0]                   rsp_exp,
+    input logic                                          rsp_ill,
+    input logic        [    TAG_W-1:0]                   rsp_tag
+);
+
+  // REQUEST HISTORY
+  logic [LATENCY-1:0]            valid_history;
+  logic [LATENCY-1:0][TAG_W-1:0] tag_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_history <= '0;
+    else valid_history <= {valid_history[LATENCY-2:0], req_valid};
+    tag_history <= {tag_history[LATENCY-2:0], req_tag};
+  end
+
+  // PROPERTIES
+  request_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |=> !req_valid ##1 !req_valid ##1 !req_valid);
+
+  response_follows_request :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##LATENCY rsp_valid);
+
+  response_matches_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == valid_history[LATENCY-1]);
+
+  response_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_tag == tag_history[LATENCY-1]);
+
+  response_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(
+      {rsp_inv, rsp_exp, rsp_ill, rsp_tag}
+  ));
+
+endmodule
+
+bind gmd_ldl_core gmd_ldl_core_chk #(
+    .TAG_W(ldl.TAG_W)
+) u_ldl_core_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(ldl.req_valid),
+    .req_tag  (ldl.req_tag),
+    .rsp_valid(ldl.rsp_valid),
+    .rsp_inv  (ldl.rsp_inv),
+    .rsp_exp  (ldl.rsp_exp),
+    .rsp_ill  (ldl.rsp_ill),
+    .rsp_tag  (ldl.rsp_tag)
+);
