@@ -29,9 +29,10 @@ def main():
         "    case (index)",
     ]
     for index in range(FIRST, LAST + 1):
-        lines.append(f"      {INDEX_W}'d{index}: seed = {SEED_W}'d{seed(index)};")
+        label = f"{INDEX_W}'d{index}:"
+        lines.append(f"      {label:<9}seed = {SEED_W}'d{seed(index)};")
     lines += [
-        f"      default: seed = {SEED_W}'d{seed(FIRST)};",
+        f"      {'default:':<9}seed = {SEED_W}'d{seed(FIRST)};",
         "    endcase",
         "  end",
         "",
