@@ -279,6 +279,8 @@ The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and che
      - 14 packets of random shape with random gaps on ``tvalid`` and random start delays, subcarriers at 1, 0.2 and 0.01 of full scale, one loud antenna with the rest near zero, variances at and below the floor, a beat offered before any descriptor, and L_w
    * - ``stream_counts``
      - every stream count from 1 to ``NUM_STREAMS`` with 1, as many and ``NUM_RX`` antennas
+   * - ``whitening_sweep``
+     - 60 noise beats of every kind, each with one full-scale subcarrier, so every whitening factor shows in the rows
    * - ``sustained_rate``
      - two back-to-back 40-subcarrier packets with no gaps: first rows exactly 8 cycles apart, row 0 11 cycles after its last beat, and no stall of the row beats in the large build
    * - ``single_antenna_burst``

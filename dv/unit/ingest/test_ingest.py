@@ -410,6 +410,25 @@ async def stream_counts(dut):
 
 
 @cocotb.test()
+async def whitening_sweep(dut):
+    """Many noise beats with one full-scale subcarrier each, so every whitening factor shows in the rows."""
+    rng = random.Random(39)
+    bench = Bench(dut, rng, gap=0.05)
+    await bench.reset()
+    packets = []
+    for n in range(60):
+        kind = ["random", "equal", "floor", "spread"][n % 4]
+        packet = random_packet(rng, n, bench.rx_total, bench.stream_total, num_sc=1, h_kind="full",
+                               noise_kind=kind, num_rx=rng.randint(1, bench.rx_total),
+                               num_streams=bench.stream_total)
+        packets.append(packet)
+        bench.push(packet)
+    await bench.run_until_idle()
+    bench.check_packets(packets)
+    bench.check_done(packets)
+
+
+@cocotb.test()
 async def sustained_rate(dut):
     """Back-to-back beats give one subcarrier every 8 cycles, and the first row comes 11 cycles after its beats."""
     rng = random.Random(33)
