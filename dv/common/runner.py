@@ -45,6 +45,11 @@ def rtl_files(list_file="rtl/gmd.f"):
     return files
 
 
+def checker_files():
+    """Every bound checker module; the top-level simulation binds all of them."""
+    return sorted((REPO / "dv" / "checkers").glob("*.sv"))
+
+
 def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
         build_args=(), plusargs=(), testcase=None):
     """Build sources, run test_module and fail unless every test ran and passed."""
