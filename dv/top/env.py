@@ -68,6 +68,7 @@ class TopEnv:
         self.chan_taken = 0
         self.trace = None  # per-cycle handshake trace while measuring
         self.pending = {}
+        self.completed = []  # completion entries read so far
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._collect())
 
@@ -124,8 +125,11 @@ class TopEnv:
         for register, word in zip(("DESC0", "DESC1", "DESC2"), words):
             await self.write(register, word)
 
-    async def push(self, desc):
+    async def push(self, desc, wait_room=True):
         """Stage and push a descriptor, and return the STATUS bits it raised."""
+        depth = self.map.const("DESC_DEPTH")
+        while wait_room and (await self.levels())["DESC_LEVEL"] >= depth:
+            await ClockCycles(self.dut.clk, 32)
         await self.stage_descriptor(desc)
         await self.write("PUSH", 1)
         status = await self.status()
@@ -159,7 +163,14 @@ class TopEnv:
         entries = []
         while (entry := await self.completion()) is not None:
             entries.append(entry)
+        self.completed += entries
         return entries
+
+    async def poll_completions(self, period=256):
+        """Keep the completion queue read, so that long runs never wait for software."""
+        while True:
+            await self.completions()
+            await ClockCycles(self.dut.clk, period)
 
     # STREAMS
     def send_beats(self, source, beats, tlasts):

@@ -49,14 +49,14 @@ def budget(packet_list, slowdown=1):
 
 async def expect_completions(env, expected):
     """Read completions until the expected ones are all in, and compare them in order."""
-    entries = []
     for _ in range(200):
-        entries += await env.completions()
-        if len(entries) >= len(expected):
+        await env.completions()
+        if len(env.completed) >= len(expected):
             break
         await ClockCycles(env.dut.clk, 50)
     got = [(e["PKT_ID"], e["OUTCOME"], e["RECORDS"], e["ERASURES"], e["ILL_COUNT"])
-           for e in entries]
+           for e in env.completed]
+    env.completed.clear()
     assert got == expected, f"completions {got}, expected {expected}"
 
 
@@ -218,6 +218,7 @@ async def accuracy(dut):
     env.scoreboard.keep = True
     store = []
     cocotb.start_soon(collect_estimates(env, store))
+    cocotb.start_soon(env.poll_completions())
     streams = build.num_streams
     num_sc = 250 if build.max_sc >= 250 else 200
     num_sym = 2000 // num_sc
@@ -230,7 +231,6 @@ async def accuracy(dut):
     for packet in packet_list:
         await env.submit(packet)
     await env.wait_records(budget(packet_list))
-    env.finish()
 
     failures = []
     offset = 0
@@ -244,7 +244,8 @@ async def accuracy(dut):
         share = 100.0 * agree / confident
         dut._log.info(f"RESULT: accuracy {streams}x{streams} {channel} {snr} dB: SINR gap to "
                       f"float64 MMSE max {abs(gap[worst]):.3f} dB (stream {worst}), LLR signs "
-                      f"agree on {share:.3f}% of {confident} bits with |LLR| > 2")
+                      f"agree on {share:.3f}% of {confident} bits with |LLR| > 2, estimates "
+                      f"off the bit-true model in {differ} of {packet.vectors} vectors")
         if abs(gap[worst]) > 0.3:
             failures.append(f"{channel} {snr} dB: SINR gap {gap[worst]:.3f} dB")
         if share < 99.9:
@@ -252,6 +253,8 @@ async def accuracy(dut):
         if differ:
             failures.append(f"{channel} {snr} dB: {differ} vectors with estimates off the model")
     assert len(store) == offset, f"{len(store)} estimates for {offset} vectors"
+    env.finish()
+    await expect_completions(env, [normal_completion(p) for p in packet_list])
     assert not failures, "; ".join(failures)
 
 
@@ -442,7 +445,7 @@ async def queue_overflow(dut):
         assert await env.push(packet.descriptor()) == []
     assert (await env.levels())["DESC_LEVEL"] == depth
     extra = make_packet("full-extra", 99, build, qam=2, num_sc=8, num_sym=1)
-    assert await env.push(extra.descriptor()) == ["OVERFLOW"]
+    assert await env.push(extra.descriptor(), wait_room=False) == ["OVERFLOW"]
     assert (await env.levels())["DESC_LEVEL"] == depth
 
     for packet in packet_list:
