@@ -105,6 +105,19 @@ module gmd_det_seq_chk
       {inflight[2] != '0, inflight[1] != '0, inflight[0] != '0}
   ));
 
+  // COVER POINTS
+  abort_hit_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_hit);
+
+  abort_with_take :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && take);
+
+  waiting_for_credits :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && active && credits < CREDIT_W'(2));
+
+  erasure_soon_after_mmse :
+  cover property (@(posedge clk) disable iff (!rst_n) erase_valid && $past(det_valid, 8));
+
 endmodule
 
 bind gmd_det_seq gmd_det_seq_chk #(

@@ -111,6 +111,17 @@ module gmd_llr_assembler_chk
       (user.sym == prev_sym && user.sc == prev_sc + 1'b1) ||
       (user.sym == prev_sym + 1'b1 && user.sc == '0));
 
+  // COVER POINTS
+  buffer_nearly_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (PTR_W + 1)'(wr_ptr - rd_ptr) >= (PTR_W + 1)'(DEPTH - 2));
+
+  two_beat_record :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast);
+
+  erasure_record :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && user.erasure);
+
 endmodule
 
 bind gmd_llr_assembler gmd_llr_assembler_chk #(

@@ -47,6 +47,13 @@ module gmd_state_mem_chk
   retire_only_after_word1 :
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> $past(wr_valid && wr_word));
 
+  // COVER POINTS
+  write_and_read_together :
+  cover property (@(posedge clk) disable iff (!rst_n) ram_write && ram_read);
+
+  squashed_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && bank_squash[wr_bank]);
+
 endmodule
 
 bind gmd_state_mem gmd_state_mem_chk u_state_mem_chk (

@@ -610,7 +610,7 @@ SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("size", [8, 4])
+@pytest.mark.parametrize("size", [8, 4, 2])
 def test_det_seq(size):
     run(f"det_seq_{size}", "gmd_det_seq_tb", SOURCES, "test_det_seq", Path(__file__).parent,
         parameters={"NUM_RX": size, "NUM_STREAMS": size, "MAX_SUBCARRIERS": 64})
