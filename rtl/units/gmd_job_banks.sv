@@ -93,6 +93,7 @@ module gmd_job_banks
           squash_age[b] <= squash_age[b] + 1'b1;
         end
         if (chan_done && (input_bank == b[0])) input_done[b] <= 1'b1;
+        // A drain can complete while its bank still fills, so the link ends with the entry.
         if (entry_retire && (linked_entry[b] == entry_retired)) linked[b] <= 1'b0;
 
         unique case (state[b])

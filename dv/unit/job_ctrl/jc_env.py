@@ -86,6 +86,7 @@ class Env:
         self.ingest = None  # packet receiving channel beats
         self.issues = deque()  # (cycle, bank, pkt_id, sc)
         self.retires = deque()  # (cycle, bank, pkt_id, sc)
+        self.issued = []
         self.seq = None  # packet in detection
         self.take_pending = False
         self.records = deque()  # (cycle, pkt_id, erasure, last)
@@ -95,6 +96,7 @@ class Env:
         self.started = []  # (pkt_id, bank, floor, ill_shift)
         self.taken = []  # (pkt_id, drain, bank)
         self.pre_aborts = []
+        self.pre_abort_at = {}
         self.det_forwards = []
         self.expected = []  # completions in order: dict
         self.ill_counts = {}
@@ -229,6 +231,12 @@ class Env:
                     self.setup_hooks.remove(hook)
                     self.scheduled.setdefault(now + hook[1], {}).update(hook[2])
 
+        # Keys starting with an underscore set environment knobs in their cycle.
+        for key, value in list(self.scheduled.get(now, {}).items()):
+            if key.startswith("_"):
+                setattr(self, key[1:], value)
+                del self.scheduled[now][key]
+
         # Ingest: start, abort, channel beats
         if int(dut.pre_start.value):
             desc = desc_fields(int(dut.pre_head_desc.value))
@@ -242,10 +250,15 @@ class Env:
                            "next_sc": 0, "next_at": now + self.issue_gap, "done_at": None,
                            "aborted": False}
         if int(dut.pre_abort.value):
-            assert self.ingest is not None and self.ingest["done_at"] is None
-            self.pre_aborts.append(self.ingest["pkt_id"])
-            self.ingest["aborted"] = True
-            self.ingest["done_at"] = now + 3
+            ing = self.ingest
+            assert ing is not None and ing["done_at"] is None
+            self.pre_aborts.append(ing["pkt_id"])
+            self.pre_abort_at[ing["pkt_id"]] = now
+            ing["aborted"] = True
+            ing["done_at"] = now + 3
+            # A subcarrier already on its way out of ingest still issues after the last beat.
+            if ing["next_sc"] < ing["num_sc"]:
+                self.issues.append((now + 7, ing["bank"], ing["pkt_id"], ing["next_sc"]))
         if self.ingest is not None:
             ing = self.ingest
             if not ing["aborted"] and ing["next_sc"] < ing["num_sc"] and ing["next_at"] == nxt:
@@ -263,14 +276,15 @@ class Env:
                 plan["chan_done"] = 1
                 self.ingest = None
         plan["noise_ready"] = int(self.allow_start and self.ingest is None)
-        if self.issues and self.issues[0][0] == nxt:
+        if self.issues and self.issues[0][0] <= nxt:
             _, bank, pkt_id, sc = self.issues.popleft()
             plan["sc_issue"] = 1
             plan["sc_issue_bank"] = bank
             self.retires.append((nxt + MEM_LATENCY, bank, pkt_id, sc))
+            self.issued.append((nxt, bank, pkt_id, sc))
 
         # State memory: drop writes of a squashed bank
-        if self.retires and self.retires[0][0] == nxt:
+        if self.retires and self.retires[0][0] <= nxt:
             _, bank, pkt_id, sc = self.retires.popleft()
             dropped = bool((squash >> bank) & 1) or (
                 int(dut.pre_abort.value) and self.started and self.started[-1][1] == bank)
@@ -342,5 +356,9 @@ class Env:
                     "erasures": self.erasures[pkt_id],
                 })
 
-        plan.update(self.scheduled.pop(nxt, {}))
+        entries = self.scheduled.pop(nxt, {})
+        plan.update({key: value for key, value in entries.items() if not key.startswith("_")})
+        knobs = {key: value for key, value in entries.items() if key.startswith("_")}
+        if knobs:
+            self.scheduled[nxt] = knobs
         return plan

@@ -45,7 +45,7 @@ async def abort_and_check(env, pkt_id, det, hit):
     await expect_status(env, ST_ABORTED if hit else ST_ABORT_MISS, ST_ABORTED | ST_ABORT_MISS)
 
 
-async def collect(env, count, limit=20000):
+async def collect(env, count, limit=2000):
     got = []
     for _ in range(limit):
         entry = await env.pop_completion()
@@ -55,7 +55,8 @@ async def collect(env, count, limit=20000):
                 return got
         else:
             await env.clocks(8)
-    raise AssertionError(f"only {len(got)} of {count} completions arrived")
+    raise AssertionError(f"only {len(got)} of {count} completions arrived: started {env.started}, "
+                         f"taken {env.taken}, banks {env.bank_log}, issues {list(env.issues)}")
 
 
 def check_completions(env, got, aborted=()):
@@ -370,6 +371,10 @@ async def abort_pre(dut):
     got = await collect(env, 3)
     check_completions(env, got, aborted={0x11})
     assert env.taken[0] == (0x11, 1, 0)
+    late = [cycle for cycle, _, pkt_id, _ in env.issued
+            if pkt_id == 0x11 and cycle > env.pre_abort_at[0x11] + 4]
+    assert late, "no subcarrier issued after the abort"
+
     assert got[0]["erasures"] == 2 * num_sc
 
 
@@ -446,6 +451,47 @@ async def abort_det(dut):
 
 
 @cocotb.test()
+async def abort_det_against_take(dut):
+    env = await new_env(dut)
+    env.allow_take = False
+    await env.push(Packet(0x45, num_sc=3, num_sym=2))
+    await env.wait_for(lambda: env.bank_log[0][-1] == BANK_READY)
+
+    # the sequencer takes the packet in the cycle the abort acts
+    env.at_setup(REGS["ABORT"], 2, {"head_take": 1})
+    await abort_and_check(env, 0x45, DET, hit=True)
+    assert env.taken == [(0x45, 1, 0)]
+    assert env.det_forwards == []
+    assert env.bank_log[0] == [BANK_FREE, BANK_FILLING, BANK_READY, BANK_FREE]
+    got = await collect(env, 1)
+    check_completions(env, got, aborted={0x45})
+    assert got[0]["erasures"] == 6
+
+
+@cocotb.test()
+async def completion_read_against_write(dut):
+    env = await new_env(dut)
+    env.hold_records = True
+    await env.push(Packet(0x46, num_sc=1, num_sym=1))
+    await env.wait_for(lambda: len(env.records) == 1)
+
+    # the record arrives in the access cycle of the CMPL0 read
+    _, pkt_id, erasure, last = env.records.popleft()
+    env.expected.append({"pkt_id": pkt_id, "records": 1, "erasures": 0})
+    env.at_setup(REGS["CMPL0"], 1, {"rec": 1, "rec_id": pkt_id, "rec_erasure": int(erasure),
+                                    "rec_last": int(last)})
+    assert await env.read("CMPL0") == 0
+    got = await collect(env, 1)
+    check_completions(env, got)
+
+    # pop on an empty queue is ignored
+    await env.write("CMPL_POP", 1)
+    await env.clocks(2)
+    assert (await env.levels())["cmpl"] == 0
+    assert await env.status() == 0
+
+
+@cocotb.test()
 async def abort_det_after_last_vector(dut):
     env = await new_env(dut)
     env.hold_records = True
@@ -456,6 +502,26 @@ async def abort_det_after_last_vector(dut):
     assert env.det_forwards == []
     env.hold_records = False
     got = await collect(env, 1)
+    check_completions(env, got)
+
+
+@cocotb.test()
+async def abort_det_against_last_vector(dut):
+    env = await new_env(dut)
+    env.hold_records = True
+    for pkt_id, delay, forwarded in ((0x47, 0, False), (0x48, 1, True)):
+        await env.push(Packet(pkt_id, num_sc=2, num_sym=2))
+        await env.wait_for(lambda: env.seq is not None and env.seq["pkt_id"] == pkt_id
+                           and env.seq["taken"] == 3)
+        env.allow_vectors = False
+        await env.clocks(3)
+        # delay 0: vec_done in the cycle the abort acts; delay 1: the last vector itself
+        env.at_setup(REGS["ABORT"], delay, {"_allow_vectors": True})
+        await abort_and_check(env, pkt_id, DET, hit=False)
+        assert env.det_forwards == ([pkt_id] if forwarded else [])
+        env.det_forwards.clear()
+    env.hold_records = False
+    got = await collect(env, 2)
     check_completions(env, got)
 
 
