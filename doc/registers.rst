@@ -360,7 +360,7 @@ Each bank moves through four states, which ``LEVELS`` shows.
      - the sequencer takes the packet, unless it is a drain
    * - draining
      - free
-     - the sequencer releases the bank after the packet's last state read
+     - the sequencer releases the bank after the packet's last state read, or after an ABORT.DET that it hit
    * - filling
      - free
      - an ABORT.PRE has squashed the packet (below)
@@ -410,11 +410,11 @@ Otherwise it changes nothing but ``ABORT_MISS``.
 Exactly one of the two bits is set by every abort write.
 
 ABORT.PRE acts when the named packet is the one whose channel stream ingest is receiving, from its start up to ingest's last channel beat of the packet (``chan_done``).
-Ingest discards the packet's remaining channel beats by count and issues no further subcarrier of the packet, and the bank drops the writes of its subcarriers still in flight.
+Ingest discards the packet's remaining channel beats by count and drops the subcarriers it still buffers, and the bank drops the writes of the packet's subcarriers in flight.
 Ingest still reports the packet's last channel beat (``chan_done``) when it discards it.
 The bank stays filling while it drops writes.
 It goes free once the packet's channel stream is complete, no subcarrier of the packet remains in flight (counted from ingest's issues and the state memory's retirements) and at least 16 cycles have passed since the abort.
-The 16 cycles cover a subcarrier that ingest had already sent on its way when the abort arrived.
+The 16 cycles cover a subcarrier that had already left ingest's buffer when the abort arrived, so ingest must issue such a subcarrier within 16 cycles of the abort.
 The packet stays in the detection order as a drain.
 
 ABORT.DET acts in two ways.
@@ -483,7 +483,7 @@ Requests in the same cycle
    * - ABORT.DET and the sequencer taking the named packet
      - The abort acts in job control and the packet is taken as a drain.
    * - ABORT.DET and the packet's last vector being taken
-     - The abort misses.
+     - The abort misses, in the cycle the last vector is taken and in the next one (``vec_done``).
    * - ABORT.DET marking a packet and its last subcarrier retiring
      - The bank goes free.
    * - framing errors on both streams

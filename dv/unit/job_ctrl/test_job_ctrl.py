@@ -492,6 +492,34 @@ async def completion_read_against_write(dut):
 
 
 @cocotb.test()
+async def push_against_completion(dut):
+    env = await new_env(dut)
+    env.hold_records = True
+    await env.push(Packet(0x49, num_sc=1, num_sym=1))
+    await env.wait_for(lambda: len(env.records) == 1)
+
+    # the packet completes in the cycle a push of its ID acts
+    _, pkt_id, erasure, last = env.records.popleft()
+    env.expected.append({"pkt_id": pkt_id, "records": 1, "erasures": 0})
+    env.at_setup(REGS["PUSH"], 2, {"rec": 1, "rec_id": pkt_id, "rec_erasure": int(erasure),
+                                   "rec_last": int(last)})
+    await env.write("PUSH", 1)
+    await env.clocks(3)
+    await expect_status(env, ST_DESC_ERR)
+    assert (await env.levels())["desc"] == 0
+    got = await collect(env, 1)
+    check_completions(env, got)
+
+    # one cycle later the ID is free
+    env.hold_records = False
+    await env.write("PUSH", 1)
+    await env.clocks(3)
+    await expect_status(env, 0)
+    got += await collect(env, 1)
+    check_completions(env, got)
+
+
+@cocotb.test()
 async def abort_det_after_last_vector(dut):
     env = await new_env(dut)
     env.hold_records = True
