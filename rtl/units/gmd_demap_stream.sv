@@ -33,38 +33,39 @@ module gmd_demap_stream
   } axis_e;
 
   // CONSTANT TABLES
-  function automatic logic [RECIP_W-1:0] recip_kmod(input logic [2:0] axis_bits);
-    case (axis_bits)
-      3'd1: return 16'd2896;
-      3'd2: return 16'd6476;
-      3'd3: return 16'd13273;
-      3'd4: return 16'd26703;
-      3'd5: return 16'd53484;
-      default: return '0;
-    endcase
-  endfunction
+  // Indexed by the axis bits c, with zeros for a silent stream and the unused codes.
+  localparam logic [RECIP_W-1:0] RECIP_KMOD[8] = '{
+      16'd0,
+      16'd2896,
+      16'd6476,
+      16'd13273,
+      16'd26703,
+      16'd53484,
+      16'd0,
+      16'd0
+  };
 
-  function automatic logic [FMANT_W-1:0] kmod_sq_mant(input logic [2:0] axis_bits);
-    case (axis_bits)
-      3'd1: return 16'd32768;
-      3'd2: return 16'd52429;
-      3'd3: return 16'd49932;
-      3'd4: return 16'd49345;
-      3'd5: return 16'd49200;
-      default: return '0;
-    endcase
-  endfunction
+  localparam logic [FMANT_W-1:0] KMOD_SQ_MANT[8] = '{
+      16'd0,
+      16'd32768,
+      16'd52429,
+      16'd49932,
+      16'd49345,
+      16'd49200,
+      16'd0,
+      16'd0
+  };
 
-  function automatic logic signed [FEXP_W-1:0] kmod_sq_exp(input logic [2:0] axis_bits);
-    case (axis_bits)
-      3'd1: return -6'sd16;
-      3'd2: return -6'sd19;
-      3'd3: return -6'sd21;
-      3'd4: return -6'sd23;
-      3'd5: return -6'sd25;
-      default: return '0;
-    endcase
-  endfunction
+  localparam logic signed [FEXP_W-1:0] KMOD_SQ_EXP[8] = '{
+      6'sd0,
+      -6'sd16,
+      -6'sd19,
+      -6'sd21,
+      -6'sd23,
+      -6'sd25,
+      6'sd0,
+      6'sd0
+  };
 
   function automatic logic [COUNT_W-1:0] leading_zeros(input logic [SCALE_W-1:0] value);
     for (int b = SCALE_W - 1; b >= 0; b--) begin
@@ -115,9 +116,9 @@ module gmd_demap_stream
 
   // GRID AND GAIN PRODUCTS
   always_ff @(posedge clk) begin
-    grid_prod_re <= in_est_re * $signed({1'b0, recip_kmod(in_axis_bits)});
-    grid_prod_im <= in_est_im * $signed({1'b0, recip_kmod(in_axis_bits)});
-    gain <= FMANT_W'((GAIN_W'(in_sinr.mant) * GAIN_W'(kmod_sq_mant(in_axis_bits))) >> FMANT_W);
+    grid_prod_re <= in_est_re * $signed({1'b0, RECIP_KMOD[in_axis_bits]});
+    grid_prod_im <= in_est_im * $signed({1'b0, RECIP_KMOD[in_axis_bits]});
+    gain <= FMANT_W'((GAIN_W'(in_sinr.mant) * GAIN_W'(KMOD_SQ_MANT[in_axis_bits])) >> FMANT_W);
   end
 
   // GRID ROUNDING AND LLR SCALE
@@ -162,9 +163,8 @@ module gmd_demap_stream
 
   always_ff @(posedge clk) begin
     weight_q[5] <= WEIGHT_W'((scale_q << zeros) >> (SCALE_W - WEIGHT_W));
-    shift_q[5] <= SHIFT_W'(sinr_exp_q[4]) + SHIFT_W'(kmod_sq_exp(
-        axis_bits_q[4]
-    )) - SHIFT_W'(zeros) - SHIFT_W'(5);
+    shift_q[5] <= SHIFT_W'(sinr_exp_q[4]) + SHIFT_W'(KMOD_SQ_EXP[axis_bits_q[4]])
+        - SHIFT_W'(zeros) - SHIFT_W'(5);
     for (int stage = 6; stage <= 7; stage++) weight_q[stage] <= weight_q[stage-1];
     for (int stage = 6; stage <= 8; stage++) shift_q[stage] <= shift_q[stage-1];
   end
