@@ -12,14 +12,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from common.runner import run
-from unit.llr_assembler.tags import DESC_FIELDS, MAX_SYM_BITS, pack_fields, pad_qam, unpack_fields
+from unit.llr_assembler.tags import DESC_FIELDS, MAX_SYM_BITS, TAG_FIELDS, pack_fields, pad_qam
 
 from gmd_model import record  # noqa: E402  (path set up by tags)
 from gmd_model.constellation import axis_bits  # noqa: E402
 from gmd_model.formats import LLR_W, pack_lanes  # noqa: E402
 from gmd_model.record import Beat  # noqa: E402
-
-from unit.llr_assembler.tags import TAG_FIELDS  # noqa: E402
 
 FREE, FILLING, READY, DRAINING = range(4)
 CREDITS = 64

@@ -35,16 +35,6 @@ def pack_fields(layout, values):
     return word
 
 
-def unpack_fields(layout, word):
-    fields = {}
-    low = 0
-    for name, width in layout:
-        fields[name] = (int(word) >> low) & ((1 << width) - 1)
-        low += width
-    fields["qam"] = [(fields["qam"] >> (3 * s)) & 7 for s in range(MAX_STREAMS)]
-    return fields
-
-
 def pad_qam(qam):
     return list(qam) + [0] * (MAX_STREAMS - len(qam))
 
