@@ -24,6 +24,13 @@ module gmd_job_ctrl_chk
     input logic                        order_retire,
     input logic [        PKT_ID_W-1:0] retire_id,
 
+    // ABORTS
+    input logic abort_cmd,
+    input logic det_forward,
+    input logic det_pending,
+    input logic abort_acted,
+    input logic abort_missed,
+
     // BANKS
     input bank_state_e [BANKS-1:0] bank_state,
     input logic        [BANKS-1:0] bank_squash,
@@ -81,6 +88,12 @@ module gmd_job_ctrl_chk
   record_of_oldest_packet :
   assert property (cmpl_rec |-> cmpl_rec_id == retire_id);
 
+  // ABORTS
+  one_answer_per_abort :
+  assert property ((abort_cmd && !det_forward) || det_pending |-> abort_acted != abort_missed);
+  no_answer_without_abort :
+  assert property (!abort_cmd && !det_pending |-> !abort_acted && !abort_missed);
+
   // BANKS
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     free_goes_filling :
@@ -133,6 +146,11 @@ bind gmd_job_ctrl gmd_job_ctrl_chk u_job_ctrl_chk (
     .any_free        (any_free),
     .order_retire    (order_retire),
     .retire_id       (retire_id),
+    .abort_cmd       (abort_cmd),
+    .det_forward     (det_forward),
+    .det_pending     (det_pending),
+    .abort_acted     (abort_acted),
+    .abort_missed    (abort_missed),
     .bank_state      (bank_state),
     .bank_squash     (bank_squash),
     .det_head_valid  (det_ctrl.head_valid),

@@ -126,7 +126,6 @@ module gmd_job_banks
           BANK_DRAINING: begin
             if (release_valid && (release_bank == b[0])) state[b] <= BANK_FREE;
           end
-          default: state[b] <= BANK_FREE;
         endcase
       end
     end
