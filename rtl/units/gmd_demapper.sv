@@ -73,8 +73,11 @@ module gmd_demapper
   end
 
   // SIDEBAND DELAY
+  for (genvar stage = 2; stage < LATENCY; stage++) begin : g_side_delay
+    always_ff @(posedge clk) side_q[stage] <= side_q[stage-1];
+  end
+
   always_ff @(posedge clk) begin
-    for (int stage = 2; stage < LATENCY; stage++) side_q[stage] <= side_q[stage-1];
     llr_side_q <= side_q[LATENCY-1];
   end
 

@@ -97,7 +97,6 @@ module gmd_linear_det
   always_ff @(posedge clk) begin
     side_q[1].half <= det.half;
     side_q[1].tag  <= det.tag;
-    ill_q[1]       <= det.state[ILL_BIT];
     for (int j = 0; j < NUM_RX; j++) begin
       in_y_re[j] <= det.y[j][IQ_W-1:0];
       in_y_im[j] <= det.y[j][CPLX_W-1:IQ_W];
@@ -115,10 +114,11 @@ module gmd_linear_det
 
   // SIDEBAND DELAY
   always_ff @(posedge clk) begin
-    for (int stage = 2; stage < LATENCY; stage++) begin
-      side_q[stage] <= side_q[stage-1];
-      ill_q[stage]  <= ill_q[stage-1];
-    end
+    ill_q <= {ill_q[LATENCY-2:1], det.state[ILL_BIT]};
+  end
+
+  for (genvar stage = 2; stage < LATENCY; stage++) begin : g_side_delay
+    always_ff @(posedge clk) side_q[stage] <= side_q[stage-1];
   end
 
   // REAL PRODUCTS
