@@ -1,0 +1,184 @@
+"""gmd_inv_post against the bit-true implementation of its note and float64 SINR and bias."""
+
+import random
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from common.runner import run
+from unit.ldl_core import ldl_ref as ref
+
+LATENCY = 22
+UF_W = 22
+
+
+def unpack_ufloat(word, count):
+    out = []
+    for k in range(count):
+        field = (word >> (UF_W * k)) & ((1 << UF_W) - 1)
+        exp = field >> 16
+        out.append((field & 0xFFFF, exp - 64 if exp >> 5 else exp))
+    return out
+
+
+def ufloat_value(field):
+    mant, exp = field
+    return mant * 2.0 ** (exp - 15)
+
+
+def diag_fields(values, rng):
+    """Block floating point fields m 2^(x - 22) of positive values, as the inverter sends them."""
+    mants, exps = [], []
+    for v in values:
+        x = int(np.floor(np.log2(v))) + 1 + int(rng.integers(0, 2))
+        mants.append(int(round(v * 2.0 ** (22 - x))))
+        exps.append(x)
+    return mants, exps
+
+
+class Bench:
+    def __init__(self, dut, streams):
+        self.dut = dut
+        self.streams = streams
+        self.sent = []
+        self.received = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.in_valid.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.out_valid.value):
+                order_word = int(dut.out_order.value)
+                order = [(order_word >> (3 * k)) & 7 for k in range(self.streams)]
+                self.received.append((unpack_ufloat(int(dut.out_bias.value), self.streams),
+                                      unpack_ufloat(int(dut.out_sinr.value), self.streams),
+                                      order, int(dut.out_tag.value)))
+
+    async def send(self, items, gap=1):
+        dut = self.dut
+        for n, (mants, exps, lam, count) in enumerate(items):
+            dut.in_valid.value = 1
+            dut.in_diag_mant.value = sum((m & 0xFFFFFF) << (24 * k) for k, m in enumerate(mants))
+            dut.in_diag_exp.value = sum((x & 0xFF) << (8 * k) for k, x in enumerate(exps))
+            dut.in_lambda.value = lam
+            dut.in_num_streams.value = count
+            dut.in_tag.value = n & 0xFF
+            self.sent.append((mants, exps, lam, count))
+            await RisingEdge(dut.clk)
+            dut.in_valid.value = 0
+            for _ in range(gap - 1):
+                await RisingEdge(dut.clk)
+        for _ in range(LATENCY + 4):
+            await RisingEdge(dut.clk)
+
+    def check(self):
+        assert len(self.received) == len(self.sent)
+        for n, (item, got) in enumerate(zip(self.sent, self.received)):
+            mants, exps, lam, count = item
+            bias, sinr, order = ref.inv_post(mants, exps, lam, count)
+            assert got[3] == n & 0xFF, f"item {n}: tag"
+            assert got[0] == bias, f"item {n}: bias {got[0]} != {bias}"
+            assert got[1] == sinr, f"item {n}: sinr {got[1]} != {sinr}"
+            assert got[2] == order, f"item {n}: order {got[2]} != {order}"
+
+
+def channel_items(rng, streams, count):
+    items = []
+    for n in range(count):
+        rho = (0.0, 0.7)[n % 2]
+        snr = rng.uniform(10, 35)
+        corr = np.array([[rho ** abs(i - j) for j in range(streams)] for i in range(streams)])
+        root = np.linalg.cholesky(corr)
+        h = (rng.standard_normal((streams, streams)) + 1j * rng.standard_normal((streams, streams))) / np.sqrt(2)
+        h = root @ h @ root.T
+        lam = 10 ** (-snr / 10)
+        used = int(rng.integers(1, streams + 1))
+        p = h.conj().T @ h + lam * np.eye(streams)
+        p[used:, :] = 0
+        p[:, used:] = 0
+        p[used:, used:] = np.eye(streams - used)
+        diag = np.real(np.diag(np.linalg.inv(p)))
+        mants, exps = diag_fields(diag, rng)
+        items.append((mants, exps, int(round(lam * 2 ** 30)), used))
+    return items
+
+
+@cocotb.test()
+async def channel_diagonals(dut):
+    """diag(P^-1) of i.i.d. and rho 0.7 channels at 10 to 35 dB, one per cycle."""
+    streams = int(dut.NUM_STREAMS.value)
+    rng = np.random.default_rng(21)
+    bench = Bench(dut, streams)
+    await bench.start()
+    items = channel_items(rng, streams, 300)
+    await bench.send(items)
+    bench.check()
+    worst = 0.0
+    for (mants, exps, lam, count), (bias, sinr, order, _) in zip(items, bench.received):
+        for k in range(count):
+            t = lam * 2.0 ** -30 * mants[k] * 2.0 ** (exps[k] - 22)
+            assert abs(ufloat_value(sinr[k]) / (1 / t - 1) - 1) < 2 ** -12
+            assert abs(ufloat_value(bias[k]) * (1 - t) - 1) < 2 ** -12
+            worst = max(worst, abs(ufloat_value(sinr[k]) / (1 / t - 1) - 1))
+        values = [mants[k] * 2.0 ** exps[k] for k in range(count)]
+        assert order[:count] == sorted(range(count), key=lambda k: (values[k], k))
+        assert order[count:] == list(range(count, streams))
+    dut._log.info("worst SINR relative error %.3g", worst)
+
+
+@cocotb.test()
+async def special_values(dut):
+    """Ties, non-positive diagonals, t at or above one, tiny t and extreme exponents."""
+    streams = int(dut.NUM_STREAMS.value)
+    rnd = random.Random(22)
+    items = []
+    for n in range(400):
+        mants, exps = [], []
+        for _ in range(streams):
+            kind = rnd.randrange(6)
+            if kind == 0:
+                mants.append(rnd.randrange(-(1 << 23), 1))
+            elif kind == 1:
+                mants.append(1 << 22)
+            else:
+                mants.append(rnd.randrange(1, 1 << 23))
+            exps.append(rnd.choice((-128, 127, rnd.randrange(-128, 128), rnd.randrange(-10, 40))))
+        lam = rnd.choice((0, 1, (1 << 38) - 1, rnd.getrandbits(38), 1 << 30))
+        items.append((mants, exps, lam, rnd.randrange(0, streams + 1)))
+    bench = Bench(dut, streams)
+    await bench.start()
+    await bench.send(items, gap=rnd.choice((1, 8)))
+    bench.check()
+
+
+SOURCES = [
+    "rtl/gmd_pkg.sv",
+    "rtl/units/inverter/gmd_ldl_pkg.sv",
+    "rtl/units/inverter/gmd_ldl_mul.sv",
+    "rtl/units/inverter/gmd_ldl_delay.sv",
+    "rtl/units/inverter/gmd_recip_iter.sv",
+    "rtl/units/inverter/gmd_recip.sv",
+    "rtl/units/inverter/gmd_sort_net.sv",
+    "rtl/units/inverter/gmd_inv_post.sv",
+]
+
+
+@pytest.mark.parametrize("streams", [8, 4, 2])
+def test_inv_post(streams):
+    run(f"inv_post_{streams}", "gmd_inv_post", SOURCES, "test_inv_post", Path(__file__).parent,
+        parameters={"NUM_STREAMS": streams, "TAG_W": 8})
