@@ -178,7 +178,7 @@ module gmd_inv_post
 
     assign product_wide = 256'(product_q);
 
-    localparam logic signed [INV_EXP_W+1:0] T_LIMIT = T_FRAC;
+    localparam logic signed [INV_EXP_W+1:0] T_LIMIT = (INV_EXP_W + 2)'(T_FRAC);
 
     logic signed [INV_EXP_W+1:0] t_len_raw;
 
