@@ -2,7 +2,8 @@ import logging
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Lock, RisingEdge
+from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -14,6 +15,53 @@ CLOCK_PS = 2778
 
 class DescriptorRefused(Exception):
     pass
+
+
+class LlrSink(AxiStreamSink):
+    """AxiStreamSink that reads tdata, tkeep and tuser once per beat.
+
+    The stock sink reads every wide signal once per byte lane, which costs more than the
+    simulation itself on a 40-lane bus.
+    """
+
+    async def _run(self):
+        frame = None
+        self.active = False
+        lanes = self.byte_lanes
+        clock_edge_event = RisingEdge(self.clock)
+        wake_event = self.wake_event.wait()
+
+        while True:
+            pause_sample = bool(self.pause)
+            await clock_edge_event
+            tready_sample = bool(self.bus.tready.value)
+            tvalid_sample = bool(self.bus.tvalid.value)
+
+            if tready_sample and tvalid_sample:
+                if not frame:
+                    frame = AxiStreamFrame(bytearray(), [], [], [], [])
+                    frame.sim_time_start = get_sim_time()
+                    self.active = True
+                keep = int(self.bus.tkeep.value)
+                user = int(self.bus.tuser.value)
+                frame.tdata.extend(int(self.bus.tdata.value).to_bytes(lanes, "little"))
+                frame.tkeep.extend((keep >> lane) & 1 for lane in range(lanes))
+                frame.tuser.extend([user] * lanes)
+                if self.bus.tlast.value:
+                    frame.sim_time_end = get_sim_time()
+                    self.queue_occupancy_bytes += len(frame)
+                    self.queue_occupancy_frames += 1
+                    self.queue.put_nowait(frame)
+                    self.active_event.set()
+                    frame = None
+            else:
+                self.active = bool(frame)
+
+            paused = self.full() or pause_sample
+            self.bus.tready.value = not paused
+            if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
+                self.wake_event.clear()
+                await wake_event
 
 
 # PAUSE PATTERNS
@@ -57,8 +105,8 @@ class TopEnv:
                                     dut.rst_n, reset_active_level=False)
         self.vec = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_vec"), dut.clk,
                                    dut.rst_n, reset_active_level=False)
-        self.llr = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_llr"), dut.clk,
-                                 dut.rst_n, reset_active_level=False)
+        self.llr = LlrSink(AxiStreamBus.from_prefix(dut, "m_axis_llr"), dut.clk, dut.rst_n,
+                           reset_active_level=False)
         for port in (self.chan, self.vec, self.llr):
             port.log.setLevel(logging.WARNING)
 
@@ -69,6 +117,7 @@ class TopEnv:
         self.trace = None  # per-cycle handshake trace while measuring
         self.pending = {}
         self.completed = []  # completion entries read so far
+        self.cmpl_lock = Lock()
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._collect())
 
@@ -151,13 +200,14 @@ class TopEnv:
 
     async def completion(self):
         """Pop and return the completion queue head, or None when it is empty."""
-        head = await self.regs.fields("CMPL0")
-        if not head["VALID"]:
-            return None
-        head.update(await self.regs.fields("CMPL1"))
-        head.update(await self.regs.fields("CMPL2"))
-        await self.write("CMPL_POP", 1)
-        return head
+        async with self.cmpl_lock:
+            head = await self.regs.fields("CMPL0")
+            if not head["VALID"]:
+                return None
+            head.update(await self.regs.fields("CMPL1"))
+            head.update(await self.regs.fields("CMPL2"))
+            await self.write("CMPL_POP", 1)
+            return head
 
     async def completions(self):
         entries = []

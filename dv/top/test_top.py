@@ -23,10 +23,12 @@ MIXED_QAM = [5, 1, 3, 4, 2, 5, 3, 1]
 
 
 # HELPERS
-async def start(dut, seed):
+async def start(dut, seed, poll=True):
     random.seed(seed)
     env = TopEnv(dut)
     await env.reset()
+    if poll:
+        cocotb.start_soon(env.poll_completions())
     return env
 
 
@@ -48,7 +50,10 @@ def budget(packet_list, slowdown=1):
 
 
 async def expect_completions(env, expected):
-    """Read completions until the expected ones are all in, and compare them in order."""
+    """Read completions until the expected ones are all in, and compare them in order.
+
+    An expected field of None matches any value.
+    """
     for _ in range(200):
         await env.completions()
         if len(env.completed) >= len(expected):
@@ -57,7 +62,10 @@ async def expect_completions(env, expected):
     got = [(e["PKT_ID"], e["OUTCOME"], e["RECORDS"], e["ERASURES"], e["ILL_COUNT"])
            for e in env.completed]
     env.completed.clear()
-    assert got == expected, f"completions {got}, expected {expected}"
+    same = len(got) == len(expected) and all(
+        all(want is None or want == have for want, have in zip(entry, seen))
+        for entry, seen in zip(expected, got))
+    assert same, f"completions {got}, expected {expected}"
 
 
 def normal_completion(packet):
@@ -80,7 +88,6 @@ async def watch_banks(env, seen, period=97):
 async def back_to_back(dut):
     env = await start(dut, 11)
     build = build_of(env)
-    rng = random.Random(11)
     num_sc = 1024 if env.long else 128
     num_sc = min(num_sc, build.max_sc)
     count = 4 if env.long else 3
@@ -91,8 +98,9 @@ async def back_to_back(dut):
         for index in range(count)
     ]
 
-    env.set_output_pause(long_holds(rng, 0.35, 300))
-    env.set_input_gaps(chan=random_gaps(rng, 0.15), vec=random_gaps(rng, 0.25))
+    pause = random.Random(111)
+    env.set_output_pause(long_holds(pause, 0.35, 300))
+    env.set_input_gaps(chan=random_gaps(pause, 0.15), vec=random_gaps(pause, 0.25))
     seen = set()
     cocotb.start_soon(watch_banks(env, seen))
     for packet in packet_list:
@@ -218,7 +226,6 @@ async def accuracy(dut):
     env.scoreboard.keep = True
     store = []
     cocotb.start_soon(collect_estimates(env, store))
-    cocotb.start_soon(env.poll_completions())
     streams = build.num_streams
     num_sc = 250 if build.max_sc >= 250 else 200
     num_sym = 2000 // num_sc
@@ -264,7 +271,7 @@ async def streams_and_constellations(dut):
     env = await start(dut, 14)
     build = build_of(env)
     rng = random.Random(14)
-    env.set_output_pause(random_gaps(rng, 0.2))
+    env.set_output_pause(random_gaps(random.Random(114), 0.2))
     packet_list = []
 
     # QPSK and 1024-QAM side by side, then every stream count
@@ -458,7 +465,7 @@ async def queue_overflow(dut):
 # COMPLETION BACKLOG
 @cocotb.test()
 async def completion_backlog(dut):
-    env = await start(dut, 18)
+    env = await start(dut, 18, poll=False)
     build = build_of(env)
     env.set_output_pause(never())
     depth = env.map.const("CMPL_DEPTH")
@@ -480,14 +487,15 @@ async def completion_backlog(dut):
 
     # Read every outcome in push order, which lets the rest start
     got = []
-    while len(got) < len(packet_list):
+    for _ in range(400):
         entry = await env.completion()
-        if entry is None:
+        if entry is not None:
+            got.append((entry["PKT_ID"], entry["OUTCOME"], entry["RECORDS"],
+                        entry["ERASURES"], entry["ILL_COUNT"]))
+        elif len(got) == len(packet_list):
+            break
+        else:
             await ClockCycles(dut.clk, 50)
-            continue
-        got.append((entry["PKT_ID"], entry["OUTCOME"], entry["RECORDS"], entry["ERASURES"],
-                    entry["ILL_COUNT"]))
-        assert len(got) < 1000
     assert got == [normal_completion(p) for p in packet_list], f"completions {got}"
     await env.wait_records(budget(packet_list))
     env.finish()
@@ -498,8 +506,7 @@ async def completion_backlog(dut):
 async def framing(dut):
     env = await start(dut, 19)
     build = build_of(env)
-    rng = random.Random(19)
-    env.set_output_pause(random_gaps(rng, 0.1))
+    env.set_output_pause(random_gaps(random.Random(119), 0.1))
     pkt_id = 140
     for stream in ("chan", "vec"):
         for fault in ("missing", "early", "late"):
@@ -614,18 +621,11 @@ async def abort_pre_mid_packet(dut):
     env.vec.pause = False
     await env.submit(after)
     await env.wait_records(budget([draining, victim, after]))
-    completions = []
-    for _ in range(100):
-        completions += await env.completions()
-        if len(completions) == 3:
-            break
-        await ClockCycles(dut.clk, 50)
-    got = [(e["PKT_ID"], e["OUTCOME"], e["RECORDS"], e["ERASURES"]) for e in completions]
-    assert got == [normal_completion(draining)[:4],
-                   (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, victim.vectors),
-                   normal_completion(after)[:4]], f"completions {got}"
-    assert completions[0]["ILL_COUNT"] == draining.ill_count
-    assert completions[2]["ILL_COUNT"] == after.ill_count
+    await expect_completions(env, [
+        normal_completion(draining),
+        (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, victim.vectors, None),
+        normal_completion(after),
+    ])
     env.finish()
 
 
@@ -671,15 +671,10 @@ async def drain_then_other_size(dut):
     env.queue_beats(drained)
     await env.submit(after)
     await env.wait_records(budget([drained, after]))
-    entries = []
-    for _ in range(100):
-        entries += await env.completions()
-        if len(entries) == 2:
-            break
-        await ClockCycles(dut.clk, 50)
-    got = [(e["PKT_ID"], e["OUTCOME"], e["RECORDS"], e["ERASURES"]) for e in entries]
-    assert got == [(drained.pkt_id, OUTCOME_ABORTED, drained.vectors, drained.vectors),
-                   normal_completion(after)[:4]], f"completions {got}"
+    await expect_completions(env, [
+        (drained.pkt_id, OUTCOME_ABORTED, drained.vectors, drained.vectors, None),
+        normal_completion(after),
+    ])
     env.finish()
 
 
@@ -725,10 +720,9 @@ async def first_cycle_accesses(env, packet):
 
 @cocotb.test()
 async def reset_mid_traffic(dut):
-    env = await start(dut, 25)
+    env = await start(dut, 25, poll=False)
     build = build_of(env)
-    rng = random.Random(25)
-    env.set_output_pause(random_gaps(rng, 0.3))
+    env.set_output_pause(random_gaps(random.Random(125), 0.3))
     busy = [make_packet(f"reset-{index}", 190 + index, build, qam=mixed_qam(build.num_streams),
                         num_sc=64, num_sym=3) for index in range(3)]
     for packet in busy:
