@@ -121,6 +121,7 @@ Add unit
 
 R = s_a M_a + s_b M_b with signs s_a and s_b of +1 or -1.
 With x = max(x_a, x_b), each operand's mantissas are shifted right arithmetically (floor) by min(x - x_own, 31).
+An operand that is a Hermitian expansion is conjugated before this shift, since floor(-v / 2^d) and -floor(v / 2^d) can differ by one.
 The components c = s_a a' + s_b b' are exact, t = x - 22, and R = N(c, t).
 
 Sequence

@@ -20,6 +20,7 @@ module gmd_cmat_add
   localparam int unsigned SHIFT_W = $clog2(ALIGN_MAX + 1);
 
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [INV_MANT_W:0] wide_t;  // holds a negated mantissa
   typedef logic [SHIFT_W-1:0] shift_t;
 
   // OPERAND REGISTERS
@@ -50,13 +51,12 @@ module gmd_cmat_add
     return (int'(gap) > ALIGN_MAX) ? shift_t'(ALIGN_MAX) : shift_t'(gap);
   endfunction
 
+  // Conjugation comes before the alignment, because a floor shift does not commute with negation.
   mexp_t  x_e;
   shift_t a_shift_e;
   shift_t b_shift_e;
-  cmat_t  a_e;
-  cmat_t  b_e;
-  conj_t  a_conj_e;
-  conj_t  b_conj_e;
+  wide_t  a_e       [2*CELLS];
+  wide_t  b_e       [2*CELLS];
   logic   a_neg_e;
   logic   b_neg_e;
 
@@ -70,39 +70,35 @@ module gmd_cmat_add
       a_shift_e <= align_shift(b_x_q, a_x_q);
       b_shift_e <= '0;
     end
-    a_e      <= a_q;
-    b_e      <= b_q;
-    a_conj_e <= a_conj_q;
-    b_conj_e <= b_conj_q;
-    a_neg_e  <= a_neg_q;
-    b_neg_e  <= b_neg_q;
+    for (int unsigned c = 0; c < CELLS; c++) begin
+      a_e[2*c]   <= wide_t'(a_q[c].re);
+      b_e[2*c]   <= wide_t'(b_q[c].re);
+      a_e[2*c+1] <= a_conj_q[c] ? -wide_t'(a_q[c].im) : wide_t'(a_q[c].im);
+      b_e[2*c+1] <= b_conj_q[c] ? -wide_t'(b_q[c].im) : wide_t'(b_q[c].im);
+    end
+    a_neg_e <= a_neg_q;
+    b_neg_e <= b_neg_q;
   end
 
   // ALIGNMENT
-  cmat_t a_al;
-  cmat_t b_al;
-  logic  a_im_neg [CELLS];
-  logic  b_im_neg [CELLS];
-  logic  a_re_neg;
-  logic  b_re_neg;
+  wide_t a_al[2*CELLS];
+  wide_t b_al[2*CELLS];
+  logic a_neg_al;
+  logic b_neg_al;
   mexp_t x_al;
 
   always_ff @(posedge clk) begin
-    for (int unsigned c = 0; c < CELLS; c++) begin
-      a_al[c].re  <= a_e[c].re >>> a_shift_e;
-      a_al[c].im  <= a_e[c].im >>> a_shift_e;
-      b_al[c].re  <= b_e[c].re >>> b_shift_e;
-      b_al[c].im  <= b_e[c].im >>> b_shift_e;
-      a_im_neg[c] <= a_neg_e ^ a_conj_e[c];
-      b_im_neg[c] <= b_neg_e ^ b_conj_e[c];
+    for (int unsigned n = 0; n < 2 * CELLS; n++) begin
+      a_al[n] <= a_e[n] >>> a_shift_e;
+      b_al[n] <= b_e[n] >>> b_shift_e;
     end
-    a_re_neg <= a_neg_e;
-    b_re_neg <= b_neg_e;
+    a_neg_al <= a_neg_e;
+    b_neg_al <= b_neg_e;
     x_al     <= x_e;
   end
 
   // SUM
-  function automatic sum_t signed_term(input mant_t value, input logic negate);
+  function automatic sum_t signed_term(input wide_t value, input logic negate);
     return negate ? -sum_t'(value) : sum_t'(value);
   endfunction
 
@@ -110,9 +106,8 @@ module gmd_cmat_add
   weight_t                          weight_q;
 
   always_ff @(posedge clk) begin
-    for (int unsigned c = 0; c < CELLS; c++) begin
-      sum_q[2*c]   <= signed_term(a_al[c].re, a_re_neg) + signed_term(b_al[c].re, b_re_neg);
-      sum_q[2*c+1] <= signed_term(a_al[c].im, a_im_neg[c]) + signed_term(b_al[c].im, b_im_neg[c]);
+    for (int unsigned n = 0; n < 2 * CELLS; n++) begin
+      sum_q[n] <= signed_term(a_al[n], a_neg_al) + signed_term(b_al[n], b_neg_al);
     end
     weight_q <= weight_t'(x_al) - weight_t'(INV_FRAC);
   end

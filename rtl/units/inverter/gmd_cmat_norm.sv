@@ -77,7 +77,7 @@ module gmd_cmat_norm
       scaled = WIDE_W'($signed(comp_q[n])) <<< TARGET;
       if (length_q == '0) halved = scaled <<< 1;
       else halved = scaled >>> (length_q - 1'b1);
-      rounded = (halved + 1'b1) >>> 1;
+      rounded = (halved + WIDE_W'(1)) >>> 1;
       if (rounded > WIDE_W'(OUT_MAX)) mant[n] = OUT_W'(OUT_MAX);
       else mant[n] = rounded[OUT_W-1:0];
     end

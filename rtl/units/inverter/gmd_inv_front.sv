@@ -180,7 +180,7 @@ module gmd_inv_front
   end
 
   always_ff @(posedge clk) begin
-    if (norm_done) a_lambda <= lambda_at(tag_in_q.lambda, a_x);
+    if (norm_done) a_lambda <= lambda_at(tag.lambda, a_x);
     if (start) tag <= tag_in_q;
   end
 
