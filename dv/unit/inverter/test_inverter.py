@@ -1,0 +1,447 @@
+"""Inverter unit test: state words against the reference model, G and SINR against float64 MMSE."""
+
+import random
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from common.runner import run
+
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from gmd_model import channels, gram, inv_post, inverter, state  # noqa: E402
+from gmd_model.descriptor import Build, Descriptor  # noqa: E402
+from gmd_model.formats import (CPLX_W, IQ_FRAC, P_FRAC, P_W, build_widths,  # noqa: E402
+                               ufloat_unpack, ufloat_value)
+from gmd_model.packet import REG_FLOOR_RESET, preprocess  # noqa: E402
+
+REPO = Path(__file__).resolve().parents[3]
+INVERTER_DIR = REPO / "rtl" / "units" / "inverter"
+
+# pre_tag_t fields, most significant first
+TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
+              ("ill_shift", 3)]
+ILL_SHIFT = 2
+SINR_LOSS_DB = 0.3
+FLUSH_CYCLES = 260
+BANK_TURNAROUND = 208  # first row of a bank's last subcarrier to the first row of its next packet
+
+
+def sources():
+    """Shared package and interfaces, then the inverter directory with its packages first."""
+    unit = sorted(INVERTER_DIR.glob("*.sv"))
+    packages = [path for path in unit if path.name.endswith("_pkg.sv")]
+    others = [path for path in unit if not path.name.endswith("_pkg.sv")]
+    return (["rtl/gmd_pkg.sv", "rtl/if/gmd_row_if.sv", "rtl/if/gmd_gram_if.sv", "rtl/if/gmd_ldl_if.sv",
+             "rtl/if/gmd_state_wr_if.sv", "rtl/lib/gmd_ram_1r1w.sv"]
+            + [str(path) for path in packages + others]
+            + ["dv/checkers/gmd_inverter_chk.sv", "dv/unit/inverter/gmd_inverter_tb.sv"])
+
+
+def pack_tag(tag):
+    word = 0
+    for name, width in TAG_FIELDS:
+        word = (word << width) | (int(tag[name]) & ((1 << width) - 1))
+    return word
+
+
+def to_unsigned(value, width):
+    return int(value) & ((1 << width) - 1)
+
+
+def build_of_dut():
+    return Build(int(cocotb.plusargs["num_rx"]), int(cocotb.plusargs["num_streams"]), 1024)
+
+
+# STIMULUS
+@dataclass
+class Subcarrier:
+    """One subcarrier as driven, with what the checks need."""
+
+    h_fold: np.ndarray  # (NUM_RX, NUM_STREAMS, 2)
+    p: np.ndarray  # (NUM_STREAMS, NUM_STREAMS, 2)
+    tag: dict
+    words: tuple  # model state words
+    h: np.ndarray  # (num_rx, num_streams) complex channel in port units
+    noise: np.ndarray  # (num_rx,) noise variances in port units
+    num_streams: int
+    expect_ill: int = None  # float64 verdict when it is clear
+    singular: bool = False  # no accuracy target applies
+    checks: dict = field(default_factory=dict)
+
+
+def float_ill(p_float, lam, num_streams, ill_shift):
+    """Ill-conditioned verdict from float64 LDL^H pivots of A and of E, None when too close to call."""
+    size = p_float.shape[0]
+    blocks = [(0, min(4, size))] if size <= 4 else [(0, 4), (4, size)]
+    pivots = []
+    a = p_float[:4, :4]
+    for start, stop in blocks:
+        if start == 0:
+            m = a.copy()
+        else:
+            m = p_float[4:, 4:] - p_float[4:, :4] @ np.linalg.solve(a, p_float[:4, 4:])
+        for j in range(m.shape[0]):
+            if start + j < num_streams:
+                pivots.append(m[j, j].real)
+            m[j + 1:, j + 1:] -= np.outer(m[j + 1:, j], m[j, j + 1:]) / m[j, j]
+    threshold = lam * 2.0 ** ill_shift
+    if min(pivots) < 0.9 * threshold:
+        return 1
+    if min(pivots) > 1.1 * threshold:
+        return 0
+    return None
+
+
+def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None, num_rx=None,
+                duplicate=False, bank=0):
+    """Subcarriers of one packet from a fixed-seed link, with the model's state words."""
+    num_rx = num_rx or build.num_rx
+    link = channels.make_link(name, num_rx, num_streams, 2, num_sc, 1, snr_db, rho=rho,
+                              sc_gain=sc_gain, fit="h")
+    h_port = link.h_port.copy()
+    if duplicate:
+        h_port[:, :, 1] = h_port[:, :, 0]
+    desc = Descriptor(pkt_id=0, num_streams=num_streams, num_rx=num_rx, qam=[2] * num_streams,
+                      num_sc=num_sc, num_sym=1)
+    pre = preprocess(desc, link.noise_port, h_port, build, ill_shift=ILL_SHIFT)
+    h = (h_port[..., 0] + 1j * h_port[..., 1]) / 2.0**IQ_FRAC
+    noise = link.noise_quantized()
+    subcarriers = []
+    for sc in range(num_sc):
+        tag = {"bank": bank, "sc": sc, "last": int(sc == num_sc - 1), "e": int(pre.ingest["e"][sc]),
+               "lambda": int(pre.ingest["lambda"][sc]), "num_streams": num_streams,
+               "ill_shift": ILL_SHIFT}
+        p = pre.gram[sc]
+        p_float = (p[..., 0] + 1j * p[..., 1]) / 2.0**P_FRAC
+        entry = Subcarrier(h_fold=pre.ingest["h_fold"][sc], p=p, tag=tag, words=pre.words[sc],
+                           h=h[sc], noise=noise, num_streams=num_streams, singular=duplicate)
+        entry.expect_ill = float_ill(p_float, tag["lambda"] / 2.0**P_FRAC, num_streams, ILL_SHIFT)
+        subcarriers.append(entry)
+    return subcarriers
+
+
+# DRIVER AND MONITOR
+class Bench:
+    def __init__(self, dut, build):
+        self.dut = dut
+        self.build = build
+        self.word_w, self.block_w = build_widths(build.num_rx)
+        self.writes = []
+        self.cycle = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        await self.reset(4)
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.count())
+
+    def idle(self):
+        dut = self.dut
+        dut.row_valid.value = 0
+        dut.row_index.value = 0
+        dut.row_last.value = 0
+        dut.row_h_fold.value = 0
+        dut.row_tag.value = 0
+        dut.gram_valid.value = 0
+        dut.gram_p_upper.value = 0
+        dut.gram_tag.value = 0
+
+    async def reset(self, cycles):
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    async def count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst_n.value) and int(dut.wr_valid.value):
+                self.writes.append({
+                    "cycle": self.cycle, "bank": int(dut.wr_bank.value), "sc": int(dut.wr_sc.value),
+                    "word": int(dut.wr_word.value), "data": dut.wr_data.value.to_unsigned(),
+                    "last_sc": int(dut.wr_last_sc.value), "ill": int(dut.wr_ill.value)})
+
+    def row_value(self, entry, row):
+        value = 0
+        for stream in range(self.build.num_streams):
+            real, imag = (int(v) for v in entry.h_fold[row, stream])
+            value |= ((to_unsigned(imag, 16) << 16) | to_unsigned(real, 16)) << (CPLX_W * stream)
+        return value
+
+    def p_value(self, entry):
+        value = 0
+        size = self.build.num_streams
+        rows, cols = np.triu_indices(size)
+        for index, (i, j) in enumerate(zip(rows, cols)):
+            real, imag = (int(v) for v in entry.p[i, j])
+            value |= ((to_unsigned(imag, P_W) << P_W) | to_unsigned(real, P_W)) << (2 * P_W * index)
+        return value
+
+    async def drive(self, subcarriers, gaps):
+        """Rows on consecutive cycles and gram.valid 4 cycles after the last row, as the Gram array does."""
+        dut = self.dut
+        num_rx = self.build.num_rx
+        events = {}
+        start = 0
+        for entry, gap in zip(subcarriers, gaps):
+            for row in range(num_rx):
+                events.setdefault(start + row, {})["row"] = (entry, row)
+            events.setdefault(start + num_rx - 1 + gram.LATENCY, {})["gram"] = entry
+            start += gap
+        for cycle in range(max(events) + 1):
+            await RisingEdge(dut.clk)
+            now = events.get(cycle, {})
+            if "row" in now:
+                entry, row = now["row"]
+                dut.row_valid.value = 1
+                dut.row_index.value = row
+                dut.row_last.value = int(row == num_rx - 1)
+                dut.row_h_fold.value = self.row_value(entry, row)
+                dut.row_tag.value = pack_tag(entry.tag)
+            else:
+                dut.row_valid.value = 0
+            if "gram" in now:
+                entry = now["gram"]
+                dut.gram_valid.value = 1
+                dut.gram_p_upper.value = self.p_value(entry)
+                dut.gram_tag.value = pack_tag(entry.tag)
+            else:
+                dut.gram_valid.value = 0
+        await RisingEdge(dut.clk)
+        self.idle()
+
+    async def flush(self):
+        for _ in range(FLUSH_CYCLES):
+            await RisingEdge(self.dut.clk)
+
+
+# CHECKS
+def decode_g(build, words, stream):
+    """Row of G of one stream from the state words, as complex values."""
+    entry = state.unpack_words(words, build.num_rx, build.num_streams).streams[stream]
+    mant = np.array([complex(real, imag) for real, imag in entry.g])
+    return mant * 2.0 ** (entry.g_exp - 15), entry
+
+
+def mmse_sinr(g, h, noise):
+    """Post-detection SINR of each row of g on channel h with per-antenna noise."""
+    gh = g @ h
+    signal = np.abs(np.diag(gh)) ** 2
+    interference = np.sum(np.abs(gh) ** 2, axis=1) - signal
+    noise_power = np.sum(np.abs(g) ** 2 * noise[None, :], axis=1)
+    return signal / (interference + noise_power)
+
+
+def check_subcarrier(build, entry, writes):
+    """Every check of one subcarrier; returns a list of failure messages."""
+    failures = []
+    tag = entry.tag
+    for word, write in enumerate(writes):
+        for key, want in (("bank", tag["bank"]), ("sc", tag["sc"]), ("word", word),
+                          ("last_sc", tag["last"])):
+            if write[key] != want:
+                failures.append(f"word {word} {key} {write[key]} != {want}")
+    got = state.unpack_words((writes[0]["data"], writes[1]["data"]), build.num_rx, build.num_streams)
+    want = state.unpack_words(entry.words, build.num_rx, build.num_streams)
+    for stream, (have, model) in enumerate(zip(got.streams, want.streams)):
+        for name in ("g", "g_exp", "bias", "sinr"):
+            if getattr(have, name) != getattr(model, name):
+                failures.append(f"stream {stream} {name} differs from the model")
+    if got.order != want.order:
+        failures.append(f"order {got.order} != model {want.order}")
+    if got.ill != want.ill:
+        failures.append(f"ill {got.ill} != model {want.ill}")
+    if (writes[0]["data"], writes[1]["data"]) != tuple(entry.words):
+        failures.append("state words differ from the model")
+    ill_bit = got.ill
+    if writes[1]["ill"] != ill_bit:
+        failures.append("state_wr.ill disagrees with the ill field")
+    if entry.expect_ill is not None and ill_bit != entry.expect_ill:
+        failures.append(f"ill {ill_bit}, float64 pivots say {entry.expect_ill}")
+
+    # float64 G from the inverter's own inputs
+    ns = entry.num_streams
+    rx = entry.h.shape[0]
+    p_float = (entry.p[..., 0] + 1j * entry.p[..., 1]) / 2.0**P_FRAC
+    h_fold = (entry.h_fold[..., 0] + 1j * entry.h_fold[..., 1]) / 2.0**IQ_FRAC
+    g_float = 2.0 ** tag["e"] * np.linalg.solve(p_float, h_fold.conj().T)
+    g_rtl = np.zeros((build.num_streams, build.num_rx), dtype=complex)
+    for stream in range(build.num_streams):
+        g_rtl[stream], decoded = decode_g(build, (writes[0]["data"], writes[1]["data"]), stream)
+        if stream >= ns and (decoded.g_exp or decoded.bias or decoded.sinr or np.any(g_rtl[stream])):
+            failures.append(f"unused stream {stream} is not zero")
+    cond = np.linalg.cond(p_float[:ns, :ns])
+    error = np.linalg.norm(g_rtl[:ns] - g_float[:ns]) / np.linalg.norm(g_float[:ns])
+    entry.checks["g_error"] = error
+    entry.checks["cond"] = cond
+    if not entry.singular and error > 2.0**-13 + 2.0**-20 * cond:
+        failures.append(f"G relative error {error:.2e} at condition {cond:.1e}")
+
+    # P times P^-1 rebuilt from G, when the folded rows are square and invertible
+    if rx == ns and not entry.singular:
+        p_inv = 2.0 ** -tag["e"] * g_rtl[:ns, :rx] @ np.linalg.inv(h_fold[:rx, :ns].conj().T)
+        residual = np.abs(p_float[:ns, :ns] @ p_inv - np.eye(ns)).max()
+        bound = 2.0**-12 * cond * np.linalg.cond(h_fold[:rx, :ns])
+        entry.checks["residual"] = residual
+        if residual > bound:
+            failures.append(f"residual {residual:.2e} above {bound:.2e}")
+
+    # SINR loss against float64 MMSE on the channel the block was given
+    if not entry.singular:
+        h = entry.h
+        noise = entry.noise
+        r_inv = np.diag(1.0 / noise)
+        g_mmse = np.linalg.solve(h.conj().T @ r_inv @ h + np.eye(ns), h.conj().T @ r_inv)
+        loss = 10 * np.log10(mmse_sinr(g_mmse, h, noise) / mmse_sinr(g_rtl[:ns, :rx], h, noise))
+        entry.checks["sinr_loss"] = loss.max()
+        if loss.max() > SINR_LOSS_DB:
+            failures.append(f"SINR loss {loss.max():.3f} dB")
+
+        # bias and SINR fields against the float64 diagonal of P^-1
+        lam = tag["lambda"] / 2.0**P_FRAC
+        diag = np.real(np.diag(np.linalg.inv(p_float)))[:ns]
+        for stream in range(ns):
+            _, decoded = decode_g(build, (writes[0]["data"], writes[1]["data"]), stream)
+            bias = ufloat_value(*ufloat_unpack(decoded.bias))
+            want = 1.0 / (1.0 - lam * diag[stream])
+            if abs(bias - want) > 1e-3 * want:
+                failures.append(f"stream {stream} bias {bias:.6g} != {want:.6g}")
+    return failures
+
+
+def check_all(build, subcarriers, writes, label):
+    assert len(writes) == 2 * len(subcarriers), f"{label}: {len(writes)} writes for {len(subcarriers)} subcarriers"
+    failures = []
+    for index, entry in enumerate(subcarriers):
+        pair = writes[2 * index:2 * index + 2]
+        for message in check_subcarrier(build, entry, pair):
+            failures.append(f"{label} sc {entry.tag['sc']} bank {entry.tag['bank']}: {message}")
+    losses = [entry.checks["sinr_loss"] for entry in subcarriers if "sinr_loss" in entry.checks]
+    errors = [entry.checks["g_error"] for entry in subcarriers]
+    cocotb.log.info(f"{label}: {len(subcarriers)} subcarriers, largest SINR loss "
+                    f"{max(losses) if losses else float('nan'):.4f} dB, largest G error {max(errors):.2e}")
+    assert not failures, "\n".join(failures[:40])
+
+
+# TESTS
+def accuracy_packets(build):
+    packets = []
+    streams = build.num_streams
+    for snr in (10, 20, 35):
+        packets.append((f"iid {snr}", dict(num_streams=streams, num_sc=12, snr_db=snr)))
+        packets.append((f"rho 0.7 {snr}", dict(num_streams=streams, num_sc=12, snr_db=snr, rho=0.7)))
+    packets.append(("scale", dict(num_streams=streams, num_sc=12, snr_db=25, sc_gain=[1.0, 0.2, 0.01])))
+    return packets
+
+
+def bank_safe(subcarriers, gaps):
+    """Stretch the gap before a packet so that its bank's previous packet has written its words."""
+    gaps = list(gaps)
+    starts = np.cumsum([0] + gaps[:-1])
+    last_start = {}
+    for index, entry in enumerate(subcarriers):
+        bank = entry.tag["bank"]
+        if entry.tag["sc"] == 0 and bank in last_start and index > 0:
+            wait = last_start[bank] + BANK_TURNAROUND - starts[index]
+            if wait > 0:
+                gaps[index - 1] += int(-(-wait // 8) * 8)
+                starts = np.cumsum([0] + gaps[:-1])
+        if entry.tag["last"]:
+            last_start[bank] = starts[index]
+    return gaps
+
+
+async def run_packets(bench, packets, gaps_of):
+    subcarriers = []
+    for index, (name, kwargs) in enumerate(packets):
+        subcarriers += make_packet(bench.build, f"inverter {name}", bank=index % 2, **kwargs)
+    gaps = bank_safe(subcarriers, gaps_of(len(subcarriers)))
+    bench.writes.clear()
+    await bench.drive(subcarriers, gaps)
+    await bench.flush()
+    return subcarriers, gaps
+
+
+@cocotb.test()
+async def accuracy_back_to_back(dut):
+    """i.i.d. and correlated channels at 10 to 35 dB and three scales, one subcarrier every 8 cycles."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    packets = accuracy_packets(bench.build)
+    subcarriers, gaps = await run_packets(bench, packets, lambda count: [8] * count)
+    check_all(bench.build, subcarriers, bench.writes, "accuracy")
+    spacing = [b["cycle"] - a["cycle"] for a, b in zip(bench.writes[1::2], bench.writes[3::2])]
+    assert spacing == gaps[:-1], "state words do not keep the input spacing"
+    assert gaps.count(8) > len(gaps) // 2
+
+
+@cocotb.test()
+async def stream_counts(dut):
+    """Every stream count of the build with random gaps, padded streams carrying zeros."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    rng = random.Random(5)
+    packets = [(f"streams {count}", dict(num_streams=count, num_sc=5, snr_db=30, rho=0.5))
+               for count in range(1, bench.build.num_streams + 1)]
+    packets.append(("fewer antennas", dict(num_streams=max(1, bench.build.num_streams // 2), num_sc=4,
+                                           snr_db=20, num_rx=max(1, bench.build.num_rx // 2))))
+    subcarriers, _ = await run_packets(bench, packets, lambda count: [rng.choice([8, 8, 9, 11, 16, 23])
+                                                                      for _ in range(count)])
+    check_all(bench.build, subcarriers, bench.writes, "streams")
+
+
+@cocotb.test()
+async def rank_deficient(dut):
+    """Two equal columns with the noise at the floor: flagged, and the state still matches the model."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    streams = bench.build.num_streams
+    packets = [("rank", dict(num_streams=streams, num_sc=6, snr_db=90, duplicate=True))]
+    subcarriers, _ = await run_packets(bench, packets, lambda count: [8] * count)
+    assert all(entry.expect_ill == 1 for entry in subcarriers), "float64 pivots do not flag the channel"
+    check_all(bench.build, subcarriers, bench.writes, "rank")
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with subcarriers in flight: nothing of theirs is written, the next ones are exact."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    streams = bench.build.num_streams
+    before = make_packet(bench.build, "inverter reset before", streams, 10, 20)
+    await bench.drive(before, [8] * len(before))
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await bench.reset(3)
+    bench.writes.clear()
+    await bench.flush()
+    assert not bench.writes, f"{len(bench.writes)} state words written after the reset"
+    after = make_packet(bench.build, "inverter reset after", streams, 6, 20, bank=1)
+    bench.writes.clear()
+    await bench.drive(after, [8] * len(after))
+    await bench.flush()
+    check_all(bench.build, after, bench.writes, "after reset")
+
+
+@pytest.mark.parametrize("num_rx, num_streams", [(8, 8), (4, 4), (2, 2)])
+def test_inverter(num_rx, num_streams):
+    run(f"inverter_{num_rx}x{num_streams}", "gmd_inverter_tb", sources(), "test_inverter",
+        Path(__file__).parent, parameters={"NUM_RX": num_rx, "NUM_STREAMS": num_streams},
+        plusargs=[f"+num_rx={num_rx}", f"+num_streams={num_streams}"])
