@@ -3,7 +3,7 @@ module gmd_demap_stream
   import gmd_pkg::*;
 (
     input  logic                                      clk,
-    input  logic signed [       EST_W-1:0]            in_est_re,
+    input  logic signed [       EST_W-1:0]            in_est_re,     // input cycle, not registered
     input  logic signed [       EST_W-1:0]            in_est_im,
     input  ufloat_t                                   in_sinr,
     input  logic        [             2:0]            in_axis_bits,  // 0 for a silent stream
@@ -22,9 +22,10 @@ module gmd_demap_stream
   localparam int unsigned COUNT_W = $clog2(SCALE_W) + 1;
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned SHIFT_W = 8;
-  localparam int unsigned OFFSET_W = Z_W + 2;  // 2Z - 1024 (a0 + a1)
-  localparam int unsigned METRIC_W = OFFSET_W + LEVEL_W - 1;
+  localparam int unsigned OFFSET_W = Z_W + 1;  // Z - 1024 (a0 + a1) / 2
+  localparam int unsigned METRIC_W = 24;  // L_p / 4, below 2^22 in magnitude
   localparam int unsigned PRODUCT_W = METRIC_W + WEIGHT_W;
+  localparam int unsigned METRIC_SCALE_LOG2 = 2;
   localparam int unsigned BIT_SLOTS = 8;
 
   typedef enum logic {
@@ -74,9 +75,15 @@ module gmd_demap_stream
     return COUNT_W'(SCALE_W);
   endfunction
 
-  logic        [            2:0] axis_bits_q  [         2:5];
-  logic signed [     FEXP_W-1:0] sinr_exp_q   [         2:4];
-  logic        [LLR_SCALE_W-1:0] llr_scale_q;
+  logic signed [      EST_W-1:0] est_re_q;
+  logic signed [      EST_W-1:0] est_im_q;
+  logic        [    FMANT_W-1:0] sinr_mant_q;
+  logic        [    RECIP_W-1:0] recip_q;
+  logic        [    FMANT_W-1:0] kmod_sq_mant_q;
+
+  logic        [            2:0] axis_bits_q    [         1:5];
+  logic signed [     FEXP_W-1:0] sinr_exp_q     [         1:4];
+  logic        [LLR_SCALE_W-1:0] llr_scale_q    [         1:2];
 
   logic signed [GRID_PROD_W-1:0] grid_prod_re;
   logic signed [GRID_PROD_W-1:0] grid_prod_im;
@@ -89,43 +96,55 @@ module gmd_demap_stream
   logic        [    SCALE_W-1:0] scale_q;
   logic        [    COUNT_W-1:0] zeros;
 
-  logic        [   WEIGHT_W-1:0] weight_q     [         5:7];
-  logic signed [    SHIFT_W-1:0] shift_q      [         5:8];
+  logic        [   WEIGHT_W-1:0] weight_q       [         5:7];
+  logic signed [    SHIFT_W-1:0] shift_q        [         5:8];
 
-  logic signed [        Z_W-1:0] axis_z       [           2];
-  logic signed [    LEVEL_W-1:0] axis_diff    [           2] [MAX_AXIS_BITS];
-  logic signed [    LEVEL_W-1:0] axis_sum     [           2] [MAX_AXIS_BITS];
+  logic signed [        Z_W-1:0] axis_z         [           2];
+  logic signed [    LEVEL_W-1:0] axis_diff      [           2] [MAX_AXIS_BITS];
+  logic signed [    LEVEL_W-1:0] axis_sum       [           2] [MAX_AXIS_BITS];
 
   // Label bit tables padded to the reach of a 3-bit index
-  logic signed [    LEVEL_W-1:0] diff_table   [           2] [    BIT_SLOTS];
-  logic signed [    LEVEL_W-1:0] sum_table    [           2] [    BIT_SLOTS];
+  logic signed [    LEVEL_W-1:0] diff_table     [           2] [    BIT_SLOTS];
+  logic signed [    LEVEL_W-1:0] sum_table      [           2] [    BIT_SLOTS];
 
-  logic signed [    LEVEL_W-1:0] lane_diff    [MAX_SYM_BITS];
-  logic signed [   OFFSET_W-1:0] lane_offset  [MAX_SYM_BITS];
-  logic signed [   METRIC_W-1:0] metric       [MAX_SYM_BITS];
-  logic signed [  PRODUCT_W-1:0] product      [MAX_SYM_BITS];
+  logic signed [    LEVEL_W-1:0] lane_diff      [MAX_SYM_BITS];
+  logic signed [   OFFSET_W-1:0] lane_offset    [MAX_SYM_BITS];
+  logic signed [   METRIC_W-1:0] metric         [MAX_SYM_BITS];
+  logic signed [  PRODUCT_W-1:0] product        [MAX_SYM_BITS];
+
+  // INPUT STAGE
+  // The constants are looked up ahead of the input registers to keep the table off the
+  // multiplier paths.
+  always_ff @(posedge clk) begin
+    est_re_q       <= in_est_re;
+    est_im_q       <= in_est_im;
+    sinr_mant_q    <= in_sinr.mant;
+    recip_q        <= RECIP_KMOD[in_axis_bits];
+    kmod_sq_mant_q <= KMOD_SQ_MANT[in_axis_bits];
+  end
 
   // SIDEBAND DELAY
   always_ff @(posedge clk) begin
-    axis_bits_q[2] <= in_axis_bits;
-    sinr_exp_q[2]  <= in_sinr.exp;
-    llr_scale_q    <= in_llr_scale;
-    for (int stage = 3; stage <= 5; stage++) axis_bits_q[stage] <= axis_bits_q[stage-1];
-    for (int stage = 3; stage <= 4; stage++) sinr_exp_q[stage] <= sinr_exp_q[stage-1];
+    axis_bits_q[1] <= in_axis_bits;
+    sinr_exp_q[1]  <= in_sinr.exp;
+    llr_scale_q[1] <= in_llr_scale;
+    llr_scale_q[2] <= llr_scale_q[1];
+    for (int stage = 2; stage <= 5; stage++) axis_bits_q[stage] <= axis_bits_q[stage-1];
+    for (int stage = 2; stage <= 4; stage++) sinr_exp_q[stage] <= sinr_exp_q[stage-1];
   end
 
   // GRID AND GAIN PRODUCTS
   always_ff @(posedge clk) begin
-    grid_prod_re <= in_est_re * $signed({1'b0, RECIP_KMOD[in_axis_bits]});
-    grid_prod_im <= in_est_im * $signed({1'b0, RECIP_KMOD[in_axis_bits]});
-    gain <= FMANT_W'((GAIN_W'(in_sinr.mant) * GAIN_W'(KMOD_SQ_MANT[in_axis_bits])) >> FMANT_W);
+    grid_prod_re <= est_re_q * $signed({1'b0, recip_q});
+    grid_prod_im <= est_im_q * $signed({1'b0, recip_q});
+    gain         <= FMANT_W'((GAIN_W'(sinr_mant_q) * GAIN_W'(kmod_sq_mant_q)) >> FMANT_W);
   end
 
   // GRID ROUNDING AND LLR SCALE
   always_ff @(posedge clk) begin
     z_re  <= Z_W'((grid_prod_re + GRID_PROD_W'(2 ** (GRID_SHIFT - 1))) >>> GRID_SHIFT);
     z_im  <= Z_W'((grid_prod_im + GRID_PROD_W'(2 ** (GRID_SHIFT - 1))) >>> GRID_SHIFT);
-    scale <= gain * llr_scale_q;
+    scale <= gain * llr_scale_q[2];
   end
 
   // NEAREST LEVELS
@@ -164,7 +183,7 @@ module gmd_demap_stream
   always_ff @(posedge clk) begin
     weight_q[5] <= WEIGHT_W'((scale_q << zeros) >> (SCALE_W - WEIGHT_W));
     shift_q[5] <= SHIFT_W'(sinr_exp_q[4]) + SHIFT_W'(KMOD_SQ_EXP[axis_bits_q[4]])
-        - SHIFT_W'(zeros) - SHIFT_W'(5);
+        - SHIFT_W'(zeros) - SHIFT_W'(5 - METRIC_SCALE_LOG2);
     for (int stage = 6; stage <= 7; stage++) weight_q[stage] <= weight_q[stage-1];
     for (int stage = 6; stage <= 8; stage++) shift_q[stage] <= shift_q[stage-1];
   end
@@ -185,6 +204,9 @@ module gmd_demap_stream
   // LANE ROUTING
   // Lane j carries I-axis bit c-1-j, then Q-axis bit 2c-1-j. A zero difference silences
   // the lanes past 2c and a silent stream, because every later stage keeps zero at zero.
+  // Levels are odd, so a0 - a1 and a0 + a1 are even and L_p is 4 (a0 - a1)/2 (Z - 1024 (a0 + a1)/2).
+  // We carry L_p / 4 and give the 4 back in the shift count, which keeps the scale
+  // multiplier at 24 x 16 bits for timing.
   for (genvar j = 0; j < MAX_SYM_BITS; j++) begin : g_lane
     logic                      used;
     axis_e                     axis;
@@ -211,8 +233,8 @@ module gmd_demap_stream
     end
 
     always_ff @(posedge clk) begin
-      lane_diff[j]   <= used ? diff : '0;
-      lane_offset[j] <= (OFFSET_W'(z) <<< 1) - (OFFSET_W'(sum) <<< Z_FRAC);
+      lane_diff[j]   <= used ? diff >>> 1 : '0;
+      lane_offset[j] <= OFFSET_W'(z) - (OFFSET_W'(sum >>> 1) <<< Z_FRAC);
     end
 
     // METRIC AND SCALE PRODUCTS

@@ -19,20 +19,15 @@ module gmd_demapper
     vec_tag_t tag;
   } side_t;
 
-  logic        [     LATENCY-1:1]                              valid_q;
-  side_t                                                       side_q      [LATENCY-1:1];
+  logic  [     LATENCY-1:1]                              valid_q;
+  side_t                                                 side_q      [LATENCY-1:1];
 
-  logic signed [       EST_W-1:0]                              in_est_re   [      LANES];
-  logic signed [       EST_W-1:0]                              in_est_im   [      LANES];
-  ufloat_t                                                     in_sinr     [      LANES];
-  logic        [             2:0]                              in_axis_bits[      LANES];
+  logic  [STREAM_CNT_W-1:0]                              stream      [      LANES];
+  logic  [             2:0]                              axis_bits   [      LANES];
 
-  logic        [STREAM_CNT_W-1:0]                              stream      [      LANES];
-  logic        [             2:0]                              axis_bits   [      LANES];
-
-  logic        [       LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_q;
-  logic                                                        llr_valid_q;
-  side_t                                                       llr_side_q;
+  logic  [       LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_q;
+  logic                                                  llr_valid_q;
+  side_t                                                 llr_side_q;
 
   // VALID PIPELINE
   always_ff @(posedge clk) begin
@@ -59,17 +54,11 @@ module gmd_demapper
     end
   end
 
-  // INPUT STAGE
+  // SIDEBAND INPUT STAGE
   always_ff @(posedge clk) begin
     side_q[1].half <= est.half;
     side_q[1].ill  <= est.ill;
     side_q[1].tag  <= est.tag;
-    for (int l = 0; l < LANES; l++) begin
-      in_est_re[l]    <= est.est[l][EST_W-1:0];
-      in_est_im[l]    <= est.est[l][2*EST_W-1:EST_W];
-      in_sinr[l]      <= est.sinr[l];
-      in_axis_bits[l] <= axis_bits[l];
-    end
   end
 
   // SIDEBAND DELAY
@@ -85,11 +74,11 @@ module gmd_demapper
   for (genvar l = 0; l < LANES; l++) begin : g_stream
     gmd_demap_stream u_stream (
         .clk         (clk),
-        .in_est_re   (in_est_re[l]),
-        .in_est_im   (in_est_im[l]),
-        .in_sinr     (in_sinr[l]),
-        .in_axis_bits(in_axis_bits[l]),
-        .in_llr_scale(side_q[1].tag.llr_scale),
+        .in_est_re   (est.est[l][EST_W-1:0]),
+        .in_est_im   (est.est[l][2*EST_W-1:EST_W]),
+        .in_sinr     (est.sinr[l]),
+        .in_axis_bits(axis_bits[l]),
+        .in_llr_scale(est.tag.llr_scale),
         .out_llr     (llr_q[l])
     );
   end
