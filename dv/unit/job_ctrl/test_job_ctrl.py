@@ -117,6 +117,10 @@ async def register_map(dut):
     assert await env.read("LEVELS") == 0
     assert await env.read("STATUS") == 0
 
+    # pprot has no effect
+    await env.apb.write(REGS["CONFIG"], 3, prot=7)
+    assert await env.read("CONFIG") == 3
+
     # the low address bits are ignored
     assert await env.apb.read(REGS["ID"] + 2) == REGS["ID_RESET"]
 
@@ -293,6 +297,7 @@ async def twelve_unread_completions(dut):
     assert [entry["pkt_id"] for entry in got] == [p.pkt_id for p in packets]
     check_completions(env, got)
     assert all(entry["ill"] == 1 for entry in got)
+    assert await env.status() & ST_ILL
 
 
 @cocotb.test()
@@ -428,7 +433,7 @@ async def abort_det(dut):
     # filling packet: its bank goes free at the last retire without becoming ready
     env.allow_take = False
     await env.push(Packet(0x33, num_sc=8, num_sym=2))
-    await env.wait_for(lambda: len(env.started) == 3 and env.ill_counts is not None
+    await env.wait_for(lambda: len(env.started) == 3
                        and env.bank_log[env.started[-1][1]][-1] == BANK_FILLING)
     bank = env.started[-1][1]
     log_length = len(env.bank_log[bank])
