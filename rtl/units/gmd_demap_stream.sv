@@ -211,7 +211,7 @@ module gmd_demap_stream
     logic                      used;
     axis_e                     axis;
     logic        [        2:0] bit_index;
-    logic signed [LEVEL_W-1:0] diff;
+    logic signed [LEVEL_W-1:0] diff;  // (a0 - a1) / 2
     logic signed [LEVEL_W-1:0] sum;
     logic signed [    Z_W-1:0] z;
 
@@ -227,13 +227,14 @@ module gmd_demap_stream
       end else begin
         used = 1'b0;
       end
-      diff = diff_table[axis][bit_index];
-      sum  = sum_table[axis][bit_index];
-      z    = axis_z[axis];
+      diff = '0;
+      if (used) diff = diff_table[axis][bit_index] >>> 1;
+      sum = sum_table[axis][bit_index];
+      z   = axis_z[axis];
     end
 
     always_ff @(posedge clk) begin
-      lane_diff[j]   <= used ? diff >>> 1 : '0;
+      lane_diff[j]   <= diff;
       lane_offset[j] <= OFFSET_W'(z) - (OFFSET_W'(sum >>> 1) <<< Z_FRAC);
     end
 
