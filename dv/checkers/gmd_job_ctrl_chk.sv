@@ -30,6 +30,8 @@ module gmd_job_ctrl_chk
     input logic det_pending,
     input logic abort_acted,
     input logic abort_missed,
+    input logic input_active,
+    input logic input_bank,
 
     // BANKS
     input bank_state_e [BANKS-1:0] bank_state,
@@ -113,6 +115,9 @@ module gmd_job_ctrl_chk
     assert property (bank_squash[b] |-> bank_state[b] == BANK_FILLING);
   end
 
+  input_bank_filling :
+  assert property (input_active |-> bank_state[input_bank] == BANK_FILLING);
+
   // UNIT INTERFACES
   take_only_when_ready :
   assert property (det_head_take |-> det_head_valid && det_head_ready);
@@ -151,6 +156,8 @@ bind gmd_job_ctrl gmd_job_ctrl_chk u_job_ctrl_chk (
     .det_pending     (det_pending),
     .abort_acted     (abort_acted),
     .abort_missed    (abort_missed),
+    .input_active    (input_active),
+    .input_bank      (input_bank),
     .bank_state      (bank_state),
     .bank_squash     (bank_squash),
     .det_head_valid  (det_ctrl.head_valid),
