@@ -161,7 +161,7 @@ A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 10.
    * - stage
      - work
    * - 1
-     - input registers, stream decode
+     - input registers, with the stream decode and the constant lookup ahead of them
    * - 2
      - grid products x R_c, SINR times k_m
    * - 3
@@ -171,11 +171,11 @@ A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 10.
    * - 5
      - nearest level of the other partition for each label bit, normalization
    * - 6
-     - lane routing and 2Z - 1024 (a0 + a1)
+     - lane routing, (a0 - a1) / 2 and Z - 512 (a0 + a1)
    * - 7
-     - L_p
+     - L_p / 4, the product of those two
    * - 8
-     - scale product v
+     - scale product v / 4
    * - 9
      - shift with one guard bit
    * - 10
@@ -186,8 +186,9 @@ Implementation notes
 
 * Each stream has its own pipeline (``gmd_demap_stream``) with two axis slicers (``gmd_demap_axis``), ten metric multipliers and ten scale multipliers.
 * A silent lane gets a zero a0 - a1, and zero stays zero through the later stages.
+* Levels are odd, so both factors of L_p are even. The pipeline carries L_p / 4 and takes the factor 4 back in the shift count, which keeps the scale multiplier at 24 x 16 bits.
 * The slicer takes the nearest level i, and for each label bit p the run index r = (i + 2^p) >> (p + 1). Bit p of the label is bit 0 of r, and the nearest level of the other partition lies just below or just above the run, on the side of Z. At the first and the last run only one side exists.
-* Synthesis of the large build at the ASAP7 slow corner meets the 2.78 ns clock by the layout estimate, with about 85,000 cells, 7,300 of them registers.
+* Synthesis of the large build at the ASAP7 slow corner meets the 2.78 ns clock by the layout estimate, with about 83,000 cells, 7,300 of them registers.
 
 Verification
 ------------
