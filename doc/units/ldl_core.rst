@@ -42,8 +42,8 @@ The values below are the current ones, and every formula is written in terms of 
      - 32
      - signed component of the working matrix, normalized to bitlen 30 = ``S_W`` - 2
    * - ``LAM_W``
-     - 40
-     - unsigned working lambda
+     - 31
+     - unsigned working lambda, at most 2^30 after the first step
    * - ``RW``
      - 26
      - pivot reciprocal, U1.25
@@ -97,11 +97,11 @@ Step j, for j = 0 to 3 in order, works on S^(j):
 
 1. The raw pivot is pi_j = Re S^(j)_jj.
 2. Unpadded streams (``req_pad[j]`` = 0) are flagged when pi_j < Lambda_j x 2^ill_shift.
-3. The pivot is p_j = max(pi_j, 1) for a padded stream and max(pi_j, min(Lambda_j, 2^(S_W - 2)), 1) otherwise.
+3. The pivot is p_j = max(pi_j, 1) for a padded stream and max(pi_j, Lambda_j, 1) otherwise.
 4. Row j is kept: w_jk = S^(j)_jk for k > j.
 5. For j < 3 and every j < i <= k <= 3, R_ik = p_j S^(j)_ik - (S^(j)_ji)* S^(j)_jk, exact.
-6. With U the OR of mag over the real and imaginary parts of every R_ik of step 5, sigma_j = bitlen(U) - (S_W - 2), or 0 when U = 0.
-7. S^(j+1)_ik = rnd(R_ik, sigma_j) per component for j < i <= k, and Lambda_(j+1) = min(rnd(p_j Lambda_j, sigma_j), 2^LAM_W - 1).
+6. With U the OR of p_j Lambda_j and of mag over the real and imaginary parts of every R_ik of step 5, sigma_j = bitlen(U) - (S_W - 2), or 0 when U = 0.
+7. S^(j+1)_ik = rnd(R_ik, sigma_j) per component for j < i <= k, and Lambda_(j+1) = rnd(p_j Lambda_j, sigma_j).
 8. With P = g_j p_j and b = bitlen(P), Gamma_(j+1) = (floor(P / 2^(b - GW)), gamma_j + b - GW - sigma_j).
 
 Entries of S^(j+1) outside rows and columns j+1 to 3 are not used again.
@@ -110,6 +110,7 @@ The diagonal of every S^(j) stays real, since the imaginary parts of a_ii are ze
 
 In exact arithmetic S^(j) is the Schur complement after j eliminations times Gamma_j = g_j 2^gamma_j, so the true pivot is d_j = p_j / Gamma_j.
 Lambda_j is lambda at the same scale, and the comparison in steps 2 and 3 is the comparison of d_j with lambda.
+Lambda takes part in the block exponent of step 6 because a trailing block below lambda would otherwise push it out of range, and the clamp would then use a wrong value.
 
 Reciprocals and U
 -----------------

@@ -2,7 +2,6 @@
 
 MW = 24
 S_W = 32
-LAM_W = 40
 RW = 26
 GW = 25
 DW = 25
@@ -75,7 +74,7 @@ def ldl_inverse(entries, x, lam, pad, ill_shift):
         padded = (pad >> j) & 1
         if not padded and pi < (lam_w << ill_shift):
             ill = True
-        p = max(pi, 1) if padded else max(pi, min(lam_w, 1 << (S_W - 2)), 1)
+        p = max(pi, 1) if padded else max(pi, lam_w, 1)
         piv.append(p)
         gam.append((g, gamma))
         rows.append({k: s[(j, k)] for k in range(j + 1, 4)})
@@ -86,13 +85,13 @@ def ldl_inverse(entries, x, lam, pad, ill_shift):
             for k in range(i, 4):
                 prod = cmul(conj(s[(j, i)]), s[(j, k)])
                 r[(i, k)] = (p * s[(i, k)][0] - prod[0], p * s[(i, k)][1] - prod[1])
-        u = 0
+        u = p * lam_w
         for v in r.values():
             u |= mag(v[0]) | mag(v[1])
         sigma = bitlen(u) - (S_W - 2) if u else 0
         for key, v in r.items():
             s[key] = cmap(lambda c: rnd(c, sigma), v)
-        lam_w = min(rnd(p * lam_w, sigma), (1 << LAM_W) - 1)
+        lam_w = rnd(p * lam_w, sigma)
         prod = g * p
         b = bitlen(prod)
         g, gamma = prod >> (b - GW), gamma + b - GW - sigma

@@ -65,6 +65,19 @@ def float_pivots(matrix):
     return pivots
 
 
+def float_clamped_inverse(matrix, lam):
+    """Float64 inverse through LDL^H with every pivot below lambda raised to lambda."""
+    s = matrix.copy()
+    u = np.eye(4, dtype=complex)
+    d = np.zeros(4)
+    for j in range(4):
+        d[j] = max(s[j, j].real, lam)
+        u[j, j + 1:] = s[j, j + 1:] / d[j]
+        s[j + 1:, j + 1:] -= np.outer(s[j + 1:, j], s[j, j + 1:]) / d[j]
+    v = np.linalg.inv(u)
+    return v @ np.diag(1 / d) @ v.conj().T
+
+
 def channel_blocks(rng, rho, snr_db):
     corr = np.array([[rho ** abs(i - j) for j in range(8)] for i in range(8)])
     root = np.linalg.cholesky(corr)
@@ -191,12 +204,13 @@ async def near_singular(dut):
     """Duplicated columns and pivots below lambda are clamped and flagged."""
     rng = np.random.default_rng(9)
     reqs = []
-    for n in range(30):
+    for n in range(60):
         h = (rng.standard_normal((8, 4)) + 1j * rng.standard_normal((8, 4))) / np.sqrt(2)
         h[:, n % 3 + 1] = h[:, 0] * (1 + 1e-4 * rng.standard_normal())
-        lam = 10 ** (-rng.uniform(2, 7))
+        lam = 10 ** (-rng.uniform(1, 6))
         a = h.conj().T @ h + lam * np.eye(4)
-        reqs.append(request(a, lam, ill_shift=n % 8))
+        # every third request asks for a lambda above the matrix's own, so its last pivot is clamped
+        reqs.append(request(a, lam * (1, 1, 4)[n % 3], ill_shift=n % 8))
     bench = Bench(dut)
     await bench.start()
     await bench.send(reqs)
@@ -212,6 +226,18 @@ async def near_singular(dut):
         elif pivots.min() > threshold * 2:
             assert got[4] == 0, "pivot well above the threshold flagged"
     assert decided >= 15, f"only {decided} matrices clearly below the threshold"
+    clamped = 0
+    for req, got in zip(bench.sent, bench.received):
+        a = dense(req["entries"], req["x"])
+        lam = req["lam"] * 2.0 ** (req["x"] - 22)
+        if float_pivots(a).min() > lam / 2 or lam < 1e-5 * a.real.max():
+            continue
+        want = float_clamped_inverse(a, lam)
+        error = np.abs(dense(got[2], got[3]) - want).max() / np.abs(want).max()
+        assert error < min(2.0 ** -18 * a.real.max() / lam, 1e-3), f"clamped inverse off by {error:.3g}"
+        assert np.abs(np.linalg.inv(a) - want).max() / np.abs(want).max() > 0.2, "clamp made no difference"
+        clamped += 1
+    assert clamped >= 5, f"only {clamped} clamped matrices compared"
 
 
 @cocotb.test()
@@ -232,6 +258,27 @@ async def padded_streams(dut):
     await bench.send(reqs)
     await bench.drain()
     check(bench, residual_check=False)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset with requests in flight drops them, and the next request is answered normally."""
+    rng = np.random.default_rng(11)
+    bench = Bench(dut)
+    await bench.start()
+    first = [request(m, lam) for lam, blocks in [channel_blocks(rng, 0.0, 20) for _ in range(4)] for m in blocks]
+    await bench.send(first)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dropped = len(bench.received)
+    bench.sent = []
+    bench.received = []
+    lam, blocks = channel_blocks(rng, 0.7, 30)
+    await bench.send([request(blocks[0], lam)])
+    await bench.drain()
+    assert dropped < len(first), "every request answered before the reset"
+    check(bench)
 
 
 @cocotb.test()

@@ -150,7 +150,7 @@ module gmd_ldl_elim
   logic        [    R_W-1:0] magnitude_or;
 
   always_comb begin
-    magnitude_or = '0;
+    magnitude_or = R_W'(lambda_prod);
     for (int e = 0; e < ENTRIES; e++) magnitude_or |= magnitude[e];
   end
 
@@ -168,20 +168,21 @@ module gmd_ldl_elim
   end
 
   // RENORMALIZED SCALARS
+  // Lambda takes part in the block exponent, so it stays within 2^S_NORM and needs no saturation.
   logic [WIDE_W-1:0] lambda_wide;
-  logic [WIDE_W-1:0] lambda_shifted;
+  logic [ LAM_W-1:0] lambda_shifted;
 
   assign lambda_wide = WIDE_W'(lambda_prod_q);
 
   always_comb begin
-    if (sigma > 0) lambda_shifted = ((lambda_wide >> (sigma - 1)) + 1'b1) >> 1;
-    else lambda_shifted = lambda_wide << (-sigma);
+    if (sigma > 0) lambda_shifted = LAM_W'(((lambda_wide >> (sigma - 1)) + 1'b1) >> 1);
+    else lambda_shifted = LAM_W'(lambda_wide << (-sigma));
   end
 
   always_ff @(posedge clk) begin
-    lambda_out     <= (lambda_shifted > WIDE_W'({LAM_W{1'b1}})) ? {LAM_W{1'b1}} : LAM_W'(lambda_shifted);
+    lambda_out     <= lambda_shifted;
     gamma_mant_out <= gamma_mant_r;
-    gamma_exp_out <= gamma_exp_n - EW'(sigma);
+    gamma_exp_out  <= gamma_exp_n - EW'(sigma);
   end
 
 endmodule

@@ -13,19 +13,15 @@ module gmd_ldl_pivot
 );
 
   localparam int unsigned THR_W = LAM_W + (1 << ILL_SHIFT_W);
-  localparam logic [P_W-1:0] PIVOT_CAP = P_W'(1) << S_NORM;
 
   logic        [THR_W-1:0] threshold;
-  logic        [  P_W-1:0] lambda_capped;
   logic        [  P_W-1:0] floor_value;
   logic signed [  THR_W:0] raw_wide;
 
   assign threshold = THR_W'(lambda) << ill_shift;
-  assign lambda_capped = (lambda > LAM_W'(PIVOT_CAP)) ? PIVOT_CAP : P_W'(lambda);
-  assign floor_value = (pad || lambda_capped == '0) ? P_W'(1) : lambda_capped;
+  assign floor_value = (pad || lambda == '0) ? P_W'(1) : lambda;
   assign raw_wide = (THR_W + 1)'(pivot_raw);
 
-  // A raw pivot is at most 2^S_NORM, so the clamped pivot fits P_W bits.
   always_ff @(posedge clk) begin
     ill <= !pad && (raw_wide < $signed({1'b0, threshold}));
     if (pivot_raw < $signed({1'b0, floor_value})) pivot <= floor_value;

@@ -11,7 +11,7 @@ package gmd_ldl_pkg;
   localparam int unsigned S_NORM = S_W - 2;  // bit length after each elimination
   localparam int unsigned R_W = 2 * S_W;  // elimination product p S - s* s
   localparam int unsigned P_W = S_W - 1;  // pivot, unsigned, at most 2^S_NORM
-  localparam int unsigned LAM_W = 40;
+  localparam int unsigned LAM_W = P_W;  // working lambda, normalized with the matrix
   localparam int unsigned RW = 26;  // pivot reciprocal, U1.25
   localparam int unsigned GW = 25;  // scale mantissa
   localparam int unsigned DW = 25;  // pivot reciprocal mantissa
