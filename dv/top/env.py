@@ -273,9 +273,19 @@ class TopEnv:
         self.chan.set_pause_generator(chan)
         self.vec.set_pause_generator(vec)
 
-    def finish(self):
-        """Final bookkeeping: the scoreboard is clean and every vector gave one record."""
-        self.scoreboard.assert_clean()
-        assert not any(self.pending.values()), "beats left unsent after a missing tlast"
-        assert self.scoreboard.received == self.vectors_taken, (
-            f"{self.vectors_taken} vectors taken, {self.scoreboard.received} records")
+    def problems(self):
+        """Scoreboard faults, beats left unsent and any vector without exactly one record."""
+        found = []
+        board = self.scoreboard
+        if board.errors or board.expected:
+            first = f"; first: {board.errors[0]}" if board.errors else ""
+            found.append(f"scoreboard: {board.summary()}{first}")
+        if any(self.pending.values()):
+            found.append("beats left unsent after a missing tlast")
+        if board.received != self.vectors_taken:
+            found.append(f"{self.vectors_taken} vectors taken, {board.received} records")
+        return found
+
+    def finish(self, *extra):
+        found = list(extra) + self.problems()
+        assert not found, " | ".join(found)

@@ -49,7 +49,7 @@ def budget(packet_list, slowdown=1):
     return slowdown * cycles + 20000
 
 
-async def expect_completions(env, expected):
+async def completion_problems(env, expected):
     """Read completions until the expected ones are all in, and compare them in order.
 
     An expected field of None matches any value.
@@ -65,7 +65,12 @@ async def expect_completions(env, expected):
     same = len(got) == len(expected) and all(
         all(want is None or want == have for want, have in zip(entry, seen))
         for entry, seen in zip(expected, got))
-    assert same, f"completions {got}, expected {expected}"
+    return [] if same else [f"completions {got}, expected {expected}"]
+
+
+async def expect_completions(env, expected):
+    problems = await completion_problems(env, expected)
+    assert not problems, problems[0]
 
 
 def normal_completion(packet):
@@ -109,8 +114,7 @@ async def back_to_back(dut):
 
     overlap = {(BANK_FILLING, BANK_DRAINING), (BANK_DRAINING, BANK_FILLING)} & seen
     assert overlap, f"no cycle seen with one bank filling and the other draining: {seen}"
-    await expect_completions(env, [normal_completion(p) for p in packet_list])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(p) for p in packet_list]))
 
 
 # THROUGHPUT
@@ -159,11 +163,15 @@ async def throughput(dut):
                   f"{num_sc}-subcarrier packets: {idle} in {len(gaps)} gaps")
     dut._log.info("RESULT: preprocessing cycles per subcarrier: "
                   + ", ".join(f"{value:.3f}" for value in per_sc))
-    env.finish()
-    assert vector_interval <= 2.0, f"{vector_interval:.3f} cycles per vector, target 2"
-    assert not gaps, f"output gaps {gaps[:10]}"
-    assert max(per_sc) <= 8.0, f"preprocessing {max(per_sc):.3f} cycles per subcarrier"
-    await expect_completions(env, [normal_completion(p) for p in packet_list])
+    failures = []
+    if vector_interval > 2.0:
+        failures.append(f"{vector_interval:.3f} cycles per vector, target 2")
+    if gaps:
+        failures.append(f"output gaps {gaps[:10]}")
+    if max(per_sc) > 8.0:
+        failures.append(f"preprocessing {max(per_sc):.3f} cycles per subcarrier, target 8")
+    failures += await completion_problems(env, [normal_completion(p) for p in packet_list])
+    env.finish(*failures)
 
 
 # ACCURACY
@@ -259,10 +267,10 @@ async def accuracy(dut):
             failures.append(f"{channel} {snr} dB: LLR agreement {share:.3f}%")
         if differ:
             failures.append(f"{channel} {snr} dB: {differ} vectors with estimates off the model")
-    assert len(store) == offset, f"{len(store)} estimates for {offset} vectors"
-    env.finish()
-    await expect_completions(env, [normal_completion(p) for p in packet_list])
-    assert not failures, "; ".join(failures)
+    if len(store) != offset:
+        failures.append(f"{len(store)} estimates for {offset} vectors")
+    failures += await completion_problems(env, [normal_completion(p) for p in packet_list])
+    env.finish(*failures)
 
 
 # CONSTELLATIONS AND STREAM COUNTS
@@ -289,8 +297,7 @@ async def streams_and_constellations(dut):
     for packet in packet_list:
         await env.submit(packet)
     await env.wait_records(budget(packet_list, slowdown=2))
-    await expect_completions(env, [normal_completion(p) for p in packet_list])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(p) for p in packet_list]))
 
 
 # CORNER CHANNELS
@@ -328,21 +335,17 @@ async def corner_channels(dut):
             for count in counts]
 
     assert rank.ill_count > 0, "the model flags no subcarrier of the rank-deficient channel"
+    env.scoreboard.keep = True
     store = []
     cocotb.start_soon(collect_estimates(env, store))
     packet_list = [rank, strong, scaled] + wide
     for packet in packet_list:
         await env.submit(packet)
     await env.wait_records(budget(packet_list))
-    env.finish()
-    status = await env.status()
-    assert status["ILL"], "STATUS.ILL not set after a flagged subcarrier"
-    await expect_completions(env, [normal_completion(p) for p in packet_list])
 
     failures = []
     offset = sum(p.vectors for p in packet_list[:3])
     for packet in wide:
-        assert packet.ill_count == 0, f"{packet.num_streams} streams: the model flags subcarriers"
         estimates = store[offset:offset + packet.vectors]
         offset += packet.vectors
         est = np.asarray(estimates)[:, :packet.num_streams] / 2.0 ** gmd_model.formats.EST_FRAC
@@ -350,12 +353,21 @@ async def corner_channels(dut):
         link = packet.link
         float_est, _ = theory.unbiased_estimates(link.h_quantized(), link.y_quantized(),
                                                  link.noise_quantized())
-        gap = sinr_db(float_est, link.x) - sinr_db(est, link.x)
+        gap = np.abs(sinr_db(float_est, link.x) - sinr_db(est, link.x)).max()
+        flagged = {r.sc for r in env.scoreboard.kept.get(packet.pkt_id, []) if r.ill}
         dut._log.info(f"RESULT: {packet.num_streams} streams at 35 dB: SINR gap to float64 "
-                      f"MMSE max {np.abs(gap).max():.3f} dB, no subcarrier flagged")
-        if np.abs(gap).max() > 0.3:
-            failures.append(f"{packet.num_streams} streams: SINR gap {np.abs(gap).max():.3f} dB")
-    assert not failures, "; ".join(failures)
+                      f"MMSE max {gap:.3f} dB, {len(flagged)} subcarriers flagged")
+        if gap > 0.3:
+            failures.append(f"{packet.num_streams} streams: SINR gap {gap:.3f} dB")
+        if flagged or packet.ill_count:
+            failures.append(f"{packet.num_streams} streams: {len(flagged)} subcarriers flagged, "
+                            f"{packet.ill_count} by the model")
+
+    status = await env.status()
+    if not status["ILL"]:
+        failures.append("STATUS.ILL not set after a flagged subcarrier")
+    failures += await completion_problems(env, [normal_completion(p) for p in packet_list])
+    env.finish(*failures)
 
 
 # DESCRIPTOR ERRORS
@@ -434,8 +446,7 @@ async def descriptor_errors(dut):
     again = make_packet("desc-again", 1, build, qam=2, num_sc=4, num_sym=1)
     await env.submit(again)
     await env.wait_records(budget([again]))
-    await expect_completions(env, [normal_completion(again)])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(again)]))
 
 
 @cocotb.test()
@@ -458,8 +469,7 @@ async def queue_overflow(dut):
     for packet in packet_list:
         env.queue_beats(packet)
     await env.wait_records(budget(packet_list))
-    await expect_completions(env, [normal_completion(p) for p in packet_list])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(p) for p in packet_list]))
 
 
 # COMPLETION BACKLOG
@@ -567,8 +577,8 @@ async def abort_det_after_last_vector(dut):
     await ClockCycles(dut.clk, 200)
     env.llr.pause = False
     await env.wait_records(budget([first, second]))
-    await expect_completions(env, [normal_completion(first), normal_completion(second)])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(first),
+                                                normal_completion(second)]))
 
 
 @cocotb.test()
@@ -588,9 +598,10 @@ async def abort_det_mid_packet(dut):
     await env.wait_records(budget([victim, after]))
     erased = env.scoreboard.tally[victim.pkt_id].erasures
     assert 0 < erased < victim.vectors, f"{erased} erasures after a mid-packet ABORT.DET"
-    await expect_completions(env, [(victim.pkt_id, OUTCOME_ABORTED, victim.vectors, erased,
-                                    victim.ill_count), normal_completion(after)])
-    env.finish()
+    env.finish(*await completion_problems(env, [
+        (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, erased, victim.ill_count),
+        normal_completion(after),
+    ]))
 
 
 @cocotb.test()
@@ -621,12 +632,11 @@ async def abort_pre_mid_packet(dut):
     env.vec.pause = False
     await env.submit(after)
     await env.wait_records(budget([draining, victim, after]))
-    await expect_completions(env, [
+    env.finish(*await completion_problems(env, [
         normal_completion(draining),
         (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, victim.vectors, None),
         normal_completion(after),
-    ])
-    env.finish()
+    ]))
 
 
 @cocotb.test()
@@ -650,8 +660,7 @@ async def abort_stale_id(dut):
     assert await env.levels() == before
     env.vec.pause = False
     await env.wait_records(budget([busy]))
-    await expect_completions(env, [normal_completion(busy)])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(busy)]))
 
 
 @cocotb.test()
@@ -671,11 +680,10 @@ async def drain_then_other_size(dut):
     env.queue_beats(drained)
     await env.submit(after)
     await env.wait_records(budget([drained, after]))
-    await expect_completions(env, [
+    env.finish(*await completion_problems(env, [
         (drained.pkt_id, OUTCOME_ABORTED, drained.vectors, drained.vectors, None),
         normal_completion(after),
-    ])
-    env.finish()
+    ]))
 
 
 # RESET
@@ -765,8 +773,7 @@ async def reset_mid_traffic(dut):
             build_fields["MAX_SUBCARRIERS"]) == (build.num_rx, build.num_streams, build.max_sc)
     assert await env.push(fresh.descriptor()) == []
     await env.wait_records(budget([fresh]))
-    await expect_completions(env, [normal_completion(fresh)])
-    env.finish()
+    env.finish(*await completion_problems(env, [normal_completion(fresh)]))
 
 
 # RUNNERS
