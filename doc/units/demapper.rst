@@ -194,6 +194,7 @@ Verification
 ------------
 
 The unit test ``dv/unit/demapper/test_demapper.py`` runs at ``NUM_STREAMS`` of 8, 4 and 2 and takes its expected values from the reference model, which finds every partition minimum by brute force over all levels.
+One test also measures the LLRs against float64 max-log.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +217,9 @@ The unit test ``dv/unit/demapper/test_demapper.py`` runs at ``NUM_STREAMS`` of 8
    * - ``erasure_and_silent_streams``
      - erasure vectors and unknown codes
      - pass at all three sizes
+   * - ``float_agreement``
+     - noisy symbols of every constellation at 5, 15, 25 and 35 dB with an LLR scale of 1.0, the RTL against float64 max-log on the same estimates: sign agreement of at least 99.9 % where the float LLR exceeds 2 in magnitude, and at most 1.0 of error below saturation
+     - pass at all three sizes, full agreement and a largest error of 0.55 at 8 streams
    * - ``reset_under_traffic``
      - reset with halves in flight, then three exact vectors
      - pass at all three sizes

@@ -133,6 +133,7 @@ class Bench:
         self.expected = deque()
         self.checked = 0
         self.seen = Counter()
+        self.captured = []  # (vector, half, lanes) of every checked output
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -172,6 +173,7 @@ class Bench:
                                  f"expected) {bad[:8]} of {want['info']}")
         for value in got:
             self.seen["saturated" if abs(value) == LLR_MAX else "zero" if value == 0 else "inner"] += 1
+        self.captured.append((want["vec"], want["half"], got))
         self.checked += 1
 
     async def vector(self, vec):
@@ -188,7 +190,8 @@ class Bench:
             info = dict(codes=vec.codes, count=vec.count, scale=vec.scale, est=vec.est,
                         sinr=[ufloat_unpack(w) for w in vec.sinr])
             self.expected.append(dict(cycle=self.cycle + LATENCY, half=half, ill=vec.ill,
-                                      tag=vec.tag, llr=expected[list(streams)], info=info))
+                                      tag=vec.tag, llr=expected[list(streams)], info=info,
+                                      vec=vec))
             await self.step()
         self.idle()
 
@@ -278,6 +281,70 @@ async def erasure_and_silent_streams(dut):
                      codes=[rng.choice([0, 6, 7, 5]) for _ in range(bench.num_streams)])
         await bench.vector(vec)
     await bench.drain()
+
+
+def float_llrs(est, sinr_word, code, scale):
+    """Float64 max-log LLRs of one stream in lane order, from the same quantized estimate."""
+    mant, exp = ufloat_unpack(sinr_word)
+    sinr = mant * 2.0 ** (exp - 15)
+    k = 1.0 / np.sqrt(2.0 * (4.0 ** code - 1.0) / 3.0)
+    count = 1 << code
+    levels = 2 * np.arange(count) - (count - 1)
+    labels = np.arange(count) ^ (np.arange(count) >> 1)
+    out = []
+    for axis in est:
+        dist = (axis / 2.0**14 / k - levels) ** 2
+        for p in range(code - 1, -1, -1):
+            ones = (labels >> p) & 1 == 1
+            out.append(scale / 16.0 * sinr * k * k * (dist[ones].min() - dist[~ones].min()))
+    return out
+
+
+@cocotb.test()
+async def float_agreement(dut):
+    """RTL LLRs of noisy symbols at 5 to 35 dB against float64 max-log on the same estimates."""
+    rng = np.random.default_rng(27)
+    bench = Bench(dut)
+    await bench.start()
+    vectors = []
+    for code in range(1, 6):
+        for snr_db in (5, 15, 25, 35):
+            sinr = 10.0 ** (snr_db / 10.0)
+            exp = int(np.floor(np.log2(sinr)))
+            word = ufloat_pack(int(round(sinr / 2.0**exp * 2**15)), exp)
+            for _ in range(6):
+                vec = Vector(random.Random(int(rng.integers(1 << 30))), bench.num_streams,
+                             codes=[code] * bench.num_streams, count=bench.num_streams,
+                             scale=16, erasure=0)
+                for k in range(bench.num_streams):
+                    level = 2 * rng.integers(0, 1 << code, size=2) - ((1 << code) - 1)
+                    noise = rng.normal(0.0, np.sqrt(0.5 / sinr), size=2)
+                    axis = level / np.sqrt(2.0 * (4.0 ** code - 1.0) / 3.0) + noise
+                    vec.est[k] = [int(np.clip(np.round(a * 2**14), -EST_MAX - 1, EST_MAX)) for a in axis]
+                    vec.sinr[k] = word
+                vectors.append(vec)
+                await bench.vector(vec)
+    await bench.drain()
+
+    assert len(bench.captured) == 2 * len(vectors)
+    strong = agree = 0
+    worst = 0.0
+    for vec, half, got in bench.captured:
+        for l in range(bench.lanes):
+            k = half * bench.lanes + l
+            reference = float_llrs(vec.est[k], vec.sinr[k], vec.codes[k], vec.scale)
+            for lane, value in enumerate(reference):
+                rtl = got[l * MAX_SYM_BITS + lane]
+                if abs(value) > 2:
+                    strong += 1
+                    agree += np.sign(value) == np.sign(rtl)
+                if abs(value) < LLR_MAX - 1:
+                    worst = max(worst, abs(value - rtl))
+    dut._log.info("float64 max-log: %d strong bits, sign agreement %.5f, largest error %.3f",
+                  strong, agree / strong, worst)
+    assert strong > 100 * bench.num_streams
+    assert agree / strong >= 0.999, f"sign agreement {agree / strong:.5f} on {strong} bits"
+    assert worst <= 1.0, f"largest error {worst:.3f} against float64"
 
 
 @cocotb.test()
