@@ -72,7 +72,9 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
         test_dir=test_dir,
         build_dir=build_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs)
+        + ([f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
+           if os.environ.get("GMD_COVERAGE") else []),
         testcase=testcase,
         results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
