@@ -135,3 +135,39 @@ Checks
 ------
 
 The bound checker ``gmd_det_seq_chk`` asserts the vector handshake (``tvalid`` and ``tdata`` held until taken), ``tready`` low in reset, one output vector four cycles after each take on exactly one path, the word order of the reads, the abort answer and the credit and count ranges.
+
+Tests
+-----
+
+``dv/unit/det_seq`` runs the sequencer together with the state memory and the LLR assembler.
+Python stand-ins play job control, the inverter and the linear detector with the demapper, whose LLRs are a fixed function of the state word and ``y`` they receive, so a wrong word or vector shows up in the record.
+Expected records are packed by the reference model's record packer.
+The tests run at 8/8, 4/4 and 2/2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``packets_in_order``
+     - 48 random packets with mixed constellations and stream counts, random and long-held ``tready`` low, every record and every control event
+     - passed
+   * - ``drains_and_framing``
+     - packets squashed while filling become drains, early and missing ``tlast``
+     - passed
+   * - ``abort_det_hits_and_misses``
+     - hits in mid-packet, misses on another ID, on a drain, on a second abort and on the last vector
+     - passed
+   * - ``same_cycle_abort_on_last_vector``
+     - an abort in the cycle of the last take misses and the vector is detected
+     - passed
+   * - ``full_rate_never_stalls``
+     - four back-to-back 5-symbol packets of 1024-QAM on every stream with L = 48, one take every 2 cycles and no output gap
+     - passed
+   * - ``reset_in_traffic``
+     - reset in mid-packet, ``tready`` low in reset, a vector offered in the first cycle after reset
+     - passed
+
+Every test also checks that no vector is taken for one path while the other path has records in flight, and that the beats in flight never exceed ``CREDITS``.
+

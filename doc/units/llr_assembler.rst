@@ -119,3 +119,29 @@ Checks
 ------
 
 The bound checker ``gmd_llr_assembler_chk`` asserts the output handshake (``tvalid`` and the beat held until taken), ``tvalid`` low in reset, no write into a full buffer, one port valid at a time, half 0 before half 1, and records leaving in vector order within a packet.
+
+Tests
+-----
+
+``dv/unit/llr_assembler`` drives both input ports from a stand-in that spends credits as the sequencer does, and compares every beat with the reference model's record packer.
+The tests run at 8, 4 and 2 streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``random_records_under_backpressure``
+     - mixed constellations (QPSK and 1024-QAM in one record), stream counts and erasures, idle cycles between halves, random and long-held ``tready`` low, ``rec_done``, ``rec_path`` and ``cmpl`` per record
+     - passed
+   * - ``full_rate_never_stalls``
+     - one vector every 2 cycles with ``tready`` high gives a beat every cycle at 8 streams of 1024-QAM
+     - passed
+   * - ``reset_in_traffic``
+     - reset in mid-record, ``tvalid`` low in reset, a vector in the first cycle after reset
+     - passed
+   * - ``latencies``
+     - ``rec_done``, the first beat and ``beat_return`` at the cycles in the table above
+     - passed
+

@@ -91,3 +91,22 @@ Reset
 
 Reset drops the write and the read held in the request registers, and no retire event or response comes out of them.
 The RAM keeps its contents, but no bank holds valid state after reset because job control frees both banks.
+
+Tests
+-----
+
+``dv/unit/state_mem`` runs at 8 and 4 antennas with 16 subcarriers per bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``random_fill_drain``
+     - random fills, drains and squashes that keep the bank rules, every response against a Python copy of both banks, every retire event, and a reset in mid-traffic
+     - passed
+   * - ``first_cycle_after_reset``
+     - a write held during reset is not taken, then taken in the first cycle after reset, retired and read back
+     - passed
+
