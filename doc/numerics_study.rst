@@ -183,6 +183,48 @@ For the whole 8x8 inverse P^-1 = [F, -Y^H; -Y, E^-1] no bound is specified, and 
 The core stays two orders of magnitude inside its bound.
 The 8x8 residual is larger on the correlated channel, also relative to cond(P), but the SINR deviation at the same points stays below 0.01 dB.
 
+Stored SINR and bias
+--------------------
+
+The ``sinr`` and ``bias`` fields scale the LLRs and the estimates of a whole subcarrier, so we also compare them with the float64 SINR_k and 1 / mu_k of every subcarrier.
+There is no target for them, and the figures are the largest relative errors over the 250 channels of each point (one symbol per packet, so the port scale differs slightly from the tables above).
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - SNR (dB)
+     - SINR field
+     - bias field
+   * - i.i.d.
+     - 10, 15, 20
+     - 9.4e-5
+     - 6.8e-5
+   * - i.i.d.
+     - 25, 30, 35
+     - 8.4e-4
+     - 2.6e-4
+   * - rho 0.7
+     - 10, 15, 20
+     - 1.7e-3
+     - 6.0e-4
+   * - rho 0.7
+     - 25
+     - 1.9e-3
+     - 4.7e-4
+   * - rho 0.7
+     - 30
+     - 2.1e-2
+     - 4.4e-3
+   * - rho 0.7
+     - 35
+     - 1.4e-2
+     - 3.8e-3
+
+The error grows on the correlated channel at high SNR, where cond(P) passes 10,000.
+In the worst subcarrier of the 30 dB point the Schur complement E carries a relative error of 1.6e-4, and cond(E) near 300 turns it into 1.6 % on the diagonal of E^-1.
+A SINR field 2 % off shifts the LLRs of that subcarrier by 0.1 dB and leaves their signs alone, which is why the agreement above is unaffected.
+
 Notes
 -----
 

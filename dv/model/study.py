@@ -5,6 +5,7 @@ import numpy as np
 from gmd_model import blockfloat as bf
 from gmd_model import channels, demapper, gram, ingest, inverter, packet, theory
 from gmd_model.descriptor import LARGE, Descriptor
+from gmd_model.formats import ufloat_value
 
 SNRS_DB = (10, 15, 20, 25, 30, 35)
 CHANNELS = {"iid": 0.0, "rho 0.7": 0.7}
@@ -86,6 +87,19 @@ def inverse_residuals(channel, snr_db, num_sc=NUM_SC):
             "full": full.max(), "full_over_cond": (full / cond).max(), "cond": cond.max()}
 
 
+def field_errors(channel, snr_db, num_sc=NUM_SC):
+    """Largest relative errors of the stored SINR and bias fields against float64 MMSE."""
+    link = channels.make_link(f"wordlength {channel} {snr_db} dB", 8, 8, QAM, num_sc, 1, snr_db,
+                              rho=CHANNELS[channel])
+    desc = Descriptor(pkt_id=1, num_streams=8, num_rx=8, qam=QAM, num_sc=num_sc, num_sym=1)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, LARGE)
+    _, _, bias, sinr, _ = packet.unpack_states(pre.words, LARGE)
+    exact = theory.mmse(link.h_quantized(), link.noise_quantized())
+    sinr_error = np.abs(ufloat_value(sinr[..., 0], sinr[..., 1]) / exact["sinr"] - 1)
+    bias_error = np.abs(ufloat_value(bias[..., 0], bias[..., 1]) * exact["mu"] - 1)
+    return sinr_error.max(), bias_error.max()
+
+
 def describe(option, value):
     if option == "spread_db":
         return f"noise spread {value:g} dB"
@@ -111,6 +125,11 @@ def main():
     print(rst_table(results))
     print()
     print(rst_table([run_point(channel, snr, **options) for channel, snr, options in STRESS]))
+    print()
+    for channel in CHANNELS:
+        for snr in SNRS_DB:
+            sinr_error, bias_error = field_errors(channel, snr)
+            print(f"{channel:8} {snr:3} dB  SINR field {sinr_error:.1e}  bias field {bias_error:.1e}")
     print()
     for channel in CHANNELS:
         for snr in SNRS_DB:
