@@ -1,6 +1,7 @@
 """gmd_inv_post against the bit-true implementation of its note and float64 SINR and bias."""
 
 import random
+import sys
 from pathlib import Path
 
 import cocotb
@@ -10,7 +11,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common.runner import run
-from unit.ldl_core import ldl_ref as ref
+
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from gmd_model import inv_post as model  # noqa: E402
+from gmd_model.formats import ufloat_pack  # noqa: E402
 
 LATENCY = 22
 UF_W = 22
@@ -90,11 +97,11 @@ class Bench:
         assert len(self.received) == len(self.sent)
         for n, (item, got) in enumerate(zip(self.sent, self.received)):
             mants, exps, lam, count = item
-            bias, sinr, order = ref.inv_post(mants, exps, lam, count)
+            want = model.post(np.array([mants]), np.array([exps]), np.array([lam]), count)
             assert got[3] == n & 0xFF, f"item {n}: tag"
-            assert got[0] == bias, f"item {n}: bias {got[0]} != {bias}"
-            assert got[1] == sinr, f"item {n}: sinr {got[1]} != {sinr}"
-            assert got[2] == order, f"item {n}: order {got[2]} != {order}"
+            assert [ufloat_pack(*f) for f in got[0]] == list(want["bias"][0]), f"item {n}: bias"
+            assert [ufloat_pack(*f) for f in got[1]] == list(want["sinr"][0]), f"item {n}: sinr"
+            assert got[2] == list(want["order"][0]), f"item {n}: order"
 
 
 def channel_items(rng, streams, count):
