@@ -8,7 +8,7 @@ DIM = 4
 # WORD LENGTHS
 MW = 24
 S_W = 32
-LAM_W = 40
+LAM_W = 31
 RW = 26
 GW = 25
 DW = 25
@@ -54,7 +54,7 @@ def factor(a, lam, pad, ill_shift):
         raw = s[(j, j)][0]
         if not pad[j] and raw < lam_j << ill_shift:
             ill = 1
-        pivot = max(raw, 1) if pad[j] else max(raw, min(lam_j, 1 << (S_W - 2)), 1)
+        pivot = max(raw, 1) if pad[j] else max(raw, lam_j, 1)
         pivots.append(pivot)
         rows.append({k: s[(j, k)] for k in range(j + 1, DIM)})
         scales.append((g, gamma))
@@ -67,12 +67,14 @@ def factor(a, lam, pad, ill_shift):
             for k in range(i, DIM):
                 cross = cmul(conj(s[(j, i)]), s[(j, k)])
                 reduced[(i, k)] = (pivot * s[(i, k)][0] - cross[0], pivot * s[(i, k)][1] - cross[1])
-        merged = 0
+        # lambda shares the step's exponent so that it stays in range for the clamp
+        merged = pivot * lam_j
         for value in reduced.values():
             merged |= mag(value[0]) | mag(value[1])
         sigma = bitlen(merged) - (S_W - 2) if merged else 0
         s = {key: (rnd(value[0], sigma), rnd(value[1], sigma)) for key, value in reduced.items()}
-        lam_j = min(rnd(pivot * lam_j, sigma), (1 << LAM_W) - 1)
+        lam_j = rnd(pivot * lam_j, sigma)
+        assert lam_j < 1 << LAM_W
 
         # scale
         product = g * pivot
