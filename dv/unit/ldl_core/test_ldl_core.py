@@ -1,6 +1,7 @@
-"""LDL^H core against the bit-true implementation of its note and a float64 residual."""
+"""LDL^H core against the reference model and float64 residuals."""
 
 import random
+import sys
 from pathlib import Path
 
 import cocotb
@@ -9,10 +10,16 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common.runner import run
-from unit.ldl_core import ldl_ref as ref
 
-LATENCY = 48
-MW = ref.MW
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from gmd_model import ldl as model  # noqa: E402
+
+LATENCY = model.LATENCY
+MW = model.MW
+PAIRS = [(i, k) for i in range(4) for k in range(i, 4)]
 MASK = (1 << MW) - 1
 
 
@@ -38,18 +45,18 @@ def unpack(word):
 def normalize(matrix):
     """Upper triangle in the inverter's block floating point, |m| <= 2^22."""
     comps = []
-    for i, k in ref.PAIRS:
+    for i, k in PAIRS:
         comps += [matrix[i, k].real, 0.0 if i == k else matrix[i, k].imag]
     x = int(np.floor(np.log2(max(abs(c) for c in comps)))) + 1
     scale = 2.0 ** (22 - x)
     entries = [(int(round(matrix[i, k].real * scale)),
-                0 if i == k else int(round(matrix[i, k].imag * scale))) for i, k in ref.PAIRS]
+                0 if i == k else int(round(matrix[i, k].imag * scale))) for i, k in PAIRS]
     return entries, x
 
 
 def dense(entries, x):
     out = np.zeros((4, 4), complex)
-    for (i, k), (re, im) in zip(ref.PAIRS, entries):
+    for (i, k), (re, im) in zip(PAIRS, entries):
         out[i, k] = (re + 1j * (0 if i == k else im)) * 2.0 ** (x - 22)
         out[k, i] = np.conj(out[i, k])
     return out
@@ -150,8 +157,10 @@ def check(bench, residual_check=True):
     for n, (req, got) in enumerate(zip(bench.sent, bench.received)):
         _, tag, mant, exp, ill = got
         assert tag == n & 0x7FF
-        want_mant, want_exp, want_ill = ref.ldl_inverse(req["entries"], req["x"], req["lam"],
-                                                        req["pad"], req["ill_shift"])
+        out, want_exp, want_ill = model.invert_one(dict(zip(PAIRS, req["entries"])), req["x"], req["lam"],
+                                                   [bool((req["pad"] >> j) & 1) for j in range(4)],
+                                                   req["ill_shift"])
+        want_mant = [out[pair] for pair in PAIRS]
         assert mant == want_mant, f"request {n}: inverse mantissas differ"
         assert exp == want_exp, f"request {n}: exponent {exp} != {want_exp}"
         assert ill == int(want_ill), f"request {n}: ill {ill} != {int(want_ill)}"
@@ -288,7 +297,7 @@ async def random_words(dut):
     reqs = []
     for _ in range(60):
         entries = []
-        for i, k in ref.PAIRS:
+        for i, k in PAIRS:
             width = rnd.choice((4, 12, 24))
             re = rnd.randrange(-(1 << (width - 1)), 1 << (width - 1))
             im = rnd.randrange(-(1 << (width - 1)), 1 << (width - 1))
