@@ -150,6 +150,39 @@ The 20 components of z (the ten upper entries, diagonal imaginary parts zero) ar
 
 ``rsp_inv`` holds the mantissas in the order of ``req_a``.
 
+Pipeline
+--------
+
+The request is registered in stage 0, the cycle after ``req_valid``, and the response leaves the register of stage 47.
+Each elimination step takes 6 stages, and the reciprocals and the inverse of U start as soon as their pivot is known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - result
+   * - 6 j (j = 0 to 3)
+     - working matrix S^(j), Lambda_j and Gamma_j
+   * - 6 j + 1
+     - pivot p_j and its flag
+   * - 6 j + 15
+     - reciprocal Y_j
+   * - 6 j + 18, 6 j + 19
+     - delta_j, row j of U
+   * - 30
+     - v_02
+   * - 36
+     - v_13 and v_03, so all of V
+   * - 40
+     - V D^-1
+   * - 45
+     - z
+   * - 47
+     - response
+
+Every multiply is split over two stages, a partial product of the full first operand with one half of the second and the sum of the two halves.
+The core holds 174 of these multipliers, most of them 32 by 32 bits or wider, and accepts a request in every cycle, four times the rate that the inverter needs.
+
 Reciprocal
 ----------
 
@@ -235,6 +268,40 @@ The key orders the streams by [P^-1]_kk, so unused streams follow the used ones 
 Verification
 ------------
 
-The unit tests compare every output bit with an implementation of this section in the testbench, and check the float64 residual.
+The core's checker ``gmd_ldl_core_chk`` asserts the spacing of at least 4 cycles between requests, a response exactly 48 cycles after each request and never otherwise, the returned tag, and known response fields.
+
 For a positive-definite request whose pivots were not clamped, max |A A^-1 - I| must stay below 2^-20 times the 2-norm condition number of A.
 A is the request's matrix and A^-1 the response, both taken exactly from their mantissas and exponents.
+
+The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every output bit with the reference model and add float64 checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks beyond the model comparison
+   * - ``channel_matrices``
+     - A and Schur-complement blocks of 8x8 i.i.d. and rho 0.7 channels at 10, 20, 27 and 35 dB, 192 requests
+     - residual bound
+   * - ``back_to_back``
+     - 40 requests every 4 cycles
+     - responses every 4 cycles, residual bound
+   * - ``near_singular``
+     - duplicated columns, lambda up to 4 times the matrix's own, every ill_shift
+     - flag against float64 pivots, clamped inverse against a float64 LDL^H with the same clamp
+   * - ``padded_streams``
+     - 1 to 3 used streams, identity padding, lambda above the padding
+     - none
+   * - ``reset_mid_traffic``
+     - reset with requests in flight
+     - no stale response, next request answered
+   * - ``random_words``
+     - arbitrary mantissas, exponents, lambda, pad and ill_shift
+     - none
+   * - ``channel_diagonals`` (post-processing)
+     - diag(P^-1) at 10 to 35 dB, 1 to S used streams, one per cycle, at S = 8, 4 and 2
+     - SINR and bias within 2^-12 of float64, order against a float sort
+   * - ``special_values`` (post-processing)
+     - ties, non-positive diagonals, t at or above 1, lambda of 0, extreme exponents
+     - none
