@@ -265,6 +265,33 @@ Each stream gets a 33-bit key, and ``out_order`` lists the stream indices by asc
 The key orders the streams by [P^-1]_kk, so unused streams follow the used ones in index order.
 ``gmd_sort_net`` is an odd-even transposition network of ``NUM_STREAMS`` compare-exchange ranks, one register level each, and the index breaks ties inside it.
 
+Synthesis
+---------
+
+Both units were synthesized alone at the ASAP7 slow corner against ``syn/gmd.sdc``, the core through its flat-port test wrapper and the post-processing at 8 streams.
+The figures are the synthesis estimates before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - registers
+     - area (um^2)
+     - worst setup slack at 2.78 ns
+   * - ``gmd_ldl_core``
+     - 538,946
+     - 54,919
+     - 72,793
+     - +1.30 ns
+   * - ``gmd_inv_post``, 8 streams
+     - 175,972
+     - 22,226
+     - 23,751
+     - +1.01 ns
+
+The post-processing forms all streams in parallel at one subcarrier per cycle, eight times the rate that preprocessing needs.
+
 Verification
 ------------
 
