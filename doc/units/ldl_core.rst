@@ -326,6 +326,9 @@ The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every out
    * - ``random_words``
      - arbitrary mantissas, exponents, lambda, pad and ill_shift
      - none
+   * - ``every_cycle`` (reciprocal)
+     - 3,200 inputs at 31 and 26 bits, one per cycle, with both range ends and every seed-interval edge
+     - within 2 LSB of the exact reciprocal
    * - ``channel_diagonals`` (post-processing)
      - diag(P^-1) at 10 to 35 dB, 1 to S used streams, one per cycle, at S = 8, 4 and 2
      - SINR and bias within 2^-12 of float64, order against a float sort
