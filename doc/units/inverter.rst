@@ -51,11 +51,12 @@ Input contract
 
 * ``gram.valid`` is high for one cycle per subcarrier, at least 8 cycles apart.
 * The rows of a subcarrier arrive on ``rows`` before its ``gram.valid``, with the same ``bank`` and ``sc`` in the tag.
-* A subcarrier's word 1 is written less than 256 cycles after its first row, because the delay line keeps the rows of 32 subcarriers per bank.
 * Streams at or above ``tag.num_streams`` carry 2^30 on P's diagonal and zeros off it, and their h_fold entries are zero.
+* A packet starts in a bank only after the previous packet of that bank has written its last state word.
 
+The rows wait in a delay line on ``gmd_ram_1r1w``, addressed by the bank and the low 5 bits of ``sc``, so it keeps 32 subcarriers per bank.
+A subcarrier's rows are read back at most 200 cycles after they arrive, which is less than the 256 cycles that 32 subcarriers take, so the last rule is all that protects them.
 There is no ready signal.
-The checker ``gmd_inverter_chk`` asserts the spacing and that ``state_wr`` writes word 0 and then word 1 of every subcarrier.
 
 Number formats
 --------------
@@ -310,8 +311,8 @@ This gives these offsets from the A request (T = 0):
      - T_W = T_Y + 47 and T_W + 4
      - 172, 176
 
-With four streams or fewer, the post-processing input is at L_ldl + 1 and the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 14 with phase 2 (66).
-The words are written at T_W = T_G + 11 (77) and T_W + 4.
+With four streams or fewer, the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 14 with phase 2 (66).
+The words are written at T_W = T_G + 11 (77) and T_W + 4, and the post-processing input is at T_W - 24 (53), so that its result is ready for word 0 and still held for word 1.
 
 Latency
 -------
@@ -319,3 +320,50 @@ Latency
 A subcarrier whose ``gram.valid`` is at cycle a has its A request at the first cycle at or after a + 6 with phase 0, so it waits 6 to 13 cycles.
 The inverter's share of L_pre runs from ``gram.valid`` to the word 1 write and is the wait plus T_W + 4.
 That is 182 to 189 cycles in the large build and 87 to 94 cycles with four streams or fewer.
+
+Checker
+-------
+
+``gmd_inverter_chk`` is bound to every instance and asserts:
+
+* ``gram.valid`` at least 8 cycles apart,
+* every core request at least 4 cycles after the previous one, answered exactly L_ldl cycles later with its tag,
+* the post-processing result of the same subcarrier in place for both state words,
+* word 1 exactly 4 cycles after word 0 of the same bank and subcarrier, and ``state_wr.ill`` only with word 1.
+
+Verification
+------------
+
+The unit test in ``dv/unit/inverter`` drives ``gram`` and ``rows`` as the Gram array and ingest do, from fixed-seed channels run through the reference model's ingest and Gram array.
+Every state word is compared bit for bit with the reference model.
+Independently of the model, each subcarrier is also checked against float64 arithmetic on the inverter's own inputs:
+
+* G against 2^e P^-1 H_f^H, with a relative error below 2^-13 + 2^-20 cond(P),
+* P times the P^-1 that G gives back through the folded rows, when they are square,
+* the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
+* the stored SINR within 1 % of 1 / (lambda [P^-1]_kk) - 1,
+* the ill flag against float64 LDL^H pivots of A and E, where they are not within 10 % of the threshold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - largest loss seen (large build)
+   * - ``accuracy_back_to_back``
+     - i.i.d. and rho 0.7 channels at 10, 20 and 35 dB, subcarriers peaking at 1, 0.2 and 0.01 of full scale, one subcarrier every 8 cycles
+     - 0.004 dB for G, 0.11 dB for the unbiased estimates
+   * - ``stream_counts``
+     - every stream count of the build, half the antennas, random gaps
+     - 0.001 dB
+   * - ``rank_deficient``
+     - two equal columns with the noise at the floor, every subcarrier flagged
+     - bit-exact, no accuracy target
+   * - ``reset_in_traffic``
+     - reset with ten subcarriers in flight, then a new packet
+     - no write after the reset, next packet bit-exact
+
+All four pass at 8/8, 4/4 and 2/2.
+The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
+Coverage, formal proofs and synthesis of the unit were not run.
+

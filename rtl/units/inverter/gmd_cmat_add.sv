@@ -45,10 +45,13 @@ module gmd_cmat_add
   end
 
   // EXPONENT COMPARE
+  localparam logic [INV_EXP_W:0] GAP_MAX = (INV_EXP_W + 1)'(ALIGN_MAX);
+  localparam weight_t MANT_FRAC = weight_t'(INV_FRAC);
+
   function automatic shift_t align_shift(input mexp_t larger, input mexp_t own);
     logic [INV_EXP_W:0] gap;
     gap = (INV_EXP_W + 1)'(larger) - (INV_EXP_W + 1)'(own);
-    return (int'(gap) > ALIGN_MAX) ? shift_t'(ALIGN_MAX) : shift_t'(gap);
+    return (gap > GAP_MAX) ? shift_t'(ALIGN_MAX) : shift_t'(gap);
   endfunction
 
   // Conjugation comes before the alignment, because a floor shift does not commute with negation.
@@ -109,7 +112,7 @@ module gmd_cmat_add
     for (int unsigned n = 0; n < 2 * CELLS; n++) begin
       sum_q[n] <= signed_term(a_al[n], a_neg_al) + signed_term(b_al[n], b_neg_al);
     end
-    weight_q <= weight_t'(x_al) - weight_t'(INV_FRAC);
+    weight_q <= weight_t'(x_al) - MANT_FRAC;
   end
 
   // NORMALIZATION

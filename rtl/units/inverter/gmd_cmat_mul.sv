@@ -24,6 +24,8 @@ module gmd_cmat_mul
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [PROD_W-1:0] sum_t;
 
+  localparam weight_t PRODUCT_FRAC = weight_t'(2 * INV_FRAC);
+
   // OPERAND REGISTERS
   cmat_t   a_q;
   cmat_t   b_q;
@@ -36,7 +38,7 @@ module gmd_cmat_mul
     b_q      <= in_b;
     a_conj_q <= in_a_conj;
     b_conj_q <= in_b_conj;
-    weight_q <= weight_t'(in_a_x) + weight_t'(in_b_x) - weight_t'(2 * INV_FRAC);
+    weight_q <= weight_t'(in_a_x) + weight_t'(in_b_x) - PRODUCT_FRAC;
   end
 
   // REAL PRODUCTS

@@ -117,8 +117,9 @@ module gmd_inv_block
     end
   end
 
-  function automatic logic due(input int unsigned offset);
-    return (phase == phase_of(offset)) && live[offset/PERIOD];
+  function automatic logic due(input logic [PHASE_W-1:0] now, input logic [STAGES-1:0] alive,
+                               input int unsigned offset);
+    return (now == phase_of(offset)) && alive[offset/PERIOD];
   endfunction
 
   // MATRIX UNITS
@@ -278,7 +279,7 @@ module gmd_inv_block
 
   always_ff @(posedge clk) begin
     if (!rst_n) ldl.req_valid <= 1'b0;
-    else ldl.req_valid <= (shift && launch) || due(T_E_REQ - 1);
+    else ldl.req_valid <= (shift && launch) || due(phase, live, T_E_REQ - 1);
   end
 
   always_ff @(posedge clk) begin
@@ -519,7 +520,7 @@ module gmd_inv_block
     end
   end
 
-  assign gn_en    = due(T_G0_OUT + 1) || due(T_G0_OUT + 5);
+  assign gn_en    = due(phase, live, T_G0_OUT + 1) || due(phase, live, T_G0_OUT + 5);
   assign gn_block = {add_out, g_left};
   assign gn_x     = {add_out_x, g_left_x};
   assign gn_e     = tags[(T_G0_OUT+1)/PERIOD].e;
@@ -539,11 +540,11 @@ module gmd_inv_block
     end
   end
 
-  assign post_valid = due(T_POST);
+  assign post_valid = due(phase, live, T_POST);
   assign post_tag = tags[T_POST/PERIOD];
 
   // WORD STROBES
-  assign wr_en = due(T_WORD) || due(T_WORD + 4);
+  assign wr_en = due(phase, live, T_WORD) || due(phase, live, T_WORD + 4);
   assign wr_word = (phase == phase_of(T_WORD + 4));
   assign wr_tag = wr_word ? tags[(T_WORD+4)/PERIOD] : tags[T_WORD/PERIOD];
   assign wr_ill = wr_word ? ill[(T_WORD+4)/PERIOD] : ill[T_WORD/PERIOD];

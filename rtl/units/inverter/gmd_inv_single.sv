@@ -41,10 +41,11 @@ module gmd_inv_single
   // OFFSETS FROM THE A REQUEST
   localparam int unsigned L = LDL_LATENCY;
   localparam int unsigned T_A_RSP = L;
-  localparam int unsigned T_POST = L + 1;
   localparam int unsigned T_G = t_g_single(L);
   localparam int unsigned T_G_OUT = T_G + MUL_LATENCY;
   localparam int unsigned T_WORD = t_word(L, 1'b0) - 1;
+  // The bias and SINR arrive one cycle before word 0 and hold until word 1 is out.
+  localparam int unsigned T_POST = T_WORD - POST_LATENCY - 1;
   localparam int unsigned STAGES = (T_WORD + 4) / PERIOD + 1;
   localparam int SLOT = int'(PERIOD);
 
@@ -55,6 +56,10 @@ module gmd_inv_single
   function automatic int unsigned lag(input int written, input int used);
     return 1 + (used - 2 - written) / SLOT;
   endfunction
+
+  if (T_POST <= T_A_RSP || T_POST > T_A_RSP + PERIOD) begin : g_post_check
+    $error("post-processing input falls outside the A^-1 register window");
+  end
 
   // PER-SUBCARRIER PIPES
   logic     [STAGES-1:0] live;
@@ -90,8 +95,9 @@ module gmd_inv_single
     end
   end
 
-  function automatic logic due(input int unsigned offset);
-    return (phase == phase_of(offset)) && live[offset/PERIOD];
+  function automatic logic due(input logic [PHASE_W-1:0] now, input logic [STAGES-1:0] alive,
+                               input int unsigned offset);
+    return (now == phase_of(offset)) && alive[offset/PERIOD];
   endfunction
 
   // CORE REQUEST AND RESPONSE
@@ -175,7 +181,7 @@ module gmd_inv_single
   assign h_rd_en   = (phase == phase_of(T_G - 1));
   assign h_rd_bank = tags[(T_G-1)/PERIOD].bank;
   assign h_rd_sc   = tags[(T_G-1)/PERIOD].sc;
-  assign gn_en     = due(T_G_OUT);
+  assign gn_en     = due(phase, live, T_G_OUT);
   assign gn_e      = tags[T_G_OUT/PERIOD].e;
 
   // POST-PROCESSING FEED
@@ -186,12 +192,12 @@ module gmd_inv_single
     end
   end
 
-  assign post_valid = due(T_POST);
+  assign post_valid = due(phase, live, T_POST);
   assign post_tag = tags[T_POST/PERIOD];
 
   // WORD STROBES
   // Both words come from the same normalized rows, which hold until the next subcarrier.
-  assign wr_en = due(T_WORD) || due(T_WORD + 4);
+  assign wr_en = due(phase, live, T_WORD) || due(phase, live, T_WORD + 4);
   assign wr_word = (phase == phase_of(T_WORD + 4));
   assign wr_tag = wr_word ? tags[(T_WORD+4)/PERIOD] : tags[T_WORD/PERIOD];
   assign wr_ill = wr_word ? ill[(T_WORD+4)/PERIOD] : ill[T_WORD/PERIOD];
