@@ -27,11 +27,12 @@ module gmd_inverter_chk
   // HISTORY
   // Properties that look back across a reset only start once the history is clean.
   localparam int unsigned HISTORY = LDL_LATENCY + 1;
+  localparam int unsigned COUNT_W = $clog2(HISTORY + 1);
 
-  logic [$clog2(HISTORY+1)-1:0] since_reset;
-  logic [                  3:0] since_gram;
-  logic [             SC_W-1:0] post_sc_q;
-  logic                         post_fresh;
+  logic [COUNT_W-1:0] since_reset;
+  logic [        3:0] since_gram;
+  logic [   SC_W-1:0] post_sc_q;
+  logic               post_fresh;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -39,11 +40,11 @@ module gmd_inverter_chk
       since_gram  <= 4'hf;
       post_fresh  <= 1'b0;
     end else begin
-      if (since_reset != HISTORY) since_reset <= since_reset + 1'b1;
+      if (since_reset != COUNT_W'(HISTORY)) since_reset <= since_reset + 1'b1;
       if (gram_valid) since_gram <= 4'd1;
       else if (since_gram != 4'hf) since_gram <= since_gram + 1'b1;
       if (post_done) post_fresh <= 1'b1;
-      else if (wr_en && !wr_word) post_fresh <= 1'b0;
+      else if (wr_en && wr_word) post_fresh <= 1'b0;
     end
   end
 
@@ -52,7 +53,7 @@ module gmd_inverter_chk
   end
 
   logic settled;
-  assign settled = (since_reset == HISTORY);
+  assign settled = (since_reset == COUNT_W'(HISTORY));
 
   // INPUT CONTRACT
   gram_spacing :
@@ -63,29 +64,30 @@ module gmd_inverter_chk
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> phase == PHASE_W'(PERIOD - 1));
 
   // CORE HANDSHAKE
+  // Requests are replayed through a delay line of the core's latency.
+  logic [LDL_LATENCY-1:0]         sent_valid;
+  logic [LDL_LATENCY-1:0][SC_W:0] sent_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sent_valid <= '0;
+    else sent_valid <= {sent_valid[LDL_LATENCY-2:0], req_valid};
+    sent_tag <= {sent_tag[LDL_LATENCY-2:0], req_tag};
+  end
+
   core_request_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$past(
-      req_valid, 1
-  ) && !$past(
-      req_valid, 2
-  ) && !$past(
-      req_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !(|sent_valid[2:0]));
 
   core_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) rsp_valid == $past(
-      req_valid, LDL_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+      rsp_valid == sent_valid[LDL_LATENCY-1]);
 
   core_tag_returned :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) rsp_valid |-> rsp_tag == $past(
-      req_tag, LDL_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+      rsp_valid |-> rsp_tag == sent_tag[LDL_LATENCY-1]);
 
   // POST-PROCESSING READY BEFORE THE WORDS
   post_before_words :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_en && !wr_word |-> post_fresh && post_sc_q == wr_sc);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> post_fresh && post_sc_q == wr_sc);
 
   // STATE WORD ORDER
   word_one_follows :

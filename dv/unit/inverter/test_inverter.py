@@ -11,7 +11,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from common.runner import run
+from common.runner import RTL_ROOT, rtl_files, run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
@@ -23,27 +23,30 @@ from gmd_model.formats import (CPLX_W, IQ_FRAC, P_FRAC, P_W, build_widths,  # no
                                ufloat_unpack, ufloat_value)
 from gmd_model.packet import REG_FLOOR_RESET, preprocess  # noqa: E402
 
-REPO = Path(__file__).resolve().parents[3]
-INVERTER_DIR = REPO / "rtl" / "units" / "inverter"
 
 # pre_tag_t fields, most significant first
 TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
               ("ill_shift", 3)]
 ILL_SHIFT = 2
 SINR_LOSS_DB = 0.3
+SINR_FIELD_TOLERANCE = 0.01
 FLUSH_CYCLES = 260
 BANK_TURNAROUND = 208  # first row of a bank's last subcarrier to the first row of its next packet
 
 
 def sources():
-    """Shared package and interfaces, then the inverter directory with its packages first."""
-    unit = sorted(INVERTER_DIR.glob("*.sv"))
+    """The project list's library and inverter files, packages first, with the interfaces used here."""
+    listed = [Path(path) for path in rtl_files()]
+    library = [path for path in listed if "lib" in path.parts[-3:-1]]
+    unit = [path for path in listed if path.parent.name == "inverter"]
+    unit = unit or sorted((RTL_ROOT / "units" / "inverter").glob("*.sv"))
     packages = [path for path in unit if path.name.endswith("_pkg.sv")]
     others = [path for path in unit if not path.name.endswith("_pkg.sv")]
-    return (["rtl/gmd_pkg.sv", "rtl/if/gmd_row_if.sv", "rtl/if/gmd_gram_if.sv", "rtl/if/gmd_ldl_if.sv",
-             "rtl/if/gmd_state_wr_if.sv", "rtl/lib/gmd_ram_1r1w.sv"]
-            + [str(path) for path in packages + others]
-            + ["dv/checkers/gmd_inverter_chk.sv", "dv/unit/inverter/gmd_inverter_tb.sv"])
+    checkers = [f"dv/checkers/{path.stem}_chk.sv" for path in others
+                if Path(__file__).resolve().parents[2].joinpath("checkers", f"{path.stem}_chk.sv").exists()]
+    return (["rtl/gmd_pkg.sv"] + [str(path) for path in packages]
+            + ["rtl/if/gmd_row_if.sv", "rtl/if/gmd_gram_if.sv", "rtl/if/gmd_ldl_if.sv", "rtl/if/gmd_state_wr_if.sv"]
+            + [str(path) for path in library + others] + checkers + ["dv/unit/inverter/gmd_inverter_tb.sv"])
 
 
 def pack_tag(tag):
@@ -314,15 +317,27 @@ def check_subcarrier(build, entry, writes):
         if loss.max() > SINR_LOSS_DB:
             failures.append(f"SINR loss {loss.max():.3f} dB")
 
-        # bias and SINR fields against the float64 diagonal of P^-1
+        # error-vector SINR of the unbiased estimates beta_k g_k y, which is what detection sees
+        sinr_float = mmse_sinr(g_mmse, h, noise)
         lam = tag["lambda"] / 2.0**P_FRAC
         diag = np.real(np.diag(np.linalg.inv(p_float)))[:ns]
         for stream in range(ns):
-            _, decoded = decode_g(build, (writes[0]["data"], writes[1]["data"]), stream)
+            decoded = got.streams[stream]
             bias = ufloat_value(*ufloat_unpack(decoded.bias))
-            want = 1.0 / (1.0 - lam * diag[stream])
-            if abs(bias - want) > 1e-3 * want:
-                failures.append(f"stream {stream} bias {bias:.6g} != {want:.6g}")
+            row = bias * g_rtl[stream, :rx]
+            gains = row @ h
+            error = (abs(gains[stream] - 1.0) ** 2 + np.sum(np.abs(np.delete(gains, stream)) ** 2)
+                     + np.sum(np.abs(row) ** 2 * noise))
+            ev_loss = 10 * np.log10(sinr_float[stream] * error)
+            entry.checks["ev_loss"] = max(entry.checks.get("ev_loss", 0.0), ev_loss)
+            if ev_loss > SINR_LOSS_DB:
+                failures.append(f"stream {stream} error-vector SINR loss {ev_loss:.3f} dB")
+
+            # the stored SINR against 1 / (lambda [P^-1]_kk) - 1
+            sinr = ufloat_value(*ufloat_unpack(decoded.sinr))
+            want = max(1.0 / (lam * diag[stream]) - 1.0, 0.0)
+            if abs(sinr - want) > SINR_FIELD_TOLERANCE * want:
+                failures.append(f"stream {stream} sinr {sinr:.6g} != {want:.6g}")
     return failures
 
 
@@ -334,9 +349,12 @@ def check_all(build, subcarriers, writes, label):
         for message in check_subcarrier(build, entry, pair):
             failures.append(f"{label} sc {entry.tag['sc']} bank {entry.tag['bank']}: {message}")
     losses = [entry.checks["sinr_loss"] for entry in subcarriers if "sinr_loss" in entry.checks]
-    errors = [entry.checks["g_error"] for entry in subcarriers]
-    cocotb.log.info(f"{label}: {len(subcarriers)} subcarriers, largest SINR loss "
-                    f"{max(losses) if losses else float('nan'):.4f} dB, largest G error {max(errors):.2e}")
+    ev_losses = [entry.checks["ev_loss"] for entry in subcarriers if "ev_loss" in entry.checks]
+    errors = [entry.checks["g_error"] for entry in subcarriers if not entry.singular]
+    cocotb.log.info(f"{label}: {len(subcarriers)} subcarriers, largest SINR loss of G "
+                    f"{max(losses, default=float('nan')):.4f} dB, of the unbiased estimates "
+                    f"{max(ev_losses, default=float('nan')):.4f} dB, largest G error "
+                    f"{max(errors, default=float('nan')):.2e}")
     assert not failures, "\n".join(failures[:40])
 
 
