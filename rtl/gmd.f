@@ -16,7 +16,22 @@ rtl/if/gmd_est_if.sv
 rtl/if/gmd_llr_if.sv
 rtl/if/gmd_credit_if.sv
 rtl/if/gmd_cmpl_if.sv
+// Platform macro models, left out of synthesis
+rtl/lib/macros/fakeram7_128x64.sv
+rtl/lib/macros/fakeram7_2048x39.sv
+rtl/lib/macros/fakeram7_256x256.sv
+rtl/lib/macros/fakeram7_256x32.sv
+rtl/lib/macros/fakeram7_256x34.sv
+rtl/lib/macros/fakeram7_64x21.sv
+rtl/lib/macros/fakeram7_64x25.sv
+rtl/lib/macros/fakeram7_64x256.sv
+rtl/lib/macros/fakeram7_64x28.sv
+rtl/lib/macros/fakeregfile_128x64.sv
+rtl/lib/macros/fakeregfile_32x46.sv
+rtl/lib/macros/fakeregfile_64x64.sv
 // Library
+rtl/lib/gmd_ram_1p_macro.sv
+rtl/lib/gmd_ram_1r1w_macro.sv
 rtl/lib/gmd_ram_1p.sv
 rtl/lib/gmd_ram_1r1w.sv
 rtl/lib/gmd_fifo.sv

@@ -1,4 +1,4 @@
-// One-port synchronous RAM wrapper for the state banks.
+// One-port synchronous RAM wrapper, in flops or tiled onto the platform's one-port macros.
 module gmd_ram_1p #(
     parameter int unsigned WIDTH = 1280,
     parameter int unsigned DEPTH = 2048
@@ -7,22 +7,150 @@ module gmd_ram_1p #(
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
-    input  logic [WIDTH-1:0]         wdata,
-    output logic [WIDTH-1:0]         rdata
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
 );
 
-  // BEHAVIOURAL MODEL
-  // Stands in for the one-port macro: read data is registered, a write leaves rdata unchanged.
-  logic [WIDTH-1:0] mem[DEPTH];
+  // MACRO CHOICE
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned x_nm;
+    int unsigned y_nm;
+  } macro_t;
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned HALO_NM = 10000;
+  localparam int unsigned MACRO_KINDS = 9;
+  localparam macro_t MACROS[MACRO_KINDS] = '{
+      '{depth: 64, width: 21, x_nm: 5510, y_nm: 11200},
+      '{depth: 64, width: 25, x_nm: 13110, y_nm: 6000},
+      '{depth: 64, width: 28, x_nm: 14630, y_nm: 6000},
+      '{depth: 64, width: 256, x_nm: 33250, y_nm: 46800},
+      '{depth: 128, width: 64, x_nm: 16720, y_nm: 21600},
+      '{depth: 256, width: 32, x_nm: 8360, y_nm: 42000},
+      '{depth: 256, width: 34, x_nm: 8930, y_nm: 42000},
+      '{depth: 256, width: 256, x_nm: 33250, y_nm: 84000},
+      '{depth: 2048, width: 39, x_nm: 20330, y_nm: 166600}
+  };
+
+  function automatic int unsigned tiles(int unsigned size, int unsigned tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  // The macro is chosen by the area that its tiles take with their placement halos, so a few
+  // large macros win over many small ones of the same bit area.
+  function automatic int unsigned pick_macro();
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int unsigned m = 0; m < MACRO_KINDS; m++) begin
+      longint unsigned columns = longint'(tiles(WIDTH, MACROS[m].width));
+      longint unsigned rows = longint'(tiles(DEPTH, MACROS[m].depth));
+      int unsigned x_nm = MACROS[m].x_nm + 2 * HALO_NM;
+      int unsigned y_nm = MACROS[m].y_nm + 2 * HALO_NM;
+      longint unsigned area = columns * rows * longint'(x_nm) * longint'(y_nm);
+      if (area < best_area) begin
+        best_area = area;
+        best = m;
       end
     end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_MAX_BITS;
+  localparam macro_t MACRO = MACROS[pick_macro()];
+
+  if (!USE_MACRO) begin : g_flops
+
+    // FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
+      end
+    end
+
+  end else begin : g_macros
+
+    // TILING
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned MACRO_W = MACRO.width;
+    localparam int unsigned MACRO_D = MACRO.depth;
+    localparam int unsigned MACRO_AW = $clog2(MACRO_D);
+    localparam int unsigned COLUMNS = tiles(WIDTH, MACRO_W);
+    localparam int unsigned ROWS = tiles(DEPTH, MACRO_D);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
+    localparam int unsigned WORD_W = COLUMNS * MACRO_W;
+
+    logic [ROW_W-1:0] row;
+    logic [MACRO_AW-1:0] macro_addr;
+    logic [WORD_W-1:0] padded_wdata;
+    logic [WORD_W-1:0] row_rdata[ROW_SLOTS];
+    logic [WORD_W-1:0] macro_rdata;
+
+    assign macro_addr   = MACRO_AW'(addr);
+    assign padded_wdata = WORD_W'(wdata);
+
+    for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
+      if (r < ROWS) begin : g_used
+        for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+          gmd_ram_1p_macro #(
+              .WIDTH(MACRO_W),
+              .DEPTH(MACRO_D)
+          ) u_macro (
+              .clk  (clk),
+              .ce   (en && row == ROW_W'(r)),
+              .we   (we),
+              .addr (macro_addr),
+              .wdata(padded_wdata[c*MACRO_W+:MACRO_W]),
+              .rdata(row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end
+      end else begin : g_empty
+        assign row_rdata[r] = '0;
+      end
+    end
+
+    // READ DATA
+    // The macro output is defined only in the cycle after a read, so the wrapper keeps its own
+    // copy and shows that after a write or an idle cycle. These registers start unknown and
+    // need no reset because the array content is undefined until written.
+    logic fresh;
+    logic [WIDTH-1:0] held;
+
+    always_ff @(posedge clk) begin
+      fresh <= en && !we;
+      if (fresh) held <= macro_rdata[WIDTH-1:0];
+    end
+
+    if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] read_row;
+
+      assign row = ROW_W'(addr[ADDR_W-1:MACRO_AW]);
+
+      always_ff @(posedge clk) begin
+        if (en && !we) read_row <= row;
+      end
+
+      assign macro_rdata = row_rdata[read_row];
+    end else begin : g_one_row
+      assign row = '0;
+      assign macro_rdata = row_rdata[0];
+    end
+
+    assign rdata = fresh ? macro_rdata[WIDTH-1:0] : held;
+
+    if (WORD_W > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^macro_rdata[WORD_W-1:WIDTH];
+    end
+
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Two-port RAM wrapper, one read and one write port, for FIFOs and delay lines.
+// Two-port RAM wrapper, one read and one write port, in flops or tiled onto register file macros.
 module gmd_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 64
@@ -6,19 +6,165 @@ module gmd_ram_1r1w #(
     input  logic                     clk,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] waddr,
-    input  logic [WIDTH-1:0]         wdata,
+    input  logic [        WIDTH-1:0] wdata,
     input  logic                     re,
     input  logic [$clog2(DEPTH)-1:0] raddr,
-    output logic [WIDTH-1:0]         rdata
+    output logic [        WIDTH-1:0] rdata
 );
 
-  // BEHAVIOURAL MODEL
-  // Read data is registered. A read of the address written in the same cycle returns the old word.
-  logic [WIDTH-1:0] mem[DEPTH];
+  // MACRO CHOICE
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned x_nm;
+    int unsigned y_nm;
+  } macro_t;
 
-  always_ff @(posedge clk) begin
-    if (we) mem[waddr] <= wdata;
-    if (re) rdata <= mem[raddr];
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned HALO_NM = 10000;
+  localparam int unsigned MACRO_KINDS = 3;
+  localparam macro_t MACROS[MACRO_KINDS] = '{
+      '{depth: 32, width: 46, x_nm: 6080, y_nm: 16800},
+      '{depth: 64, width: 64, x_nm: 8360, y_nm: 28000},
+      '{depth: 128, width: 64, x_nm: 8360, y_nm: 33600}
+  };
+
+  function automatic int unsigned tiles(int unsigned size, int unsigned tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  // The macro is chosen by the area that its tiles take with their placement halos, so a few
+  // large macros win over many small ones of the same bit area.
+  function automatic int unsigned pick_macro();
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int unsigned m = 0; m < MACRO_KINDS; m++) begin
+      longint unsigned columns = longint'(tiles(WIDTH, MACROS[m].width));
+      longint unsigned rows = longint'(tiles(DEPTH, MACROS[m].depth));
+      int unsigned x_nm = MACROS[m].x_nm + 2 * HALO_NM;
+      int unsigned y_nm = MACROS[m].y_nm + 2 * HALO_NM;
+      longint unsigned area = columns * rows * longint'(x_nm) * longint'(y_nm);
+      if (area < best_area) begin
+        best_area = area;
+        best = m;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_MAX_BITS;
+  localparam macro_t MACRO = MACROS[pick_macro()];
+
+  if (!USE_MACRO) begin : g_flops
+
+    // FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) mem[waddr] <= wdata;
+      if (re) rdata <= mem[raddr];
+    end
+
+  end else begin : g_macros
+
+    // TILING
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+    localparam int unsigned MACRO_W = MACRO.width;
+    localparam int unsigned MACRO_D = MACRO.depth;
+    localparam int unsigned MACRO_AW = $clog2(MACRO_D);
+    localparam int unsigned COLUMNS = tiles(WIDTH, MACRO_W);
+    localparam int unsigned ROWS = tiles(DEPTH, MACRO_D);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
+    localparam int unsigned WORD_W = COLUMNS * MACRO_W;
+
+    // WRITE STAGING
+    // Writes reach the macros one cycle late and reads of the staged word take it from here.
+    // A read then never meets a write of its own word in a macro, where the result is undefined,
+    // and a read in the cycle of a write still returns the old word. The staging flag needs no
+    // reset because a stray first write can only hit a word that was never written.
+    logic staged;
+    logic [ADDR_W-1:0] staged_addr;
+    logic [WIDTH-1:0] staged_data;
+    logic staged_hit;
+
+    always_ff @(posedge clk) begin
+      staged <= we;
+      if (we) begin
+        staged_addr <= waddr;
+        staged_data <= wdata;
+      end
+    end
+
+    assign staged_hit = staged && staged_addr == raddr;
+
+    // MACROS
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row;
+    logic [WORD_W-1:0] padded_wdata;
+    logic [WORD_W-1:0] row_rdata[ROW_SLOTS];
+    logic [WORD_W-1:0] macro_rdata;
+
+    assign padded_wdata = WORD_W'(staged_data);
+
+    for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
+      if (r < ROWS) begin : g_used
+        for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+          gmd_ram_1r1w_macro #(
+              .WIDTH(MACRO_W),
+              .DEPTH(MACRO_D)
+          ) u_macro (
+              .clk  (clk),
+              .we   (staged && write_row == ROW_W'(r)),
+              .waddr(MACRO_AW'(staged_addr)),
+              .wdata(padded_wdata[c*MACRO_W+:MACRO_W]),
+              .re   (re && !staged_hit && read_row == ROW_W'(r)),
+              .raddr(MACRO_AW'(raddr)),
+              .rdata(row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end
+      end else begin : g_empty
+        assign row_rdata[r] = '0;
+      end
+    end
+
+    // READ DATA
+    // The macro output is defined only in the cycle after a macro read. The wrapper shows its
+    // own copy otherwise, loaded with the staged word on a hit or with the last macro word when
+    // no read follows.
+    logic from_macro;
+    logic [WIDTH-1:0] held;
+
+    always_ff @(posedge clk) begin
+      from_macro <= re && !staged_hit;
+      if (re && staged_hit) held <= staged_data;
+      else if (!re && from_macro) held <= macro_rdata[WIDTH-1:0];
+    end
+
+    if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] out_row;
+
+      assign write_row = ROW_W'(staged_addr[ADDR_W-1:MACRO_AW]);
+      assign read_row  = ROW_W'(raddr[ADDR_W-1:MACRO_AW]);
+
+      always_ff @(posedge clk) begin
+        if (re) out_row <= read_row;
+      end
+
+      assign macro_rdata = row_rdata[out_row];
+    end else begin : g_one_row
+      assign write_row   = '0;
+      assign read_row    = '0;
+      assign macro_rdata = row_rdata[0];
+    end
+
+    assign rdata = from_macro ? macro_rdata[WIDTH-1:0] : held;
+
+    if (WORD_W > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^macro_rdata[WORD_W-1:WIDTH];
+    end
+
   end
 
 endmodule
