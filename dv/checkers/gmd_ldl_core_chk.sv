@@ -26,6 +26,26 @@ module gmd_ldl_core_chk
     tag_history <= {tag_history[LATENCY-2:0], req_tag};
   end
 
+  // RESPONSE NORMALIZATION
+  localparam int unsigned NORM_BITS = 22;
+  localparam logic signed [INV_MANT_W-1:0] LIMIT = INV_MANT_W'(1 << NORM_BITS);
+
+  logic [INV_MANT_W-1:0] magnitude_or;
+  logic                  within_range;
+
+  always_comb begin
+    magnitude_or = '0;
+    within_range = 1'b1;
+    for (int e = 0; e < 10; e++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic signed [INV_MANT_W-1:0] value;
+        value = rsp_inv[e][c*INV_MANT_W+:INV_MANT_W];
+        magnitude_or |= value[INV_MANT_W-1] ? ~value : value;
+        if (value > LIMIT || value < -LIMIT) within_range = 1'b0;
+      end
+    end
+  end
+
   // PROPERTIES
   request_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -40,6 +60,10 @@ module gmd_ldl_core_chk
   response_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> rsp_tag == tag_history[LATENCY-1]);
+
+  response_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_exp != -8'sd128 |-> within_range && magnitude_or >= INV_MANT_W'((1 << (NORM_BITS - 1)) - 1));
 
   response_known :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(
