@@ -295,7 +295,12 @@ The post-processing forms all streams in parallel at one subcarrier per cycle, e
 Verification
 ------------
 
-The core's checker ``gmd_ldl_core_chk`` asserts the spacing of at least 4 cycles between requests, a response exactly 48 cycles after each request and never otherwise, the returned tag, and known response fields.
+The core's checker ``gmd_ldl_core_chk`` asserts
+
+* at least 4 cycles between requests,
+* a response exactly 48 cycles after each request and at no other time, with the request's tag,
+* known response fields,
+* response mantissas within [-2^22, 2^22] whose OR of mag values reaches 2^21 - 1, unless ``rsp_exp`` is -128.
 
 For a positive-definite request whose pivots were not clamped, max |A A^-1 - I| must stay below 2^-20 times the 2-norm condition number of A.
 A is the request's matrix and A^-1 the response, both taken exactly from their mantissas and exponents.
