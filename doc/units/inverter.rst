@@ -2,7 +2,7 @@ Block Hermitian inverter
 ========================
 
 The inverter ``gmd_inverter`` turns the regularized Gram matrix P of a subcarrier and its folded rows H_n W into the two MMSE state words of that subcarrier.
-It follows the 8x8 transceiver paper's block inversion (Section II, Strassen's partition with A^-1 B taken as (C A^-1)^H) and its time-shared matrix units.
+It follows the block inversion of the 8x8 transceiver paper (Section 2, Strassen's partition with A^-1 B taken as (C A^-1)^H) and its time-shared matrix units.
 Two 4x4 complex multiply units, one 4x4 add unit and the LDL^H core ``gmd_ldl_core`` run a constant 8-cycle schedule.
 In every cycle the units work for different subcarriers, so one subcarrier enters and one leaves every 8 cycles with a fixed latency and no stall.
 
@@ -55,7 +55,7 @@ Input contract
 * A packet starts in a bank only after the previous packet of that bank has written its last state word.
 
 The rows wait in a delay line on ``gmd_ram_1r1w``, addressed by the bank and the low 5 bits of ``sc``, so it keeps 32 subcarriers per bank.
-A subcarrier's rows are read back at most 200 cycles after they arrive, which is less than the 256 cycles that 32 subcarriers take, so the last rule is all that protects them.
+A subcarrier's rows are read back at most 200 cycles after they arrive, within the 256 cycles that 32 subcarriers take, so only the bank rule above keeps a later packet from overwriting them.
 There is no ready signal.
 
 Number formats

@@ -40,7 +40,7 @@ package gmd_inv_pkg;
     return DIM * i + j;
   endfunction
 
-  // Hermitian expansion of an upper triangle; the diagonal is forced real
+  // Hermitian expansion of an upper triangle with a real diagonal
   function automatic cmat_t herm_mat(input cupper_t upper);
     cmat_t full;
     for (int unsigned i = 0; i < DIM; i++) begin
@@ -61,7 +61,7 @@ package gmd_inv_pkg;
     return flags;
   endfunction
 
-  // Transpose; paired with an all-ones conjugate mask it gives M^H
+  // Transpose, which gives M^H with an all-ones conjugate mask
   function automatic cmat_t transpose(input cmat_t mat);
     cmat_t result;
     for (int unsigned i = 0; i < DIM; i++) begin
@@ -101,7 +101,7 @@ package gmd_inv_pkg;
   endfunction
 
   // SCHEDULE OFFSETS
-  // Cycles after a subcarrier's A request; every operation keeps its phase modulo PERIOD.
+  // Offsets count cycles from a subcarrier's A request, which is at phase 0.
   function automatic int unsigned next_at(input int unsigned earliest, input int unsigned phase);
     return earliest + ((phase + PERIOD - (earliest % PERIOD)) % PERIOD);
   endfunction
@@ -128,7 +128,7 @@ package gmd_inv_pkg;
     return next_at(t_e_req(ldl_latency) + ldl_latency + 1, PH_Y);
   endfunction
 
-  // F feeds the post-processing at once; the G products wait whole periods for its result.
+  // F goes to the post-processing at once, and the G products wait whole periods for its result.
   function automatic int unsigned t_post_block(input int unsigned ldl_latency);
     return t_y(ldl_latency) + 2 * MUL_LATENCY + ADD_LATENCY + 1;
   endfunction
@@ -150,7 +150,7 @@ package gmd_inv_pkg;
     return next_at(earliest, PH_G_SINGLE);
   endfunction
 
-  // Word 0 write; word 1 follows four cycles later
+  // Word 0 write, with word 1 four cycles later
   function automatic int unsigned t_word(input int unsigned ldl_latency, input bit block);
     if (block) return t_g_block(ldl_latency) + G_TO_WORD;
     return t_g_single(ldl_latency) + MUL_LATENCY + GNORM_LATENCY + 1;

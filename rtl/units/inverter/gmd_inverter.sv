@@ -244,7 +244,7 @@ module gmd_inverter
     end
   end
 
-  // Tag fields that the inverter carries but does not use here; the checker reads post_sc.
+  // Tag fields that are carried but not used here, and post_sc, which only the checker reads
   logic unused_tag;
   assign unused_tag = ^{post_tag, wr_tag, post_sc};
 
