@@ -145,8 +145,9 @@ Response
 The 20 components of z (the ten upper entries, diagonal imaginary parts zero) are normalized as the inverter normalizes its results, with the weight t = zeta + 22 - x:
 
 * U is the OR of mag over the 20 components and p = bitlen(U),
-* when every component is zero, every mantissa is 0 and ``rsp_exp`` = -128,
-* otherwise, with r = p - 22, the mantissa is rnd(z, r) and ``rsp_exp`` is t + p clamped to [-128, 127].
+* with r = p - 22, the mantissa is rnd(z, r) and ``rsp_exp`` is t + p clamped to [-128, 127].
+
+z is never all zero, because z_kk for the k with the largest epsilon_k is at least a_kk >= 2^(ZT - 1): every other term of its sum has a non-negative real part, since a_km takes the signs of V_km.
 
 ``rsp_inv`` holds the mantissas in the order of ``req_a``.
 
@@ -300,7 +301,7 @@ The core's checker ``gmd_ldl_core_chk`` asserts
 * at least 4 cycles between requests,
 * a response exactly 48 cycles after each request and at no other time, with the request's tag,
 * known response fields,
-* response mantissas within [-2^22, 2^22] whose OR of mag values reaches 2^21 - 1, unless ``rsp_exp`` is -128.
+* response mantissas within [-2^22, 2^22] whose OR of mag values reaches 2^21 - 1.
 
 For a positive-definite request whose pivots were not clamped, max |A A^-1 - I| must stay below 2^-20 times the 2-norm condition number of A.
 A is the request's matrix and A^-1 the response, both taken exactly from their mantissas and exponents.

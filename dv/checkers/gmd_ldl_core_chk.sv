@@ -63,7 +63,7 @@ module gmd_ldl_core_chk
 
   response_normalized :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_exp != -8'sd128 |-> within_range && magnitude_or >= INV_MANT_W'((1 << (NORM_BITS - 1)) - 1));
+      rsp_valid |-> within_range && magnitude_or >= INV_MANT_W'((1 << (NORM_BITS - 1)) - 1));
 
   response_known :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(

@@ -197,6 +197,7 @@ module gmd_ldl_core
 
   localparam z_comp_t Z_ONE = 1;
 
+  // The diagonal entry of the largest pivot reciprocal is at least 2^(ZT-1), so z is never all zero.
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int c = 0; c < 2; c++) begin
@@ -205,8 +206,7 @@ module gmd_ldl_core
         else ldl.rsp_inv[e][c*MW+:MW] <= MW'(z_q[e][c] <<< (-out_shift));
       end
     end
-    if (z_len == '0) ldl.rsp_exp <= -XW'(1 << (XW - 1));
-    else if (rsp_exp_wide > EW'((1 << (XW - 1)) - 1)) ldl.rsp_exp <= XW'((1 << (XW - 1)) - 1);
+    if (rsp_exp_wide > EW'((1 << (XW - 1)) - 1)) ldl.rsp_exp <= XW'((1 << (XW - 1)) - 1);
     else if (rsp_exp_wide < -EW'(1 << (XW - 1))) ldl.rsp_exp <= -XW'(1 << (XW - 1));
     else ldl.rsp_exp <= XW'(rsp_exp_wide);
     ldl.rsp_ill <= ill_out;
