@@ -26,8 +26,8 @@ The block floating point of the inverter applies at the ports: an entry with man
 Parameters
 ----------
 
-The widths are constants in ``gmd_ldl_pkg`` and may change after the word-length study.
-The values below are the current ones, and every formula is written in terms of the names.
+The widths are constants in ``gmd_ldl_pkg``, and every formula below is written in terms of their names so that they can change.
+The values below are the ones that the numerics study checked.
 
 .. list-table::
    :header-rows: 1
