@@ -365,5 +365,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
 
 All four pass at 8/8, 4/4 and 2/2.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
-Coverage, formal proofs and synthesis of the unit were not run.
+Synthesis of the large build at the slow corner, with the core and post-processing as they stood, meets 2.78 ns by an estimate of the layout with 79 ps to spare.
+The longest path is the 24x24 product stage of a multiply unit, and the unit takes about 0.20 mm2 with 172,000 registers, most of them in the two multiply units.
+Coverage, formal proofs and layout of the unit were not run.
 
