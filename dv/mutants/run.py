@@ -1,0 +1,99 @@
+"""Apply each mutant of the table to a copy of rtl/ and run its test; every CI row must be killed.
+
+Usage: run.py [--all] [ID ...]
+A mutant that does not build, or whose line is gone, is reported so that its row can leave the table.
+A wall-clock time-out is not a kill.
+"""
+
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+WORK = REPO / "build" / "mutants"
+TIMEOUT_S = 900
+
+
+def load():
+    lines = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+
+
+def apply(row):
+    root = WORK / row["id"]
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(REPO / "rtl", root / "rtl")
+    target = root / row["file"]
+    text = target.read_text().splitlines()
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        # The line moved: take the single line that still holds the old text.
+        matches = [index for index, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+    indent = text[number][: len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"]
+    target.write_text("\n".join(text) + "\n")
+    return root
+
+
+def builds(root):
+    result = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "gmd_top",
+         "-f", "rtl/gmd_large.f"], cwd=root, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def run(row):
+    root = apply(row)
+    if root is None:
+        return row, "line gone"
+    if not builds(root):
+        return row, "does not build"
+    if not row["test"]:
+        return row, "no test named"
+    env = dict(os.environ, GMD_RTL_ROOT=str(root), GMD_BUILD_TAG=f"mutants/{row['id']}/sim")
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+                                 row["test"]], cwd=REPO, env=env, capture_output=True, text=True,
+                                timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return row, "survived (time-out)"
+    (root / "pytest.log").write_text(result.stdout + result.stderr)
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    args = sys.argv[1:]
+    rows = load()
+    if "--all" in args:
+        chosen = rows
+    elif args:
+        chosen = [row for row in rows if row["id"] in args]
+    else:
+        chosen = [row for row in rows if row["ci"] == "yes"]
+    if not chosen:
+        print("mutants: no row selected")
+        return 1
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(run, chosen))
+    bad = 0
+    for row, outcome in outcomes:
+        print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome}")
+        waived = row.get("waiver", "")
+        if outcome != "killed" and not waived:
+            bad += 1
+    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
+    print(f"mutants: {killed} of {len(outcomes)} killed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
