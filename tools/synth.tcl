@@ -1,5 +1,6 @@
-# Synthesis of one top at the ASAP7 slow corner: gatesyn tools/synth.tcl TOP FILELIST OUTDIR [NAME=VALUE ..]
-lassign $argv top file_list out_dir
+# Synthesis of one top at the ASAP7 slow corner: gatesyn tools/synth.tcl TOP OUTDIR BUILD [NAME=VALUE ..]
+lassign $argv top out_dir build
+set file_list rtl/gmd_$build.f
 set overrides [lrange $argv 3 end]
 file mkdir $out_dir
 
@@ -9,6 +10,8 @@ foreach group {AO INVBUF OA SIMPLE} {
   read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+# Macros come last because the first library read sets the time unit (ps here, ns in theirs).
+read_liberty {*}[lsort [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib]]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # SOURCES
@@ -23,6 +26,9 @@ proc read_list {path files_var params_var} {
       lappend params [string range $line 2 end]
     } elseif {[string match "-f *" $line]} {
       read_list [string trim [string range $line 3 end]] files params
+    } elseif {[string match "rtl/lib/macros/*" $line]} {
+      # Simulation models of the macros; synthesis links the Liberty cells instead.
+      continue
     } else {
       lappend files $line
     }
@@ -32,7 +38,22 @@ proc read_list {path files_var params_var} {
 set files {}
 set params {}
 read_list $file_list files params
-set params [concat $params $overrides]
+
+# A unit top takes only the build parameters that it declares.
+set top_text ""
+foreach file $files {
+  if {[file rootname [file tail $file]] eq $top} {
+    set handle [open $file]
+    set top_text [read $handle]
+    close $handle
+  }
+}
+set declared {}
+foreach param $params {
+  set name [lindex [split $param =] 0]
+  if {[regexp "\\mparameter(\\s+\\w+)*?\\s+$name\\M" $top_text]} { lappend declared $param }
+}
+set params [concat $declared $overrides]
 set options {}
 foreach param $params { lappend options -parameter $param }
 set_design_rules -same_polarity
@@ -45,7 +66,13 @@ read_sdc syn/gmd.sdc
 if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS) }
 synthesize -effort medium -goal speed
 write_verilog $out_dir/$top.v
+
+# REPORTS
+report_results
 report_worst_slack -max
 report_worst_slack -min
-report_checks -path_count 3 -format full
+report_checks -path_count 5 -format full
+report_checks -group_path_count 10 -format end
 report_design_area
+report_memories
+report_cell_usage -flat

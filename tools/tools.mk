@@ -5,6 +5,7 @@ ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f
 # make synth-unit UNIT=gmd_gram_array [PARAMS="NUM_RX=8 NUM_STREAMS=8"]
 UNIT ?= $(TOP)
 PARAMS ?=
-SYNTH_UNIT_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(UNIT) rtl/gmd_large.f build/synth/$(UNIT) $(PARAMS)
+SYNTH_UNIT_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(UNIT) build/synth/$(UNIT) large $(PARAMS)
 
-SYNTH_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(TOP) rtl/gmd_large.f build/synth/$(TOP)
+# The Makefile appends the build name (large or small).
+SYNTH_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(TOP) build/synth/$(TOP)
