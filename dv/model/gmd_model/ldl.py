@@ -141,8 +141,7 @@ def invert_one(a, exp, lam, pad, ill_shift):
     merged = 0
     for value in z.values():
         merged |= mag(value[0]) | mag(value[1])
-    if all(value == (0, 0) for value in z.values()):
-        return {key: (0, 0) for key in z}, EXP_MIN, ill
+    assert merged > 0, "z_kk of the largest pivot reciprocal is never below 2^(ZT - 1)"
     length = bitlen(merged)
     shift = length - RSP_FRAC
     weight = zeta + RSP_FRAC - exp
