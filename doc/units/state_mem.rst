@@ -7,8 +7,7 @@ Job control owns the bank states and tells the memory which bank to squash.
 
 Each bank is ``WORD_W`` bits wide (``state_word_w(NUM_RX)``, 1,280 in the large build and 1,024 in the small one) and 2 ``MAX_SUBCARRIERS`` words deep.
 Word ``word`` of subcarrier ``sc`` sits at address 2 sc + word.
-A bank is built from 256-bit column slices, each a one-port ``gmd_ram_1p``, so the large build has five slices per bank and the small one four.
-All slices of a bank share the address and enables.
+Each bank is one ``gmd_ram_1p``, which tiles it onto the platform's one-port macros.
 
 Ports
 -----

@@ -19,8 +19,6 @@ module gmd_state_mem
   localparam int unsigned WORD_W = state_word_w(NUM_RX);
   localparam int unsigned DEPTH = STATE_WORDS * MAX_SUBCARRIERS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned SLICE_W = 256;
-  localparam int unsigned SLICES = WORD_W / SLICE_W;
 
   logic              wr_drop;
   logic              wr_valid;  // write register, not dropped
@@ -96,6 +94,7 @@ module gmd_state_mem
   end
 
   // BANKS
+  // The wrapper tiles each bank onto the platform's one-port macros.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic              write;
     logic              read;
@@ -105,19 +104,17 @@ module gmd_state_mem
     assign read  = rd_valid && (rd_bank == 1'(b));
     assign addr  = write ? wr_addr : rd_addr;
 
-    for (genvar s = 0; s < SLICES; s++) begin : g_slice
-      gmd_ram_1p #(
-          .WIDTH(SLICE_W),
-          .DEPTH(DEPTH)
-      ) u_ram (
-          .clk  (clk),
-          .en   (write || read),
-          .we   (write),
-          .addr (addr),
-          .wdata(wr_data[s*SLICE_W+:SLICE_W]),
-          .rdata(bank_rdata[b][s*SLICE_W+:SLICE_W])
-      );
-    end
+    gmd_ram_1p #(
+        .WIDTH(WORD_W),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk  (clk),
+        .en   (write || read),
+        .we   (write),
+        .addr (addr),
+        .wdata(wr_data),
+        .rdata(bank_rdata[b])
+    );
   end
 
   // READ RESPONSE

@@ -11,7 +11,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common.runner import run
+from common.runner import rtl_files, run
 from unit.llr_assembler.tags import DESC_FIELDS, MAX_SYM_BITS, TAG_FIELDS, pack_fields, pad_qam
 
 from gmd_model import record  # noqa: E402  (path set up by tags)
@@ -586,7 +586,10 @@ async def reset_in_traffic(dut):
     assert env.drained == packet.vectors
 
 
-SOURCES = [
+# RAM wrappers and the behavioural models of the macros they tile onto
+LIBRARY = [path for path in rtl_files() if path.parent.name in ("lib", "macros")]
+
+SOURCES = LIBRARY + [
     "rtl/gmd_pkg.sv",
     "rtl/if/gmd_state_wr_if.sv",
     "rtl/if/gmd_bank_if.sv",
@@ -596,8 +599,6 @@ SOURCES = [
     "rtl/if/gmd_llr_if.sv",
     "rtl/if/gmd_credit_if.sv",
     "rtl/if/gmd_cmpl_if.sv",
-    "rtl/lib/gmd_ram_1p.sv",
-    "rtl/lib/gmd_ram_1r1w.sv",
     "rtl/units/gmd_state_mem.sv",
     "rtl/units/gmd_det_seq.sv",
     "rtl/units/gmd_llr_assembler.sv",

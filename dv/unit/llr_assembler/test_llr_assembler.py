@@ -9,7 +9,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from common.runner import run
+from common.runner import rtl_files, run
 from unit.llr_assembler.tags import MAX_SYM_BITS, expected_beats, half_word, random_llrs, random_qam, tag_word
 
 from gmd_model import record  # noqa: E402  (path set up by tags)
@@ -270,12 +270,14 @@ async def latencies(dut):
         assert not harness.expected
 
 
-SOURCES = [
+# RAM wrappers and the behavioural models of the macros they tile onto
+LIBRARY = [path for path in rtl_files() if path.parent.name in ("lib", "macros")]
+
+SOURCES = LIBRARY + [
     "rtl/gmd_pkg.sv",
     "rtl/if/gmd_llr_if.sv",
     "rtl/if/gmd_credit_if.sv",
     "rtl/if/gmd_cmpl_if.sv",
-    "rtl/lib/gmd_ram_1r1w.sv",
     "rtl/units/gmd_llr_assembler.sv",
     "dv/checkers/gmd_llr_assembler_chk.sv",
     "dv/unit/llr_assembler/gmd_llr_assembler_tb.sv",

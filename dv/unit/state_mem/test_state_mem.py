@@ -9,7 +9,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from common.runner import run
+from common.runner import rtl_files, run
 
 MAX_SC = 16
 RD_LAT = 3
@@ -218,12 +218,14 @@ async def first_cycle_after_reset(dut):
     assert int(dut.rd_rsp_data.value) == 0x5A5A
 
 
-SOURCES = [
+# RAM wrappers and the behavioural models of the macros they tile onto
+LIBRARY = [path for path in rtl_files() if path.parent.name in ("lib", "macros")]
+
+SOURCES = LIBRARY + [
     "rtl/gmd_pkg.sv",
     "rtl/if/gmd_state_wr_if.sv",
     "rtl/if/gmd_bank_if.sv",
     "rtl/if/gmd_state_rd_if.sv",
-    "rtl/lib/gmd_ram_1p.sv",
     "rtl/units/gmd_state_mem.sv",
     "dv/checkers/gmd_state_mem_chk.sv",
     "dv/unit/state_mem/gmd_state_mem_tb.sv",
