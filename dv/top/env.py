@@ -253,13 +253,24 @@ class TopEnv:
         self.send_beats(self.vec, *packet.vec_stream(vec_fault))
         self.scoreboard.expect(packet.records)
 
-    async def wait_records(self, timeout_cycles):
-        """Wait until every expected record has arrived, or fail after timeout_cycles."""
+    async def wait_records(self, timeout_cycles, stall_cycles=10000):
+        """Wait until every expected record has arrived.
+
+        Fails after timeout_cycles, or earlier when no beat moves on any stream for
+        stall_cycles.
+        """
         start = self.cycle
+        progress = None
+        last_move = self.cycle
         while self.scoreboard.pending:
-            if self.cycle - start > timeout_cycles:
+            now = (self.scoreboard.received, self.vectors_taken, self.chan_taken)
+            if now != progress:
+                progress, last_move = now, self.cycle
+            waited = self.cycle - start
+            if waited > timeout_cycles or self.cycle - last_move > stall_cycles:
+                reason = "timeout" if waited > timeout_cycles else "stall"
                 raise AssertionError(
-                    f"timeout after {timeout_cycles} cycles: {self.scoreboard.summary()}, "
+                    f"{reason} after {waited} cycles: {self.scoreboard.summary()}, "
                     f"{self.vectors_taken} vectors taken, {self.chan_taken} channel beats taken")
             await ClockCycles(self.dut.clk, 64)
 
