@@ -45,6 +45,11 @@ def rtl_files(list_file="rtl/gmd.f"):
     return files
 
 
+def lib_files():
+    """RAM wrappers, their macro tiling and the macro models, in file-list order."""
+    return [path for path in rtl_files() if "/rtl/lib/" in path.as_posix()]
+
+
 def checker_files():
     """Every bound checker module; the top-level simulation binds all of them."""
     return sorted((REPO / "dv" / "checkers").glob("*.sv"))

@@ -8,7 +8,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common.runner import run
+from common.runner import lib_files, run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
@@ -21,7 +21,7 @@ SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/if/gmd_pre_ctrl_if.sv",
     "rtl/if/gmd_row_if.sv",
-    "rtl/lib/gmd_ram_1r1w.sv",
+    *lib_files(),
     "rtl/units/gmd_rsqrt_seed.sv",
     "rtl/units/gmd_rsqrt.sv",
     "rtl/units/gmd_chan_whiten.sv",
