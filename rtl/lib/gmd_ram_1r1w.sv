@@ -79,10 +79,10 @@ module gmd_ram_1r1w #(
     localparam int unsigned WORD_W = COLUMNS * MACRO_W;
 
     // WRITE STAGING
-    // Writes reach the macros one cycle late and reads of the staged word take it from here.
-    // A read then never meets a write of its own word in a macro, where the result is undefined,
-    // and a read in the cycle of a write still returns the old word. The staging flag needs no
-    // reset because a stray first write can only hit a word that was never written.
+    // Writes reach the macros one cycle late and reads of the staged word take it from here, so
+    // a read in the cycle of a write still returns the old word. The macro may then read the word
+    // it is writing, and its undefined output is not shown. The staging flag needs no reset
+    // because a stray first write can only hit a word that was never written.
     logic staged;
     logic [ADDR_W-1:0] staged_addr;
     logic [WIDTH-1:0] staged_data;
@@ -118,7 +118,7 @@ module gmd_ram_1r1w #(
               .we   (staged && write_row == ROW_W'(r)),
               .waddr(MACRO_AW'(staged_addr)),
               .wdata(padded_wdata[c*MACRO_W+:MACRO_W]),
-              .re   (re && !staged_hit && read_row == ROW_W'(r)),
+              .re   (re && read_row == ROW_W'(r)),
               .raddr(MACRO_AW'(raddr)),
               .rdata(row_rdata[r][c*MACRO_W+:MACRO_W])
           );
@@ -129,16 +129,17 @@ module gmd_ram_1r1w #(
     end
 
     // READ DATA
-    // The macro output is defined only in the cycle after a macro read. The wrapper shows its
-    // own copy otherwise, loaded with the staged word on a hit or with the last macro word when
-    // no read follows.
+    // The macro output is shown only after a read that missed the staged word. Otherwise the
+    // wrapper shows its own copy, which every read loads with the staged word and a cycle
+    // without a read loads with the last macro word. The address compare then drives a single
+    // flop rather than the macro enables and the copy.
     logic from_macro;
     logic [WIDTH-1:0] held;
 
     always_ff @(posedge clk) begin
       from_macro <= re && !staged_hit;
-      if (re && staged_hit) held <= staged_data;
-      else if (!re && from_macro) held <= macro_rdata[WIDTH-1:0];
+      if (re) held <= staged_data;
+      else if (from_macro) held <= macro_rdata[WIDTH-1:0];
     end
 
     if (ROWS > 1) begin : g_rows
