@@ -68,7 +68,10 @@ synthesize -effort medium -goal speed
 write_verilog $out_dir/$top.v
 
 # REPORTS
+# report_checks times ideal clocks, fan-out wires and no layout buffers, so it can show a miss
+# where the layout estimate of FLOW-040 and report_estimate meet the clock.
 report_results
+report_estimate -path_count 3
 report_worst_slack -max
 report_worst_slack -min
 report_checks -path_count 5 -format full
