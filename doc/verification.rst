@@ -1,0 +1,82 @@
+Verification
+============
+
+We verify the block against one transaction-level reference model written from this specification by engineers who did not read the RTL.
+The model has a bit-true mode, which gives the exact stored state and LLR records, and a float64 mode, which is the theory the accuracy targets are measured against.
+Where the model and the RTL disagree, the specification decides which one is fixed.
+
+Levels
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - where
+     - what it checks
+   * - model self-tests
+     - ``dv/model/test_*.py``
+     - constellations and bit order, per-axis max-log against brute force, block floating point, P times its bit-true inverse within the stated residual, float64 MMSE against a direct solve, packet-level rules
+   * - word-length study
+     - ``dv/model/test_wordlength.py``
+     - the bit-true model against float64 on the SINR and LLR targets, see the numerics study
+   * - unit tests
+     - ``dv/unit/<unit>/``
+     - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
+   * - top-level tests
+     - ``dv/top/test_top.py``
+     - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
+   * - bound checkers
+     - ``dv/checkers/``
+     - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation
+   * - mutants
+     - ``dv/mutants/``
+     - 30 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row
+
+Every simulation starts its flops from random values (``--x-initial unique``) and checks assertions.
+Channels, symbols and noise come from generators seeded by readable names, so every run is repeatable.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``back_to_back``
+     - packets back to back with random gaps on both inputs and random backpressure
+     - records bit-exact, one per vector, banks overlap
+   * - ``throughput``
+     - 5-symbol 1,024-subcarrier packets back to back, output never stalled
+     - one vector per 2 cycles at 8 streams, no output gap across packets, one subcarrier per 8 cycles in preprocessing
+   * - ``accuracy``
+     - i.i.d. and rho 0.7 channels, 10 to 35 dB, 2,000 vectors per point
+     - SINR of the RTL's unbiased estimates within 0.3 dB of float64 MMSE, LLR sign agreement of at least 99.9 % on bits with float LLR magnitude above 2
+   * - ``streams_and_constellations``
+     - 1 to 8 streams, QPSK and 1024-QAM in one packet
+     - records bit-exact
+   * - ``corner_channels``
+     - rank-deficient H with sigma^2 near zero, one antenna at full scale, subcarriers at 1, 0.2 and 0.01 of full scale, 5 to 7 streams at 35 dB
+     - records bit-exact, flags in records and completions
+   * - ``descriptor_errors``, ``queue_overflow``, ``completion_backlog``
+     - every illegal field, duplicate IDs, a full queue, 12 packets with completions unread
+     - status bits, nothing claimed, outcomes read back in order
+   * - ``framing``
+     - missing, early and late ``tlast`` on both streams
+     - framing status with the packet ID, the next packet bit-exact
+   * - ``abort_*``, ``drain_then_other_size``
+     - ABORT.DET after the last vector under held backpressure and mid-packet, ABORT.PRE mid-packet while the other bank drains, a stale ID, a drain followed by a packet of another size
+     - erasure records by the aborted packet's own counts, the next packet untouched, missed aborts change nothing
+   * - ``reset_mid_traffic``
+     - reset asserted in traffic
+     - every port offers and accepts a transfer in the first cycle after reset
+
+Not yet run
+-----------
+
+* Line and branch coverage is not measured in CI yet. The runner collects it with ``GMD_COVERAGE=1``.
+* No formal proof has been written. Record order and bank exclusivity are asserted in simulation only.
+* The DRSD path is not built, so its tests do not exist.
+* No test runs on a synthesized netlist.
