@@ -2,6 +2,8 @@ import re
 from dataclasses import dataclass, field
 from pathlib import Path
 
+from cocotb.triggers import Lock
+
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "doc" / "gmd_regs.h"
 PREFIX = "GMD_"
@@ -184,21 +186,28 @@ def load(path=HEADER):
 
 
 class Registers:
-    """Register and field access over an APB master."""
+    """Register and field access over an APB master, one transfer at a time.
+
+    The lock matters because the APB master hands a read result to whichever waiting reader
+    looks first, so two coroutines reading at once can lose a result and spin forever.
+    """
 
     def __init__(self, apb, regmap):
         self.apb = apb
         self.map = regmap
+        self.lock = Lock()
 
     def address(self, register):
         return self.map.reg(register).address
 
     async def write(self, register, value=None, **fields):
         word = self.map.pack(register, **fields) if value is None else int(value)
-        await self.apb.write(self.address(register), word)
+        async with self.lock:
+            await self.apb.write(self.address(register), word)
 
     async def read(self, register):
-        data = await self.apb.read(self.address(register))
+        async with self.lock:
+            data = await self.apb.read(self.address(register))
         return int.from_bytes(data, "little") if isinstance(data, (bytes, bytearray)) else int(data)
 
     async def fields(self, register):
