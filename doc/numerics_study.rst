@@ -154,9 +154,9 @@ The same test file asserts the same targets on them.
 Inverse residual
 ----------------
 
-The LDL^H core must return an inverse with max |A A^-1 - I| below 2^-16 times the condition number of A, and below 1e-3 on the study's 4x4 blocks.
+The LDL^H core must return an inverse with max |A A^-1 - I| below 2^-16 times the condition number of A, and below 1e-3 on the study's 4x4 blocks. The core's own note states a tighter bound, 2^-20 times the condition number, which its unit test checks.
 We rebuild both core requests (A and the Schur complement E) and their responses in float64 for the 250 subcarriers of every study point.
-For the whole 8x8 inverse P^-1 = [F, -Y^H; -Y, E^-1] no bound is specified, and the test holds it to the same 2^-16 times cond(P).
+The whole 8x8 inverse P^-1 = [F, -Y^H; -Y, E^-1], rebuilt from the bit-true blocks, must keep max |P P^-1 - I| below 2^-16 times cond(P).
 
 .. list-table::
    :header-rows: 1

@@ -73,6 +73,13 @@ Top-level tests
      - reset asserted in traffic
      - every port offers and accepts a transfer in the first cycle after reset
 
+Accuracy measurement
+--------------------
+
+The SINR of a stream is E|x|^2 / E|x_hat - x|^2 over a point's vectors, with x_hat the unbiased estimate read at ``gmd_top.u_linear_det.est_q``, and it is compared with float64 MMSE on the same quantized H, y and noise variances.
+The LLR target counts the bits whose float64 max-log LLR, in natural-log units, has a magnitude above 2, and an 8-bit LLR agrees when it has the same sign, so a zero LLR counts as a disagreement.
+The packets of the accuracy run use an LLR scale of 1.0 (16 in U4.4).
+
 Not yet run
 -----------
 

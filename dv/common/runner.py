@@ -82,7 +82,8 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
            if os.environ.get("GMD_COVERAGE") else []),
         testcase=testcase,
         results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])},
+        extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(REPO / "dv" / "model"),
+                                                  str(test_dir)])},
     )
     total, failed = get_results(results)
     assert total > 0, f"{name}: no test ran"
