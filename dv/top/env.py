@@ -274,9 +274,6 @@ class TopEnv:
                     f"{self.vectors_taken} vectors taken, {self.chan_taken} channel beats taken")
             await ClockCycles(self.dut.clk, 64)
 
-    async def wait_cycles(self, cycles):
-        await ClockCycles(self.dut.clk, cycles)
-
     def set_output_pause(self, generator):
         self.llr.set_pause_generator(generator)
 

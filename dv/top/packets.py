@@ -123,9 +123,6 @@ class Packet:
         return self.framed(self.vec_beats(), fault)
 
     # EXPECTATIONS
-    def erasures(self):
-        return [record.erased() for record in self.records]
-
     def set_erasable(self):
         for record in self.records:
             record.erasable = True

@@ -18,7 +18,7 @@ OUTCOME_ABORTED = gmd_model.formats.OUTCOME_ABORTED
 BANK_FILLING = 1
 BANK_DRAINING = 3
 
-# Codes that mix every constellation across the streams of one packet
+# Every constellation within one packet
 MIXED_QAM = [5, 1, 3, 4, 2, 5, 3, 1]
 
 
@@ -137,17 +137,17 @@ async def throughput(dut):
     trace = env.trace
     env.trace = None
 
-    # Vector rate over all packets, from the first vector taken to the last
+    # Vector rate
     vec_cycles = [cycle for cycle, vec, _, _, _ in trace if vec]
     vectors = len(vec_cycles)
     vector_interval = (vec_cycles[-1] - vec_cycles[0]) / (vectors - 1)
 
-    # Output: a record ends at least every 2 cycles from the first record to the last
+    # Record spacing at the output
     ends = [cycle for cycle, _, _, llr, last in trace if llr and last]
     gaps = [b - a - 2 for a, b in zip(ends, ends[1:]) if b - a > 2]
     idle = sum(gaps)
 
-    # Preprocessing: row beats of each packet after its noise beat
+    # Preprocessing rate
     chan_cycles = [cycle for cycle, _, chan, _, _ in trace if chan]
     per_sc = []
     position = 0
@@ -282,7 +282,7 @@ async def streams_and_constellations(dut):
     env.set_output_pause(random_gaps(random.Random(114), 0.2))
     packet_list = []
 
-    # QPSK and 1024-QAM side by side, then every stream count
+    # Extreme constellations and stream counts
     extremes = [1 if s % 2 == 0 else 5 for s in range(build.num_streams)]
     packet_list.append(make_packet("qpsk-1024", 80, build, qam=extremes, num_sc=24, num_sym=2,
                                    snr_db=32.0))
@@ -417,7 +417,7 @@ async def descriptor_errors(dut):
             break
         await ClockCycles(dut.clk, 20)
 
-    # Every illegal field
+    # Illegal fields
     for reason, desc in illegal_descriptors(build, legal):
         assert gmd_model.descriptor.descriptor_error(desc, build), f"model accepts {reason}"
         raised = await env.push(desc)
@@ -442,7 +442,7 @@ async def descriptor_errors(dut):
     await env.wait_records(budget([first, second]))
     await expect_completions(env, [normal_completion(first), normal_completion(second)])
 
-    # The ID is free again once its packet has completed
+    # Reuse of a completed ID
     again = make_packet("desc-again", 1, build, qam=2, num_sc=4, num_sym=1)
     await env.submit(again)
     await env.wait_records(budget([again]))
@@ -495,7 +495,7 @@ async def completion_backlog(dut):
     assert env.scoreboard.pending == sum(p.vectors for p in packet_list[depth:]), (
         "a packet started with the completion queue full")
 
-    # Read every outcome in push order, which lets the rest start
+    # Outcomes in push order
     got = []
     for _ in range(400):
         entry = await env.completion()
@@ -762,7 +762,7 @@ async def reset_mid_traffic(dut):
     assert ident == env.map.reg("ID").reset, f"ID read {ident:#x} in the first cycle"
     assert cycles == 1, f"APB read in the first cycle after reset took {cycles} access cycles"
 
-    # Every register is back at its reset value and nothing is outstanding
+    # Reset values
     for name, register in env.map.registers.items():
         if name in ("PUSH", "ABORT", "CMPL_POP", "BUILD"):
             continue
