@@ -640,6 +640,29 @@ async def abort_pre_mid_packet(dut):
 
 
 @cocotb.test()
+async def abort_pre_after_last_beat(dut):
+    env = await start(dut, 26)
+    build = build_of(env)
+    env.set_output_pause(never())
+    late = make_packet("abort-pre-late", 165, build, qam=mixed_qam(build.num_streams),
+                       num_sc=32, num_sym=2)
+    after = make_packet("abort-pre-late-next", 166, build, qam=4, num_sc=16, num_sym=2)
+
+    # Channel input complete, vectors held back
+    env.vec.pause = True
+    await env.submit(late)
+    await hold_after(env, env.chan, "chan_taken", 1 + late.num_sc * late.num_rx)
+    await ClockCycles(dut.clk, 20)
+    assert await env.abort(late.pkt_id, "PRE") == "ABORT_MISS"
+    env.chan.pause = False
+    env.vec.pause = False
+    await env.submit(after)
+    await env.wait_records(budget([late, after]))
+    env.finish(*await completion_problems(env, [normal_completion(late),
+                                                normal_completion(after)]))
+
+
+@cocotb.test()
 async def abort_stale_id(dut):
     env = await start(dut, 23)
     build = build_of(env)
