@@ -224,3 +224,160 @@ The unit sections give each latency, and the block-level figures below are their
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
 At N = 1,024 that is ceil(8,464 / 2,048) = 5 symbols.
+
+Synthesis
+---------
+
+We synthesize for the ASAP7 slow corner (RVT cells) against the 2.78 ns clock of ``syn/gmd.sdc``, which also sets 700 ps input and output delays and 50 ps of clock uncertainty.
+The synthesis script, its make include and the tool versions are in ``tools/``.
+``make synth-unit UNIT=<module>`` builds one unit with the large build's parameters, and ``make synth`` builds ``gmd_top``.
+
+RAM macros
+~~~~~~~~~~
+
+An array of up to 4,096 bits stays in flops.
+A larger one is tiled onto the platform's macros: one-port ``fakeram7_*`` macros for ``gmd_ram_1p`` and ``fakeregfile_*`` register files, with one read and one write port, for ``gmd_ram_1r1w``.
+The wrapper picks the macro at elaboration from ``WIDTH`` and ``DEPTH``.
+It takes the candidate whose tiles cover the array in the least area, counting the platform's 10 um placement halo on every side, because many small macros cost more floorplan than a few large ones of the same bit count.
+Tiles form columns across the word and rows across the addresses, and the upper address bits select the row.
+The top bits of the last column are written as zero, and the register file write mask is tied high.
+``gmd_ram_1p_macro`` and ``gmd_ram_1r1w_macro`` hold the instance of each candidate.
+
+The wrappers keep the timing of the flop arrays, with read data registered one cycle after the request.
+The macro libraries do not say what the read port shows after a write, after an idle cycle or on a read of the word being written, so we treat all three as undefined and cover them in the wrapper:
+
+- ``gmd_ram_1p`` keeps a copy of the last word read and shows it after a write or an idle cycle, so a write leaves ``rdata`` unchanged.
+- ``gmd_ram_1r1w`` holds every write in a staging register for one cycle before it reaches the macro. A read of the staged address is answered from that register and does not enable the macro. No macro then reads the word it is writing, and a read in the cycle of a write to the same address still returns the old word. After a cycle without ``re`` the wrapper shows a held copy of the last word.
+
+The held copy costs ``WIDTH`` flops per wrapper, and the staging register ``WIDTH`` plus the address bits.
+
+The behavioural models in ``rtl/lib/macros/`` take the macro names and pins from the platform's LEF and Liberty files.
+They return unknown data in the three undefined cases, so a simulation that depends on one of them fails.
+They are listed in ``rtl/gmd.f`` ahead of the wrappers, and synthesis leaves them out to link the Liberty cells instead.
+The large build maps its arrays as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - mapping
+   * - ingest row buffer (``u_rows``)
+     - 16 x 529
+     - 12 ``fakeregfile_32x46``
+   * - inverter H delay line (``u_hline``)
+     - 128 x 1,024
+     - 16 ``fakeregfile_128x64``
+   * - inverter block delays ``u_bd_delay``, ``u_a_inv_delay``, ``u_x_delay``
+     - 8 x 1,264, 16 x 488, 16 x 776
+     - 28, 11 and 17 ``fakeregfile_32x46``
+   * - inverter block delays ``u_e_inv_delay``, ``u_y_delay``
+     - 8 x 488, 4 x 776
+     - flops
+   * - state memory, 5 slices in each of 2 banks
+     - 2,048 x 256 per slice
+     - 8 ``fakeram7_256x256`` per slice
+   * - LLR output buffer (``u_buffer``)
+     - 64 x 395
+     - 7 ``fakeregfile_64x64``
+
+That makes 80 one-port macros and 91 register files.
+
+Results
+~~~~~~~
+
+Each figure below comes from the make target in the first column (``make synth-unit UNIT=<module>`` for a unit).
+Synthesis reports two timings.
+The first takes the clock as ideal and wires by fan-out, and leaves out the buffers that layout adds on wide nets.
+The second is an estimate of the layout with wires, clock tree and port buffers, and it is the one to hold against 2.78 ns.
+Areas include the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - worst slack, ideal clock (ps)
+     - estimated period (ps)
+     - cells
+     - registers
+     - macros
+     - area (um2)
+   * - ``gmd_job_ctrl``
+     - 995.8
+     - 941
+     - 9,102
+     - 2,118
+     - 0
+     - 1,286.7
+   * - ``gmd_chan_ingest``
+     - 746.6
+     - 1,092
+     - 47,998
+     - 5,879
+     - 12
+     - 7,486.6
+   * - ``gmd_gram_array``
+     - 924.9
+     - 980
+     - 145,853
+     - 11,285
+     - 0
+     - 18,666.8
+   * - ``gmd_inverter``
+     - -379.6
+     - 1,336
+     - 1,837,539
+     - 171,770
+     - 72
+     - 258,887.9
+   * - ``gmd_state_mem``
+     - 435.1
+     - 514
+     - 36,276
+     - 5,162
+     - 80
+     - 224,872.6
+   * - ``gmd_det_seq``
+     - 1,219.3
+     - 557
+     - 5,701
+     - 1,472
+     - 0
+     - 735.2
+   * - ``gmd_linear_det``
+     - 1,453.9
+     - 1,027
+     - 142,343
+     - 9,927
+     - 0
+     - 18,679.0
+   * - ``gmd_demapper``
+     - -221.1
+     - 2,763
+     - 76,914
+     - 7,314
+     - 0
+     - 10,720.0
+   * - ``gmd_llr_assembler``
+     - 1,304.4
+     - 618
+     - 17,336
+     - 4,102
+     - 7
+     - 4,156.6
+   * - ``make synth`` (``gmd_top``)
+     - -815.7
+     - 1,363
+     - 2,242,457
+     - 218,495
+     - 171
+     - 539,231.7
+
+Every unit and the top meet the clock by the estimate, and the latest estimated path of the top is a product in the inverter's block multiplier.
+The ideal-clock timing misses in three places:
+
+- In ``gmd_top`` the state memory address (``wr_bank`` selecting between the write and read address) drives the address pins of the 40 macros of a bank through single x1 gates, which that timing leaves unbuffered.
+- In ``gmd_inverter`` bit 0 of the write pointer of ``u_bd_delay`` (an x1 flop with 34 loads) feeds the read address of 28 register files and the staged-word compare, again without buffers.
+- In ``gmd_demapper`` a path from a stream metric register to a product register is 221 ps late, because synthesis traded the spare time for area. Its estimate meets with 17 ps to spare.
+
+The macros take 231,763 um2 of the top's area, 220,151 um2 of it in the state memory.
