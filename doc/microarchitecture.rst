@@ -274,9 +274,9 @@ The large build maps its arrays as follows.
    * - inverter block delays ``u_e_inv_delay``, ``u_y_delay``
      - 8 x 488, 4 x 776
      - flops
-   * - state memory, 5 slices in each of 2 banks
-     - 2,048 x 256 per slice
-     - 8 ``fakeram7_256x256`` per slice
+   * - state memory, one array per bank
+     - 2,048 x 1,280
+     - 40 ``fakeram7_256x256`` per bank, 5 columns by 8 rows
    * - LLR output buffer (``u_buffer``)
      - 64 x 395
      - 7 ``fakeregfile_64x64``
