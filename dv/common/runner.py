@@ -82,8 +82,9 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
            if os.environ.get("GMD_COVERAGE") else []),
         testcase=testcase,
         results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(REPO / "dv" / "model"),
-                                                  str(test_dir)])},
+        # The test's own folder comes first, because dv/model holds test modules of the same names.
+        extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(REPO / "dv"),
+                                                  str(REPO / "dv" / "model")])},
     )
     total, failed = get_results(results)
     assert total > 0, f"{name}: no test ran"

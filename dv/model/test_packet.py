@@ -141,3 +141,26 @@ def test_one_antenna_far_above_the_others():
     fixed = (est[..., :4, 0] + 1j * est[..., :4, 1]) / 2.0**14
     loss = 10 * np.log10(theory.error_sinr(exact, link.x) / theory.error_sinr(fixed, link.x))
     assert np.all(np.abs(loss) <= 0.3)
+
+
+def test_duplicated_columns_report_no_false_confidence():
+    """Two 16-QAM streams with identical unit-energy columns, sigma^2 = 1e-6 and a 1e-4 floor: the
+    streams interfere at equal power, so the stored SINR must stay near 0 dB rather than 20 dB."""
+    from gmd_model.formats import ufloat_unpack, ufloat_value
+
+    amplitude = round(2 ** 15 / np.sqrt(2))  # unit column energy over two antennas
+    h = np.zeros((1, 2, 2, 2), dtype=np.int64)
+    h[..., 0] = amplitude
+    noise = np.full(2, round(1e-6 * 2 ** 32), dtype=np.int64)
+    floor = round(1e-4 * 2 ** 30)
+    desc = Descriptor(pkt_id=0x13, num_streams=2, num_rx=2, qam=[2, 2], num_sc=1, num_sym=1,
+                      llr_scale=16)
+    pre = preprocess(desc, noise, h, PROOF, floor=floor)
+    assert pre.ingest["e"][0] == 0
+    assert int(pre.ingest["lambda"][0]) == floor
+
+    entry = state.unpack_words(pre.words[0], PROOF.num_rx, PROOF.num_streams)
+    for stream in entry.streams[:2]:
+        sinr = float(ufloat_value(*ufloat_unpack(stream.sinr)))
+        assert 0.5 < sinr < 2.0, f"stored SINR {10 * np.log10(sinr):.1f} dB for an unresolvable stream"
+    assert pre.ill[0] == 1

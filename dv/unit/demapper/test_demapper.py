@@ -9,6 +9,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -202,7 +203,7 @@ class Bench:
 
 
 # TESTS
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def full_rate_mixed(dut):
     """Back-to-back vectors, a random constellation per stream, every value style."""
     rng = random.Random(21)
@@ -215,7 +216,7 @@ async def full_rate_mixed(dut):
     assert all(bench.seen[kind] > 0 for kind in ("saturated", "zero", "inner")), bench.seen
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def every_constellation(dut):
     """Each constellation on every stream, all streams used, values at and beyond the grid."""
     rng = random.Random(22)
@@ -232,7 +233,7 @@ async def every_constellation(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def decision_boundaries(dut):
     """Grid values exactly on every level and boundary give the same LLR from either side."""
     rng = random.Random(23)
@@ -253,7 +254,7 @@ async def decision_boundaries(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def saturation_and_scale(dut):
     """Huge and tiny scale products, zero SINR, zero LLR scale and stream counts 1 to S."""
     rng = random.Random(24)
@@ -270,7 +271,7 @@ async def saturation_and_scale(dut):
     assert bench.seen["saturated"] > 0 and bench.seen["inner"] > 0, bench.seen
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def erasure_and_silent_streams(dut):
     """Erasure vectors and unknown codes give all-zero lanes."""
     rng = random.Random(25)
@@ -300,7 +301,7 @@ def float_llrs(est, sinr_word, code, scale):
     return out
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def float_agreement(dut):
     """RTL LLRs of noisy symbols at 5 to 35 dB against float64 max-log on the same estimates."""
     rng = np.random.default_rng(27)
@@ -347,7 +348,7 @@ async def float_agreement(dut):
     assert worst <= 1.0, f"largest error {worst:.3f} against float64"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_under_traffic(dut):
     """Reset with halves in flight drops them, and traffic right after reset is exact."""
     rng = random.Random(26)

@@ -11,6 +11,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from common.watchdog import WATCHDOG
 from common.runner import rtl_files, run
 from unit.llr_assembler.tags import DESC_FIELDS, MAX_SYM_BITS, TAG_FIELDS, pack_fields, pad_qam
 
@@ -429,7 +430,7 @@ async def run_until_idle(env, limit):
     assert env.idle(), f"not idle after {limit} cycles: {len(env.beats)} beats outstanding"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def packets_in_order(dut):
     """Random packets, constellations and stream counts under random and held backpressure."""
     env = await start(dut, random.Random(1))
@@ -441,7 +442,7 @@ async def packets_in_order(dut):
     assert env.entered_path[0] == len(env.takes) and env.drained == 0
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def drains_and_framing(dut):
     """Packets squashed while filling become drains, and a wrong tlast only raises frame_err."""
     env = await start(dut, random.Random(2))
@@ -459,7 +460,7 @@ async def drains_and_framing(dut):
     assert env.frame_errs >= 1
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_det_hits_and_misses(dut):
     """ABORT.DET in mid-packet, on the last vector, on another ID and on a drain."""
     rng = random.Random(3)
@@ -508,7 +509,7 @@ async def abort_det_hits_and_misses(dut):
     assert env.misses == 4, env.misses
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def same_cycle_abort_on_last_vector(dut):
     """An abort in the cycle the last vector is taken misses, and the vector is detected."""
     env = await start(dut, random.Random(4), latency=6, valid_rate=1.0)
@@ -531,7 +532,7 @@ async def same_cycle_abort_on_last_vector(dut):
     assert env.drained == 0
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def full_rate_never_stalls(dut):
     """Back-to-back 5-symbol packets, every stream 1024-QAM, tready high: one take every two
     cycles and no gap on the output, at the largest datapath latency the specification allows."""
@@ -550,7 +551,7 @@ async def full_rate_never_stalls(dut):
     assert cycles[-1] - cycles[0] == 2 * (len(takes) - 1) + beats - 1, "output stalled"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     """Reset in mid-packet, then a vector offered in the first cycle after reset."""
     env = await start(dut, random.Random(6))

@@ -8,12 +8,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 DEPTH = 8
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_traffic(dut):
     rng = random.Random(11)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())

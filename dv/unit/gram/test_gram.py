@@ -8,6 +8,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -159,7 +160,7 @@ class Bench:
         assert not self.expected
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_subcarriers(dut):
     """Back-to-back and spaced subcarriers with every kind of row, bit for bit."""
     rng = random.Random(21)
@@ -176,7 +177,7 @@ async def random_subcarriers(dut):
     assert bench.checked == count
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def full_scale_corners(dut):
     """Every gain at -1.0 and lambda at its cap give the largest diagonal, and one stream pads the rest."""
     rng = random.Random(22)
@@ -198,7 +199,7 @@ async def full_scale_corners(dut):
     assert bench.checked == len(cases)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_mid_subcarrier(dut):
     """A reset between rows drops the partial subcarrier, and the next one is exact."""
     rng = random.Random(23)

@@ -8,6 +8,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from common.watchdog import WATCHDOG
 from common.runner import lib_files, run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -355,7 +356,7 @@ class Bench:
         assert self.done_cycles == expected, f"chan_done at {self.done_cycles}, expected {expected}"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_packets(dut):
     """Random shapes, gaps, scales and noise, every row bit for bit against the model."""
     rng = random.Random(31)
@@ -389,7 +390,7 @@ async def random_packets(dut):
         assert noise_beat + model.noise_ready_latency(rx_total) in bench.noise_ready_rise
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def stream_counts(dut):
     """Every stream count from 1 to the build's and every antenna count, one packet each."""
     rng = random.Random(32)
@@ -409,7 +410,7 @@ async def stream_counts(dut):
     bench.check_done(packets)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def whitening_sweep(dut):
     """Many noise beats with one full-scale subcarrier each, so every whitening factor shows in the rows."""
     rng = random.Random(39)
@@ -428,7 +429,7 @@ async def whitening_sweep(dut):
     bench.check_done(packets)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def sustained_rate(dut):
     """Back-to-back beats give one subcarrier every 8 cycles, and the first row comes 11 cycles after its beats."""
     rng = random.Random(33)
@@ -455,7 +456,7 @@ async def sustained_rate(dut):
         assert rows[-1] - rows[0] == len(rows) - 1, "row beats stalled at full rate"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def single_antenna_burst(dut):
     """One row per subcarrier fills both slots at once, and intake waits for a slot to free."""
     rng = random.Random(38)
@@ -473,7 +474,7 @@ async def single_antenna_burst(dut):
         assert {b - a for a, b in zip(cycles, cycles[1:])} == {SC_PERIOD}
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def tlast_faults(dut):
     """Missing, early, late and noise-beat tlast raise a framing error with the right ID and nothing else."""
     rng = random.Random(34)
@@ -504,7 +505,7 @@ async def tlast_faults(dut):
         assert taken, f"framing error at {cycle} without a beat taken just before"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_mid_packet(dut):
     """An abort drops the rest of its packet by count, and the packets around it are untouched."""
     rng = random.Random(35)
@@ -533,7 +534,7 @@ async def abort_mid_packet(dut):
         assert emitted < victim.num_sc or trial not in (0, 1, 4), f"trial {trial}: abort dropped nothing"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_when_finished(dut):
     """An abort after the packet has been emitted changes nothing."""
     rng = random.Random(36)
@@ -554,7 +555,7 @@ async def abort_when_finished(dut):
     bench.check_done([first, second])
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_mid_packet(dut):
     """Reset in the middle of a packet forgets it, and the next packets come out exact."""
     rng = random.Random(37)

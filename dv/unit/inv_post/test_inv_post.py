@@ -10,6 +10,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -125,7 +126,7 @@ def channel_items(rng, streams, count):
     return items
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def channel_diagonals(dut):
     """diag(P^-1) of i.i.d. and rho 0.7 channels at 10 to 35 dB, one per cycle."""
     streams = int(dut.NUM_STREAMS.value)
@@ -148,7 +149,7 @@ async def channel_diagonals(dut):
     dut._log.info("worst SINR relative error %.3g", worst)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def special_values(dut):
     """Ties, non-positive diagonals, t at or above one, tiny t and extreme exponents."""
     streams = int(dut.NUM_STREAMS.value)

@@ -11,6 +11,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import RTL_ROOT, rtl_files, run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -398,7 +399,7 @@ async def run_packets(bench, packets, gaps_of):
     return subcarriers, gaps
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def accuracy_back_to_back(dut):
     """i.i.d. and correlated channels at 10 to 35 dB and three scales, one subcarrier every 8 cycles."""
     bench = Bench(dut, build_of_dut())
@@ -411,7 +412,7 @@ async def accuracy_back_to_back(dut):
     assert gaps.count(8) > len(gaps) // 2
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def stream_counts(dut):
     """Every stream count of the build with random gaps, padded streams carrying zeros."""
     bench = Bench(dut, build_of_dut())
@@ -426,7 +427,7 @@ async def stream_counts(dut):
     check_all(bench.build, subcarriers, bench.writes, "streams")
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def rank_deficient(dut):
     """Two equal columns with the noise at the floor: flagged, and the state still matches the model."""
     bench = Bench(dut, build_of_dut())
@@ -438,7 +439,7 @@ async def rank_deficient(dut):
     check_all(bench.build, subcarriers, bench.writes, "rank")
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     """Reset with subcarriers in flight: none of them is written, and a packet whose first row
     comes in the first cycle after the reset is exact."""

@@ -78,6 +78,7 @@ class Env:
         self.issue_gap = 3
         self.hold_records = False
         self.hold_chan_done = False
+        self.abort_tail = 3  # cycles from ABORT.PRE to ingest's last discarded channel beat
         self.packets = {}  # pkt_id -> Packet of pushed descriptors
         self.reset_models()
 
@@ -255,7 +256,7 @@ class Env:
             self.pre_aborts.append(ing["pkt_id"])
             self.pre_abort_at[ing["pkt_id"]] = now
             ing["aborted"] = True
-            ing["done_at"] = now + 3
+            ing["done_at"] = now + self.abort_tail
             # A subcarrier already on its way out of ingest still issues after the last beat.
             if ing["next_sc"] < ing["num_sc"]:
                 self.issues.append((now + 7, ing["bank"], ing["pkt_id"], ing["next_sc"]))

@@ -7,6 +7,7 @@ import cocotb
 import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 from unit.job_ctrl.jc_env import BANK_DRAINING, BANK_FILLING, BANK_FREE, BANK_READY, REGS, Env, Packet
 
@@ -77,7 +78,7 @@ def check_completions(env, got, aborted=()):
 
 
 # BUS AND REGISTERS
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def register_map(dut):
     env = await new_env(dut)
     num_rx, num_streams, max_sc = build()
@@ -125,7 +126,7 @@ async def register_map(dut):
     assert await env.apb.read(REGS["ID"] + 2) == REGS["ID_RESET"]
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def access_after_reset(dut):
     env = await new_env(dut)
     await env.write("IRQ_ENABLE", 0x55)
@@ -180,7 +181,7 @@ async def access_after_reset(dut):
 
 
 # DESCRIPTORS
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def illegal_descriptors(dut):
     env = await new_env(dut)
     num_rx, num_streams, max_sc = build()
@@ -222,7 +223,7 @@ async def illegal_descriptors(dut):
     assert (await env.levels())["desc"] == 2
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def duplicate_of_started_packet(dut):
     env = await new_env(dut)
     env.allow_take = False
@@ -242,7 +243,7 @@ async def duplicate_of_started_packet(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def full_queue(dut):
     env = await new_env(dut)
     env.allow_start = False
@@ -276,7 +277,7 @@ async def full_queue(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def twelve_unread_completions(dut):
     env = await new_env(dut)
     packets = [Packet(0x80 + n, num_sc=3 + n % 4, num_sym=1 + n % 3, ill={n % 3}) for n in range(12)]
@@ -300,7 +301,7 @@ async def twelve_unread_completions(dut):
     assert await env.status() & ST_ILL
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def bank_overlap(dut):
     env = await new_env(dut)
     env.allow_take = False
@@ -323,7 +324,7 @@ async def bank_overlap(dut):
     assert env.started[0][2] == REGS["REG_FLOOR_RESET"] and env.started[0][3] == 2
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def floor_and_shift_copied_at_start(dut):
     env = await new_env(dut)
     env.allow_start = False
@@ -341,7 +342,7 @@ async def floor_and_shift_copied_at_start(dut):
 
 
 # ABORTS
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_pre(dut):
     env = await new_env(dut)
     env.issue_gap = 4
@@ -383,7 +384,29 @@ async def abort_pre(dut):
     assert got[0]["erasures"] == 2 * num_sc
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
+async def abort_pre_holds_bank_until_last_beat(dut):
+    env = await new_env(dut)
+    env.issue_gap = 4
+    env.allow_take = False
+    env.abort_tail = 300
+
+    # the packet's channel beats are still being discarded long after its subcarriers retired
+    await env.push(Packet(0x21, num_sc=min(20, build()[2]), num_sym=1))
+    await env.wait_for(lambda: env.ingest is not None and env.ingest["next_sc"] >= 4)
+    await env.abort(0x21, PRE)
+    for _ in range(150):
+        await RisingEdge(dut.clk)
+    levels = await env.levels()
+    assert levels["bank0"] == BANK_FILLING and levels["squash"] == 1, \
+        "bank left filling before the aborted packet's last channel beat"
+    assert env.ingest is not None
+
+    await env.wait_for(lambda: env.bank_log[0][-1] == BANK_FREE, limit=1000)
+    assert env.ingest is None, "bank freed before the last channel beat"
+
+
+@cocotb.test(**WATCHDOG)
 async def abort_pre_against_last_beat(dut):
     env = await new_env(dut)
     env.issue_gap = 4
@@ -403,7 +426,7 @@ async def abort_pre_against_last_beat(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_det(dut):
     env = await new_env(dut)
     env.vector_gap = 3
@@ -455,7 +478,7 @@ async def abort_det(dut):
     assert env.det_forwards == [0x31]
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_det_against_take(dut):
     env = await new_env(dut)
     env.allow_take = False
@@ -473,7 +496,7 @@ async def abort_det_against_take(dut):
     assert got[0]["erasures"] == 6
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def completion_read_against_write(dut):
     env = await new_env(dut)
     env.hold_records = True
@@ -496,7 +519,7 @@ async def completion_read_against_write(dut):
     assert await env.status() == 0
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def push_against_completion(dut):
     env = await new_env(dut)
     env.hold_records = True
@@ -524,7 +547,7 @@ async def push_against_completion(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_det_after_last_vector(dut):
     env = await new_env(dut)
     env.hold_records = True
@@ -538,7 +561,7 @@ async def abort_det_after_last_vector(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def abort_det_against_last_vector(dut):
     env = await new_env(dut)
     env.hold_records = True
@@ -558,7 +581,7 @@ async def abort_det_against_last_vector(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def stale_id_race(dut):
     env = await new_env(dut)
     env.vector_gap = 3
@@ -589,7 +612,7 @@ async def stale_id_race(dut):
 
 
 # STATUS AND INTERRUPT
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def status_clear_against_set(dut):
     env = await new_env(dut)
     env.scheduled[env.cycle + 2] = {"chan_frame_err": 1, "chan_frame_err_id": 0x3C}
@@ -614,7 +637,7 @@ async def status_clear_against_set(dut):
     assert await env.read("FRAME_ID") == 0x7E3D
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def interrupt_mask(dut):
     env = await new_env(dut)
 
@@ -652,7 +675,7 @@ async def interrupt_mask(dut):
 
 
 # RESET
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     env = await new_env(dut)
     env.vector_gap = 3
@@ -682,7 +705,7 @@ async def reset_in_traffic(dut):
     check_completions(env, got)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_traffic(dut):
     rng = random.Random(7)
     env = await new_env(dut)

@@ -9,6 +9,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -174,7 +175,7 @@ def check(bench, residual_check=True):
     return cycles, worst
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def channel_matrices(dut):
     """A and Schur-complement blocks of i.i.d. and rho 0.7 channels at 10 to 35 dB."""
     rng = np.random.default_rng(7)
@@ -192,7 +193,7 @@ async def channel_matrices(dut):
     dut._log.info("%d matrices, worst residual at %.3f of its bound", len(reqs), worst)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def back_to_back(dut):
     """Requests every 4 cycles with the fixed latency checked on every response."""
     rng = np.random.default_rng(8)
@@ -208,7 +209,7 @@ async def back_to_back(dut):
     assert all(b - a == 4 for a, b in zip(cycles, cycles[1:])), "responses not at the request rate"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def near_singular(dut):
     """Duplicated columns and pivots below lambda are clamped and flagged."""
     rng = np.random.default_rng(9)
@@ -249,7 +250,7 @@ async def near_singular(dut):
     assert clamped >= 5, f"only {clamped} clamped matrices compared"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def padded_streams(dut):
     """Identity padding at P's scale is neither clamped nor flagged."""
     rng = np.random.default_rng(10)
@@ -269,7 +270,7 @@ async def padded_streams(dut):
     check(bench, residual_check=False)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_mid_traffic(dut):
     """A reset with requests in flight drops them, and the next request is answered normally."""
     rng = np.random.default_rng(11)
@@ -290,7 +291,7 @@ async def reset_mid_traffic(dut):
     check(bench)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_words(dut):
     """Arbitrary request words, including non-positive pivots and extreme exponents."""
     rnd = random.Random(12)

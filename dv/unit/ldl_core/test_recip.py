@@ -9,6 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -21,7 +22,7 @@ IN_W = 31
 OUT_W = 26
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def every_cycle(dut):
     """A new input every cycle: range ends, seed-interval edges and random mantissas."""
     rnd = random.Random(31)

@@ -9,6 +9,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -177,20 +178,20 @@ async def traffic(dut, seed, count, gap_chance, extreme_chance):
 
 
 # TESTS
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def full_rate(dut):
     """Back-to-back vectors at one per two cycles."""
     await traffic(dut, seed=3, count=400, gap_chance=0.0, extreme_chance=0.1)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def gaps_and_extremes(dut):
     """Idle cycles between vectors, exponents and samples at the ends of their ranges."""
     bench = await traffic(dut, seed=5, count=300, gap_chance=0.4, extreme_chance=0.6)
     assert bench.saturated > 0, "no estimate reached saturation"
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def ill_follows_word_one(dut):
     """The ill bit of word 1 reaches both halves, with word 0's bit at that position set."""
     rng = random.Random(7)
@@ -207,7 +208,7 @@ async def ill_follows_word_one(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_under_traffic(dut):
     """Reset with vectors in flight drops them, and the first vector after reset is exact."""
     rng = random.Random(9)

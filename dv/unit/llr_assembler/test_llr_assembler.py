@@ -9,6 +9,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import rtl_files, run
 from unit.llr_assembler.tags import MAX_SYM_BITS, expected_beats, half_word, random_llrs, random_qam, tag_word
 
@@ -134,7 +135,7 @@ def ready_pattern(rng, cycle):
     return rng.random() < 0.3
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_records_under_backpressure(dut):
     """Mixed constellations, stream counts and erasures with random and long-held backpressure."""
     rng = random.Random(21)
@@ -168,7 +169,7 @@ async def random_records_under_backpressure(dut):
     assert harness.returns == harness.beats_out
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def full_rate_never_stalls(dut):
     """Two beats every two cycles with tready high: once started, tvalid never drops."""
     rng = random.Random(3)
@@ -199,7 +200,7 @@ async def full_rate_never_stalls(dut):
         assert last_valid - first_valid + 1 == vectors * beats
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     """Reset in mid-record empties the unit, and a vector in the first cycle after it comes out."""
     rng = random.Random(9)
@@ -241,7 +242,7 @@ async def reset_in_traffic(dut):
     assert harness.records == records_before + 1
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def latencies(dut):
     """Record events and the first beat come at the stated cycles after half 1."""
     rng = random.Random(12)

@@ -9,6 +9,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from common.watchdog import WATCHDOG
 from common.runner import rtl_files, run
 
 MAX_SC = 16
@@ -153,7 +154,7 @@ def word_width(dut):
     return len(dut.wr_data)
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def random_fill_drain(dut):
     """Random fills, drains and squashes, with a reset in mid-traffic."""
     rng = random.Random(5)
@@ -177,7 +178,7 @@ async def random_fill_drain(dut):
     assert model.dropped > 10, model.dropped
 
 
-@cocotb.test()
+@cocotb.test(**WATCHDOG)
 async def first_cycle_after_reset(dut):
     """A write in the first cycle after reset is retired and can be read back."""
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
