@@ -15,6 +15,7 @@ Garganey-MIMO
    units/linear_det
    units/demapper
    units/llr_assembler
+   units/drsd
    numerics_study
    verification
    design_review
