@@ -160,7 +160,7 @@ Bits above the last field, the rows of unused streams and the rotations r >= N a
 Complex values pack the real part in the low half.
 The stored formats are:
 
-* ``hw``: row k of H_n^H W, entry j = conj([H_n W]_jk), Q1.15 mantissas with the value mantissa x 2^(hw_exp_k - 15). hw_exp_k is 0 or negative and is the largest left shift that keeps every component of the row in range, so the normalization is exact.
+* ``hw``: row k of H_n^H W, entry j = conj([H_n W]_jk), Q1.15 mantissas with the value mantissa x 2^(hw_exp_k - 15). hw_exp_k is minus the largest left shift (0 to 15) that keeps every component of the row in range, so the normalization is exact, and a zero row has hw_exp_k = 0.
 * ``r_diag`` and ``r_off``: unsigned 16-bit mantissas on the diagonal and Q1.15 mantissas off it, all with the value mantissa x 2^(r_exp - 15) and one signed exponent per rotation, the smallest that fits every entry.
 * ``r_inv`` and ``lambda_inv``: ``ufloat_t``.
 * ``perm``: stream of layer i in bits 2i + 1 to 2i.
