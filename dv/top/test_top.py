@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from common.runner import rtl_files, run
+from common.runner import checker_files, rtl_files, run
 from top import packets
 from top.env import TopEnv, long_holds, never, random_gaps
 from top.packets import (LARGE, SMALL, erasure_records, gmd_model, make_packet,
@@ -806,7 +806,7 @@ def run_build(build, name, testcase=None):
                   "MAX_SUBCARRIERS": build.max_sc}
     plusargs = [f"+{key}={value}" for key, value in parameters.items()]
     plusargs.append(f"+GMD_LONG={int(long_run)}")
-    run(f"top_{name}", "gmd_top", rtl_files("rtl/gmd.f") + ["dv/checkers/gmd_top_chk.sv"],
+    run(f"top_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
         "test_top", Path(__file__).parent, parameters=parameters, plusargs=plusargs,
         testcase=testcase)
 
