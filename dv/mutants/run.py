@@ -87,11 +87,14 @@ def main():
     bad = 0
     for row, outcome in outcomes:
         print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome}")
-        waived = row.get("waiver", "")
-        if outcome != "killed" and not waived:
+        if outcome != "killed":
             bad += 1
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
     print(f"mutants: {killed} of {len(outcomes)} killed")
+    if chosen is not rows:
+        for row in rows:
+            if row["ci"] != "yes":
+                print(f"mutant {row['id']:>3} not run in CI: {row.get('note', '')}")
     return 1 if bad else 0
 
 
