@@ -51,7 +51,7 @@ First review
    * - DR-07
      - high
      - The regularized R made the SIC lanes measure ||y - Hx||^2 + sigma^2 ||x||^2 instead of D of (8.20).
-     - Each layer subtracts sigma^2 |x_i|^2, and the invariant is the requirements' own.
+     - Each layer subtracts sigma^2 \|x_i\|^2, and the invariant is the requirements' own.
      - not built yet (DRSD), rule in the specification
    * - DR-08
      - medium

@@ -162,7 +162,7 @@ A packet's channel stream is one noise beat followed by ``num_sc`` x ``num_rx`` 
      - contents
    * - noise beat
      - 32k + 31 : 32k
-     - noise variance of antenna k, U0.32, in the units of |y|^2
+     - noise variance of antenna k, U0.32, in the units of \|y\|^2
    * - row beat k of a subcarrier
      - 32s + 31 : 32s
      - H[k][s], the gain from stream s to antenna k, {Q, I} with I in the low half, Q1.15

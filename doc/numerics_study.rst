@@ -10,8 +10,8 @@ Method
 
 Every point is one 8x8 packet of 250 subcarriers and 8 symbols, so 2,000 vectors, generated on a fixed seed named after the point.
 
-* Channels are i.i.d. Rayleigh with unit-power entries, or Kronecker correlated with R_ij = rho^|i-j| and rho = 0.7 on both sides.
-* The SNR is the average received SNR per antenna, streams x E|h|^2 / sigma^2.
+* Channels are i.i.d. Rayleigh with unit-power entries, or Kronecker correlated with R_ij = rho^\|i-j\| and rho = 0.7 on both sides.
+* The SNR is the average received SNR per antenna, streams x E\|h\|^2 / sigma^2.
 * Streams 0 to 7 use QPSK, 16-QAM, 64-QAM, 256-QAM, 1024-QAM, QPSK, 64-QAM and 1024-QAM.
 * One scale per packet puts the largest I or Q component of H and y at 0.9 of full scale, and the noise variances are scaled by its square.
 * The LLR scale is 1.0 (16 in U4.4).
@@ -20,7 +20,7 @@ The bit-true model takes the port integers through ingest, the Gram array, the i
 The float64 reference whitens with the same quantized noise variances and solves the MMSE problem with lambda = sigma_min^2 on the same quantized H and y.
 Both sides are then scored on the transmitted symbols:
 
-* The SINR of a stream is E|x|^2 / E|x_hat - x|^2 over the 2,000 unbiased estimates, and the deviation is the bit-true SINR minus the float64 SINR in dB.
+* The SINR of a stream is E\|x\|^2 / E\|x_hat - x\|^2 over the 2,000 unbiased estimates, and the deviation is the bit-true SINR minus the float64 SINR in dB.
 * A bit counts as confident when the float64 max-log LLR has a magnitude above 2, and it agrees when the 8-bit LLR has the same sign. An LLR of zero counts as a disagreement.
 
 Results
@@ -154,9 +154,9 @@ The same test file asserts the same targets on them.
 Inverse residual
 ----------------
 
-The LDL^H core must return an inverse with max |A A^-1 - I| below 2^-16 times the condition number of A, and below 1e-3 on the study's 4x4 blocks. The core's own note states a tighter bound, 2^-20 times the condition number, which its unit test checks.
+The LDL^H core must return an inverse with max \|A A^-1 - I\| below 2^-16 times the condition number of A, and below 1e-3 on the study's 4x4 blocks. The core's own note states a tighter bound, 2^-20 times the condition number, which its unit test checks.
 We rebuild both core requests (A and the Schur complement E) and their responses in float64 for the 250 subcarriers of every study point.
-The whole 8x8 inverse P^-1 = [F, -Y^H; -Y, E^-1], rebuilt from the bit-true blocks, must keep max |P P^-1 - I| below 2^-16 times cond(P).
+The whole 8x8 inverse P^-1 = [F, -Y^H; -Y, E^-1], rebuilt from the bit-true blocks, must keep max \|P P^-1 - I\| below 2^-16 times cond(P).
 
 .. list-table::
    :header-rows: 1

@@ -80,7 +80,7 @@ R_c is 1/k_mod in U5.11, and K_c = k_m 2^k_e is k_mod^2 with a 16-bit mantissa.
 Grid value
 ~~~~~~~~~~
 
-The grid value of an axis is Z = round(x R_c / 2^15), a signed integer in units of 2^-10 (Q9.10, |Z| < 2^18).
+The grid value of an axis is Z = round(x R_c / 2^15), a signed integer in units of 2^-10 (Q9.10, \|Z\| < 2^18).
 The grid value is never clamped, so estimates beyond the outermost level keep their distance from it.
 
 Max-log function

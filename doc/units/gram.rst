@@ -73,7 +73,7 @@ The output entry is then
      - 0
 
 Each part is a 38-bit two's complement value with 30 fraction bits and never wraps.
-|Re| and |Im| are at most 2 ``NUM_RX`` x 2^30 (2^34 in the large build), and ``lambda`` is below 2^36, so every entry is below 2^37.
+\|Re\| and \|Im\| are at most 2 ``NUM_RX`` x 2^30 (2^34 in the large build), and ``lambda`` is below 2^36, so every entry is below 2^37.
 
 Entry (i, j) is element n = i S - i (i - 1) / 2 + (j - i) of ``p_upper``, row-major over i <= j, with the real part in bits P_W - 1 : 0 and the imaginary part in bits 2 P_W - 1 : P_W.
 ``gram.tag`` is the tag of the subcarrier's rows, unchanged.

@@ -1,5 +1,5 @@
 LDL^H core and inverse post-processing
-=====================================
+======================================
 
 The LDL^H core ``gmd_ldl_core`` inverts one 4x4 Hermitian positive-definite matrix in block floating point.
 It is a plain pipeline with a fixed latency and no stall, and the inverter issues at most one request every 4 cycles.
@@ -303,7 +303,7 @@ The core's checker ``gmd_ldl_core_chk`` asserts
 * known response fields,
 * response mantissas within [-2^22, 2^22] whose OR of mag values reaches 2^21 - 1.
 
-For a positive-definite request whose pivots were not clamped, max |A A^-1 - I| must stay below 2^-20 times the 2-norm condition number of A.
+For a positive-definite request whose pivots were not clamped, max \|A A^-1 - I\| must stay below 2^-20 times the 2-norm condition number of A.
 A is the request's matrix and A^-1 the response, both taken exactly from their mantissas and exponents.
 
 The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every output bit with the reference model and add float64 checks.
