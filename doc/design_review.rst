@@ -95,7 +95,7 @@ Second review
      - high
      - Two 16-QAM streams with identical columns, sigma^2 = 1e-6 and a floor of 1e-4: replacing the low pivot by the floor reported 20 dB SINR for streams that interfere at equal power, so the decoder got confident wrong bits.
      - lambda = max(4^e sigma^2, REG_FLOOR) is added to P's diagonal and used for bias and SINR, the pivot clamp only guards rounding, and the flag has its own threshold lambda x 2^ILL_SHIFT.
-     - model ``test_rank_deficient_with_noise_at_the_floor``, top-level ``corner_channels``
+     - model ``test_duplicated_columns_report_no_false_confidence`` (the review's case, stored SINR near 0 dB and flagged), inverter unit test ``rank_deficient`` and top-level ``corner_channels`` bit-exact against the model
    * - DR-14
      - high
      - A packet aborted while filling became a drain, but the next packet overwrote the bank's shadow descriptor, so the drain discarded the wrong number of vectors.

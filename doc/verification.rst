@@ -80,6 +80,13 @@ The SINR of a stream is E|x|^2 / E|x_hat - x|^2 over a point's vectors, with x_h
 The LLR target counts the bits whose float64 max-log LLR, in natural-log units, has a magnitude above 2, and an 8-bit LLR agrees when it has the same sign, so a zero LLR counts as a disagreement.
 The packets of the accuracy run use an LLR scale of 1.0 (16 in U4.4).
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it.
+``make mutants`` applies every row marked for CI to a copy of ``rtl/`` and runs its test; a build error or a wall-clock time-out is never counted as a kill, while the simulated-time watchdog of the unit tests is.
+A row that survives is either proved equivalent by ``dv/mutants/equiv.py`` (Yosys's equivalence passes on the flattened module) or waived with its reason in the table, and the table says which.
+
 Not yet run
 -----------
 
