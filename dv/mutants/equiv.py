@@ -2,7 +2,8 @@
 
 Usage: equiv.py ID [ID ...]
 The module is the one in the mutated file, read with every file of rtl/gmd.f at its default parameters,
-flattened, and compared register by register (equiv_simple, then equiv_induct).
+flattened, and compared register by register (equiv_simple, then equiv_induct). A unit with interface
+ports is read through the flat wrapper of its unit test.
 """
 
 import subprocess
@@ -11,6 +12,11 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from run import REPO, apply, load
+
+# Flat wrappers of units whose ports are interfaces
+WRAPPERS = {
+    "gmd_chan_ingest": ("gmd_chan_ingest_tb", "dv/unit/ingest/gmd_chan_ingest_tb.sv"),
+}
 
 
 def sources(root):
@@ -22,8 +28,8 @@ def sources(root):
     return " ".join(files)
 
 
-def read(top, root, name):
-    return (f"read_slang --top {top} {sources(root)}\nhierarchy -top {top}\nproc\nmemory\nopt_clean\n"
+def read(top, root, name, extra=""):
+    return (f"read_slang --top {top} {sources(root)} {extra}\nhierarchy -top {top}\nproc\nmemory\nopt_clean\n"
             f"flatten\nopt_clean\nrename {top} {name}\ndesign -save {name}_design\n")
 
 
@@ -31,10 +37,11 @@ def prove(row):
     root = apply(row)
     if root is None:
         return row, "line gone"
-    top = Path(row["file"]).stem
+    top, extra = WRAPPERS.get(Path(row["file"]).stem, (Path(row["file"]).stem, ""))
+    extra = str(REPO / extra) if extra else ""
     script = root / "equiv.ys"
     script.write_text(
-        read(top, REPO, "gold") + "design -reset\n" + read(top, root, "gate")
+        read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra)
         + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n"
         "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_simple -seq 2\nequiv_induct\n"
         "equiv_status -assert\n")

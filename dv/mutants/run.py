@@ -65,8 +65,14 @@ def run(row):
                                 timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return row, "survived (time-out)"
-    (root / "pytest.log").write_text(result.stdout + result.stderr)
-    return row, "killed" if result.returncode != 0 else "survived"
+    log = result.stdout + result.stderr
+    (root / "pytest.log").write_text(log)
+    if result.returncode == 0:
+        return row, "survived"
+    # A test bench that does not compile proves nothing about the mutant.
+    if "%Error: Exiting due to" in log or "No tests were discovered" in log:
+        return row, "test does not build"
+    return row, "killed"
 
 
 def main():
