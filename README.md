@@ -81,6 +81,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | bit-true model against float64, worst stream deviation over the same 12 points | 0.008 dB | within 0.3 dB | `make test`, `dv/model/test_wordlength.py` |
 | estimated clock period of the large build after synthesis, slow corner | 1,363 ps | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | -815.7 ps | 0 | `make synth` |
+| deliberate one-line RTL faults caught by their unit tests | 24 of the 24 rows in CI; 4 more proved equivalent, 2 waived | 30 rows, at most 2 waived | `make mutants` |
 
 The numerics study (`doc/numerics_study.rst`) and the synthesis section of `doc/microarchitecture.rst` have the full tables.
 No place and route, gate-level simulation or equivalence check has been run.
