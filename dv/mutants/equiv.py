@@ -2,7 +2,7 @@
 
 Usage: equiv.py ID [ID ...]
 The module is the one in the mutated file, read with every file of rtl/gmd.f at its default parameters,
-flattened, and compared register by register (equiv_simple, then equiv_induct). A unit with interface
+flattened, and compared register by register (equiv_struct, equiv_simple, then equiv_induct). A unit with interface
 ports is read through the flat wrapper of its unit test.
 """
 
@@ -43,7 +43,7 @@ def prove(row):
     script.write_text(
         read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra)
         + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n"
-        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_simple -seq 2\nequiv_induct\n"
+        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\nequiv_simple -seq 2\nequiv_induct\n"
         "equiv_status -assert\n")
     result = subprocess.run(["yosys", "-q", "-l", str(root / "equiv.log"), str(script)],
                             capture_output=True, text=True)
