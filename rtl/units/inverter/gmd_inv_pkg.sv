@@ -112,8 +112,8 @@ package gmd_inv_pkg;
   localparam int unsigned MUL_LATENCY = 7;
   localparam int unsigned ADD_LATENCY = 6;
   localparam int unsigned GNORM_LATENCY = 3;
-  localparam int unsigned LDL_LATENCY = 48;  // gmd_ldl_core, request to response
-  localparam int unsigned POST_LATENCY = 22;  // gmd_inv_post, input to output
+  localparam int unsigned LDL_LATENCY = gmd_ldl_pkg::CORE_LATENCY;
+  localparam int unsigned POST_LATENCY = gmd_ldl_pkg::POST_LATENCY;
   localparam int unsigned G_TO_WORD = MUL_LATENCY + ADD_LATENCY + 1 + GNORM_LATENCY + 1;
 
   function automatic int unsigned t_x(input int unsigned ldl_latency);

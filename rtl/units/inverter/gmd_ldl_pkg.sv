@@ -38,6 +38,9 @@ package gmd_ldl_pkg;
   localparam int unsigned Z_LATENCY = 5;
   localparam int unsigned CORE_LATENCY = 48;
 
+  // POST-PROCESSING
+  localparam int unsigned POST_LATENCY = 22;  // gmd_inv_post, input to output
+
   typedef logic signed [EW-1:0] exp_t;
   typedef logic signed [S_W-1:0] s_comp_t;
   typedef s_comp_t [1:0] s_cplx_t;  // {imag, real}
