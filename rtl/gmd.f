@@ -2,6 +2,7 @@
 rtl/gmd_pkg.sv
 rtl/units/gmd_job_pkg.sv
 rtl/units/inverter/gmd_ldl_pkg.sv
+rtl/units/drsd/gmd_drsd_pkg.sv
 rtl/units/inverter/gmd_inv_pkg.sv
 rtl/if/gmd_pre_ctrl_if.sv
 rtl/if/gmd_row_if.sv
@@ -16,6 +17,11 @@ rtl/if/gmd_est_if.sv
 rtl/if/gmd_llr_if.sv
 rtl/if/gmd_credit_if.sv
 rtl/if/gmd_cmpl_if.sv
+rtl/if/gmd_order_if.sv
+rtl/if/gmd_chol_if.sv
+rtl/if/gmd_rot_if.sv
+rtl/if/gmd_cand_if.sv
+rtl/if/gmd_metric_if.sv
 // Platform macro models, left out of synthesis
 rtl/lib/macros/fakeram7_128x64.sv
 rtl/lib/macros/fakeram7_2048x39.sv

@@ -128,6 +128,7 @@ package gmd_pkg;
     logic                              first;  // first record of the packet
     logic                              last;  // last record of the packet
     logic                              erasure;
+    logic                              counter_hyp;  // DRSD 64-QAM counter-hypotheses
     logic [STREAM_CNT_W-1:0]           num_streams;
     logic [MAX_STREAMS-1:0][QAM_W-1:0] qam;
     logic [LLR_SCALE_W-1:0]            llr_scale;

@@ -5,7 +5,6 @@ The dimension-reduction soft detector computes max-log LLRs for packets of 2 to 
 It makes one pass per stream, called a rotation, in which that stream is detected softly and the others by ordered successive interference cancellation (SIC).
 Preprocessing stores a permuted Cholesky factor for every rotation.
 Detection runs a matched filter, one forward substitution per rotation, a candidate generator, a bank of SIC lanes and a minimum tracker.
-The datapath is not built yet, and job control refuses a DRSD descriptor with the descriptor error until it is.
 This section fixes what the block computes and what it stores, so that the RTL and the bit-true model can be written from it.
 
 Algorithm
@@ -259,10 +258,137 @@ A rotation's candidates, at most 18, go to 24 pipelined SIC lanes in the same cy
 Packets with fewer than 4 streams leave the unused rotation slots idle and keep the 4-cycle rate.
 In preprocessing the permuted Cholesky unit factors 4 rotations per subcarrier in the 8-cycle subcarrier period.
 
-Open points
------------
+DRSD floor
+----------
 
-The state formats above are fixed.
-The word lengths of the matched filter output, z, the estimate u_g, the substitution and the lane metric, and the rounding inside the Cholesky unit, await the word-length study with the model.
-They must be fixed in this section before the bit-true model and the RTL are written.
-The rules above (layer order, candidate ranking, slicing, empty partitions and the LLR scale) do not depend on them.
+The stored R and matched-filter rows resolve about 2^-15 of P's largest diagonal, while the metric is divided by lambda, which can be far smaller.
+We therefore raise the noise term of the DRSD metric to what the stored formats resolve:
+
+  lambda_D = max(lambda, floor(P_max x 2^-DRSD_FLOOR_SHIFT))
+
+with P_max the largest diagonal entry of P over the used streams (lambda included), in the P format, and ``DRSD_FLOOR_SHIFT`` = 16.
+The difference lambda_D - lambda is added to the diagonal of the used streams before the permuted Cholesky unit, lambda_D replaces lambda in the metric, the clamp, the flag and the LLR scale, and the stored ``lambda`` and ``lambda_inv`` fields hold lambda_D and 1 / lambda_D.
+A subcarrier whose lambda_D exceeds lambda x 2^ILL_SHIFT is flagged as ill-conditioned.
+The float64 DRSD model applies the same rule, so the floor is part of the algorithm and not a rounding effect.
+
+Preprocessing in DRSD mode
+--------------------------
+
+The channel ingest and the Gram array run as in MMSE mode, and the Gram array pads the unused streams of P with 1.0 on the diagonal.
+The inverter runs its A block as in MMSE mode (at most 4 streams), which gives diag(P^-1), the A-block flag and the V-BLAST order.
+Its other matrix units run but their results are not stored.
+The inverter sends each subcarrier's order to the permuted Cholesky unit ``gmd_perm_chol`` on ``gmd_order_if`` together with the subcarrier index.
+
+The permuted Cholesky unit takes the A block of P (entries (i, j), i <= j < 4) and its tag from the Gram interface at the same time as the inverter, and holds them in a ring of 32 subcarriers on a two-port RAM wrapper, addressed by the low five bits of the subcarrier index.
+The order's arrival reads the ring at the order's subcarrier index, so the delay between P and its order needs no counter of its own.
+The unit then forms lambda_D and the four rotations' factors, one rotation every 2 cycles, and returns them on ``gmd_chol_if``, one rotation per valid cycle from rotation 0 to 3, ``CHOL_LATENCY`` cycles after the order (``gmd_drsd_pkg``).
+
+The inverter packs the DRSD state words from the rows of H_n^H W in its row delay line and the rotations, and writes them at the same offset from the subcarrier's A request as the MMSE words.
+That offset is the later of the two paths' ready times, and the shorter path waits in registers, so a mode change never meets a write (one write per cycle is checked by a bound assertion).
+
+Job control accepts a DRSD descriptor with 1 to 4 streams and QPSK, 16-QAM or 64-QAM on each used stream.
+With one stream DRSD has no hard layer and gives exact max-log.
+Any other DRSD descriptor gets the descriptor error.
+
+Detection pipeline
+------------------
+
+The detection sequencer reads both state words of the subcarrier for each DRSD vector and passes them with the raw vector on its DRSD port, word 0 then word 1 on consecutive cycles, at most one vector every 4 cycles.
+The front end ``gmd_drsd_front`` forms the matched filter and then one rotation per cycle: the forward substitution and the rotation's coefficients.
+The candidate generator ``gmd_cand_gen`` adds the rotation's candidates, the SIC array ``gmd_sic_array`` computes D for each candidate in 24 lanes, and the minimum tracker ``gmd_min_tracker`` forms the soft stream's LLRs and assembles the record, which it sends to the LLR assembler as two halves like the demapper.
+A DRSD packet never overtakes and is never overtaken by another packet's records, because the sequencer starts a packet of another path only when the records in flight have retired.
+
+Arithmetic
+----------
+
+All rounding is round half up, rnd(v, n) = floor(v / 2^n + 1/2) for n > 0 and v x 2^-n for n <= 0, on integers.
+sat_W(v) clamps v to the W-bit two's complement range.
+Complex values are handled per component unless a product of two complex values is written.
+The names below are the ones of the bit-true model.
+
+Permuted Cholesky
+~~~~~~~~~~~~~~~~~
+
+The input is P in the P format (38 bits, 30 fraction bits), with lambda_D added to the used diagonal as above and the rows and columns permuted by pi_r.
+The working factor has ``CHOL_FRAC`` = 24 fraction bits in ``CHOL_W`` = 28-bit signed components.
+For layer j = 0 to 3:
+
+1. s_j = sum over i < j of (Re r_ij)^2 + (Im r_ij)^2, exact at 48 fraction bits, and d_j = [P_r]_jj - rnd(s_j, 18), at 30 fraction bits.
+2. A padded layer has d_j = 1.0, r_jj = 1.0, 1 / r_jj = 1.0 (``ufloat_t`` mantissa 2^15, exponent 0) and zero off-diagonal entries, and skips the steps below.
+3. The subcarrier is flagged when d_j < lambda_D x 2^ILL_SHIFT, and d_j is replaced by lambda_D when d_j < lambda_D.
+4. x = d_j >> 4 (U0.32, d / 64), raised to 1 if it is 0, goes through the reciprocal square root of the channel ingest, which gives the root q (U1.20) and the shift z with 1 / sqrt(d_j) = q x 2^(z - 23).
+5. r_jj = rnd(d_j x q, 29 - z).
+6. For k > j, r_jk = sat(rnd(n_jk x q, 47 - z)), with n_jk = [P_r]_jk x 2^18 - sum over i < j of conj(r_ij) r_ik, exact at 48 fraction bits.
+7. 1 / r_jj is stored as ``ufloat_t`` with mantissa rnd(q, 5) and exponent z - 3; a mantissa of 2^16 becomes 2^15 with the exponent raised by one.
+
+The stored exponent ``r_exp`` of a rotation is the smallest value for which every stored mantissa fits: r_diag_i = rnd(r_ii, 9 + r_exp) at most 65,535, and each component of r_off = rnd(r_ij, 9 + r_exp) within -32,768 to 32,767.
+Note that an exponent that fits before rounding can fail after it, so the unit tries the exponent from the bit length and one above it.
+
+1 / lambda_D comes from the inverter's reciprocal: with beta the bit length of lambda_D, x = lambda_D shifted to 30 bits with its top bit set (truncated when beta > 30), and y = recip(x) at 20 output bits, the ``ufloat_t`` has mantissa y >> 4 and exponent 30 - beta.
+A lambda_D of zero stores the largest ``ufloat_t``.
+
+Front end
+~~~~~~~~~
+
+The detection datapath works in fixed point with ``DET_FRAC`` = 18 fraction bits.
+
+* Matched filter: for used stream k, a_k = sum over j of hw_kj y_j, exact (Q1.15 by Q1.15), and b_k = sat_26(rnd(a_k, 12 - e - hw_exp_k)).
+* Factor: r_ij = r_mant x 2^(r_exp + 3), rounded by rnd when r_exp + 3 is negative, in 23-bit signed components.
+* Forward substitution, layers i = 0 to 3 in turn: n_i = b at pi_r(i) x 2^18 - sum over j < i of conj(r_ji) z_j, exact at 36 fraction bits, and z_i = sat_26(rnd(n_i x m_i, 33 - x_i)), with (m_i, x_i) the stored 1 / r_ii.
+* Constants per constellation c (1 to 3 bits per axis): K_c = round(2^18 k_mod) = 185,364, 82,897 and 40,450, and Q_c = round(2^36 k_mod^2) = 2^35, 6,871,947,674 and 1,636,178,018.
+* Coefficients of the rotation, with c_i the constellation of layer i's stream: g_i = rnd(r_ii K_ci, 18), rho_ij = rnd(r_ij K_cj, 18) for j > i, mu_i = rnd(lambda_D Q_ci, 42) at 24 fraction bits, and the slicing scale s_i = rnd(u_i K_ci, 18) with u_i = max(r_ii - rnd(lambda_D m_i, 27 - x_i), 0).
+
+s_i scales the unbiased estimate t_i / (r_ii - lambda_D / r_ii), see Slicing below.
+
+Candidates
+~~~~~~~~~~
+
+The ranking key of point a = (a_I, a_Q) is computed on z_3 and g_3, which orders the points exactly as the grid value u_g = z_3 / (r_33 k_mod) does:
+(``(z_3I - g_3 a_I)^2 + (z_3Q - g_3 a_Q)^2``, ``|z_3I - g_3 a_I|``, n), exact integers.
+
+SIC lanes
+~~~~~~~~~
+
+For candidate a of the soft layer and each used hard layer i from 2 downwards, with x_j the integer levels (odd, in grid units) already chosen:
+
+* t_i = z_i - sum over j > i of rho_ij x_j, exact, with x_3 = a.
+* Slicing: on each axis the level is 2 m - (2^c - 1), where m counts the thresholds s_i v, for even v from -(2^c - 2) to 2^c - 2, that the component of t_i reaches or exceeds.
+* e_i = sat_24(t_i - g_i x_i), and the layer's term is rnd(e_iI^2 + e_iQ^2, 12) - mu_i (x_iI^2 + x_iQ^2), at 24 fraction bits.
+
+The soft layer's term is formed the same way with t_3 = z_3 and x_3 = a.
+D is the exact sum of the terms of the used layers.
+
+LLR
+~~~
+
+L = sat(rnd((D1 - D0) x m_lambda x ls, 43 - x_lambda)) clamped to [-127, 127], with (m_lambda, x_lambda) the stored 1 / lambda_D and ls the U4.4 scale.
+An empty partition gives the full-scale value of the LLR section.
+
+Slicing
+~~~~~~~
+
+The hard layers slice the unbiased estimate: u_i = r_ii - lambda_D / r_ii is the factor by which the biased estimate t_i / r_ii shrinks the transmitted level in the MMSE-extended system, so comparing t_i with u_i k_mod v is slicing t_i / u_i against the decision boundaries.
+The numerics study compares this with slicing the biased estimate against the BER-versus-MMSE target.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - format
+   * - b, z
+     - 26-bit signed, 18 fraction bits, saturated
+   * - r_ij, g_i, rho_ij, s_i in the detector
+     - 23-bit signed, 18 fraction bits
+   * - t_i
+     - exact, at most 32 bits signed
+   * - e_i
+     - 24-bit signed, 18 fraction bits, saturated
+   * - mu_i
+     - unsigned, 24 fraction bits
+   * - D, D0, D1
+     - 40-bit signed, 24 fraction bits, exact
+
+The numerics study gives the measured effect of each format against float64 DRSD.

@@ -54,6 +54,7 @@ module gmd_det_seq
   logic [PKT_ID_W-1:0] pkt_id;
   logic [STREAM_CNT_W-1:0] pkt_streams;
   logic [MAX_STREAMS-1:0][QAM_W-1:0] pkt_qam;
+  logic                              pkt_counter_hyp;
   logic [LLR_SCALE_W-1:0] pkt_scale;
   logic [SC_CNT_W-1:0] pkt_num_sc;
   logic [SYM_W-1:0] pkt_num_sym;
@@ -131,6 +132,7 @@ module gmd_det_seq
       pkt_id <= ctrl.head_desc.pkt_id;
       pkt_streams <= ctrl.head_desc.num_streams;
       pkt_qam <= ctrl.head_desc.qam;
+      pkt_counter_hyp <= ctrl.head_desc.counter_hyp;
       pkt_scale <= ctrl.head_desc.llr_scale;
       pkt_num_sc <= ctrl.head_desc.num_sc;
       pkt_num_sym <= ctrl.head_desc.num_sym;
@@ -247,6 +249,7 @@ module gmd_det_seq
       s1_tag.first <= first;
       s1_tag.last <= vec_last;
       s1_tag.erasure <= pkt_erase;
+      s1_tag.counter_hyp <= pkt_counter_hyp;
       s1_tag.num_streams <= pkt_streams;
       s1_tag.qam <= pkt_qam;
       s1_tag.llr_scale <= pkt_scale;

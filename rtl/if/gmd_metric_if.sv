@@ -1,0 +1,19 @@
+// SIC lane array to the minimum tracker: the metric D of every candidate of a rotation.
+interface gmd_metric_if;
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+
+  logic                          valid;
+  logic [1:0]                    rot;
+  logic                          last_rot;
+  logic [QAM_W-1:0]              qam;  // soft stream's constellation
+  ufloat_t                       lambda_inv;
+  logic                          ill;
+  vec_tag_t                      tag;
+  logic [MAX_CANDS-1:0]          cand_valid;
+  point_t [MAX_CANDS-1:0]        cand;
+  metric_t [MAX_CANDS-1:0]       metric;
+
+  modport src(output valid, rot, last_rot, qam, lambda_inv, ill, tag, cand_valid, cand, metric);
+  modport dst(input valid, rot, last_rot, qam, lambda_inv, ill, tag, cand_valid, cand, metric);
+endinterface

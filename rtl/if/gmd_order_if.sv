@@ -1,0 +1,13 @@
+// Inverter to permuted Cholesky unit: V-BLAST order of one DRSD subcarrier.
+interface gmd_order_if;
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+
+  logic                                valid;
+  logic [SC_W-1:0]                     sc;  // reads the Cholesky unit's ring of P
+  logic [LAYERS-1:0][LAYER_IDX_W-1:0]  order;  // used streams strongest first, then unused ones
+  logic                                ill;  // A block flagged a pivot
+
+  modport src(output valid, sc, order, ill);
+  modport dst(input valid, sc, order, ill);
+endinterface

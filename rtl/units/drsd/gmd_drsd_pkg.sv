@@ -1,0 +1,109 @@
+// Formats, layouts and constants of the dimension-reduction soft detector.
+package gmd_drsd_pkg;
+  import gmd_pkg::*;
+
+  // SHAPE
+  localparam int unsigned LAYERS = 4;
+  localparam int unsigned ROTATIONS = 4;
+  localparam int unsigned OFF_PAIRS = LAYERS * (LAYERS - 1) / 2;  // (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  localparam int unsigned MAX_CANDS = 18;
+  localparam int unsigned SIC_LANES = 24;
+  localparam int unsigned VEC_PERIOD = 4;  // cycles per DRSD vector
+  localparam int unsigned ROT_PERIOD = 2;  // cycles per rotation in the permuted Cholesky unit
+  localparam int unsigned CHOL_RING = 32;  // subcarriers held while the order is formed
+
+  // STORED FORMATS
+  localparam int unsigned R_MANT_W = 16;
+  localparam int unsigned R_EXP_W = 6;
+  localparam int unsigned HW_EXP_W = 6;
+  localparam int unsigned LAYER_IDX_W = 2;
+  localparam int unsigned PERM_W = LAYERS * LAYER_IDX_W;
+  localparam int unsigned ROT_BLOCK_W = 358;
+
+  // DRSD FLOOR
+  localparam int unsigned DRSD_FLOOR_SHIFT = 16;
+
+  // PERMUTED CHOLESKY
+  localparam int unsigned CHOL_FRAC = 24;
+  localparam int unsigned CHOL_W = 28;
+  localparam int unsigned CHOL_LATENCY = 64;  // order in to rotation 0 out
+
+  // DETECTION FORMATS
+  localparam int unsigned DET_FRAC = 18;
+  localparam int unsigned Z_W = 26;  // b and z
+  localparam int unsigned COEF_W = 23;  // r, g, rho, s
+  localparam int unsigned T_W = 32;
+  localparam int unsigned E_W = 24;
+  localparam int unsigned D_FRAC = 24;
+  localparam int unsigned MU_W = 32;
+  localparam int unsigned D_W = 40;
+  localparam int unsigned LEVEL_W = 4;  // signed odd level in grid units
+  localparam int unsigned K_FRAC = 18;
+  localparam int unsigned Q_FRAC = 36;
+
+  // Scale constants by bits per axis, index 0 unused
+  localparam logic [17:0] K_MOD[4] = '{18'd0, 18'd185364, 18'd82897, 18'd40450};
+  localparam logic [35:0] Q_MOD[4] = '{36'd0, 36'd34359738368, 36'd6871947674, 36'd1636178018};
+
+  // TYPES
+  typedef logic signed [Z_W-1:0] z_comp_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [D_W-1:0] metric_t;
+
+  typedef struct packed {
+    z_comp_t im;
+    z_comp_t re;
+  } z_cplx_t;
+
+  typedef struct packed {
+    coef_t im;
+    coef_t re;
+  } coef_cplx_t;
+
+  typedef struct packed {
+    logic signed [LEVEL_W-1:0] q;
+    logic signed [LEVEL_W-1:0] i;
+  } point_t;
+
+  // One rotation's stored factor, as in the state layout
+  typedef struct packed {
+    ufloat_t [LAYERS-1:0]                              r_inv;
+    logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0]              r_off;  // {imag, real} Q1.15
+    logic [LAYERS-1:0][R_MANT_W-1:0]                   r_diag;
+    logic signed [R_EXP_W-1:0]                         r_exp;
+    logic [LAYERS-1:0][LAYER_IDX_W-1:0]                perm;  // stream of layer i
+  } rot_state_t;
+
+  // One rotation leaving the front end
+  typedef struct packed {
+    logic [1:0]                          rot;
+    logic                                last_rot;
+    logic [LAYERS-1:0]                   layer_used;
+    logic [LAYERS-1:0][QAM_W-1:0]        layer_qam;
+    z_cplx_t [LAYERS-1:0]                z;
+    coef_t [LAYERS-1:0]                  g;
+    coef_t [LAYERS-1:0]                  s;
+    coef_cplx_t [OFF_PAIRS-1:0]          rho;
+    logic [LAYERS-1:0][MU_W-1:0]         mu;
+    ufloat_t                             lambda_inv;
+    logic                                ill;
+  } rot_t;
+
+  // INDEX HELPERS
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    return i * LAYERS - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  function automatic int unsigned rot_block_base(input int unsigned num_rx, input int unsigned r);
+    return 128 * num_rx + 24 + ROT_BLOCK_W * r;
+  endfunction
+
+  function automatic int unsigned row_block_base(input int unsigned num_rx, input int unsigned k);
+    return k * (32 * num_rx + 6);
+  endfunction
+
+  function automatic int unsigned sc_fields_base(input int unsigned num_rx);
+    return rot_block_base(num_rx, ROTATIONS);
+  endfunction
+
+endpackage
