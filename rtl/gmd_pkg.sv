@@ -118,6 +118,7 @@ package gmd_pkg;
     logic [P_W-1:0]          lambda;  // unsigned, P_FRAC fraction bits
     logic [STREAM_CNT_W-1:0] num_streams;
     logic [ILL_SHIFT_W-1:0]  ill_shift;
+    logic                    drsd;  // DRSD packet
   } pre_tag_t;
 
   // Per-vector tag through detection

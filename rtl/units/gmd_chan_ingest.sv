@@ -36,6 +36,7 @@ module gmd_chan_ingest
     logic [STREAM_CNT_W-1:0] num_rx;
     logic [STREAM_CNT_W-1:0] num_streams;
     logic [ILL_SHIFT_W-1:0]  ill_shift;
+    logic                    drsd;
     logic [NOISE_W-1:0]      sigma_min;
     logic [FLOOR_W-1:0]      floor;
   } slot_meta_t;
@@ -69,6 +70,7 @@ module gmd_chan_ingest
   logic        [    PKT_ID_W-1:0]                                next_pkt_id;
   logic        [STREAM_CNT_W-1:0]                                next_num_rx;
   logic        [STREAM_CNT_W-1:0]                                next_num_streams;
+  logic                                                          next_drsd;
   logic        [    SC_CNT_W-1:0]                                next_num_sc;
 
   // PACKET BEING TAKEN
@@ -78,6 +80,7 @@ module gmd_chan_ingest
   logic        [    PKT_ID_W-1:0]                                pkt_id;
   logic        [STREAM_CNT_W-1:0]                                pkt_num_rx;
   logic        [STREAM_CNT_W-1:0]                                pkt_num_streams;
+  logic                                                          pkt_drsd;
   logic        [    SC_CNT_W-1:0]                                pkt_num_sc;
   logic        [ ILL_SHIFT_W-1:0]                                pkt_ill_shift;
   logic        [     FLOOR_W-1:0]                                pkt_floor;
@@ -216,6 +219,7 @@ module gmd_chan_ingest
       next_pkt_id      <= head_pkt_id;
       next_num_rx      <= head_num_rx;
       next_num_streams <= head_num_streams;
+      next_drsd        <= ctrl.head_desc.mode == MODE_DRSD;
       next_num_sc      <= head_num_sc;
     end
   end
@@ -279,6 +283,7 @@ module gmd_chan_ingest
       pkt_id          <= next_pkt_id;
       pkt_num_rx      <= next_num_rx;
       pkt_num_streams <= next_num_streams;
+      pkt_drsd        <= next_drsd;
       pkt_num_sc      <= next_num_sc;
       pkt_ill_shift   <= ctrl.start_ill_shift;
       pkt_floor       <= ctrl.start_floor;
@@ -348,6 +353,7 @@ module gmd_chan_ingest
           num_rx: pkt_num_rx,
           num_streams: pkt_num_streams,
           ill_shift: pkt_ill_shift,
+          drsd: pkt_drsd,
           sigma_min: pkt_sigma_min,
           floor: pkt_floor
       };
@@ -523,7 +529,8 @@ module gmd_chan_ingest
           e: slot_exp[rd_slot],
           lambda: slot_lambda[rd_slot],
           num_streams: slot_meta[rd_slot].num_streams,
-          ill_shift: slot_meta[rd_slot].ill_shift
+          ill_shift: slot_meta[rd_slot].ill_shift,
+          drsd: slot_meta[rd_slot].drsd
       };
     end
     for (int i = 1; i < 4; i++) begin
