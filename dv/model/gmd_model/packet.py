@@ -2,9 +2,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demapper, gram, ingest, inverter, record, state
+from . import demapper, drsd, gram, ingest, inv_post, inverter, record, state
 from .descriptor import Completion
-from .formats import ILL_SHIFT_RESET, OUTCOME_ABORTED, ufloat_unpack
+from .formats import ILL_SHIFT_RESET, MODE_DRSD, OUTCOME_ABORTED, ufloat_unpack
 from .linear_det import linear_det
 
 REG_FLOOR_RESET = 0x400  # 2^-20, U2.30
@@ -20,6 +20,7 @@ class Preprocessed:
     gram: np.ndarray = field(repr=False, default=None)
     inverter: dict = field(repr=False, default_factory=dict)
     post: dict = field(repr=False, default_factory=dict)
+    chol: list = field(repr=False, default_factory=list)  # perm_chol() per subcarrier, DRSD only
 
 
 def pad_to_build(desc, noise_port, h_port, build):
@@ -39,10 +40,32 @@ def preprocess(desc, noise_port, h_port, build, floor=REG_FLOOR_RESET, ill_shift
     noise, h = pad_to_build(desc, noise_port, h_port, build)
     rows = ingest.ingest(noise, h, desc.num_rx, desc.num_streams, floor)
     p = gram.gram(rows["h_norm"], rows["lambda"], desc.num_streams)
+    if desc.mode == MODE_DRSD:
+        return drsd_state(desc, rows, p, build, ill_shift)
     words, ill, inv, post = inverter.state_words(p, rows["h_fold"], rows["e"], rows["lambda"],
                                                  desc.num_streams, ill_shift, build.num_rx,
                                                  build.num_streams)
     return Preprocessed(words=words, ill=ill, ingest=rows, gram=p, inverter=inv, post=post)
+
+
+def drsd_state(desc, rows, p, build, ill_shift):
+    """DRSD state words: the inverter's A block gives the order and its flag, the rest is perm_chol."""
+    block = drsd.LAYERS
+    inv = inverter.invert(p[:, :block, :block], rows["h_fold"][:, :, :block], rows["e"], rows["lambda"],
+                          desc.num_streams, ill_shift, build.num_rx, block)
+    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], rows["lambda"], desc.num_streams)
+    words = []
+    ill = np.zeros(p.shape[0], dtype=np.int64)
+    factors = []
+    for sc in range(p.shape[0]):
+        chol = drsd.perm_chol(p[sc, :block, :block], rows["lambda"][sc], desc.num_streams,
+                              post["order"][sc], ill_shift)
+        ill[sc] = chol["ill"] | int(inv["ill"][sc])
+        hw_mant, hw_exp = drsd.hw_rows(rows["h_fold"][sc], build.num_rx, desc.num_streams)
+        words.append(drsd.pack_state(hw_mant, hw_exp, chol["rot"], int(rows["e"][sc]), chol["lambda_d"],
+                                     chol["lambda_inv"], int(ill[sc]), build.num_rx))
+        factors.append(chol)
+    return Preprocessed(words=words, ill=ill, ingest=rows, gram=p, inverter=inv, post=post, chol=factors)
 
 
 def unpack_states(words, build):
@@ -65,6 +88,18 @@ def estimates(words, y_port, build):
     return est, sinr, ill
 
 
+def drsd_llrs(desc, words, y_port, build):
+    """DRSD LLRs (sym, sc, bits) of every vector and the ill flags of the subcarriers."""
+    states = [drsd.unpack_state(*pair, build.num_rx) for pair in words]
+    y = np.zeros(np.shape(y_port)[:2] + (build.num_rx, 2), dtype=np.int64)
+    y[:, :, :np.shape(y_port)[2]] = y_port
+    num_sym, num_sc = y.shape[:2]
+    flat = drsd.detect_batch([states[sc] for _ in range(num_sym) for sc in range(num_sc)],
+                             y.reshape(num_sym * num_sc, build.num_rx, 2), desc)
+    ill = np.array([entry["ill"] for entry in states], dtype=np.int64)
+    return flat.reshape(num_sym, num_sc, -1), ill
+
+
 def detect(desc, words, y_port, build, erase_from=None):
     """LLR records of a packet's vectors, each a list of beats.
 
@@ -73,7 +108,9 @@ def detect(desc, words, y_port, build, erase_from=None):
     """
     total = desc.num_sym * desc.num_sc
     erase_from = total if erase_from is None else erase_from
-    if erase_from > 0:
+    if erase_from > 0 and desc.mode == MODE_DRSD:
+        llrs, ill = drsd_llrs(desc, words, y_port, build)
+    elif erase_from > 0:
         est, sinr, ill = estimates(words, y_port, build)
         llrs = [demapper.demap_stream(est[..., s, :], sinr[None, :, s, 0], sinr[None, :, s, 1],
                                       desc.qam[s], desc.llr_scale) for s in range(desc.num_streams)]

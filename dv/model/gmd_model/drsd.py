@@ -1,0 +1,604 @@
+import numpy as np
+
+from .formats import (FEXP_W, FMANT_W, LLR_MAX, P_FRAC, build_widths, get_field, pack_complex,
+                      put_field, saturate, shift_round, to_signed, to_unsigned, ufloat_pack,
+                      ufloat_unpack, unpack_complex)
+from .ingest import rsqrt
+from .recip import recip, rnd
+
+# SHAPE
+LAYERS = 4
+ROTATIONS = 4
+PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+PAIR_INDEX = {pair: index for index, pair in enumerate(PAIRS)}
+
+# PERMUTED CHOLESKY
+DRSD_FLOOR_SHIFT = 16
+CHOL_FRAC = 24
+CHOL_W = 28
+ONE = 1 << P_FRAC
+ROOT_IN_MAX = (1 << 32) - 1
+
+# STORED FORMATS
+R_MANT_W = 16
+R_EXP_W = 6
+HW_EXP_W = 6
+HW_SHIFT_MAX = 15
+ROT_BLOCK_W = 358
+LAMBDA_W = 38
+E_FIELD_W = 4
+UFLOAT_W = FMANT_W + FEXP_W
+UFLOAT_ONE = (1 << 15, 0)
+UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)
+R_EXP_MIN = -(1 << (R_EXP_W - 1))
+R_EXP_MAX = (1 << (R_EXP_W - 1)) - 1
+
+# DETECTION FORMATS
+DET_FRAC = 18
+Z_W = 26
+COEF_W = 23
+E_W = 24
+D_FRAC = 24
+K_MOD = (0, 185364, 82897, 40450)  # round(2^18 k_mod), by bits per axis
+Q_MOD = (0, 1 << 35, 6871947674, 1636178018)  # round(2^36 k_mod^2)
+CUT_SET = 16
+MAX_CODE = 3
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+# LAYER ORDER
+def layer_perm(order, num_streams, rot):
+    """Stream of every layer, layer 0 first."""
+    hard = [int(k) for k in order if int(k) < num_streams and int(k) != rot]
+    unused = list(range(num_streams, LAYERS))
+    return unused + hard[::-1] + [rot]
+
+
+# PERMUTED CHOLESKY
+def floor(p_diag, lam, num_streams):
+    largest = max(int(p_diag[k]) for k in range(num_streams))
+    return max(int(lam), largest >> DRSD_FLOOR_SHIFT)
+
+
+def root(x):
+    """q and z with 1 / sqrt(x / 2^32) = q x 2^(z - 20)."""
+    z = (32 - x.bit_length()) >> 1
+    mant = (x << (2 * z)) >> 12
+    return int(rsqrt(mant)), z
+
+
+def entry(p, a, b):
+    """Entry (a, b) of P from its upper triangle."""
+    if a <= b:
+        return int(p[a][b][0]), int(p[a][b][1])
+    return int(p[b][a][0]), -int(p[b][a][1])
+
+
+def lambda_reciprocal(lambda_d):
+    if lambda_d == 0:
+        return UFLOAT_MAX
+    beta = lambda_d.bit_length()
+    x = lambda_d >> (beta - 30) if beta > 30 else lambda_d << (30 - beta)
+    return recip(x, 30, 20) >> 4, 30 - beta
+
+
+def empty_rotation():
+    return {"perm": [0] * LAYERS, "r_exp": 0, "r_diag": [0] * LAYERS, "r_off": [(0, 0)] * len(PAIRS),
+            "r_inv": [(0, 0)] * LAYERS, "d": [0] * LAYERS,
+            "r": [[(0, 0)] * LAYERS for _ in range(LAYERS)]}
+
+
+def stored_exponent(r):
+    diagonal = [r[i][i][0] for i in range(LAYERS)]
+    parts = [part for i, j in PAIRS for part in r[i][j]]
+
+    def fits(exp):
+        shift = 9 + exp
+        return (all(rnd(v, shift) <= (1 << R_MANT_W) - 1 for v in diagonal)
+                and all(-(1 << 15) <= rnd(v, shift) < 1 << 15 for v in parts))
+
+    length = max(abs(v).bit_length() for v in diagonal + parts)
+    exp = max(R_EXP_MIN, length - 26)
+    while not fits(exp):
+        exp += 1
+    assert exp <= R_EXP_MAX, "factor outside the stored exponent range"
+    return exp
+
+
+def factor_rotation(p, perm, num_streams, lambda_d, raise_by, ill_shift):
+    r = [[(0, 0)] * LAYERS for _ in range(LAYERS)]
+    d = [0] * LAYERS
+    r_inv = [UFLOAT_ONE] * LAYERS
+    flagged = 0
+    for j in range(LAYERS):
+        if perm[j] >= num_streams:
+            d[j] = ONE
+            r[j][j] = (1 << CHOL_FRAC, 0)
+            continue
+
+        # pivot
+        squares = sum(re * re + im * im for re, im in (r[i][j] for i in range(j)))
+        pivot = entry(p, perm[j], perm[j])[0] + raise_by - rnd(squares, 18)
+        if pivot < lambda_d << ill_shift:
+            flagged = 1
+        pivot = max(pivot, lambda_d)
+        d[j] = pivot
+
+        # root
+        q, z = root(min(max(pivot >> 4, 1), ROOT_IN_MAX))
+        r[j][j] = (rnd(pivot * q, 29 - z), 0)
+
+        # row
+        for k in range(j + 1, LAYERS):
+            num_re, num_im = entry(p, perm[j], perm[k])
+            num_re <<= 18
+            num_im <<= 18
+            for i in range(j):
+                a, b = r[i][j]
+                c, s = r[i][k]
+                num_re -= a * c + b * s
+                num_im -= a * s - b * c
+            r[j][k] = (sat(rnd(num_re * q, 47 - z), CHOL_W), sat(rnd(num_im * q, 47 - z), CHOL_W))
+
+        # reciprocal of the diagonal
+        mant, exp = rnd(q, 5), z - 3
+        if mant == 1 << 16:
+            mant, exp = 1 << 15, exp + 1
+        r_inv[j] = (mant, exp)
+
+    r_exp = stored_exponent(r)
+    shift = 9 + r_exp
+    return {"perm": list(perm), "r_exp": r_exp,
+            "r_diag": [rnd(r[i][i][0], shift) for i in range(LAYERS)],
+            "r_off": [(rnd(r[i][j][0], shift), rnd(r[i][j][1], shift)) for i, j in PAIRS],
+            "r_inv": r_inv, "d": d, "r": r, "flagged": flagged}
+
+
+def perm_chol(p, lam, num_streams, order, ill_shift):
+    lam = int(lam)
+    lambda_d = floor([entry(p, k, k)[0] for k in range(LAYERS)], lam, num_streams)
+    ill = int(lambda_d > lam << ill_shift)
+    rots = []
+    for rot in range(ROTATIONS):
+        if rot >= num_streams:
+            rots.append(empty_rotation())
+            continue
+        perm = layer_perm(order, num_streams, rot)
+        factor = factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam, ill_shift)
+        ill |= factor.pop("flagged")
+        rots.append(factor)
+    return {"lambda_d": lambda_d, "lambda_inv": lambda_reciprocal(lambda_d), "ill": ill, "rot": rots}
+
+
+# STATE LAYOUT
+def row_block_base(num_rx, k):
+    return k * (32 * num_rx + 6)
+
+
+def rot_block_base(num_rx, rot):
+    return 128 * num_rx + 24 + ROT_BLOCK_W * rot
+
+
+def hw_rows(h_fold, num_rx, num_streams):
+    mant = [[(0, 0)] * num_rx for _ in range(LAYERS)]
+    exp = [0] * LAYERS
+    for k in range(min(num_streams, LAYERS)):
+        row = [(int(h_fold[j][k][0]), -int(h_fold[j][k][1])) if j < len(h_fold) else (0, 0)
+               for j in range(num_rx)]
+        parts = [part for pair in row for part in pair]
+        fitting = [s for s in range(HW_SHIFT_MAX + 1) if all(-(1 << 15) <= v << s < 1 << 15 for v in parts)]
+        shift = max(fitting) if any(parts) and fitting else 0
+
+        # The conjugate of a -1.0 imaginary part does not fit Q1.15 and saturates.
+        mant[k] = [(sat(re << shift, 16), sat(im << shift, 16)) for re, im in row]
+        exp[k] = -shift
+    return mant, exp
+
+
+def rot_state_bits(rot):
+    bits = 0
+    for i, stream in enumerate(rot["perm"]):
+        bits = put_field(bits, 2 * i, 2, stream)
+    bits = put_field(bits, 8, R_EXP_W, to_unsigned(rot["r_exp"], R_EXP_W))
+    for i, mant in enumerate(rot["r_diag"]):
+        bits = put_field(bits, 16 * i + 14, R_MANT_W, mant)
+    for m, (re, im) in enumerate(rot["r_off"]):
+        bits = put_field(bits, 32 * m + 78, 2 * R_MANT_W, pack_complex(re, im, R_MANT_W))
+    for i, value in enumerate(rot["r_inv"]):
+        bits = put_field(bits, 22 * i + 270, UFLOAT_W, ufloat_pack(*value))
+    return bits
+
+
+def rot_from_bits(bits):
+    return {"perm": [get_field(bits, 2 * i, 2) for i in range(LAYERS)],
+            "r_exp": to_signed(get_field(bits, 8, R_EXP_W), R_EXP_W),
+            "r_diag": [get_field(bits, 16 * i + 14, R_MANT_W) for i in range(LAYERS)],
+            "r_off": [unpack_complex(get_field(bits, 32 * m + 78, 2 * R_MANT_W), R_MANT_W)
+                      for m in range(len(PAIRS))],
+            "r_inv": [ufloat_unpack(get_field(bits, 22 * i + 270, UFLOAT_W)) for i in range(LAYERS)]}
+
+
+def pack_state(hw_mant, hw_exp, rots, e, lambda_d, lambda_inv, ill, num_rx):
+    word_w, _ = build_widths(num_rx)
+    vector = 0
+    for k in range(LAYERS):
+        base = row_block_base(num_rx, k)
+        for j in range(num_rx):
+            vector = put_field(vector, base + 32 * j, 32, pack_complex(*hw_mant[k][j], 16))
+        vector = put_field(vector, base + 32 * num_rx, HW_EXP_W, to_unsigned(hw_exp[k], HW_EXP_W))
+    for rot in range(ROTATIONS):
+        vector = put_field(vector, rot_block_base(num_rx, rot), ROT_BLOCK_W, rot_state_bits(rots[rot]))
+    tail = rot_block_base(num_rx, ROTATIONS)
+    vector = put_field(vector, tail, E_FIELD_W, e)
+    vector = put_field(vector, tail + 4, LAMBDA_W, lambda_d)
+    vector = put_field(vector, tail + 42, UFLOAT_W, ufloat_pack(*lambda_inv))
+    vector = put_field(vector, tail + 64, 1, ill)
+    assert vector >> (2 * word_w) == 0
+    return vector & ((1 << word_w) - 1), vector >> word_w
+
+
+def unpack_state(word0, word1, num_rx):
+    word_w, _ = build_widths(num_rx)
+    vector = int(word0) | int(word1) << word_w
+    hw_mant = []
+    hw_exp = []
+    for k in range(LAYERS):
+        base = row_block_base(num_rx, k)
+        hw_mant.append([unpack_complex(get_field(vector, base + 32 * j, 32), 16) for j in range(num_rx)])
+        hw_exp.append(to_signed(get_field(vector, base + 32 * num_rx, HW_EXP_W), HW_EXP_W))
+    rots = [rot_from_bits(get_field(vector, rot_block_base(num_rx, rot), ROT_BLOCK_W))
+            for rot in range(ROTATIONS)]
+    tail = rot_block_base(num_rx, ROTATIONS)
+    return {"hw_mant": hw_mant, "hw_exp": hw_exp, "rots": rots,
+            "e": get_field(vector, tail, E_FIELD_W),
+            "lambda_d": get_field(vector, tail + 4, LAMBDA_W),
+            "lambda_inv": ufloat_unpack(get_field(vector, tail + 42, UFLOAT_W)),
+            "ill": get_field(vector, tail + 64, 1)}
+
+
+# FRONT END
+def detector_factor(rot):
+    """R at 18 fraction bits from the stored mantissas."""
+    shift = -(rot["r_exp"] + 3)
+    r = [[(0, 0)] * LAYERS for _ in range(LAYERS)]
+    for i in range(LAYERS):
+        r[i][i] = (sat(rnd(rot["r_diag"][i], shift), COEF_W), 0)
+    for m, (i, j) in enumerate(PAIRS):
+        re, im = rot["r_off"][m]
+        r[i][j] = (sat(rnd(re, shift), COEF_W), sat(rnd(im, shift), COEF_W))
+    return r
+
+
+def coefficients(state, rot_index, qam, num_streams):
+    """Everything of a rotation that does not depend on the received vector."""
+    rot = state["rots"][rot_index]
+    perm = rot["perm"]
+    r = detector_factor(rot)
+    lam = state["lambda_d"]
+    used = [perm[i] < num_streams for i in range(LAYERS)]
+    codes = [int(qam[perm[i]]) if used[i] else 0 for i in range(LAYERS)]
+    g, s, mu = [], [], []
+    for i in range(LAYERS):
+        k_c = K_MOD[codes[i]]
+        mant, exp = rot["r_inv"][i]
+        u = max(r[i][i][0] - rnd(lam * mant, 27 - exp), 0)
+        g.append(rnd(r[i][i][0] * k_c, 18))
+        s.append(rnd(u * k_c, 18))
+        mu.append(rnd(lam * Q_MOD[codes[i]], 42))
+    rho = [(rnd(r[i][j][0] * K_MOD[codes[j]], 18), rnd(r[i][j][1] * K_MOD[codes[j]], 18)) for i, j in PAIRS]
+    return {"perm": list(perm), "r": r, "r_inv": list(rot["r_inv"]), "g": g, "s": s, "mu": mu,
+            "rho": rho, "layer_used": used, "layer_qam": codes}
+
+
+def matched_filter(state, y, num_streams):
+    b = [(0, 0)] * LAYERS
+    for k in range(min(num_streams, LAYERS)):
+        acc_re = acc_im = 0
+        for (h_re, h_im), (y_re, y_im) in zip(state["hw_mant"][k], y):
+            acc_re += h_re * int(y_re) - h_im * int(y_im)
+            acc_im += h_re * int(y_im) + h_im * int(y_re)
+        shift = 12 - state["e"] - state["hw_exp"][k]
+        b[k] = (sat(rnd(acc_re, shift), Z_W), sat(rnd(acc_im, shift), Z_W))
+    return b
+
+
+def forward(b, coef):
+    r = coef["r"]
+    z = []
+    for i in range(LAYERS):
+        num_re, num_im = (v << DET_FRAC for v in b[coef["perm"][i]])
+        for j in range(i):
+            a, c = r[j][i]
+            z_re, z_im = z[j]
+            num_re -= a * z_re + c * z_im
+            num_im -= a * z_im - c * z_re
+        mant, exp = coef["r_inv"][i]
+        z.append((sat(rnd(num_re * mant, 33 - exp), Z_W), sat(rnd(num_im * mant, 33 - exp), Z_W)))
+    return z
+
+
+def front(state, y, qam, num_streams):
+    b = matched_filter(state, y, num_streams)
+    out = []
+    for rot in range(num_streams):
+        coef = coefficients(state, rot, qam, num_streams)
+        out.append(dict(coef, b=b, z=forward(b, coef)))
+    return out
+
+
+# CANDIDATES
+def axis_levels(code):
+    count = 1 << code
+    return [2 * i - (count - 1) for i in range(count)]
+
+
+def all_points(code):
+    levels = axis_levels(code)
+    return [(a_i, a_q) for a_i in levels for a_q in levels]
+
+
+def point_bits(point, code):
+    """Bits of a point in record order, I axis MSB first, then Q."""
+    bits = []
+    for level in point:
+        index = (level + (1 << code) - 1) >> 1
+        label = index ^ (index >> 1)
+        bits += [(label >> (code - 1 - b)) & 1 for b in range(code)]
+    return bits
+
+
+def candidates(z3, g3, qam_code, counter_hyp):
+    points = all_points(qam_code)
+    if qam_code < MAX_CODE:
+        return points
+    z_re, z_im = z3
+
+    def key(n):
+        off_re = z_re - g3 * points[n][0]
+        off_im = z_im - g3 * points[n][1]
+        return off_re * off_re + off_im * off_im, abs(off_re), n
+
+    ranking = sorted(range(len(points)), key=key)
+    chosen = [points[n] for n in ranking[:CUT_SET]]
+    if not counter_hyp:
+        return chosen
+    bits = [point_bits(point, qam_code) for point in chosen]
+    out = list(chosen)
+    for bit in range(2 * qam_code):
+        values = {row[bit] for row in bits}
+        if len(values) != 1:
+            continue
+        value = values.pop()
+        first = next(points[n] for n in ranking if point_bits(points[n], qam_code)[bit] != value)
+        if first not in out:
+            out.append(first)
+    return out
+
+
+# SIC LANES
+def slice_axis(t, scale, code):
+    count = 1 << code
+    steps = sum(1 for v in range(-(count - 2), count - 1, 2) if t >= scale * v)
+    return 2 * steps - (count - 1)
+
+
+def lane(rot, point):
+    x = [(0, 0)] * LAYERS
+    x[3] = tuple(point)
+    metric = 0
+    for i in range(LAYERS - 1, -1, -1):
+        if not rot["layer_used"][i]:
+            continue
+        t_re, t_im = rot["z"][i]
+        for j in range(i + 1, LAYERS):
+            rho_re, rho_im = rot["rho"][PAIR_INDEX[(i, j)]]
+            x_re, x_im = x[j]
+            t_re -= rho_re * x_re - rho_im * x_im
+            t_im -= rho_re * x_im + rho_im * x_re
+        if i < 3:
+            code = rot["layer_qam"][i]
+            x[i] = (slice_axis(t_re, rot["s"][i], code), slice_axis(t_im, rot["s"][i], code))
+        err_re = sat(t_re - rot["g"][i] * x[i][0], E_W)
+        err_im = sat(t_im - rot["g"][i] * x[i][1], E_W)
+        metric += rnd(err_re * err_re + err_im * err_im, 12) - rot["mu"][i] * (x[i][0] ** 2 + x[i][1] ** 2)
+    return metric, x
+
+
+# LLR
+def llr_of(diff, lambda_inv, llr_scale):
+    mant, exp = lambda_inv
+    return max(-LLR_MAX, min(LLR_MAX, rnd(diff * mant * llr_scale, 43 - exp)))
+
+
+def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale):
+    bits = [point_bits(point, qam_code) for point in cands]
+    out = []
+    for bit in range(2 * qam_code):
+        zero = [metric for row, metric in zip(bits, metrics) if row[bit] == 0]
+        one = [metric for row, metric in zip(bits, metrics) if row[bit] == 1]
+        if not one:
+            out.append(LLR_MAX)
+        elif not zero:
+            out.append(-LLR_MAX)
+        else:
+            out.append(llr_of(min(one) - min(zero), lambda_inv, llr_scale))
+    return out
+
+
+def detect(state, y, desc_like):
+    qam = desc_like.qam
+    llrs = []
+    for rot, coef in enumerate(front(state, y, qam, desc_like.num_streams)):
+        code = int(qam[rot])
+        cands = candidates(coef["z"][3], coef["g"][3], code, desc_like.counter_hyp)
+        metrics = [lane(coef, point)[0] for point in cands]
+        llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale)
+    return llrs
+
+
+# BATCH DETECTION
+def mul_round(a, m, shift, split):
+    """rnd(a x m, shift) on int64 arrays whose product may pass 63 bits, for shift >= split."""
+    high = a >> split
+    low = a & ((1 << split) - 1)
+    part = (low * m + (np.int64(1) << (shift - 1))) >> split
+    return (high * m + part) >> (shift - split)
+
+
+def candidate_sets(z3, g3, code, counter_hyp):
+    """Candidate levels (n, C, 2) and their valid flags (n, C) of a batch.
+
+    Works on integers (z_3, g_3) and on floats alike. Repeated counter-hypotheses stay in the
+    set, which leaves the partition minima unchanged.
+    """
+    count = z3.shape[0]
+    points = np.array(all_points(code), dtype=np.int64)
+    size = len(points)
+    if code < MAX_CODE:
+        return np.broadcast_to(points, (count, size, 2)), np.ones((count, size), dtype=bool)
+    offset = z3[:, None, :] - g3[:, None, None] * points[None]
+    square = offset[..., 0] ** 2 + offset[..., 1] ** 2
+    index = np.broadcast_to(np.arange(size), (count, size))
+    ranking = np.lexsort((index, np.abs(offset[..., 0]), square), axis=-1)
+    chosen = ranking[:, :CUT_SET]
+    valid = np.ones((count, CUT_SET), dtype=bool)
+    if counter_hyp:
+        table = np.array([point_bits(point, code) for point in points], dtype=np.int64)
+        ranked = table[ranking]
+        top = ranked[:, :1]
+        same = np.all(ranked[:, :CUT_SET] == top, axis=1)
+        first = np.argmax(ranked != top, axis=1)
+        chosen = np.concatenate([chosen, np.take_along_axis(ranking, first, axis=1)], axis=1)
+        valid = np.concatenate([valid, same], axis=1)
+    return points[chosen], valid
+
+
+def level_bits(levels, code):
+    """Bits (..., 2c) of levels (..., 2) in record order."""
+    index = (levels + (1 << code) - 1) >> 1
+    label = index ^ (index >> 1)
+    shifts = np.arange(code - 1, -1, -1)
+    return np.concatenate([(label[..., 0, None] >> shifts) & 1, (label[..., 1, None] >> shifts) & 1], axis=-1)
+
+
+def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale):
+    largest = np.iinfo(np.int64).max
+    out = []
+    for bit in range(bits.shape[-1]):
+        one = valid & (bits[..., bit] == 1)
+        zero = valid & (bits[..., bit] == 0)
+        has_one = one.any(axis=1)
+        has_zero = zero.any(axis=1)
+        d1 = np.where(one, metric, largest).min(axis=1)
+        d0 = np.where(zero, metric, largest).min(axis=1)
+        diff = np.where(has_one & has_zero, d1 - d0, 0)
+        value = np.clip(mul_round(diff, lambda_mant * llr_scale, 43 - lambda_exp, 12), -LLR_MAX, LLR_MAX)
+        out.append(np.where(~has_one, LLR_MAX, np.where(~has_zero, -LLR_MAX, value)))
+    return np.stack(out, axis=-1)
+
+
+def state_tables(states, qam, num_streams, num_rx):
+    """Per distinct state, the arrays the batch needs, and each vector's entry in them."""
+    keys = {}
+    index = np.empty(len(states), dtype=np.int64)
+    rows = []
+    for n, state in enumerate(states):
+        key = tuple(int(word) for word in state) if isinstance(state, (tuple, list)) else id(state)
+        if key not in keys:
+            if not isinstance(state, dict):
+                state = unpack_state(*state, num_rx)
+            coefs = [coefficients(state, rot, qam, num_streams) for rot in range(num_streams)]
+            rows.append({
+                "hw": state["hw_mant"], "hw_exp": state["hw_exp"], "e": state["e"],
+                "lambda_inv": state["lambda_inv"],
+                "perm": [c["perm"] for c in coefs], "r": [c["r"] for c in coefs],
+                "r_inv": [c["r_inv"] for c in coefs], "g": [c["g"] for c in coefs],
+                "s": [c["s"] for c in coefs], "mu": [c["mu"] for c in coefs],
+                "rho": [c["rho"] for c in coefs], "codes": [c["layer_qam"] for c in coefs]})
+            keys[key] = len(rows) - 1
+        index[n] = keys[key]
+    tables = {name: np.array([row[name] for row in rows], dtype=np.int64) for name in rows[0]}
+    return {name: table[index] for name, table in tables.items()}
+
+
+def detect_batch(states, y, desc_like):
+    """LLRs (n, bits) of n vectors, states[n] being unpack_state() dicts or (word0, word1) pairs.
+
+    y: int64 (n, NUM_RX, 2) raw vectors. Bit for bit the same as detect().
+    """
+    num_streams = desc_like.num_streams
+    qam = [int(code) for code in desc_like.qam]
+    y = np.asarray(y, dtype=np.int64)
+    tab = state_tables(states, qam, num_streams, y.shape[1])
+    count = y.shape[0]
+
+    # matched filter
+    hw = tab["hw"]
+    acc_re = (hw[..., 0] * y[:, None, :, 0] - hw[..., 1] * y[:, None, :, 1]).sum(axis=-1)
+    acc_im = (hw[..., 0] * y[:, None, :, 1] + hw[..., 1] * y[:, None, :, 0]).sum(axis=-1)
+    shift = 12 - tab["e"][:, None] - tab["hw_exp"]
+    b = np.stack([saturate(shift_round(acc_re, shift), Z_W), saturate(shift_round(acc_im, shift), Z_W)],
+                 axis=-1)
+
+    llrs = []
+    for rot in range(num_streams):
+        perm = tab["perm"][:, rot]
+        r = tab["r"][:, rot]
+        mant = tab["r_inv"][:, rot, :, 0]
+        exp = tab["r_inv"][:, rot, :, 1]
+
+        # forward substitution
+        b_layer = np.take_along_axis(b, perm[..., None], axis=1)
+        z = np.zeros((count, LAYERS, 2), dtype=np.int64)
+        for i in range(LAYERS):
+            num_re = b_layer[:, i, 0] << DET_FRAC
+            num_im = b_layer[:, i, 1] << DET_FRAC
+            for j in range(i):
+                a, c = r[:, j, i, 0], r[:, j, i, 1]
+                num_re = num_re - (a * z[:, j, 0] + c * z[:, j, 1])
+                num_im = num_im - (a * z[:, j, 1] - c * z[:, j, 0])
+            z[:, i, 0] = saturate(mul_round(num_re, mant[:, i], 33 - exp[:, i], 16), Z_W)
+            z[:, i, 1] = saturate(mul_round(num_im, mant[:, i], 33 - exp[:, i], 16), Z_W)
+
+        # candidates
+        code = qam[rot]
+        g = tab["g"][:, rot]
+        cands, valid = candidate_sets(z[:, 3], g[:, 3], code, desc_like.counter_hyp)
+        width = cands.shape[1]
+
+        # lanes
+        x = np.zeros((count, width, LAYERS, 2), dtype=np.int64)
+        x[:, :, 3] = cands
+        metric = np.zeros((count, width), dtype=np.int64)
+        for i in range(LAYERS - 1, LAYERS - 1 - num_streams, -1):
+            t_re = np.repeat(z[:, None, i, 0], width, axis=1)
+            t_im = np.repeat(z[:, None, i, 1], width, axis=1)
+            for j in range(i + 1, LAYERS):
+                rho = tab["rho"][:, rot, PAIR_INDEX[(i, j)]]
+                t_re = t_re - (rho[:, None, 0] * x[:, :, j, 0] - rho[:, None, 1] * x[:, :, j, 1])
+                t_im = t_im - (rho[:, None, 0] * x[:, :, j, 1] + rho[:, None, 1] * x[:, :, j, 0])
+            if i < 3:
+                levels = 1 << tab["codes"][:, rot, i]
+                scale = tab["s"][:, rot, i][:, None]
+                steps_re = np.zeros_like(t_re)
+                steps_im = np.zeros_like(t_im)
+                for v in range(-(2 ** MAX_CODE - 2), 2 ** MAX_CODE - 1, 2):
+                    inside = (abs(v) <= levels - 2)[:, None]
+                    steps_re += inside & (t_re >= scale * v)
+                    steps_im += inside & (t_im >= scale * v)
+                x[:, :, i, 0] = 2 * steps_re - (levels - 1)[:, None]
+                x[:, :, i, 1] = 2 * steps_im - (levels - 1)[:, None]
+            gain = tab["g"][:, rot, i][:, None]
+            err_re = saturate(t_re - gain * x[:, :, i, 0], E_W)
+            err_im = saturate(t_im - gain * x[:, :, i, 1], E_W)
+            metric += (shift_round(err_re * err_re + err_im * err_im, 12)
+                       - tab["mu"][:, rot, i][:, None] * (x[:, :, i, 0] ** 2 + x[:, :, i, 1] ** 2))
+
+        # minimum tracker
+        llrs.append(partition_llrs(metric, level_bits(cands, code), valid, tab["lambda_inv"][:, 0],
+                                   tab["lambda_inv"][:, 1], desc_like.llr_scale))
+    return np.concatenate(llrs, axis=-1)
