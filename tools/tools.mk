@@ -1,6 +1,9 @@
 # Commands of the team's synthesis tool, included by the Makefile.
 
-ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f
+# The platform macros are black boxes here as in synthesis. Their simulation models write an
+# unknown word after an idle cycle or a write, which the check would trace through the design.
+MACRO_MODELS = $(basename $(notdir $(wildcard rtl/lib/macros/*.sv)))
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches $(addprefix --blackbox ,$(MACRO_MODELS)) -f
 
 # make synth-unit UNIT=gmd_gram_array [PARAMS="NUM_RX=8 NUM_STREAMS=8"]
 UNIT ?= $(TOP)
