@@ -148,6 +148,7 @@ Both streams are framed by the descriptor's counts.
 ``tlast`` is expected on a packet's last beat of each stream and is only checked.
 A missing, early or late ``tlast`` sets the framing-error status with the packet ID and changes nothing else, so a fault upstream never makes the block consume another packet's beats.
 A descriptor that is rejected claims no beats, and software must not let the upstream send its packet.
+A DRSD packet (``MODE`` 1) must have 1 to 4 streams with QPSK, 16-QAM or 64-QAM on each, and any other DRSD descriptor is rejected with the descriptor error.
 
 Channel stream
 ~~~~~~~~~~~~~~

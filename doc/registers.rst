@@ -315,10 +315,12 @@ The descriptor is dropped and ``DESC_ERR`` is set when any of the following hold
 * a stream s below ``STREAMS`` has ``QAM<s>`` outside 1 to 5
 * ``SUBCARRIERS`` is 0 or above the build's ``MAX_SUBCARRIERS``
 * ``SYMBOLS`` is 0
-* ``MODE`` is DRSD, because the DRSD datapath is not built
+* ``MODE`` is DRSD and ``STREAMS`` is above 4
+* ``MODE`` is DRSD and a stream s below ``STREAMS`` has ``QAM<s>`` above 3 (64-QAM)
 * ``PKT_ID`` equals the ID of an outstanding packet, that is, one in the descriptor queue or one started and not yet completed
 
 Codes of streams at or above ``STREAMS`` are ignored, and so is ``COUNTER_HYP`` in MMSE mode.
+A DRSD descriptor with 1 to 4 streams and QPSK, 16-QAM or 64-QAM on every used stream is accepted with ``COUNTER_HYP`` set or clear.
 A legal descriptor pushed while the queue holds 8 is dropped and sets ``OVERFLOW``.
 An illegal descriptor sets only ``DESC_ERR``, whatever the queue level.
 A dropped descriptor claims no stream beats and never produces a completion.

@@ -174,7 +174,16 @@ module gmd_job_ctrl
     if ((staged_desc.num_sc == '0) || (staged_desc.num_sc > SC_CNT_W'(MAX_SUBCARRIERS)))
       desc_illegal = 1'b1;
     if (staged_desc.num_sym == '0) desc_illegal = 1'b1;
-    if (staged_desc.mode == MODE_DRSD) desc_illegal = 1'b1;
+
+    // DRSD limits
+    if (staged_desc.mode == MODE_DRSD) begin
+      if (staged_desc.num_streams > STREAM_CNT_W'(DRSD_MAX_STREAMS)) desc_illegal = 1'b1;
+      for (int s = 0; s < MAX_STREAMS; s++) begin
+        if ((STREAM_CNT_W'(s) < staged_desc.num_streams) && (staged_desc.qam[s] > QAM_64))
+          desc_illegal = 1'b1;
+      end
+    end
+
     if (desc_dup_hit || order_dup_hit) desc_illegal = 1'b1;
   end
 

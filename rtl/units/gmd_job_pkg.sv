@@ -4,6 +4,7 @@ package gmd_job_pkg;
   localparam int unsigned LEVEL_W = 4;  // queue levels 0 to 8
   localparam int unsigned ENTRY_W = 3;  // index into an 8-entry queue
   localparam int unsigned COUNT_W = gmd_pkg::SYM_W + gmd_pkg::SC_CNT_W;  // records per packet
+  localparam int unsigned DRSD_MAX_STREAMS = 4;  // layers of the permuted Cholesky factor
 
   // STATUS BITS
   localparam int unsigned STATUS_W = 8;

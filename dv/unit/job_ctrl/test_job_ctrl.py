@@ -203,7 +203,6 @@ async def illegal_descriptors(dut):
     p = legal(8); p.num_sc = 0; cases.append(("no subcarriers", p))
     p = legal(9); p.num_sc = max_sc + 1; cases.append(("too many subcarriers", p))
     p = legal(10); p.num_sym = 0; cases.append(("no symbols", p))
-    p = legal(11); p.mode = 1; p.streams = 2; p.qam = [1, 1]; cases.append(("DRSD", p))
     for label, packet in cases:
         await env.push(packet)
         await expect_status(env, ST_DESC_ERR)
@@ -221,6 +220,59 @@ async def illegal_descriptors(dut):
     await env.push(Packet(21, num_sc=2, num_sym=2))
     await expect_status(env, ST_DESC_ERR)
     assert (await env.levels())["desc"] == 2
+
+
+DRSD_MAX_STREAMS = 4
+DRSD_CODES = (1, 2, 3)
+
+
+def drsd_packet(pkt_id, streams, qam, counter_hyp=0):
+    packet = Packet(pkt_id, num_sc=3, num_sym=2, streams=streams, antennas=streams, qam=qam)
+    packet.mode = 1
+    packet.counter_hyp = counter_hyp
+    return packet
+
+
+@cocotb.test(**WATCHDOG)
+async def drsd_descriptors(dut):
+    env = await new_env(dut)
+    num_rx, num_streams, _ = build()
+    top = min(DRSD_MAX_STREAMS, num_streams)
+    env.allow_start = False
+
+    # illegal DRSD fields, one at a time
+    cases = []
+    for code in (0, 4, 5, 6, 7):
+        qam = [1] * top
+        qam[top - 1] = code
+        cases.append((f"code {code} on the last stream", drsd_packet(0x10 + code, top, qam)))
+    for wide in sorted({DRSD_MAX_STREAMS + 1, num_streams}):
+        if DRSD_MAX_STREAMS < wide <= num_streams:
+            cases.append((f"{wide} streams", drsd_packet(0x20 + wide, wide, [1] * wide)))
+    cases.append((f"{num_streams + 1} streams",
+                  drsd_packet(0x30, num_streams + 1, [1] * (num_streams + 1))))
+    cases.append(("no streams", drsd_packet(0x31, 0, [])))
+    for label, packet in cases:
+        await env.push(packet)
+        await expect_status(env, ST_DESC_ERR)
+        assert (await env.levels())["desc"] == 0, label
+
+    # every legal stream count and code, counter-hypotheses on and off, unused codes ignored
+    env.allow_start = True
+    legal = []
+    for streams in range(1, top + 1):
+        for shift in range(len(DRSD_CODES)):
+            qam = [DRSD_CODES[(shift + s) % len(DRSD_CODES)] for s in range(streams)]
+            qam = (qam + [5, 7, 6])[:8]
+            legal.append(drsd_packet(0x40 + len(legal), streams, qam, counter_hyp=len(legal) % 2))
+    for packet in legal:
+        while (await env.levels())["desc"] == 8:
+            await env.clocks(10)
+        await env.push(packet)
+        await expect_status(env, 0)
+    got = await collect(env, len(legal))
+    assert [entry["pkt_id"] for entry in got] == [p.pkt_id for p in legal]
+    check_completions(env, got)
 
 
 @cocotb.test(**WATCHDOG)
