@@ -602,3 +602,175 @@ def detect_batch(states, y, desc_like):
         llrs.append(partition_llrs(metric, level_bits(cands, code), valid, tab["lambda_inv"][:, 0],
                                    tab["lambda_inv"][:, 1], desc_like.llr_scale))
     return np.concatenate(llrs, axis=-1)
+
+
+# FLOAT64 MODEL
+def float_floor(p_diag, lam, num_streams):
+    """lambda_D of the float64 model from the real diagonal of P (lambda included)."""
+    return max(float(lam), float(np.max(np.real(p_diag)[:num_streams])) * 2.0**-DRSD_FLOOR_SHIFT)
+
+
+def float_order(h_n, lam):
+    """V-BLAST order of the float64 model, smallest [P^-1]_kk first."""
+    streams = h_n.shape[1]
+    p = np.conj(h_n.T) @ h_n + lam * np.eye(streams)
+    diagonal = np.real(np.diagonal(np.linalg.inv(p)))
+    return sorted(range(streams), key=lambda k: (diagonal[k], k))
+
+
+def float_factor(p, perm, num_streams, lam_d, ill_shift):
+    r = np.zeros((LAYERS, LAYERS), dtype=np.complex128)
+    clamped = flagged = False
+    for j in range(LAYERS):
+        if perm[j] >= num_streams:
+            r[j, j] = 1.0
+            continue
+        pivot = np.real(p[perm[j], perm[j]]) - np.sum(np.abs(r[:j, j]) ** 2)
+        flagged |= pivot < lam_d * 2.0**ill_shift
+        if pivot < lam_d:
+            clamped = True
+            pivot = lam_d
+        r[j, j] = np.sqrt(pivot)
+        for k in range(j + 1, LAYERS):
+            r[j, k] = (p[perm[j], perm[k]] - np.sum(np.conj(r[:j, j]) * r[:j, k])) / r[j, j]
+    return r, clamped, flagged
+
+
+def grid_minima(target, matrix, point_sets, penalty):
+    """Per point of every coordinate, min over the others of ||target - matrix x||^2 - penalty ||x||^2.
+
+    target: (n, m) complex, matrix: (m, N), point_sets: N arrays of complex points.
+    """
+    count = target.shape[0]
+    first = point_sets[0]
+    shape = tuple(len(points) for points in point_sets[1:])
+    if shape:
+        grids = np.meshgrid(*point_sets[1:], indexing="ij")
+        rest = np.stack([grid.ravel() for grid in grids], axis=1)
+        rest_value = rest @ matrix[:, 1:].T
+        rest_energy = np.sum(np.abs(rest) ** 2, axis=1)
+    else:
+        rest_value = np.zeros((1, matrix.shape[0]), dtype=np.complex128)
+        rest_energy = np.zeros(1)
+    minima = [np.full((count, len(points)), np.inf) for points in point_sets]
+    for a, point in enumerate(first):
+        residual = target[:, None, :] - point * matrix[None, None, :, 0] - rest_value[None]
+        metric = np.sum(np.abs(residual) ** 2, axis=-1) - penalty * (abs(point) ** 2 + rest_energy)
+        minima[0][:, a] = metric.min(axis=1)
+        grid = metric.reshape((count,) + shape)
+        for s in range(1, len(point_sets)):
+            others = tuple(axis for axis in range(1, len(point_sets)) if axis != s)
+            minima[s] = np.minimum(minima[s], grid.min(axis=others) if others else grid)
+    return minima
+
+
+def normalized_points(code):
+    from .constellation import k_mod
+    return k_mod(code) * np.array([complex(a, b) for a, b in all_points(code)])
+
+
+def float_llrs(metric, bits, valid, scale):
+    """(D1 - D0) / scale per bit, +-inf for an empty partition."""
+    out = []
+    for bit in range(bits.shape[-1]):
+        one = valid & (bits[..., bit] == 1)
+        zero = valid & (bits[..., bit] == 0)
+        d1 = np.where(one, metric, np.inf).min(axis=1)
+        d0 = np.where(zero, metric, np.inf).min(axis=1)
+        value = np.where(one.any(axis=1) & zero.any(axis=1), (d1 - d0) / scale, 0.0)
+        value = np.where(~one.any(axis=1), np.inf, np.where(~zero.any(axis=1), -np.inf, value))
+        out.append(value)
+    return np.stack(out, axis=-1)
+
+
+def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
+                 ill_shift=2, details=False):
+    """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
+
+    slicing="biased" slices t_i / r_ii instead of the unbiased estimate. exhaustive=True takes
+    all M points as candidates and replaces the SIC by a search over all hard hypotheses.
+    """
+    from .constellation import k_mod
+    h_n = np.asarray(h_n, dtype=np.complex128)
+    num_streams = h_n.shape[1]
+    y = np.asarray(y_n, dtype=np.complex128)
+    lead = y.shape[:-1]
+    y = y.reshape(-1, y.shape[-1])
+    count = y.shape[0]
+    qam = [int(code) for code in qam]
+
+    p = np.eye(LAYERS, dtype=np.complex128)
+    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
+    b = np.zeros((count, LAYERS), dtype=np.complex128)
+    b[:, :num_streams] = y @ np.conj(h_n)
+
+    llrs = []
+    info = {"clamped": False, "flagged": False}
+    for rot in range(num_streams):
+        perm = layer_perm(order, num_streams, rot)
+        r, clamped, flagged = float_factor(p, perm, num_streams, lam_d, ill_shift)
+        info["clamped"] |= clamped
+        info["flagged"] |= flagged
+
+        # forward substitution
+        z = np.zeros((count, LAYERS), dtype=np.complex128)
+        for i in range(LAYERS):
+            z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+        low = LAYERS - num_streams
+        code = qam[rot]
+        scale = [k_mod(qam[perm[i]]) if i >= low else 0.0 for i in range(LAYERS)]
+
+        if exhaustive:
+            layers = list(range(LAYERS - 1, low - 1, -1))
+            sets = [normalized_points(qam[perm[i]]) for i in layers]
+            columns = r[np.ix_(layers, layers)]
+            metric = grid_minima(z[:, layers], columns, sets, lam_d)[0]
+            cands = np.broadcast_to(np.array(all_points(code)), (count, len(sets[0]), 2))
+            valid = np.ones(metric.shape, dtype=bool)
+        else:
+            z3 = np.stack([z[:, 3].real, z[:, 3].imag], axis=-1)
+            gain = np.full(count, r[3, 3].real * scale[3])
+            cands, valid = candidate_sets(z3, gain, code, counter_hyp)
+
+            # SIC lanes
+            width = cands.shape[1]
+            x = np.zeros((count, width, LAYERS), dtype=np.complex128)
+            x[:, :, 3] = scale[3] * (cands[..., 0] + 1j * cands[..., 1])
+            for i in range(2, low - 1, -1):
+                t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+                diag = r[i, i].real
+                unbiased = max(diag - lam_d / diag, 0.0) if slicing == "unbiased" else diag
+                levels = 1 << qam[perm[i]]
+                steps_re = np.zeros(t.shape)
+                steps_im = np.zeros(t.shape)
+                for v in range(-(levels - 2), levels - 1, 2):
+                    steps_re += t.real >= unbiased * scale[i] * v
+                    steps_im += t.imag >= unbiased * scale[i] * v
+                x[:, :, i] = scale[i] * (2 * steps_re - (levels - 1) + 1j * (2 * steps_im - (levels - 1)))
+            metric = np.zeros((count, width))
+            for i in range(low, LAYERS):
+                t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+                metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
+        llrs.append(float_llrs(metric, level_bits(np.asarray(cands, dtype=np.int64), code), valid, lam_d))
+    out = np.concatenate(llrs, axis=-1).reshape(lead + (-1,))
+    return (out, info) if details else out
+
+
+def maxlog_exhaustive(h_n, y_n, lam, qam):
+    """Brute-force max-log LLRs (..., bits) over all transmit vectors, natural log."""
+    h_n = np.asarray(h_n, dtype=np.complex128)
+    num_streams = h_n.shape[1]
+    y = np.asarray(y_n, dtype=np.complex128)
+    lead = y.shape[:-1]
+    y = y.reshape(-1, y.shape[-1])
+    sets = [normalized_points(int(qam[s])) for s in range(num_streams)]
+    minima = grid_minima(y, h_n, sets, 0.0)
+    llrs = []
+    for s in range(num_streams):
+        code = int(qam[s])
+        bits = np.array([point_bits(point, code) for point in all_points(code)])
+        for bit in range(2 * code):
+            one = np.where(bits[:, bit] == 1, minima[s], np.inf).min(axis=1)
+            zero = np.where(bits[:, bit] == 0, minima[s], np.inf).min(axis=1)
+            llrs.append((one - zero) / lam)
+    return np.stack(llrs, axis=-1).reshape(lead + (-1,))
