@@ -81,6 +81,7 @@ rtl/units/inverter/gmd_ldl_pivot.sv
 rtl/units/inverter/gmd_ldl_row.sv
 rtl/units/inverter/gmd_ldl_scale.sv
 rtl/units/inverter/gmd_ldl_solve.sv
+rtl/units/inverter/gmd_ldl_vdv.sv
 rtl/units/inverter/gmd_recip.sv
 rtl/units/inverter/gmd_recip_iter.sv
 rtl/units/inverter/gmd_sort_net.sv

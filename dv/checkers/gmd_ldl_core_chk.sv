@@ -3,7 +3,8 @@ module gmd_ldl_core_chk
   import gmd_pkg::*;
 #(
     parameter int unsigned TAG_W   = 8,
-    parameter int unsigned LATENCY = gmd_ldl_pkg::CORE_LATENCY
+    parameter int unsigned LATENCY = gmd_ldl_pkg::CORE_LATENCY,
+    parameter int unsigned SPACING = gmd_ldl_pkg::SPACING
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -47,9 +48,10 @@ module gmd_ldl_core_chk
   end
 
   // PROPERTIES
+  // The core shares its multipliers between the cycles of one request, so a closer request
+  // would corrupt the one before it.
   request_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |=> !req_valid ##1 !req_valid ##1 !req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid [* (SPACING - 1)]);
 
   response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##LATENCY rsp_valid);

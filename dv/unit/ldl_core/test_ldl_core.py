@@ -18,7 +18,7 @@ if str(MODEL) not in sys.path:
 
 from gmd_model import ldl as model  # noqa: E402
 
-LATENCY = model.LATENCY
+LATENCY = 55  # request to response, from the core's section of the specification
 MW = model.MW
 PAIRS = [(i, k) for i in range(4) for k in range(i, 4)]
 MASK = (1 << MW) - 1
@@ -108,6 +108,7 @@ class Bench:
         self.dut = dut
         self.sent = []
         self.received = []
+        self.request_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -118,6 +119,7 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
+        await RisingEdge(dut.clk)
 
     async def monitor(self):
         dut = self.dut
@@ -126,11 +128,14 @@ class Bench:
             await RisingEdge(dut.clk)
             await ReadOnly()
             cycle += 1
+            if int(dut.req_valid.value):
+                self.request_cycles.append(cycle)
             if int(dut.rsp_valid.value):
                 self.received.append((cycle, int(dut.rsp_tag.value), unpack(int(dut.rsp_inv.value)),
                                       signed(int(dut.rsp_exp.value), 8), int(dut.rsp_ill.value)))
 
     async def send(self, requests, gap=4):
+        """Requests gap cycles apart, or a gap drawn per request from a list."""
         dut = self.dut
         for n, req in enumerate(requests):
             dut.req_valid.value = 1
@@ -143,7 +148,7 @@ class Bench:
             self.sent.append(req)
             await RisingEdge(dut.clk)
             dut.req_valid.value = 0
-            for _ in range(gap - 1):
+            for _ in range((gap[n % len(gap)] if isinstance(gap, list) else gap) - 1):
                 await RisingEdge(dut.clk)
 
     async def drain(self):
@@ -154,6 +159,9 @@ class Bench:
 def check(bench, residual_check=True):
     assert len(bench.received) == len(bench.sent), (len(bench.received), len(bench.sent))
     cycles = [r[0] for r in bench.received]
+    sent_cycles = bench.request_cycles[-len(bench.sent):] if bench.sent else []
+    for n, (start, end) in enumerate(zip(sent_cycles, cycles)):
+        assert end - start == LATENCY, f"request {n}: answered after {end - start} cycles"
     worst = 0.0
     for n, (req, got) in enumerate(zip(bench.sent, bench.received)):
         _, tag, mant, exp, ill = got
@@ -207,6 +215,23 @@ async def back_to_back(dut):
     await bench.drain()
     cycles, _ = check(bench)
     assert all(b - a == 4 for a, b in zip(cycles, cycles[1:])), "responses not at the request rate"
+
+
+@cocotb.test(**WATCHDOG)
+async def uneven_spacing(dut):
+    """Requests 4 to 9 cycles apart, so every shared unit sees each offset between requests."""
+    rng = np.random.default_rng(13)
+    reqs = []
+    for _ in range(30):
+        lam, blocks = channel_blocks(rng, 0.0, 20)
+        reqs += [request(m, lam) for m in blocks]
+    gaps = [int(g) for g in rng.integers(4, 10, len(reqs))]
+    bench = Bench(dut)
+    await bench.start()
+    await bench.send(reqs, gap=gaps)
+    await bench.drain()
+    cycles, _ = check(bench)
+    assert [b - a for a, b in zip(cycles, cycles[1:])] == gaps[:len(reqs) - 1], "responses not spaced as requests"
 
 
 @cocotb.test(**WATCHDOG)
@@ -325,6 +350,7 @@ SOURCES = [
     "rtl/units/inverter/gmd_ldl_row.sv",
     "rtl/units/inverter/gmd_ldl_cdot.sv",
     "rtl/units/inverter/gmd_ldl_scale.sv",
+    "rtl/units/inverter/gmd_ldl_vdv.sv",
     "rtl/units/inverter/gmd_ldl_solve.sv",
     "rtl/units/inverter/gmd_ldl_core.sv",
     "dv/checkers/gmd_ldl_core_chk.sv",

@@ -1,4 +1,4 @@
-// Pipelined 4x4 Hermitian inverse through an LDL^H factorization.
+// 4x4 Hermitian inverse through an LDL^H factorization, one request every SPACING cycles.
 module gmd_ldl_core
   import gmd_pkg::ILL_SHIFT_W;
   import gmd_ldl_pkg::*;
@@ -10,8 +10,7 @@ module gmd_ldl_core
 
   localparam int unsigned TAG_W = ldl.TAG_W;
   localparam int unsigned LAST_STEP = DIM - 1;
-  localparam int unsigned T_FLAGS = STEP_CYCLES * LAST_STEP + 1;
-  localparam int unsigned T_Z = A_START + 4 + Z_LATENCY;
+  localparam int unsigned T_FLAGS = step_at(LAST_STEP) + 1;
   localparam int unsigned T_OUT = CORE_LATENCY - 1;
 
   // REQUEST REGISTER
@@ -21,23 +20,28 @@ module gmd_ldl_core
   logic        [        DIM-1:0] pad0;
   logic        [ILL_SHIFT_W-1:0] ill_shift0;
   logic        [      TAG_W-1:0] tag0;
-  logic                          valid0;
 
+  // Requests are SPACING cycles apart, so the request register holds each one that long.
   always_ff @(posedge clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      s0[e][0] <= S_W'($signed(ldl.req_a[e][MW-1:0]));
-      s0[e][1] <= (row_of(e) == col_of(e)) ? '0 : S_W'($signed(ldl.req_a[e][2*MW-1:MW]));
+    if (ldl.req_valid) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        s0[e][0] <= S_W'($signed(ldl.req_a[e][MW-1:0]));
+        s0[e][1] <= (row_of(e) == col_of(e)) ? '0 : S_W'($signed(ldl.req_a[e][2*MW-1:MW]));
+      end
+      x0         <= ldl.req_exp;
+      lambda0    <= LAM_W'(ldl.req_lambda_mant);
+      pad0       <= ldl.req_pad;
+      ill_shift0 <= ldl.req_ill_shift;
+      tag0       <= ldl.req_tag;
     end
-    x0         <= ldl.req_exp;
-    lambda0    <= LAM_W'(ldl.req_lambda_mant);
-    pad0       <= ldl.req_pad;
-    ill_shift0 <= ldl.req_ill_shift;
-    tag0       <= ldl.req_tag;
   end
 
+  // STAGE VALIDS
+  logic [T_OUT:0] stage_valid;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) valid0 <= 1'b0;
-    else valid0 <= ldl.req_valid;
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= {stage_valid[T_OUT-1:0], ldl.req_valid};
   end
 
   // FACTORIZATION
@@ -68,7 +72,7 @@ module gmd_ldl_core
 
     gmd_ldl_delay #(
         .W    (1 + ILL_SHIFT_W),
-        .DEPTH(STEP_CYCLES * j)
+        .DEPTH(step_at(j))
     ) u_ctrl_delay (
         .clk     (clk),
         .in_data ({pad0[j], ill_shift0}),
@@ -87,7 +91,7 @@ module gmd_ldl_core
 
     gmd_ldl_delay #(
         .W    (1),
-        .DEPTH(T_FLAGS - STEP_CYCLES * j - 1)
+        .DEPTH(T_FLAGS - step_at(j) - 1)
     ) u_ill_delay (
         .clk     (clk),
         .in_data (ill_step[j]),
@@ -106,6 +110,8 @@ module gmd_ldl_core
         .J(j)
     ) u_row (
         .clk       (clk),
+        .rst_n     (rst_n),
+        .start     (stage_valid[step_at(j)]),
         .pivot     (pivot[j]),
         .gamma_mant(gamma_mant_step[j]),
         .gamma_exp (gamma_exp_step[j]),
@@ -120,6 +126,8 @@ module gmd_ldl_core
           .J(j)
       ) u_elim (
           .clk           (clk),
+          .rst_n         (rst_n),
+          .start         (stage_valid[step_at(j)+1]),
           .s_in          (s_step[j]),
           .lambda_in     (lambda_step[j]),
           .gamma_mant_in (gamma_mant_step[j]),
@@ -139,6 +147,8 @@ module gmd_ldl_core
 
   gmd_ldl_solve u_solve (
       .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (stage_valid[VDV_IN]),
       .u         (u[DIM-2:0]),
       .delta_mant(delta_mant),
       .delta_exp (delta_exp),
@@ -152,7 +162,7 @@ module gmd_ldl_core
 
   gmd_ldl_delay #(
       .W    (XW),
-      .DEPTH(T_Z)
+      .DEPTH(Z_DONE)
   ) u_exp_delay (
       .clk     (clk),
       .in_data (x0),
@@ -213,14 +223,7 @@ module gmd_ldl_core
   end
 
   // VALID AND TAG
-  logic [T_OUT:1] valid_pipe;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) valid_pipe <= '0;
-    else valid_pipe <= {valid_pipe[T_OUT-1:1], valid0};
-  end
-
-  assign ldl.rsp_valid = valid_pipe[T_OUT];
+  assign ldl.rsp_valid = stage_valid[T_OUT];
 
   gmd_ldl_delay #(
       .W    (TAG_W),

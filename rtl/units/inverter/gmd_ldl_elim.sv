@@ -1,105 +1,148 @@
-// Fraction-free elimination of one pivot with block renormalization.
+// Fraction-free elimination of one pivot, time-shared over the trailing entries.
 module gmd_ldl_elim
   import gmd_ldl_pkg::*;
 #(
     parameter int unsigned J = 0
 ) (
     input  logic                      clk,
-    input  s_cplx_t     [ENTRIES-1:0] s_in,            // S^(J)
-    input  logic        [  LAM_W-1:0] lambda_in,
+    input  logic                      rst_n,
+    input  logic                      start,           // first product slot, one cycle after s_in
+    input  s_cplx_t     [ENTRIES-1:0] s_in,            // S^(J), held for SPACING cycles
+    input  logic        [  LAM_W-1:0] lambda_in,       // with s_in
     input  logic        [     GW-1:0] gamma_mant_in,
     input  logic signed [     EW-1:0] gamma_exp_in,
-    input  logic        [    P_W-1:0] pivot,           // one cycle after s_in
-    output s_cplx_t     [ENTRIES-1:0] s_out,           // S^(J+1), six cycles after s_in
+    input  logic        [    P_W-1:0] pivot,           // from start on
+    output s_cplx_t     [ENTRIES-1:0] s_out,           // S^(J+1), SLOTS + 4 cycles after start
     output logic        [  LAM_W-1:0] lambda_out,
     output logic        [     GW-1:0] gamma_mant_out,
     output logic signed [     EW-1:0] gamma_exp_out
 );
 
+  localparam int unsigned SLOTS = elim_slots(J);
+  localparam int unsigned TRAIL = trail_count(J);
+  localparam int unsigned LANES = (TRAIL + SLOTS - 1) / SLOTS;
   localparam int unsigned M_W = S_W + S_W;
   localparam int unsigned PL_W = P_W + LAM_W;
   localparam int unsigned PG_W = P_W + GW;
   localparam int unsigned WIDE_W = 128;
+  localparam int unsigned LAST = SLOTS + 3;
 
   typedef logic signed [M_W-1:0] m_comp_t;
   typedef logic signed [R_W-1:0] r_comp_t;
 
   localparam r_comp_t R_ONE = 1;
 
-  // ALIGN TO THE PIVOT
-  s_cplx_t     [ENTRIES-1:0] s_q;
-  logic        [  LAM_W-1:0] lambda_q;
-  logic        [     GW-1:0] gamma_mant_q;
-  logic signed [     EW-1:0] gamma_exp_q;
+  // SLOT TIMING
+  logic [LAST:0] slot;
 
   always_ff @(posedge clk) begin
-    s_q          <= s_in;
-    lambda_q     <= lambda_in;
-    gamma_mant_q <= gamma_mant_in;
-    gamma_exp_q  <= gamma_exp_in;
+    if (!rst_n) slot[LAST:1] <= '0;
+    else slot[LAST:1] <= slot[LAST-1:0];
   end
 
-  // TRAILING ENTRIES
-  logic [ENTRIES-1:0][R_W-1:0] magnitude;
-  logic signed [SHIFT_W:0] sigma;
+  assign slot[0] = start;
 
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
-    localparam int I = row_of(e);
-    localparam int K = col_of(e);
+  // TRAILING ENTRIES, LANES PER SLOT
+  r_comp_t [LANES-1:0][1:0] r_sum;
+  logic    [LANES-1:0][R_W-1:0] lane_magnitude;
 
-    if (I > int'(J)) begin : g_trail
-      localparam int JI = entry(J, I);
-      localparam int JK = entry(J, K);
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    s_cplx_t [SLOTS-1:0] operand_at;
+    s_cplx_t [SLOTS-1:0] row_i_at;
+    s_cplx_t [SLOTS-1:0] row_k_at;
+    s_cplx_t             operand;
+    s_cplx_t             row_i;  // s_Ji
+    s_cplx_t             row_k;  // s_Jk
+    m_comp_t [      1:0] pivot_s;
+    m_comp_t [      3:0] cross_part;  // rr, ri, ii, ir of s_Ji and s_Jk
 
-      m_comp_t [1:0] pivot_s;
-      m_comp_t [3:0] cross_part;  // rr, ri, ii, ir of s_Ji and s_Jk
-      r_comp_t [1:0] r_sum;
-      r_comp_t [1:0] r_q;
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      localparam int E = trail_entry(J, s * LANES + l);
 
-      for (genvar c = 0; c < 2; c++) begin : g_part
-        gmd_ldl_mul #(
-            .A_W(S_W),
-            .B_W(S_W)
-        ) u_mul_pivot (
-            .clk    (clk),
-            .a      ($signed({1'b0, pivot})),
-            .b      (s_q[e][c]),
-            .product(pivot_s[c])
-        );
-      end
+      assign operand_at[s] = s_in[E];
+      assign row_i_at[s]   = s_in[entry(J, row_of(E))];
+      assign row_k_at[s]   = s_in[entry(J, col_of(E))];
+    end
 
-      for (genvar c = 0; c < 4; c++) begin : g_cross
-        gmd_ldl_mul #(
-            .A_W(S_W),
-            .B_W(S_W)
-        ) u_mul_cross (
-            .clk    (clk),
-            .a      (s_q[JI][c/2]),
-            .b      (s_q[JK][(c==1||c==2)?1 : 0]),
-            .product(cross_part[c])
-        );
-      end
-
-      // p s - conj(s_Ji) s_Jk
-      always_ff @(posedge clk) begin
-        r_sum[0] <= R_W'(pivot_s[0]) - R_W'(cross_part[0]) - R_W'(cross_part[2]);
-        r_sum[1] <= R_W'(pivot_s[1]) - R_W'(cross_part[1]) + R_W'(cross_part[3]);
-        r_q      <= r_sum;
-      end
-
-      assign magnitude[e] = (r_sum[0][R_W-1] ? ~r_sum[0] : r_sum[0])
-          | (r_sum[1][R_W-1] ? ~r_sum[1] : r_sum[1]);
-
-      for (genvar c = 0; c < 2; c++) begin : g_norm
-        always_ff @(posedge clk) begin
-          if (sigma > 0) s_out[e][c] <= S_W'(((r_q[c] >>> (sigma - 1)) + R_ONE) >>> 1);
-          else s_out[e][c] <= S_W'(r_q[c] <<< (-sigma));
+    always_comb begin
+      operand = operand_at[0];
+      row_i   = row_i_at[0];
+      row_k   = row_k_at[0];
+      for (int s = 1; s < int'(SLOTS); s++) begin
+        if (slot[s]) begin
+          operand = operand_at[s];
+          row_i   = row_i_at[s];
+          row_k   = row_k_at[s];
         end
       end
-    end else begin : g_done
-      assign magnitude[e] = '0;
-      assign s_out[e] = '0;
     end
+
+    for (genvar c = 0; c < 2; c++) begin : g_part
+      gmd_ldl_mul #(
+          .A_W(S_W),
+          .B_W(S_W)
+      ) u_mul_pivot (
+          .clk    (clk),
+          .a      ($signed({1'b0, pivot})),
+          .b      (operand[c]),
+          .product(pivot_s[c])
+      );
+    end
+
+    for (genvar c = 0; c < 4; c++) begin : g_cross
+      gmd_ldl_mul #(
+          .A_W(S_W),
+          .B_W(S_W)
+      ) u_mul_cross (
+          .clk    (clk),
+          .a      (row_i[c/2]),
+          .b      (row_k[(c==1||c==2)?1 : 0]),
+          .product(cross_part[c])
+      );
+    end
+
+    // p s - conj(s_Ji) s_Jk
+    always_ff @(posedge clk) begin
+      r_sum[l][0] <= R_W'(pivot_s[0]) - R_W'(cross_part[0]) - R_W'(cross_part[2]);
+      r_sum[l][1] <= R_W'(pivot_s[1]) - R_W'(cross_part[1]) + R_W'(cross_part[3]);
+    end
+
+    assign lane_magnitude[l] = (r_sum[l][0][R_W-1] ? ~r_sum[l][0] : r_sum[l][0])
+        | (r_sum[l][1][R_W-1] ? ~r_sum[l][1] : r_sum[l][1]);
+  end
+
+  // Every lane of every slot carries an entry, so a slot's magnitude is the OR over its lanes.
+  logic [R_W-1:0] slot_magnitude;
+
+  always_comb begin
+    slot_magnitude = '0;
+    for (int l = 0; l < int'(LANES); l++) slot_magnitude |= lane_magnitude[l];
+  end
+
+  // COLLECT THE SLOTS
+  r_comp_t [TRAIL-1:0][1:0] r_hold;
+
+  for (genvar n = 0; n < TRAIL; n++) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (slot[n/LANES+3]) r_hold[n] <= r_sum[n%LANES];
+    end
+  end
+
+  logic [R_W-1:0] earlier_magnitude;
+
+  if (SLOTS > 1) begin : g_accumulate
+    logic [R_W-1:0] magnitude_acc;
+
+    always_ff @(posedge clk) begin
+      if (slot[3]) magnitude_acc <= slot_magnitude;
+      for (int s = 1; s + 1 < int'(SLOTS); s++) begin
+        if (slot[s+3]) magnitude_acc <= magnitude_acc | slot_magnitude;
+      end
+    end
+
+    assign earlier_magnitude = magnitude_acc;
+  end else begin : g_single
+    assign earlier_magnitude = '0;
   end
 
   // SCALARS
@@ -108,7 +151,6 @@ module gmd_ldl_elim
   logic signed [PL_W+1:0] pivot_lambda;
   logic signed [PG_W+1:0] pivot_gamma;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [  EW-1:0] gamma_exp_d;
 
   gmd_ldl_mul #(
       .A_W(P_W + 1),
@@ -116,7 +158,7 @@ module gmd_ldl_elim
   ) u_mul_lambda (
       .clk    (clk),
       .a      ($signed({1'b0, pivot})),
-      .b      ($signed({1'b0, lambda_q})),
+      .b      ($signed({1'b0, lambda_in})),
       .product(pivot_lambda)
   );
 
@@ -126,53 +168,68 @@ module gmd_ldl_elim
   ) u_mul_gamma (
       .clk    (clk),
       .a      ($signed({1'b0, pivot})),
-      .b      ($signed({1'b0, gamma_mant_q})),
+      .b      ($signed({1'b0, gamma_mant_in})),
       .product(pivot_gamma)
   );
 
-  gmd_ldl_delay #(
-      .W    (EW),
-      .DEPTH(2)
-  ) u_gamma_exp_delay (
-      .clk     (clk),
-      .in_data (gamma_exp_q),
-      .out_data(gamma_exp_d)
-  );
-
-  // PRODUCT LENGTHS
   logic        [   PL_W-1:0] lambda_prod;
-  logic        [   PL_W-1:0] lambda_prod_q;
   logic        [   PG_W-1:0] gamma_prod;
   logic        [SHIFT_W-1:0] gamma_len;
   logic signed [     EW-1:0] gamma_exp_r;
   logic        [     GW-1:0] gamma_mant_r;
   logic signed [     EW-1:0] gamma_exp_n;
-  logic        [    R_W-1:0] magnitude_or;
-
-  always_comb begin
-    magnitude_or = R_W'(lambda_prod);
-    for (int e = 0; e < ENTRIES; e++) magnitude_or |= magnitude[e];
-  end
 
   always_ff @(posedge clk) begin
-    lambda_prod   <= PL_W'(pivot_lambda);
-    gamma_prod    <= PG_W'(pivot_gamma);
-    gamma_len     <= bitlen(WIDE_W'(PG_W'(pivot_gamma)));
-    gamma_exp_r   <= gamma_exp_d;
-
-    lambda_prod_q <= lambda_prod;
-    if (magnitude_or == '0) sigma <= '0;
-    else sigma <= $signed({1'b0, bitlen(WIDE_W'(magnitude_or))}) - (SHIFT_W + 1)'(S_NORM);
-    gamma_mant_r <= GW'(gamma_prod >> (gamma_len - SHIFT_W'(GW)));
-    gamma_exp_n  <= gamma_exp_r + EW'(gamma_len) - EW'(GW);
+    if (slot[2]) begin
+      lambda_prod <= PL_W'(pivot_lambda);
+      gamma_prod  <= PG_W'(pivot_gamma);
+      gamma_len   <= bitlen(WIDE_W'(PG_W'(pivot_gamma)));
+      gamma_exp_r <= gamma_exp_in;
+    end
+    if (slot[3]) begin
+      gamma_mant_r <= GW'(gamma_prod >> (gamma_len - SHIFT_W'(GW)));
+      gamma_exp_n  <= gamma_exp_r + EW'(gamma_len) - EW'(GW);
+    end
   end
 
-  // RENORMALIZED SCALARS
+  // BLOCK EXPONENT
+  logic signed [SHIFT_W:0] sigma;
+  logic        [  R_W-1:0] magnitude_or;
+
+  assign magnitude_or = R_W'(lambda_prod) | earlier_magnitude | slot_magnitude;
+
+  always_ff @(posedge clk) begin
+    if (slot[SLOTS+2]) begin
+      if (magnitude_or == '0) sigma <= '0;
+      else sigma <= $signed({1'b0, bitlen(WIDE_W'(magnitude_or))}) - (SHIFT_W + 1)'(S_NORM);
+    end
+  end
+
+  // ROUNDED OUTPUTS
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    if (row_of(e) <= int'(J)) begin : g_done
+      assign s_out[e] = '0;
+    end
+  end
+
+  for (genvar n = 0; n < TRAIL; n++) begin : g_trail
+    localparam int E = trail_entry(J, n);
+
+    for (genvar c = 0; c < 2; c++) begin : g_norm
+      always_ff @(posedge clk) begin
+        if (slot[LAST]) begin
+          if (sigma > 0) s_out[E][c] <= S_W'(((r_hold[n][c] >>> (sigma - 1)) + R_ONE) >>> 1);
+          else s_out[E][c] <= S_W'(r_hold[n][c] <<< (-sigma));
+        end
+      end
+    end
+  end
+
   // Lambda takes part in the block exponent, so it stays within 2^S_NORM and needs no saturation.
   logic [WIDE_W-1:0] lambda_wide;
   logic [ LAM_W-1:0] lambda_shifted;
 
-  assign lambda_wide = WIDE_W'(lambda_prod_q);
+  assign lambda_wide = WIDE_W'(lambda_prod);
 
   always_comb begin
     if (sigma > 0) lambda_shifted = LAM_W'(((lambda_wide >> (sigma - 1)) + 1'b1) >> 1);
@@ -180,9 +237,11 @@ module gmd_ldl_elim
   end
 
   always_ff @(posedge clk) begin
-    lambda_out     <= lambda_shifted;
-    gamma_mant_out <= gamma_mant_r;
-    gamma_exp_out  <= gamma_exp_n - EW'(sigma);
+    if (slot[LAST]) begin
+      lambda_out     <= lambda_shifted;
+      gamma_mant_out <= gamma_mant_r;
+      gamma_exp_out  <= gamma_exp_n - EW'(sigma);
+    end
   end
 
 endmodule

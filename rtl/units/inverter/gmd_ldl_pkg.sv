@@ -28,15 +28,57 @@ package gmd_ldl_pkg;
   localparam int unsigned DIM = 4;
   localparam int unsigned ENTRIES = DIM * (DIM + 1) / 2;
 
+  // REQUEST SPACING
+  // Every shared multiplier serves one request within SPACING consecutive cycles, and a
+  // value handed between units stays put for SPACING cycles, so no buffer is needed.
+  localparam int unsigned SPACING = 4;
+
   // STAGE OFFSETS FROM THE REQUEST REGISTER
-  localparam int unsigned STEP_CYCLES = 6;  // S^(j) at STEP_CYCLES j
+  localparam int unsigned ELIM_DEPTH = 5;  // pivot, product, sum, exponent, rounding
   localparam int unsigned RECIP_LATENCY = 13;
-  localparam int unsigned ROW_U_OFFSET = 19;  // u of row j at STEP_CYCLES j + 19
-  localparam int unsigned ROW_D_OFFSET = 18;  // delta of row j at STEP_CYCLES j + 18
-  localparam int unsigned V_LATENCY = 5;
-  localparam int unsigned A_START = 36;  // every V and delta available
-  localparam int unsigned Z_LATENCY = 5;
-  localparam int unsigned CORE_LATENCY = 48;
+  localparam int unsigned ROW_Y = RECIP_LATENCY + 2;  // pivot reciprocal after S^(j)
+  localparam int unsigned CDOT_LATENCY = 5;
+  localparam int unsigned VDV_LATENCY = 12;  // first column of V D^-1 to all of z
+
+  // Product slots of elimination step j, at most SPACING - 1 because the pivot takes a cycle
+  function automatic int unsigned elim_slots(input int unsigned j);
+    return (j + 2 < DIM) ? SPACING - 1 : 1;
+  endfunction
+
+  // Stage of S^(j)
+  function automatic int unsigned step_at(input int unsigned j);
+    int unsigned at;
+    at = 0;
+    for (int unsigned i = 0; i < j; i++) at += elim_slots(i) + ELIM_DEPTH;
+    return at;
+  endfunction
+
+  // Stage of u_jk, k > j, and of delta_j, each held for SPACING cycles
+  function automatic int unsigned u_at(input int unsigned j, input int unsigned k);
+    return step_at(j) + ROW_Y + 3 + k - j;
+  endfunction
+
+  function automatic int unsigned delta_at(input int unsigned j);
+    return step_at(j) + ROW_Y + 3 + DIM - 1 - j;
+  endfunction
+
+  function automatic int unsigned max3(input int unsigned a, input int unsigned b,
+                                       input int unsigned c);
+    int unsigned m;
+    m = (a > b) ? a : b;
+    return (m > c) ? m : c;
+  endfunction
+
+  localparam int unsigned V01_AT = u_at(0, 1) + 1;
+  localparam int unsigned V12_AT = u_at(1, 2) + 1;
+  localparam int unsigned V23_AT = u_at(2, 3) + 1;
+  localparam int unsigned V02_IN = max3(u_at(0, 2), u_at(1, 2), V01_AT);
+  localparam int unsigned V02_AT = V02_IN + CDOT_LATENCY;
+  localparam int unsigned U3_AT = max3(u_at(0, 3), u_at(1, 3), u_at(2, 3));
+  localparam int unsigned V3_IN = max3(U3_AT, V02_AT, max3(V01_AT, V12_AT, 0));
+  localparam int unsigned VDV_IN = max3(V3_IN + CDOT_LATENCY, V23_AT, delta_at(DIM - 1));
+  localparam int unsigned Z_DONE = VDV_IN + VDV_LATENCY;
+  localparam int unsigned CORE_LATENCY = Z_DONE + 3;
 
   // POST-PROCESSING
   localparam int unsigned POST_LATENCY = 22;  // gmd_inv_post, input to output
@@ -65,6 +107,25 @@ package gmd_ldl_pkg;
 
   function automatic int col_of(input int e);
     return e - entry(row_of(e), row_of(e)) + row_of(e);
+  endfunction
+
+  // Entries below row j of the working matrix, and the n-th of them in row-major order
+  function automatic int unsigned trail_count(input int unsigned j);
+    return (DIM - 1 - j) * (DIM - j) / 2;
+  endfunction
+
+  function automatic int trail_entry(input int unsigned j, input int unsigned n);
+    int unsigned seen;
+    int found;
+    seen  = 0;
+    found = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (row_of(e) > int'(j)) begin
+        if (seen == n) found = e;
+        seen++;
+      end
+    end
+    return found;
   endfunction
 
   function automatic logic [SHIFT_W-1:0] bitlen(input logic [127:0] value);

@@ -10,7 +10,7 @@ module gmd_ldl_scale
     input  logic signed [        1:0][  A_W-1:0] a,      // {imag, real}
     input  logic        [    M_W-1:0]            mant,
     input  logic        [SHIFT_W-1:0]            shift,  // two cycles after a, at least 1
-    output logic signed [        1:0][OUT_W-1:0] result  // four cycles after a
+    output logic signed [        1:0][OUT_W-1:0] result  // three cycles after a, unregistered
 );
 
   localparam int unsigned PROD_W = A_W + M_W + 1;
@@ -42,10 +42,10 @@ module gmd_ldl_scale
 
     assign rounded = (shifted + ONE) >>> 1;
 
-    always_ff @(posedge clk) begin
-      if (rounded > OUT_MAX) result[c] <= OUT_W'(OUT_MAX);
-      else if (rounded < OUT_MIN) result[c] <= OUT_W'(OUT_MIN);
-      else result[c] <= OUT_W'(rounded);
+    always_comb begin
+      if (rounded > OUT_MAX) result[c] = OUT_W'(OUT_MAX);
+      else if (rounded < OUT_MIN) result[c] = OUT_W'(OUT_MIN);
+      else result[c] = OUT_W'(rounded);
     end
   end
 

@@ -2,33 +2,31 @@
 module gmd_ldl_solve
   import gmd_ldl_pkg::*;
 (
-    input logic clk,
-    input v_cplx_t [DIM-2:0][DIM-1:0] u,  // row j at STEP_CYCLES j + ROW_U_OFFSET
-    input logic [DIM-1:0][DW-1:0] delta_mant,  // pivot j at STEP_CYCLES j + ROW_D_OFFSET
-    input exp_t [DIM-1:0] delta_exp,
-    output z_cplx_t [ENTRIES-1:0] z,  // at Z_DONE
-    output logic signed [EW-1:0] zeta  // weight 2^zeta of z, at Z_DONE
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               start,       // stage VDV_IN
+    // Row 2 has only u_23, and the diagonal and lower entries of each row are zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  v_cplx_t     [    DIM-2:0][DIM-1:0] u,           // u_jk at u_at(j, k)
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [    DIM-1:0][ DW-1:0] delta_mant,  // delta_j at delta_at(j)
+    input  exp_t        [    DIM-1:0]          delta_exp,
+    output z_cplx_t     [ENTRIES-1:0]          z,           // at Z_DONE, for one cycle
+    output logic signed [     EW-1:0]          zeta         // weight 2^zeta of z, at Z_DONE
 );
 
-  localparam int unsigned T_U0 = ROW_U_OFFSET;
-  localparam int unsigned T_U1 = T_U0 + STEP_CYCLES;
-  localparam int unsigned T_U2 = T_U1 + STEP_CYCLES;
-  localparam int unsigned T_V02 = T_U1 + V_LATENCY;
-  localparam int unsigned T_V = T_U2 + V_LATENCY;
-  localparam int unsigned T_A = A_START + 4;
-  localparam int unsigned Z_DONE = T_A + Z_LATENCY;
-
-  localparam v_comp_t V_ONE = v_comp_t'(1) <<< VF;
   localparam v_comp_t V_MAX = ~(v_comp_t'(1) <<< (VW - 1));
   localparam v_comp_t V_MIN = v_comp_t'(1) <<< (VW - 1);
 
-  // DELAYED OPERANDS
+  // Every value below is held for SPACING cycles from the stage in its name, and each delay
+  // carries a whole window to the stage where it is used.
   function automatic v_cplx_t negate(input v_cplx_t value);
     v_cplx_t result;
     for (int c = 0; c < 2; c++) result[c] = (value[c] == V_MIN) ? V_MAX : -value[c];
     return result;
   endfunction
 
+  // FIRST SUPERDIAGONAL
   v_cplx_t v01;
   v_cplx_t v12;
   v_cplx_t v23;
@@ -39,18 +37,15 @@ module gmd_ldl_solve
     v23 <= negate(u[2][3]);
   end
 
+  // V_02
   v_cplx_t u02_at_v02;
+  v_cplx_t u12_at_v02;
   v_cplx_t v01_at_v02;
-  v_cplx_t u13_at_v;
-  v_cplx_t v12_at_v;
-  v_cplx_t u03_at_v;
-  v_cplx_t v01_at_v;
   v_cplx_t v02;
-  v_cplx_t v02_at_v;
 
   gmd_ldl_delay #(
       .W    (2 * VW),
-      .DEPTH(T_U1 - T_U0)
+      .DEPTH(V02_IN - u_at(0, 2))
   ) u_u02_delay (
       .clk     (clk),
       .in_data (u[0][2]),
@@ -59,61 +54,21 @@ module gmd_ldl_solve
 
   gmd_ldl_delay #(
       .W    (2 * VW),
-      .DEPTH(T_U1 - T_U0 - 1)
-  ) u_v01_early_delay (
+      .DEPTH(V02_IN - u_at(1, 2))
+  ) u_u12_delay (
+      .clk     (clk),
+      .in_data (u[1][2]),
+      .out_data(u12_at_v02)
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V02_IN - V01_AT)
+  ) u_v01_v02_delay (
       .clk     (clk),
       .in_data (v01),
       .out_data(v01_at_v02)
   );
-
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_U2 - T_U1)
-  ) u_u13_delay (
-      .clk     (clk),
-      .in_data (u[1][3]),
-      .out_data(u13_at_v)
-  );
-
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_U2 - T_U1 - 1)
-  ) u_v12_delay (
-      .clk     (clk),
-      .in_data (v12),
-      .out_data(v12_at_v)
-  );
-
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_U2 - T_U0)
-  ) u_u03_delay (
-      .clk     (clk),
-      .in_data (u[0][3]),
-      .out_data(u03_at_v)
-  );
-
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_U2 - T_U0 - 1)
-  ) u_v01_delay (
-      .clk     (clk),
-      .in_data (v01),
-      .out_data(v01_at_v)
-  );
-
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_U2 - T_V02)
-  ) u_v02_delay (
-      .clk     (clk),
-      .in_data (v02),
-      .out_data(v02_at_v)
-  );
-
-  // STRICT UPPER TRIANGLE OF V
-  v_cplx_t v13;
-  v_cplx_t v03;
 
   gmd_ldl_cdot #(
       .TERMS (1),
@@ -126,8 +81,72 @@ module gmd_ldl_solve
       .clk   (clk),
       .base  (u02_at_v02),
       .a     (v01_at_v02),
-      .b     (u[1][2]),
+      .b     (u12_at_v02),
       .result(v02)
+  );
+
+  // V_13 AND V_03
+  v_cplx_t u03_at_v3;
+  v_cplx_t u13_at_v3;
+  v_cplx_t u23_at_v3;
+  v_cplx_t v01_at_v3;
+  v_cplx_t v12_at_v3;
+  v_cplx_t v02_at_v3;
+  v_cplx_t v13;
+  v_cplx_t v03;
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V3_IN - u_at(0, 3))
+  ) u_u03_delay (
+      .clk     (clk),
+      .in_data (u[0][3]),
+      .out_data(u03_at_v3)
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V3_IN - u_at(1, 3))
+  ) u_u13_delay (
+      .clk     (clk),
+      .in_data (u[1][3]),
+      .out_data(u13_at_v3)
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V3_IN - u_at(2, 3))
+  ) u_u23_delay (
+      .clk     (clk),
+      .in_data (u[2][3]),
+      .out_data(u23_at_v3)
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V3_IN - V01_AT)
+  ) u_v01_v3_delay (
+      .clk     (clk),
+      .in_data (v01),
+      .out_data(v01_at_v3)
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V3_IN - V12_AT)
+  ) u_v12_v3_delay (
+      .clk     (clk),
+      .in_data (v12),
+      .out_data(v12_at_v3)
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(V3_IN - V02_AT)
+  ) u_v02_v3_delay (
+      .clk     (clk),
+      .in_data (v02),
+      .out_data(v02_at_v3)
   );
 
   gmd_ldl_cdot #(
@@ -139,9 +158,9 @@ module gmd_ldl_solve
       .NEGATE(1'b1)
   ) u_v13 (
       .clk   (clk),
-      .base  (u13_at_v),
-      .a     (v12_at_v),
-      .b     (u[2][3]),
+      .base  (u13_at_v3),
+      .a     (v12_at_v3),
+      .b     (u23_at_v3),
       .result(v13)
   );
 
@@ -154,81 +173,61 @@ module gmd_ldl_solve
       .NEGATE(1'b1)
   ) u_v03 (
       .clk   (clk),
-      .base  (u03_at_v),
-      .a     ({v02_at_v, v01_at_v}),
-      .b     ({u[2][3], u13_at_v}),
+      .base  (u03_at_v3),
+      .a     ({v02_at_v3, v01_at_v3}),
+      .b     ({u23_at_v3, u13_at_v3}),
       .result(v03)
   );
 
-  // V AT THE INVERSE
+  // V AND THE PIVOT RECIPROCALS AT THE INVERSE
   v_cplx_t [DIM-1:0][DIM-1:0] v;
 
-  always_comb begin
-    v = '0;
-    for (int j = 0; j < DIM; j++) v[j][j][0] = V_ONE;
-    v[1][3] = v13;
-    v[0][3] = v03;
+  for (genvar j = 0; j < DIM; j++) begin : g_zero_row
+    for (genvar k = 0; k <= j; k++) begin : g_zero_col
+      assign v[j][k] = '0;
+    end
   end
 
-  v_cplx_t v_01_final;
-  v_cplx_t v_12_final;
-  v_cplx_t v_23_final;
-  v_cplx_t v_02_final;
-
   gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_V - T_U0 - 1)
-  ) u_v01_final (
+      .W    (4 * VW),
+      .DEPTH(VDV_IN - V3_IN - CDOT_LATENCY)
+  ) u_v3_delay (
       .clk     (clk),
-      .in_data (v01),
-      .out_data(v_01_final)
+      .in_data ({v13, v03}),
+      .out_data({v[1][3], v[0][3]})
   );
 
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_V - T_U1 - 1)
-  ) u_v12_final (
-      .clk     (clk),
-      .in_data (v12),
-      .out_data(v_12_final)
-  );
+  for (genvar j = 0; j + 1 < DIM; j++) begin : g_superdiag
+    v_cplx_t superdiag;
+
+    assign superdiag = (j == 0) ? v01 : (j == 1) ? v12 : v23;
+
+    gmd_ldl_delay #(
+        .W    (2 * VW),
+        .DEPTH(VDV_IN - u_at(j, j + 1) - 1)
+    ) u_delay (
+        .clk     (clk),
+        .in_data (superdiag),
+        .out_data(v[j][j+1])
+    );
+  end
 
   gmd_ldl_delay #(
       .W    (2 * VW),
-      .DEPTH(T_V - T_U2 - 1)
-  ) u_v23_final (
-      .clk     (clk),
-      .in_data (v23),
-      .out_data(v_23_final)
-  );
-
-  gmd_ldl_delay #(
-      .W    (2 * VW),
-      .DEPTH(T_V - T_V02)
-  ) u_v02_final (
+      .DEPTH(VDV_IN - V02_AT)
+  ) u_v02_delay (
       .clk     (clk),
       .in_data (v02),
-      .out_data(v_02_final)
+      .out_data(v[0][2])
   );
 
-  v_cplx_t [DIM-1:0][DIM-1:0] v_full;
-
-  always_comb begin
-    v_full = v;
-    v_full[0][1] = v_01_final;
-    v_full[1][2] = v_12_final;
-    v_full[2][3] = v_23_final;
-    v_full[0][2] = v_02_final;
-  end
-
-  // PIVOT RECIPROCALS AT THE INVERSE
   logic [DIM-1:0][DW-1:0] delta_mant_a;
   exp_t [DIM-1:0]         delta_exp_a;
 
   for (genvar m = 0; m < DIM; m++) begin : g_delta
     gmd_ldl_delay #(
         .W    (DW + EW),
-        .DEPTH(A_START - ROW_D_OFFSET - STEP_CYCLES * m)
+        .DEPTH(VDV_IN - delta_at(m))
     ) u_delta_delay (
         .clk     (clk),
         .in_data ({delta_mant[m], delta_exp[m]}),
@@ -236,123 +235,16 @@ module gmd_ldl_solve
     );
   end
 
-  // BLOCK EXPONENT OF THE INVERSE
-  exp_t        [DIM-1:0]              delta_exp_q;
-  logic signed [ EW-1:0]              exp_max;
-  logic        [DIM-1:0][SHIFT_W-1:0] shift;
-  logic signed [ EW-1:0]              zeta_a;
-
-  always_ff @(posedge clk) begin
-    logic signed [EW-1:0] largest;
-    largest = delta_exp_a[0];
-    for (int m = 1; m < DIM; m++) begin
-      if (delta_exp_a[m] > largest) largest = delta_exp_a[m];
-    end
-    exp_max     <= largest;
-    delta_exp_q <= delta_exp_a;
-  end
-
-  // The shift saturates at the largest code, which rounds every product to zero as well.
-  always_ff @(posedge clk) begin
-    for (int m = 0; m < DIM; m++) begin
-      logic signed [EW:0] amount;
-      amount = (EW + 1)'(exp_max) - (EW + 1)'(delta_exp_q[m]) + (EW + 1)'(VF + DW - ZT);
-      shift[m] <= (amount > (EW + 1)'({SHIFT_W{1'b1}})) ? {SHIFT_W{1'b1}} : SHIFT_W'(amount);
-    end
-    zeta_a <= exp_max + EW'(DW) - EW'(ZT);
-  end
-
-  gmd_ldl_delay #(
-      .W    (EW),
-      .DEPTH(Z_DONE - A_START - 2)
-  ) u_zeta_delay (
-      .clk     (clk),
-      .in_data (zeta_a),
-      .out_data(zeta)
+  // V D^-1 V^H
+  gmd_ldl_vdv u_vdv (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .v         (v),
+      .delta_mant(delta_mant_a),
+      .delta_exp (delta_exp_a),
+      .z         (z),
+      .zeta      (zeta)
   );
-
-  // V D^-1
-  z_cplx_t [DIM-1:0][DIM-1:0] a_scaled;
-
-  for (genvar j = 0; j < DIM; j++) begin : g_a_row
-    for (genvar m = 0; m < DIM; m++) begin : g_a_col
-      if (m >= j) begin : g_upper
-        gmd_ldl_scale #(
-            .A_W  (VW),
-            .M_W  (DW),
-            .OUT_W(ZW)
-        ) u_scale (
-            .clk   (clk),
-            .a     (v_full[j][m]),
-            .mant  (delta_mant_a[m]),
-            .shift (shift[m]),
-            .result(a_scaled[j][m])
-        );
-      end else begin : g_lower
-        assign a_scaled[j][m] = '0;
-      end
-    end
-  end
-
-  // V AT THE PRODUCTS
-  v_cplx_t [DIM-2:0][DIM-1:0] v_z;
-
-  gmd_ldl_delay #(
-      .W    (2 * VW * DIM * (DIM - 1)),
-      .DEPTH(T_A - T_V)
-  ) u_v_z_delay (
-      .clk     (clk),
-      .in_data (v_full[DIM-2:0]),
-      .out_data(v_z)
-  );
-
-  // (V D^-1) V^H
-  for (genvar j = 0; j < DIM; j++) begin : g_z_row
-    for (genvar k = j; k < DIM; k++) begin : g_z_col
-      localparam int E = entry(j, k);
-
-      if (k < DIM - 1) begin : g_sum
-        localparam int unsigned TERMS = DIM - 1 - k;
-
-        z_cplx_t [TERMS-1:0] a_terms;
-        v_cplx_t [TERMS-1:0] v_terms;
-
-        for (genvar t = 0; t < TERMS; t++) begin : g_terms
-          assign a_terms[t] = a_scaled[j][k+1+t];
-          assign v_terms[t] = v_z[k][k+1+t];
-        end
-
-        gmd_ldl_cdot #(
-            .TERMS    (TERMS),
-            .A_W      (ZW),
-            .B_W      (VW),
-            .OUT_W    (ZW),
-            .FRAC     (VF),
-            .CONJ_B   (1'b1),
-            .REAL_ONLY(j == k)
-        ) u_z (
-            .clk   (clk),
-            .base  (a_scaled[j][k]),
-            .a     (a_terms),
-            .b     (v_terms),
-            .result(z[E])
-        );
-      end else begin : g_last
-        z_cplx_t z_last;
-
-        gmd_ldl_delay #(
-            .W    (2 * ZW),
-            .DEPTH(Z_LATENCY)
-        ) u_z_delay (
-            .clk     (clk),
-            .in_data (a_scaled[j][k]),
-            .out_data(z_last)
-        );
-
-        assign z[E][0] = z_last[0];
-        assign z[E][1] = (j == k) ? '0 : z_last[1];
-      end
-    end
-  end
 
 endmodule
