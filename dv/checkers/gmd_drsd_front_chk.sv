@@ -1,0 +1,78 @@
+// Interface timing and rotation order of gmd_drsd_front, bound to every instance.
+module gmd_drsd_front_chk
+  import gmd_pkg::*;
+#(
+    parameter int unsigned LATENCY = 31  // half 0 in to rotation 0 out
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input logic     in_valid,
+    input logic     in_half,
+    input vec_tag_t in_tag,
+    input logic     out_valid,
+    input logic [1:0] out_rot,
+    input logic     out_last,
+    input vec_tag_t out_tag
+);
+
+  localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
+
+  logic [COUNT_W-1:0] since_reset;
+  logic               in_start;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  assign in_start = in_valid && !in_half;
+
+  // INPUT HALVES AND RATE
+  in_half_one_follows :
+  assert property (in_start |=> in_valid && in_half);
+  in_half_zero_leads :
+  assert property (in_valid && in_half |-> $past(in_start));
+  in_vector_rate :
+  assert property (in_start |=> !in_start [* 3]);
+  in_stream_count :
+  assert property (in_valid |-> in_tag.num_streams inside {[1 : 4]});
+  in_no_erasure :
+  assert property (in_valid |-> !in_tag.erasure);
+
+  // ROTATION ORDER
+  out_rot_in_range :
+  assert property (out_valid |-> {2'b00, out_rot} < out_tag.num_streams);
+  out_last_marks_final :
+  assert property (out_valid |-> out_last == ({2'b00, out_rot} == out_tag.num_streams - 1'b1));
+  out_rot_follows :
+  assert property (out_valid && !out_last |=> out_valid && out_rot == $past(out_rot) + 1'b1);
+  out_rot_preceded :
+  assert property (out_valid && out_rot != '0 |-> $past(out_valid) && !$past(out_last));
+  out_tag_whole_vector :
+  assert property (out_valid && out_rot != '0 |-> out_tag == $past(out_tag));
+
+  // FIXED LATENCY
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != COUNT_W'(LATENCY)) since_reset <= since_reset + 1'b1;
+  end
+
+  out_first_delay :
+  assert property ((out_valid && out_rot == '0) == (since_reset == COUNT_W'(LATENCY)
+                                                   && $past(in_start, LATENCY)));
+  out_tag_delay :
+  assert property (out_valid && out_rot == '0 |-> out_tag == $past(in_tag, LATENCY));
+
+endmodule
+
+bind gmd_drsd_front gmd_drsd_front_chk u_drsd_front_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (det.valid),
+    .in_half  (det.half),
+    .in_tag   (det.tag),
+    .out_valid(rot.valid),
+    .out_rot  (rot.rot.rot),
+    .out_last (rot.rot.last_rot),
+    .out_tag  (rot.tag)
+);

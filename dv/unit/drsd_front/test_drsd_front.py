@@ -1,0 +1,296 @@
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from common.watchdog import WATCHDOG
+from common.runner import run
+
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from gmd_model import channels, drsd, packet  # noqa: E402
+from gmd_model.descriptor import LARGE, SMALL, Descriptor  # noqa: E402
+from gmd_model.formats import CPLX_W, IQ_W, MODE_DRSD, pack_complex, pack_lanes  # noqa: E402
+from unit.drsd_front.rot_fields import pack_rot, unpack_rot  # noqa: E402
+from unit.llr_assembler.tags import TAG_FIELDS, pack_fields  # noqa: E402
+
+# Half 0 of a vector to rotation 0 on the output; rotation r follows r cycles later.
+LATENCY = 31
+SOURCES = [
+    "rtl/gmd_pkg.sv",
+    "rtl/units/drsd/gmd_drsd_pkg.sv",
+    "rtl/if/gmd_det_if.sv",
+    "rtl/if/gmd_rot_if.sv",
+    "rtl/units/gmd_lindet_round.sv",
+    "rtl/units/drsd/gmd_drsd_front_mf.sv",
+    "rtl/units/drsd/gmd_drsd_front_rot.sv",
+    "rtl/units/drsd/gmd_drsd_front.sv",
+    "dv/checkers/gmd_drsd_front_chk.sv",
+    "dv/unit/drsd_front/gmd_drsd_front_tb.sv",
+]
+Z_MAX = (1 << 25) - 1
+
+
+def build_of(num_rx):
+    return LARGE if num_rx == 8 else SMALL
+
+
+# STIMULUS
+def random_qam(rng, num_streams):
+    """Codes 1 to 3 on the used streams, anything on the others."""
+    return [rng.randint(1, 3) if s < num_streams else rng.randint(0, 7) for s in range(8)]
+
+
+def random_tag(rng, num_streams, qam):
+    values = {name: rng.getrandbits(width) for name, width in TAG_FIELDS}
+    values.update(num_streams=num_streams, qam=qam, erasure=0)
+    return pack_fields(TAG_FIELDS, values)
+
+
+def random_ufloat(rng, exp_range):
+    return rng.randint(1 << 15, (1 << 16) - 1), rng.randint(*exp_range)
+
+
+def random_rotation(rng, num_streams, extreme):
+    perm = list(range(4))
+    rng.shuffle(perm)
+    r_exp = rng.randint(-32, 31) if extreme else rng.randint(-6, 2)
+    return {"perm": perm, "r_exp": r_exp,
+            "r_diag": [rng.randint(0, (1 << 16) - 1) for _ in range(4)],
+            "r_off": [(rng.randint(-(1 << 15), (1 << 15) - 1), rng.randint(-(1 << 15), (1 << 15) - 1))
+                      for _ in range(6)],
+            "r_inv": [random_ufloat(rng, (-32, 31) if extreme else (-4, 6)) for _ in range(4)]}
+
+
+def random_fields_state(rng, num_rx, num_streams, extreme=False):
+    """State words from random fields, with junk in the rows of unused streams."""
+    top = 1 << 15 if extreme or rng.random() < 0.5 else 1 << rng.randint(4, 14)
+    hw_mant = [[(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in range(num_rx)]
+               for _ in range(4)]
+    hw_exp = [rng.choice([0, -15]) if extreme else rng.randint(-15, 0) for _ in range(4)]
+    rots = [random_rotation(rng, num_streams, extreme) for _ in range(4)]
+    e = rng.choice([0, 15]) if extreme else rng.randint(0, 15)
+    lambda_d = rng.getrandbits(rng.choice([38, 30, 20, 8]))
+    lambda_inv = random_ufloat(rng, (-32, 31))
+    return drsd.pack_state(hw_mant, hw_exp, rots, e, lambda_d, lambda_inv, rng.randint(0, 1), num_rx)
+
+
+def channel_vectors(name, num_rx, num_streams, qam, num_sc, snr_db, rho=0.0):
+    """(words, y) of every vector of a random packet preprocessed by the model."""
+    link = channels.make_link(name, num_rx, num_streams, qam[:num_streams], num_sc, 2, snr_db, rho=rho)
+    desc = Descriptor(pkt_id=1, num_streams=num_streams, num_rx=num_rx, qam=qam[:num_streams],
+                      num_sc=num_sc, num_sym=2, mode=MODE_DRSD)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build_of(num_rx))
+    return [(pre.words[sc], [tuple(map(int, v)) for v in link.y_port[sym][sc]])
+            for sym in range(2) for sc in range(num_sc)]
+
+
+def random_y(rng, num_rx, extreme=False):
+    if extreme and rng.random() < 0.3:
+        return [(-(1 << 15), -(1 << 15))] * num_rx
+    top = 1 << 15 if extreme or rng.random() < 0.5 else 1 << rng.randint(6, 14)
+    return [(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in range(num_rx)]
+
+
+def expected_rotations(words, y, num_rx, num_streams, qam):
+    state = drsd.unpack_state(words[0], words[1], num_rx)
+    out = []
+    for rot, entry in enumerate(drsd.front(state, y, qam, num_streams)):
+        out.append(pack_rot({
+            "ill": state["ill"], "lambda_inv": state["lambda_inv"], "mu": entry["mu"],
+            "rho": entry["rho"], "s": entry["s"], "g": entry["g"], "z": entry["z"],
+            "layer_qam": entry["layer_qam"], "layer_used": [int(u) for u in entry["layer_used"]],
+            "last_rot": int(rot == num_streams - 1), "rot": rot}))
+    return out
+
+
+# HARNESS
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.num_rx = int(cocotb.plusargs["num_rx"])
+        self.cycle = 0
+        self.expected = deque()
+        self.checked = 0
+        self.saturated = 0
+        self.last_half0 = -100
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        self.dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def idle(self):
+        self.dut.det_valid.value = 0
+        self.dut.det_half.value = 0
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.check()
+
+    def check(self):
+        dut = self.dut
+        valid = int(dut.rot_valid.value)
+        due = self.expected and self.expected[0]["cycle"] == self.cycle
+        assert valid == bool(due), f"cycle {self.cycle}: rot_valid {valid}, expected {bool(due)}"
+        if not valid:
+            return
+        want = self.expected.popleft()
+        got = int(dut.rot_rot.value)
+        if got != want["rot"]:
+            got_fields, want_fields = unpack_rot(got), unpack_rot(want["rot"])
+            diff = {k: (got_fields[k], want_fields[k]) for k in got_fields if got_fields[k] != want_fields[k]}
+            raise AssertionError(f"cycle {self.cycle}: rotation fields differ (got, expected): {diff}")
+        assert int(dut.rot_tag.value) == want["tag"], f"cycle {self.cycle}: tag"
+        z = unpack_rot(got)["z"]
+        self.saturated += any(abs(part) >= Z_MAX for pair in z for part in pair)
+        self.checked += 1
+
+    async def vector(self, words, y, num_streams, qam, tag):
+        """Drive one vector; the caller keeps at least 4 cycles between half-0 cycles."""
+        assert self.cycle - self.last_half0 >= 4
+        self.last_half0 = self.cycle
+        y_word = pack_lanes([pack_complex(r, i, IQ_W) for r, i in y], CPLX_W)
+        for rot, want in enumerate(expected_rotations(words, y, self.num_rx, num_streams, qam)):
+            self.expected.append({"cycle": self.cycle + LATENCY + rot, "rot": want, "tag": tag})
+        for half in range(2):
+            self.dut.det_valid.value = 1
+            self.dut.det_half.value = half
+            self.dut.det_y.value = y_word
+            self.dut.det_state.value = words[half]
+            self.dut.det_tag.value = tag
+            await self.step()
+        self.idle()
+
+    async def gap(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self):
+        await self.gap(LATENCY + 6)
+        assert not self.expected
+
+
+async def random_traffic(bench, rng, count, gap_chance, extreme_chance, streams=(1, 2, 3, 4)):
+    """Random-field vectors; returns the number of rotations they produce."""
+    rotations = 0
+    for _ in range(count):
+        num_streams = rng.choice(streams)
+        qam = random_qam(rng, num_streams)
+        extreme = rng.random() < extreme_chance
+        words = random_fields_state(rng, bench.num_rx, num_streams, extreme)
+        await bench.vector(words, random_y(rng, bench.num_rx, extreme), num_streams, qam,
+                           random_tag(rng, num_streams, qam))
+        rotations += num_streams
+        await bench.gap(2)
+        while rng.random() < gap_chance:
+            await bench.step()
+    return rotations
+
+
+# TESTS
+@cocotb.test(**WATCHDOG)
+async def channels_full_rate(dut):
+    """Preprocessed random channels of 1 to 4 streams, mixed constellations, one vector per 4 cycles."""
+    rng = random.Random(11)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    total = 0
+    for index, (num_streams, snr_db, rho) in enumerate([(4, 30.0, 0.0), (3, 20.0, 0.7), (2, 35.0, 0.0),
+                                                          (1, 15.0, 0.0), (4, 10.0, 0.7)]):
+        qam = random_qam(rng, num_streams)
+        vectors = channel_vectors(f"drsd front {index}", bench.num_rx, num_streams, qam, 12, snr_db, rho)
+        for words, y in vectors:
+            await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam))
+            await bench.gap(2)
+            total += num_streams
+    await bench.drain()
+    assert bench.checked == total
+
+
+@cocotb.test(**WATCHDOG)
+async def random_fields_full_rate(dut):
+    """Random state fields back to back at one vector per 4 cycles."""
+    rng = random.Random(13)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    rotations = await random_traffic(bench, rng, 300, gap_chance=0.0, extreme_chance=0.1)
+    await bench.drain()
+    assert bench.checked == rotations
+
+
+@cocotb.test(**WATCHDOG)
+async def gaps_and_extremes(dut):
+    """Random gaps, block exponents and samples at the ends of their ranges; b and z saturate."""
+    rng = random.Random(17)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    rotations = await random_traffic(bench, rng, 300, gap_chance=0.5, extreme_chance=0.7)
+    await bench.drain()
+    assert bench.checked == rotations
+    assert bench.saturated > 0, "no z reached saturation"
+
+
+@cocotb.test(**WATCHDOG)
+async def saturated_matched_filter(dut):
+    """Full-scale rows and samples at e = 15 drive b to both rails."""
+    rng = random.Random(19)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    seen = set()
+    for index in range(40):
+        num_streams = 4
+        qam = random_qam(rng, num_streams)
+        sign = 1 if index % 2 else -1
+        hw_mant = [[(sign * 32767, -sign * 32768)] * bench.num_rx for _ in range(4)]
+        rots = [random_rotation(rng, num_streams, False) for _ in range(4)]
+        words = drsd.pack_state(hw_mant, [0] * 4, rots, 15, rng.getrandbits(30), (1 << 15, 0), 0,
+                                bench.num_rx)
+        y = [(32767, 32767)] * bench.num_rx
+        state = drsd.unpack_state(*words, bench.num_rx)
+        seen.update(part for pair in drsd.matched_filter(state, y, num_streams) for part in pair)
+        await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam))
+        await bench.gap(2)
+    await bench.drain()
+    assert {Z_MAX, -Z_MAX - 1} <= seen, "b did not reach both rails"
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_in_traffic(dut):
+    """Reset with rotations in flight drops them, and a vector in the first cycle after reset is exact."""
+    rng = random.Random(23)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for cut in (3, 17, 33):
+        await random_traffic(bench, rng, 6, gap_chance=0.0, extreme_chance=0.0)
+        await bench.gap(cut % 7)
+        dut.rst_n.value = 0
+        bench.expected = deque(e for e in bench.expected if e["cycle"] <= bench.cycle)
+        await bench.step()
+        dut.rst_n.value = 1
+        bench.last_half0 = -100
+        await random_traffic(bench, rng, 3, gap_chance=0.0, extreme_chance=0.0)
+        await bench.drain()
+    assert bench.checked > 0
+
+
+@pytest.mark.parametrize("num_rx", [8, 4])
+def test_drsd_front(num_rx):
+    run(f"drsd_front_{num_rx}", "gmd_drsd_front_tb", SOURCES, "test_drsd_front", Path(__file__).parent,
+        parameters={"NUM_RX": num_rx}, plusargs=(f"+num_rx={num_rx}",))

@@ -1,0 +1,237 @@
+// DRSD front end: state unpacking, matched filter and one rotation per cycle.
+module gmd_drsd_front
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+#(
+    parameter int unsigned NUM_RX = 8
+) (
+    input logic          clk,
+    input logic          rst_n,
+          gmd_det_if.dst det,
+          gmd_rot_if.src rot
+);
+
+  localparam int unsigned WORD_W = state_word_w(NUM_RX);
+  localparam int unsigned ROW_HW_EXP = 32 * NUM_RX;  // within a row block
+  localparam int unsigned SC_LSB = sc_fields_base(NUM_RX);
+  localparam int unsigned LAMBDA_LSB = SC_LSB + EXP_W;
+  localparam int unsigned LAMBDA_INV_LSB = LAMBDA_LSB + P_W;
+  localparam int unsigned ILL_BIT = LAMBDA_INV_LSB + UFLOAT_W;
+
+  // Stages counted from the first register after the rotation select
+  localparam int unsigned B_STAGE = 9;  // the vector's b is complete
+  localparam int unsigned ROT_STAGE = B_STAGE + 1;  // substitution input
+  localparam int unsigned ROT_LATENCY = LAYERS * 5 - 2;
+  localparam int unsigned OUT_STAGE = ROT_STAGE + ROT_LATENCY;
+
+  localparam int signed R_SHIFT_OFFSET = DET_FRAC - (R_MANT_W - 1);
+  localparam int unsigned R_WIDE_W = R_MANT_W + 1 + 40;
+  localparam coef_t COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
+  localparam coef_t COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
+  localparam logic signed [R_WIDE_W-1:0] R_WIDE_MAX = R_WIDE_W'(COEF_MAX);
+  localparam logic signed [R_WIDE_W-1:0] R_WIDE_MIN = R_WIDE_W'(COEF_MIN);
+
+  typedef struct packed {
+    rot_state_t [ROTATIONS-1:0] rots;
+    logic [P_W-1:0]             lambda;
+    ufloat_t                    lambda_inv;
+    logic                       ill;
+    vec_tag_t                   tag;
+  } vec_t;
+
+  typedef struct packed {
+    logic [1:0]                   rot;
+    logic                         last_rot;
+    logic [LAYERS-1:0]            layer_used;
+    logic [LAYERS-1:0][QAM_W-1:0] layer_qam;
+    logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm;
+    coef_t [LAYERS-1:0]           r_diag;
+    coef_cplx_t [OFF_PAIRS-1:0]   r_off;
+    ufloat_t [LAYERS-1:0]         r_inv;
+    logic [P_W-1:0]               lambda;
+    ufloat_t                      lambda_inv;
+    logic                         ill;
+    vec_tag_t                     tag;
+  } side_t;
+
+  // Factor entry: mant x 2^(r_exp + 3) on the detection grid, rounded half up and saturated
+  function automatic coef_t scale_r(input logic signed [R_MANT_W:0] mant,
+                                    input logic signed [R_EXP_W-1:0] r_exp);
+    logic signed [R_WIDE_W-1:0] wide;
+    int shift;
+    shift = int'(r_exp) + R_SHIFT_OFFSET;
+    wide  = R_WIDE_W'(mant);
+    if (shift >= 0) wide = wide <<< shift;
+    else wide = (wide + (R_WIDE_W'(1) <<< (-shift - 1))) >>> (-shift);
+    if (wide > R_WIDE_MAX) return COEF_MAX;
+    if (wide < R_WIDE_MIN) return COEF_MIN;
+    return wide[COEF_W-1:0];
+  endfunction
+
+  logic    [  WORD_W-1:0]                          word0_q;
+  logic    [2*WORD_W-1:0]                          full_state;
+  vec_t                                            vec_q;
+  logic    [ROTATIONS-1:0]                         seq_q;
+  logic    [       1:0]                            entry_rot;
+  rot_state_t                                      entry_state;
+  side_t                                           entry;
+
+  // Fields that are no longer needed downstream are dropped by synthesis.
+  // verilator lint_off UNUSEDSIGNAL
+  side_t                                           side_q         [0:OUT_STAGE];
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [ OUT_STAGE:0]                          valid_q;
+
+  logic    [    LAYERS-1:0][NUM_RX-1:0][CPLX_W-1:0] mf_rows;
+  logic    [    LAYERS-1:0][HW_EXP_W-1:0]          mf_hw_exp;
+  logic                                            mf_valid;
+  logic    [LAYER_IDX_W-1:0]                       mf_stream;
+  z_cplx_t                                         mf_b;
+  z_cplx_t [    LAYERS-2:0]                        b_early_q;
+  z_cplx_t [    LAYERS-1:0]                        b_q;
+  z_cplx_t [    LAYERS-1:0]                        b_layer_q;
+
+  z_cplx_t [    LAYERS-1:0]                        rot_z;
+  coef_t   [    LAYERS-1:0]                        rot_g;
+  coef_t   [    LAYERS-1:0]                        rot_s;
+  coef_cplx_t [OFF_PAIRS-1:0]                      rot_rho;
+  logic    [    LAYERS-1:0][MU_W-1:0]              rot_mu;
+
+  // STATE WORDS
+  always_ff @(posedge clk) begin
+    if (det.valid && !det.half) word0_q <= det.state;
+  end
+
+  assign full_state = {det.state, word0_q};
+
+  always_ff @(posedge clk) begin
+    if (det.valid && det.half) begin
+      for (int r = 0; r < ROTATIONS; r++) begin
+        vec_q.rots[r] <= full_state[rot_block_base(NUM_RX, r)+:ROT_BLOCK_W];
+      end
+      vec_q.lambda     <= full_state[LAMBDA_LSB+:P_W];
+      vec_q.lambda_inv <= full_state[LAMBDA_INV_LSB+:UFLOAT_W];
+      vec_q.ill        <= full_state[ILL_BIT];
+      vec_q.tag        <= det.tag;
+    end
+  end
+
+  // MATCHED FILTER
+  always_comb begin
+    for (int k = 0; k < LAYERS; k++) begin
+      for (int j = 0; j < NUM_RX; j++) begin
+        mf_rows[k][j] = det.state[row_block_base(NUM_RX, k)+CPLX_W*j+:CPLX_W];
+      end
+      mf_hw_exp[k] = det.state[row_block_base(NUM_RX, k)+ROW_HW_EXP+:HW_EXP_W];
+    end
+  end
+
+  gmd_drsd_front_mf #(
+      .NUM_RX(NUM_RX)
+  ) u_mf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_start      (det.valid && !det.half),
+      .in_second     (det.valid && det.half),
+      .in_rows       (mf_rows),
+      .in_hw_exp     (mf_hw_exp),
+      .in_y          (det.y),
+      .in_e          (full_state[SC_LSB+:EXP_W]),
+      .in_num_streams(det.tag.num_streams),
+      .out_valid     (mf_valid),
+      .out_stream    (mf_stream),
+      .out_b         (mf_b)
+  );
+
+  // The vector's b is held for its four rotations while the next vector's streams arrive.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LAYERS - 1; k++) begin
+      if (mf_valid && mf_stream == LAYER_IDX_W'(k)) b_early_q[k] <= mf_b;
+    end
+    if (mf_valid && mf_stream == LAYER_IDX_W'(LAYERS - 1)) b_q <= {mf_b, b_early_q};
+  end
+
+  // ROTATION SEQUENCE
+  always_ff @(posedge clk) begin
+    if (!rst_n) seq_q <= '0;
+    else seq_q <= {seq_q[ROTATIONS-2:0], det.valid && det.half};
+  end
+
+  always_comb begin
+    entry_rot = '0;
+    for (int r = 0; r < ROTATIONS; r++) begin
+      if (seq_q[r]) entry_rot = 2'(r);
+    end
+    entry_state = vec_q.rots[entry_rot];
+
+    entry.rot        = entry_rot;
+    entry.last_rot   = {2'b00, entry_rot} == vec_q.tag.num_streams - 1'b1;
+    entry.perm       = entry_state.perm;
+    entry.lambda     = vec_q.lambda;
+    entry.lambda_inv = vec_q.lambda_inv;
+    entry.ill        = vec_q.ill;
+    entry.tag        = vec_q.tag;
+    entry.r_inv      = entry_state.r_inv;
+    for (int i = 0; i < LAYERS; i++) begin
+      entry.layer_used[i] = {2'b00, entry_state.perm[i]} < vec_q.tag.num_streams;
+      entry.layer_qam[i]  = entry.layer_used[i] ? vec_q.tag.qam[entry_state.perm[i]] : '0;
+      entry.r_diag[i]     = scale_r($signed({1'b0, entry_state.r_diag[i]}), entry_state.r_exp);
+    end
+    for (int m = 0; m < OFF_PAIRS; m++) begin
+      entry.r_off[m].re = scale_r($signed({entry_state.r_off[m][R_MANT_W-1], entry_state.r_off[m][R_MANT_W-1:0]}),
+                                  entry_state.r_exp);
+      entry.r_off[m].im = scale_r($signed({entry_state.r_off[m][2*R_MANT_W-1],
+                                           entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}),
+                                  entry_state.r_exp);
+    end
+  end
+
+  // Rotation slots past the packet's stream count stay idle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[OUT_STAGE-1:0], |seq_q && {2'b00, entry_rot} < vec_q.tag.num_streams};
+  end
+
+  always_ff @(posedge clk) side_q[0] <= entry;
+
+  for (genvar stage = 1; stage <= OUT_STAGE; stage++) begin : g_side
+    always_ff @(posedge clk) side_q[stage] <= side_q[stage-1];
+  end
+
+  // LAYER ORDER
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LAYERS; i++) b_layer_q[i] <= b_q[side_q[B_STAGE].perm[i]];
+  end
+
+  // SUBSTITUTION AND COEFFICIENTS
+  gmd_drsd_front_rot u_rot (
+      .clk         (clk),
+      .in_b        (b_layer_q),
+      .in_r_diag   (side_q[ROT_STAGE].r_diag),
+      .in_r_off    (side_q[ROT_STAGE].r_off),
+      .in_r_inv    (side_q[ROT_STAGE].r_inv),
+      .in_lambda   (side_q[ROT_STAGE].lambda),
+      .in_layer_qam(side_q[ROT_STAGE].layer_qam),
+      .out_z       (rot_z),
+      .out_g       (rot_g),
+      .out_s       (rot_s),
+      .out_rho     (rot_rho),
+      .out_mu      (rot_mu)
+  );
+
+  // OUTPUT
+  assign rot.valid             = valid_q[OUT_STAGE];
+  assign rot.tag               = side_q[OUT_STAGE].tag;
+  assign rot.rot.rot           = side_q[OUT_STAGE].rot;
+  assign rot.rot.last_rot      = side_q[OUT_STAGE].last_rot;
+  assign rot.rot.layer_used    = side_q[OUT_STAGE].layer_used;
+  assign rot.rot.layer_qam     = side_q[OUT_STAGE].layer_qam;
+  assign rot.rot.z             = rot_z;
+  assign rot.rot.g             = rot_g;
+  assign rot.rot.s             = rot_s;
+  assign rot.rot.rho           = rot_rho;
+  assign rot.rot.mu            = rot_mu;
+  assign rot.rot.lambda_inv    = side_q[OUT_STAGE].lambda_inv;
+  assign rot.rot.ill           = side_q[OUT_STAGE].ill;
+
+endmodule
