@@ -20,7 +20,8 @@ if str(MODEL) not in sys.path:
 from gmd_model import inv_post as model  # noqa: E402
 from gmd_model.formats import ufloat_pack  # noqa: E402
 
-LATENCY = 22
+LATENCY = 24  # input to result, from the post-processing section of the specification
+SPACING = 4  # fewest cycles between inputs
 UF_W = 22
 
 
@@ -54,6 +55,8 @@ class Bench:
         self.streams = streams
         self.sent = []
         self.received = []
+        self.input_cycles = []
+        self.output_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -64,20 +67,27 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
+        await RisingEdge(dut.clk)
 
     async def monitor(self):
         dut = self.dut
+        cycle = 0
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            cycle += 1
+            if int(dut.in_valid.value):
+                self.input_cycles.append(cycle)
             if int(dut.out_valid.value):
+                self.output_cycles.append(cycle)
                 order_word = int(dut.out_order.value)
                 order = [(order_word >> (3 * k)) & 7 for k in range(self.streams)]
                 self.received.append((unpack_ufloat(int(dut.out_bias.value), self.streams),
                                       unpack_ufloat(int(dut.out_sinr.value), self.streams),
                                       order, int(dut.out_tag.value)))
 
-    async def send(self, items, gap=1):
+    async def send(self, items, gap=SPACING):
+        """Items gap cycles apart, or a gap drawn per item from a list."""
         dut = self.dut
         for n, (mants, exps, lam, count) in enumerate(items):
             dut.in_valid.value = 1
@@ -89,13 +99,15 @@ class Bench:
             self.sent.append((mants, exps, lam, count))
             await RisingEdge(dut.clk)
             dut.in_valid.value = 0
-            for _ in range(gap - 1):
+            for _ in range((gap[n % len(gap)] if isinstance(gap, list) else gap) - 1):
                 await RisingEdge(dut.clk)
         for _ in range(LATENCY + 4):
             await RisingEdge(dut.clk)
 
     def check(self):
         assert len(self.received) == len(self.sent)
+        for n, (start, end) in enumerate(zip(self.input_cycles, self.output_cycles)):
+            assert end - start == LATENCY, f"item {n}: answered after {end - start} cycles"
         for n, (item, got) in enumerate(zip(self.sent, self.received)):
             mants, exps, lam, count = item
             want = model.post(np.array([mants]), np.array([exps]), np.array([lam]), count)
@@ -128,7 +140,7 @@ def channel_items(rng, streams, count):
 
 @cocotb.test(**WATCHDOG)
 async def channel_diagonals(dut):
-    """diag(P^-1) of i.i.d. and rho 0.7 channels at 10 to 35 dB, one per cycle."""
+    """diag(P^-1) of i.i.d. and rho 0.7 channels at 10 to 35 dB, back to back at the fastest spacing."""
     streams = int(dut.NUM_STREAMS.value)
     rng = np.random.default_rng(21)
     bench = Bench(dut, streams)
@@ -170,7 +182,7 @@ async def special_values(dut):
         items.append((mants, exps, lam, rnd.randrange(0, streams + 1)))
     bench = Bench(dut, streams)
     await bench.start()
-    await bench.send(items, gap=rnd.choice((1, 8)))
+    await bench.send(items, gap=[rnd.randrange(SPACING, 10) for _ in items])
     bench.check()
 
 
@@ -183,6 +195,7 @@ SOURCES = [
     "rtl/units/inverter/gmd_recip.sv",
     "rtl/units/inverter/gmd_sort_net.sv",
     "rtl/units/inverter/gmd_inv_post.sv",
+    "dv/checkers/gmd_inv_post_chk.sv",
 ]
 
 

@@ -1,4 +1,4 @@
-// Bias, SINR and V-BLAST order from the diagonal of P^-1.
+// Bias, SINR and V-BLAST order from the diagonal of P^-1, a few streams per cycle.
 module gmd_inv_post
   import gmd_pkg::*;
 #(
@@ -7,7 +7,7 @@ module gmd_inv_post
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  logic                                         in_valid,
+    input  logic                                         in_valid,        // SPACING cycles apart
     input  logic    [ NUM_STREAMS-1:0][  INV_MANT_W-1:0] in_diag_mant,    // signed
     input  logic    [ NUM_STREAMS-1:0][   INV_EXP_W-1:0] in_diag_exp,     // signed
     input  logic    [         P_W-1:0]                   in_lambda,
@@ -20,7 +20,10 @@ module gmd_inv_post
     output logic    [       TAG_W-1:0]                   out_tag
 );
 
-  localparam int unsigned LATENCY = 22;
+  localparam int unsigned LATENCY = gmd_ldl_pkg::POST_LATENCY;
+  localparam int unsigned LANES =
+      (NUM_STREAMS < gmd_ldl_pkg::POST_LANES) ? NUM_STREAMS : gmd_ldl_pkg::POST_LANES;
+  localparam int unsigned SLOTS = (NUM_STREAMS + LANES - 1) / LANES;
   localparam int unsigned T_FRAC = 40;  // fraction bits of t = lambda [P^-1]_kk
   localparam int unsigned T_W = T_FRAC + 1;
   localparam int unsigned X_W = 30;  // reciprocal input
@@ -31,9 +34,11 @@ module gmd_inv_post
   localparam int unsigned KEY_W = 1 + KEY_EXP_W + KEY_MANT_W;
   localparam int unsigned LEN_W = 7;
   localparam int unsigned T_SHIFT = 12;  // 52 fraction bits of lambda m, less T_FRAC
-  localparam int unsigned T_RECIP = 6;  // reciprocal input stage
-  localparam int unsigned T_PACK = T_RECIP + 13 + 2;
-  localparam int unsigned SORT_DONE = 1 + NUM_STREAMS;
+  localparam int unsigned T_RECIP = 5;  // reciprocal input stage of a lane
+  localparam int unsigned T_RATIO = T_RECIP + 13;
+  localparam int unsigned T_PACK = T_RATIO + 2;  // result written, one cycle before it shows
+  localparam int unsigned LAST = LATENCY;
+  localparam int unsigned SORT_DONE = 1 + (NUM_STREAMS + 1) / 2;
   localparam ufloat_t UF_MAX = '{exp: 6'sd31, mant: 16'hffff};
   localparam ufloat_t UF_ONE = '{exp: 6'sd0, mant: 16'h8000};
 
@@ -48,26 +53,17 @@ module gmd_inv_post
     return length;
   endfunction
 
-  // CONTROL PIPELINE
-  logic [LATENCY:1] valid_pipe;
+  // SLOT TIMING
+  // Slot s feeds streams LANES s to LANES s + LANES - 1 into the lanes s cycles after in_valid.
+  logic [LAST:0] slot;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) valid_pipe <= '0;
-    else valid_pipe <= {valid_pipe[LATENCY-1:1], in_valid};
+    if (!rst_n) slot[LAST:1] <= '0;
+    else slot[LAST:1] <= slot[LAST-1:0];
   end
 
-  assign out_valid = valid_pipe[LATENCY];
-
-  logic [STREAM_CNT_W-1:0] num_streams_out;
-
-  gmd_ldl_delay #(
-      .W    (STREAM_CNT_W),
-      .DEPTH(LATENCY - 1)
-  ) u_count_delay (
-      .clk     (clk),
-      .in_data (in_num_streams),
-      .out_data(num_streams_out)
-  );
+  assign slot[0]   = in_valid;
+  assign out_valid = slot[LATENCY];
 
   gmd_ldl_delay #(
       .W    (TAG_W),
@@ -76,6 +72,31 @@ module gmd_inv_post
       .clk     (clk),
       .in_data (in_tag),
       .out_data(out_tag)
+  );
+
+  // HELD INPUTS
+  logic [NUM_STREAMS-1:0][  INV_MANT_W-1:0] mant_hold;
+  logic [NUM_STREAMS-1:0][   INV_EXP_W-1:0] exp_hold;
+  logic [         P_W-1:0]                  lambda_hold;
+  logic [STREAM_CNT_W-1:0]                  count_hold;
+  logic [STREAM_CNT_W-1:0]                  count_out;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      mant_hold   <= in_diag_mant;
+      exp_hold    <= in_diag_exp;
+      lambda_hold <= in_lambda;
+      count_hold  <= in_num_streams;
+    end
+  end
+
+  gmd_ldl_delay #(
+      .W    (STREAM_CNT_W),
+      .DEPTH(T_PACK - 1)
+  ) u_count_delay (
+      .clk     (clk),
+      .in_data (count_hold),
+      .out_data(count_out)
   );
 
   // ORDER KEYS
@@ -107,7 +128,7 @@ module gmd_inv_post
 
   logic [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] order;
 
-  // The valid pipeline above already times the order.
+  // The slot timing above already times the order.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     order_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -134,28 +155,45 @@ module gmd_inv_post
       .out_data(out_order)
   );
 
-  // PER-STREAM BIAS AND SINR
-  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
+  // LANES
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    logic signed [INV_MANT_W-1:0] lane_mant;
+    logic signed [ INV_EXP_W-1:0] lane_exp;
+    logic        [       P_W-1:0] lane_lambda;
+
+    always_comb begin
+      lane_mant   = in_diag_mant[l];
+      lane_exp    = in_diag_exp[l];
+      lane_lambda = in_lambda;
+      for (int s = 1; s < int'(SLOTS); s++) begin
+        if (slot[s] && s * LANES + l < NUM_STREAMS) begin
+          lane_mant   = mant_hold[s*LANES+l];
+          lane_exp    = exp_hold[s*LANES+l];
+          lane_lambda = lambda_hold;
+        end
+      end
+    end
+
+    // t = lambda m 2^(x - 52)
     logic signed [   PROD_W-1:0] product;
     logic signed [INV_EXP_W-1:0] exp_q;
     logic signed [INV_EXP_W-1:0] exp_p;
     logic                        positive_q;
     logic                        positive_p;
 
-    // t = lambda m 2^(x - 52)
     gmd_ldl_mul #(
         .A_W(INV_MANT_W),
         .B_W(P_W + 1)
     ) u_mul_t (
         .clk    (clk),
-        .a      (in_diag_mant[k]),
-        .b      ($signed({1'b0, in_lambda})),
+        .a      (lane_mant),
+        .b      ($signed({1'b0, lane_lambda})),
         .product(product)
     );
 
     always_ff @(posedge clk) begin
-      exp_q      <= in_diag_exp[k];
-      positive_q <= $signed(in_diag_mant[k]) > 0;
+      exp_q      <= lane_exp;
+      positive_q <= lane_mant > 0;
       exp_p      <= exp_q;
       positive_p <= positive_q;
     end
@@ -192,43 +230,37 @@ module gmd_inv_post
       else t_fix <= T_W'(product_wide >> (-shift_q));
     end
 
-    // 1 - T AND LENGTHS
-    logic [T_W-1:0] w_fix;
+    // 1 - T, LENGTHS AND RECIPROCAL INPUTS
     logic [T_W-1:0] w_next;
+    len_t           t_len_next;
+    len_t           w_len_next;
     len_t           t_len;
     len_t           w_len;
     logic           t_zero;
     logic           t_large;
+    logic [X_W-1:0] x_t;
+    logic [X_W-1:0] x_w;
 
-    assign w_next = (T_W'(1) << T_FRAC) - t_fix;
+    assign w_next     = (T_W'(1) << T_FRAC) - t_fix;
+    assign t_len_next = bitlen(128'(t_fix));
+    assign w_len_next = bitlen(128'(w_next));
 
     always_ff @(posedge clk) begin
-      w_fix   <= w_next;
-      t_len   <= bitlen(128'(t_fix));
-      w_len   <= bitlen(128'(w_next));
+      t_len   <= t_len_next;
+      w_len   <= w_len_next;
       t_zero  <= t_fix == '0;
       t_large <= t_fix[T_FRAC];
+      x_t     <= X_W'((t_fix << (LEN_W'(T_FRAC) - t_len_next)) >> (T_FRAC - X_W));
+      x_w     <= X_W'((w_next << (LEN_W'(T_FRAC) - w_len_next)) >> (T_FRAC - X_W));
     end
 
     // RECIPROCALS
-    logic [T_W-1:0] t_keep;
-    logic [X_W-1:0] x_t;
-    logic [X_W-1:0] x_w;
     logic [Y_W-1:0] y_t;
 
     // The bias mantissa keeps the top FMANT_W bits of its reciprocal.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [Y_W-1:0] y_w;
     /* verilator lint_on UNUSEDSIGNAL */
-
-    always_ff @(posedge clk) begin
-      t_keep <= t_fix;
-    end
-
-    always_ff @(posedge clk) begin
-      x_t <= X_W'((t_keep << (LEN_W'(T_FRAC) - t_len)) >> (T_FRAC - X_W));
-      x_w <= X_W'((w_fix << (LEN_W'(T_FRAC) - w_len)) >> (T_FRAC - X_W));
-    end
 
     gmd_recip #(
         .IN_W (X_W),
@@ -258,7 +290,7 @@ module gmd_inv_post
 
     gmd_ldl_delay #(
         .W    (X_W),
-        .DEPTH(13)
+        .DEPTH(T_RATIO - T_RECIP)
     ) u_xw_delay (
         .clk     (clk),
         .in_data (x_w),
@@ -276,15 +308,15 @@ module gmd_inv_post
     );
 
     // PACK
-    len_t t_len_p;
-    len_t w_len_p;
-    logic t_zero_p;
-    logic t_large_p;
+    len_t               t_len_p;
+    len_t               w_len_p;
+    logic               t_zero_p;
+    logic               t_large_p;
     logic [FMANT_W-1:0] bias_mant;
 
     gmd_ldl_delay #(
         .W    (2 * LEN_W + 2),
-        .DEPTH(T_PACK - 5)
+        .DEPTH(T_PACK - T_RECIP)
     ) u_flag_delay (
         .clk     (clk),
         .in_data ({t_len, w_len, t_zero, t_large}),
@@ -293,7 +325,7 @@ module gmd_inv_post
 
     gmd_ldl_delay #(
         .W    (FMANT_W),
-        .DEPTH(2)
+        .DEPTH(T_PACK - T_RATIO)
     ) u_bias_delay (
         .clk     (clk),
         .in_data (y_w[Y_W-1-:FMANT_W]),
@@ -306,7 +338,6 @@ module gmd_inv_post
     logic signed [  LEN_W+1:0] bias_exp;
     ufloat_t                   sinr_value;
     ufloat_t                   bias_value;
-    logic                      used;
 
     // The ratio lies in [2^(X_W+Y_W-2), 2^(X_W+Y_W)), so its length is one of two values.
     assign ratio_u = (X_W + Y_W)'(ratio);
@@ -317,7 +348,6 @@ module gmd_inv_post
         {2'b0, t_len_p}
     ) + (ratio_top ? '0 : -(LEN_W + 2)'(1));
     assign bias_exp = (LEN_W + 2)'(T_FRAC) - $signed({2'b0, w_len_p});
-    assign used = k < int'(num_streams_out);
 
     always_comb begin
       if (sinr_exp > (LEN_W + 2)'(31)) sinr_value = UF_MAX;
@@ -334,16 +364,25 @@ module gmd_inv_post
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!used || t_large_p) begin
-        out_sinr[k] <= '0;
-        out_bias[k] <= '0;
-      end else if (t_zero_p) begin
-        out_sinr[k] <= UF_MAX;
-        out_bias[k] <= UF_ONE;
-      end else begin
-        out_sinr[k] <= sinr_value;
-        out_bias[k] <= bias_value;
+    // RESULTS OF THE LANE'S STREAMS
+    for (genvar s = 0; s < SLOTS; s++) begin : g_stream
+      localparam int unsigned K = s * LANES + l;
+
+      if (K < NUM_STREAMS) begin : g_used
+        always_ff @(posedge clk) begin
+          if (slot[T_PACK+s]) begin
+            if (K >= int'(count_out) || t_large_p) begin
+              out_sinr[K] <= '0;
+              out_bias[K] <= '0;
+            end else if (t_zero_p) begin
+              out_sinr[K] <= UF_MAX;
+              out_bias[K] <= UF_ONE;
+            end else begin
+              out_sinr[K] <= sinr_value;
+              out_bias[K] <= bias_value;
+            end
+          end
+        end
       end
     end
   end

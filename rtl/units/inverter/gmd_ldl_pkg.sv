@@ -81,7 +81,8 @@ package gmd_ldl_pkg;
   localparam int unsigned CORE_LATENCY = Z_DONE + 3;
 
   // POST-PROCESSING
-  localparam int unsigned POST_LATENCY = 22;  // gmd_inv_post, input to output
+  localparam int unsigned POST_LANES = 2;  // streams per cycle
+  localparam int unsigned POST_LATENCY = 24;  // gmd_inv_post, input to output
 
   typedef logic signed [EW-1:0] exp_t;
   typedef logic signed [S_W-1:0] s_comp_t;

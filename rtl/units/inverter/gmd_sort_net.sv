@@ -1,4 +1,4 @@
-// Pipelined sorting network returning the ascending order of its keys.
+// Odd-even transposition sort of N keys, two ranks per cycle on one register set.
 module gmd_sort_net #(
     parameter int unsigned N     = 8,
     parameter int unsigned KEY_W = 32,
@@ -6,52 +6,59 @@ module gmd_sort_net #(
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
-    input  logic                    in_valid,
+    input  logic                    in_valid,   // at least PASSES cycles apart
     input  logic [N-1:0][KEY_W-1:0] in_key,
-    output logic                    out_valid,
+    output logic                    out_valid,  // PASSES cycles after in_valid
     output logic [N-1:0][IDX_W-1:0] out_index   // entry 0 holds the smallest key
 );
 
+  localparam int unsigned PASSES = (N + 1) / 2;
+
   // The index sits below the key, so equal keys keep their input order.
   typedef logic [KEY_W+IDX_W-1:0] item_t;
+  typedef item_t [N-1:0] items_t;
 
-  item_t [N:0][N-1:0] rank;
-  logic  [N:0]        rank_valid;
-
-  for (genvar i = 0; i < N; i++) begin : g_load
-    assign rank[0][i] = {in_key[i], IDX_W'(i)};
-  end
-
-  assign rank_valid[0] = in_valid;
-
-  // ODD-EVEN TRANSPOSITION RANKS
-  for (genvar r = 0; r < N; r++) begin : g_rank
-    for (genvar i = 0; i < N; i++) begin : g_lane
-      if (i % 2 == r % 2 && i + 1 < N) begin : g_low
-        always_ff @(posedge clk) begin
-          rank[r+1][i] <= (rank[r][i+1] < rank[r][i]) ? rank[r][i+1] : rank[r][i];
-        end
-      end else if (i % 2 != r % 2 && i > 0) begin : g_high
-        always_ff @(posedge clk) begin
-          rank[r+1][i] <= (rank[r][i] < rank[r][i-1]) ? rank[r][i-1] : rank[r][i];
-        end
-      end else begin : g_pass
-        always_ff @(posedge clk) begin
-          rank[r+1][i] <= rank[r][i];
-        end
+  function automatic items_t rank(input items_t items, input int unsigned parity);
+    items_t result;
+    result = items;
+    for (int unsigned i = parity; i + 1 < N; i += 2) begin
+      if (items[i+1] < items[i]) begin
+        result[i]   = items[i+1];
+        result[i+1] = items[i];
       end
     end
+    return result;
+  endfunction
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) rank_valid[r+1] <= 1'b0;
-      else rank_valid[r+1] <= rank_valid[r];
-    end
+  // LOAD
+  items_t loaded;
+
+  for (genvar i = 0; i < N; i++) begin : g_load
+    assign loaded[i] = {in_key[i], IDX_W'(i)};
+  end
+
+  // RANKS
+  // A sorted set passes through further ranks unchanged, so the ranks run on every cycle.
+  items_t items;
+  items_t start;
+
+  assign start = in_valid ? loaded : items;
+
+  always_ff @(posedge clk) begin
+    items <= rank(rank(start, 0), 1);
+  end
+
+  logic [PASSES:1] pass_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pass_valid <= '0;
+    else pass_valid <= PASSES'({pass_valid, in_valid});
   end
 
   for (genvar i = 0; i < N; i++) begin : g_out
-    assign out_index[i] = rank[N][i][IDX_W-1:0];
+    assign out_index[i] = items[i][IDX_W-1:0];
   end
 
-  assign out_valid = rank_valid[N];
+  assign out_valid = pass_valid[PASSES];
 
 endmodule
