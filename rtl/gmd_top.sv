@@ -65,8 +65,13 @@ module gmd_top
       .NUM_RX(NUM_RX),
       .WORD_W(WORD_W)
   ) det ();
+  gmd_det_if #(
+      .NUM_RX(NUM_RX),
+      .WORD_W(WORD_W)
+  ) drsd_det ();
   gmd_est_if #(.LANES(LANES)) estimates ();
   gmd_llr_if #(.LANES(LANES)) demap_llr ();
+  gmd_llr_if #(.LANES(LANES)) drsd_llr ();
   gmd_llr_if #(.LANES(LANES)) erase_llr ();
   gmd_credit_if credit ();
 
@@ -168,6 +173,7 @@ module gmd_top
       .ctrl(det_ctrl),
       .rd(state_rd),
       .det(det),
+      .drsd_det(drsd_det),
       .erase(erase_llr),
       .credit(credit)
   );
@@ -189,6 +195,19 @@ module gmd_top
       .llr(demap_llr)
   );
 
+  // DRSD DETECTION
+  // The DRSD detection units are not in the build yet. Their LLR port is held idle, so a DRSD
+  // packet's records never retire and detection stalls at its first vector.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_drsd_det;
+  assign unused_drsd_det = ^{drsd_det.valid, drsd_det.half, drsd_det.y, drsd_det.state, drsd_det.tag};
+  // verilator lint_on UNUSEDSIGNAL
+  assign drsd_llr.valid = 1'b0;
+  assign drsd_llr.half = 1'b0;
+  assign drsd_llr.llr = '0;
+  assign drsd_llr.ill = 1'b0;
+  assign drsd_llr.tag = '0;
+
   gmd_llr_assembler #(
       .NUM_STREAMS(NUM_STREAMS),
       .DEPTH(OUT_BEATS)
@@ -196,6 +215,7 @@ module gmd_top
       .clk(clk),
       .rst_n(rst_n),
       .demap(demap_llr),
+      .drsd(drsd_llr),
       .erase(erase_llr),
       .credit(credit),
       .cmpl(cmpl),

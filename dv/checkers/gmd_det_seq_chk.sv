@@ -1,6 +1,7 @@
 // Handshake, ordering and flow-control invariants of gmd_det_seq, bound to every instance.
 module gmd_det_seq_chk
   import gmd_pkg::*;
+  import gmd_drsd_pkg::VEC_PERIOD;
 #(
     parameter int unsigned AXIS_W   = 256,
     parameter int unsigned CREDITS  = 64,
@@ -13,6 +14,7 @@ module gmd_det_seq_chk
     input logic                              tready,
     input logic                              tlast,
     input logic                              take,
+    input path_e                             take_path,
     input logic                              active,
     input logic                              head_take,
     input logic                              abort,
@@ -27,18 +29,30 @@ module gmd_det_seq_chk
     input logic                              rsp_valid,
     input logic                              det_valid,
     input logic                              det_half,
+    input logic                              drsd_valid,
+    input logic                              drsd_half,
     input logic                              erase_valid,
     input logic                              erase_half,
     input logic                              line_valid,
     input logic                              line_erase,
+    input logic                              rec_done,
+    input path_e                             rec_path,
     input logic [CREDIT_W-1:0]               credits,
     input logic [         2:0][CREDIT_W-1:0] inflight
 );
 
   localparam int unsigned TAKE_TO_OUTPUT = 4;
 
+  logic det_first;
+  logic drsd_first;
+  logic erase_first;
   logic out_first_half;
-  assign out_first_half = (det_valid && !det_half) || (erase_valid && !erase_half);
+  logic drsd_take;
+  assign det_first = det_valid && !det_half;
+  assign drsd_first = drsd_valid && !drsd_half;
+  assign erase_first = erase_valid && !erase_half;
+  assign out_first_half = det_first || drsd_first || erase_first;
+  assign drsd_take = take && take_path == PATH_DRSD;
 
   // VECTOR HANDSHAKE
   tready_low_in_reset :
@@ -68,11 +82,29 @@ module gmd_det_seq_chk
   ));
 
   one_path_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(det_valid && erase_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({det_valid, drsd_valid, erase_valid}));
 
-  halves_in_order :
+  output_on_take_path :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_first_half |=> (det_valid && det_half) || (erase_valid && erase_half));
+      out_first_half |-> $past(take_path, TAKE_TO_OUTPUT) ==
+      (drsd_first ? PATH_DRSD : erase_first ? PATH_ERASE : PATH_MMSE));
+
+  det_halves_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) det_first |=> det_valid && det_half);
+
+  drsd_halves_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) drsd_first |=> drsd_valid && drsd_half);
+
+  erase_halves_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) erase_first |=> erase_valid && erase_half);
+
+  // DRSD RATE
+  drsd_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) drsd_take |=> !take [* VEC_PERIOD - 1]);
+
+  drsd_output_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drsd_first |=> !drsd_first [* VEC_PERIOD - 1]);
 
   // STATE READS
   word1_follows_word0 :
@@ -105,6 +137,17 @@ module gmd_det_seq_chk
       {inflight[2] != '0, inflight[1] != '0, inflight[0] != '0}
   ));
 
+  // Records of different paths can never pass each other when every take finds the other
+  // paths empty.
+  take_on_idle_paths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> (take_path == PATH_MMSE || inflight[PATH_MMSE] == '0) &&
+      (take_path == PATH_DRSD || inflight[PATH_DRSD] == '0) &&
+      (take_path == PATH_ERASE || inflight[PATH_ERASE] == '0));
+
+  record_has_vector :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> inflight[rec_path] != '0);
+
   // COVER POINTS
   abort_hit_seen :
   cover property (@(posedge clk) disable iff (!rst_n) abort_hit);
@@ -117,6 +160,13 @@ module gmd_det_seq_chk
 
   erasure_soon_after_mmse :
   cover property (@(posedge clk) disable iff (!rst_n) erase_valid && $past(det_valid, 8));
+
+  drsd_after_mmse :
+  cover property (@(posedge clk) disable iff (!rst_n) drsd_take && $past(rec_done && rec_path == PATH_MMSE));
+
+  mmse_after_drsd :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && take_path == PATH_MMSE && $past(rec_done && rec_path == PATH_DRSD));
 
 endmodule
 
@@ -132,6 +182,7 @@ bind gmd_det_seq gmd_det_seq_chk #(
     .tready           (s_axis_vec_tready),
     .tlast            (s_axis_vec_tlast),
     .take             (take),
+    .take_path        (take_path),
     .active           (active),
     .head_take        (ctrl.head_take),
     .abort            (ctrl.abort),
@@ -146,10 +197,14 @@ bind gmd_det_seq gmd_det_seq_chk #(
     .rsp_valid        (rd.rsp_valid),
     .det_valid        (det.valid),
     .det_half         (det.half),
+    .drsd_valid       (drsd_det.valid),
+    .drsd_half        (drsd_det.half),
     .erase_valid      (erase.valid),
     .erase_half       (erase.half),
     .line_valid       (dl_valid[STATE_RD_LAT-1]),
     .line_erase       (dl_erase[STATE_RD_LAT-1]),
+    .rec_done         (credit.rec_done),
+    .rec_path         (credit.rec_path),
     .credits          (credits),
     .inflight         (inflight)
 );

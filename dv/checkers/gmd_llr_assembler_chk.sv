@@ -9,9 +9,14 @@ module gmd_llr_assembler_chk
     input logic                  rst_n,
     input logic                  demap_valid,
     input logic                  demap_half,
+    input logic                  drsd_valid,
+    input logic                  drsd_half,
     input logic                  erase_valid,
     input logic                  erase_half,
     input logic                  buffer_write,
+    input logic                  rec_done,
+    input logic [           1:0] rec_path,
+    input logic                  rec_erasure,
     input logic [       PTR_W:0] wr_ptr,
     input logic [       PTR_W:0] rd_ptr,
     input logic [LLR_BEAT_W-1:0] tdata,
@@ -24,6 +29,8 @@ module gmd_llr_assembler_chk
 
   logic                       in_valid;
   logic                       in_half;
+  logic      [           1:0] in_port;
+  logic      [           1:0] open_port;  // port of the pending half 0
   logic                       half0_open;  // half 0 seen, half 1 pending
   logic                       in_record;  // first beat of a record taken, more to come
   logic                       have_prev;
@@ -39,8 +46,9 @@ module gmd_llr_assembler_chk
     end
   end
 
-  assign in_valid = demap_valid || erase_valid;
-  assign in_half = demap_valid ? demap_half : erase_half;
+  assign in_valid = demap_valid || drsd_valid || erase_valid;
+  assign in_half = demap_valid ? demap_half : drsd_valid ? drsd_half : erase_half;
+  assign in_port = demap_valid ? 2'd0 : drsd_valid ? 2'd1 : 2'd2;
   assign user = llr_user_t'(tuser);
 
   always_ff @(posedge clk) begin
@@ -50,6 +58,7 @@ module gmd_llr_assembler_chk
       have_prev  <= 1'b0;
     end else begin
       if (in_valid) half0_open <= !in_half;
+      if (in_valid && !in_half) open_port <= in_port;
       if (tvalid && tready) begin
         in_record <= !tlast;
         if (!in_record) begin
@@ -64,7 +73,18 @@ module gmd_llr_assembler_chk
 
   // INPUT
   one_port_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) !(demap_valid && erase_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({demap_valid, drsd_valid, erase_valid}));
+
+  half1_on_half0_port :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_half |-> in_port == open_port);
+
+  // RECORD PATH
+  path_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> rec_path != 2'd3);
+
+  erasure_on_erase_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_done |-> rec_erasure == (rec_path == PATH_ERASE));
 
   half0_then_half1 :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half == half0_open);
@@ -112,6 +132,9 @@ module gmd_llr_assembler_chk
       (user.sym == prev_sym + 1'b1 && user.sc == '0));
 
   // COVER POINTS
+  drsd_record :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_done && rec_path == PATH_DRSD);
+
   buffer_nearly_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       (PTR_W + 1)'(wr_ptr - rd_ptr) >= (PTR_W + 1)'(DEPTH - 2));
@@ -132,9 +155,14 @@ bind gmd_llr_assembler gmd_llr_assembler_chk #(
     .rst_n       (rst_n),
     .demap_valid (demap.valid),
     .demap_half  (demap.half),
+    .drsd_valid  (drsd.valid),
+    .drsd_half   (drsd.half),
     .erase_valid (erase.valid),
     .erase_half  (erase.half),
     .buffer_write(rec_valid),
+    .rec_done    (credit.rec_done),
+    .rec_path    (credit.rec_path),
+    .rec_erasure (rec_erasure),
     .wr_ptr      (wr_ptr),
     .rd_ptr      (rd_ptr),
     .tdata       (m_axis_llr_tdata),

@@ -1,6 +1,7 @@
 // Detection sequencer: vector counting, state reads, path choice, credits and ABORT.DET.
 module gmd_det_seq
   import gmd_pkg::*;
+  import gmd_drsd_pkg::VEC_PERIOD;
 #(
     parameter int unsigned NUM_RX = 8,
     parameter int unsigned NUM_STREAMS = 8,
@@ -20,6 +21,7 @@ module gmd_det_seq
            gmd_det_ctrl_if.seq              ctrl,
            gmd_state_rd_if.seq              rd,
            gmd_det_if.src                   det,
+           gmd_det_if.src                   drsd_det,
            gmd_llr_if.src                   erase,
            gmd_credit_if.seq                credit
 );
@@ -28,6 +30,7 @@ module gmd_det_seq
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned PATHS = 3;
   localparam int unsigned Y_W = NUM_RX * CPLX_W;
+  localparam int unsigned HOLD_W = $clog2(VEC_PERIOD);
 
   typedef logic [NUM_RX-1:0][CPLX_W-1:0] vec_t;
 
@@ -60,6 +63,7 @@ module gmd_det_seq
   logic [SYM_W-1:0] pkt_num_sym;
   logic pkt_bank;
   logic pkt_erase;  // drain or hit by ABORT.DET
+  logic pkt_drsd;
   logic [REC_LLR_W-1:0] head_llrs;
   logic [REC_LLR_W-1:0] pkt_llrs;
   logic pkt_two_beats;
@@ -77,6 +81,7 @@ module gmd_det_seq
   logic take;
   logic vec_last;
   path_e take_path;
+  logic [HOLD_W-1:0] hold;  // cycles before the next take
 
   // ABORT
   logic abort_match;
@@ -87,6 +92,7 @@ module gmd_det_seq
   logic s1_valid;
   logic s1_half;
   logic s1_erase;
+  logic s1_drsd;
   logic s1_bank;
   vec_t s1_y;
   vec_tag_t s1_tag;
@@ -95,22 +101,24 @@ module gmd_det_seq
   logic [STATE_RD_LAT-1:0] dl_valid;
   logic [STATE_RD_LAT-1:0] dl_half;
   logic [STATE_RD_LAT-1:0] dl_erase;
+  logic [STATE_RD_LAT-1:0] dl_drsd;
   vec_t dl_y[STATE_RD_LAT];
   vec_tag_t dl_tag[STATE_RD_LAT];
 
   // VECTOR ACCEPT
   assign vec_last = sc_end && sym_end;
   assign credit_ok = (credits > CREDIT_W'(1)) || (!pkt_two_beats && credits != '0);
-  assign path_clear = (inflight[PATH_DRSD] == '0) &&
-      (pkt_erase ? (inflight[PATH_MMSE] == '0) : (inflight[PATH_ERASE] == '0));
-  assign s_axis_vec_tready = rst_n && active && !(s1_valid && !s1_half) && credit_ok && path_clear;
+  assign take_path = pkt_erase ? PATH_ERASE : pkt_drsd ? PATH_DRSD : PATH_MMSE;
+  assign path_clear = (take_path == PATH_MMSE || inflight[PATH_MMSE] == '0) &&
+      (take_path == PATH_DRSD || inflight[PATH_DRSD] == '0) &&
+      (take_path == PATH_ERASE || inflight[PATH_ERASE] == '0);
+  assign s_axis_vec_tready = rst_n && active && hold == '0 && credit_ok && path_clear;
   assign take = s_axis_vec_tvalid && s_axis_vec_tready;
-  assign take_path = pkt_erase ? PATH_ERASE : PATH_MMSE;
 
-  // Mode, antenna count and counter-hypotheses only matter to preprocessing and the DRSD path.
+  // The antenna count only matters to preprocessing.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_desc;
-  assign unused_desc = ^{ctrl.head_desc.mode, ctrl.head_desc.counter_hyp, ctrl.head_desc.num_rx};
+  assign unused_desc = ^ctrl.head_desc.num_rx;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl.head_take = rst_n && !active && ctrl.head_valid && ctrl.head_ready;
@@ -158,14 +166,28 @@ module gmd_det_seq
     end
   end
 
-  // The erase flag is reset so that a stale value never steers the path check after reset.
+  // The path flags are reset so that a stale value never steers the path check after reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pkt_erase <= 1'b0;
+      pkt_drsd  <= 1'b0;
     end else if (ctrl.head_take) begin
       pkt_erase <= ctrl.head_drain;
+      pkt_drsd  <= ctrl.head_desc.mode == MODE_DRSD;
     end else if (abort_match) begin
       pkt_erase <= 1'b1;
+    end
+  end
+
+  // VECTOR SPACING
+  // MMSE and erasure vectors take two cycles for their halves, a DRSD vector VEC_PERIOD cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (take) begin
+      hold <= (take_path == PATH_DRSD) ? HOLD_W'(VEC_PERIOD - 1) : HOLD_W'(1);
+    end else if (hold != '0) begin
+      hold <= hold - 1'b1;
     end
   end
 
@@ -241,6 +263,7 @@ module gmd_det_seq
     if (take) begin
       s1_half <= 1'b0;
       s1_erase <= pkt_erase;
+      s1_drsd <= take_path == PATH_DRSD;
       s1_bank <= pkt_bank;
       s1_y <= vec_t'(s_axis_vec_tdata[Y_W-1:0]);
       s1_tag.pkt_id <= pkt_id;
@@ -277,22 +300,31 @@ module gmd_det_seq
   always_ff @(posedge clk) begin
     dl_half[0] <= s1_half;
     dl_erase[0] <= s1_erase;
+    dl_drsd[0] <= s1_drsd;
     dl_y[0] <= s1_y;
     dl_tag[0] <= s1_tag;
     for (int i = 1; i < STATE_RD_LAT; i++) begin
       dl_half[i] <= dl_half[i-1];
       dl_erase[i] <= dl_erase[i-1];
+      dl_drsd[i] <= dl_drsd[i-1];
       dl_y[i] <= dl_y[i-1];
       dl_tag[i] <= dl_tag[i-1];
     end
   end
 
   // OUTPUTS
-  assign det.valid = rd.rsp_valid;
+  // Both detection ports carry the same halves, and only their valids tell the paths apart.
+  assign det.valid = rd.rsp_valid && !dl_drsd[STATE_RD_LAT-1];
   assign det.half = dl_half[STATE_RD_LAT-1];
   assign det.y = dl_y[STATE_RD_LAT-1];
   assign det.state = rd.rsp_data;
   assign det.tag = dl_tag[STATE_RD_LAT-1];
+
+  assign drsd_det.valid = rd.rsp_valid && dl_drsd[STATE_RD_LAT-1];
+  assign drsd_det.half = dl_half[STATE_RD_LAT-1];
+  assign drsd_det.y = dl_y[STATE_RD_LAT-1];
+  assign drsd_det.state = rd.rsp_data;
+  assign drsd_det.tag = dl_tag[STATE_RD_LAT-1];
 
   assign erase.valid = dl_valid[STATE_RD_LAT-1] && dl_erase[STATE_RD_LAT-1];
   assign erase.half = dl_half[STATE_RD_LAT-1];

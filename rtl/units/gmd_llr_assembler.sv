@@ -8,6 +8,7 @@ module gmd_llr_assembler
     input  logic                                 clk,
     input  logic                                 rst_n,
            gmd_llr_if.dst                        demap,
+           gmd_llr_if.dst                        drsd,
            gmd_llr_if.dst                        erase,
            gmd_credit_if.buffer                  credit,
            gmd_cmpl_if.src                       cmpl,
@@ -49,7 +50,7 @@ module gmd_llr_assembler
   // INPUT STAGE
   logic                                       s1_valid;
   logic                                       s1_half;
-  logic                                       s1_erasure;
+  path_e                                      s1_path;
   logic                                       s1_ill;
   half_llr_t                                  s1_llr;
   rec_info_t                                  s1_info;
@@ -63,7 +64,7 @@ module gmd_llr_assembler
   // PLACEMENT STAGE
   logic                                       s2_valid;
   logic                                       s2_half;
-  logic                                       s2_erasure;
+  path_e                                      s2_path;
   logic                                       s2_ill;
   half_llr_t                                  s2_llr;
   logic      [        HALF-1:0][OFFSET_W-1:0] s2_offset;
@@ -76,6 +77,7 @@ module gmd_llr_assembler
   logic                                       rec_valid;
   logic                                       rec_beat;
   logic                                       rec_two;
+  path_e                                      rec_path;
   logic                                       rec_erasure;
   logic                                       rec_ill;
   record_t                                    rec_lanes;
@@ -103,10 +105,13 @@ module gmd_llr_assembler
   logic                                       arrive_out;
   logic                                       arrive_skid;
 
-  // The scale is spent in the demapper, and the erasure flag follows from the port.
+  // The scale and the counter-hypothesis bit are spent upstream, and the erasure flag follows
+  // from the port.
   // verilator lint_off UNUSEDSIGNAL
   logic                                       unused_tag;
-  assign unused_tag = ^{demap.tag.llr_scale, demap.tag.erasure, erase.tag.llr_scale, erase.tag.erasure};
+  assign unused_tag = ^{demap.tag.llr_scale, demap.tag.erasure, demap.tag.counter_hyp,
+                        drsd.tag.llr_scale, drsd.tag.erasure, drsd.tag.counter_hyp,
+                        erase.tag.llr_scale, erase.tag.erasure, erase.tag.counter_hyp};
   // verilator lint_on UNUSEDSIGNAL
 
   // INPUT REGISTER
@@ -114,14 +119,14 @@ module gmd_llr_assembler
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= demap.valid || erase.valid;
+      s1_valid <= demap.valid || drsd.valid || erase.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (demap.valid) begin
       s1_half <= demap.half;
-      s1_erasure <= 1'b0;
+      s1_path <= PATH_MMSE;
       s1_ill <= demap.ill;
       s1_llr <= demap.llr;
       s1_info.pkt_id <= demap.tag.pkt_id;
@@ -132,9 +137,22 @@ module gmd_llr_assembler
       s1_info.rec_llrs <= demap.tag.rec_llrs;
       s1_streams <= demap.tag.num_streams;
       s1_qam <= demap.tag.qam;
+    end else if (drsd.valid) begin
+      s1_half <= drsd.half;
+      s1_path <= PATH_DRSD;
+      s1_ill <= drsd.ill;
+      s1_llr <= drsd.llr;
+      s1_info.pkt_id <= drsd.tag.pkt_id;
+      s1_info.sym <= drsd.tag.sym;
+      s1_info.sc <= drsd.tag.sc;
+      s1_info.first <= drsd.tag.first;
+      s1_info.last <= drsd.tag.last;
+      s1_info.rec_llrs <= drsd.tag.rec_llrs;
+      s1_streams <= drsd.tag.num_streams;
+      s1_qam <= drsd.tag.qam;
     end else if (erase.valid) begin
       s1_half <= erase.half;
-      s1_erasure <= 1'b1;
+      s1_path <= PATH_ERASE;
       s1_ill <= erase.ill;
       s1_llr <= erase.llr;
       s1_info.pkt_id <= erase.tag.pkt_id;
@@ -186,7 +204,7 @@ module gmd_llr_assembler
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_half <= s1_half;
-      s2_erasure <= s1_erasure;
+      s2_path <= s1_path;
       s2_ill <= s1_ill;
       s2_llr <= masked_llr;
       s2_offset <= half_offset;
@@ -224,7 +242,8 @@ module gmd_llr_assembler
     if (s2_valid && s2_half) begin
       rec_beat <= 1'b0;
       rec_two <= s2_info.rec_llrs > REC_LLR_W'(LLR_LANES);
-      rec_erasure <= s2_erasure;
+      rec_path <= s2_path;
+      rec_erasure <= s2_path == PATH_ERASE;
       rec_ill <= s2_ill || half0_ill;
       rec_lanes <= half0_lanes | placed;
       rec_info <= s2_info;
@@ -274,7 +293,7 @@ module gmd_llr_assembler
 
   // RECORD EVENTS
   assign credit.rec_done = rec_end;
-  assign credit.rec_path = rec_erasure ? PATH_ERASE : PATH_MMSE;
+  assign credit.rec_path = rec_path;
   assign cmpl.rec = rec_end;
   assign cmpl.rec_id = rec_info.pkt_id;
   assign cmpl.rec_erasure = rec_erasure;

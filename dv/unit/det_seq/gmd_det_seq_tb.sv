@@ -66,6 +66,18 @@ module gmd_det_seq_tb
     input  logic                     demap_ill,
     input  logic [        TAG_W-1:0] demap_tag,
 
+    // DRSD DATAPATH STAND-IN
+    output logic                     drsd_det_valid,
+    output logic                     drsd_det_half,
+    output logic [NUM_RX*CPLX_W-1:0] drsd_det_y,
+    output logic [       WORD_W-1:0] drsd_det_state,
+    output logic [        TAG_W-1:0] drsd_det_tag,
+    input  logic                     drsd_valid,
+    input  logic                     drsd_half,
+    input  logic [   HALF_LLR_W-1:0] drsd_llr,
+    input  logic                     drsd_ill,
+    input  logic [        TAG_W-1:0] drsd_tag,
+
     // LLR STREAM
     output logic [LLR_BEAT_W-1:0] m_axis_llr_tdata,
     output logic [ LLR_LANES-1:0] m_axis_llr_tkeep,
@@ -74,7 +86,9 @@ module gmd_det_seq_tb
     input  logic                  m_axis_llr_tready,
     output logic                  m_axis_llr_tlast,
 
-    // COMPLETIONS
+    // RECORD EVENTS
+    output logic                rec_done,
+    output logic [         1:0] rec_path,
     output logic                cmpl_rec,
     output logic [PKT_ID_W-1:0] cmpl_rec_id,
     output logic                cmpl_rec_erasure,
@@ -89,7 +103,12 @@ module gmd_det_seq_tb
       .NUM_RX(NUM_RX),
       .WORD_W(WORD_W)
   ) det_if ();
+  gmd_det_if #(
+      .NUM_RX(NUM_RX),
+      .WORD_W(WORD_W)
+  ) drsd_det_if ();
   gmd_llr_if #(.LANES(HALF)) demap_if ();
+  gmd_llr_if #(.LANES(HALF)) drsd_if ();
   gmd_llr_if #(.LANES(HALF)) erase_if ();
   gmd_credit_if credit_if ();
   gmd_cmpl_if cmpl_if ();
@@ -139,7 +158,20 @@ module gmd_det_seq_tb
   assign demap_if.ill = demap_ill;
   assign demap_if.tag = vec_tag_t'(demap_tag);
 
-  // COMPLETIONS
+  assign drsd_det_valid = drsd_det_if.valid;
+  assign drsd_det_half = drsd_det_if.half;
+  assign drsd_det_y = drsd_det_if.y;
+  assign drsd_det_state = drsd_det_if.state;
+  assign drsd_det_tag = drsd_det_if.tag;
+  assign drsd_if.valid = drsd_valid;
+  assign drsd_if.half = drsd_half;
+  assign drsd_if.llr = drsd_llr;
+  assign drsd_if.ill = drsd_ill;
+  assign drsd_if.tag = vec_tag_t'(drsd_tag);
+
+  // RECORD EVENTS
+  assign rec_done = credit_if.rec_done;
+  assign rec_path = credit_if.rec_path;
   assign cmpl_rec = cmpl_if.rec;
   assign cmpl_rec_id = cmpl_if.rec_id;
   assign cmpl_rec_erasure = cmpl_if.rec_erasure;
@@ -171,6 +203,7 @@ module gmd_det_seq_tb
       .ctrl             (ctrl_if),
       .rd               (rd_if),
       .det              (det_if),
+      .drsd_det         (drsd_det_if),
       .erase            (erase_if),
       .credit           (credit_if)
   );
@@ -181,6 +214,7 @@ module gmd_det_seq_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .demap            (demap_if),
+      .drsd             (drsd_if),
       .erase            (erase_if),
       .credit           (credit_if),
       .cmpl             (cmpl_if),

@@ -23,6 +23,9 @@ from gmd_model.record import Beat  # noqa: E402
 FREE, FILLING, READY, DRAINING = range(4)
 CREDITS = 64
 TAKE_TO_DET = 4
+MMSE, DRSD, ERASE = range(3)  # path_e
+VEC_PERIOD = 4
+DRSD_MAX_STREAMS = 4
 
 
 @dataclass
@@ -33,6 +36,8 @@ class Packet:
     num_sc: int
     num_sym: int
     llr_scale: int
+    mode: int = MMSE
+    counter_hyp: int = 0
     pre_abort: bool = False  # squashed while filling, becomes a drain
     bad_tlast: int = -1  # vector index carrying a wrong tlast, -1 for none
     bank: int = 0
@@ -51,7 +56,9 @@ class Packet:
         return record.record_llr_count(self.qam, self.num_streams)
 
     def desc_word(self):
-        return pack_fields(DESC_FIELDS, dict(pkt_id=self.pkt_id, num_streams=self.num_streams,
+        return pack_fields(DESC_FIELDS, dict(pkt_id=self.pkt_id, mode=self.mode,
+                                             counter_hyp=self.counter_hyp,
+                                             num_streams=self.num_streams,
                                              num_rx=self.num_streams, qam=self.qam,
                                              num_sc=self.num_sc, num_sym=self.num_sym,
                                              llr_scale=self.llr_scale))
@@ -75,11 +82,20 @@ def datapath_lanes(word, y, y_bytes, half, streams_per_half):
     return lanes
 
 
+def drsd_lanes(word0, word1, y, y_bytes, half, streams_per_half):
+    """The DRSD stand-in's lanes of one half, a fixed function of both state words and y."""
+    mix = word1 if half == 0 else word0
+    word = (word0 if half == 0 else word1) ^ (mix >> 5) ^ (0xC3 << (8 * MAX_SYM_BITS))
+    return datapath_lanes(word, y, y_bytes, half, streams_per_half)
+
+
 class Env:
-    def __init__(self, dut, rng, latency=8, ready="random", valid_rate=0.8, fill_rate=0.7):
+    def __init__(self, dut, rng, latency=8, drsd_latency=60, ready="random", valid_rate=0.8,
+                 fill_rate=0.7):
         self.dut = dut
         self.rng = rng
         self.latency = latency
+        self.drsd_latency = drsd_latency
         self.ready_mode = ready
         self.valid_rate = valid_rate
         self.fill_rate = fill_rate
@@ -110,17 +126,23 @@ class Env:
         # vector source
         self.vectors = deque()  # (packet, index, y, tlast)
         self.offer = None
-        # datapath stand-in
+        # datapath stand-ins
         self.det_expect = deque()
         self.demap_due = deque()
+        self.drsd_expect = deque()
+        self.drsd_half0 = None  # (cycle, word 0) of the DRSD vector being read
+        self.drsd_due = deque()
         # scoreboard
         self.beats = deque()
         self.taken_beats = 0
         self.beats_out = 0
-        self.taken_path = {0: 0, 2: 0}
-        self.entered_path = {0: 0, 2: 0}
+        self.taken_path = {MMSE: 0, DRSD: 0, ERASE: 0}
+        self.entered_path = {MMSE: 0, DRSD: 0, ERASE: 0}
+        self.record_paths = deque()  # path of every record, in take order
+        self.path_wait_cycles = 0  # a vector offered while another path has records in flight
         self.records_out = 0
         self.takes = []
+        self.take_paths = []
         self.valid_cycles = []
         self.hits = 0
         self.misses = 0
@@ -137,7 +159,13 @@ class Env:
                 tlast ^= 1
             self.vectors.append((packet, index, y, tlast))
 
-    def random_packet(self, pkt_id, max_sc=12, max_sym=3):
+    def random_packet(self, pkt_id, max_sc=12, max_sym=3, mode=MMSE):
+        if mode == DRSD:
+            num_streams = self.rng.randint(1, min(self.streams, DRSD_MAX_STREAMS))
+            qam = pad_qam([self.rng.randint(1, 3) for _ in range(num_streams)])
+            return Packet(pkt_id, num_streams, qam, self.rng.randint(1, max_sc),
+                          self.rng.randint(1, max_sym), self.rng.getrandbits(8), mode=DRSD,
+                          counter_hyp=self.rng.getrandbits(1))
         num_streams = self.rng.randint(1, self.streams)
         if self.rng.random() < 0.5:
             qam = pad_qam([self.rng.choice((1, 5)) for _ in range(num_streams)])
@@ -275,6 +303,37 @@ class Env:
             dut.demap_ill.value = 0
             dut.demap_tag.value = tag
 
+    def drsd_datapath(self):
+        """DRSD stand-in: both halves in, then one record out as two halves a fixed time later."""
+        dut = self.dut
+        if int(dut.drsd_det_valid.value):
+            half = int(dut.drsd_det_half.value)
+            tag = int(dut.drsd_det_tag.value)
+            y = int(dut.drsd_det_y.value)
+            word = int(dut.drsd_det_state.value)
+            want = self.drsd_expect.popleft()
+            assert (half, tag, y, word) == want, f"cycle {self.cycle}: DRSD half {half} differs"
+            if half == 0:
+                self.drsd_half0 = (self.cycle, word)
+            else:
+                assert self.drsd_half0 is not None and self.drsd_half0[0] == self.cycle - 1, \
+                    f"cycle {self.cycle}: DRSD word 1 not in the cycle after word 0"
+                word0 = self.drsd_half0[1]
+                self.drsd_half0 = None
+                for out_half in (0, 1):
+                    lanes = drsd_lanes(word0, word, y, self.num_rx * 4, out_half, self.streams // 2)
+                    flat = pack_lanes([v for stream in lanes for v in stream], LLR_W)
+                    self.drsd_due.append((self.cycle + self.drsd_latency + out_half, out_half,
+                                          flat, tag))
+        dut.drsd_valid.value = 0
+        if self.drsd_due and self.drsd_due[0][0] == self.cycle:
+            _, half, flat, tag = self.drsd_due.popleft()
+            dut.drsd_valid.value = 1
+            dut.drsd_half.value = half
+            dut.drsd_llr.value = flat
+            dut.drsd_ill.value = 0
+            dut.drsd_tag.value = tag
+
     # VECTOR SOURCE
     def drive_vector(self):
         dut = self.dut
@@ -306,6 +365,12 @@ class Env:
         take = self.offer is not None and int(dut.s_axis_vec_tready.value)
         if take:
             self.take_vector()
+        elif self.offer is not None and self.active is self.offer[0]:
+            packet = self.active
+            path = ERASE if packet.drain or packet.hit else packet.mode
+            if any(self.taken_path[p] != self.entered_path[p] for p in (MMSE, DRSD, ERASE)
+                   if p != path):
+                self.path_wait_cycles += 1
         if self.cycle in self.abort_at:
             packet = self.active
             pkt_id = self.abort_at[self.cycle]
@@ -337,11 +402,18 @@ class Env:
         first = int(index == 0)
         last = int(index == packet.vectors - 1)
         erasure = packet.drain or packet.hit
-        path = 2 if erasure else 0
-        other = 0 if erasure else 2
-        assert self.taken_path[other] == self.entered_path[other], \
-            f"cycle {self.cycle}: path change while records are in flight"
+        path = ERASE if erasure else packet.mode
+        for other in (MMSE, DRSD, ERASE):
+            if other != path:
+                assert self.taken_path[other] == self.entered_path[other], \
+                    f"cycle {self.cycle}: path change while records are in flight"
+        if self.takes:
+            spacing = VEC_PERIOD if self.take_paths[-1] == DRSD else 2
+            assert self.cycle - self.takes[-1] >= spacing, \
+                f"cycle {self.cycle}: take {self.cycle - self.takes[-1]} cycles after the last"
         self.taken_path[path] += 1
+        self.record_paths.append(path)
+        self.take_paths.append(path)
         count = packet.rec_llrs
         beats = record.record_beats(count)
         self.taken_beats += beats
@@ -350,11 +422,25 @@ class Env:
         self.takes.append(self.cycle)
         tag = pack_fields(TAG_FIELDS, dict(pkt_id=packet.pkt_id, sym=sym, sc=sc, first=first,
                                            last=last, erasure=int(erasure),
+                                           counter_hyp=packet.counter_hyp,
                                            num_streams=packet.num_streams, qam=packet.qam,
                                            llr_scale=packet.llr_scale, rec_llrs=count))
         if erasure:
             llrs = [0] * count
             self.drained += 1
+        elif packet.mode == DRSD:
+            y_low = y & ((1 << (32 * self.num_rx)) - 1)
+            words = [packet.states[(sc, half)] for half in (0, 1)]
+            halves = []
+            for half in (0, 1):
+                self.drsd_expect.append((half, tag, y_low, words[half]))
+                halves += drsd_lanes(words[0], words[1], y_low, self.num_rx * 4, half,
+                                     self.streams // 2)
+            llrs = []
+            for s in range(packet.num_streams):
+                llrs += halves[s][:2 * axis_bits(packet.qam[s])]
+            if last:
+                self.expect_release[self.cycle + 2] = packet.bank
         else:
             y_low = y & ((1 << (32 * self.num_rx)) - 1)
             halves = []
@@ -377,8 +463,13 @@ class Env:
 
     def count_records(self):
         dut = self.dut
-        if int(dut.cmpl_rec.value):
-            path = 2 if int(dut.cmpl_rec_erasure.value) else 0
+        done = int(dut.rec_done.value)
+        assert int(dut.cmpl_rec.value) == done, f"cycle {self.cycle}: cmpl.rec without rec_done"
+        if done:
+            path = int(dut.rec_path.value)
+            want = self.record_paths.popleft()
+            assert path == want, f"cycle {self.cycle}: rec_path {path}, expected {want}"
+            assert int(dut.cmpl_rec_erasure.value) == int(path == ERASE)
             self.entered_path[path] += 1
 
     # ONE CYCLE
@@ -386,6 +477,7 @@ class Env:
         self.count_records()
         self.check_control()
         self.datapath()
+        self.drsd_datapath()
         self.job_control()
         self.drive_vector()
         self.dut.m_axis_llr_tready.value = self.ready_now()
@@ -398,6 +490,7 @@ class Env:
         dut = self.dut
         for name in ("s_axis_vec_tvalid", "s_axis_vec_tlast", "head_valid", "head_ready",
                      "head_drain", "head_bank", "abort_det", "wr_valid", "demap_valid",
+                     "drsd_valid",
                      "bank_squash", "bank_state", "m_axis_llr_tready"):
             getattr(dut, name).value = 0
         dut.head_desc.value = 0
@@ -406,7 +499,7 @@ class Env:
 
     def idle(self):
         return not (self.vectors or self.offer or self.beats or self.pushed or self.order or
-                    self.active or self.demap_due)
+                    self.active or self.demap_due or self.drsd_due or self.drsd_expect)
 
 
 async def start(dut, rng, **kwargs):
@@ -587,11 +680,139 @@ async def reset_in_traffic(dut):
     assert env.drained == packet.vectors
 
 
+@cocotb.test(**WATCHDOG)
+async def drsd_packets_in_order(dut):
+    """DRSD packets read both words of their subcarrier per vector, take a vector at most every
+    VEC_PERIOD cycles and report their records on PATH_DRSD."""
+    env = await start(dut, random.Random(7), drsd_latency=45)
+    packets = [env.random_packet(0x60 + pkt_id, mode=DRSD) for pkt_id in range(16)]
+    for packet in packets:
+        env.push(packet)
+    await run_until_idle(env, 12000)
+    vectors = sum(packet.vectors for packet in packets)
+    assert env.taken_path[DRSD] == env.entered_path[DRSD] == vectors
+    assert env.drained == 0
+    gaps = [b - a for a, b in zip(env.takes, env.takes[1:])]
+    assert min(gaps) == VEC_PERIOD, f"closest takes {min(gaps)} cycles apart"
+
+
+@cocotb.test(**WATCHDOG)
+async def drsd_full_rate_never_stalls(dut):
+    """Back-to-back 5-symbol DRSD packets of 64-QAM on up to 4 streams with tready high: one take
+    every VEC_PERIOD cycles and one record every VEC_PERIOD cycles on the output."""
+    env = await start(dut, random.Random(8), drsd_latency=200, ready="always", valid_rate=1.0,
+                      fill_rate=1.0)
+    streams = min(env.streams, DRSD_MAX_STREAMS)
+    qam = pad_qam([3] * streams)
+    for pkt_id in range(4):
+        env.push(Packet(pkt_id, streams, qam, 24, 5, 0x10, mode=DRSD, counter_hyp=1))
+    await run_until_idle(env, 4000)
+    takes = env.takes
+    assert len(takes) == 4 * 24 * 5
+    assert all(b - a == VEC_PERIOD for a, b in zip(takes, takes[1:])), "input stalled"
+    cycles = env.valid_cycles
+    assert len(cycles) == len(takes)
+    assert all(b - a == VEC_PERIOD for a, b in zip(cycles, cycles[1:])), "output stalled"
+
+
+@cocotb.test(**WATCHDOG)
+async def path_changes_keep_order(dut):
+    """MMSE, DRSD and erasure packets in turn, with the DRSD datapath far slower than the MMSE
+    one: every path change waits for the old path to retire and records keep vector order."""
+    env = await start(dut, random.Random(9), latency=8, drsd_latency=70)
+    plan = [(MMSE, ""), (DRSD, ""), (MMSE, ""), (DRSD, "drain"), (MMSE, ""), (DRSD, "abort"),
+            (DRSD, ""), (MMSE, ""), (DRSD, "")]
+    packets = []
+    for index, (mode, kind) in enumerate(plan):
+        packet = env.random_packet(0x10 + index, max_sc=10, max_sym=2, mode=mode)
+        if kind == "abort":
+            packet.num_sc = max(packet.num_sc, 6)
+        packet.pre_abort = kind == "drain"
+        packets.append((packet, kind))
+        env.push(packet)
+
+    aborted = None
+    for _ in range(12000):
+        active = env.active
+        if aborted is None and active is not None and active.taken >= 3:
+            if any(packet is active and kind == "abort" for packet, kind in packets):
+                env.abort_at[env.cycle + 1] = active.pkt_id
+                aborted = active
+        await env.step()
+        if env.idle() and aborted is not None:
+            break
+    await run_until_idle(env, 100)
+    assert env.hits == 1 and env.misses == 0
+    assert aborted.taken == aborted.vectors
+    assert env.drained > 0 and env.path_wait_cycles > 0
+    changes = {(a, b) for a, b in zip(env.take_paths, env.take_paths[1:]) if a != b}
+    assert {(MMSE, DRSD), (DRSD, MMSE), (DRSD, ERASE), (ERASE, MMSE)} <= changes, changes
+
+
+@cocotb.test(**WATCHDOG)
+async def drsd_abort_mid_packet(dut):
+    """ABORT.DET in the middle of a DRSD packet: the vectors after the hit become erasures once
+    the DRSD records in flight have retired, and the bank is released two cycles after the hit."""
+    env = await start(dut, random.Random(10), drsd_latency=90, valid_rate=1.0)
+    streams = min(env.streams, DRSD_MAX_STREAMS)
+    packet = Packet(0x70, streams, pad_qam([2] * streams), 8, 2, 0x18, mode=DRSD)
+    after = Packet(0x71, env.streams, pad_qam([4] * env.streams), 4, 1, 0x18)
+    env.push(packet)
+    env.push(after)
+    placed = False
+    for _ in range(6000):
+        if not placed and env.active is packet and packet.taken == 5:
+            env.abort_at[env.cycle + 1] = packet.pkt_id
+            placed = True
+        await env.step()
+        if placed and env.idle():
+            break
+    await run_until_idle(env, 100)
+    assert env.hits == 1
+    first_erasure = env.take_paths.index(ERASE)
+    assert env.take_paths[:first_erasure] == [DRSD] * first_erasure and first_erasure >= 5
+    assert env.drained == packet.vectors - first_erasure
+    assert env.takes[first_erasure] - env.takes[first_erasure - 1] > env.drsd_latency
+    assert env.path_wait_cycles > 0
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_in_drsd_traffic(dut):
+    """Reset while DRSD records are in flight clears the DRSD count, so an MMSE packet after it
+    is not held back, and a DRSD packet after it runs normally."""
+    env = await start(dut, random.Random(11), drsd_latency=80, valid_rate=1.0)
+    for pkt_id in range(2):
+        env.push(env.random_packet(0x30 + pkt_id, max_sc=16, max_sym=3, mode=DRSD))
+    for _ in range(400):
+        await env.step()
+        if env.taken_path[DRSD] - env.entered_path[DRSD] >= 4:
+            break
+    assert env.taken_path[DRSD] - env.entered_path[DRSD] >= 4, "no DRSD records in flight"
+    dut.rst_n.value = 0
+    env.idle_inputs()
+    dut.s_axis_vec_tvalid.value = 1
+    dut.m_axis_llr_tready.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert int(dut.s_axis_vec_tready.value) == 0
+        assert int(dut.m_axis_llr_tvalid.value) == 0
+        assert int(dut.drsd_det_valid.value) == 0
+    env.reset_state()
+    env.cycle += 3
+    dut.rst_n.value = 1
+    env.push(env.random_packet(0x40, max_sc=6, max_sym=2, mode=MMSE))
+    env.push(env.random_packet(0x41, max_sc=6, max_sym=2, mode=DRSD))
+    await run_until_idle(env, 3000)
+    assert env.taken_path[MMSE] > 0 and env.taken_path[DRSD] > 0
+    assert env.take_paths[0] == MMSE
+
+
 # RAM wrappers and the behavioural models of the macros they tile onto
 LIBRARY = [path for path in rtl_files() if path.parent.name in ("lib", "macros")]
 
 SOURCES = LIBRARY + [
     "rtl/gmd_pkg.sv",
+    "rtl/units/drsd/gmd_drsd_pkg.sv",
     "rtl/if/gmd_state_wr_if.sv",
     "rtl/if/gmd_bank_if.sv",
     "rtl/if/gmd_det_ctrl_if.sv",

@@ -14,6 +14,11 @@ module gmd_llr_assembler_tb
     input  logic [HALF_LLR_W-1:0] demap_llr,
     input  logic                  demap_ill,
     input  logic [     TAG_W-1:0] demap_tag,
+    input  logic                  drsd_valid,
+    input  logic                  drsd_half,
+    input  logic [HALF_LLR_W-1:0] drsd_llr,
+    input  logic                  drsd_ill,
+    input  logic [     TAG_W-1:0] drsd_tag,
     input  logic                  erase_valid,
     input  logic                  erase_half,
     input  logic [HALF_LLR_W-1:0] erase_llr,
@@ -35,6 +40,7 @@ module gmd_llr_assembler_tb
 );
 
   gmd_llr_if #(.LANES(HALF)) demap_if ();
+  gmd_llr_if #(.LANES(HALF)) drsd_if ();
   gmd_llr_if #(.LANES(HALF)) erase_if ();
   gmd_credit_if credit_if ();
   gmd_cmpl_if cmpl_if ();
@@ -44,6 +50,11 @@ module gmd_llr_assembler_tb
   assign demap_if.llr = demap_llr;
   assign demap_if.ill = demap_ill;
   assign demap_if.tag = vec_tag_t'(demap_tag);
+  assign drsd_if.valid = drsd_valid;
+  assign drsd_if.half = drsd_half;
+  assign drsd_if.llr = drsd_llr;
+  assign drsd_if.ill = drsd_ill;
+  assign drsd_if.tag = vec_tag_t'(drsd_tag);
   assign erase_if.valid = erase_valid;
   assign erase_if.half = erase_half;
   assign erase_if.llr = erase_llr;
@@ -64,6 +75,7 @@ module gmd_llr_assembler_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .demap            (demap_if),
+      .drsd             (drsd_if),
       .erase            (erase_if),
       .credit           (credit_if),
       .cmpl             (cmpl_if),

@@ -17,7 +17,8 @@ from gmd_model import record  # noqa: E402  (path set up by tags)
 from gmd_model.record import Beat  # noqa: E402
 
 DEPTH = 64
-PATH_MMSE, PATH_ERASE = 0, 2
+PATH_MMSE, PATH_DRSD, PATH_ERASE = range(3)
+PORTS = {PATH_MMSE: "demap", PATH_DRSD: "drsd", PATH_ERASE: "erase"}
 
 
 class Harness:
@@ -28,9 +29,9 @@ class Harness:
         self.rng = rng
         self.streams = len(dut.demap_llr) // (MAX_SYM_BITS * 8) * 2
         self.credits = DEPTH
-        self.pending = deque()  # halves still to drive: (erasure, half, llr word, ill, tag)
+        self.pending = deque()  # halves still to drive: (path, half, llr word, ill, tag)
         self.expected = deque()  # beats in output order
-        self.events = deque()  # (pkt_id, erasure, last) per record
+        self.events = deque()  # (pkt_id, path, last) per record
         self.beats_out = 0
         self.returns = 0
         self.records = 0
@@ -38,7 +39,7 @@ class Harness:
         self.sent = 0
 
     def idle(self):
-        for port in ("demap", "erase"):
+        for port in PORTS.values():
             getattr(self.dut, f"{port}_valid").value = 0
             getattr(self.dut, f"{port}_half").value = 0
             getattr(self.dut, f"{port}_llr").value = 0
@@ -46,8 +47,10 @@ class Harness:
             getattr(self.dut, f"{port}_tag").value = 0
         self.dut.m_axis_llr_tready.value = 0
 
-    def queue_vector(self, pkt_id, sym, sc, qam, num_streams, erasure, first=0, last=0, gap=False):
+    def queue_vector(self, pkt_id, sym, sc, qam, num_streams, erasure, first=0, last=0, gap=False,
+                     drsd=False):
         """Spend the record's credits and queue its two halves, with an optional idle cycle between."""
+        path = PATH_ERASE if erasure else PATH_DRSD if drsd else PATH_MMSE
         count = record.record_llr_count(qam, num_streams)
         beats = record.record_beats(count)
         assert self.credits >= beats
@@ -60,27 +63,27 @@ class Harness:
                        num_streams=num_streams, qam=qam, llr_scale=self.rng.getrandbits(8),
                        rec_llrs=count)
         half = self.streams // 2
-        self.pending.append((erasure, 0, half_word(lanes, 0, half), ills[0], tag))
+        self.pending.append((path, 0, half_word(lanes, 0, half), ills[0], tag))
         if gap:
             self.pending.append(None)
-        self.pending.append((erasure, 1, half_word(lanes, 1, half), ills[1], tag))
+        self.pending.append((path, 1, half_word(lanes, 1, half), ills[1], tag))
         self.expected.extend(expected_beats(lanes, qam, num_streams, pkt_id, sym, sc,
                                             ill=ills[0] | ills[1], erasure=erasure, first=first,
                                             last=last))
-        self.events.append((pkt_id, erasure, last))
+        self.events.append((pkt_id, path, last))
         self.sent += 1
 
     def drive_input(self):
         dut = self.dut
-        for port in ("demap", "erase"):
+        for port in PORTS.values():
             getattr(dut, f"{port}_valid").value = 0
         if not self.pending:
             return
         item = self.pending.popleft()
         if item is None:
             return
-        erasure, half, llr, ill, tag = item
-        port = "erase" if erasure else "demap"
+        path, half, llr, ill, tag = item
+        port = PORTS[path]
         getattr(dut, f"{port}_valid").value = 1
         getattr(dut, f"{port}_half").value = half
         getattr(dut, f"{port}_llr").value = llr
@@ -94,11 +97,11 @@ class Harness:
             self.returns += 1
             self.credits += 1
         if int(dut.rec_done.value):
-            pkt_id, erasure, last = self.events.popleft()
-            assert int(dut.rec_path.value) == (PATH_ERASE if erasure else PATH_MMSE)
+            pkt_id, path, last = self.events.popleft()
+            assert int(dut.rec_path.value) == path
             assert int(dut.cmpl_rec.value) == 1
             assert int(dut.cmpl_rec_id.value) == pkt_id
-            assert int(dut.cmpl_rec_erasure.value) == erasure
+            assert int(dut.cmpl_rec_erasure.value) == int(path == PATH_ERASE)
             assert int(dut.cmpl_rec_last.value) == last
             self.records += 1
         else:
@@ -146,6 +149,7 @@ async def random_records_under_backpressure(dut):
     qam = random_qam(rng, 1, streams)
     num_streams = streams
     erasure = 0
+    drsd = False
     cycle = 0
     while cycle < 6000:
         if cycle < 5000 and not harness.pending and rng.random() < 0.6:
@@ -154,10 +158,11 @@ async def random_records_under_backpressure(dut):
                 num_streams = rng.randint(1, streams)
                 qam = random_qam(rng, num_streams, streams)
                 erasure = int(rng.random() < 0.25)
+                drsd = not erasure and rng.random() < 0.3
             needed = record.record_beats(record.record_llr_count(qam, num_streams))
             if harness.credits >= needed:
                 harness.queue_vector(pkt_id, vector // 20, vector % 20, qam, num_streams, erasure,
-                                     gap=rng.random() < 0.2)
+                                     gap=rng.random() < 0.2, drsd=drsd)
                 vector += 1
         harness.drive_input()
         harness.check_outputs(ready_pattern(rng, cycle))
@@ -167,6 +172,46 @@ async def random_records_under_backpressure(dut):
     assert not harness.expected, f"{len(harness.expected)} beats never came out"
     assert harness.sent > 300 and harness.records == harness.sent
     assert harness.returns == harness.beats_out
+
+
+@cocotb.test(**WATCHDOG)
+async def paths_interleaved_under_backpressure(dut):
+    """Every record picks its port at random, the next record's half 0 often follows half 1 of
+    another port in the next cycle, and tready is random and long-held low."""
+    rng = random.Random(22)
+    harness = await start(dut, rng)
+    streams = harness.streams
+    drsd_streams = min(streams, 4)
+    vector = 0
+    paths = []
+    cycle = 0
+    while cycle < 6000:
+        if cycle < 5000 and len(harness.pending) < 2 and rng.random() < 0.8:
+            path = rng.choice((PATH_MMSE, PATH_DRSD, PATH_ERASE))
+            if path == PATH_DRSD:
+                num_streams = rng.randint(1, drsd_streams)
+                qam = [rng.randint(1, 3) for _ in range(num_streams)]
+                qam += [0] * (8 - num_streams)
+            else:
+                num_streams = rng.randint(1, streams)
+                qam = random_qam(rng, num_streams, streams)
+            needed = record.record_beats(record.record_llr_count(qam, num_streams))
+            if harness.credits >= needed:
+                harness.queue_vector(0x90, vector // 16, vector % 16, qam, num_streams,
+                                     int(path == PATH_ERASE), first=int(vector == 0),
+                                     gap=rng.random() < 0.1, drsd=path == PATH_DRSD)
+                paths.append(path)
+                vector += 1
+        harness.drive_input()
+        harness.check_outputs(ready_pattern(rng, cycle))
+        await FallingEdge(dut.clk)
+        cycle += 1
+    harness.check_outputs(True)
+    assert not harness.expected, f"{len(harness.expected)} beats never came out"
+    assert harness.records == harness.sent > 600
+    assert harness.returns == harness.beats_out
+    changes = sum(a != b for a, b in zip(paths, paths[1:]))
+    assert changes > 300 and paths.count(PATH_DRSD) > 150
 
 
 @cocotb.test(**WATCHDOG)
@@ -248,10 +293,11 @@ async def latencies(dut):
     rng = random.Random(12)
     harness = await start(dut, rng)
     streams = harness.streams
-    for sc, qam in enumerate(([5] * streams, [1] * streams)):
+    cases = [(qam, drsd) for drsd in (False, True) for qam in ([5] * streams, [1] * streams)]
+    for sc, (qam, drsd) in enumerate(cases):
         qam = qam + [0] * (8 - streams)
         beats = record.record_beats(record.record_llr_count(qam, streams))
-        harness.queue_vector(7, 0, sc + 1, qam, streams, 0)
+        harness.queue_vector(7, 0, sc + 1, qam, streams, 0, drsd=drsd)
         events = {}
         for cycle in range(16):
             if cycle == 1:
