@@ -1,0 +1,38 @@
+// Flat-port harness around gmd_cand_gen for the unit test.
+module gmd_cand_gen_tb
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           rot_valid,
+    input  rot_t                           rot_rot,
+    input  vec_tag_t                       rot_tag,
+    output logic                           cand_valid,
+    output rot_t                           cand_rot,
+    output vec_tag_t                       cand_tag,
+    output logic     [MAX_CANDS-1:0]       cand_cand_valid,
+    output point_t   [MAX_CANDS-1:0]       cand_cand
+);
+
+  gmd_rot_if rot_bus ();
+  gmd_cand_if cand_bus ();
+
+  assign rot_bus.valid = rot_valid;
+  assign rot_bus.rot   = rot_rot;
+  assign rot_bus.tag   = rot_tag;
+
+  gmd_cand_gen u_cand_gen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rot  (rot_bus.dst),
+      .cand (cand_bus.src)
+  );
+
+  assign cand_valid      = cand_bus.valid;
+  assign cand_rot        = cand_bus.rot;
+  assign cand_tag        = cand_bus.tag;
+  assign cand_cand_valid = cand_bus.cand_valid;
+  assign cand_cand       = cand_bus.cand;
+
+endmodule
