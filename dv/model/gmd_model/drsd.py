@@ -652,10 +652,17 @@ def grid_minima(target, matrix, point_sets, penalty):
     else:
         rest_value = np.zeros((1, matrix.shape[0]), dtype=np.complex128)
         rest_energy = np.zeros(1)
+    rest_power = np.sum(np.abs(rest_value) ** 2, axis=1) - penalty * rest_energy
+    rest_re = np.ascontiguousarray(rest_value.real.T)
+    rest_im = np.ascontiguousarray(rest_value.imag.T)
     minima = [np.full((count, len(points)), np.inf) for points in point_sets]
     for a, point in enumerate(first):
-        residual = target[:, None, :] - point * matrix[None, None, :, 0] - rest_value[None]
-        metric = np.sum(np.abs(residual) ** 2, axis=-1) - penalty * (abs(point) ** 2 + rest_energy)
+        shifted = target - point * matrix[:, 0]
+        # Row by row rather than a matrix product, which keeps BLAS threads off a shared machine.
+        cross = sum(shifted.real[:, k, None] * rest_re[k] + shifted.imag[:, k, None] * rest_im[k]
+                    for k in range(rest_re.shape[0]))
+        metric = (np.sum(np.abs(shifted) ** 2, axis=1)[:, None] - 2.0 * cross + rest_power
+                  - penalty * abs(point) ** 2)
         minima[0][:, a] = metric.min(axis=1)
         grid = metric.reshape((count,) + shape)
         for s in range(1, len(point_sets)):
