@@ -85,5 +85,12 @@ rtl/units/inverter/gmd_ldl_vdv.sv
 rtl/units/inverter/gmd_recip.sv
 rtl/units/inverter/gmd_recip_iter.sv
 rtl/units/inverter/gmd_sort_net.sv
+// DRSD
+rtl/units/drsd/gmd_drsd_front_mf.sv
+rtl/units/drsd/gmd_drsd_front_rot.sv
+rtl/units/drsd/gmd_drsd_front.sv
+rtl/units/drsd/gmd_cand_gen_axis.sv
+rtl/units/drsd/gmd_cand_gen_member.sv
+rtl/units/drsd/gmd_cand_gen.sv
 // Top
 rtl/gmd_top.sv
