@@ -124,10 +124,10 @@ module gmd_ldl_solve
 
   gmd_ldl_delay #(
       .W    (2 * VW),
-      .DEPTH(V3_IN - V01_AT)
+      .DEPTH(V3_IN - V02_IN)
   ) u_v01_v3_delay (
       .clk     (clk),
-      .in_data (v01),
+      .in_data (v01_at_v02),
       .out_data(v01_at_v3)
   );
 
@@ -197,27 +197,40 @@ module gmd_ldl_solve
       .out_data({v[1][3], v[0][3]})
   );
 
-  for (genvar j = 0; j + 1 < DIM; j++) begin : g_superdiag
-    v_cplx_t superdiag;
-
-    assign superdiag = (j == 0) ? v01 : (j == 1) ? v12 : v23;
-
-    gmd_ldl_delay #(
-        .W    (2 * VW),
-        .DEPTH(VDV_IN - u_at(j, j + 1) - 1)
-    ) u_delay (
-        .clk     (clk),
-        .in_data (superdiag),
-        .out_data(v[j][j+1])
-    );
-  end
+  // The delays continue from the cdot inputs, so each value is stored once.
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(VDV_IN - V3_IN)
+  ) u_v01_delay (
+      .clk     (clk),
+      .in_data (v01_at_v3),
+      .out_data(v[0][1])
+  );
 
   gmd_ldl_delay #(
       .W    (2 * VW),
-      .DEPTH(VDV_IN - V02_AT)
+      .DEPTH(VDV_IN - V3_IN)
+  ) u_v12_delay (
+      .clk     (clk),
+      .in_data (v12_at_v3),
+      .out_data(v[1][2])
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(VDV_IN - V23_AT)
+  ) u_v23_delay (
+      .clk     (clk),
+      .in_data (v23),
+      .out_data(v[2][3])
+  );
+
+  gmd_ldl_delay #(
+      .W    (2 * VW),
+      .DEPTH(VDV_IN - V3_IN)
   ) u_v02_delay (
       .clk     (clk),
-      .in_data (v02),
+      .in_data (v02_at_v3),
       .out_data(v[0][2])
   );
 
