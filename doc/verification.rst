@@ -80,6 +80,20 @@ The SINR of a stream is E|x|^2 / E|x_hat - x|^2 over a point's vectors, with x_h
 The LLR target counts the bits whose float64 max-log LLR, in natural-log units, has a magnitude above 2, and an 8-bit LLR agrees when it has the same sign, so a zero LLR counts as a disagreement.
 The packets of the accuracy run use an LLR scale of 1.0 (16 in U4.4).
 
+RAM wrappers
+------------
+
+``dv/unit/ram`` runs both RAM wrappers with the behavioural macro models against a plain array, at the shapes the design uses and at shapes that tile several rows and columns with a partial last column and row, with one and several copies of the controls.
+Every cycle after the first read compares the read data with the word of the last read, so reads after a write, after an idle cycle, back to back and of the word being written in the same cycle (which returns the old word in the two-port wrapper) are all checked.
+
+Elaboration check
+-----------------
+
+``make elab`` reads the platform macros as black boxes, as synthesis does.
+With their simulation models read instead, the check warned that an unknown value written by the sources may pass an arithmetic or compare operator, 15 times in the large build and 12 in the small one, at 16 lines of the detection sequencer, job control, the LDL^H core, the matrix normalization and the rounding of the linear detector.
+We read each of these lines. Every operand there is a register or port value, and the only unknown values that the sources write are the macro models' read data after a write or an idle cycle.
+With the models as black boxes the check gives no warning.
+
 Mutants
 -------
 

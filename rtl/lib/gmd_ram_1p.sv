@@ -1,14 +1,16 @@
 // One-port synchronous RAM wrapper, in flops or tiled onto the platform's one-port macros.
 module gmd_ram_1p #(
     parameter int unsigned WIDTH = 1280,
-    parameter int unsigned DEPTH = 2048
+    parameter int unsigned DEPTH = 2048,
+    // Copies of the controls, each driving every ADDR_COPIES-th macro column
+    parameter int unsigned ADDR_COPIES = 1
 ) (
-    input  logic                     clk,
-    input  logic                     en,
-    input  logic                     we,
-    input  logic [$clog2(DEPTH)-1:0] addr,
-    input  logic [        WIDTH-1:0] wdata,
-    output logic [        WIDTH-1:0] rdata
+    input  logic                                        clk,
+    input  logic [ADDR_COPIES-1:0]                      en,
+    input  logic [ADDR_COPIES-1:0]                      we,
+    input  logic [ADDR_COPIES-1:0][$clog2(DEPTH)-1:0] addr,
+    input  logic [      WIDTH-1:0]                      wdata,
+    output logic [      WIDTH-1:0]                      rdata
 );
 
   // MACRO CHOICE
@@ -66,13 +68,18 @@ module gmd_ram_1p #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (en) begin
-        if (we) begin
-          mem[addr] <= wdata;
+      if (en[0]) begin
+        if (we[0]) begin
+          mem[addr[0]] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          rdata <= mem[addr[0]];
         end
       end
+    end
+
+    if (ADDR_COPIES > 1) begin : g_unused_copies
+      logic unused_copies;
+      assign unused_copies = ^{en[ADDR_COPIES-1:1], we[ADDR_COPIES-1:1], addr[ADDR_COPIES-1:1]};
     end
 
   end else begin : g_macros
@@ -88,26 +95,26 @@ module gmd_ram_1p #(
     localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
     localparam int unsigned WORD_W = COLUMNS * MACRO_W;
 
-    logic [ROW_W-1:0] row;
-    logic [MACRO_AW-1:0] macro_addr;
+    logic [ADDR_COPIES-1:0][ROW_W-1:0] row;
     logic [WORD_W-1:0] padded_wdata;
     logic [WORD_W-1:0] row_rdata[ROW_SLOTS];
     logic [WORD_W-1:0] macro_rdata;
 
-    assign macro_addr   = MACRO_AW'(addr);
     assign padded_wdata = WORD_W'(wdata);
 
     for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
       if (r < ROWS) begin : g_used
         for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+          localparam int unsigned COPY = c % ADDR_COPIES;
+
           gmd_ram_1p_macro #(
               .WIDTH(MACRO_W),
               .DEPTH(MACRO_D)
           ) u_macro (
               .clk  (clk),
-              .ce   (en && row == ROW_W'(r)),
-              .we   (we),
-              .addr (macro_addr),
+              .ce   (en[COPY] && row[COPY] == ROW_W'(r)),
+              .we   (we[COPY]),
+              .addr (MACRO_AW'(addr[COPY])),
               .wdata(padded_wdata[c*MACRO_W+:MACRO_W]),
               .rdata(row_rdata[r][c*MACRO_W+:MACRO_W])
           );
@@ -125,23 +132,31 @@ module gmd_ram_1p #(
     logic [WIDTH-1:0] held;
 
     always_ff @(posedge clk) begin
-      fresh <= en && !we;
+      fresh <= en[0] && !we[0];
       if (fresh) held <= macro_rdata[WIDTH-1:0];
     end
 
     if (ROWS > 1) begin : g_rows
       logic [ROW_W-1:0] read_row;
 
-      assign row = ROW_W'(addr[ADDR_W-1:MACRO_AW]);
+      for (genvar k = 0; k < ADDR_COPIES; k++) begin : g_copy
+        assign row[k] = ROW_W'(addr[k][ADDR_W-1:MACRO_AW]);
+      end
 
       always_ff @(posedge clk) begin
-        if (en && !we) read_row <= row;
+        if (en[0] && !we[0]) read_row <= row[0];
       end
 
       assign macro_rdata = row_rdata[read_row];
     end else begin : g_one_row
       assign row = '0;
       assign macro_rdata = row_rdata[0];
+    end
+
+    if (ADDR_COPIES > COLUMNS) begin : g_unused_copies
+      logic unused_copies;
+      assign unused_copies = ^{en[ADDR_COPIES-1:COLUMNS], we[ADDR_COPIES-1:COLUMNS],
+                               addr[ADDR_COPIES-1:COLUMNS]};
     end
 
     assign rdata = fresh ? macro_rdata[WIDTH-1:0] : held;

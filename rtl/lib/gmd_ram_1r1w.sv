@@ -1,15 +1,17 @@
 // Two-port RAM wrapper, one read and one write port, in flops or tiled onto register file macros.
 module gmd_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    // Copies of the read controls, each driving every RADDR_COPIES-th macro column
+    parameter int unsigned RADDR_COPIES = 1
 ) (
-    input  logic                     clk,
-    input  logic                     we,
-    input  logic [$clog2(DEPTH)-1:0] waddr,
-    input  logic [        WIDTH-1:0] wdata,
-    input  logic                     re,
-    input  logic [$clog2(DEPTH)-1:0] raddr,
-    output logic [        WIDTH-1:0] rdata
+    input  logic                                         clk,
+    input  logic                                         we,
+    input  logic [      $clog2(DEPTH)-1:0]               waddr,
+    input  logic [              WIDTH-1:0]               wdata,
+    input  logic [       RADDR_COPIES-1:0]               re,
+    input  logic [RADDR_COPIES-1:0][$clog2(DEPTH)-1:0] raddr,
+    output logic [              WIDTH-1:0]               rdata
 );
 
   // MACRO CHOICE
@@ -62,7 +64,12 @@ module gmd_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (we) mem[waddr] <= wdata;
-      if (re) rdata <= mem[raddr];
+      if (re[0]) rdata <= mem[raddr[0]];
+    end
+
+    if (RADDR_COPIES > 1) begin : g_unused_copies
+      logic unused_copies;
+      assign unused_copies = ^{re[RADDR_COPIES-1:1], raddr[RADDR_COPIES-1:1]};
     end
 
   end else begin : g_macros
@@ -96,11 +103,23 @@ module gmd_ram_1r1w #(
       end
     end
 
-    assign staged_hit = staged && staged_addr == raddr;
+    assign staged_hit = staged && staged_addr == raddr[0];
+
+    // Every macro column has its own copy of the staged write controls, so no flop drives
+    // the address pins of more than one column.
+    logic [COLUMNS-1:0] column_we;
+    logic [COLUMNS-1:0][ADDR_W-1:0] column_waddr;
+
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < COLUMNS; c++) begin
+        column_we[c] <= we;
+        if (we) column_waddr[c] <= waddr;
+      end
+    end
 
     // MACROS
-    logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] read_row;
+    logic [COLUMNS-1:0][ROW_W-1:0] write_row;
+    logic [RADDR_COPIES-1:0][ROW_W-1:0] read_row;
     logic [WORD_W-1:0] padded_wdata;
     logic [WORD_W-1:0] row_rdata[ROW_SLOTS];
     logic [WORD_W-1:0] macro_rdata;
@@ -110,16 +129,18 @@ module gmd_ram_1r1w #(
     for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
       if (r < ROWS) begin : g_used
         for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+          localparam int unsigned COPY = c % RADDR_COPIES;
+
           gmd_ram_1r1w_macro #(
               .WIDTH(MACRO_W),
               .DEPTH(MACRO_D)
           ) u_macro (
               .clk  (clk),
-              .we   (staged && write_row == ROW_W'(r)),
-              .waddr(MACRO_AW'(staged_addr)),
+              .we   (column_we[c] && write_row[c] == ROW_W'(r)),
+              .waddr(MACRO_AW'(column_waddr[c])),
               .wdata(padded_wdata[c*MACRO_W+:MACRO_W]),
-              .re   (re && read_row == ROW_W'(r)),
-              .raddr(MACRO_AW'(raddr)),
+              .re   (re[COPY] && read_row[COPY] == ROW_W'(r)),
+              .raddr(MACRO_AW'(raddr[COPY])),
               .rdata(row_rdata[r][c*MACRO_W+:MACRO_W])
           );
         end
@@ -137,19 +158,23 @@ module gmd_ram_1r1w #(
     logic [WIDTH-1:0] held;
 
     always_ff @(posedge clk) begin
-      from_macro <= re && !staged_hit;
-      if (re) held <= staged_data;
+      from_macro <= re[0] && !staged_hit;
+      if (re[0]) held <= staged_data;
       else if (from_macro) held <= macro_rdata[WIDTH-1:0];
     end
 
     if (ROWS > 1) begin : g_rows
       logic [ROW_W-1:0] out_row;
 
-      assign write_row = ROW_W'(staged_addr[ADDR_W-1:MACRO_AW]);
-      assign read_row  = ROW_W'(raddr[ADDR_W-1:MACRO_AW]);
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_write_row
+        assign write_row[c] = ROW_W'(column_waddr[c][ADDR_W-1:MACRO_AW]);
+      end
+      for (genvar k = 0; k < RADDR_COPIES; k++) begin : g_read_row
+        assign read_row[k] = ROW_W'(raddr[k][ADDR_W-1:MACRO_AW]);
+      end
 
       always_ff @(posedge clk) begin
-        if (re) out_row <= read_row;
+        if (re[0]) out_row <= read_row[0];
       end
 
       assign macro_rdata = row_rdata[out_row];
@@ -157,6 +182,11 @@ module gmd_ram_1r1w #(
       assign write_row   = '0;
       assign read_row    = '0;
       assign macro_rdata = row_rdata[0];
+    end
+
+    if (RADDR_COPIES > COLUMNS) begin : g_unused_copies
+      logic unused_copies;
+      assign unused_copies = ^{re[RADDR_COPIES-1:COLUMNS], raddr[RADDR_COPIES-1:COLUMNS]};
     end
 
     assign rdata = from_macro ? macro_rdata[WIDTH-1:0] : held;

@@ -19,21 +19,20 @@ module gmd_state_mem
   localparam int unsigned WORD_W = state_word_w(NUM_RX);
   localparam int unsigned DEPTH = STATE_WORDS * MAX_SUBCARRIERS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned COPIES = 8;  // at least the macro columns of a bank
 
   logic              wr_drop;
   logic              wr_valid;  // write register, not dropped
   logic              wr_bank;
-  logic [ADDR_W-1:0] wr_addr;
-  logic [WORD_W-1:0] wr_data;
 
   logic              rd_valid;  // read request register
   logic              rd_bank;
-  logic [ADDR_W-1:0] rd_addr;
 
   logic              ram_valid;  // read in the RAM this cycle
   logic              ram_bank;
 
-  logic [WORD_W-1:0] bank_rdata                               [BANKS];
+  logic [WORD_W-1:0] wr_data;
+  logic [WORD_W-1:0] bank_rdata[BANKS];
 
   // WRITE REGISTER
   // A write into a draining bank is dropped like a squashed one, so that an upstream fault
@@ -51,10 +50,13 @@ module gmd_state_mem
   always_ff @(posedge clk) begin
     if (wr.valid) begin
       wr_bank <= wr.bank;
-      wr_addr <= ADDR_W'({wr.sc, wr.word});
       wr_data <= wr.data;
     end
   end
+
+  // The write register's valid and bank are read only by the checker.
+  logic unused_write;
+  assign unused_write = ^{wr_valid, wr_bank};
 
   // RETIRE EVENTS
   always_ff @(posedge clk) begin
@@ -86,32 +88,49 @@ module gmd_state_mem
   end
 
   always_ff @(posedge clk) begin
-    if (rd.req) begin
-      rd_bank <= rd.bank;
-      rd_addr <= ADDR_W'({rd.sc, rd.word});
-    end
+    if (rd.req) rd_bank <= rd.bank;
     if (rd_valid) ram_bank <= rd_bank;
   end
 
   // BANKS
-  // The wrapper tiles each bank onto the platform's one-port macros.
+  // Each bank's access is chosen ahead of its registers, and the registers are copied per
+  // macro column, because one flop cannot drive the address pins of a whole bank in time.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic              write;
-    logic              read;
-    logic [ADDR_W-1:0] addr;
+    logic                          write;
+    logic                          read;
+    logic [ ADDR_W-1:0]            addr;
+    logic [ COPIES-1:0]            en_q;
+    logic [ COPIES-1:0]            we_q;
+    logic [ COPIES-1:0][ADDR_W-1:0] addr_q;
 
-    assign write = wr_valid && (wr_bank == 1'(b));
-    assign read  = rd_valid && (rd_bank == 1'(b));
-    assign addr  = write ? wr_addr : rd_addr;
+    assign write = wr.valid && !wr_drop && (wr.bank == 1'(b));
+    assign read  = rd.req && (rd.bank == 1'(b));
+    assign addr  = write ? ADDR_W'({wr.sc, wr.word}) : ADDR_W'({rd.sc, rd.word});
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        en_q <= '0;
+      end else begin
+        en_q <= {COPIES{write || read}};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write || read) begin
+        we_q   <= {COPIES{write}};
+        addr_q <= {COPIES{addr}};
+      end
+    end
 
     gmd_ram_1p #(
-        .WIDTH(WORD_W),
-        .DEPTH(DEPTH)
+        .WIDTH      (WORD_W),
+        .DEPTH      (DEPTH),
+        .ADDR_COPIES(COPIES)
     ) u_ram (
         .clk  (clk),
-        .en   (write || read),
-        .we   (write),
-        .addr (addr),
+        .en   (en_q),
+        .we   (we_q),
+        .addr (addr_q),
         .wdata(wr_data),
         .rdata(bank_rdata[b])
     );

@@ -13,8 +13,10 @@ from common.watchdog import WATCHDOG
 
 # (width, depth): the shapes of the design, and shapes that tile several rows and columns of
 # macros with a partial last column and a partial last row
-ONE_PORT_SHAPES = [(1280, 2048), (1024, 512), (300, 600), (64, 32)]
-TWO_PORT_SHAPES = [(1264, 8), (776, 16), (488, 16), (395, 64), (100, 200), (40, 16)]
+# (width, depth, control copies), copies as the design uses them and more copies than columns
+ONE_PORT_SHAPES = [(1280, 2048, 8), (1024, 512, 8), (300, 600, 1), (300, 600, 2), (64, 32, 1)]
+TWO_PORT_SHAPES = [(1264, 8, 4), (776, 16, 4), (488, 16, 4), (395, 64, 1), (100, 200, 1),
+                   (100, 200, 3), (40, 16, 2)]
 CYCLES = 3000
 
 
@@ -37,6 +39,12 @@ def shape():
     return int(cocotb.plusargs["width"]), int(cocotb.plusargs["depth"])
 
 
+def copies(value, width):
+    """The same control on every copy of a replicated port."""
+    count = int(cocotb.plusargs["copies"])
+    return sum(int(value) << (width * k) for k in range(count))
+
+
 def pick_address(rng, depth, hot):
     return rng.choice(hot) if rng.random() < 0.5 else rng.randrange(depth)
 
@@ -55,6 +63,7 @@ async def start(dut):
 async def one_port_random(dut):
     """Reads after a write, after an idle cycle and back to back, on a small hot set and anywhere."""
     width, depth = shape()
+    address_width = max(1, (depth - 1).bit_length())
     rng = random.Random(width * 7919 + depth)
     hot = [rng.randrange(depth) for _ in range(4)]
     ref = Reference()
@@ -67,9 +76,9 @@ async def one_port_random(dut):
         addr = pick_address(rng, depth, hot)
         write = addr not in ref.words or rng.random() < 0.45
         data = rng.getrandbits(width)
-        dut.en.value = int(enable)
-        dut.we.value = int(write)
-        dut.addr.value = addr
+        dut.en.value = copies(enable, 1)
+        dut.we.value = copies(write, 1)
+        dut.addr.value = copies(addr, address_width)
         dut.wdata.value = data
         await RisingEdge(dut.clk)
         if enable and write:
@@ -86,6 +95,7 @@ async def one_port_random(dut):
 async def two_port_random(dut):
     """Reads of the word being written return the old word; idle reads keep the last word."""
     width, depth = shape()
+    address_width = max(1, (depth - 1).bit_length())
     rng = random.Random(width * 104729 + depth)
     hot = [rng.randrange(depth) for _ in range(3)]
     ref = Reference()
@@ -111,8 +121,8 @@ async def two_port_random(dut):
         dut.we.value = int(write)
         dut.waddr.value = waddr
         dut.wdata.value = data
-        dut.re.value = int(read)
-        dut.raddr.value = raddr
+        dut.re.value = copies(read, 1)
+        dut.raddr.value = copies(raddr, address_width)
         await RisingEdge(dut.clk)
         if read:
             ref.shown = ref.words[raddr]
@@ -126,15 +136,17 @@ async def two_port_random(dut):
     assert collisions > 20
 
 
-@pytest.mark.parametrize("width,depth", ONE_PORT_SHAPES)
-def test_ram_1p(width, depth):
-    run(f"ram_1p_{width}x{depth}", "gmd_ram_1p", lib_files(), "test_ram", Path(__file__).parent,
-        parameters={"WIDTH": width, "DEPTH": depth}, testcase="one_port_random",
-        plusargs=[f"+width={width}", f"+depth={depth}"])
+@pytest.mark.parametrize("width,depth,count", ONE_PORT_SHAPES)
+def test_ram_1p(width, depth, count):
+    run(f"ram_1p_{width}x{depth}x{count}", "gmd_ram_1p", lib_files(), "test_ram",
+        Path(__file__).parent, parameters={"WIDTH": width, "DEPTH": depth, "ADDR_COPIES": count},
+        testcase="one_port_random",
+        plusargs=[f"+width={width}", f"+depth={depth}", f"+copies={count}"])
 
 
-@pytest.mark.parametrize("width,depth", TWO_PORT_SHAPES)
-def test_ram_1r1w(width, depth):
-    run(f"ram_1r1w_{width}x{depth}", "gmd_ram_1r1w", lib_files(), "test_ram",
-        Path(__file__).parent, parameters={"WIDTH": width, "DEPTH": depth},
-        testcase="two_port_random", plusargs=[f"+width={width}", f"+depth={depth}"])
+@pytest.mark.parametrize("width,depth,count", TWO_PORT_SHAPES)
+def test_ram_1r1w(width, depth, count):
+    run(f"ram_1r1w_{width}x{depth}x{count}", "gmd_ram_1r1w", lib_files(), "test_ram",
+        Path(__file__).parent, parameters={"WIDTH": width, "DEPTH": depth, "RADDR_COPIES": count},
+        testcase="two_port_random",
+        plusargs=[f"+width={width}", f"+depth={depth}", f"+copies={count}"])

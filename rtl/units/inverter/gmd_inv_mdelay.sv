@@ -13,24 +13,34 @@ module gmd_inv_mdelay #(
 
   localparam int unsigned DEPTH = 2 ** $clog2(LAG + 1);
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned READ_COPIES = 4;
 
   logic [ADDR_W-1:0] wr_ptr;
+  logic [READ_COPIES-1:0][ADDR_W-1:0] rd_ptr;
 
+  // The read pointer trails the write pointer by LAG. Its copies each drive a share of the
+  // macro columns, because one flop cannot reach the read address pins of all of them in time.
   always_ff @(posedge clk) begin
-    if (!rst_n) wr_ptr <= '0;
-    else if (wr_en) wr_ptr <= wr_ptr + 1'b1;
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      for (int k = 0; k < READ_COPIES; k++) rd_ptr[k] <= ADDR_W'(0) - ADDR_W'(LAG);
+    end else if (wr_en) begin
+      wr_ptr <= wr_ptr + 1'b1;
+      for (int k = 0; k < READ_COPIES; k++) rd_ptr[k] <= rd_ptr[k] + 1'b1;
+    end
   end
 
   gmd_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH       (WIDTH),
+      .DEPTH       (DEPTH),
+      .RADDR_COPIES(READ_COPIES)
   ) u_ram (
       .clk  (clk),
       .we   (wr_en),
       .waddr(wr_ptr),
       .wdata(wr_data),
-      .re   (rd_en),
-      .raddr(wr_ptr - ADDR_W'(LAG)),
+      .re   ({READ_COPIES{rd_en}}),
+      .raddr(rd_ptr),
       .rdata(rd_data)
   );
 
