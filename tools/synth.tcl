@@ -58,6 +58,9 @@ set options {}
 foreach param $params { lappend options -parameter $param }
 set_design_rules -same_polarity
 set_reset_inputs rst_n
+# Copies of address and pointer registers in the RTL share out wide fan-outs, so equal
+# registers are not merged.
+set_keep_registers
 read_rtl -top $top {*}$options {*}$files
 link_design $top
 read_sdc syn/gmd.sdc
