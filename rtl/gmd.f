@@ -92,5 +92,9 @@ rtl/units/drsd/gmd_drsd_front.sv
 rtl/units/drsd/gmd_cand_gen_axis.sv
 rtl/units/drsd/gmd_cand_gen_member.sv
 rtl/units/drsd/gmd_cand_gen.sv
+rtl/units/drsd/gmd_perm_chol_pkg.sv
+rtl/units/drsd/gmd_perm_chol_layer.sv
+rtl/units/drsd/gmd_perm_chol_exp.sv
+rtl/units/drsd/gmd_perm_chol.sv
 // Top
 rtl/gmd_top.sv

@@ -1,0 +1,111 @@
+// Order spacing, output beat pattern and factor contents of gmd_perm_chol.
+module gmd_perm_chol_chk
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          gram_valid,
+    input logic       [        SC_W-1:0] gram_sc,
+    input logic       [STREAM_CNT_W-1:0] gram_streams,
+    input logic                          order_valid,
+    input logic       [        SC_W-1:0] order_sc,
+    input logic                          chol_valid,
+    input logic       [             1:0] chol_rot,
+    input logic       [        SC_W-1:0] chol_sc,
+    input rot_state_t                    chol_factor
+);
+
+  localparam int unsigned RING_AW = $clog2(CHOL_RING);
+  localparam int unsigned LAST_BEAT = CHOL_LATENCY + ROT_PERIOD * (ROTATIONS - 1);
+
+  // ORDER HISTORY
+  logic [  LAST_BEAT:1]           order_age;
+  logic [  LAST_BEAT:1][SC_W-1:0] order_sc_age;
+  logic [SC_PERIOD-1:1]           recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) order_age <= '0;
+    else order_age <= {order_age[LAST_BEAT-1:1], order_valid};
+    order_sc_age <= {order_sc_age[LAST_BEAT-1:1], order_sc};
+  end
+
+  assign recent = order_age[SC_PERIOD-1:1];
+
+  // STREAM COUNTS, KEPT LIKE THE UNIT'S RING
+  logic [   CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
+  logic [STREAM_CNT_W-1:0]                   streams;
+
+  always_ff @(posedge clk) begin
+    if (gram_valid) streams_at[gram_sc[RING_AW-1:0]] <= gram_streams;
+  end
+
+  assign streams = streams_at[chol_sc[RING_AW-1:0]];
+
+  logic unused_sc;
+  assign unused_sc = ^gram_sc[SC_W-1:RING_AW];
+
+  // EXPECTED BEAT
+  logic            beat_due;
+  logic [     1:0] beat_rot;
+  logic [SC_W-1:0] beat_sc;
+
+  always_comb begin
+    beat_due = 1'b0;
+    beat_rot = '0;
+    beat_sc  = '0;
+    for (int r = 0; r < int'(ROTATIONS); r++) begin
+      if (order_age[CHOL_LATENCY+ROT_PERIOD*r]) begin
+        beat_due = 1'b1;
+        beat_rot = 2'(r);
+        beat_sc  = order_sc_age[CHOL_LATENCY+ROT_PERIOD*r];
+      end
+    end
+  end
+
+  // INPUT CONTRACT
+  order_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> !(|recent));
+
+  // BEAT PATTERN
+  beats_at_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) chol_valid == beat_due);
+
+  beat_of_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid |-> chol_rot == beat_rot && chol_sc == beat_sc);
+
+  rotations_count_up :
+  assert property (@(posedge clk) disable iff (!rst_n) chol_valid && chol_rot != 2'd0 |-> $past(
+      chol_valid, ROT_PERIOD
+  ) && $past(
+      chol_rot, ROT_PERIOD
+  ) == chol_rot - 2'd1);
+
+  // FACTOR CONTENTS
+  unused_rotation_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && STREAM_CNT_W'(chol_rot) >= streams |-> chol_factor == '0);
+
+  for (genvar i = 0; i < LAYERS; i++) begin : g_layer
+    used_layer_diagonal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chol_valid && STREAM_CNT_W'(chol_rot) < streams && STREAM_CNT_W'(chol_factor.perm[i]) < streams
+        |-> chol_factor.r_diag[i] != '0);
+  end
+
+endmodule
+
+bind gmd_perm_chol gmd_perm_chol_chk u_perm_chol_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .gram_valid  (gram.valid),
+    .gram_sc     (gram.tag.sc),
+    .gram_streams(gram.tag.num_streams),
+    .order_valid (order.valid),
+    .order_sc    (order.sc),
+    .chol_valid  (chol.valid),
+    .chol_rot    (chol.rot),
+    .chol_sc     (chol.sc),
+    .chol_factor (chol.factor)
+);

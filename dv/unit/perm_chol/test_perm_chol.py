@@ -1,0 +1,477 @@
+"""Permuted Cholesky unit test: every output bit against the DRSD bit-true model."""
+
+import random
+import re
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from common.watchdog import WATCHDOG
+from common.runner import REPO, lib_files, run
+
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from gmd_model import drsd, gram, ingest  # noqa: E402
+from gmd_model.formats import NOISE_FRAC, P_FRAC, P_W, to_unsigned, ufloat_pack  # noqa: E402
+from gmd_model.packet import REG_FLOOR_RESET  # noqa: E402
+
+SOURCES = [
+    "rtl/gmd_pkg.sv",
+    "rtl/units/drsd/gmd_drsd_pkg.sv",
+    "rtl/units/drsd/gmd_perm_chol_pkg.sv",
+    "rtl/if/gmd_gram_if.sv",
+    "rtl/if/gmd_order_if.sv",
+    "rtl/if/gmd_chol_if.sv",
+    "rtl/units/gmd_rsqrt_seed.sv",
+    "rtl/units/gmd_rsqrt.sv",
+    "rtl/units/inverter/gmd_ldl_delay.sv",
+    "rtl/units/inverter/gmd_ldl_mul.sv",
+    "rtl/units/inverter/gmd_recip_iter.sv",
+    "rtl/units/inverter/gmd_recip.sv",
+    "rtl/units/drsd/gmd_perm_chol_layer.sv",
+    "rtl/units/drsd/gmd_perm_chol_exp.sv",
+    "rtl/units/drsd/gmd_perm_chol.sv",
+    "dv/checkers/gmd_perm_chol_chk.sv",
+    "dv/unit/perm_chol/gmd_perm_chol_tb.sv",
+]
+
+# pre_tag_t fields, most significant first
+TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
+              ("ill_shift", 3), ("drsd", 1)]
+LAYERS = 4
+SC_PERIOD = 8
+ROT_PERIOD = 2
+RING = 32
+ILL_SHIFT = 2
+
+
+def chol_latency():
+    """CHOL_LATENCY as the DRSD package sets it."""
+    text = (REPO / "rtl/units/drsd/gmd_drsd_pkg.sv").read_text()
+    return int(re.search(r"CHOL_LATENCY\s*=\s*(\d+)", text).group(1))
+
+
+LATENCY = chol_latency()
+
+
+def build_streams():
+    return int(cocotb.plusargs["num_streams"])
+
+
+def build_rx():
+    return 8 if build_streams() > 4 else 4
+
+
+def pack_tag(tag):
+    word = 0
+    for name, width in TAG_FIELDS:
+        word = (word << width) | (int(tag[name]) & ((1 << width) - 1))
+    return word
+
+
+# STIMULUS
+@dataclass
+class Subcarrier:
+    """One subcarrier's Gram packet and order, with the model's answer."""
+
+    p: np.ndarray  # (S, S, 2) as driven on the Gram interface
+    tag: dict
+    order: list
+    order_ill: int
+    expected: dict = None
+
+    def model(self):
+        n = self.tag["num_streams"]
+        p4 = [[tuple(int(v) for v in self.p[i, j]) for j in range(LAYERS)] for i in range(LAYERS)]
+        self.expected = drsd.perm_chol(p4, self.tag["lambda"], n, self.order, self.tag["ill_shift"])
+        return self
+
+
+def vblast_order(p, n):
+    """Used streams by ascending float [P^-1]_kk, then the unused ones by index."""
+    a = (p[:n, :n, 0] + 1j * p[:n, :n, 1]) / 2.0**P_FRAC
+    try:
+        diag = np.real(np.diag(np.linalg.inv(a)))
+    except np.linalg.LinAlgError:
+        diag = np.zeros(n)
+    used = [int(k) for k in np.argsort(diag, kind="stable")]
+    return used + list(range(n, LAYERS))
+
+
+def random_order(rng, n):
+    used = list(range(n))
+    rng.shuffle(used)
+    return used + list(range(n, LAYERS))
+
+
+def channel_subcarriers(h, noise, n, num_rx, floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT, order_of=None,
+                        rng=None):
+    """Gram packets from port channels (sc, NUM_RX, S, 2) through the ingest and Gram models."""
+    rows = ingest.ingest(noise, h, num_rx, n, floor)
+    p_all = gram.gram(rows["h_norm"], rows["lambda"], n)
+    result = []
+    for index in range(h.shape[0]):
+        p = p_all[index]
+        order = order_of(rng, n) if order_of else vblast_order(p, n)
+        tag = {"bank": 0, "sc": 0, "last": 0, "e": int(rows["e"][index]),
+               "lambda": int(rows["lambda"][index]), "num_streams": n, "ill_shift": ill_shift,
+               "drsd": 1}
+        result.append(Subcarrier(p=p, tag=tag, order=order, order_ill=0))
+    return result
+
+
+def random_channels(rng, count, n, num_rx, size, rx_total, snr_db, rho=0.0, amp=0.3):
+    """Port channel (count, rx_total, size, 2) and noise (rx_total,) of one packet."""
+    nrng = np.random.default_rng(rng.getrandbits(32))
+    white = (nrng.standard_normal((count, num_rx, n)) + 1j * nrng.standard_normal((count, num_rx, n))) / np.sqrt(2)
+    if rho:
+        idx = np.arange(n)
+        root = np.linalg.cholesky(rho ** np.abs(idx[:, None] - idx[None, :]))
+        white = white @ root.T
+    h = np.zeros((count, rx_total, size, 2), dtype=np.int64)
+    h[:, :num_rx, :n, 0] = np.clip(np.round(white.real * amp * 2**15), -32768, 32767)
+    h[:, :num_rx, :n, 1] = np.clip(np.round(white.imag * amp * 2**15), -32768, 32767)
+    noise = np.zeros(rx_total, dtype=np.int64)
+    variance = amp**2 * n / 10.0 ** (snr_db / 10.0)
+    noise[:num_rx] = np.clip(np.round(variance * 2.0**NOISE_FRAC * nrng.uniform(1.0, 2.0, num_rx)), 0,
+                             2**32 - 1)
+    return h, noise
+
+
+def mixed_subcarriers(rng, count, size, rx_total, order_of=None):
+    """Random stream counts, antenna counts, SNRs and correlations, a few subcarriers each."""
+    result = []
+    while len(result) < count:
+        n = rng.randint(1, LAYERS)
+        num_rx = rng.randint(n, rx_total)
+        snr = rng.choice([-10, 0, 10, 20, 30, 40, 60])
+        rho = rng.choice([0.0, 0.0, 0.7, 0.95])
+        amp = rng.choice([0.3, 0.05, 0.9])
+        h, noise = random_channels(rng, 4, n, num_rx, size, rx_total, snr, rho, amp)
+        floor = rng.choice([REG_FLOOR_RESET, 0, 1 << 20])
+        result += channel_subcarriers(h, noise, n, num_rx, floor=floor, ill_shift=rng.randint(0, 7),
+                                      order_of=order_of, rng=rng)
+    for entry in result:
+        entry.order_ill = rng.randint(0, 1) if rng.random() < 0.2 else 0
+    return result[:count]
+
+
+# BENCH
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.size = build_streams()
+        self.cycle = 0
+        self.events = {}  # cycle -> {"gram": entry, "order": entry, "reset": bool}
+        self.seen = []  # (cycle, beat)
+        self.expected = {}  # cycle -> (entry, rot)
+        self.next_sc = 0
+        self.in_reset = False
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        self.dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def idle(self):
+        dut = self.dut
+        dut.gram_valid.value = 0
+        dut.gram_p_upper.value = 0
+        dut.gram_tag.value = 0
+        dut.order_valid.value = 0
+        dut.order_sc.value = 0
+        dut.order_order.value = 0
+        dut.order_ill.value = 0
+
+    def p_value(self, p):
+        value = 0
+        rows, cols = np.triu_indices(self.size)
+        for index, (i, j) in enumerate(zip(rows, cols)):
+            real, imag = int(p[i, j, 0]), int(p[i, j, 1])
+            value |= ((to_unsigned(imag, P_W) << P_W) | to_unsigned(real, P_W)) << (2 * P_W * index)
+        return value
+
+    def place(self, entries, start, gaps, lag):
+        """Gram packet of each entry at its slot and its order lag cycles later."""
+        when = start
+        for entry, gap in zip(entries, gaps):
+            entry.tag["sc"] = self.next_sc
+            self.next_sc = (self.next_sc + 1) % 1024
+            self.events.setdefault(when, {})["gram"] = entry
+            self.events.setdefault(when + lag, {})["order"] = entry
+            when += gap
+        return when
+
+    def expect(self, entry, order_cycle):
+        entry.model()
+        for rot in range(LAYERS):
+            cycle = order_cycle + LATENCY + ROT_PERIOD * rot
+            assert cycle not in self.expected, "two beats expected in one cycle"
+            self.expected[cycle] = (entry, rot)
+
+    async def run(self, cycles):
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            now = self.events.pop(self.cycle, {})
+            if int(dut.rst_n.value) and int(dut.chol_valid.value):
+                self.seen.append((self.cycle, self.sample()))
+            if "reset" in now:
+                self.in_reset = now["reset"]
+                dut.rst_n.value = 0 if self.in_reset else 1
+            self.idle()
+            if "gram" in now:
+                entry = now["gram"]
+                dut.gram_valid.value = 1
+                dut.gram_p_upper.value = self.p_value(entry.p)
+                dut.gram_tag.value = pack_tag(entry.tag)
+            if "order" in now:
+                entry = now["order"]
+                dut.order_valid.value = 1
+                dut.order_sc.value = entry.tag["sc"]
+                dut.order_order.value = sum(k << (2 * i) for i, k in enumerate(entry.order))
+                dut.order_ill.value = entry.order_ill
+                if now.get("expect", True) and not self.in_reset:
+                    self.expect(entry, self.cycle)
+
+    def sample(self):
+        dut = self.dut
+        return {"rot": int(dut.chol_rot.value), "sc": int(dut.chol_sc.value),
+                "factor": dut.chol_factor.value.to_unsigned(), "lambda_d": int(dut.chol_lambda_d.value),
+                "lambda_inv": int(dut.chol_lambda_inv.value), "ill": int(dut.chol_ill.value)}
+
+    def check(self, label):
+        failures = []
+        beats = dict(self.seen)
+        for cycle in sorted(set(beats) | set(self.expected)):
+            if cycle not in self.expected:
+                failures.append(f"cycle {cycle}: unexpected beat {beats[cycle]['rot']}")
+                continue
+            entry, rot = self.expected[cycle]
+            if cycle not in beats:
+                failures.append(f"cycle {cycle}: sc {entry.tag['sc']} rotation {rot} missing")
+                continue
+            got = beats[cycle]
+            want = entry.expected
+            where = f"sc {entry.tag['sc']} streams {entry.tag['num_streams']} rotation {rot}"
+            if got["rot"] != rot or got["sc"] != entry.tag["sc"]:
+                failures.append(f"{where}: rot {got['rot']} sc {got['sc']}")
+            factor = drsd.rot_state_bits(want["rot"][rot])
+            if got["factor"] != factor:
+                have = drsd.rot_from_bits(got["factor"])
+                model = drsd.rot_from_bits(factor)
+                fields = [name for name in model if have[name] != model[name]]
+                failures.append(f"{where}: factor fields {fields} differ, "
+                                + ", ".join(f"{name} {have[name]} != {model[name]}" for name in fields[:2]))
+            if rot == LAYERS - 1:
+                ill = int(want["ill"]) | entry.order_ill
+                if got["lambda_d"] != want["lambda_d"]:
+                    failures.append(f"{where}: lambda_d {got['lambda_d']} != {want['lambda_d']}")
+                if got["lambda_inv"] != ufloat_pack(*want["lambda_inv"]):
+                    failures.append(f"{where}: lambda_inv differs")
+                if got["ill"] != ill:
+                    failures.append(f"{where}: ill {got['ill']} != {ill}")
+        cocotb.log.info(f"{label}: {len(beats)} beats checked against {len(self.expected)} expected")
+        assert not failures, f"{label}:\n" + "\n".join(failures[:30])
+        assert self.expected, f"{label}: nothing was checked"
+
+
+# FLOAT64 CHECK
+def float_check(entry):
+    """R^H R of the stored factor against the raised, permuted P, where no pivot was clamped."""
+    want = entry.expected
+    n = entry.tag["num_streams"]
+    p = (entry.p[..., 0] + 1j * entry.p[..., 1]) / 2.0**P_FRAC
+    raise_by = (want["lambda_d"] - entry.tag["lambda"]) / 2.0**P_FRAC
+    worst = 0.0
+    for rot in range(n):
+        factor = want["rot"][rot]
+        if any(d <= want["lambda_d"] for j, d in enumerate(factor["d"]) if factor["perm"][j] < n):
+            continue
+        scale = 2.0 ** (factor["r_exp"] - 15)
+        r = np.zeros((LAYERS, LAYERS), dtype=complex)
+        for i in range(LAYERS):
+            r[i, i] = factor["r_diag"][i] * scale
+        for (i, j), (re_part, im_part) in zip(drsd.PAIRS, factor["r_off"]):
+            r[i, j] = complex(re_part, im_part) * scale
+        perm = factor["perm"]
+        target = np.array([[p[perm[i], perm[j]] if perm[i] < n and perm[j] < n else float(i == j)
+                            for j in range(LAYERS)] for i in range(LAYERS)])
+        target += np.diag([raise_by if perm[i] < n else 0.0 for i in range(LAYERS)])
+        error = np.abs(r.conj().T @ r - target).max() / np.abs(np.diag(target)).max()
+        worst = max(worst, error)
+    return worst
+
+
+# TESTS
+def spaced(rng, count, full_rate):
+    return [SC_PERIOD if full_rate or rng.random() < 0.5 else SC_PERIOD + rng.randint(1, 20)
+            for _ in range(count)]
+
+
+@cocotb.test(**WATCHDOG)
+async def random_traffic(dut):
+    """Mixed stream counts and channels with random gaps and lags."""
+    rng = random.Random(31)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    entries = mixed_subcarriers(rng, 60, size, 8 if size > 4 else 4, order_of=random_order)
+    when = 5
+    for lag in (2, 40, 90, 200):
+        chunk, entries = entries[:15], entries[15:]
+        when = bench.place(chunk, when, spaced(rng, len(chunk), False), lag) + lag + 10
+    await bench.run(when + LATENCY + 20)
+    bench.check("random traffic")
+
+
+@cocotb.test(**WATCHDOG)
+async def full_rate(dut):
+    """An order every 8 cycles from V-BLAST-ordered channels, and a float64 check of R^H R."""
+    rng = random.Random(32)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    rx_total = 8 if size > 4 else 4
+    entries = []
+    for n in (4, 1, 2, 3, 4):
+        for snr in (0, 20, 40):
+            h, noise = random_channels(rng, 3, n, rx_total, size, rx_total, snr, rho=0.5)
+            entries += channel_subcarriers(h, noise, n, rx_total)
+    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 77)
+    await bench.run(when + 77 + LATENCY + 20)
+    bench.check("full rate")
+    worst = max(float_check(entry) for entry in entries)
+    cocotb.log.info(f"full rate: largest R^H R error {worst:.2e} of the largest diagonal")
+    assert worst < 2.0**-12, f"R^H R error {worst:.2e}"
+
+
+def corner_cases(rng, size, rx_total):
+    cases = []
+    nrng = np.random.default_rng(7)
+
+    def port(values):
+        h = np.zeros((1, rx_total, size, 2), dtype=np.int64)
+        values = np.asarray(values)
+        h[0, :values.shape[0], :values.shape[1], 0] = np.clip(np.round(values.real * 2**15), -32768, 32767)
+        h[0, :values.shape[0], :values.shape[1], 1] = np.clip(np.round(values.imag * 2**15), -32768, 32767)
+        return h
+
+    quiet = np.zeros(rx_total, dtype=np.int64)
+    quiet[:] = 1
+
+    # rank-deficient H with the noise at its floor
+    for n in (2, 3, 4):
+        base = (nrng.standard_normal((rx_total, 2)) + 1j * nrng.standard_normal((rx_total, 2))) * 0.2
+        mix = nrng.standard_normal((2, n)) + 1j * nrng.standard_normal((2, n))
+        h = base @ mix / np.abs(base @ mix).max() * 0.9
+        cases += channel_subcarriers(port(h), quiet, n, rx_total, floor=0)
+        cases += channel_subcarriers(port(h), quiet, n, rx_total)
+
+    # two identical columns
+    for n in (2, 4):
+        h = (nrng.standard_normal((rx_total, n)) + 1j * nrng.standard_normal((rx_total, n))) * 0.25
+        h[:, 1] = h[:, 0]
+        cases += channel_subcarriers(port(h), quiet, n, rx_total, order_of=random_order, rng=rng)
+        cases += channel_subcarriers(port(h), quiet * 1000, n, rx_total, order_of=random_order, rng=rng)
+
+    # one antenna at full scale, the others near zero
+    for n in (1, 3, 4):
+        h = (nrng.standard_normal((rx_total, n)) + 1j * nrng.standard_normal((rx_total, n))) * 2**-13
+        h[0, :] = [complex(-1.0, -1.0) if k % 2 else complex(0.999, -1.0) for k in range(n)]
+        cases += channel_subcarriers(port(h), quiet * 50, n, rx_total)
+
+    # noise far above the channel, lambda at its cap
+    for n in (1, 4):
+        h = (nrng.standard_normal((rx_total, n)) + 1j * nrng.standard_normal((rx_total, n))) * 0.3
+        loud = np.full(rx_total, 2**32 - 1, dtype=np.int64)
+        cases += channel_subcarriers(port(h), loud, n, rx_total)
+
+    # DR-16: h1 = h0 + delta, delta orthogonal to h0, ||delta||^2 = 10 lambda, ||h0||^2 = 1
+    h0 = np.zeros(rx_total, dtype=complex)
+    h0[:2] = [0.8, 0.36 + 0.48j]
+    step = nrng.standard_normal(rx_total) + 1j * nrng.standard_normal(rx_total)
+    step -= h0 * np.vdot(h0, step)
+    step *= np.sqrt(10 * REG_FLOOR_RESET / 2.0**P_FRAC) / np.linalg.norm(step)
+    h = np.stack([h0, h0 + step], axis=1)
+    cases += channel_subcarriers(port(h), quiet, 2, rx_total)
+    cases += channel_subcarriers(port(h), quiet, 2, rx_total, order_of=lambda _, n: [1, 0, 2, 3])
+    return cases
+
+
+def padded_live(entries, rng, size):
+    """Live values in every padded entry of P, which the unit must ignore."""
+    for entry in entries:
+        n = entry.tag["num_streams"]
+        for i in range(size):
+            for j in range(i, size):
+                if j >= n:
+                    entry.p[i, j] = [rng.randint(-(1 << 36), 1 << 36), 0 if i == j else rng.randint(-(1 << 36), 1 << 36)]
+    return entries
+
+
+@cocotb.test(**WATCHDOG)
+async def corner_channels(dut):
+    """Rank-deficient and duplicated columns, one loud antenna, lambda at its cap, DR-16's channel, live padding."""
+    rng = random.Random(33)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    rx_total = 8 if size > 4 else 4
+    entries = corner_cases(rng, size, rx_total)
+    live = padded_live(mixed_subcarriers(rng, 12, size, rx_total), rng, size)
+    when = bench.place(entries + live, 4, spaced(rng, len(entries) + len(live), True), 30)
+    await bench.run(when + 30 + LATENCY + 20)
+    bench.check("corner channels")
+    flagged = [entry for entry in entries if entry.expected["ill"]]
+    cocotb.log.info(f"corner channels: {len(flagged)} of {len(entries)} flagged by the model")
+    assert flagged, "no corner case reached the flag"
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_in_traffic(dut):
+    """A reset with orders in flight, then a Gram packet and an order in the first cycle after it."""
+    rng = random.Random(34)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    rx_total = 8 if size > 4 else 4
+    lag = 20
+    before = mixed_subcarriers(rng, 12, size, rx_total, order_of=random_order)
+    bench.place(before, 4, [SC_PERIOD] * len(before), lag)
+
+    # The reset falls between the fourth order's last beat and the fifth order's first one.
+    fourth = 4 + 3 * SC_PERIOD + lag
+    reset_at = fourth + LATENCY + ROT_PERIOD * (LAYERS - 1) + 1
+    for index in range(4, len(before)):
+        bench.events[4 + SC_PERIOD * index + lag]["expect"] = False
+    bench.events.setdefault(reset_at, {})["reset"] = True
+    first = reset_at + 3
+    bench.events.setdefault(first, {})["reset"] = False
+
+    # The last subcarrier written before the reset is ordered again in the first cycle after it.
+    bench.events.setdefault(first, {})["order"] = before[-1]
+    after = mixed_subcarriers(rng, 12, size, rx_total)
+    when = bench.place(after, first, [SC_PERIOD] * len(after), 40)
+    await bench.run(when + 40 + LATENCY + 20)
+    bench.check("reset in traffic")
+    assert len(bench.seen) == LAYERS * (4 + 1 + len(after))
+
+
+@pytest.mark.parametrize("num_streams", [8, 4])
+def test_perm_chol(num_streams):
+    sources = SOURCES[:6] + [str(path) for path in lib_files()] + SOURCES[6:]
+    run(f"perm_chol_{num_streams}", "gmd_perm_chol_tb", sources, "test_perm_chol", Path(__file__).parent,
+        parameters={"NUM_STREAMS": num_streams}, plusargs=(f"+num_streams={num_streams}",))

@@ -1,0 +1,517 @@
+// Permuted Cholesky unit: DRSD floor and the four rotations' factors of each DRSD subcarrier.
+module gmd_perm_chol
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+  import gmd_perm_chol_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          gmd_gram_if.dst  gram,
+          gmd_order_if.dst order,
+          gmd_chol_if.src  chol
+);
+
+  localparam int unsigned S = gram.NUM_STREAMS;
+  localparam int unsigned RING_AW = $clog2(CHOL_RING);
+  localparam int unsigned CHAIN = chain_latency();
+  localparam int unsigned NATURAL = FRONT_LATENCY + CHAIN + EXP_LATENCY + 1;
+  localparam int unsigned PAD = (CHOL_LATENCY > NATURAL) ? CHOL_LATENCY - NATURAL : 0;
+  localparam int unsigned TAG_DEPTH = CHAIN + EXP_LATENCY + PAD;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned BETA_W = $clog2(P_W + 1);
+  localparam int unsigned RECIP_IN_W = 30;
+  localparam int unsigned RECIP_OUT_W = 20;
+
+  if (CHOL_LATENCY < NATURAL) begin : g_latency_check
+    $error(
+        "gmd_perm_chol: CHOL_LATENCY %0d is below the pipeline's %0d cycles", CHOL_LATENCY, NATURAL
+    );
+  end
+
+  function automatic int unsigned upper_index(input int unsigned i, input int unsigned j);
+    return i * S - (i * (i - 1)) / 2 + (j - i);
+  endfunction
+
+  typedef logic signed [P_W-1:0] p_comp_t;
+
+  typedef struct packed {
+    p_comp_t im;
+    p_comp_t re;
+  } p_cplx_t;
+
+  // A block of P as held in the ring, diagonal real parts only
+  typedef struct packed {
+    logic [ILL_SHIFT_W-1:0]  ill_shift;
+    logic [STREAM_CNT_W-1:0] num_streams;
+    logic [P_W-1:0]          lambda;
+    p_cplx_t [OFF_PAIRS-1:0] off;
+    p_comp_t [LAYERS-1:0]    diag;
+  } ring_word_t;
+
+  typedef logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm_t;
+
+  // RING OF P
+  ring_word_t ring_wdata;
+  ring_word_t ring_rdata;
+  logic       unused_tag;
+
+  assign unused_tag = ^{gram.tag.bank, gram.tag.sc[SC_W-1:RING_AW], gram.tag.last, gram.tag.e,
+                        gram.tag.drsd};
+
+  always_comb begin
+    ring_wdata.ill_shift   = gram.tag.ill_shift;
+    ring_wdata.num_streams = gram.tag.num_streams;
+    ring_wdata.lambda      = gram.tag.lambda;
+    for (int i = 0; i < int'(LAYERS); i++) begin
+      ring_wdata.diag[i] = gram.p_upper[upper_index(i, i)][P_W-1:0];
+      for (int j = i + 1; j < int'(LAYERS); j++) begin
+        ring_wdata.off[pair_index(i, j)] = gram.p_upper[upper_index(i, j)];
+      end
+    end
+  end
+
+  gmd_ram_1r1w #(
+      .WIDTH($bits(ring_word_t)),
+      .DEPTH(CHOL_RING)
+  ) u_ring (
+      .clk  (clk),
+      .we   (gram.valid),
+      .waddr(gram.tag.sc[RING_AW-1:0]),
+      .wdata(ring_wdata),
+      .re   (order.valid),
+      .raddr(order.sc[RING_AW-1:0]),
+      .rdata(ring_rdata)
+  );
+
+  // ORDER REGISTER
+  logic             order_valid;
+  logic  [SC_W-1:0] order_sc;
+  perm_t            order_list;
+  logic             order_ill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) order_valid <= 1'b0;
+    else order_valid <= order.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    order_sc   <= order.sc;
+    order_list <= order.order;
+    order_ill  <= order.ill;
+  end
+
+  // LAYER ORDER AND LARGEST USED PIVOT
+  // Layer 3 holds the soft stream, the other used streams fill layers 2 down in the inverter's
+  // order, and unused streams take the low layers by index.
+  function automatic perm_t layer_perm(input perm_t strongest, input logic [LAYERS-1:0] used,
+                                       input logic [LAYER_IDX_W-1:0] rot);
+    perm_t perm;
+    int    hard;
+    int    padded;
+    perm           = '0;
+    hard           = int'(LAYERS) - 2;
+    padded         = 0;
+    perm[LAYERS-1] = rot;
+    for (int i = 0; i < int'(LAYERS); i++) begin
+      if (used[strongest[i]] && strongest[i] != rot && hard >= 0) begin
+        perm[hard] = strongest[i];
+        hard--;
+      end
+    end
+    for (int s = 0; s < int'(LAYERS); s++) begin
+      if (!used[s] && padded < int'(LAYERS)) begin
+        perm[padded] = LAYER_IDX_W'(s);
+        padded++;
+      end
+    end
+    return perm;
+  endfunction
+
+  logic [LAYERS-1:0] read_used;
+  logic [   P_W-1:0] read_max;
+
+  always_comb begin
+    read_max = '0;
+    for (int s = 0; s < int'(LAYERS); s++) begin
+      read_used[s] = STREAM_CNT_W'(s) < ring_rdata.num_streams;
+      if (read_used[s] && P_W'(ring_rdata.diag[s]) > read_max) read_max = P_W'(ring_rdata.diag[s]);
+    end
+  end
+
+  perm_t [ROTATIONS-1:0] read_perm;
+
+  for (genvar r = 0; r < ROTATIONS; r++) begin : g_perm
+    assign read_perm[r] = layer_perm(order_list, read_used, LAYER_IDX_W'(r));
+  end
+
+  logic                       front_valid;
+  ring_word_t                 front_word;
+  logic       [   LAYERS-1:0] front_used;
+  logic       [      P_W-1:0] front_max;
+  perm_t      [ROTATIONS-1:0] front_perm;
+  logic       [     SC_W-1:0] front_sc;
+  logic                       front_ill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) front_valid <= 1'b0;
+    else front_valid <= order_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    front_word <= ring_rdata;
+    front_used <= read_used;
+    front_max  <= read_max;
+    front_perm <= read_perm;
+    front_sc   <= order_sc;
+    front_ill  <= order_ill;
+  end
+
+  // DRSD FLOOR
+  logic [P_W-1:0] max_floor;
+
+  assign max_floor = front_max >> DRSD_FLOOR_SHIFT;
+
+  logic                       floor_valid;
+  ring_word_t                 floor_word;
+  logic       [   LAYERS-1:0] floor_used;
+  perm_t      [ROTATIONS-1:0] floor_perm;
+  logic       [     SC_W-1:0] floor_sc;
+  logic                       floor_ill;
+  logic       [      P_W-1:0] lambda_d;
+  logic       [      P_W-1:0] raise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) floor_valid <= 1'b0;
+    else floor_valid <= front_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    floor_word <= front_word;
+    floor_used <= front_used;
+    floor_perm <= front_perm;
+    floor_sc   <= front_sc;
+    floor_ill  <= front_ill;
+    if (max_floor > front_word.lambda) begin
+      lambda_d <= max_floor;
+      raise    <= max_floor - front_word.lambda;
+    end else begin
+      lambda_d <= front_word.lambda;
+      raise    <= '0;
+    end
+  end
+
+  // RAISED DIAGONAL AND RECIPROCAL INPUT
+  logic [  BETA_W-1:0] beta;
+  logic [THRESH_W-1:0] floor_threshold;
+
+  always_comb begin
+    beta = '0;
+    for (int b = 0; b < int'(P_W); b++) begin
+      if (lambda_d[b]) beta = BETA_W'(b + 1);
+    end
+  end
+
+  assign floor_threshold = THRESH_W'(floor_word.lambda) << floor_word.ill_shift;
+
+  logic                       hold_valid;
+  p_comp_t [      LAYERS-1:0] hold_diag;
+  p_cplx_t [   OFF_PAIRS-1:0] hold_off;
+  logic    [      LAYERS-1:0] hold_used;
+  perm_t   [   ROTATIONS-1:0] hold_perm;
+  logic    [STREAM_CNT_W-1:0] hold_streams;
+  logic    [ ILL_SHIFT_W-1:0] hold_ill_shift;
+  logic    [         P_W-1:0] hold_lambda_d;
+  logic    [        SC_W-1:0] hold_sc;
+  logic                       hold_ill;
+  logic    [  RECIP_IN_W-1:0] recip_in;
+  logic    [      BETA_W-1:0] hold_beta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_valid <= 1'b0;
+    else hold_valid <= floor_valid;
+  end
+
+  // The raised P stays put for the order's four rotations.
+  always_ff @(posedge clk) begin
+    if (floor_valid) begin
+      for (int s = 0; s < int'(LAYERS); s++) begin
+        hold_diag[s] <= floor_used[s] ? floor_word.diag[s] + p_comp_t'(raise) : floor_word.diag[s];
+      end
+      hold_off       <= floor_word.off;
+      hold_used      <= floor_used;
+      hold_perm      <= floor_perm;
+      hold_streams   <= floor_word.num_streams;
+      hold_ill_shift <= floor_word.ill_shift;
+      hold_lambda_d  <= lambda_d;
+      hold_sc        <= floor_sc;
+      hold_ill       <= floor_ill || (THRESH_W'(lambda_d) > floor_threshold);
+      hold_beta      <= beta;
+      if (beta > BETA_W'(RECIP_IN_W))
+        recip_in <= RECIP_IN_W'(lambda_d >> (beta - BETA_W'(RECIP_IN_W)));
+      else recip_in <= RECIP_IN_W'(lambda_d << (BETA_W'(RECIP_IN_W) - beta));
+    end
+  end
+
+  // ORDER SLOTS
+  // Per-subcarrier fields wait here until rotation 3 leaves, addressed by a count of orders.
+  logic    [     SLOT_W-1:0]           slot_next;
+  logic    [     SLOT_W-1:0]           recip_slot;
+  logic    [     BETA_W-1:0]           recip_beta;
+  logic                                recip_valid;
+  logic    [RECIP_OUT_W-1:0]           recip_out;
+
+  logic    [      SLOTS-1:0][SC_W-1:0] slot_sc;
+  logic    [      SLOTS-1:0]           slot_ill;
+  logic    [      SLOTS-1:0][ P_W-1:0] slot_lambda_d;
+  ufloat_t [      SLOTS-1:0]           slot_lambda_inv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_next <= '0;
+    else if (hold_valid) slot_next <= slot_next + 1'b1;
+  end
+
+  gmd_recip #(
+      .IN_W (RECIP_IN_W),
+      .OUT_W(RECIP_OUT_W)
+  ) u_recip (
+      .clk  (clk),
+      .in_x (recip_in),
+      .out_y(recip_out)
+  );
+
+  gmd_ldl_delay #(
+      .W    (1 + SLOT_W + BETA_W),
+      .DEPTH(RECIP_LATENCY)
+  ) u_recip_wait (
+      .clk     (clk),
+      .in_data ({hold_valid, slot_next, hold_beta}),
+      .out_data({recip_valid, recip_slot, recip_beta})
+  );
+
+  always_ff @(posedge clk) begin
+    if (hold_valid) begin
+      slot_sc[slot_next]       <= hold_sc;
+      slot_ill[slot_next]      <= hold_ill;
+      slot_lambda_d[slot_next] <= hold_lambda_d;
+    end
+    if (recip_valid) begin
+      if (recip_beta == '0) begin
+        slot_lambda_inv[recip_slot].mant <= '1;
+        slot_lambda_inv[recip_slot].exp  <= FEXP_W'((1 << (FEXP_W - 1)) - 1);
+      end else begin
+        slot_lambda_inv[recip_slot].mant <= FMANT_W'(recip_out >> 4);
+        slot_lambda_inv[recip_slot].exp  <= FEXP_W'(RECIP_IN_W) - FEXP_W'(recip_beta);
+      end
+    end
+  end
+
+  // ROTATION ISSUE
+  // Rotation r of an order enters the factorization 2r cycles after the raised P is held.
+  logic [ROT_PERIOD*(ROTATIONS-1):0] issue_age;
+  logic [             ROTATIONS-1:0] issue_rot;
+  logic [                SLOT_W-1:0] issue_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) issue_age[ROT_PERIOD*(ROTATIONS-1):1] <= '0;
+    else issue_age[ROT_PERIOD*(ROTATIONS-1):1] <= issue_age[ROT_PERIOD*(ROTATIONS-1)-1:0];
+  end
+
+  assign issue_age[0] = hold_valid;
+
+  for (genvar r = 0; r < ROTATIONS; r++) begin : g_issue
+    assign issue_rot[r] = issue_age[ROT_PERIOD*r];
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_valid) issue_slot <= slot_next;
+  end
+
+  logic       [1:0] rot_index;
+  perm_t            rot_perm;
+  chol_work_t       issue_work;
+  logic             issue_valid;
+
+  always_comb begin
+    rot_index = '0;
+    for (int r = 0; r < int'(ROTATIONS); r++) begin
+      if (issue_rot[r]) rot_index = 2'(r);
+    end
+  end
+
+  assign rot_perm    = hold_perm[rot_index];
+  assign issue_valid = |issue_rot;
+
+  // P_r at 48 fraction bits, conjugated where the layer order runs against P's upper triangle
+  function automatic acc_cplx_t permuted_entry(
+      input p_comp_t [LAYERS-1:0] diag, input p_cplx_t [OFF_PAIRS-1:0] off,
+      input logic [LAYER_IDX_W-1:0] a, input logic [LAYER_IDX_W-1:0] b);
+    acc_cplx_t value;
+    p_cplx_t   entry;
+    if (a == b) begin
+      value.re = acc_t'(diag[a]) <<< (ACC_FRAC - P_FRAC);
+      value.im = '0;
+    end else begin
+      if (a < b) begin
+        entry = off[pair_index(int'(a), int'(b))];
+      end else begin
+        entry    = off[pair_index(int'(b), int'(a))];
+        entry.im = -entry.im;
+      end
+      value.re = acc_t'(entry.re) <<< (ACC_FRAC - P_FRAC);
+      value.im = acc_t'(entry.im) <<< (ACC_FRAC - P_FRAC);
+    end
+    return value;
+  endfunction
+
+  chol_work_t issue_next;
+
+  always_comb begin
+    issue_next = '0;
+    for (int j = 0; j < int'(LAYERS); j++) begin
+      issue_next.acc_diag[j] = permuted_entry(hold_diag, hold_off, rot_perm[j], rot_perm[j]).re;
+      issue_next.used[j]     = hold_used[rot_perm[j]];
+      for (int k = j + 1; k < int'(LAYERS); k++) begin
+        issue_next.acc_off[pair_index(j, k)] =
+            permuted_entry(hold_diag, hold_off, rot_perm[j], rot_perm[k]);
+      end
+    end
+    issue_next.lambda_d  = hold_lambda_d;
+    issue_next.ill_shift = hold_ill_shift;
+  end
+
+  always_ff @(posedge clk) issue_work <= issue_next;
+
+  // Rotation tag: layer order, index, slot and whether the rotation is used
+  localparam int unsigned TAG_W = $bits(perm_t) + 2 + SLOT_W + 1;
+
+  logic [ TAG_W-1:0] issue_tag;
+
+  logic [SLOT_W-1:0] rot_slot;
+
+  assign rot_slot = issue_rot[0] ? slot_next : issue_slot;
+
+  always_ff @(posedge clk) begin
+    issue_tag <= {rot_perm, rot_index, rot_slot, STREAM_CNT_W'(rot_index) < hold_streams};
+  end
+
+  // FACTORIZATION
+  chol_work_t [LAYERS:0] layer_work;
+
+  assign layer_work[0] = issue_work;
+
+  for (genvar j = 0; j < LAYERS; j++) begin : g_layer
+    gmd_perm_chol_layer #(
+        .J(j)
+    ) u_layer (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_work (layer_work[j]),
+        .out_work(layer_work[j+1])
+    );
+  end
+
+  // STORED MANTISSAS
+  logic signed [  R_EXP_W-1:0]                 exp_r_exp;
+  logic        [   LAYERS-1:0][  R_MANT_W-1:0] exp_r_diag;
+  logic        [OFF_PAIRS-1:0][2*R_MANT_W-1:0] exp_r_off;
+  ufloat_t     [   LAYERS-1:0]                 exp_r_inv;
+  logic                                        exp_ill;
+
+  gmd_perm_chol_exp u_exp (
+      .clk    (clk),
+      .in_work(layer_work[LAYERS]),
+      .r_exp  (exp_r_exp),
+      .r_diag (exp_r_diag),
+      .r_off  (exp_r_off),
+      .r_inv  (exp_r_inv)
+  );
+
+  gmd_ldl_delay #(
+      .W    (1),
+      .DEPTH(EXP_LATENCY)
+  ) u_ill_wait (
+      .clk     (clk),
+      .in_data (layer_work[LAYERS].ill),
+      .out_data(exp_ill)
+  );
+
+  rot_state_t exp_factor;
+  rot_state_t out_factor;
+  logic       out_ill;
+
+  assign exp_factor.r_inv  = exp_r_inv;
+  assign exp_factor.r_off  = exp_r_off;
+  assign exp_factor.r_diag = exp_r_diag;
+  assign exp_factor.r_exp  = exp_r_exp;
+  assign exp_factor.perm   = '0;
+
+  gmd_ldl_delay #(
+      .W    ($bits(rot_state_t) + 1),
+      .DEPTH(PAD)
+  ) u_pad (
+      .clk     (clk),
+      .in_data ({exp_factor, exp_ill}),
+      .out_data({out_factor, out_ill})
+  );
+
+  // TAG AND VALID PIPELINE
+  logic  [TAG_DEPTH:1] valid_age;
+  logic  [  TAG_W-1:0] out_tag;
+  perm_t               out_perm;
+  logic  [        1:0] out_rot;
+  logic  [ SLOT_W-1:0] out_slot;
+  logic                out_used;
+
+  logic                issue_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) issue_valid_q <= 1'b0;
+    else issue_valid_q <= issue_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_age <= '0;
+    else valid_age <= {valid_age[TAG_DEPTH-1:1], issue_valid_q};
+  end
+
+  gmd_ldl_delay #(
+      .W    (TAG_W),
+      .DEPTH(TAG_DEPTH)
+  ) u_tag_wait (
+      .clk     (clk),
+      .in_data (issue_tag),
+      .out_data(out_tag)
+  );
+
+  assign {out_perm, out_rot, out_slot, out_used} = out_tag;
+
+  // OUTPUT
+  logic ill_so_far;
+  logic ill_now;
+
+  assign ill_now = (out_rot != 2'd0 && ill_so_far) || (out_used && out_ill);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chol.valid <= 1'b0;
+    end else begin
+      chol.valid <= valid_age[TAG_DEPTH];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_age[TAG_DEPTH]) ill_so_far <= ill_now;
+    chol.rot        <= out_rot;
+    chol.sc         <= slot_sc[out_slot];
+    chol.lambda_d   <= slot_lambda_d[out_slot];
+    chol.lambda_inv <= slot_lambda_inv[out_slot];
+    chol.ill        <= ill_now || slot_ill[out_slot];
+    if (out_used) begin
+      chol.factor      <= out_factor;
+      chol.factor.perm <= out_perm;
+    end else begin
+      chol.factor <= '0;
+    end
+  end
+
+endmodule

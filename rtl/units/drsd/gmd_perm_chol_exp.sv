@@ -1,0 +1,171 @@
+// Shared exponent and stored mantissas of one rotation's factor.
+module gmd_perm_chol_exp
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+  import gmd_perm_chol_pkg::*;
+(
+    input logic clk,
+    input chol_work_t in_work,
+    output logic signed [R_EXP_W-1:0] r_exp,  // EXP_LATENCY cycles after in_work
+    output logic [LAYERS-1:0][R_MANT_W-1:0] r_diag,
+    output logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0] r_off,
+    output ufloat_t [LAYERS-1:0] r_inv
+);
+
+  localparam int unsigned TRIES = 3;  // exponents E - 1, E and E + 1
+  localparam int unsigned LEN_W = $clog2(CHOL_W + 1);
+  localparam int unsigned WIDE_W = CHOL_W + 19;
+  localparam int unsigned ALIGN_W = 21;
+  localparam int unsigned DIAG_BASE = R_MANT_W + 9;  // bit length that fits at exponent 0
+  localparam int unsigned OFF_BASE = R_MANT_W - 1 + 9;
+  localparam int unsigned COMPS = LAYERS + 2 * OFF_PAIRS;
+
+  typedef logic signed [R_EXP_W:0] exp_t;
+  typedef logic signed [ALIGN_W-1:0] t_t;
+
+  function automatic logic [LEN_W-1:0] bitlen(input logic [CHOL_W-1:0] value);
+    logic [LEN_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < int'(CHOL_W); b++) begin
+      if (value[b]) length = LEN_W'(b + 1);
+    end
+    return length;
+  endfunction
+
+  // COMPONENTS, DIAGONAL FIRST
+  chol_t [COMPS-1:0] comp;
+
+  for (genvar i = 0; i < LAYERS; i++) begin : g_diag_comp
+    assign comp[i] = in_work.r_diag[i];
+  end
+
+  for (genvar m = 0; m < OFF_PAIRS; m++) begin : g_off_comp
+    assign comp[LAYERS+2*m]   = in_work.r_off[m].re;
+    assign comp[LAYERS+2*m+1] = in_work.r_off[m].im;
+  end
+
+  // BIT LENGTH EXPONENT
+  // E is the smallest exponent at which every truncated mantissa fits. Rounding can push a
+  // positive mantissa over and let a negative one in below, so E - 1 to E + 1 are tried.
+  logic [CHOL_W-1:0] diag_or;
+  logic [CHOL_W-1:0] off_or;
+  exp_t              diag_need;
+  exp_t              off_need;
+
+  always_comb begin
+    diag_or = '0;
+    off_or  = '0;
+    for (int i = 0; i < int'(LAYERS); i++) diag_or |= comp[i];
+    for (int c = int'(LAYERS); c < int'(COMPS); c++)
+    off_or |= comp[c][CHOL_W-1] ? ~comp[c] : comp[c];
+  end
+
+  assign diag_need = exp_t'(bitlen(diag_or)) - exp_t'(DIAG_BASE);
+  assign off_need  = exp_t'(bitlen(off_or)) - exp_t'(OFF_BASE);
+
+  chol_work_t work_len;
+  exp_t       base_exp;
+
+  // The sums and controls end with the last layer.
+  logic       unused_work;
+  assign unused_work = ^{work_len.acc_diag, work_len.acc_off, work_len.used, work_len.lambda_d,
+                         work_len.ill_shift, work_len.ill};
+
+  always_ff @(posedge clk) begin
+    work_len <= in_work;
+    base_exp <= (diag_need > off_need) ? diag_need : off_need;
+  end
+
+  // ALIGNMENT
+  // t = floor(v x 2^(-7 - E)), one bit below the rounding at exponent E - 1.
+  chol_t   [ COMPS-1:0] comp_len;
+  t_t      [ COMPS-1:0] align_next;
+  t_t      [ COMPS-1:0] aligned;
+  exp_t                 aligned_exp;
+  ufloat_t [LAYERS-1:0] inv_aligned;
+
+  for (genvar i = 0; i < LAYERS; i++) begin : g_diag_len
+    assign comp_len[i] = work_len.r_diag[i];
+  end
+
+  for (genvar m = 0; m < OFF_PAIRS; m++) begin : g_off_len
+    assign comp_len[LAYERS+2*m]   = work_len.r_off[m].re;
+    assign comp_len[LAYERS+2*m+1] = work_len.r_off[m].im;
+  end
+
+  for (genvar c = 0; c < COMPS; c++) begin : g_align
+    logic signed [WIDE_W-1:0] wide;
+
+    if (c < LAYERS) begin : g_unsigned
+      assign wide = $signed(WIDE_W'({1'b0, comp_len[c]})) <<< 18;
+    end else begin : g_signed
+      assign wide = WIDE_W'(comp_len[c]) <<< 18;
+    end
+
+    assign align_next[c] = t_t'(wide >>> (base_exp + exp_t'(25)));
+  end
+
+  always_ff @(posedge clk) begin
+    aligned     <= align_next;
+    aligned_exp <= base_exp;
+    inv_aligned <= work_len.r_inv;
+  end
+
+  // ROUNDING AT THE THREE EXPONENTS
+  localparam t_t DIAG_MAX = t_t'((1 << R_MANT_W) - 1);
+  localparam t_t OFF_MAX = t_t'((1 << (R_MANT_W - 1)) - 1);
+  localparam t_t OFF_MIN = -t_t'(1 << (R_MANT_W - 1));
+
+  logic    [ TRIES-1:0][COMPS-1:0][R_MANT_W:0] round_next;
+  logic    [ TRIES-1:0]                        fits_next;
+  logic    [ TRIES-1:0][COMPS-1:0][R_MANT_W:0] mant_try;
+  logic    [ TRIES-1:0]                        fits;
+  exp_t                                        try_exp;
+  ufloat_t [LAYERS-1:0]                        inv_try;
+
+  always_comb begin
+    for (int e = 0; e < int'(TRIES); e++) begin
+      fits_next[e] = 1'b1;
+      for (int c = 0; c < int'(COMPS); c++) begin
+        t_t rounded;
+        rounded = ((aligned[c] >>> e) + t_t'(1)) >>> 1;
+        round_next[e][c] = (R_MANT_W + 1)'(rounded);
+        if (c < int'(LAYERS)) begin
+          if (rounded > DIAG_MAX) fits_next[e] = 1'b0;
+        end else if (rounded > OFF_MAX || rounded < OFF_MIN) begin
+          fits_next[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mant_try <= round_next;
+    fits     <= fits_next;
+    try_exp  <= aligned_exp;
+    inv_try  <= inv_aligned;
+  end
+
+  // CHOICE
+  // Every mantissa fits at E + 1, so its flag is not needed.
+  logic [1:0] pick;
+  logic       unused_last_fit;
+
+  assign unused_last_fit = fits[TRIES-1];
+
+  always_comb begin
+    if (fits[0]) pick = 2'd0;
+    else if (fits[1]) pick = 2'd1;
+    else pick = 2'd2;
+  end
+
+  always_ff @(posedge clk) begin
+    r_exp <= R_EXP_W'(try_exp - exp_t'(1) + exp_t'(pick));
+    for (int i = 0; i < int'(LAYERS); i++) r_diag[i] <= R_MANT_W'(mant_try[pick][i]);
+    for (int m = 0; m < int'(OFF_PAIRS); m++) begin
+      r_off[m] <= {R_MANT_W'(mant_try[pick][LAYERS+2*m+1]), R_MANT_W'(mant_try[pick][LAYERS+2*m])};
+    end
+    r_inv <= inv_try;
+  end
+
+endmodule
