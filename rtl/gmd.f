@@ -96,5 +96,12 @@ rtl/units/drsd/gmd_perm_chol_pkg.sv
 rtl/units/drsd/gmd_perm_chol_layer.sv
 rtl/units/drsd/gmd_perm_chol_exp.sv
 rtl/units/drsd/gmd_perm_chol.sv
+rtl/units/drsd/gmd_sic_pkg.sv
+rtl/units/drsd/gmd_sic_layer.sv
+rtl/units/drsd/gmd_sic_lane.sv
+rtl/units/drsd/gmd_sic_coef.sv
+rtl/units/drsd/gmd_sic_array.sv
+rtl/units/drsd/gmd_min_tracker_tree.sv
+rtl/units/drsd/gmd_min_tracker.sv
 // Top
 rtl/gmd_top.sv

@@ -1,0 +1,96 @@
+// SIC lane array: the metric D of every candidate of one rotation per cycle.
+module gmd_sic_array
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+  import gmd_sic_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          gmd_cand_if.dst   cand,
+          gmd_metric_if.src metric
+);
+
+  // One lane per candidate slot. SIC_LANES has six more, which no rotation could fill
+  // because a rotation brings at most MAX_CANDS candidates in one cycle.
+  localparam int unsigned LANES = MAX_CANDS;
+
+  typedef struct packed {
+    logic [1:0]                 rot;
+    logic                       last_rot;
+    logic [QAM_W-1:0]           qam;
+    ufloat_t                    lambda_inv;
+    logic                       ill;
+    vec_tag_t                   tag;
+    logic [MAX_CANDS-1:0]       cand_valid;
+    point_t [MAX_CANDS-1:0]     cand;
+  } side_t;
+
+  logic         [SIC_LATENCY:1]      valid_q;
+  side_t                             side_q     [1:SIC_LATENCY];
+
+  z_cplx_t      [   LAYERS-1:0]      z;
+  logic                              soft_used;
+  mult_table_t  [   LAYERS-1:0]      g_table;
+  mu_table_t    [   LAYERS-1:0]      mu_table;
+  cmult_table_t [OFF_PAIRS-1:0]      rho_table;
+  slicer_t      [   LAYERS-2:0]      slicer;
+  metric_t      [    LANES-1:0]      lane_metric;
+
+  // VALID PIPELINE
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_q <= '0;
+    else valid_q <= {valid_q[SIC_LATENCY-1:1], cand.valid};
+  end
+
+  // SIDEBAND DELAY
+  always_ff @(posedge clk) begin
+    side_q[1].rot        <= cand.rot.rot;
+    side_q[1].last_rot   <= cand.rot.last_rot;
+    side_q[1].qam        <= cand.rot.layer_qam[LAYERS-1];
+    side_q[1].lambda_inv <= cand.rot.lambda_inv;
+    side_q[1].ill        <= cand.rot.ill;
+    side_q[1].tag        <= cand.tag;
+    side_q[1].cand_valid <= cand.cand_valid;
+    side_q[1].cand       <= cand.cand;
+    for (int stage = 2; stage <= SIC_LATENCY; stage++) side_q[stage] <= side_q[stage-1];
+  end
+
+  // SHARED TABLES
+  gmd_sic_coef u_coef (
+      .clk          (clk),
+      .in_rot       (cand.rot),
+      .out_z        (z),
+      .out_soft_used(soft_used),
+      .out_g        (g_table),
+      .out_mu       (mu_table),
+      .out_rho      (rho_table),
+      .out_slicer   (slicer)
+  );
+
+  // LANES
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    gmd_sic_lane u_lane (
+        .clk         (clk),
+        .in_cand     (cand.cand[l]),
+        .in_z        (z),
+        .in_soft_used(soft_used),
+        .in_g        (g_table),
+        .in_mu       (mu_table),
+        .in_rho      (rho_table),
+        .in_slicer   (slicer),
+        .out_metric  (lane_metric[l])
+    );
+  end
+
+  assign metric.valid      = valid_q[SIC_LATENCY];
+  assign metric.rot        = side_q[SIC_LATENCY].rot;
+  assign metric.last_rot   = side_q[SIC_LATENCY].last_rot;
+  assign metric.qam        = side_q[SIC_LATENCY].qam;
+  assign metric.lambda_inv = side_q[SIC_LATENCY].lambda_inv;
+  assign metric.ill        = side_q[SIC_LATENCY].ill;
+  assign metric.tag        = side_q[SIC_LATENCY].tag;
+  assign metric.cand_valid = side_q[SIC_LATENCY].cand_valid;
+  assign metric.cand       = side_q[SIC_LATENCY].cand;
+  assign metric.metric     = lane_metric;
+
+endmodule
