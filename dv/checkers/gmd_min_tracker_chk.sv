@@ -1,0 +1,238 @@
+// Partition minima, record timing and lane invariants of gmd_min_tracker.
+module gmd_min_tracker_chk
+  import gmd_pkg::*;
+  import gmd_drsd_pkg::*;
+#(
+    parameter  int unsigned NUM_STREAMS = 8,
+    parameter  int unsigned LATENCY     = 10,
+    parameter  int unsigned MIN_STAGE   = 4,
+    localparam int unsigned LANES       = NUM_STREAMS / 2,
+    localparam int unsigned SLOTS       = 6
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              in_valid,
+    input logic     [          1:0]                          in_rot,
+    input logic                                              in_last_rot,
+    input logic     [    QAM_W-1:0]                          in_qam,
+    input logic                                              in_ill,
+    input vec_tag_t                                          in_tag,
+    input logic     [MAX_CANDS-1:0]                          in_cand_valid,
+    input point_t   [MAX_CANDS-1:0]                          in_cand,
+    input metric_t  [MAX_CANDS-1:0]                          in_metric,
+    input logic     [    SLOTS-1:0]                          min_found [2],  // MIN_STAGE cycles in
+    input metric_t                                           min_value [SLOTS] [2],
+    input logic     [          1:0]                          queue_count,
+    input logic                                              queue_push,
+    input logic                                              queue_pop,
+    input logic                                              out_valid,
+    input logic                                              out_half,
+    input logic     [    LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] out_llr,
+    input logic                                              out_ill,
+    input vec_tag_t                                          out_tag
+);
+
+  localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
+  localparam logic [LLR_W-1:0] LLR_MIN_CODE = {1'b1, {(LLR_W - 1) {1'b0}}};
+
+  function automatic logic [1:0] axis_bits(input logic [QAM_W-1:0] code);
+    return (code >= QAM_W'(1) && code <= QAM_W'(3)) ? code[1:0] : 2'd0;
+  endfunction
+
+  // Gray label bits of a point, I axis MSB first, then Q
+  function automatic logic [SLOTS-1:0] label_bits(input point_t point, input logic [1:0] bits);
+    int index_i;
+    int index_q;
+    int label_i;
+    int label_q;
+    logic [SLOTS-1:0] out;
+    index_i = (int'(point.i) + (1 << bits) - 1) / 2;
+    index_q = (int'(point.q) + (1 << bits) - 1) / 2;
+    label_i = index_i ^ (index_i >> 1);
+    label_q = index_q ^ (index_q >> 1);
+    out = '0;
+    for (int b = 0; b < int'(bits); b++) begin
+      out[b]              = 1'((label_i >> (int'(bits) - 1 - b)) & 1);
+      out[int'(bits) + b] = 1'((label_q >> (int'(bits) - 1 - b)) & 1);
+    end
+    return out;
+  endfunction
+
+  // Bits of the first candidate with the smallest D
+  function automatic logic [SLOTS-1:0] hard_bits(input logic [MAX_CANDS-1:0] valid,
+                                                 input point_t [MAX_CANDS-1:0] cand,
+                                                 input metric_t [MAX_CANDS-1:0] metric,
+                                                 input logic [1:0] bits);
+    int best;
+    best = -1;
+    for (int k = 0; k < MAX_CANDS; k++) begin
+      if (valid[k] && (best < 0 || metric[k] < metric[best])) best = k;
+    end
+    return (best < 0) ? '0 : label_bits(cand[best], bits);
+  endfunction
+
+  function automatic metric_t global_min(input logic [MAX_CANDS-1:0] valid,
+                                         input metric_t [MAX_CANDS-1:0] metric);
+    metric_t best;
+    logic    any;
+    best = '0;
+    any  = 1'b0;
+    for (int k = 0; k < MAX_CANDS; k++) begin
+      if (valid[k] && (!any || metric[k] < best)) begin
+        best = metric[k];
+        any  = 1'b1;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic logic any_outside(
+      input logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr, input logic half,
+      input logic [MAX_STREAMS-1:0][QAM_W-1:0] qam, input logic [STREAM_CNT_W-1:0] num_streams);
+    for (int l = 0; l < LANES; l++) begin
+      int stream;
+      int live;
+      stream = l + (half ? LANES : 0);
+      live = (stream < int'(num_streams) && stream < ROTATIONS) ? 2 * int'(axis_bits(qam[stream])) : 0;
+      for (int j = 0; j < MAX_SYM_BITS; j++) begin
+        if (j >= live && llr[l][j] != '0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_min_code(input logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr);
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < MAX_SYM_BITS; j++) begin
+        if (llr[l][j] == LLR_MIN_CODE) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic     [  COUNT_W-1:0] since_reset;
+  logic     [          1:0] next_rot;
+  logic                     vector_ill;
+  logic     [    SLOTS-1:0] in_hard;
+  metric_t                  in_best;
+  logic     [    SLOTS-1:0] hard_q    [1:MIN_STAGE];
+  metric_t                  best_q    [1:MIN_STAGE];
+  logic                     record_ill;
+  logic                     hard_side_ok;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != COUNT_W'(LATENCY)) since_reset <= since_reset + 1'b1;
+  end
+
+  // RECORD STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_rot   <= '0;
+      vector_ill <= 1'b0;
+    end else if (in_valid) begin
+      next_rot   <= in_last_rot ? 2'd0 : in_rot + 2'd1;
+      vector_ill <= in_last_rot ? 1'b0 : vector_ill | in_ill;
+    end
+  end
+
+  assign record_ill = vector_ill | in_ill;
+
+  // INPUT
+  rotations_in_order :
+  assert property (in_valid |-> in_rot == next_rot);
+  fourth_rotation_is_last :
+  assert property (in_valid && in_rot == 2'd3 |-> in_last_rot);
+  candidates_packed :
+  assert property (in_valid |-> in_cand_valid != '0 && (in_cand_valid & (in_cand_valid + 1'b1)) == '0);
+
+  // HARD DECISION SIDE
+  assign in_hard = hard_bits(in_cand_valid, in_cand, in_metric, axis_bits(in_qam));
+  assign in_best = global_min(in_cand_valid, in_metric);
+
+  always_ff @(posedge clk) begin
+    hard_q[1] <= in_hard;
+    best_q[1] <= in_best;
+    for (int stage = 2; stage <= MIN_STAGE; stage++) begin
+      hard_q[stage] <= hard_q[stage-1];
+      best_q[stage] <= best_q[stage-1];
+    end
+  end
+
+  // The minimum on the hard decision's side of every bit with both sides filled
+  always_comb begin
+    hard_side_ok = 1'b1;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (min_found[0][j] && min_found[1][j]
+          && min_value[j][hard_q[MIN_STAGE][j]] != best_q[MIN_STAGE]) begin
+        hard_side_ok = 1'b0;
+      end
+    end
+  end
+
+  hard_side_holds_global_min :
+  assert property (since_reset >= COUNT_W'(MIN_STAGE) && $past(in_valid, MIN_STAGE) |-> hard_side_ok);
+
+  // RECORD QUEUE
+  // Two halves leave per record, so at most one record may wait behind the one leaving.
+  queue_never_overflows :
+  assert property (queue_push |-> queue_count < 2'd2 || queue_pop);
+  queue_count_bound :
+  assert property (queue_count <= 2'd2);
+
+  // LATENCY
+  // A record that finds the queue empty leaves LATENCY cycles after its last rotation.
+  half_0_delay :
+  assert property (since_reset == COUNT_W'(LATENCY) && $past(in_valid && in_last_rot, LATENCY)
+                   && $past(queue_count == '0) |-> out_valid && !out_half);
+  no_record_from_nothing :
+  assert property (out_valid |-> $past(queue_count != '0 || queue_push));
+  half_1_follows :
+  assert property (out_valid && !out_half |=> out_valid && out_half);
+  half_1_after_half_0 :
+  assert property (out_valid && out_half |-> $past(out_valid && !out_half));
+  record_sideband :
+  assert property (since_reset == COUNT_W'(LATENCY) && $past(in_valid && in_last_rot, LATENCY)
+                   && $past(queue_count == '0) |-> out_tag == $past(in_tag, LATENCY)
+                   && out_ill == $past(record_ill, LATENCY));
+  halves_agree :
+  assert property (out_valid && out_half |-> $stable(out_tag) && $stable(out_ill));
+
+  // LANES
+  silent_lanes_zero :
+  assert property (out_valid |-> !any_outside(out_llr, out_half, out_tag.qam, out_tag.num_streams));
+  symmetric_saturation :
+  assert property (out_valid |-> !any_min_code(out_llr));
+
+endmodule
+
+bind gmd_min_tracker gmd_min_tracker_chk #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_min_tracker_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (metric.valid),
+    .in_rot       (metric.rot),
+    .in_last_rot  (metric.last_rot),
+    .in_qam       (metric.qam),
+    .in_ill       (metric.ill),
+    .in_tag       (metric.tag),
+    .in_cand_valid(metric.cand_valid),
+    .in_cand      (metric.cand),
+    .in_metric    (metric.metric),
+    .min_found    (found),
+    .min_value    (part_min),
+    .queue_count  (queue_count_q),
+    .queue_push   (record_push),
+    .queue_pop    (record_pop),
+    .out_valid    (llr.valid),
+    .out_half     (llr.half),
+    .out_llr      (llr.llr),
+    .out_ill      (llr.ill),
+    .out_tag      (llr.tag)
+);

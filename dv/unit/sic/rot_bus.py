@@ -1,0 +1,56 @@
+"""Bit patterns of rot_t, point_t and the candidate and metric buses of the DRSD back end."""
+
+import sys
+from pathlib import Path
+
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
+
+from gmd_model import drsd  # noqa: E402
+from gmd_model.formats import pack_complex, pack_lanes, to_unsigned, ufloat_pack  # noqa: E402
+
+MAX_CANDS = 18
+LEVEL_W = 4
+POINT_W = 2 * LEVEL_W
+D_W = 40
+MU_W = 32
+QAM_W = 3
+UFLOAT_W = 22
+
+
+def rot_word(rot, index, last_rot, lambda_inv, ill):
+    """rot_t pattern of one rotation dict in the model's naming, ill in bit 0."""
+    fields = [
+        (ill, 1),
+        (ufloat_pack(*lambda_inv), UFLOAT_W),
+        (pack_lanes(rot["mu"], MU_W), drsd.LAYERS * MU_W),
+        (pack_lanes([pack_complex(re, im, drsd.COEF_W) for re, im in rot["rho"]], 2 * drsd.COEF_W),
+         len(drsd.PAIRS) * 2 * drsd.COEF_W),
+        (pack_lanes(rot["s"], drsd.COEF_W), drsd.LAYERS * drsd.COEF_W),
+        (pack_lanes(rot["g"], drsd.COEF_W), drsd.LAYERS * drsd.COEF_W),
+        (pack_lanes([pack_complex(re, im, drsd.Z_W) for re, im in rot["z"]], 2 * drsd.Z_W),
+         drsd.LAYERS * 2 * drsd.Z_W),
+        (pack_lanes(rot["layer_qam"], QAM_W), drsd.LAYERS * QAM_W),
+        (sum(int(bool(used)) << i for i, used in enumerate(rot["layer_used"])), drsd.LAYERS),
+        (last_rot, 1),
+        (index, 2),
+    ]
+    word = 0
+    low = 0
+    for value, width in fields:
+        word |= (int(value) & ((1 << width) - 1)) << low
+        low += width
+    return word
+
+
+def point_word(point):
+    a_i, a_q = point
+    return to_unsigned(a_i, LEVEL_W) | to_unsigned(a_q, LEVEL_W) << LEVEL_W
+
+
+def cand_words(cands, filler):
+    """cand_valid and cand patterns, valid candidates packed from slot 0, filler points after them."""
+    points = list(cands) + list(filler)[:MAX_CANDS - len(cands)]
+    valid = (1 << len(cands)) - 1
+    return valid, pack_lanes([point_word(p) for p in points], POINT_W)

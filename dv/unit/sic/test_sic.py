@@ -1,0 +1,343 @@
+import random
+from collections import Counter, deque
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from common.runner import run
+from common.watchdog import WATCHDOG
+from unit.llr_assembler.tags import TAG_FIELDS, pack_fields
+from unit.sic.rot_bus import D_W, MAX_CANDS, MU_W, cand_words, rot_word
+
+from gmd_model import channels, drsd, packet  # noqa: E402  (path set up by rot_bus)
+from gmd_model.descriptor import LARGE, Descriptor  # noqa: E402
+from gmd_model.formats import ufloat_pack, unpack_lanes  # noqa: E402
+
+LATENCY = 17
+E_MAX = (1 << (drsd.E_W - 1)) - 1
+COEF_MAX = (1 << (drsd.COEF_W - 1)) - 1
+Z_MAX = (1 << (drsd.Z_W - 1)) - 1
+LAMBDA_MAX = (1 << drsd.LAMBDA_W) - 1
+
+SOURCES = [
+    "rtl/gmd_pkg.sv",
+    "rtl/units/drsd/gmd_drsd_pkg.sv",
+    "rtl/units/drsd/gmd_sic_pkg.sv",
+    "rtl/if/gmd_cand_if.sv",
+    "rtl/if/gmd_metric_if.sv",
+    "rtl/units/drsd/gmd_sic_layer.sv",
+    "rtl/units/drsd/gmd_sic_lane.sv",
+    "rtl/units/drsd/gmd_sic_coef.sv",
+    "rtl/units/drsd/gmd_sic_array.sv",
+    "dv/checkers/gmd_sic_array_chk.sv",
+    "dv/unit/sic/gmd_sic_array_tb.sv",
+]
+
+
+# STIMULUS
+def random_tag(rng, num_streams, qam, counter_hyp):
+    values = {name: rng.getrandbits(width) for name, width in TAG_FIELDS}
+    values.update(num_streams=num_streams, qam=list(qam) + [0] * (8 - len(qam)),
+                  counter_hyp=counter_hyp, erasure=0)
+    return pack_fields(TAG_FIELDS, values)
+
+
+def random_points(rng, count=MAX_CANDS):
+    return [(rng.randrange(-8, 8), rng.randrange(-8, 8)) for _ in range(count)]
+
+
+class Rotation:
+    """One rotation on the candidate bus and the model's metric of every candidate."""
+
+    def __init__(self, rng, rot, index, last_rot, lambda_inv, ill, tag, cands):
+        self.rot = rot
+        self.index = index
+        self.last_rot = int(last_rot)
+        self.lambda_inv = lambda_inv
+        self.ill = ill
+        self.tag = tag
+        self.cands = list(cands)
+        assert 1 <= len(self.cands) <= MAX_CANDS
+        self.word = rot_word(rot, index, last_rot, lambda_inv, ill)
+        self.cand_valid, self.cand_word = cand_words(self.cands, random_points(rng))
+        self.metrics = []
+        self.saturated = 0
+        for point in self.cands:
+            metric, levels = drsd.lane(rot, point)
+            assert -(1 << (D_W - 1)) <= metric < 1 << (D_W - 1), f"D {metric} outside 40 bits"
+            self.metrics.append(metric)
+            self.saturated += error_saturates(rot, levels)
+
+
+def error_saturates(rot, levels):
+    """True when some used layer's e passed the 24-bit range for these levels."""
+    for i in range(drsd.LAYERS):
+        if not rot["layer_used"][i]:
+            continue
+        t_re, t_im = rot["z"][i]
+        for j in range(i + 1, drsd.LAYERS):
+            rho_re, rho_im = rot["rho"][drsd.PAIR_INDEX[(i, j)]]
+            t_re -= rho_re * levels[j][0] - rho_im * levels[j][1]
+            t_im -= rho_re * levels[j][1] + rho_im * levels[j][0]
+        for t, level in ((t_re, levels[i][0]), (t_im, levels[i][1])):
+            if abs(t - rot["g"][i] * level) > E_MAX:
+                return True
+    return False
+
+
+def front_vectors(rng, name, num_streams, qam, counter_hyp, num_sc=4, num_sym=2, snr_db=20.0,
+                  rho=0.0):
+    """Rotations of every vector of a random DRSD packet, from the model's front end."""
+    link = channels.make_link(name, 4, num_streams, qam, num_sc, num_sym, snr_db, rho=rho)
+    desc = Descriptor(pkt_id=1, num_streams=num_streams, num_rx=4, qam=list(link.qam),
+                      num_sc=num_sc, num_sym=num_sym, mode=1, counter_hyp=counter_hyp)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, LARGE)
+    vectors = []
+    for sym in range(num_sym):
+        for sc in range(num_sc):
+            state = drsd.unpack_state(*pre.words[sc], LARGE.num_rx)
+            y = np.zeros((LARGE.num_rx, 2), dtype=np.int64)
+            y[:4] = link.y_port[sym, sc]
+            tag = random_tag(rng, num_streams, qam, counter_hyp)
+            rots = drsd.front(state, y, desc.qam, num_streams)
+            vector = []
+            for index, rot in enumerate(rots):
+                cands = drsd.candidates(rot["z"][3], rot["g"][3], rot["layer_qam"][3], counter_hyp)
+                vector.append(Rotation(rng, rot, index, index == num_streams - 1, state["lambda_inv"],
+                                       state["ill"], tag, cands))
+            vectors.append(vector)
+    return vectors
+
+
+def limit_value(rng, top, style):
+    if style == "rail":
+        return rng.choice([-top - 1, top, -top, top - 1, 0])
+    if style == "large":
+        return rng.choice([-1, 1]) * rng.randint(top // 4, top)
+    if style == "small":
+        return rng.randint(-(top >> 5), top >> 5)
+    return rng.randint(-top - 1, top)
+
+
+def random_rotation(rng, style):
+    """Coefficients anywhere in their formats, mu up to what lambda_D x Q_c can give."""
+    count = rng.randint(1, 4)
+    if rng.random() < 0.3:
+        used = [rng.random() < 0.5 for _ in range(3)] + [rng.random() < 0.9]
+    else:
+        used = [i >= drsd.LAYERS - count for i in range(drsd.LAYERS)]
+    codes = [rng.randint(1, 3) for _ in range(drsd.LAYERS)]
+    mu = [rng.choice([0, rng.randint(0, drsd.rnd(LAMBDA_MAX * drsd.Q_MOD[c], 42)),
+                      drsd.rnd(LAMBDA_MAX * drsd.Q_MOD[c], 42)]) for c in codes]
+    assert all(value < 1 << MU_W for value in mu)
+    return {
+        "layer_used": used,
+        "layer_qam": codes,
+        "z": [(limit_value(rng, Z_MAX, style), limit_value(rng, Z_MAX, style)) for _ in range(4)],
+        "g": [limit_value(rng, COEF_MAX, style) for _ in range(4)],
+        "s": [limit_value(rng, COEF_MAX, rng.choice([style, "uniform"])) if rng.random() < 0.2
+              else rng.randint(0, COEF_MAX) for _ in range(4)],
+        "rho": [(limit_value(rng, COEF_MAX, style), limit_value(rng, COEF_MAX, style))
+                for _ in drsd.PAIRS],
+        "mu": mu,
+    }
+
+
+def on_threshold(rng, rot, point):
+    """Move z_2 so that t_2 of this candidate lands exactly on one of layer 2's thresholds."""
+    rho_re, rho_im = (rng.randint(-(1 << 18), 1 << 18) for _ in range(2))
+    rot["rho"][drsd.PAIR_INDEX[(2, 3)]] = (rho_re, rho_im)
+    rot["layer_used"][2] = True
+    rot["s"][2] = rng.randint(1, COEF_MAX >> 4)
+    count = 1 << rot["layer_qam"][2]
+    target = [rot["s"][2] * rng.randrange(-(count - 2), count - 1, 2) for _ in range(2)]
+    rot["z"][2] = (target[0] + rho_re * point[0] - rho_im * point[1],
+                   target[1] + rho_re * point[1] + rho_im * point[0])
+    assert all(abs(v) <= Z_MAX for v in rot["z"][2])
+
+
+def random_cands(rng, code):
+    points = drsd.all_points(code)
+    if code < 3 and rng.random() < 0.7:
+        return points
+    return rng.sample(points, rng.randint(1, min(MAX_CANDS, len(points))))
+
+
+def limit_vectors(rng, count):
+    vectors = []
+    for _ in range(count):
+        num_streams = rng.randint(1, 4)
+        qam = [rng.randint(1, 3) for _ in range(num_streams)]
+        tag = random_tag(rng, num_streams, qam, rng.getrandbits(1))
+        lambda_inv = (rng.randint(1 << 15, (1 << 16) - 1), rng.randint(-32, 31))
+        ill = rng.getrandbits(1)
+        vector = []
+        for index in range(num_streams):
+            rot = random_rotation(rng, rng.choice(["rail", "large", "uniform", "small", "small"]))
+            cands = random_cands(rng, rot["layer_qam"][3])
+            if rng.random() < 0.3:
+                on_threshold(rng, rot, cands[0])
+            vector.append(Rotation(rng, rot, index, index == num_streams - 1, lambda_inv, ill, tag,
+                                   cands))
+        vectors.append(vector)
+    return vectors
+
+
+# HARNESS
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.expected = deque()
+        self.checked = 0
+        self.candidates = 0
+        self.seen = Counter()
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        self.dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        await self.step()
+
+    def idle(self):
+        self.dut.cand_valid.value = 0
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.check()
+
+    def check(self):
+        dut = self.dut
+        valid = int(dut.metric_valid.value)
+        due = self.expected and self.expected[0][0] == self.cycle
+        assert valid == bool(due), f"cycle {self.cycle}: metric_valid {valid}, expected {bool(due)}"
+        if not valid:
+            return
+        _, item = self.expected.popleft()
+        where = f"cycle {self.cycle}, rotation {item.index}"
+        assert int(dut.metric_rot.value) == item.index, where
+        assert int(dut.metric_last_rot.value) == item.last_rot, where
+        assert int(dut.metric_qam.value) == item.rot["layer_qam"][3], where
+        assert int(dut.metric_lambda_inv.value) == ufloat_pack(*item.lambda_inv), where
+        assert int(dut.metric_ill.value) == item.ill, where
+        assert int(dut.metric_tag.value) == item.tag, where
+        assert int(dut.metric_cand_valid.value) == item.cand_valid, where
+        assert int(dut.metric_cand.value) == item.cand_word, where
+        got = unpack_lanes(int(dut.metric_metric.value), D_W, MAX_CANDS)
+        bad = [(k, point, got[k], want) for k, (point, want) in enumerate(zip(item.cands, item.metrics))
+               if got[k] != want]
+        assert not bad, f"{where}: (slot, point, got, expected) {bad[:4]} of {len(bad)}"
+        self.checked += 1
+        self.candidates += len(item.cands)
+        self.seen["saturated"] += item.saturated
+        self.seen["negative"] += sum(1 for value in item.metrics if value < 0)
+
+    async def rotation(self, item):
+        dut = self.dut
+        dut.cand_valid.value = 1
+        dut.cand_rot.value = item.word
+        dut.cand_tag.value = item.tag
+        dut.cand_cand_valid.value = item.cand_valid
+        dut.cand_cand.value = item.cand_word
+        self.expected.append((self.cycle + LATENCY, item))
+        await self.step()
+        self.idle()
+
+    async def vectors(self, vectors, rng=None, gap_chance=0.0):
+        for vector in vectors:
+            for item in vector:
+                await self.rotation(item)
+                while rng is not None and rng.random() < gap_chance:
+                    await self.step()
+
+    async def drain(self):
+        for _ in range(LATENCY + 2):
+            await self.step()
+        assert not self.expected
+
+
+def channel_mix(rng):
+    """Stream counts 1 to 4 with mixed constellations, both candidate rules, mild and correlated channels."""
+    cases = []
+    for num_streams in (1, 2, 3, 4):
+        for variant in range(3):
+            qam = [rng.randint(1, 3) for _ in range(num_streams)]
+            if variant == 0:
+                qam = [3] * num_streams
+            cases.append(dict(num_streams=num_streams, qam=qam, counter_hyp=variant % 2,
+                              snr_db=rng.choice([8.0, 20.0, 35.0]), rho=rng.choice([0.0, 0.7])))
+    return cases
+
+
+async def run_channels(dut, seed, gap_chance):
+    rng = random.Random(seed)
+    bench = Bench(dut)
+    await bench.start()
+    total = 0
+    for case_index, case in enumerate(channel_mix(rng)):
+        vectors = front_vectors(rng, f"sic {seed} {case_index}", **case)
+        total += sum(len(vector) for vector in vectors)
+        await bench.vectors(vectors, rng, gap_chance)
+    await bench.drain()
+    assert bench.checked == total
+    dut._log.info("%d rotations, %d candidates checked", bench.checked, bench.candidates)
+    return bench
+
+
+# TESTS
+@cocotb.test(**WATCHDOG)
+async def front_end_full_rate(dut):
+    """Rotations of model front-end vectors back to back, 1 to 4 streams, mixed constellations."""
+    bench = await run_channels(dut, 31, 0.0)
+    assert bench.seen["negative"] > 0, bench.seen
+
+
+@cocotb.test(**WATCHDOG)
+async def front_end_random_gaps(dut):
+    """The same kind of traffic with idle cycles between rotations."""
+    await run_channels(dut, 32, 0.4)
+
+
+@cocotb.test(**WATCHDOG)
+async def format_limits(dut):
+    """Coefficients at the rails of their formats, which saturates e on many layers."""
+    rng = random.Random(33)
+    bench = Bench(dut)
+    await bench.start()
+    vectors = limit_vectors(rng, 150)
+    await bench.vectors(vectors, rng, 0.1)
+    await bench.drain()
+    assert bench.checked == sum(len(vector) for vector in vectors)
+    dut._log.info("format limits: %s over %d candidates", dict(bench.seen), bench.candidates)
+    assert bench.seen["saturated"] > 100, bench.seen
+    assert bench.seen["saturated"] < bench.candidates, bench.seen
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_in_traffic(dut):
+    """Reset drops the rotations in flight, and a rotation in the first cycle after it is exact."""
+    rng = random.Random(34)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.vectors(limit_vectors(rng, 6))
+    dut.rst_n.value = 0
+    bench.expected.clear()
+    await bench.step()
+    dut.rst_n.value = 1
+    vectors = limit_vectors(rng, 6)
+    await bench.vectors(vectors)
+    await bench.drain()
+    assert bench.checked == sum(len(vector) for vector in vectors)
+
+
+def test_sic():
+    run("sic", "gmd_sic_array_tb", SOURCES, "test_sic", Path(__file__).parent)
+
