@@ -9,7 +9,7 @@ if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
 import gmd_model  # noqa: E402
-from gmd_model import channels, constellation, descriptor, formats  # noqa: E402
+from gmd_model import channels, constellation, descriptor, drsd, formats, ingest, theory  # noqa: E402
 from gmd_model import packet as model_packet  # noqa: E402
 
 from top.scoreboard import Record  # noqa: E402
@@ -17,6 +17,8 @@ from top.scoreboard import Record  # noqa: E402
 LLR_SCALE_ONE = 1 << formats.LLR_SCALE_FRAC
 REG_FLOOR_RESET = model_packet.REG_FLOOR_RESET
 ILL_SHIFT_RESET = formats.ILL_SHIFT_RESET
+MODE_MMSE = formats.MODE_MMSE
+MODE_DRSD = formats.MODE_DRSD
 
 
 Build = descriptor.Build
@@ -39,6 +41,7 @@ class Packet:
     ill: np.ndarray = None  # per subcarrier, from the model
     words: list = None  # state words per subcarrier, from the model
     completion: object = None  # completion entry, from the model
+    exponents: np.ndarray = None  # block exponent e per subcarrier, from the model
 
     @property
     def num_rx(self):
@@ -165,6 +168,7 @@ def run_model(packet):
     packet.words = pre.words
     packet.records = [record_of(record) for record in beats]
     packet.completion = completion
+    packet.exponents = np.asarray(pre.ingest["e"], dtype=np.int64)
     return packet
 
 
@@ -176,13 +180,14 @@ def model_estimates(packet):
 
 def make_packet(name, pkt_id, build, num_rx=None, num_streams=None, qam=3, num_sc=16, num_sym=2,
                 snr_db=25.0, rho=0.0, peak=0.9, spread_db=0.0, sc_gain=None, llr_scale=None,
-                reg_floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT_RESET, model=True):
+                reg_floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT_RESET, model=True,
+                mode=MODE_MMSE, counter_hyp=0):
     """A random packet on a seed named by name, with its expected records when model is set."""
     link = channels.make_link(name, num_rx or build.num_rx, num_streams or build.num_streams,
                               qam, num_sc, num_sym, snr_db, rho=rho, peak=peak,
                               spread_db=spread_db, sc_gain=sc_gain)
     packet = Packet(pkt_id, link, build, llr_scale=llr_scale or LLR_SCALE_ONE,
-                    reg_floor=reg_floor, ill_shift=ill_shift)
+                    reg_floor=reg_floor, ill_shift=ill_shift, mode=mode, counter_hyp=counter_hyp)
     return run_model(packet) if model else packet
 
 
@@ -219,3 +224,85 @@ def packet_from_channel(name, pkt_id, build, h, noise_var, qam, num_sym, peak=0.
     packet = Packet(pkt_id, link_from_channel(name, h, noise_var, qam, num_sym, peak), build,
                     **options)
     return run_model(packet) if model else packet
+
+
+def twin(packet, pkt_id, mode, counter_hyp=None, model=True):
+    """The same link, vectors and settings sent as another packet in the given mode."""
+    other = Packet(pkt_id, packet.link, packet.build, llr_scale=packet.llr_scale,
+                   reg_floor=packet.reg_floor, ill_shift=packet.ill_shift, mode=mode,
+                   counter_hyp=packet.counter_hyp if counter_hyp is None else counter_hyp)
+    return run_model(other) if model else other
+
+
+def link_from_symbols(h, bits, qam):
+    """A noise-free link on a channel already in port units (sc, rx, streams).
+
+    bits holds each stream's bits (sym, sc, 2c). y = H x is quantized like H, and the noise
+    beat is zero, which ingest raises to its noise floor.
+    """
+    h = np.asarray(h, dtype=np.complex128)
+    num_rx = h.shape[1]
+    qam = np.asarray(qam, dtype=np.int64)
+    x = np.stack([constellation.map_bits(stream_bits, code)
+                  for stream_bits, code in zip(bits, qam)], axis=-1)
+    y = np.einsum("crs,ncs->ncr", h, x)
+    return channels.Link(qam=qam, h=h, noise_var=np.zeros(num_rx), x=x, bits=list(bits), y=y,
+                         scale=1.0, h_port=channels.to_port_iq(h, 1.0),
+                         y_port=channels.to_port_iq(y, 1.0),
+                         noise_port=np.zeros(num_rx, dtype=np.int64))
+
+
+# FLOAT64 REFERENCES
+def float_system(packet, sc):
+    """Scaled, whitened float64 channel (rx, streams) and vectors (sym, rx) of one subcarrier.
+
+    Also returns lambda and the DRSD floor lambda_D. The block exponent is the model's, and
+    everything else is computed in float64 from the port values.
+    """
+    link = packet.link
+    noise = np.maximum(link.noise_port, ingest.NOISE_FLOOR) / 2.0**formats.NOISE_FRAC
+    weights = np.sqrt(noise.min() / noise)
+    gain = 2.0 ** int(packet.exponents[sc])
+    h_n = gain * weights[:, None] * link.h_quantized()[sc]
+    y_n = gain * weights * link.y_quantized()[:, sc]
+    lam = max(gain**2 * noise.min(), packet.reg_floor / 2.0**formats.FLOOR_FRAC)
+    p = np.conj(h_n.T) @ h_n + lam * np.eye(packet.num_streams)
+    return h_n, y_n, lam, drsd.float_floor(np.diagonal(p), lam, packet.num_streams)
+
+
+def drsd_float_llrs(packet):
+    """Natural-log LLRs (sym, sc, bits) of the float64 DRSD model with the packet's settings."""
+    llrs = []
+    for sc in range(packet.num_sc):
+        h_n, y_n, lam, lam_d = float_system(packet, sc)
+        llrs.append(drsd.float_detect(h_n, y_n, lam_d, packet.qam, packet.counter_hyp,
+                                      drsd.float_order(h_n, lam)))
+    return np.stack(llrs, axis=1)
+
+
+def maxlog_float_llrs(packet):
+    """Natural-log LLRs (sym, sc, bits) of brute-force max-log over all transmit vectors."""
+    llrs = []
+    for sc in range(packet.num_sc):
+        h_n, y_n, lam, _ = float_system(packet, sc)
+        llrs.append(drsd.maxlog_exhaustive(h_n, y_n, lam, packet.qam))
+    return np.stack(llrs, axis=1)
+
+
+def quantized_llrs(llrs, llr_scale):
+    """sat(round(ls x L)) of float LLRs, with ls the U4.4 scale and round half up."""
+    scaled = np.asarray(llrs, dtype=np.float64) * llr_scale / 2.0**formats.LLR_SCALE_FRAC
+    return np.clip(np.floor(scaled + 0.5), -formats.LLR_MAX, formats.LLR_MAX)
+
+
+def sign_agreement(rtl_llrs, float_llrs, llr_scale):
+    """Bits whose 8-bit LLR has the sign of sat(round(ls x L_float)), zero being its own sign."""
+    expected = np.sign(quantized_llrs(float_llrs, llr_scale))
+    seen = np.sign(np.asarray(rtl_llrs).reshape(expected.shape))
+    return int(np.count_nonzero(seen == expected)), int(expected.size)
+
+
+def bit_errors(packet, llrs):
+    """Hard decisions of a packet's LLRs (sym, sc, bits) that differ from the sent bits."""
+    sent = np.concatenate(packet.link.bits, axis=-1)
+    return int(np.count_nonzero(theory.hard_bits(np.reshape(llrs, sent.shape)) != sent)), sent.size

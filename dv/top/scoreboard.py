@@ -1,6 +1,8 @@
 from collections import deque
 from dataclasses import dataclass, field
 
+import numpy as np
+
 LANES = 40
 LLR_W = 8
 
@@ -177,6 +179,12 @@ class Scoreboard:
     @property
     def pending(self):
         return len(self.expected)
+
+    def kept_llrs(self, pkt_id):
+        """LLRs of a packet's kept records as one array (records, bits), in arrival order."""
+        records = self.kept.get(pkt_id, [])
+        assert records, f"no records kept for packet {pkt_id}"
+        return np.array([record.llrs for record in records], dtype=np.int64)
 
     def summary(self):
         return (f"{self.received} records received, {self.mismatched} mismatched, "

@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 from cocotbext.axi import AxiStreamFrame
 
@@ -264,3 +265,57 @@ def test_model_records_and_erasures():
     assert [r.key() for r in erased] == [r.key() for r in packet.records]
     assert all(r.erasure and set(r.llrs) == {0} and len(r.llrs) == 22 for r in erased)
     assert packet.completion.records == 10
+
+
+# DRSD REFERENCES
+
+def test_sign_agreement_counts_zero_as_its_own_sign():
+    from top import packets
+
+    rtl = [1, 0, -1, 0, 127, -3]
+    reference = [0.6, 0.4, -0.5, -0.51, 300.0, -2.0]
+    assert packets.quantized_llrs(reference, 16).tolist() == [1, 0, 0, -1, 127, -2]
+    assert packets.sign_agreement(rtl, reference, 16) == (4, 6)
+    assert packets.quantized_llrs([0.3], 32).tolist() == [1]
+
+
+def test_twin_shares_the_link_and_counts_bit_errors():
+    from top import packets
+
+    drsd = packets.make_packet("twin", 5, packets.SMALL, num_streams=2, qam=[2, 1], num_sc=6,
+                               num_sym=2, snr_db=40.0, mode=packets.MODE_DRSD, counter_hyp=1)
+    linear = packets.twin(drsd, 6, packets.MODE_MMSE)
+    assert linear.link is drsd.link and linear.descriptor().mode == packets.MODE_MMSE
+    assert drsd.descriptor().mode == packets.MODE_DRSD and drsd.descriptor().counter_hyp == 1
+    assert all(len(r.llrs) == 6 for r in drsd.records + linear.records)
+    llrs = np.array([r.llrs for r in drsd.records]).reshape(2, 6, 6)
+    errors, bits = packets.bit_errors(drsd, llrs)
+    assert bits == 2 * 6 * 6 and errors == 0
+    llrs[1, 3, 5] = -llrs[1, 3, 5] if llrs[1, 3, 5] else -1
+    assert packets.bit_errors(drsd, llrs)[0] == 1
+
+
+def test_float_drsd_reference_tracks_the_bit_true_model():
+    from top import packets
+
+    packet = packets.make_packet("float-reference", 7, packets.LARGE, num_streams=3,
+                                 qam=[2, 1, 2], num_sc=20, num_sym=4, snr_db=22.0, rho=0.7,
+                                 mode=packets.MODE_DRSD, counter_hyp=1)
+    llrs = np.array([r.llrs for r in packet.records])
+    agree, total = packets.sign_agreement(llrs, packets.drsd_float_llrs(packet),
+                                          packet.llr_scale)
+    assert total == 4 * 20 * 10 and agree >= 0.995 * total
+
+
+def test_noise_free_link():
+    from top import packets
+
+    h = np.zeros((3, 2, 2), dtype=np.complex128)
+    h[:, 0, 0] = 0.25
+    h[:, 1, 1] = -0.125j
+    bits = [np.zeros((2, 3, 4), dtype=np.int8), np.ones((2, 3, 4), dtype=np.int8)]
+    link = packets.link_from_symbols(h, bits, [2, 2])
+    assert np.all(link.noise_port == 0) and link.y_port.shape == (2, 3, 2, 2)
+    expected = h[None, :, 0, 0] * link.x[..., 0]
+    assert np.allclose(link.y_quantized()[..., 0], expected, atol=2.0**-15)
+    assert np.allclose(link.y, np.einsum("crs,ncs->ncr", h, link.x))
