@@ -24,7 +24,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py``
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -72,6 +72,36 @@ Top-level tests
    * - ``reset_mid_traffic``
      - reset asserted in traffic
      - every port offers and accepts a transfer in the first cycle after reset
+   * - ``drsd_throughput``
+     - three back-to-back 3-symbol DRSD packets of ``MAX_SUBCARRIERS`` subcarriers, 4 streams of 64-QAM with counter-hypotheses, output never stalled
+     - one vector per 4 cycles, no output gap across packets, one subcarrier per 8 cycles in preprocessing
+   * - ``drsd_accuracy``
+     - QPSK and 16-QAM at 4 streams on i.i.d. and rho 0.7 channels at 10, 20, 30 and 35 dB, at 2 and 3 streams on rho 0.7 at 10 and 30 dB, 64-QAM at 2 streams, 2,000 vectors per point
+     - LLR sign agreement with float64 DRSD of at least 99.5 % at QPSK and 16-QAM
+   * - ``drsd_ber_against_mmse``
+     - rho 0.7 4x4 channels, QPSK at 12 and 16 dB, 16-QAM at 20 and 24 dB, 64-QAM at 26 and 30 dB, each point sent once in each mode, 1,000 vectors per point (10,000 with ``GMD_LONG=1``)
+     - DRSD makes no more uncoded bit errors than MMSE at any point
+   * - ``dr16_channel_end_to_end``
+     - the channel of review item DR-16 on 32 subcarriers, no noise, ``REG_FLOOR`` at reset
+     - no LLR of the wrong sign on an unflagged subcarrier where the float64 LLR magnitude is above 2, against exhaustive max-log and against float64 DRSD
+   * - ``drsd_streams_and_constellations``
+     - 1 to 4 streams, QPSK to 64-QAM mixed per stream, random antenna counts and LLR scales, ``COUNTER_HYP`` set and clear, noise in ignored lanes
+     - records bit-exact
+   * - ``drsd_corner_channels``
+     - 64-QAM with ``COUNTER_HYP`` clear, a dependent and a duplicated column with sigma^2 near zero, one antenna at full scale
+     - empty partitions at full scale, flags in records, completions and ``STATUS``
+   * - ``mode_changes``
+     - MMSE, DRSD, MMSE and then DRSD, MMSE, DRSD packets back to back under random output holds
+     - records bit-exact, a bank filling while the other drains in each order
+   * - ``drsd_abort_det_mid_packet``, ``drsd_abort_pre_mid_packet``
+     - ABORT.DET of a DRSD packet mid-packet while the next packet fills the other bank, ABORT.PRE of a DRSD packet mid-packet while another DRSD packet drains
+     - erasure records by the aborted packet's own counts, the other packets untouched
+   * - ``drsd_descriptor_errors``
+     - DRSD descriptors with 5 streams (also 8 in the large build), 256-QAM or 1024-QAM on a used stream, then codes above 64-QAM on unused streams and ``COUNTER_HYP`` in MMSE mode
+     - ``DESC_ERR`` with nothing claimed for the illegal ones, the legal ones bit-exact
+   * - ``drsd_reset_mid_traffic``
+     - reset asserted with DRSD vectors in flight
+     - ports quiet in reset, a read and a DRSD packet in the first cycle after it
 
 Accuracy measurement
 --------------------
@@ -79,6 +109,21 @@ Accuracy measurement
 The SINR of a stream is E|x|^2 / E|x_hat - x|^2 over a point's vectors, with x_hat the unbiased estimate read at ``gmd_top.u_linear_det.est_q``, and it is compared with float64 MMSE on the same quantized H, y and noise variances.
 The LLR target counts the bits whose float64 max-log LLR, in natural-log units, has a magnitude above 2, and an 8-bit LLR agrees when it has the same sign, so a zero LLR counts as a disagreement.
 The packets of the accuracy run use an LLR scale of 1.0 (16 in U4.4).
+
+DRSD accuracy
+~~~~~~~~~~~~~
+
+The DRSD target compares each 8-bit LLR with sat(round(ls x L)), where L is the natural-log LLR of the float64 DRSD model and ls the packet's LLR scale (1.0 here).
+The two agree when they have the same sign, and a zero agrees only with a zero.
+The float64 model sees the same quantized H, y and noise variances, scaled by the bit-true block exponent, and forms its own V-BLAST order and DRSD floor.
+
+Only QPSK and 16-QAM give full candidate sets, so the 99.5 % target applies to them.
+At 64-QAM the cut set is compared with float64 DRSD, which cuts it the same way, and with exhaustive max-log over all transmit vectors, and both figures are reported without a target.
+Exhaustive max-log runs at 2 streams only, because 4 streams of 64-QAM take 64^4 metrics per vector.
+We chose the SNR points of ``drsd_accuracy`` to keep ``dv/top/test_drsd.py`` near six minutes per build.
+
+The BER comparison counts hard decisions (bit 1 where the LLR is negative) against the sent bits.
+A point's MMSE and DRSD packets carry the same channels, symbols and noise, and its RESULT line gives the error counts behind each rate.
 
 RAM wrappers
 ------------
