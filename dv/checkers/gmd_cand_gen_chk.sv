@@ -34,6 +34,8 @@ module gmd_cand_gen_chk
   // INPUT
   in_soft_constellation :
   assert property (in_valid |-> in_rot.layer_qam[SOFT] inside {QAM_4, QAM_16, QAM_64});
+  in_soft_gain_sign :
+  assert property (in_valid |-> !in_rot.g[SOFT][COEF_W-1]);
 
   // FIXED LATENCY
   always_ff @(posedge clk) begin

@@ -19,6 +19,8 @@ module gmd_drsd_front_chk
 
   logic [COUNT_W-1:0] since_reset;
   logic               in_start;
+  logic [LATENCY-1:0] start_history;
+  vec_tag_t [LATENCY-1:0] tag_history;
 
   default clocking @(posedge clk);
   endclocking
@@ -57,11 +59,16 @@ module gmd_drsd_front_chk
     else if (since_reset != COUNT_W'(LATENCY)) since_reset <= since_reset + 1'b1;
   end
 
+  always_ff @(posedge clk) begin
+    start_history <= {start_history[LATENCY-2:0], in_start};
+    tag_history   <= {tag_history[LATENCY-2:0], in_tag};
+  end
+
   out_first_delay :
   assert property ((out_valid && out_rot == '0) == (since_reset == COUNT_W'(LATENCY)
-                                                   && $past(in_start, LATENCY)));
+                                                   && start_history[LATENCY-1]));
   out_tag_delay :
-  assert property (out_valid && out_rot == '0 |-> out_tag == $past(in_tag, LATENCY));
+  assert property (out_valid && out_rot == '0 |-> out_tag == tag_history[LATENCY-1]);
 
 endmodule
 

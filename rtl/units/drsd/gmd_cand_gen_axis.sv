@@ -20,7 +20,8 @@ module gmd_cand_gen_axis
   localparam int unsigned MIDPOINTS = 2 * LEVELS - 3;  // k = -6 to 6
   localparam int signed MID_LOW = -(LEVELS - 2);
 
-  logic signed [  MULT_W-1:0] multiple [-(LEVELS - 1):LEVELS-1];
+  logic signed [  MULT_W-1:0] multiple [LEVELS];
+  logic signed [OFFSET_W-1:0] versus_mid [MIDPOINTS];
   logic        [MIDPOINTS-1:0] nearer_low_q;
   logic signed [OFFSET_W-1:0] offset_q [LEVELS];
   logic        [         2:0] rank     [LEVELS];
@@ -35,24 +36,31 @@ module gmd_cand_gen_axis
     multiple[5] = in_g5;
     multiple[6] = in_g3 <<< 1;
     multiple[7] = in_g7;
-    for (int k = 1; k < LEVELS; k++) multiple[-k] = -multiple[k];
   end
 
   // MIDPOINT COMPARISONS
-  // Bit k - MID_LOW is set when, of two levels i < j with i + j - 7 = k, level i is not
-  // farther from z / g; a tie goes to the lower level, and with g = 0 every pair ties.
-  always_ff @(posedge clk) begin
+  // Bit k - MID_LOW is set when level i is not farther from z / g than level j, for the two
+  // levels i < j with i + j - 7 = k. A tie goes to the lower level, and with g = 0 every pair
+  // ties. Below the centre z + |k| g is compared with zero, to avoid negating g first.
+  // g is never negative, because r_33 and K_c are not.
+  always_comb begin
     for (int k = MID_LOW; k <= -MID_LOW; k++) begin
-      if (in_g == '0) nearer_low_q[k-MID_LOW] <= 1'b1;
-      else if (in_g > '0) nearer_low_q[k-MID_LOW] <= MULT_W'(in_z) <= multiple[k];
-      else nearer_low_q[k-MID_LOW] <= MULT_W'(in_z) >= multiple[k];
+      if (k < 0) versus_mid[k-MID_LOW] = OFFSET_W'(in_z) + OFFSET_W'(multiple[-k]);
+      else versus_mid[k-MID_LOW] = OFFSET_W'(in_z) - OFFSET_W'(multiple[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MIDPOINTS; k++) begin
+      nearer_low_q[k] <= in_g == '0 || versus_mid[k] <= 0;
     end
   end
 
   // LEVEL OFFSETS
   always_ff @(posedge clk) begin
     for (int i = 0; i < LEVELS; i++) begin
-      offset_q[i] <= OFFSET_W'(in_z) - OFFSET_W'(multiple[2*i-(LEVELS-1)]);
+      if (i < LEVELS / 2) offset_q[i] <= OFFSET_W'(in_z) + OFFSET_W'(multiple[LEVELS-1-2*i]);
+      else offset_q[i] <= OFFSET_W'(in_z) - OFFSET_W'(multiple[2*i-(LEVELS-1)]);
     end
   end
 
