@@ -215,15 +215,15 @@ The unit sections give each latency, and the block-level figures below are their
      - 29
      - 2 ``NUM_RX`` + 13 in ingest
    * - L_pre, a subcarrier's last channel beat to its state retired
-     - 212
-     - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 189 to word 1, retirement 1
+     - 284
+     - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 261 to word 1 in either mode, retirement 1
    * - L_det, a vector taken to its record's first beat
      - 30
      - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 10, assembler 6
 
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
-At N = 1,024 that is ceil(8,464 / 2,048) = 5 symbols.
+At N = 1,024 that is ceil(8,536 / 2,048) = 5 symbols.
 
 Synthesis
 ---------

@@ -1,7 +1,8 @@
 Block Hermitian inverter
 ========================
 
-The inverter ``gmd_inverter`` turns the regularized Gram matrix P of a subcarrier and its folded rows H_n W into the two MMSE state words of that subcarrier.
+The inverter ``gmd_inverter`` turns the regularized Gram matrix P of a subcarrier and its folded rows H_n W into the two state words of that subcarrier.
+The words hold the MMSE state, or the DRSD state when the subcarrier's packet is in DRSD mode.
 It follows the block inversion of the 8x8 transceiver paper (Section 2, Strassen's partition with A^-1 B taken as (C A^-1)^H) and its time-shared matrix units.
 Two 4x4 complex multiply units, one 4x4 add unit and the LDL^H core ``gmd_ldl_core`` run a constant 8-cycle schedule.
 In every cycle the units work for different subcarriers, so one subcarrier enters and one leaves every 8 cycles with a fixed latency and no stall.
@@ -39,6 +40,12 @@ Ports
    * - ``gram``
      - ``gmd_gram_if.dst``
      - upper triangle of P with the subcarrier tag
+   * - ``order``
+     - ``gmd_order_if.src``
+     - V-BLAST order of a DRSD subcarrier's A block, with its index and the A-block flag, to ``gmd_perm_chol``
+   * - ``chol``
+     - ``gmd_chol_if.dst``
+     - the four rotations of a DRSD subcarrier from ``gmd_perm_chol``
    * - ``state_wr``
      - ``gmd_state_wr_if.src``
      - two state words per subcarrier
@@ -215,6 +222,30 @@ Word 1 also carries ``order`` from the post-processing and ``ill``.
 Streams at or above ``tag.num_streams`` carry zero ``g``, ``g_exp``, ``bias`` and ``sinr``.
 ``state_wr.bank``, ``sc`` and ``last_sc`` come from the tag, and ``state_wr.ill`` repeats the ``ill`` bit with word 1.
 
+DRSD mode
+---------
+
+A subcarrier is in DRSD mode when ``tag.drsd`` is set, which ingest copies from the descriptor.
+The matrix schedule does not change.
+The A block is inverted as in MMSE mode, and the other matrix units run on the padded P, but their results are not stored.
+The post-processing result gives the V-BLAST order, and its first four entries go out on ``order`` with the subcarrier index and the A-block flag.
+Because the stream count is at most 4, the first four entries are the used streams followed by the unused ones, and two bits per entry are enough.
+
+The permuted Cholesky unit answers on ``chol`` with rotations 0 to 3, one per valid cycle, at most 2 cycles apart.
+We keep each rotation in a register picked by ``chol.rot`` and copy all four, with ``lambda_d``, ``lambda_inv`` and ``ill`` from rotation 3, into a hold register 7 cycles after rotation 0.
+The hold register stays unchanged until word 1 is packed, because the next subcarrier's rotation 0 arrives 8 cycles after this one's.
+
+The rows of streams 0 to 3 are read from the row delay line a second time, 4 and 3 cycles before the MMSE words, at phases the G products leave free.
+They travel in the word 0 slot of the word delay line (``gmd_inv_mdelay``) that holds back the MMSE words, and ``gmd_inv_drsd_pack`` turns them into the stored rows when the words leave:
+
+* entry j of row k is conj(h_fold[j][k]),
+* the row is shifted left by 15 - bitlen(U) with U the OR over the row of u = v for v >= 0 and -v - 1 for v < 0, and ``hw_exp`` is minus that shift,
+* a zero row keeps shift 0, and so does a row holding the conjugate of a -1.0 imaginary part, whose imaginary part saturates to 32,767.
+
+The packer places the rows, the rotations, e, ``lambda_d``, ``lambda_inv`` and ``ill`` as in the DRSD section of the specification.
+Rows and rotations at or above ``tag.num_streams`` are zero.
+The stored ``ill`` is the A-block flag ORed with ``chol.ill``, and ``state_wr.ill`` repeats it with word 1.
+
 Schedule
 --------
 
@@ -307,19 +338,48 @@ This gives these offsets from the A request (T = 0):
    * - G adds
      - T_Y + 36, 37, 40 and 41
      - 161, 162, 165, 166
-   * - word 0 and word 1 written
-     - T_W = T_Y + 47 and T_W + 4
+   * - MMSE words packed
+     - T_M = T_Y + 47 and T_M + 4
      - 172, 176
 
 With four streams or fewer, the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 14 with phase 2 (66).
-The words are written at T_W = T_G + 11 (77) and T_W + 4, and the post-processing input is at T_W - 24 (53), so that its result is ready for word 0 and still held for word 1.
+The MMSE words are packed at T_M = T_G + 11 (77) and T_M + 4, and the post-processing input is at T_M - 24 (53), so that its result is ready for word 0 and still held for word 1.
+
+One write offset
+~~~~~~~~~~~~~~~~
+
+Words of both modes are written at the same offset T_W from the A request, so a DRSD subcarrier next to an MMSE one never needs the write port in the same cycle.
+The DRSD path is the longer one, and the MMSE words wait for it in whole periods.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - offset
+     - large build
+     - four streams or fewer
+   * - order sent (``order.valid``)
+     - T_O, the first cycle at or after the post-processing result + 2 for which T_O + ``CHOL_LATENCY`` + 9 has the phase of T_M
+     - 171
+     - 84
+   * - rotation 0 arrives
+     - T_O + ``CHOL_LATENCY``
+     - 235
+     - 148
+   * - word 0 and word 1 written
+     - T_W = T_O + ``CHOL_LATENCY`` + 9 = T_M + 8 w, and T_W + 4
+     - 244, 248
+     - 157, 161
+
+The wait w is 9 periods in the large build and 10 with four streams or fewer.
+``t_word`` in ``gmd_inv_pkg`` gives T_W from ``LDL_LATENCY``, ``POST_LATENCY`` and ``CHOL_LATENCY``, and the RTL fails to elaborate if the DRSD path ever becomes the shorter one.
 
 Latency
 -------
 
 A subcarrier whose ``gram.valid`` is at cycle a has its A request at the first cycle at or after a + 6 with phase 0, so it waits 6 to 13 cycles.
 The inverter's share of L_pre runs from ``gram.valid`` to the word 1 write and is the wait plus T_W + 4.
-That is 182 to 189 cycles in the large build and 87 to 94 cycles with four streams or fewer.
+That is 254 to 261 cycles in the large build and 167 to 174 cycles with four streams or fewer, in both modes.
 
 Checker
 -------
@@ -329,7 +389,10 @@ Checker
 * ``gram.valid`` at least 8 cycles apart,
 * every core request at least 4 cycles after the previous one, answered exactly L_ldl cycles later with its tag,
 * the post-processing result of the same subcarrier in place for both state words,
-* word 1 exactly 4 cycles after word 0 of the same bank and subcarrier, and ``state_wr.ill`` only with word 1.
+* word 1 exactly 4 cycles after word 0 of the same bank and subcarrier, and ``state_wr.ill`` only with word 1,
+* every state write at least 4 cycles after the previous one, so two words never compete for one cycle,
+* word 0 written exactly T_W cycles after every A request and at no other time, whatever the mode,
+* rotation 0 exactly ``CHOL_LATENCY`` cycles after its order with the order's subcarrier index, and rotations 1 to 3 in sequence within 6 cycles of rotation 0.
 
 Verification
 ------------
@@ -362,10 +425,28 @@ Independently of the model, each subcarrier is also checked against float64 arit
    * - ``reset_in_traffic``
      - reset with ten subcarriers in flight, then a new packet
      - no write after the reset, next packet bit-exact
+   * - ``drsd_subcarriers``
+     - DRSD packets of every stream count up to 4, i.i.d. and rho 0.7, three scales, rotations 2 cycles apart
+     - bit-exact
+   * - ``drsd_singular``
+     - DRSD with two equal columns at the noise floor, rotations on consecutive cycles
+     - bit-exact
+   * - ``modes_back_to_back``
+     - MMSE and DRSD packets alternating, then single subcarriers changing mode, one every 8 cycles
+     - bit-exact, writes exactly 4 cycles apart
 
-All four pass at 8/8, 4/4 and 2/2.
+In DRSD mode the test stands in for the permuted Cholesky unit.
+It checks every order against the model's V-BLAST order and A-block flag, and answers ``CHOL_LATENCY`` cycles later with the model's ``perm_chol`` rotations.
+The DRSD words are compared field by field with the model's ``pack_state``.
+All seven tests pass at 8/8 and 4/4.
+The 2/2 build runs the first four only, because the model forms DRSD state from a P of at least four streams.
+
+``dv/unit/inv_pack/test_inv_drsd_pack.py`` checks ``gmd_inv_drsd_pack`` alone against the model's ``hw_rows`` and ``pack_state`` at 8 and 4 antennas, 240 cases each.
+The cases include every normalization case of a row and live rows and rotations above the stream count.
+``dv/unit/pre_chain`` runs channel ingest, the Gram array, the inverter, the permuted Cholesky unit and the state memory from the channel port, with MMSE and DRSD packets alternating.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
-Synthesis of the large build at the slow corner, with the core and post-processing as they stood, meets 2.78 ns by an estimate of the layout with 79 ps to spare.
+Synthesis of the large build at the slow corner, with the core and post-processing as they stood and before the DRSD path was added, meets 2.78 ns by an estimate of the layout with 79 ps to spare.
 The longest path is the 24x24 product stage of a multiply unit, and the unit takes about 0.20 mm2 with 172,000 registers, most of them in the two multiply units.
+The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations, and it has not been synthesized.
 Coverage, formal proofs and layout of the unit were not run.
 

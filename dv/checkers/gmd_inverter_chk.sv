@@ -2,7 +2,10 @@
 module gmd_inverter_chk
   import gmd_pkg::*;
   import gmd_inv_pkg::*;
-(
+  import gmd_drsd_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 8
+) (
     input logic               clk,
     input logic               rst_n,
     input logic [PHASE_W-1:0] phase,
@@ -17,6 +20,11 @@ module gmd_inverter_chk
     input logic               wr_en,
     input logic               wr_word,
     input logic [   SC_W-1:0] wr_sc,
+    input logic               order_valid,
+    input logic [   SC_W-1:0] order_sc,
+    input logic               chol_valid,
+    input logic [        1:0] chol_rot,
+    input logic [   SC_W-1:0] chol_sc,
     input logic               state_valid,
     input logic               state_word,
     input logic               state_bank,
@@ -26,6 +34,8 @@ module gmd_inverter_chk
 
   // HISTORY
   // Properties that look back across a reset only start once the history is clean.
+  localparam bit BLOCK = (NUM_STREAMS > DIM);
+  localparam int unsigned T_FIXED = t_word(LDL_LATENCY, BLOCK);
   localparam int unsigned HISTORY = LDL_LATENCY + 1;
   localparam int unsigned COUNT_W = $clog2(HISTORY + 1);
 
@@ -108,9 +118,65 @@ module gmd_inverter_chk
   ill_with_word_one :
   assert property (@(posedge clk) disable iff (!rst_n) state_valid && state_ill |-> state_word);
 
+  // ONE WRITE OFFSET IN BOTH MODES
+  // A requests are replayed through a delay line of the fixed write offset.
+  logic [T_FIXED-1:0] a_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) a_sent <= '0;
+    else a_sent <= {a_sent[T_FIXED-2:0], req_valid && !req_tag[SC_W]};
+  end
+
+  // Two paths of different length would put two words into one cycle, and the port would lose
+  // one of them silently, so the spacing of the writes is checked instead.
+  one_write_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+      state_valid |-> !$past(state_valid, 1) && !$past(state_valid, 2) && !$past(state_valid, 3));
+
+  word_zero_at_fixed_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_valid && !state_word) == a_sent[T_FIXED-1]);
+
+  // PERMUTED CHOLESKY HANDSHAKE
+  localparam int unsigned CHOL_HISTORY = CHOL_LATENCY + 1;
+
+  logic [CHOL_HISTORY-1:0]           order_sent;
+  logic [CHOL_HISTORY-1:0][SC_W-1:0] order_sent_sc;
+  logic [               2:0]         since_rot_zero;
+  logic [               1:0]         last_rot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_sent     <= '0;
+      since_rot_zero <= 3'd7;
+      last_rot       <= 2'd3;
+    end else begin
+      order_sent <= {order_sent[CHOL_HISTORY-2:0], order_valid};
+      if (chol_valid && chol_rot == 2'd0) since_rot_zero <= 3'd1;
+      else if (since_rot_zero != 3'd7) since_rot_zero <= since_rot_zero + 1'b1;
+      if (chol_valid) last_rot <= chol_rot;
+    end
+    order_sent_sc <= {order_sent_sc[CHOL_HISTORY-2:0], order_sc};
+  end
+
+  rotation_zero_after_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chol_valid && chol_rot == 2'd0) == order_sent[CHOL_LATENCY-1]);
+
+  rotation_zero_of_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && chol_rot == 2'd0 |-> chol_sc == order_sent_sc[CHOL_LATENCY-1]);
+
+  rotations_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && chol_rot != 2'd0 |-> chol_rot == last_rot + 2'd1 &&
+      32'(since_rot_zero) <= ROT_SPREAD);
+
 endmodule
 
-bind gmd_inverter gmd_inverter_chk u_inverter_chk (
+bind gmd_inverter gmd_inverter_chk #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_inverter_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .phase      (phase),
@@ -121,10 +187,15 @@ bind gmd_inverter gmd_inverter_chk u_inverter_chk (
     .rsp_valid  (ldl.rsp_valid),
     .rsp_tag    (ldl.rsp_tag),
     .post_done  (post_done),
-    .post_sc    (post_sc),
+    .post_sc    (post_out_tag[SC_W-1:0]),
     .wr_en      (wr_en),
     .wr_word    (wr_word),
     .wr_sc      (wr_tag.sc),
+    .order_valid(order.valid),
+    .order_sc   (order.sc),
+    .chol_valid (chol.valid),
+    .chol_rot   (chol.rot),
+    .chol_sc    (chol.sc),
     .state_valid(state_wr.valid),
     .state_word (state_wr.word),
     .state_bank (state_wr.bank),

@@ -1,6 +1,7 @@
 """Inverter unit test: state words against the reference model, G and SINR against float64 MMSE."""
 
 import random
+import re
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -18,10 +19,10 @@ MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
-from gmd_model import channels, gram, inv_post, inverter, state  # noqa: E402
+from gmd_model import channels, drsd, gram, inv_post, inverter, state  # noqa: E402
 from gmd_model.descriptor import Build, Descriptor  # noqa: E402
-from gmd_model.formats import (CPLX_W, IQ_FRAC, P_FRAC, P_W, build_widths,  # noqa: E402
-                               ufloat_unpack, ufloat_value)
+from gmd_model.formats import (CPLX_W, IQ_FRAC, MODE_DRSD, P_FRAC, P_W, build_widths,  # noqa: E402
+                               ufloat_pack, ufloat_unpack, ufloat_value)
 from gmd_model.packet import REG_FLOOR_RESET, preprocess  # noqa: E402
 
 
@@ -31,8 +32,12 @@ TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("
 ILL_SHIFT = 2
 SINR_LOSS_DB = 0.3
 SINR_FIELD_TOLERANCE = 0.01
-FLUSH_CYCLES = 260
-BANK_TURNAROUND = 208  # first row of a bank's last subcarrier to the first row of its next packet
+FLUSH_CYCLES = 340
+BANK_TURNAROUND = 290  # first row of a bank's last subcarrier to the first row of its next packet
+REPO = Path(__file__).resolve().parents[3]
+DRSD_PKG = REPO / "rtl" / "units" / "drsd" / "gmd_drsd_pkg.sv"
+CHOL_LATENCY = int(re.search(r"CHOL_LATENCY\s*=\s*(\d+)", DRSD_PKG.read_text()).group(1))
+ROT_PERIOD = int(re.search(r"ROT_PERIOD\s*=\s*(\d+)", DRSD_PKG.read_text()).group(1))
 
 
 def sources():
@@ -45,8 +50,12 @@ def sources():
     others = [path for path in unit if not path.name.endswith("_pkg.sv")]
     checkers = [f"dv/checkers/{path.stem}_chk.sv" for path in others
                 if Path(__file__).resolve().parents[2].joinpath("checkers", f"{path.stem}_chk.sv").exists()]
-    return (["rtl/gmd_pkg.sv"] + [str(path) for path in packages]
-            + ["rtl/if/gmd_row_if.sv", "rtl/if/gmd_gram_if.sv", "rtl/if/gmd_ldl_if.sv", "rtl/if/gmd_state_wr_if.sv"]
+    packer = RTL_ROOT / "rtl" / "units" / "inverter" / "gmd_inv_drsd_pack.sv"
+    if packer not in others:
+        others.append(packer)
+    return (["rtl/gmd_pkg.sv", "rtl/units/drsd/gmd_drsd_pkg.sv"] + [str(path) for path in packages]
+            + ["rtl/if/gmd_row_if.sv", "rtl/if/gmd_gram_if.sv", "rtl/if/gmd_ldl_if.sv", "rtl/if/gmd_state_wr_if.sv",
+               "rtl/if/gmd_order_if.sv", "rtl/if/gmd_chol_if.sv"]
             + [str(path) for path in library + others] + checkers + ["dv/unit/inverter/gmd_inverter_tb.sv"])
 
 
@@ -80,6 +89,10 @@ class Subcarrier:
     expect_ill: int = None  # float64 verdict when it is clear
     singular: bool = False  # no accuracy target applies
     checks: dict = field(default_factory=dict)
+    drsd: bool = False
+    order: list = None  # model V-BLAST order of the A block, DRSD only
+    a_ill: int = 0  # model A-block flag, DRSD only
+    chol: dict = None  # model perm_chol result, DRSD only
 
 
 def float_ill(p_float, lam, num_streams, ill_shift):
@@ -106,7 +119,7 @@ def float_ill(p_float, lam, num_streams, ill_shift):
 
 
 def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None, num_rx=None,
-                duplicate=False, bank=0):
+                duplicate=False, bank=0, mode=0):
     """Subcarriers of one packet from a fixed-seed link, with the model's state words."""
     num_rx = num_rx or build.num_rx
     link = channels.make_link(name, num_rx, num_streams, 2, num_sc, 1, snr_db, rho=rho,
@@ -114,8 +127,9 @@ def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None,
     h_port = link.h_port.copy()
     if duplicate:
         h_port[:, :, 1] = h_port[:, :, 0]
-    desc = Descriptor(pkt_id=0, num_streams=num_streams, num_rx=num_rx, qam=[2] * num_streams,
-                      num_sc=num_sc, num_sym=1)
+    qam = [1 + s % 3 for s in range(num_streams)] if mode == MODE_DRSD else [2] * num_streams
+    desc = Descriptor(pkt_id=0, num_streams=num_streams, num_rx=num_rx, qam=qam, num_sc=num_sc, num_sym=1,
+                      mode=mode)
     pre = preprocess(desc, link.noise_port, h_port, build, ill_shift=ILL_SHIFT)
     h = (h_port[..., 0] + 1j * h_port[..., 1]) / 2.0**IQ_FRAC
     noise = link.noise_quantized()
@@ -123,12 +137,18 @@ def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None,
     for sc in range(num_sc):
         tag = {"bank": bank, "sc": sc, "last": int(sc == num_sc - 1), "e": int(pre.ingest["e"][sc]),
                "lambda": int(pre.ingest["lambda"][sc]), "num_streams": num_streams,
-               "ill_shift": ILL_SHIFT, "drsd": 0}
+               "ill_shift": ILL_SHIFT, "drsd": int(mode == MODE_DRSD)}
         p = pre.gram[sc]
         p_float = (p[..., 0] + 1j * p[..., 1]) / 2.0**P_FRAC
         entry = Subcarrier(h_fold=pre.ingest["h_fold"][sc], p=p, tag=tag, words=pre.words[sc],
                            h=h[sc], noise=noise, num_streams=num_streams, singular=duplicate)
         entry.expect_ill = float_ill(p_float, tag["lambda"] / 2.0**P_FRAC, num_streams, ILL_SHIFT)
+        if mode == MODE_DRSD:
+            entry.drsd = True
+            entry.order = [int(k) for k in pre.post["order"][sc]][:drsd.LAYERS]
+            entry.a_ill = int(pre.inverter["ill"][sc])
+            entry.chol = pre.chol[sc]
+            entry.expect_ill = None
         subcarriers.append(entry)
     return subcarriers
 
@@ -141,6 +161,9 @@ class Bench:
         self.word_w, self.block_w = build_widths(build.num_rx)
         self.writes = []
         self.cycle = 0
+        self.orders = []
+        self.drsd_queue = []  # DRSD subcarriers in drive order, waiting for their order
+        self.rot_spacing = ROT_PERIOD
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -148,6 +171,7 @@ class Bench:
         await self.reset(4)
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.count())
+        cocotb.start_soon(self.cholesky())
 
     def idle(self):
         dut = self.dut
@@ -159,8 +183,20 @@ class Bench:
         dut.gram_valid.value = 0
         dut.gram_p_upper.value = 0
         dut.gram_tag.value = 0
+        self.chol_idle()
+
+    def chol_idle(self):
+        dut = self.dut
+        dut.chol_valid.value = 0
+        dut.chol_rot.value = 0
+        dut.chol_sc.value = 0
+        dut.chol_factor.value = 0
+        dut.chol_lambda_d.value = 0
+        dut.chol_lambda_inv.value = 0
+        dut.chol_ill.value = 0
 
     async def reset(self, cycles):
+        self.drsd_queue.clear()
         self.dut.rst_n.value = 0
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
@@ -181,6 +217,42 @@ class Bench:
                     "cycle": self.cycle, "bank": int(dut.wr_bank.value), "sc": int(dut.wr_sc.value),
                     "word": int(dut.wr_word.value), "data": dut.wr_data.value.to_unsigned(),
                     "last_sc": int(dut.wr_last_sc.value), "ill": int(dut.wr_ill.value)})
+
+    async def cholesky(self):
+        """Stand-in for the permuted Cholesky unit: the model's rotations CHOL_LATENCY cycles after
+        each order, one every rot_spacing cycles."""
+        dut = self.dut
+        beats = {}
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+            beat = beats.pop(cycle, None)
+            if beat is None:
+                self.chol_idle()
+            else:
+                entry, rot = beat
+                chol = entry.chol
+                dut.chol_valid.value = 1
+                dut.chol_rot.value = rot
+                dut.chol_sc.value = entry.tag["sc"]
+                dut.chol_factor.value = drsd.rot_state_bits(chol["rot"][rot])
+                dut.chol_lambda_d.value = chol["lambda_d"] if rot == drsd.ROTATIONS - 1 else 0
+                dut.chol_lambda_inv.value = ufloat_pack(*chol["lambda_inv"]) if rot == drsd.ROTATIONS - 1 else 0
+                dut.chol_ill.value = (chol["ill"] | entry.a_ill) if rot == drsd.ROTATIONS - 1 else 0
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                beats.clear()
+                continue
+            if int(dut.order_valid.value):
+                order = {"cycle": cycle, "sc": int(dut.order_sc.value), "ill": int(dut.order_ill.value),
+                         "order": [(int(dut.order_order.value) >> (2 * i)) & 3 for i in range(drsd.LAYERS)]}
+                entry = self.drsd_queue.pop(0) if self.drsd_queue else None
+                order["entry"] = entry
+                self.orders.append(order)
+                if entry is not None:
+                    for rot in range(drsd.ROTATIONS):
+                        beats[cycle + CHOL_LATENCY + self.rot_spacing * rot] = (entry, rot)
 
     def row_value(self, entry, row):
         value = 0
@@ -204,6 +276,7 @@ class Bench:
         num_rx = self.build.num_rx
         events = {}
         start = 0
+        self.drsd_queue += [entry for entry in subcarriers if entry.drsd]
         for entry, gap in zip(subcarriers, gaps):
             for row in range(num_rx):
                 events.setdefault(start + row, {})["row"] = (entry, row)
@@ -254,8 +327,50 @@ def mmse_sinr(g, h, noise):
     return signal / (interference + noise_power)
 
 
+def check_drsd(build, entry, writes):
+    """DRSD state words field by field against the model's packing."""
+    failures = []
+    tag = entry.tag
+    for word, write in enumerate(writes):
+        for key, want in (("bank", tag["bank"]), ("sc", tag["sc"]), ("word", word),
+                          ("last_sc", tag["last"])):
+            if write[key] != want:
+                failures.append(f"word {word} {key} {write[key]} != {want}")
+    got = drsd.unpack_state(writes[0]["data"], writes[1]["data"], build.num_rx)
+    want = drsd.unpack_state(*entry.words, build.num_rx)
+    for name in ("hw_mant", "hw_exp", "e", "lambda_d", "lambda_inv", "ill"):
+        if got[name] != want[name]:
+            failures.append(f"{name} {got[name]} != model {want[name]}")
+    for rot, (have, model) in enumerate(zip(got["rots"], want["rots"])):
+        for name in model:
+            if have[name] != model[name]:
+                failures.append(f"rotation {rot} {name} {have[name]} != model {model[name]}")
+    if (writes[0]["data"], writes[1]["data"]) != tuple(entry.words):
+        failures.append("state words differ from the model")
+    if writes[1]["ill"] != want["ill"] or writes[0]["ill"]:
+        failures.append("state_wr.ill disagrees with the ill field")
+    return failures
+
+
+def check_orders(bench, subcarriers):
+    """The order of every DRSD subcarrier, bit for bit, and none for MMSE subcarriers."""
+    expected = [entry for entry in subcarriers if entry.drsd]
+    assert len(bench.orders) == len(expected), f"{len(bench.orders)} orders for {len(expected)} DRSD subcarriers"
+    failures = []
+    for seen, entry in zip(bench.orders, expected):
+        label = f"order of sc {entry.tag['sc']} bank {entry.tag['bank']}"
+        if seen["entry"] is not entry:
+            failures.append(f"{label}: out of sequence")
+        for key, want in (("sc", entry.tag["sc"]), ("order", entry.order), ("ill", entry.a_ill)):
+            if seen[key] != want:
+                failures.append(f"{label}: {key} {seen[key]} != model {want}")
+    assert not failures, "\n".join(failures[:40])
+
+
 def check_subcarrier(build, entry, writes):
     """Every check of one subcarrier; returns a list of failure messages."""
+    if entry.drsd:
+        return check_drsd(build, entry, writes)
     failures = []
     tag = entry.tag
     for word, write in enumerate(writes):
@@ -352,7 +467,7 @@ def check_all(build, subcarriers, writes, label):
             failures.append(f"{label} sc {entry.tag['sc']} bank {entry.tag['bank']}: {message}")
     losses = [entry.checks["sinr_loss"] for entry in subcarriers if "sinr_loss" in entry.checks]
     ev_losses = [entry.checks["ev_loss"] for entry in subcarriers if "ev_loss" in entry.checks]
-    errors = [entry.checks["g_error"] for entry in subcarriers if not entry.singular]
+    errors = [entry.checks["g_error"] for entry in subcarriers if not entry.singular and not entry.drsd]
     cocotb.log.info(f"{label}: {len(subcarriers)} subcarriers, largest SINR loss of G "
                     f"{max(losses, default=float('nan')):.4f} dB, of the unbiased estimates "
                     f"{max(ev_losses, default=float('nan')):.4f} dB, largest G error "
@@ -458,8 +573,94 @@ async def reset_in_traffic(dut):
     check_all(bench.build, after, bench.writes, "after reset")
 
 
-@pytest.mark.parametrize("num_rx, num_streams", [(8, 8), (4, 4), (2, 2)])
-def test_inverter(num_rx, num_streams):
+def drsd_streams(build):
+    return range(1, min(drsd.LAYERS, build.num_streams) + 1)
+
+
+@cocotb.test(**WATCHDOG)
+async def drsd_subcarriers(dut):
+    """DRSD packets of every stream count: order to the Cholesky unit and state words bit-exact."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    packets = []
+    for count in drsd_streams(bench.build):
+        packets.append((f"drsd {count} iid", dict(num_streams=count, num_sc=6, snr_db=25, mode=MODE_DRSD)))
+        packets.append((f"drsd {count} rho", dict(num_streams=count, num_sc=6, snr_db=35, rho=0.7,
+                                                  mode=MODE_DRSD)))
+    packets.append(("drsd scale", dict(num_streams=max(drsd_streams(bench.build)), num_sc=6, snr_db=15,
+                                       sc_gain=[1.0, 0.2, 0.01], mode=MODE_DRSD)))
+    bench.orders.clear()
+    subcarriers, _ = await run_packets(bench, packets, lambda count: [8] * count)
+    check_orders(bench, subcarriers)
+    check_all(bench.build, subcarriers, bench.writes, "drsd")
+
+
+@cocotb.test(**WATCHDOG)
+async def drsd_singular(dut):
+    """Two equal columns at the noise floor in DRSD mode, with rotations one cycle apart."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    bench.rot_spacing = 1
+    streams = max(drsd_streams(bench.build))
+    packets = [("drsd rank", dict(num_streams=streams, num_sc=6, snr_db=90, duplicate=streams > 1,
+                                  mode=MODE_DRSD))]
+    bench.orders.clear()
+    subcarriers, _ = await run_packets(bench, packets, lambda count: [8] * count)
+    check_orders(bench, subcarriers)
+    check_all(bench.build, subcarriers, bench.writes, "drsd rank")
+    if streams > 1:
+        assert all(entry.chol["ill"] or entry.a_ill for entry in subcarriers), "model does not flag the channel"
+
+
+@cocotb.test(**WATCHDOG)
+async def modes_back_to_back(dut):
+    """MMSE and DRSD packets alternating with no gap: one write offset, one write per cycle."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    rng = random.Random(17)
+    streams = max(drsd_streams(bench.build))
+    packets = []
+    for index in range(6):
+        if index % 2:
+            packets.append((f"mix drsd {index}", dict(num_streams=1 + index % streams, num_sc=3 + index % 3,
+                                                      snr_db=20 + 3 * index, mode=MODE_DRSD)))
+        else:
+            packets.append((f"mix mmse {index}", dict(num_streams=bench.build.num_streams, num_sc=2 + index % 3,
+                                                      snr_db=20 + 3 * index)))
+    subcarriers = []
+    for index, (name, kwargs) in enumerate(packets):
+        subcarriers += make_packet(bench.build, f"inverter {name}", bank=0, **kwargs)
+
+    # single subcarriers changing mode every 8 cycles, banks alternating per packet
+    for sc in range(8):
+        mode = MODE_DRSD if rng.random() < 0.5 else 0
+        entry = make_packet(bench.build, f"inverter flip {sc}", num_streams=min(2, streams) if mode else 2,
+                            num_sc=1, snr_db=25, mode=mode)[0]
+        subcarriers.append(entry)
+    for index, entry in enumerate(subcarriers):
+        entry.tag["bank"] = index % 2
+        entry.tag["sc"] = index
+        entry.tag["last"] = 0
+    subcarriers[-1].tag["last"] = 1
+    bench.orders.clear()
+    bench.writes.clear()
+    gaps = [8] * len(subcarriers)
+    await bench.drive(subcarriers, gaps)
+    await bench.flush()
+    check_orders(bench, subcarriers)
+    check_all(bench.build, subcarriers, bench.writes, "modes")
+    modes = [entry.drsd for entry in subcarriers]
+    assert any(a != b for a, b in zip(modes, modes[1:])), "no mode change between neighbours"
+    cycles = [write["cycle"] for write in bench.writes]
+    assert all(b - a == 4 for a, b in zip(cycles, cycles[1:])), "writes are not evenly spaced across modes"
+
+
+# The model forms DRSD state from a P of at least four streams, so the 2/2 build runs the MMSE cases.
+MMSE_CASES = ["accuracy_back_to_back", "stream_counts", "rank_deficient", "reset_in_traffic"]
+
+
+@pytest.mark.parametrize("num_rx, num_streams, cases", [(8, 8, None), (4, 4, None), (2, 2, MMSE_CASES)])
+def test_inverter(num_rx, num_streams, cases):
     run(f"inverter_{num_rx}x{num_streams}", "gmd_inverter_tb", sources(), "test_inverter",
         Path(__file__).parent, parameters={"NUM_RX": num_rx, "NUM_STREAMS": num_streams},
-        plusargs=[f"+num_rx={num_rx}", f"+num_streams={num_streams}"])
+        plusargs=[f"+num_rx={num_rx}", f"+num_streams={num_streams}"], testcase=cases)

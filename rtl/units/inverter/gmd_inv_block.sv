@@ -36,6 +36,7 @@ module gmd_inv_block
     output logic            [NUM_STREAMS-1:0][ INV_MANT_W-1:0]             post_diag_mant,
     output logic            [NUM_STREAMS-1:0][  INV_EXP_W-1:0]             post_diag_exp,
     output pre_tag_t                                                       post_tag,
+    output logic                                                           post_ill,
     // state word strobe, one cycle before the write
     output logic                                                           wr_en,
     output logic                                                           wr_word,
@@ -62,7 +63,8 @@ module gmd_inv_block
   localparam int unsigned E_DIAG_STAGES = (T_POST - T_Y - 1) / PERIOD + 1;
   localparam int unsigned T_GADD = T_G + MUL_LATENCY;
   localparam int unsigned T_G0_OUT = T_GADD + ADD_LATENCY;
-  localparam int unsigned T_WORD = t_word(L, 1'b1) - 1;
+  localparam int unsigned T_WORD = t_mmse_word(L, 1'b1) - 1;
+  localparam int unsigned T_DRSD_ROWS = T_WORD - 4;  // antennas 0 to 3, then 4 to 7
   localparam int unsigned STAGES = (T_WORD + 4) / PERIOD + 1;
 
   localparam int SLOT = int'(PERIOD);
@@ -382,18 +384,44 @@ module gmd_inv_block
     return q;
   endfunction
 
-  assign h_rd_en = (phase == phase_of(
-      T_G - 1
-  )) || (phase == phase_of(
-      T_G
-  )) || (phase == phase_of(
-      T_G + 3
-  )) || (phase == phase_of(
-      T_G + 4
-  ));
-  assign h_rd_group = (phase == phase_of(T_G)) || (phase == phase_of(T_G + 4));
-  assign h_rd_bank = tags[(T_G-1)/PERIOD].bank;
-  assign h_rd_sc = tags[(T_G-1)/PERIOD].sc;
+  // G takes each antenna group twice, and the DRSD packer takes a third copy before the words.
+  logic [PERIOD-1:0] g_reads;
+  logic [PERIOD-1:0] drsd_reads;
+
+  always_comb begin
+    g_reads    = '0;
+    drsd_reads = '0;
+    g_reads[phase_of(T_G-1)] = 1'b1;
+    g_reads[phase_of(T_G)] = 1'b1;
+    g_reads[phase_of(T_G+3)] = 1'b1;
+    g_reads[phase_of(T_G+4)] = 1'b1;
+    drsd_reads[phase_of(T_DRSD_ROWS)] = 1'b1;
+    drsd_reads[phase_of(T_DRSD_ROWS+1)] = 1'b1;
+  end
+
+  if ((phase_of(T_DRSD_ROWS) == phase_of(T_G - 1)) || (phase_of(T_DRSD_ROWS) == phase_of(T_G)) ||
+      (phase_of(T_DRSD_ROWS) == phase_of(T_G + 3)) || (phase_of(T_DRSD_ROWS) == phase_of(T_G + 4)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G - 1)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G + 3)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G + 4))) begin : g_rows_check
+    $error("DRSD row reads share a phase with the G row reads");
+  end
+
+  always_comb begin
+    h_rd_en    = g_reads[phase] || drsd_reads[phase];
+    h_rd_group = (phase == phase_of(T_G)) || (phase == phase_of(T_G + 4)) ||
+        (phase == phase_of(T_DRSD_ROWS + 1));
+    h_rd_bank  = tags[(T_G-1)/PERIOD].bank;
+    h_rd_sc    = tags[(T_G-1)/PERIOD].sc;
+    if (phase == phase_of(T_DRSD_ROWS)) begin
+      h_rd_bank = tags[T_DRSD_ROWS/PERIOD].bank;
+      h_rd_sc   = tags[T_DRSD_ROWS/PERIOD].sc;
+    end else if (phase == phase_of(T_DRSD_ROWS + 1)) begin
+      h_rd_bank = tags[(T_DRSD_ROWS+1)/PERIOD].bank;
+      h_rd_sc   = tags[(T_DRSD_ROWS+1)/PERIOD].sc;
+    end
+  end
 
   // OPERAND SELECTION
   localparam conj_t NONE = '0;
@@ -542,6 +570,7 @@ module gmd_inv_block
 
   assign post_valid = due(phase, live, T_POST);
   assign post_tag = tags[T_POST/PERIOD];
+  assign post_ill = ill[T_POST/PERIOD];
 
   // WORD STROBES
   assign wr_en = due(phase, live, T_WORD) || due(phase, live, T_WORD + 4);

@@ -150,10 +150,53 @@ package gmd_inv_pkg;
     return next_at(earliest, PH_G_SINGLE);
   endfunction
 
-  // Word 0 write, with word 1 four cycles later
-  function automatic int unsigned t_word(input int unsigned ldl_latency, input bit block);
+  // MMSE words leave the matrix path here, word 1 four cycles after word 0.
+  function automatic int unsigned t_mmse_word(input int unsigned ldl_latency, input bit block);
     if (block) return t_g_block(ldl_latency) + G_TO_WORD;
     return t_g_single(ldl_latency) + MUL_LATENCY + GNORM_LATENCY + 1;
+  endfunction
+
+  // DRSD PATH
+  // Rotation 3 may come up to ROT_PERIOD (ROTATIONS - 1) cycles after rotation 0, then the
+  // rotations are copied to a hold register, and word 0 is packed from that copy.
+  localparam int unsigned ROT_SPREAD = gmd_drsd_pkg::ROT_PERIOD * (gmd_drsd_pkg::ROTATIONS - 1);
+  localparam int unsigned CHOL_TO_WORD = ROT_SPREAD + 3;
+
+  function automatic int unsigned t_post(input int unsigned ldl_latency, input bit block);
+    if (block) return t_post_block(ldl_latency);
+    return t_mmse_word(ldl_latency, 1'b0) - POST_LATENCY - 2;
+  endfunction
+
+  // The order is sent from the post-processing result registers, which hold for one period, at
+  // the cycle that puts the DRSD words on the MMSE words' phase.
+  function automatic int unsigned t_order(input int unsigned ldl_latency, input bit block);
+    int unsigned earliest;
+    int unsigned target;
+    earliest = t_post(ldl_latency, block) + POST_LATENCY + 2;
+    target = t_mmse_word(ldl_latency, block) % PERIOD;
+    for (int unsigned t = earliest; t < earliest + PERIOD; t++) begin
+      if ((t + gmd_drsd_pkg::CHOL_LATENCY + CHOL_TO_WORD) % PERIOD == target) return t;
+    end
+    return earliest;
+  endfunction
+
+  function automatic int unsigned t_drsd_word(input int unsigned ldl_latency, input bit block);
+    return t_order(ldl_latency, block) + gmd_drsd_pkg::CHOL_LATENCY + CHOL_TO_WORD;
+  endfunction
+
+  // Whole periods that the MMSE words wait for the DRSD path
+  function automatic int unsigned word_wait(input int unsigned ldl_latency, input bit block);
+    int unsigned mmse;
+    int unsigned drsd;
+    mmse = t_mmse_word(ldl_latency, block);
+    drsd = t_drsd_word(ldl_latency, block);
+    if (drsd <= mmse) return 0;
+    return (drsd - mmse + PERIOD - 1) / PERIOD;
+  endfunction
+
+  // Word 0 write in both modes, with word 1 four cycles later
+  function automatic int unsigned t_word(input int unsigned ldl_latency, input bit block);
+    return t_mmse_word(ldl_latency, block) + PERIOD * word_wait(ldl_latency, block);
   endfunction
 
 endpackage

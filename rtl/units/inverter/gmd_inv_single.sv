@@ -31,6 +31,7 @@ module gmd_inv_single
     output logic            [NUM_STREAMS-1:0][ INV_MANT_W-1:0]             post_diag_mant,
     output logic            [NUM_STREAMS-1:0][  INV_EXP_W-1:0]             post_diag_exp,
     output pre_tag_t                                                       post_tag,
+    output logic                                                           post_ill,
     // state word strobe, one cycle before the write
     output logic                                                           wr_en,
     output logic                                                           wr_word,
@@ -43,9 +44,10 @@ module gmd_inv_single
   localparam int unsigned T_A_RSP = L;
   localparam int unsigned T_G = t_g_single(L);
   localparam int unsigned T_G_OUT = T_G + MUL_LATENCY;
-  localparam int unsigned T_WORD = t_word(L, 1'b0) - 1;
+  localparam int unsigned T_WORD = t_mmse_word(L, 1'b0) - 1;
   // The bias and SINR arrive one cycle before word 0 and hold until word 1 is out.
-  localparam int unsigned T_POST = T_WORD - POST_LATENCY - 1;
+  localparam int unsigned T_POST = t_post(L, 1'b0);
+  localparam int unsigned T_DRSD_ROWS = T_WORD - 4;
   localparam int unsigned STAGES = (T_WORD + 4) / PERIOD + 1;
   localparam int SLOT = int'(PERIOD);
 
@@ -59,6 +61,9 @@ module gmd_inv_single
 
   if (T_POST <= T_A_RSP || T_POST > T_A_RSP + PERIOD) begin : g_post_check
     $error("post-processing input falls outside the A^-1 register window");
+  end
+  if (phase_of(T_DRSD_ROWS) == phase_of(T_G - 1)) begin : g_rows_check
+    $error("DRSD row read shares a phase with the G row read");
   end
 
   // PER-SUBCARRIER PIPES
@@ -178,9 +183,20 @@ module gmd_inv_single
       .out_x    (gn_x)
   );
 
-  assign h_rd_en   = (phase == phase_of(T_G - 1));
-  assign h_rd_bank = tags[(T_G-1)/PERIOD].bank;
-  assign h_rd_sc   = tags[(T_G-1)/PERIOD].sc;
+  // The DRSD packer takes a second copy of the rows just before the words.
+  always_comb begin
+    h_rd_en   = 1'b0;
+    h_rd_bank = tags[(T_G-1)/PERIOD].bank;
+    h_rd_sc   = tags[(T_G-1)/PERIOD].sc;
+    if (phase == phase_of(T_G - 1)) begin
+      h_rd_en = 1'b1;
+    end else if (phase == phase_of(T_DRSD_ROWS)) begin
+      h_rd_en   = 1'b1;
+      h_rd_bank = tags[T_DRSD_ROWS/PERIOD].bank;
+      h_rd_sc   = tags[T_DRSD_ROWS/PERIOD].sc;
+    end
+  end
+
   assign gn_en     = due(phase, live, T_G_OUT);
   assign gn_e      = tags[T_G_OUT/PERIOD].e;
 
@@ -194,6 +210,7 @@ module gmd_inv_single
 
   assign post_valid = due(phase, live, T_POST);
   assign post_tag = tags[T_POST/PERIOD];
+  assign post_ill = ill[T_POST/PERIOD];
 
   // WORD STROBES
   // Both words come from the same normalized rows, which hold until the next subcarrier.

@@ -1,7 +1,8 @@
-// Block Hermitian inverter: Gram matrix and folded rows in, MMSE state words out.
+// Block Hermitian inverter: Gram matrix and folded rows in, MMSE or DRSD state words out.
 module gmd_inverter
   import gmd_pkg::*;
   import gmd_inv_pkg::*;
+  import gmd_drsd_pkg::*;
 #(
     parameter int unsigned NUM_RX          = 8,
     parameter int unsigned NUM_STREAMS     = 8,
@@ -11,6 +12,8 @@ module gmd_inverter
     input logic               rst_n,
           gmd_row_if.dst      rows,
           gmd_gram_if.dst     gram,
+          gmd_order_if.src    order,
+          gmd_chol_if.dst     chol,
           gmd_state_wr_if.src state_wr
 );
 
@@ -18,6 +21,17 @@ module gmd_inverter
   localparam int unsigned GROUPS = (NUM_RX > DIM) ? 2 : 1;
   localparam int unsigned WORD_W = state_word_w(NUM_RX);
   localparam int unsigned LDL_TAG_W = SC_W + 1;
+  localparam int unsigned POST_TAG_W = SC_W + 2;
+  localparam int unsigned DRSD_STREAMS = (NUM_STREAMS < LAYERS) ? NUM_STREAMS : LAYERS;
+
+  // DRSD and MMSE words share one write offset: the MMSE words wait WAIT periods for the DRSD path.
+  localparam int unsigned T_MMSE = t_mmse_word(LDL_LATENCY, BLOCK) - 1;  // MMSE word 0 strobe
+  localparam int unsigned WAIT = word_wait(LDL_LATENCY, BLOCK);
+  localparam int unsigned T_ORDER = t_order(LDL_LATENCY, BLOCK);
+  localparam int unsigned T_POST_DONE = t_post(LDL_LATENCY, BLOCK) + POST_LATENCY;
+  localparam int unsigned T_HOLD = T_ORDER + CHOL_LATENCY + ROT_SPREAD + 1;
+  localparam int unsigned T_ROWS = T_MMSE - 3;  // first DRSD row copy on h_rows
+  localparam int SLOT = int'(PERIOD);
 
   if (NUM_RX > 2 * DIM || NUM_STREAMS > 2 * DIM || NUM_STREAMS < 2) begin : g_size_check
     $error("gmd_inverter supports 2 to 8 streams and up to 8 antennas");
@@ -28,6 +42,16 @@ module gmd_inverter
   if (MAX_SUBCARRIERS > 2 ** SC_W) begin : g_depth_check
     $error("MAX_SUBCARRIERS exceeds the subcarrier index");
   end
+  if (WAIT == 0 || t_drsd_word(LDL_LATENCY, BLOCK) != t_word(LDL_LATENCY, BLOCK)) begin : g_wait_check
+    $error("the DRSD path no longer ends a whole number of periods after the MMSE words");
+  end
+  if (T_ORDER < T_POST_DONE + 2 || T_ORDER > T_POST_DONE + PERIOD + 1) begin : g_order_check
+    $error("order leaves outside the post-processing result window");
+  end
+
+  function automatic logic [PHASE_W-1:0] phase_of(input int offset);
+    return PHASE_W'((offset + SLOT) % SLOT);
+  endfunction
 
   // SCHEDULE PHASE
   logic [PHASE_W-1:0] phase;
@@ -104,6 +128,7 @@ module gmd_inverter
   logic     [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant;
   logic     [NUM_STREAMS-1:0][ INV_EXP_W-1:0] post_diag_exp;
   pre_tag_t                                   post_tag;
+  logic                                       post_ill;
   logic                                       wr_en;
   logic                                       wr_word;
   pre_tag_t                                   wr_tag;
@@ -142,6 +167,7 @@ module gmd_inverter
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
         .post_tag      (post_tag),
+        .post_ill      (post_ill),
         .wr_en         (wr_en),
         .wr_word       (wr_word),
         .wr_tag        (wr_tag),
@@ -175,6 +201,7 @@ module gmd_inverter
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
         .post_tag      (post_tag),
+        .post_ill      (post_ill),
         .wr_en         (wr_en),
         .wr_word       (wr_word),
         .wr_tag        (wr_tag),
@@ -212,14 +239,17 @@ module gmd_inverter
   ufloat_t [NUM_STREAMS-1:0]                   post_bias;
   ufloat_t [NUM_STREAMS-1:0]                   post_sinr;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] post_order;
-  logic    [       SC_W-1:0]                   post_sc;
+  logic    [ POST_TAG_W-1:0]                   post_out_tag;
   ufloat_t [NUM_STREAMS-1:0]                   bias_q;
   ufloat_t [NUM_STREAMS-1:0]                   sinr_q;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] order_q;
+  logic    [       SC_W-1:0]                   order_sc_q;
+  logic                                        order_drsd_q;
+  logic                                        order_ill_q;
 
   gmd_inv_post #(
       .NUM_STREAMS(NUM_STREAMS),
-      .TAG_W      (SC_W)
+      .TAG_W      (POST_TAG_W)
   ) u_post (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -228,28 +258,61 @@ module gmd_inverter
       .in_diag_exp   (post_diag_exp),
       .in_lambda     (post_tag.lambda),
       .in_num_streams(post_tag.num_streams),
-      .in_tag        (post_tag.sc),
+      .in_tag        ({post_tag.drsd, post_ill, post_tag.sc}),
       .out_valid     (post_done),
       .out_bias      (post_bias),
       .out_sinr      (post_sinr),
       .out_order     (post_order),
-      .out_tag       (post_sc)
+      .out_tag       (post_out_tag)
   );
 
   always_ff @(posedge clk) begin
     if (post_done) begin
-      bias_q  <= post_bias;
-      sinr_q  <= post_sinr;
+      bias_q <= post_bias;
+      sinr_q <= post_sinr;
       order_q <= post_order;
+      {order_drsd_q, order_ill_q, order_sc_q} <= post_out_tag;
     end
   end
 
-  // Tag fields that are carried but not used here, and post_sc, which only the checker reads
-  logic unused_tag;
-  assign unused_tag = ^{post_tag, wr_tag, post_sc};
 
-  // STATE WORDS
-  logic [WORD_W-1:0] word_data;
+  // ORDER TO THE PERMUTED CHOLESKY UNIT
+  logic order_fresh;
+  logic order_send;
+
+  assign order_send = (phase == phase_of(T_ORDER - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) order_fresh <= 1'b0;
+    else if (post_done) order_fresh <= 1'b1;
+    else if (order_send) order_fresh <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) order.valid <= 1'b0;
+    else order.valid <= order_send && order_fresh && order_drsd_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_send) begin
+      order.sc <= order_sc_q;
+      order.ill <= order_ill_q;
+      for (int unsigned i = 0; i < LAYERS; i++) order.order[i] <= order_q[i][LAYER_IDX_W-1:0];
+    end
+  end
+
+  // Streams past the fourth never reach the DRSD order.
+  logic unused_order;
+  always_comb begin
+    unused_order = 1'b0;
+    for (int unsigned i = 0; i < NUM_STREAMS; i++) begin
+      if (i >= LAYERS) unused_order ^= ^order_q[i];
+      else unused_order ^= ^order_q[i][STREAM_IDX_W-1:LAYER_IDX_W];
+    end
+  end
+
+  // MMSE WORDS
+  logic [WORD_W-1:0] mmse_data;
 
   gmd_inv_pack #(
       .NUM_RX     (NUM_RX),
@@ -265,22 +328,152 @@ module gmd_inverter
       .order      (order_q),
       .ill        (wr_ill),
       .num_streams(wr_tag.num_streams),
-      .data       (word_data)
+      .data       (mmse_data)
+  );
+
+  // DRSD ROWS
+  // The rows of streams 0 to 3 are copied from the delay line's second read and travel in the
+  // word 0 slot of the word delay until the rotations are in.
+  localparam int unsigned DRSD_ROWS_W = NUM_RX * LAYERS * CPLX_W;
+
+  logic [GROUPS-1:0][DIM-1:0][LAYERS-1:0][CPLX_W-1:0] rows_copy;
+  logic [NUM_RX-1:0][LAYERS-1:0][CPLX_W-1:0]          drsd_rows;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (phase == phase_of(T_ROWS + g)) begin
+        rows_copy[g] <= '0;
+        for (int unsigned a = 0; a < DIM; a++) begin
+          for (int unsigned k = 0; k < DRSD_STREAMS; k++) rows_copy[g][a][k] <= h_rows[a][k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_RX; j++) drsd_rows[j] = rows_copy[j/DIM][j%DIM];
+  end
+
+  // WORD DELAY
+  logic [WORD_W-1:0] early_data;
+  logic [WORD_W-1:0] late_data;
+
+  always_comb begin
+    early_data = mmse_data;
+    if (wr_tag.drsd) early_data = wr_word ? '0 : WORD_W'(drsd_rows);
+  end
+
+  gmd_inv_mdelay #(
+      .WIDTH(WORD_W),
+      .LAG  (2 * WAIT)
+  ) u_word_delay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  ((phase == phase_of(T_MMSE)) || (phase == phase_of(T_MMSE + 4))),
+      .wr_data(early_data),
+      .rd_en  ((phase == phase_of(T_MMSE - 1)) || (phase == phase_of(T_MMSE + 3))),
+      .rd_data(late_data)
+  );
+
+  // Stage s holds the subcarrier whose MMSE word 0 left 8 s + 1 to 8 s + 8 cycles ago.
+  logic     [WAIT:0] late_live;
+  logic     [WAIT:0] late_ill;
+  pre_tag_t          late_tags[WAIT+1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_live <= '0;
+      late_ill  <= '0;
+    end else if (phase == phase_of(T_MMSE)) begin
+      late_live <= {late_live[WAIT-1:0], wr_en};
+      late_ill  <= {late_ill[WAIT-1:0], wr_ill};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase == phase_of(T_MMSE)) begin
+      late_tags[0] <= wr_tag;
+      for (int unsigned s = 1; s <= WAIT; s++) late_tags[s] <= late_tags[s-1];
+    end
+  end
+
+  // ROTATIONS
+  rot_state_t [ROTATIONS-1:0] rots_in;
+  rot_state_t [ROTATIONS-1:0] rots_hold;
+  logic       [      P_W-1:0] lambda_d_in;
+  logic       [      P_W-1:0] lambda_d_hold;
+  ufloat_t                    lambda_inv_in;
+  ufloat_t                    lambda_inv_hold;
+  logic                       chol_ill_in;
+  logic                       chol_ill_hold;
+
+  always_ff @(posedge clk) begin
+    if (chol.valid) begin
+      rots_in[chol.rot] <= chol.factor;
+      if (chol.rot == 2'(ROTATIONS - 1)) begin
+        lambda_d_in   <= chol.lambda_d;
+        lambda_inv_in <= chol.lambda_inv;
+        chol_ill_in   <= chol.ill;
+      end
+    end
+    if (phase == phase_of(T_HOLD)) begin
+      rots_hold       <= rots_in;
+      lambda_d_hold   <= lambda_d_in;
+      lambda_inv_hold <= lambda_inv_in;
+      chol_ill_hold   <= chol_ill_in;
+    end
+  end
+
+  // The subcarrier index of the rotations is checked against the order in the checker only.
+  logic unused_chol_sc;
+  assign unused_chol_sc = ^chol.sc;
+
+  // WRITE STROBES
+  logic     fin_en;
+  logic     fin_word;
+  pre_tag_t fin_tag;
+  logic     fin_ill;
+
+  assign fin_word = (phase == phase_of(T_MMSE + 4));
+  assign fin_en = ((phase == phase_of(T_MMSE)) && late_live[WAIT-1]) || (fin_word && late_live[WAIT]);
+  assign fin_tag = fin_word ? late_tags[WAIT] : late_tags[WAIT-1];
+  assign fin_ill = fin_word ? late_ill[WAIT] : late_ill[WAIT-1];
+
+  // Tag fields that are carried but not used here
+  logic unused_tag;
+  assign unused_tag = ^{post_tag, fin_tag};
+
+  // DRSD WORDS
+  logic [WORD_W-1:0] drsd_data;
+
+  gmd_inv_drsd_pack #(
+      .NUM_RX(NUM_RX),
+      .WORD_W(WORD_W)
+  ) u_drsd_pack (
+      .word       (fin_word),
+      .h_fold     (late_data[DRSD_ROWS_W-1:0]),
+      .rots       (rots_hold),
+      .e          (fin_tag.e),
+      .lambda_d   (lambda_d_hold),
+      .lambda_inv (lambda_inv_hold),
+      .ill        (fin_ill || chol_ill_hold),
+      .num_streams(fin_tag.num_streams),
+      .data       (drsd_data)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) state_wr.valid <= 1'b0;
-    else state_wr.valid <= wr_en;
+    else state_wr.valid <= fin_en;
   end
 
   always_ff @(posedge clk) begin
-    if (wr_en) begin
-      state_wr.bank    <= wr_tag.bank;
-      state_wr.sc      <= wr_tag.sc;
-      state_wr.word    <= wr_word;
-      state_wr.data    <= word_data;
-      state_wr.last_sc <= wr_tag.last;
-      state_wr.ill     <= wr_ill && wr_word;
+    if (fin_en) begin
+      state_wr.bank    <= fin_tag.bank;
+      state_wr.sc      <= fin_tag.sc;
+      state_wr.word    <= fin_word;
+      state_wr.data    <= fin_tag.drsd ? drsd_data : late_data;
+      state_wr.last_sc <= fin_tag.last;
+      state_wr.ill     <= fin_word && (fin_ill || (fin_tag.drsd && chol_ill_hold));
     end
   end
 
