@@ -16,6 +16,7 @@ Garganey-MIMO
    units/demapper
    units/llr_assembler
    units/drsd
+   units/drsd_front
    numerics_study
    verification
    design_review

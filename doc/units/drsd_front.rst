@@ -1,0 +1,224 @@
+DRSD front end and candidate generator
+======================================
+
+The front end ``gmd_drsd_front`` turns each DRSD vector into up to four rotations, one per cycle, and the candidate generator ``gmd_cand_gen`` adds the soft layer's candidate points to each rotation.
+Both are plain pipelines with a fixed latency and no stall.
+Their arithmetic is the one of the DRSD section (Arithmetic, Front end and Candidates), and both are bit-exact to the model functions ``drsd.front`` and ``drsd.candidates``.
+
+Front end
+---------
+
+The detection sequencer presents a vector in two consecutive cycles, state word 0 with ``half`` = 0 and then word 1 with ``half`` = 1, with the raw vector y on both.
+We keep word 0 in a register, so the whole state is visible in the half 1 cycle, and we then capture the four rotation blocks, lambda_D, 1 / lambda_D, ``ill`` and the tag.
+The rows of H_n^H W and their exponents sit in word 0 in both builds, so the matched filter starts one cycle earlier than the rest.
+
+Matched filter
+~~~~~~~~~~~~~~
+
+The matched filter ``gmd_drsd_front_mf`` is shared over the 4-cycle vector period and forms one stream per cycle.
+It uses ``NUM_RX`` complex multipliers (four real 16 x 16 products each), an adder tree that is always eight terms wide, so both builds have the same latency, and the rounding stage of the linear detector (``gmd_lindet_round``).
+The block exponent e comes from word 1, which is on the bus in the cycle of stream 0 and is held for streams 1 to 3.
+Streams at or above the packet's stream count give b = 0 whatever their rows hold.
+The four values of b are collected and then held for the four rotations while the next vector's streams arrive.
+
+Rotations
+~~~~~~~~~
+
+From the cycle after half 1, rotation r is selected from the captured state in cycle r, and its factor is brought to the detection grid (r_mant x 2^(r_exp + 3), rounded, saturated to 23 bits).
+The layer order of b is then taken from ``perm``, and ``gmd_drsd_front_rot`` runs the forward substitution and the coefficients.
+Slots of rotations at or above the stream count carry no valid, so a vector always takes 4 cycles.
+
+The substitution is one pipeline that every rotation passes through, with five stages per layer:
+
+1. the products conj(r_ji) z_j of the latest z_j with the entries of every later layer (four real products each),
+2. the subtraction of those products from each later layer's running numerator,
+3. the product of n_i with the mantissa of 1 / r_ii,
+4. the exponent shift with one guard bit,
+5. rounding and saturation to 26 bits, which gives z_i.
+
+Layer 0 has only the last three.
+The slicing scale s_i takes six stages (lambda_D m_i, shift, rounding, u_i, u_i K_c, rounding) and ends with z_3, and g, rho and mu take the last two stages.
+mu needs lambda_D Q_c only for 16-QAM and 64-QAM, so two constant multipliers serve all layers, and QPSK is a shift.
+``layer_qam`` is the tag's code of the layer's stream and 0 on unused layers, whose coefficients are therefore 0.
+
+Latency
+~~~~~~~
+
+Rotation r of a vector whose half 0 is on ``det`` in cycle t appears on ``rot`` in cycle t + 31 + r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle (from half 0)
+     - work
+   * - t
+     - word 0 held, rows and y captured for the matched filter
+   * - t + 1 + k
+     - matched filter operands of stream k (k = 0 to 3), then products, tree, shift and rounding over 7 stages
+   * - t + 1
+     - word 1 on the bus, rotation blocks and per-subcarrier fields captured
+   * - t + 2 + r
+     - rotation r selected, factor converted
+   * - t + 11
+     - b of stream 3 ready, the vector's b held from t + 12 to t + 15
+   * - t + 12 + r
+     - b put in layer order
+   * - t + 13 + r
+     - substitution input, layer i gives z_i 5i + 3 cycles later
+   * - t + 25 + r
+     - slicing scale starts
+   * - t + 31 + r
+     - z_3 and all coefficients on ``rot``
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``
+     - input
+     - clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low, clears the valid and sequencing pipelines
+   * - ``det``
+     - ``gmd_det_if.dst``
+     - the sequencer's DRSD port, ``WORD_W`` = ``state_word_w(NUM_RX)``
+   * - ``rot``
+     - ``gmd_rot_if.src``
+     - one rotation per valid cycle with its ``rot_t`` and the vector's tag
+
+The only parameter is ``NUM_RX`` (8 or 4).
+The input contract is: half 1 directly after half 0, at most one half 0 in any 4 cycles, 1 to 4 streams, and no erasure vectors.
+``gmd_drsd_front_chk`` asserts this contract and, on the output, that rotation 0 follows half 0 by exactly 31 cycles with its tag, that the rotations of a vector are consecutive from 0, that ``rot`` stays below the stream count and that ``last_rot`` marks rotation N - 1.
+
+Candidate generator
+-------------------
+
+``gmd_cand_gen`` takes z_3, g_3 and the soft layer's code from each rotation and passes the rotation and tag on unchanged 8 cycles later, with the candidates packed from index 0 and marked by ``cand_valid``.
+QPSK and 16-QAM give every point in point index order n = 2^c i_I + i_Q.
+The rest of this section is about 64-QAM.
+
+Per-axis order
+~~~~~~~~~~~~~~
+
+On one axis, of two levels i < j the lower one is not farther from z / g exactly when z <= g (i + j - 7), and a tie goes to the lower level.
+The 13 comparisons for i + j - 7 = -6 to 6 give every pair, and the rank of each level is the count of levels before it, so ``gmd_cand_gen_axis`` has the distance order of the 8 levels without sorting anything.
+With g = 0 every distance is equal and the order is the index order, as the ranking key demands.
+The same module forms the squared offsets (z - g a_i)^2 of the 8 levels.
+
+Nearest sixteen
+~~~~~~~~~~~~~~~
+
+A cell (p, q) of the rank grid is the point with the I level of I rank p and the Q level of Q rank q.
+The key orders the cells of one row by their Q rank and the cells of one column by their I rank, ties included, so the 16 nearest points form a staircase and a member satisfies (p + 1)(q + 1) <= 16.
+Only 34 cells can therefore be members.
+
+``gmd_cand_gen_member`` forms d^2 of the 34 cells and compares every pair of them that neither dominates the other (309 pairs).
+For such a pair A = (p, q) and B = (p2, q2) with p < p2 and q > q2, A comes first when d^2(A) <= d^2(B), because on equal d^2 the I offset of A is not larger and, if it is equal, A has the lower point index.
+A cell is a member when fewer than 16 cells come before it, counting the (p + 1)(q + 1) - 1 cells it dominates and the cross pairs it loses.
+This is exact, because every point before a member is itself a member and all 16 members are among the 34 cells.
+
+Counter-hypotheses
+~~~~~~~~~~~~~~~~~~
+
+The member levels of an axis are the first P of its order, with P the number of nonempty rows (I axis) or columns (Q axis).
+A label bit is constant over the members when the first level in distance order whose bit differs has a rank of at least P, and that level with the nearest level of the other axis is the first point of the ranking whose bit differs.
+Two bits of one axis can name the same point, which is then listed once.
+The two axes never name the same point, and at most two counter-hypotheses exist in total, so they take indices 16 and 17.
+With ``counter_hyp`` clear in the tag none are listed.
+
+List order
+~~~~~~~~~~
+
+The order within the list is fixed as follows, and the detector does not depend on it.
+
+* QPSK and 16-QAM: point index order, 4 or 16 candidates.
+* 64-QAM: the 16 members row by row of the rank grid (I rank, then Q rank), so index 0 is the nearest point, then the counter-hypotheses in bit order (I axis MSB first, then Q).
+
+The model lists the 16 in ranking order, so the unit test compares the lists as sets with their counts, and checks the order only for QPSK, 16-QAM, the nearest point and the counter-hypotheses.
+
+Latency
+~~~~~~~
+
+A rotation on ``rot`` in cycle t appears on ``cand`` in cycle t + 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - 3 g, 5 g and 7 g
+   * - 2
+     - midpoint comparisons and level offsets, both axes
+   * - 3
+     - ranks and distance order, squared offsets
+   * - 4
+     - d^2 of the 34 cells
+   * - 5
+     - 309 cross comparisons
+   * - 6
+     - membership
+   * - 7
+     - list positions of the members, counter-hypotheses
+   * - 8
+     - candidate list, output registers
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``
+     - input
+     - clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low, clears the valid pipeline
+   * - ``rot``
+     - ``gmd_rot_if.dst``
+     - one rotation per valid cycle from the front end
+   * - ``cand``
+     - ``gmd_cand_if.src``
+     - the rotation and tag with up to ``MAX_CANDS`` = 18 candidates
+
+``gmd_cand_gen_chk`` asserts the 8-cycle latency of ``valid``, ``rot`` and ``tag``, the packing of ``cand_valid``, a soft constellation of QPSK to 64-QAM with g_3 >= 0, and the count: 4 for QPSK, 16 for 16-QAM, 16 to 18 for 64-QAM and exactly 16 with ``counter_hyp`` clear.
+
+Verification
+------------
+
+The unit tests run under the simulator with the checkers bound, against ``gmd_model.drsd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``dv/unit/drsd_front`` ``channels_full_rate``
+     - state words from ``packet.preprocess`` with DRSD descriptors on random channels, 1 to 4 streams, mixed constellations, one vector every 4 cycles
+   * - ``random_fields_full_rate``
+     - ``drsd.pack_state`` from random fields, junk in the rows of unused streams and in the tag's codes of unused streams, back to back
+   * - ``gaps_and_extremes``
+     - random gaps, e of 0 and 15, hw_exp of 0 and -15, r_exp and 1 / r_ii exponents over their whole range, saturated z
+   * - ``saturated_matched_filter``
+     - full-scale rows and samples at e = 15, b on both rails
+   * - ``reset_in_traffic``
+     - reset with rotations in flight, vectors from the first cycle after reset
+   * - ``dv/unit/cand_gen`` ``random_rotations``
+     - 4,000 rotations of random z_3 and g_3 (g_3 = 0 included), all three constellations, ``counter_hyp`` set and clear
+   * - ``sweep_64qam``
+     - two values of g_3, z_3 on every quarter step from -10 g_3 to 10 g_3 on both axes and one step off every level and midpoint, which covers every cell, the edge and corner cells and the region past the outer levels
+   * - ``reset_in_traffic``
+     - reset with rotations in flight
+
+The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
+No formal proof, coverage measurement or gate-level simulation has been run on these units.
