@@ -8,7 +8,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from common.runner import run
+from common.runner import lib_files, run
 from common.watchdog import WATCHDOG
 from unit.llr_assembler.tags import TAG_FIELDS, pack_fields
 from unit.sic.rot_bus import D_W, MAX_CANDS, MU_W, cand_words, rot_word
@@ -26,6 +26,7 @@ LAMBDA_MAX = (1 << drsd.LAMBDA_W) - 1
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
+    *lib_files(),
     "rtl/units/drsd/gmd_sic_pkg.sv",
     "rtl/if/gmd_cand_if.sv",
     "rtl/if/gmd_metric_if.sv",
@@ -332,10 +333,11 @@ async def reset_in_traffic(dut):
     bench.expected.clear()
     await bench.step()
     dut.rst_n.value = 1
+    checked = bench.checked
     vectors = limit_vectors(rng, 6)
     await bench.vectors(vectors)
     await bench.drain()
-    assert bench.checked == sum(len(vector) for vector in vectors)
+    assert bench.checked == checked + sum(len(vector) for vector in vectors)
 
 
 def test_sic():

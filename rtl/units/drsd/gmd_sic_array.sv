@@ -13,6 +13,8 @@ module gmd_sic_array
   // One lane per candidate slot. SIC_LANES has six more, which no rotation could fill
   // because a rotation brings at most MAX_CANDS candidates in one cycle.
   localparam int unsigned LANES = MAX_CANDS;
+  localparam int unsigned SIDE_DEPTH = 32;
+  localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
 
   typedef struct packed {
     logic [1:0]                 rot;
@@ -26,7 +28,10 @@ module gmd_sic_array
   } side_t;
 
   logic         [SIC_LATENCY:1]      valid_q;
-  side_t                             side_q     [1:SIC_LATENCY];
+  side_t                             side_in;
+  side_t                             side_out;
+  logic         [SIDE_ADDR_W-1:0]    side_waddr;
+  logic         [SIDE_ADDR_W-1:0]    side_raddr;
 
   z_cplx_t      [   LAYERS-1:0]      z;
   logic                              soft_used;
@@ -43,17 +48,42 @@ module gmd_sic_array
   end
 
   // SIDEBAND DELAY
-  always_ff @(posedge clk) begin
-    side_q[1].rot        <= cand.rot.rot;
-    side_q[1].last_rot   <= cand.rot.last_rot;
-    side_q[1].qam        <= cand.rot.layer_qam[LAYERS-1];
-    side_q[1].lambda_inv <= cand.rot.lambda_inv;
-    side_q[1].ill        <= cand.rot.ill;
-    side_q[1].tag        <= cand.tag;
-    side_q[1].cand_valid <= cand.cand_valid;
-    side_q[1].cand       <= cand.cand;
-    for (int stage = 2; stage <= SIC_LATENCY; stage++) side_q[stage] <= side_q[stage-1];
+  // The sideband of SIC_LATENCY rotations passes the flop limit, so it waits in a ring on a
+  // two-port RAM. The read address trails the write address by one less than the latency
+  // because read data arrives a cycle after the request.
+  always_comb begin
+    side_in.rot        = cand.rot.rot;
+    side_in.last_rot   = cand.rot.last_rot;
+    side_in.qam        = cand.rot.layer_qam[LAYERS-1];
+    side_in.lambda_inv = cand.rot.lambda_inv;
+    side_in.ill        = cand.rot.ill;
+    side_in.tag        = cand.tag;
+    side_in.cand_valid = cand.cand_valid;
+    side_in.cand       = cand.cand;
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_waddr <= '0;
+      side_raddr <= SIDE_ADDR_W'(0) - SIDE_ADDR_W'(SIC_LATENCY - 1);
+    end else begin
+      side_waddr <= side_waddr + 1'b1;
+      side_raddr <= side_raddr + 1'b1;
+    end
+  end
+
+  gmd_ram_1r1w #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_side_ram (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(side_waddr),
+      .wdata(side_in),
+      .re   (1'b1),
+      .raddr(side_raddr),
+      .rdata(side_out)
+  );
 
   // SHARED TABLES
   gmd_sic_coef u_coef (
@@ -83,14 +113,14 @@ module gmd_sic_array
   end
 
   assign metric.valid      = valid_q[SIC_LATENCY];
-  assign metric.rot        = side_q[SIC_LATENCY].rot;
-  assign metric.last_rot   = side_q[SIC_LATENCY].last_rot;
-  assign metric.qam        = side_q[SIC_LATENCY].qam;
-  assign metric.lambda_inv = side_q[SIC_LATENCY].lambda_inv;
-  assign metric.ill        = side_q[SIC_LATENCY].ill;
-  assign metric.tag        = side_q[SIC_LATENCY].tag;
-  assign metric.cand_valid = side_q[SIC_LATENCY].cand_valid;
-  assign metric.cand       = side_q[SIC_LATENCY].cand;
+  assign metric.rot        = side_out.rot;
+  assign metric.last_rot   = side_out.last_rot;
+  assign metric.qam        = side_out.qam;
+  assign metric.lambda_inv = side_out.lambda_inv;
+  assign metric.ill        = side_out.ill;
+  assign metric.tag        = side_out.tag;
+  assign metric.cand_valid = side_out.cand_valid;
+  assign metric.cand       = side_out.cand;
   assign metric.metric     = lane_metric;
 
 endmodule
