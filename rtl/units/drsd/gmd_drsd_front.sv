@@ -1,4 +1,4 @@
-// DRSD front end: state unpacking, matched filter and one rotation per cycle.
+// DRSD front end with state unpacking, matched filter and one rotation per cycle.
 module gmd_drsd_front
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -54,7 +54,7 @@ module gmd_drsd_front
     vec_tag_t                     tag;
   } side_t;
 
-  // Factor entry: mant x 2^(r_exp + 3) on the detection grid, rounded half up and saturated
+  // Factor entry mant x 2^(r_exp + 3) on the detection grid, rounded half up and saturated
   function automatic coef_t scale_r(input logic signed [R_MANT_W:0] mant,
                                     input logic signed [R_EXP_W-1:0] r_exp);
     logic signed [R_WIDE_W-1:0] wide;

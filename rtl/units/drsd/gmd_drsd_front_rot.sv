@@ -17,7 +17,7 @@ module gmd_drsd_front_rot
     output logic       [   LAYERS-1:0][      MU_W-1:0] out_mu
 );
 
-  // Layer i: n_i complete at 5i, product with 1/r_ii at 5i + 1, z_i at 5i + 3.
+  // Layer i has n_i at stage 5i, its product with 1 / r_ii at 5i + 1 and z_i at 5i + 3.
   localparam int unsigned LAYER_STAGES = 5;
   localparam int unsigned LATENCY = LAYER_STAGES * (LAYERS - 1) + 3;
   localparam int unsigned S_START = LATENCY - 6;  // slicing scale takes six stages
@@ -73,7 +73,7 @@ module gmd_drsd_front_rot
     return KP_W'(value) * $signed({1'b0, k_of(code)});
   endfunction
 
-  // Some carried fields end before the last stage; synthesis drops those flops.
+  // Some carried fields end before the last stage, and synthesis drops their flops.
   // verilator lint_off UNUSEDSIGNAL
   carry_t                                      carry_q   [0:LATENCY];
   // verilator lint_on UNUSEDSIGNAL
@@ -119,7 +119,7 @@ module gmd_drsd_front_rot
     n_cplx_t n_q[0:N_STAGE];
     z_cplx_t z_q[Z_STAGE:LATENCY];
 
-    // Running numerator: b_i at 36 fraction bits, one product removed per earlier layer
+    // Running numerator, b_i at 36 fraction bits less one product per earlier layer
     assign n_q[0].re = N_W'(carry_q[0].b[i].re) <<< DET_FRAC;
     assign n_q[0].im = N_W'(carry_q[0].b[i].im) <<< DET_FRAC;
 
