@@ -17,6 +17,7 @@ Garganey-MIMO
    units/llr_assembler
    units/drsd
    units/drsd_front
+   units/sic
    numerics_study
    verification
    design_review

@@ -1,0 +1,255 @@
+SIC lane array and minimum tracker
+==================================
+
+The DRSD back end turns each rotation of the candidate generator into the soft stream's LLRs.
+The SIC lane array ``gmd_sic_array`` computes the metric D of every candidate of a rotation, one rotation per cycle, and the minimum tracker ``gmd_min_tracker`` forms the partition minima, the LLRs and the record halves of the vector.
+Both are pipelines without a stall, and both follow the DRSD detector section (SIC lanes, LLR, Arithmetic) bit for bit.
+
+SIC lane array
+--------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``
+     - input
+     - clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low, clears the valid pipeline and the sideband ring pointers
+   * - ``cand``
+     - ``gmd_cand_if.dst``
+     - one rotation and its candidates, valid candidates packed from slot 0
+   * - ``metric``
+     - ``gmd_metric_if.src``
+     - D of every candidate slot, with the rotation's index, flags, soft constellation, 1 / lambda_D, tag and candidates
+
+The unit has no parameters.
+
+Lanes
+~~~~~
+
+Each of the ``MAX_CANDS`` = 18 lanes (``gmd_sic_lane``) takes one candidate slot.
+The package names ``SIC_LANES`` = 24, but a rotation brings at most 18 candidates in one cycle and the next rotation comes in the next cycle, so six more lanes could never be used and are not built.
+A lane holds four layer blocks (``gmd_sic_layer``), layer 3 first, with a slicer between two blocks.
+Every block does the same work on its layer i:
+
+1. products: g_i x_i, rho_ki x_i for every layer k below i, and mu_i (x_iI^2 + x_iQ^2)
+2. e_i = sat_24(t_i - g_i x_i) and the partial sums of the layers below, less rho_ki x_i
+3. the squares e_iI^2 and e_iQ^2
+4. their sum with the rounding constant 2^11
+5. the term rnd(e_iI^2 + e_iQ^2, 12) - mu_i (x_iI^2 + x_iQ^2)
+6. the running D, plus the term when the layer is used
+
+Layer 3 takes the candidate as x_3 and z_3 as t_3, with z_0 to z_2 as its partial sums.
+The partial sum of layer i - 1 leaves block i as t_(i-1) two cycles after the block's inputs, and the slicer turns it into x_(i-1) in one more cycle, so the layers start 3 cycles apart.
+The slicer counts the enabled thresholds s v that each component reaches (v even, |v| <= 2^c - 2) and gives 2 m - (2^c - 1), or 0 on an unused layer.
+A zero level makes every product of the layer zero, so an unused layer cancels nothing from the layers below.
+
+Shared tables
+~~~~~~~~~~~~~
+
+All lanes of a rotation use the same coefficients, so the products by levels are formed once per rotation in ``gmd_sic_coef`` and selected in the lanes.
+For g_i and both parts of each rho_ij the unit builds the eight multiples by -7, -5, ..., 7 with one adder each (3v = 2v + v, 5v = 4v + v, 7v = 8v - v and their negatives), and a lane picks an entry with the level's bits 3 to 1.
+For mu_i it builds the multiples by 1, 9, 25 and 49, and a lane adds the entries of its two magnitudes.
+The thresholds -6 s_i to 6 s_i and the enable mask of the layer's constellation are formed the same way.
+Each table is built in the cycle before the layer that uses it, from a delayed copy of the coefficient, so the lanes carry no coefficients of their own.
+A lane keeps 4 x 2 general squarers, and every other product is a table selection.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the input
+     - work
+   * - 1
+     - input registers, candidate and coefficients
+   * - 2
+     - tables of layer 3, z
+   * - 3 to 8
+     - layer 3 steps 1 to 6, with t_2 from step 2 in cycle 4
+   * - 4
+     - thresholds of layer 2
+   * - 5
+     - x_2 from the slicer, tables of layer 2
+   * - 6 to 11
+     - layer 2 steps 1 to 6
+   * - 8, then 9 to 14
+     - x_1, then layer 1
+   * - 11, then 12 to 17
+     - x_0, then layer 0, whose running D goes to ``metric``
+
+A rotation presented in cycle t leaves in cycle t + ``SIC_LATENCY`` = t + 17.
+Every multiply, table selection, complex add and accumulation has its own register stage.
+The sideband (rotation index, ``last_rot``, soft constellation, 1 / lambda_D, ``ill``, tag, ``cand_valid`` and the candidates, 268 bits) waits in a ring of 32 words on ``gmd_ram_1r1w`` because 17 stages of it pass the 4,096-bit flop limit.
+The ring is written in every cycle, and its read address trails the write address by 16.
+
+The metric of an invalid slot is computed from whatever the slot holds and is not defined.
+
+Minimum tracker
+---------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - ``clk``
+     - input
+     - clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low, clears the valid pipeline, the vector in collection and the record queue
+   * - ``metric``
+     - ``gmd_metric_if.dst``
+     - one rotation's metrics from the SIC array
+   * - ``llr``
+     - ``gmd_llr_if.src``
+     - record halves to the LLR assembler, ``LANES`` = ``NUM_STREAMS`` / 2 streams per half
+
+The only parameter is ``NUM_STREAMS`` (8 in the large build, 4 in the small one).
+
+Partitions
+~~~~~~~~~~
+
+The soft stream has c bits per axis (``metric.qam`` of 1 to 3, any other code gives c = 0).
+Bit slot j of a candidate is bit c - 1 - j of the Gray label of its I level for j < c, and bit 2c - 1 - j of the label of its Q level for c <= j < 2c, with the level index (a + 2^c - 1) / 2.
+For each of the 6 slots and each bit value, a tree (``gmd_min_tracker_tree``) takes the minimum of D over the valid candidates on that side, and reports whether the side has any.
+The 12 trees take 18 to 9 in the first stage and two levels in each of the next two.
+Slots at or above 2c have both sides empty.
+
+LLR
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the input
+     - work
+   * - 1
+     - input registers
+   * - 2 to 4
+     - partition trees, and w = m_lambda x ls in cycle 2
+   * - 5
+     - D1 - D0, 41 bits
+   * - 6
+     - (D1 - D0) times the low and the high 12 bits of w
+   * - 7
+     - sum of the two partial products, 65 bits
+   * - 8
+     - arithmetic shift right by 42 - x_lambda, saturated to 10 bits
+   * - 9
+     - (q + 1) >> 1, clamped to [-127, 127], or the empty-partition value
+
+The shift in cycle 8 stops one bit short of 43 - x_lambda, and cycle 9 adds the rounding half, which gives rnd(v, 43 - x_lambda) exactly.
+Holding the shifted value to 10 bits keeps every result above 127 in magnitude above it, so the clamp is exact.
+With only bit-0 candidates the LLR is +127, with only bit-1 candidates -127, and with no candidate on either side (a slot past 2c) 0.
+
+Record
+~~~~~~
+
+Rotations that are not the vector's last are kept in a table of four streams with a written flag each, and their ``ill`` bits are ORed.
+The last rotation (``last_rot``) completes the record: stream s gets the LLRs of rotation s when s is below ``tag.num_streams`` and the rotation has arrived, and zeros otherwise.
+Lanes 6 to 9 of every stream and all streams from 4 up are zero.
+The record's ``ill`` is the OR over its rotations, and its tag is the last rotation's.
+
+Half 0 carries streams 0 to ``LANES`` - 1 and half 1 the rest, on consecutive cycles.
+A 4-stream vector followed by a 1-stream vector completes two records in consecutive cycles, although vectors arrive 4 cycles apart, so the records pass through a queue of two.
+A record that finds the queue empty bypasses it.
+
+Latency and rate
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - last rotation on ``metric``
+     - t
+   * - half 0 on ``llr``, queue empty
+     - t + 10
+   * - half 1
+     - one cycle after half 0
+
+A record that arrives while another is leaving starts right after that record's half 1.
+The queue overflows only when a third record completes while two are still in it.
+The DRSD rate of one vector every 4 cycles, with each vector's rotations on consecutive cycles, never does this, and the tests also run a record every 2 cycles.
+
+Checkers
+--------
+
+``gmd_sic_array_chk`` is bound to every ``gmd_sic_array`` and asserts:
+
+* rotations starting at 0 and counting up to ``last_rot``, with rotation 3 always the last,
+* valid candidates packed from slot 0, and at least one,
+* ``metric.valid`` exactly 17 cycles after ``cand.valid`` and in no other cycle, with an empty pipeline for 17 cycles after reset,
+* the rotation index, flags, soft constellation, 1 / lambda_D, ``ill``, tag, ``cand_valid`` and candidates equal to the input 17 cycles earlier.
+
+``gmd_min_tracker_chk`` is bound to every ``gmd_min_tracker`` and asserts:
+
+* the same rotation order and candidate packing on ``metric``,
+* for every bit of a rotation with both partitions non-empty, the tree minimum on the hard decision's side (the side of the first candidate with the smallest D) equal to the global minimum over the rotation's candidates, computed by the checker from the input,
+* no push into a full record queue,
+* half 0 exactly 10 cycles after a last rotation that finds the queue empty, with that rotation's tag and the OR of the vector's ``ill`` bits,
+* no half without a queued or arriving record, half 1 right after half 0 with the same tag and ``ill``,
+* zero in every lane past 2c, in every stream at or above ``num_streams`` or 4, and no LLR of -128.
+
+Verification
+------------
+
+The unit tests compare every output bit with the reference model: ``gmd_model.drsd.lane`` for each candidate's D and ``gmd_model.drsd.rotation_llrs`` for each rotation's LLRs.
+Each output is also checked at its cycle.
+
+``dv/unit/sic/test_sic.py`` drives ``gmd_sic_array``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``front_end_full_rate``
+     - rotations of ``gmd_model.drsd.front`` on DRSD states from ``packet.preprocess`` of 12 random packets (1 to 4 streams, mixed QPSK, 16-QAM and 64-QAM, counter-hypotheses on and off, 8 to 35 dB, rho 0 and 0.7), candidates from ``gmd_model.drsd.candidates``, back to back
+   * - ``front_end_random_gaps``
+     - the same kind of traffic with idle cycles between rotations
+   * - ``format_limits``
+     - 150 vectors of random coefficients at the rails, large, uniform and small in their formats, mu up to rnd((2^38 - 1) Q_c, 42), random used-layer masks and candidate sets, and t_2 placed exactly on a threshold in 30 % of rotations
+   * - ``reset_in_traffic``
+     - a reset with rotations in flight, none of which may come out, then rotations from the first cycle after it
+
+``dv/unit/min_tracker/test_min_tracker.py`` drives ``gmd_min_tracker`` at ``NUM_STREAMS`` = 8 and 4 (``LANES`` 4 and 2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``mixed_vectors_full_rate``
+     - 400 vectors, one every 4 cycles, 1 to 4 streams of mixed constellations, model and corner candidate sets, metrics near each other, tied, uniform over 40 bits and at the rails, random 1 / lambda_D and LLR scales 0, 1, 16 and 255
+   * - ``random_gaps_and_dense_records``
+     - idle cycles between rotations, then 1- and 2-stream vectors with a record every 2 cycles
+   * - ``empty_partitions_64qam``
+     - 64-QAM with ``counter_hyp`` clear on corner estimates, which empties partitions
+   * - ``saturation_and_extremes``
+     - metrics at the rails and uniform, which saturates the LLRs
+   * - ``reset_in_traffic``
+     - resets with rotations in flight, with half 1 pending and between vectors, then a vector from the first cycle after each reset
+
+All tests pass in both builds, and the checkers' assertions hold throughout.
+The tests require every LLR case to occur (empty partition, saturated, zero, inside the range and tied minima) and e to saturate on some but not all candidates.
+Coverage, formal proofs and a gate-level simulation have not been run, and the two units have not been simulated together with the front end and the candidate generator in a unit test.
+
+Synthesis
+---------
