@@ -3,8 +3,9 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from gmd_model import channels, constellation, drsd, ingest, packet, record
+from gmd_model import channels, constellation, drsd, packet, record
 from gmd_model.descriptor import LARGE, SMALL, Descriptor
+from gmd_model.drsd_study import float_inputs, quantized
 from gmd_model.formats import ILL_SHIFT_RESET, IQ_FRAC
 
 
@@ -14,22 +15,6 @@ def drsd_packet(name, build, streams, rx, qam, num_sc, num_sym, snr_db, counter_
     desc = Descriptor(pkt_id=0x21, num_streams=streams, num_rx=rx, qam=list(link.qam), num_sc=num_sc,
                       num_sym=num_sym, llr_scale=llr_scale, mode=1, counter_hyp=counter_hyp)
     return link, desc
-
-
-def float_inputs(link, pre, sc, floor=packet.REG_FLOOR_RESET):
-    """Scaled, whitened float64 channel and vectors of one subcarrier, lambda and lambda_D."""
-    noise = np.maximum(link.noise_port, ingest.NOISE_FLOOR) / 2.0**32
-    weights = np.sqrt(noise.min() / noise)
-    gain = 2.0 ** int(pre.ingest["e"][sc])
-    h_n = gain * weights[:, None] * link.h_quantized()[sc]
-    y_n = gain * weights * link.y_quantized()[:, sc]
-    lam = max(gain**2 * noise.min(), floor / 2.0**30)
-    p = np.conj(h_n.T) @ h_n + lam * np.eye(h_n.shape[1])
-    return h_n, y_n, lam, drsd.float_floor(np.diagonal(p), lam, h_n.shape[1])
-
-
-def quantized(llrs, llr_scale=16):
-    return np.clip(np.floor(np.asarray(llrs) * llr_scale / 16.0 + 0.5), -127, 127)
 
 
 # EXHAUSTIVE INVARIANT

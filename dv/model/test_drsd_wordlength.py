@@ -1,0 +1,93 @@
+import numpy as np
+import pytest
+
+from gmd_model import drsd, packet
+from gmd_model import drsd_study as study
+from gmd_model.descriptor import SMALL
+
+FULL_SET_POINTS = [(channel, snr_db, streams, code) for channel in study.CHANNELS for snr_db in study.SNRS_DB
+                   for streams in study.STREAMS for code in (1, 2)]
+
+
+@pytest.mark.parametrize("channel, snr_db, streams, code", FULL_SET_POINTS)
+def test_sign_agreement_with_full_candidate_sets(channel, snr_db, streams, code):
+    result = study.run_point(channel, snr_db, streams, code, num_sc=40, num_sym=5, exhaustive_sc=0)
+    assert result["bits"] == 40 * 5 * streams * 2 * code
+    rate = result["agree"] / result["bits"]
+    assert rate >= study.AGREEMENT_TARGET, f"{result['bits'] - result['agree']} of {result['bits']} bits differ"
+
+
+@pytest.mark.parametrize("channel, snr_db", [("rho 0.7", 20), ("iid", 35)])
+def test_cut_set_agreement(channel, snr_db):
+    """64-QAM has no target. The bit-true model must still follow float64 DRSD on its own cut set."""
+    result = study.run_point(channel, snr_db, 3, 3, num_sc=16, num_sym=4, exhaustive_sc=4)
+    assert result["agree"] / result["bits"] >= study.AGREEMENT_TARGET
+    assert result["exh_bits"] > 0
+
+
+@pytest.mark.parametrize("channel, snr_db, streams, code", [("rho 0.7", 35, 4, 2), ("iid", 10, 3, 3),
+                                                            ("rho 0.7", 25, 2, 3), ("iid", 20, 4, 1)])
+def test_invariant_on_study_channels(channel, snr_db, streams, code):
+    link, desc = study.make_packet(f"drsd invariant study {channel} {snr_db}", streams, code, 6, 2, snr_db,
+                                   study.CHANNELS[channel])
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
+    checked = 0
+    for sc in range(6):
+        h_n, y_n, lam, lam_d = study.float_inputs(link, pre, sc)
+        llrs, info = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, drsd.float_order(h_n, lam),
+                                       exhaustive=True, details=True)
+        if info["clamped"]:
+            continue
+        exact = drsd.maxlog_exhaustive(h_n, y_n, lam_d, desc.qam)
+        scale = (np.sum(np.abs(y_n) ** 2, axis=1) + 2.0 * np.sum(np.abs(h_n) ** 2)) / lam_d
+        assert np.all(np.abs(llrs - exact) <= 1e-10 * scale[:, None])
+        checked += 1
+    assert checked >= 4
+
+
+def test_emulated_datapath_is_the_bit_true_model():
+    result = study.format_point("rho 0.7", 30, 4, 3, num_sc=6, num_sym=3)
+    assert result["identical"] == result["total"]
+    assert result["agree"]["spec"] == result["agree"]["shipped"]
+    assert min(result["agree"].values()) / result["total"] >= study.AGREEMENT_TARGET
+
+
+def test_floor_shift_on_the_dr16_channel():
+    """Without the floor (shift 20) DR-16 gives confident wrong signs unflagged; at 16 it does not."""
+    for shift, expect_wrong in ((20, True), (16, False)):
+        cases = [study.dr16_case(q_level, shift) for q_level in (-3, -1, 1, 3)]
+        wrong = sum(study.confident_wrong(fixed, exact) for ill, fixed, exact in cases if not ill)
+        assert (wrong > 0) == expect_wrong, f"shift {shift}: {wrong} confident wrong signs"
+
+
+def test_floor_shift_raises_lambda_less_often_when_larger():
+    counts = [study.floor_sweep("rho 0.7", 35, 4, 2, shift, num_sc=12, num_sym=2)["raised"] for shift in (12, 16, 20)]
+    assert counts[0] >= counts[1] >= counts[2] and counts[0] > 0
+
+
+@pytest.mark.parametrize("code, snr_db", [(2, 20), (3, 25)])
+def test_drsd_ber_not_worse_than_mmse(code, snr_db):
+    result = study.ber_point(code, snr_db, num_sc=40, num_sym=10)
+    errors = result["errors"]
+    assert errors["MMSE bit-true"] >= 50, "too few MMSE errors to compare"
+    assert errors["DRSD bit-true, unbiased"] <= errors["MMSE bit-true"]
+
+
+STORED_FACTOR_REASON = ("the stored R (16-bit mantissas, one exponent per rotation) resolves the weak layers "
+                        "too coarsely when one antenna dominates; the floor does not rise and nothing is flagged")
+
+
+@pytest.mark.parametrize("corner", [
+    study.CORNERS[0],
+    pytest.param(study.CORNERS[1], marks=pytest.mark.xfail(strict=True, reason=STORED_FACTOR_REASON)),
+    pytest.param(study.CORNERS[2], marks=pytest.mark.xfail(strict=True, reason=STORED_FACTOR_REASON)),
+    study.CORNERS[3], study.CORNERS[4]])
+def test_corner_has_no_confident_wrong_sign_unflagged(corner):
+    result = study.corner_point(corner)
+    assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"
+
+
+def test_stored_factor_limits_the_one_antenna_corner():
+    result = study.format_corner(study.CORNERS[2])
+    agree = result["agree"]
+    assert agree["factor"] > agree["spec"] and agree["all"] == result["total"]
