@@ -58,11 +58,12 @@ module gmd_min_tracker
     index_q = 3'((4'(point.q) + ((4'd1 << bits) - 4'd1)) >> 1);
     label_i = index_i ^ (index_i >> 1);
     label_q = index_q ^ (index_q >> 1);
-    out = '0;
-    for (int j = 0; j < SLOTS; j++) begin
-      if (j < int'(bits)) out[j] = label_i[int'(bits)-1-j];
-      else if (j < 2 * int'(bits)) out[j] = label_q[2*int'(bits)-1-j];
-    end
+    case (bits)
+      2'd1: out = {4'b0, label_q[0], label_i[0]};
+      2'd2: out = {2'b0, label_q[0], label_q[1], label_i[0], label_i[1]};
+      2'd3: out = {label_q[0], label_q[1], label_q[2], label_i[0], label_i[1], label_i[2]};
+      default: out = '0;
+    endcase
     return out;
   endfunction
 
