@@ -16,6 +16,7 @@ Garganey-MIMO
    units/demapper
    units/llr_assembler
    units/drsd
+   units/perm_chol
    units/drsd_front
    units/sic
    numerics_study
