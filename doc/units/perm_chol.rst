@@ -183,7 +183,7 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
    * - test
      - stimulus
    * - ``random_traffic``
-     - 60 subcarriers of 1 to 4 streams, 1 to 8 antennas, -10 to 60 dB, correlated and uncorrelated, three floors, random ``ILL_SHIFT`` and ``order.ill``, random gaps, orders 2, 40, 90 and 200 cycles after their Gram packets
+     - 60 subcarriers of 1 to 4 streams on up to 8 antennas, -10 to 60 dB, correlated and uncorrelated, three floors, random ``ILL_SHIFT`` and ``order.ill``, random gaps, orders 2, 40, 90 and 200 cycles after their Gram packets
    * - ``full_rate``
      - 45 subcarriers with an order every 8 cycles, and R^H R of the stored factor against the raised, permuted P in float64 where no pivot was clamped (error below 2^-12 of the largest diagonal)
    * - ``corner_channels``
@@ -216,5 +216,5 @@ Synthesis
      - 1,137 ps
 
 The latest path of the estimate is a partial product of the first layer's update, from the rounded row to the multiplier's register.
-The delay lines that carry a rotation past the reciprocal square root take about 40 % of the gates.
+By the run's rough count, the delay lines that carry a rotation past the reciprocal square root take about 40 % of the gates.
 Hold timing, layout and an equivalence check have not been run.

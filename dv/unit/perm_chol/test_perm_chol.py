@@ -1,5 +1,3 @@
-"""Permuted Cholesky unit test: every output bit against the DRSD bit-true model."""
-
 import random
 import re
 import sys
@@ -369,8 +367,7 @@ def corner_cases(rng, size, rx_total):
         h[0, :values.shape[0], :values.shape[1], 1] = np.clip(np.round(values.imag * 2**15), -32768, 32767)
         return h
 
-    quiet = np.zeros(rx_total, dtype=np.int64)
-    quiet[:] = 1
+    quiet = np.ones(rx_total, dtype=np.int64)
 
     # rank-deficient H with the noise at its floor
     for n in (2, 3, 4):
