@@ -152,8 +152,8 @@ Sideband
 Latency
 -------
 
-A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 10.
-``llr.valid`` follows ``est.valid`` by exactly 10 cycles, and the other outputs are undefined while it is low.
+A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 11.
+``llr.valid`` follows ``est.valid`` by exactly 11 cycles, and the other outputs are undefined while it is low.
 
 .. list-table::
    :header-rows: 1
@@ -175,10 +175,12 @@ A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 10.
    * - 7
      - L_p / 4, the product of those two
    * - 8
-     - scale product v / 4
+     - scale product v / 4 as two products by the halves of the weight
    * - 9
-     - shift with one guard bit
+     - sum of the two half products
    * - 10
+     - shift with one guard bit
+   * - 11
      - rounding and saturation, output registers
 
 Implementation notes
@@ -230,6 +232,6 @@ Checker
 ``gmd_demapper_chk`` is bound to every instance and asserts:
 
 * half 1 directly after half 0, on both ports,
-* ``llr.valid``, ``llr.half``, ``llr.ill`` and ``llr.tag`` equal to the input 10 cycles earlier, with an empty pipeline for 10 cycles after reset,
+* ``llr.valid``, ``llr.half``, ``llr.ill`` and ``llr.tag`` equal to the input 11 cycles earlier, with an empty pipeline for 11 cycles after reset,
 * zero in every lane past 2c and in every lane of a silent stream,
 * no LLR equal to -128.

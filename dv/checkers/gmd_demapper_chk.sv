@@ -3,7 +3,7 @@ module gmd_demapper_chk
   import gmd_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 8,
-    parameter int unsigned LATENCY = 10,
+    parameter int unsigned LATENCY = 11,
     localparam int unsigned LANES = NUM_STREAMS / 2
 ) (
     input logic                                              clk,

@@ -25,6 +25,8 @@ module gmd_demap_stream
   localparam int unsigned OFFSET_W = Z_W + 1;  // Z - 1024 (a0 + a1) / 2
   localparam int unsigned METRIC_W = 24;  // L_p / 4, below 2^22 in magnitude
   localparam int unsigned PRODUCT_W = METRIC_W + WEIGHT_W;
+  localparam int unsigned HALF_W = WEIGHT_W / 2;
+  localparam int unsigned PARTIAL_W = METRIC_W + HALF_W + 1;
   localparam int unsigned METRIC_SCALE_LOG2 = 2;
   localparam int unsigned BIT_SLOTS = 8;
 
@@ -97,7 +99,7 @@ module gmd_demap_stream
   logic        [    COUNT_W-1:0] zeros;
 
   logic        [   WEIGHT_W-1:0] weight_q       [         5:7];
-  logic signed [    SHIFT_W-1:0] shift_q        [         5:8];
+  logic signed [    SHIFT_W-1:0] shift_q        [         5:9];
 
   logic signed [        Z_W-1:0] axis_z         [           2];
   logic signed [    LEVEL_W-1:0] axis_diff      [           2] [MAX_AXIS_BITS];
@@ -110,6 +112,8 @@ module gmd_demap_stream
   logic signed [    LEVEL_W-1:0] lane_diff      [MAX_SYM_BITS];
   logic signed [   OFFSET_W-1:0] lane_offset    [MAX_SYM_BITS];
   logic signed [   METRIC_W-1:0] metric         [MAX_SYM_BITS];
+  logic signed [  PARTIAL_W-1:0] partial_low    [MAX_SYM_BITS];
+  logic signed [  PARTIAL_W-1:0] partial_high   [MAX_SYM_BITS];
   logic signed [  PRODUCT_W-1:0] product        [MAX_SYM_BITS];
 
   // INPUT STAGE
@@ -185,7 +189,7 @@ module gmd_demap_stream
     shift_q[5] <= SHIFT_W'(sinr_exp_q[4]) + SHIFT_W'(KMOD_SQ_EXP[axis_bits_q[4]])
         - SHIFT_W'(zeros) - SHIFT_W'(5 - METRIC_SCALE_LOG2);
     for (int stage = 6; stage <= 7; stage++) weight_q[stage] <= weight_q[stage-1];
-    for (int stage = 6; stage <= 8; stage++) shift_q[stage] <= shift_q[stage-1];
+    for (int stage = 6; stage <= 9; stage++) shift_q[stage] <= shift_q[stage-1];
   end
 
   always_comb begin
@@ -239,9 +243,13 @@ module gmd_demap_stream
     end
 
     // METRIC AND SCALE PRODUCTS
+    // The scale product is formed from two half-width products and summed in its own stage,
+    // because the full 24 x 16 product does not fit one cycle.
     always_ff @(posedge clk) begin
-      metric[j]  <= lane_diff[j] * lane_offset[j];
-      product[j] <= metric[j] * $signed({1'b0, weight_q[7]});
+      metric[j]       <= lane_diff[j] * lane_offset[j];
+      partial_low[j]  <= metric[j] * $signed({1'b0, weight_q[7][HALF_W-1:0]});
+      partial_high[j] <= metric[j] * $signed({1'b0, weight_q[7][WEIGHT_W-1:HALF_W]});
+      product[j]      <= (PRODUCT_W'(partial_high[j]) <<< HALF_W) + PRODUCT_W'(partial_low[j]);
     end
 
     gmd_lindet_round #(
@@ -252,7 +260,7 @@ module gmd_demap_stream
     ) u_round (
         .clk      (clk),
         .in_value (product[j]),
-        .in_shift (shift_q[8]),
+        .in_shift (shift_q[9]),
         .out_value(out_llr[j])
     );
   end

@@ -11,7 +11,7 @@ module gmd_demapper
 );
 
   localparam int unsigned LANES = NUM_STREAMS / 2;
-  localparam int unsigned LATENCY = 10;
+  localparam int unsigned LATENCY = 11;
 
   typedef struct packed {
     logic     half;

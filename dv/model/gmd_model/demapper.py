@@ -3,7 +3,7 @@ import numpy as np
 from . import constellation
 from .formats import LLR_MAX, MAX_SYM_BITS, leading_zeros, shift_floor, shift_round
 
-LATENCY = 10
+LATENCY = 11
 GRID_ONE = 1024  # one grid unit in Z
 
 # 1/k_mod in U5.11, and k_mod^2 as (mantissa, exponent)
