@@ -316,7 +316,7 @@ For layer j = 0 to 3:
 1. s_j = sum over i < j of (Re r_ij)^2 + (Im r_ij)^2, exact at 48 fraction bits, and d_j = [P_r]_jj - rnd(s_j, 18), at 30 fraction bits.
 2. A padded layer has d_j = 1.0, r_jj = 1.0, 1 / r_jj = 1.0 (``ufloat_t`` mantissa 2^15, exponent 0) and zero off-diagonal entries, and skips the steps below.
 3. The subcarrier is flagged when d_j < lambda_D x 2^ILL_SHIFT, and d_j is replaced by lambda_D when d_j < lambda_D.
-4. x = d_j >> 4 (U0.32, d / 64), raised to 1 if it is 0, goes through the reciprocal square root of the channel ingest, which gives the root q (U1.20) and the shift z with 1 / sqrt(d_j) = q x 2^(z - 23).
+4. x = d_j >> 4 (U0.32, d / 64), raised to 1 if it is 0 and limited to 2^32 - 1 (a pivot of 64 or more, which only a lambda near its cap gives), goes through the reciprocal square root of the channel ingest, which gives the root q (U1.20) and the shift z with 1 / sqrt(d_j) = q x 2^(z - 23).
 5. r_jj = rnd(d_j x q, 29 - z).
 6. For k > j, r_jk = sat(rnd(n_jk x q, 47 - z)), with n_jk = [P_r]_jk x 2^18 - sum over i < j of conj(r_ij) r_ik, exact at 48 fraction bits.
 7. 1 / r_jj is stored as ``ufloat_t`` with mantissa rnd(q, 5) and exponent z - 3; a mantissa of 2^16 becomes 2^15 with the exponent raised by one.
