@@ -165,9 +165,9 @@ async def random_rotations(dut):
     assert bench.counter_seen > 0
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=4000, timeout_unit="us")
 async def sweep_64qam(dut):
-    """Every cell and edge class of both axes on a quarter-step grid with the ties on midpoints and levels."""
+    """Every cell and edge class on a quarter-step grid with exact ties, then a finer grid of one quadrant."""
     rng = random.Random(31)
     bench = Bench(dut)
     await bench.start()
@@ -180,6 +180,15 @@ async def sweep_64qam(dut):
                 bench.drive((z_i, z_q), g3, 3, sent % 2 if g3 == 1 << 16 else 1, rng)
                 sent += 1
                 await bench.step()
+
+    # Steps of g_3 / 16 from the centre to past the outer level, in one quadrant
+    g3 = 1 << 14
+    axis = [k * g3 // 16 for k in range(0, 137)]
+    for z_i in axis:
+        for z_q in axis:
+            bench.drive((z_i, z_q), g3, 3, 1, rng)
+            sent += 1
+            await bench.step()
     await bench.drain()
     assert bench.checked == sent
 
