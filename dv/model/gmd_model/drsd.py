@@ -691,11 +691,12 @@ def float_llrs(metric, bits, valid, scale):
 
 
 def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
-                 ill_shift=2, details=False):
+                 ill_shift=2, details=False, full_set=False):
     """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
 
-    slicing="biased" slices t_i / r_ii instead of the unbiased estimate. exhaustive=True takes
-    all M points as candidates and replaces the SIC by a search over all hard hypotheses.
+    slicing="biased" slices t_i / r_ii instead of the unbiased estimate. full_set=True takes all M
+    points as candidates at 64-QAM too, and exhaustive=True also replaces the SIC by a search over
+    all hard hypotheses.
     """
     from .constellation import k_mod
     h_n = np.asarray(h_n, dtype=np.complex128)
@@ -737,7 +738,11 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
         else:
             z3 = np.stack([z[:, 3].real, z[:, 3].imag], axis=-1)
             gain = np.full(count, r[3, 3].real * scale[3])
-            cands, valid = candidate_sets(z3, gain, code, counter_hyp)
+            if full_set:
+                cands = np.broadcast_to(np.array(all_points(code)), (count, 1 << (2 * code), 2))
+                valid = np.ones(cands.shape[:2], dtype=bool)
+            else:
+                cands, valid = candidate_sets(z3, gain, code, counter_hyp)
 
             # SIC lanes
             width = cands.shape[1]

@@ -293,23 +293,31 @@ def confident_wrong(fixed, exact, threshold=2.0):
 
 # SLICING AND BER
 def ber_point(code, snr_db, num_sc=100, num_sym=10, streams=4, rho=0.7):
-    """Bit errors of float64 DRSD with unbiased and biased slicing, bit-true DRSD and bit-true MMSE."""
+    """Bit errors of DRSD (bit-true, and float64 with each slicing rule) and of bit-true MMSE.
+
+    The bit-true DRSD runs at the largest LLR scale, because a record LLR that rounds to zero
+    decides for bit 0 and would count the rounding as detection errors.
+    """
     name = f"drsd ber {code} {snr_db} dB"
     link, desc = make_packet(name, streams, code, num_sc, num_sym, snr_db, rho)
     bits = np.concatenate([link.bits[s] for s in range(streams)], axis=-1)
     errors = {}
 
+    desc.llr_scale = 255
     pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
     fixed, _ = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL)
     errors["DRSD bit-true, unbiased"] = int(np.sum((fixed < 0) != (bits == 1)))
 
-    for slicing in ("unbiased", "biased"):
+    variants = {"DRSD float64, unbiased": {}, "DRSD float64, biased": {"slicing": "biased"}}
+    if code == 3:
+        variants["DRSD float64, unbiased, all 64 candidates"] = {"full_set": True}
+    for label, options in variants.items():
         wrong = 0
         for sc in range(num_sc):
             h_n, y_n, lam, lam_d = float_inputs(link, pre, sc)
-            llrs = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, drsd.float_order(h_n, lam), slicing=slicing)
+            llrs = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, drsd.float_order(h_n, lam), **options)
             wrong += int(np.sum((llrs < 0) != (bits[:, sc] == 1)))
-        errors[f"DRSD float64, {slicing}"] = wrong
+        errors[label] = wrong
 
     mmse = Descriptor(pkt_id=1, num_streams=streams, num_rx=streams, qam=desc.qam, num_sc=num_sc,
                       num_sym=num_sym, llr_scale=LLR_SCALE)
@@ -322,6 +330,10 @@ def ber_point(code, snr_db, num_sc=100, num_sym=10, streams=4, rho=0.7):
         hard.append(np.concatenate([table[levels[..., 0]], table[levels[..., 1]]], axis=-1))
     errors["MMSE bit-true"] = int(np.sum(np.concatenate(hard, axis=-1) != bits))
     return {"bits": int(bits.size), "errors": errors}
+
+
+BER_COLUMNS = ("DRSD bit-true, unbiased", "DRSD float64, unbiased", "DRSD float64, biased",
+               "DRSD float64, unbiased, all 64 candidates", "MMSE bit-true")
 
 
 # CORNER CHANNELS
@@ -459,10 +471,10 @@ def main():
             for snr_db in snrs:
                 result = ber_point(code, snr_db, num_sc=100, num_sym=20)
                 print(code, snr_db, result, flush=True)
+                errors = result["errors"]
                 rows.append([qam_name[code], snr_db, f"{result['bits']:,}"]
-                            + [f"{count:,}" for count in result["errors"].values()])
-        print(table(["QAM", "SNR (dB)", "bits", "DRSD bit-true, unbiased", "DRSD float64, unbiased",
-                     "DRSD float64, biased", "MMSE bit-true"], rows))
+                            + [f"{errors[key]:,}" if key in errors else "" for key in BER_COLUMNS])
+        print(table(["QAM", "SNR (dB)", "bits"] + list(BER_COLUMNS), rows))
     return 0
 
 
