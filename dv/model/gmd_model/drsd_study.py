@@ -465,6 +465,9 @@ def main():
             rows.append([corner, f"{result['ill']} of {result['subcarriers']}", percent(result["agree"], result["bits"]),
                          result["confident"], result["wrong"]])
         print(table(["channel", "flagged", "vs float64 DRSD", "confident bits, unflagged", "wrong signs"], rows))
+        for shift in range(13, 17):
+            result = corner_point(CORNERS[2], shift)
+            print(f"{CORNERS[2]}, DRSD_FLOOR_SHIFT {shift}: {result['ill']} flagged, {result['wrong']} wrong signs")
     if "ber" in sections:
         rows = []
         for code, snrs in ((2, (15, 20, 25)), (3, (20, 25, 30))):
