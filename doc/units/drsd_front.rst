@@ -216,9 +216,41 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
    * - ``dv/unit/cand_gen`` ``random_rotations``
      - 4,000 rotations of random z_3 and g_3 (g_3 = 0 included), all three constellations, ``counter_hyp`` set and clear
    * - ``sweep_64qam``
-     - two values of g_3, z_3 on every quarter step from -10 g_3 to 10 g_3 on both axes and one step off every level and midpoint, which covers every cell, the edge and corner cells and the region past the outer levels
+     - two values of g_3, z_3 on every quarter step from -10 g_3 to 10 g_3 on both axes and one step off every level and midpoint, which covers every cell, the edge and corner cells and the region past the outer levels, then one quadrant from 0 to 8.5 g_3 in steps of g_3 / 16
    * - ``reset_in_traffic``
      - reset with rotations in flight
 
 The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
 No formal proof, coverage measurement or gate-level simulation has been run on these units.
+
+Synthesis
+---------
+
+Both units were synthesized once with ``make synth-unit`` in the large build (``NUM_RX`` = 8) at the ASAP7 slow corner against 2.78 ns.
+The slack is the worst setup slack with an ideal clock and unbuffered wires, and the period is the synthesis estimate with layout effects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - area (um2)
+     - cells
+     - registers
+     - worst slack (ps)
+     - estimated period (ps)
+   * - ``gmd_drsd_front``
+     - 26,257.1
+     - 189,441
+     - 31,324
+     - 1,284.0
+     - 1,154
+   * - ``gmd_cand_gen``
+     - 11,355.6
+     - 83,825
+     - 11,696
+     - 1,168.5
+     - 993
+
+Registers take 34.8 % of the front end's area and 30.2 % of the candidate generator's.
+In the front end they include the carry of each rotation's factor, 1 / r_ii and lambda_D to the coefficient stages at the end of the substitution.
+The small build has not been synthesized.
