@@ -2,7 +2,8 @@ LDL^H core and inverse post-processing
 ======================================
 
 The LDL^H core ``gmd_ldl_core`` inverts one 4x4 Hermitian positive-definite matrix in block floating point.
-It is a plain pipeline with a fixed latency and no stall, and the inverter issues at most one request every 4 cycles.
+It has a fixed latency and no stall, and it takes one request every 4 cycles, which is the most that the inverter issues.
+Its multipliers are shared between the rows or columns of one request, and each request holds a shared multiplier for at most 4 consecutive cycles.
 We factor A = U^H D U with U unit upper triangular by fraction-free elimination, so the loop from one pivot to the next holds no reciprocal.
 The reciprocals of the pivots, U, V = U^-1 and A^-1 = V D^-1 V^H are formed after the factorization, without a loop.
 
@@ -79,8 +80,9 @@ Ports
      - ``gmd_ldl_if.core``
      - request and response, fields as in ``rtl/if/gmd_ldl_if.sv``
 
-Every request is answered exactly L_ldl = 48 cycles later: when ``req_valid`` is high in cycle T, ``rsp_valid`` is high in cycle T + 48 with the response and ``req_tag``.
-The core accepts a request in every cycle, but the interface contract is at least 4 cycles between requests and the checker ``gmd_ldl_core_chk`` asserts it.
+Every request is answered exactly L_ldl = 55 cycles later (``CORE_LATENCY`` in ``gmd_ldl_pkg``): when ``req_valid`` is high in cycle T, ``rsp_valid`` is high in cycle T + 55 with the response and ``req_tag``.
+Requests must be at least 4 cycles apart (``SPACING``).
+A closer request corrupts the one before it, because both would use the same multiplier in the same cycle, and the checker ``gmd_ldl_core_chk`` asserts the spacing.
 
 Request
 -------
@@ -154,35 +156,85 @@ z is never all zero, because z_kk for the k with the largest epsilon_k is at lea
 Pipeline
 --------
 
-The request is registered in stage 0, the cycle after ``req_valid``, and the response leaves the register of stage 47.
-Each elimination step takes 6 stages, and the reciprocals and the inverse of U start as soon as their pivot is known.
+The request register is loaded when ``req_valid`` is high and holds the request for the next 4 cycles, which we count as stages 0 to 3.
+The response leaves the register of stage 54.
+Every value that one unit hands to the next is written once per request and stays in its register for 4 cycles, so a later unit can read it in any of those cycles without a buffer.
+Values that are needed later than that go through delay lines, which keep the 4-cycle window intact.
+
+Each shared unit works on one request in up to 4 consecutive slots, chosen by a stage of the request's valid pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - slots
+     - work per slot
+     - real multipliers
+   * - elimination step 0 (``gmd_ldl_elim``)
+     - 3
+     - 2 of the 6 trailing entries R_ik
+     - 12 and 2 for Lambda and Gamma
+   * - elimination step 1
+     - 3
+     - 1 of the 3 trailing entries
+     - 6 and 2
+   * - elimination step 2
+     - 1
+     - the one trailing entry
+     - 6 and 2
+   * - row j of U and delta_j (``gmd_ldl_row``)
+     - 4 - j
+     - one complex entry w_jk Y_j, then Gamma_j Y_j
+     - 2 (1 for row 3), and 4 in the reciprocal
+   * - V D^-1 (``gmd_ldl_vdv``)
+     - 4
+     - column m = 3, 2, 1, 0 of a_jm, one lane per row
+     - 8
+   * - (V D^-1) V^H
+     - 4
+     - column k = 3, 2, 1, 0 of z, at most 4 complex products
+     - 16
+
+An elimination step takes a cycle for its pivot, so at most 3 slots remain in its window.
+The trailing entries are taken in row-major order.
+The OR of magnitudes for sigma_j is accumulated over the slots, and every entry of S^(j+1) is rounded in the cycle after the last slot.
+Column k of z needs the columns m >= k of V D^-1, so both run from column 3 down to column 0 and z starts one slot behind.
+The products of column k are a_jm (V_km)* for j <= k < m, numbered with j first.
+
+V itself is not shared, because v_02 and v_13 would need a unit at stages 8 cycles apart, outside one request's window.
+The same holds across elimination steps and across pivots, so the core keeps one elimination unit per step and one reciprocal per pivot.
+It holds 93 multipliers, against 174 in a core that takes a request in every cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
      - result
-   * - 6 j (j = 0 to 3)
-     - working matrix S^(j), Lambda_j and Gamma_j
-   * - 6 j + 1
+   * - 0, 8, 16, 22
+     - working matrix S^(j), Lambda_j and Gamma_j for j = 0 to 3
+   * - 1, 9, 17, 23
      - pivot p_j and its flag
-   * - 6 j + 15
+   * - 15, 23, 31, 37
      - reciprocal Y_j
-   * - 6 j + 18, 6 j + 19
-     - delta_j, row j of U
-   * - 30
+   * - 19, 20, 21
+     - u_01, u_02, u_03
+   * - 27, 28 and 35
+     - u_12, u_13 and u_23
+   * - 21, 28, 35, 40
+     - delta_j
+   * - 32
      - v_02
-   * - 36
-     - v_13 and v_03, so all of V
    * - 40
-     - V D^-1
-   * - 45
-     - z
-   * - 47
+     - v_13 and v_03, so all of V
+   * - 44 + 3 - m
+     - column m of V D^-1
+   * - 49 + 3 - k
+     - column k of z, so all of z at 52
+   * - 54
      - response
 
 Every multiply is split over two stages, a partial product of the full first operand with one half of the second and the sum of the two halves.
-The core holds 174 of these multipliers, most of them 32 by 32 bits or wider, and accepts a request in every cycle, four times the rate that the inverter needs.
+The stage offsets are functions of ``SPACING`` and of the slot counts in ``gmd_ldl_pkg`` (``step_at``, ``u_at``, ``delta_at``), so the units and the delay lines follow a change of slot counts.
 
 Reciprocal
 ----------
@@ -206,7 +258,8 @@ The result is within 2 LSB of 2^(IN_W + OUT_W - 1) / x for x above 2^(IN_W - 1),
 Post-processing
 ---------------
 
-``gmd_inv_post`` takes one subcarrier per cycle and answers 22 cycles later with its tag.
+``gmd_inv_post`` takes at most one subcarrier every 4 cycles and answers exactly 24 cycles later (``POST_LATENCY`` in ``gmd_ldl_pkg``) with its tag.
+Its outputs are valid in the cycle of ``out_valid``, and the inverter registers them there.
 Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m_k 2^(x_k - 22), and lambda = L 2^-30 with L the 38-bit ``in_lambda``.
 
 .. list-table::
@@ -264,49 +317,43 @@ Each stream gets a 33-bit key, and ``out_order`` lists the stream indices by asc
 * an unused stream has 2^33 - 1.
 
 The key orders the streams by [P^-1]_kk, so unused streams follow the used ones in index order.
-``gmd_sort_net`` is an odd-even transposition network of ``NUM_STREAMS`` compare-exchange ranks, one register level each, and the index breaks ties inside it.
+``gmd_sort_net`` runs the ``NUM_STREAMS`` ranks of an odd-even transposition sort on one register set, an even and an odd rank per cycle, and the index breaks ties inside it.
+A sorted set passes further ranks unchanged, so the ranks run in every cycle and only the load of new keys needs control.
+The keys are registered in the cycle after the input and sorted ``NUM_STREAMS`` / 2 cycles later, and a delay line holds the order until the result.
+
+Time sharing
+~~~~~~~~~~~~
+
+The bias and SINR are formed in ``POST_LANES`` = 2 lanes.
+In the input cycle the lanes take streams 0 and 1 from the ports, and the unit keeps the other streams, lambda and the stream count in a register.
+In each of the next cycles the lanes take the next two streams from that register, so 8 streams take 4 cycles.
+A lane takes 20 cycles from its input to its result register, through the product for t, the fixed-point t with its normalized reciprocal inputs, the two reciprocals and the SINR product.
+Each stream's ``bias`` and ``sinr`` register is written when its lane result is ready, 20 to 23 cycles after the input, and all of them are read at cycle 24.
+The first results of an input 4 cycles later replace them one cycle after that, so 4 cycles is the shortest spacing.
+The inverter gives one input per 8 cycles.
 
 Synthesis
 ---------
 
-Both units were synthesized alone at the ASAP7 slow corner against ``syn/gmd.sdc``, the core through its flat-port test wrapper and the post-processing at 8 streams.
-The figures are the synthesis estimates before layout.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - registers
-     - area (um^2)
-     - worst setup slack at 2.78 ns
-   * - ``gmd_ldl_core``
-     - 538,946
-     - 54,919
-     - 72,793
-     - +1.30 ns
-   * - ``gmd_inv_post``, 8 streams
-     - 175,972
-     - 22,226
-     - 23,751
-     - +1.01 ns
-
-The post-processing forms all streams in parallel at one subcarrier per cycle, eight times the rate that preprocessing needs.
+Both units are synthesized alone with ``make synth-unit``, the post-processing at 8 streams.
+Their cells, area and slack before and after the time sharing are in the synthesis section of the Microarchitecture note.
 
 Verification
 ------------
 
 The core's checker ``gmd_ldl_core_chk`` asserts
 
-* at least 4 cycles between requests,
-* a response exactly 48 cycles after each request and at no other time, with the request's tag,
+* at least ``SPACING`` = 4 cycles between requests,
+* a response exactly ``CORE_LATENCY`` = 55 cycles after each request and at no other time, with the request's tag,
 * known response fields,
 * response mantissas within [-2^22, 2^22] whose OR of mag values reaches 2^21 - 1.
+
+The post-processing checker ``gmd_inv_post_chk`` asserts at least 4 cycles between inputs, a result exactly ``POST_LATENCY`` = 24 cycles after each input and at no other time with the input's tag, and known result fields.
 
 For a positive-definite request whose pivots were not clamped, max \|A A^-1 - I\| must stay below 2^-20 times the 2-norm condition number of A.
 A is the request's matrix and A^-1 the response, both taken exactly from their mantissas and exponents.
 
-The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every output bit with the reference model and add float64 checks.
+The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every output bit with the reference model, check the latency of every answer and add float64 checks.
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +367,9 @@ The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every out
    * - ``back_to_back``
      - 40 requests every 4 cycles
      - responses every 4 cycles, residual bound
+   * - ``uneven_spacing``
+     - 60 channel blocks at random spacings of 4 to 9 cycles
+     - responses spaced as the requests, residual bound
    * - ``near_singular``
      - duplicated columns, lambda up to 4 times the matrix's own, every ill_shift
      - flag against float64 pivots, clamped inverse against a float64 LDL^H with the same clamp
@@ -336,8 +386,8 @@ The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every out
      - 3,200 inputs at 31 and 26 bits, one per cycle, with both range ends and every seed-interval edge
      - within 2 LSB of the exact reciprocal
    * - ``channel_diagonals`` (post-processing)
-     - diag(P^-1) at 10 to 35 dB, 1 to S used streams, one per cycle, at S = 8, 4 and 2
+     - diag(P^-1) at 10 to 35 dB, 1 to S used streams, one every 4 cycles, at S = 8, 4 and 2
      - SINR and bias within 2^-12 of float64, order against a float sort
    * - ``special_values`` (post-processing)
-     - ties, non-positive diagonals, t at or above 1, lambda of 0, extreme exponents
+     - ties, non-positive diagonals, t at or above 1, lambda of 0, extreme exponents, random spacings of 4 to 9 cycles
      - none
