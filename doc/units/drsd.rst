@@ -66,6 +66,7 @@ The pivots d_i = r_ii^2 are formed from layer 0 upwards and get the inverter's r
 * Padded pivots are exactly 1.0 and are never clamped or flagged.
 
 The stored ``ill`` bit is set when the A block of the inverter or any rotation flagged a pivot.
+Because the last pivot of rotation r is 1 / [P^-1]_rr, a DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, so DRSD packets report more flagged subcarriers than MMSE packets on the same channels.
 Note that in exact arithmetic the last pivot of rotation r equals 1 / [P^-1]_rr, the quantity behind the MMSE path's SINR.
 
 Front end
@@ -159,7 +160,7 @@ Bits above the last field, the rows of unused streams and the rotations r >= N a
 Complex values pack the real part in the low half.
 The stored formats are:
 
-* ``hw``: row k of H_n^H W, entry j = conj([H_n W]_jk), Q1.15 mantissas with the value mantissa x 2^(hw_exp_k - 15). hw_exp_k is minus the largest left shift (0 to 15) that keeps every component of the row in range, so the normalization is exact, and a zero row has hw_exp_k = 0.
+* ``hw``: row k of H_n^H W, entry j = conj([H_n W]_jk), Q1.15 mantissas with the value mantissa x 2^(hw_exp_k - 15). hw_exp_k is minus the largest left shift (0 to 15) that keeps every component of the row in range, so the normalization is exact, and a zero row has hw_exp_k = 0. The conjugate of an imaginary part of -1.0 saturates to 32,767.
 * ``r_diag`` and ``r_off``: unsigned 16-bit mantissas on the diagonal and Q1.15 mantissas off it, all with the value mantissa x 2^(r_exp - 15) and one signed exponent per rotation, the smallest that fits every entry.
 * ``r_inv`` and ``lambda_inv``: ``ufloat_t``.
 * ``perm``: stream of layer i in bits 2i + 1 to 2i.
@@ -317,11 +318,11 @@ For layer j = 0 to 3:
 2. A padded layer has d_j = 1.0, r_jj = 1.0, 1 / r_jj = 1.0 (``ufloat_t`` mantissa 2^15, exponent 0) and zero off-diagonal entries, and skips the steps below.
 3. The subcarrier is flagged when d_j < lambda_D x 2^ILL_SHIFT, and d_j is replaced by lambda_D when d_j < lambda_D.
 4. x = d_j >> 4 (U0.32, d / 64), raised to 1 if it is 0 and limited to 2^32 - 1 (a pivot of 64 or more, which only a lambda near its cap gives), goes through the reciprocal square root of the channel ingest, which gives the root q (U1.20) and the shift z with 1 / sqrt(d_j) = q x 2^(z - 23).
-5. r_jj = rnd(d_j x q, 29 - z).
+5. r_jj = rnd(d_j x q, 29 - z), unsigned. A pivot stays below 128 in the P format, so r_jj stays below 16 and fits ``CHOL_W`` bits.
 6. For k > j, r_jk = sat(rnd(n_jk x q, 47 - z)), with n_jk = [P_r]_jk x 2^18 - sum over i < j of conj(r_ij) r_ik, exact at 48 fraction bits.
 7. 1 / r_jj is stored as ``ufloat_t`` with mantissa rnd(q, 5) and exponent z - 3; a mantissa of 2^16 becomes 2^15 with the exponent raised by one.
 
-The stored exponent ``r_exp`` of a rotation is the smallest value for which every stored mantissa fits: r_diag_i = rnd(r_ii, 9 + r_exp) at most 65,535, and each component of r_off = rnd(r_ij, 9 + r_exp) within -32,768 to 32,767.
+The stored exponent ``r_exp`` of a rotation is the smallest value, down to -32, for which every stored mantissa fits: r_diag_i = rnd(r_ii, 9 + r_exp) at most 65,535, and each component of r_off = rnd(r_ij, 9 + r_exp) within -32,768 to 32,767.
 Note that an exponent that fits before rounding can fail after it, so the unit tries the exponent from the bit length and one above it.
 
 1 / lambda_D comes from the inverter's reciprocal: with beta the bit length of lambda_D, x = lambda_D shifted to 30 bits with its top bit set (truncated when beta > 30), and y = recip(x) at 20 output bits, the ``ufloat_t`` has mantissa y >> 4 and exponent 30 - beta.

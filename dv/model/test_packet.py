@@ -96,13 +96,19 @@ def test_descriptor_rules():
         "no subcarriers": dict(num_sc=0),
         "too many subcarriers": dict(num_sc=257),
         "no symbols": dict(num_sym=0),
-        "DRSD": dict(mode=1),
+        "DRSD above 64-QAM": dict(mode=1),
     }
     for reason, change in bad.items():
         fields = dict(vars(good), **change)
         assert descriptor_error(Descriptor(**fields), SMALL), reason
     assert descriptor_error(good, SMALL, outstanding_ids={7})
     assert not descriptor_error(Descriptor(**dict(vars(good), qam=[1, 2, 3, 4, 7, 7, 7, 7])), SMALL)
+    drsd = Descriptor(**dict(vars(good), mode=1, counter_hyp=1, qam=[1, 2, 3, 3]))
+    assert not descriptor_error(drsd, SMALL)
+    assert not descriptor_error(Descriptor(**dict(vars(drsd), num_streams=1)), SMALL)
+    assert descriptor_error(Descriptor(**dict(vars(drsd), num_streams=5, num_rx=5,
+                                              qam=[1, 1, 1, 1, 1])), LARGE)
+    assert descriptor_error(Descriptor(**dict(vars(drsd), qam=[1, 2, 3, 5])), SMALL)
 
 
 def test_channel_and_vector_beats():

@@ -67,7 +67,10 @@ def descriptor_error(desc, build, outstanding_ids=()):
     if desc.num_sc == 0 or desc.num_sc > build.max_sc or desc.num_sym == 0:
         return True
     if desc.mode == MODE_DRSD:
-        return True
+        if desc.num_streams > 4:
+            return True
+        if any(constellation.axis_bits(desc.qam[s]) > 3 for s in range(desc.num_streams)):
+            return True
     return desc.pkt_id in outstanding_ids
 
 
