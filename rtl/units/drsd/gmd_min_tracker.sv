@@ -13,7 +13,7 @@ module gmd_min_tracker
 );
 
   localparam int unsigned SLOTS = 6;  // 2c bits at 64-QAM
-  localparam int unsigned TREE_LATENCY = 3;
+  localparam int unsigned TREE_LATENCY = 2;
   localparam int unsigned MIN_STAGE = 1 + TREE_LATENCY;
   localparam int unsigned LLR_STAGE = MIN_STAGE + 5;
   localparam int unsigned WEIGHT_W = FMANT_W + LLR_SCALE_W;
@@ -41,10 +41,10 @@ module gmd_min_tracker
   } record_t;
 
   typedef struct packed {
-    logic [1:0]             rot;
-    logic                   last_rot;
-    logic                   ill;
-    vec_tag_t               tag;
+    logic [1:0] rot;
+    logic       last_rot;
+    logic       ill;
+    vec_tag_t   tag;
   } side_t;
 
   // Gray label bits of a point in record order, I axis MSB first, then Q
@@ -86,47 +86,47 @@ module gmd_min_tracker
     return guard_t'(value);
   endfunction
 
-  logic        [   LLR_STAGE:1]                 valid_q;
-  side_t                                        side_q       [1:LLR_STAGE];
-  logic        [ MAX_CANDS-1:0]                 cand_valid_q;
-  point_t      [ MAX_CANDS-1:0]                 cand_q;
-  metric_t     [ MAX_CANDS-1:0]                 metric_q;
-  logic        [         QAM_W-1:0]             qam_q;
-  ufloat_t                                      lambda_inv_q;
+  logic [LLR_STAGE:1] valid_q;
+  side_t side_q[1:LLR_STAGE];
+  logic [MAX_CANDS-1:0] cand_valid_q;
+  point_t [MAX_CANDS-1:0] cand_q;
+  metric_t [MAX_CANDS-1:0] metric_q;
+  logic [QAM_W-1:0] qam_q;
+  ufloat_t lambda_inv_q;
 
-  logic        [           1:0]                 axis_bits;
-  logic        [     SLOTS-1:0]                 cand_bits    [MAX_CANDS];
-  logic        [ MAX_CANDS-1:0]                 member       [SLOTS] [2];
-  logic        [     SLOTS-1:0]                 found        [2];
-  metric_t                                      part_min     [SLOTS] [2];
+  logic [1:0] axis_bits;
+  logic [SLOTS-1:0] cand_bits[MAX_CANDS];
+  logic [MAX_CANDS-1:0] member[SLOTS][2];
+  logic [SLOTS-1:0] found[2];
+  metric_t part_min[SLOTS][2];
 
-  logic        [  WEIGHT_W-1:0]                 weight_q     [2:MIN_STAGE+1];
-  logic        [   SHIFT_W-1:0]                 shift_q      [2:MIN_STAGE+3];
-  logic        [     SLOTS-1:0]                 found_q      [MIN_STAGE+1:LLR_STAGE-1] [2];
-  logic signed [    DIFF_W-1:0]                 diff         [SLOTS];
-  logic signed [    PART_W-1:0]                 part_lo      [SLOTS];
-  logic signed [    PART_W-1:0]                 part_hi      [SLOTS];
-  logic signed [ PRODUCT_W-1:0]                 product      [SLOTS];
-  guard_t                                       guarded      [SLOTS];
-  rot_llr_t                                     rot_llr;
+  logic [WEIGHT_W-1:0] weight_q[2:MIN_STAGE+1];
+  logic [SHIFT_W-1:0] shift_q[2:MIN_STAGE+3];
+  logic [SLOTS-1:0] found_q[MIN_STAGE+1:LLR_STAGE-1][2];
+  logic signed [DIFF_W-1:0] diff[SLOTS];
+  logic signed [PART_W-1:0] part_lo[SLOTS];
+  logic signed [PART_W-1:0] part_hi[SLOTS];
+  logic signed [PRODUCT_W-1:0] product[SLOTS];
+  guard_t guarded[SLOTS];
+  rot_llr_t rot_llr;
 
-  rot_llr_t                                     rec_llr      [ROTATIONS];
-  logic        [ ROTATIONS-1:0]                 rec_written;
-  logic                                         rec_ill;
-  record_t                                      record_in;
-  record_t                                      record_out;
-  logic                                         record_push;
-  logic                                         record_pop;
-  record_t                                      queue_q      [QUEUE_DEPTH];
-  logic        [QUEUE_COUNT_W-1:0]              queue_count_q;
-  logic                                         queue_head_q;
-  logic                                         queue_tail;
-  logic                                         queue_half_q;  // half that the head sends next
-  logic                                         out_valid_q;
-  logic                                         out_half_q;
-  half_t                                        out_llr_q;
-  logic                                         out_ill_q;
-  vec_tag_t                                     out_tag_q;
+  rot_llr_t rec_llr[ROTATIONS];
+  logic [ROTATIONS-1:0] rec_written;
+  logic rec_ill;
+  record_t record_in;
+  record_t record_out;
+  logic record_push;
+  logic record_pop;
+  record_t queue_q[QUEUE_DEPTH];
+  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic queue_head_q;
+  logic queue_tail;
+  logic queue_half_q;  // half that the head sends next
+  logic out_valid_q;
+  logic out_half_q;
+  half_t out_llr_q;
+  logic out_ill_q;
+  vec_tag_t out_tag_q;
 
   // VALID PIPELINE
   always_ff @(posedge clk) begin

@@ -2,11 +2,11 @@
 module gmd_min_tracker_tree
   import gmd_drsd_pkg::*;
 (
-    input  logic                          clk,
-    input  logic    [MAX_CANDS-1:0]       in_member,  // input cycle
-    input  metric_t [MAX_CANDS-1:0]       in_metric,
-    output logic                          out_found,  // 3 cycles later
-    output metric_t                       out_min
+    input  logic                    clk,
+    input  logic    [MAX_CANDS-1:0] in_member,  // input cycle
+    input  metric_t [MAX_CANDS-1:0] in_metric,
+    output logic                    out_found,  // 2 cycles later
+    output metric_t                 out_min
 );
 
   localparam int unsigned WIDTH_1 = (MAX_CANDS + 1) / 2;
@@ -44,18 +44,10 @@ module gmd_min_tracker_tree
     end
   end
 
-  // 18 TO 9
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < WIDTH_1; k++) begin
-      level_1[k] <= pick(leaf[2*k], leaf[partner(k, MAX_CANDS)]);
-    end
-  end
-
-  // 9 TO 3
+  // 18 TO 3
   always_comb begin
-    for (int k = 0; k < WIDTH_2; k++) begin
-      level_2[k] = pick(level_1[2*k], level_1[partner(k, WIDTH_1)]);
-    end
+    for (int k = 0; k < WIDTH_1; k++) level_1[k] = pick(leaf[2*k], leaf[partner(k, MAX_CANDS)]);
+    for (int k = 0; k < WIDTH_2; k++) level_2[k] = pick(level_1[2*k], level_1[partner(k, WIDTH_1)]);
   end
 
   always_ff @(posedge clk) begin
@@ -66,9 +58,7 @@ module gmd_min_tracker_tree
 
   // 3 TO 1
   always_comb begin
-    for (int k = 0; k < WIDTH_4; k++) begin
-      level_4[k] = pick(level_3[2*k], level_3[partner(k, WIDTH_3)]);
-    end
+    for (int k = 0; k < WIDTH_4; k++) level_4[k] = pick(level_3[2*k], level_3[partner(k, WIDTH_3)]);
   end
 
   always_ff @(posedge clk) begin

@@ -17,29 +17,29 @@ module gmd_sic_array
   localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
 
   typedef struct packed {
-    logic [1:0]                 rot;
-    logic                       last_rot;
-    logic [QAM_W-1:0]           qam;
-    ufloat_t                    lambda_inv;
-    logic                       ill;
-    vec_tag_t                   tag;
-    logic [MAX_CANDS-1:0]       cand_valid;
-    point_t [MAX_CANDS-1:0]     cand;
+    logic [1:0]             rot;
+    logic                   last_rot;
+    logic [QAM_W-1:0]       qam;
+    ufloat_t                lambda_inv;
+    logic                   ill;
+    vec_tag_t               tag;
+    logic [MAX_CANDS-1:0]   cand_valid;
+    point_t [MAX_CANDS-1:0] cand;
   } side_t;
 
-  logic         [SIC_LATENCY:1]      valid_q;
-  side_t                             side_in;
-  side_t                             side_out;
-  logic         [SIDE_ADDR_W-1:0]    side_waddr;
-  logic         [SIDE_ADDR_W-1:0]    side_raddr;
+  logic         [  SIC_LATENCY:1] valid_q;
+  side_t                          side_in;
+  side_t                          side_out;
+  logic         [SIDE_ADDR_W-1:0] side_waddr;
+  logic         [SIDE_ADDR_W-1:0] side_raddr;
 
-  z_cplx_t      [   LAYERS-1:0]      z;
-  logic                              soft_used;
-  mult_table_t  [   LAYERS-1:0]      g_table;
-  mu_table_t    [   LAYERS-1:0]      mu_table;
-  cmult_table_t [OFF_PAIRS-1:0]      rho_table;
-  slicer_t      [   LAYERS-2:0]      slicer;
-  metric_t      [    LANES-1:0]      lane_metric;
+  z_cplx_t      [     LAYERS-1:0] z;
+  logic                           soft_used;
+  mult_table_t  [     LAYERS-1:0] g_table;
+  mu_table_t    [     LAYERS-1:0] mu_table;
+  cmult_table_t [  OFF_PAIRS-1:0] rho_table;
+  slicer_t      [     LAYERS-2:0] slicer;
+  metric_t      [      LANES-1:0] lane_metric;
 
   // VALID PIPELINE
   always_ff @(posedge clk) begin

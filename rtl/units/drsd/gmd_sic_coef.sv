@@ -4,18 +4,21 @@ module gmd_sic_coef
   import gmd_drsd_pkg::*;
   import gmd_sic_pkg::*;
 (
-    input  logic                                 clk,
+    input  logic                         clk,
     // The rotation index, flags and 1 / lambda travel in the array's sideband instead.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rot_t                                 in_rot,          // input cycle
+    input  rot_t                         in_rot,         // input cycle
     /* verilator lint_on UNUSEDSIGNAL */
-    output z_cplx_t      [   LAYERS-1:0]         out_z,           // cycle SOFT_CYCLE
-    output logic                                 out_soft_used,   // cycle SOFT_CYCLE
-    output mult_table_t  [   LAYERS-1:0]         out_g,           // layer i in layer_cycle(i)
-    output mu_table_t    [   LAYERS-1:0]         out_mu,
-    output cmult_table_t [OFF_PAIRS-1:0]         out_rho,         // pair (k, i) in layer_cycle(i)
-    output slicer_t      [   LAYERS-2:0]         out_slicer       // layer i in layer_cycle(i) - 1
+    output z_cplx_t      [   LAYERS-1:0] out_z,          // cycle SOFT_CYCLE
+    output logic                         out_soft_used,  // cycle SOFT_CYCLE
+    output mult_table_t  [   LAYERS-1:0] out_g,          // layer i in layer_cycle(i)
+    output mu_table_t    [   LAYERS-1:0] out_mu,         // layer i in layer_cycle(i) + 3
+    output cmult_table_t [OFF_PAIRS-1:0] out_rho,        // pair (k, i) in layer_cycle(i)
+    output slicer_t      [   LAYERS-2:0] out_slicer      // layer i in layer_cycle(i) - 1
 );
+
+  // mu joins a layer 3 cycles after its other tables, when the lane forms its term.
+  localparam int unsigned MU_LAG = 3;
 
   z_cplx_t [LAYERS-1:0] z_q1;
 
@@ -28,9 +31,10 @@ module gmd_sic_coef
   for (genvar i = 0; i < LAYERS; i++) begin : g_layer
     localparam int unsigned TABLE_CYCLE = layer_cycle(i);
     localparam int unsigned HELD = TABLE_CYCLE - 1;  // raw copies before the tables
+    localparam int unsigned MU_HELD = HELD + MU_LAG;
 
-    coef_t                  g_q  [1:HELD];
-    logic        [MU_W-1:0] mu_q [1:HELD];
+    coef_t                  g_q      [   1:HELD];
+    logic        [MU_W-1:0] mu_q     [1:MU_HELD];
     mult_table_t            g_table;
     mu_table_t              mu_table;
 
@@ -38,16 +42,14 @@ module gmd_sic_coef
     always_ff @(posedge clk) begin
       g_q[1]  <= in_rot.g[i];
       mu_q[1] <= in_rot.mu[i];
-      for (int stage = 2; stage <= HELD; stage++) begin
-        g_q[stage]  <= g_q[stage-1];
-        mu_q[stage] <= mu_q[stage-1];
-      end
+      for (int stage = 2; stage <= HELD; stage++) g_q[stage] <= g_q[stage-1];
+      for (int stage = 2; stage <= MU_HELD; stage++) mu_q[stage] <= mu_q[stage-1];
     end
 
     // PRODUCT TABLES
     always_ff @(posedge clk) begin
       g_table  <= odd_multiples(g_q[HELD]);
-      mu_table <= square_multiples(mu_q[HELD]);
+      mu_table <= square_multiples(mu_q[MU_HELD]);
     end
 
     assign out_g[i]  = g_table;
@@ -82,10 +84,10 @@ module gmd_sic_coef
     end else begin : g_hard
       localparam int unsigned SETUP_HELD = HELD - 1;
 
-      coef_t                   s_q    [1:SETUP_HELD];
-      logic        [QAM_W-1:0] qam_q  [1:SETUP_HELD];
-      logic                    used_q [1:SETUP_HELD];
-      slicer_t                 setup;
+      coef_t               s_q   [1:SETUP_HELD];
+      logic    [QAM_W-1:0] qam_q [1:SETUP_HELD];
+      logic                used_q[1:SETUP_HELD];
+      slicer_t             setup;
 
       always_ff @(posedge clk) begin
         s_q[1]    <= in_rot.s[i];

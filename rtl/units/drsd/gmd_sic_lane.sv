@@ -3,15 +3,15 @@ module gmd_sic_lane
   import gmd_drsd_pkg::*;
   import gmd_sic_pkg::*;
 (
-    input  logic                                 clk,
-    input  point_t                               in_cand,       // input cycle
-    input  z_cplx_t      [   LAYERS-1:0]         in_z,          // cycle SOFT_CYCLE
-    input  logic                                 in_soft_used,  // cycle SOFT_CYCLE
-    input  mult_table_t  [   LAYERS-1:0]         in_g,          // layer i in layer_cycle(i)
-    input  mu_table_t    [   LAYERS-1:0]         in_mu,
-    input  cmult_table_t [OFF_PAIRS-1:0]         in_rho,        // pair (k, i) in layer_cycle(i)
-    input  slicer_t      [   LAYERS-2:0]         in_slicer,     // layer i in layer_cycle(i) - 1
-    output metric_t                              out_metric     // cycle SIC_LATENCY
+    input  logic                         clk,
+    input  point_t                       in_cand,       // input cycle
+    input  z_cplx_t      [   LAYERS-1:0] in_z,          // cycle SOFT_CYCLE
+    input  logic                         in_soft_used,  // cycle SOFT_CYCLE
+    input  mult_table_t  [   LAYERS-1:0] in_g,          // layer i in layer_cycle(i)
+    input  mu_table_t    [   LAYERS-1:0] in_mu,         // layer i in layer_cycle(i) + 3
+    input  cmult_table_t [OFF_PAIRS-1:0] in_rho,        // pair (k, i) in layer_cycle(i)
+    input  slicer_t      [   LAYERS-2:0] in_slicer,     // layer i in layer_cycle(i) - 1
+    output metric_t                      out_metric     // cycle SIC_LATENCY
 );
 
   point_t               cand_q   [1:2];

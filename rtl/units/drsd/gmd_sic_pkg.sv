@@ -90,7 +90,7 @@ package gmd_sic_pkg;
   endfunction
 
   function automatic mu_table_t square_multiples(input logic [MU_W-1:0] mu);
-    mu_mult_t one;
+    mu_mult_t  one;
     mu_table_t table_out;
     one = MU_MULT_W'(mu);
     table_out[0] = one;
@@ -101,8 +101,7 @@ package gmd_sic_pkg;
   endfunction
 
   // SLICING
-  function automatic slicer_t slicer_setup(input coef_t s, input logic [2:0] qam,
-                                           input logic used);
+  function automatic slicer_t slicer_setup(input coef_t s, input logic [2:0] qam, input logic used);
     mult_t   one;
     mult_t   two;
     mult_t   four;
