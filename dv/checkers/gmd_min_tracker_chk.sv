@@ -4,32 +4,32 @@ module gmd_min_tracker_chk
   import gmd_drsd_pkg::*;
 #(
     parameter  int unsigned NUM_STREAMS = 8,
-    parameter  int unsigned LATENCY     = 10,
-    parameter  int unsigned MIN_STAGE   = 4,
+    parameter  int unsigned LATENCY     = 9,
+    parameter  int unsigned MIN_STAGE   = 3,
     localparam int unsigned LANES       = NUM_STREAMS / 2,
     localparam int unsigned SLOTS       = 6
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              in_valid,
-    input logic     [          1:0]                          in_rot,
-    input logic                                              in_last_rot,
-    input logic     [    QAM_W-1:0]                          in_qam,
-    input logic                                              in_ill,
-    input vec_tag_t                                          in_tag,
-    input logic     [MAX_CANDS-1:0]                          in_cand_valid,
-    input point_t   [MAX_CANDS-1:0]                          in_cand,
-    input metric_t  [MAX_CANDS-1:0]                          in_metric,
-    input logic     [    SLOTS-1:0]                          min_found [2],  // MIN_STAGE cycles in
-    input metric_t                                           min_value [SLOTS] [2],
-    input logic     [          1:0]                          queue_count,
-    input logic                                              queue_push,
-    input logic                                              queue_pop,
-    input logic                                              out_valid,
-    input logic                                              out_half,
-    input logic     [    LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] out_llr,
-    input logic                                              out_ill,
-    input vec_tag_t                                          out_tag
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic [1:0] in_rot,
+    input logic in_last_rot,
+    input logic [QAM_W-1:0] in_qam,
+    input logic in_ill,
+    input vec_tag_t in_tag,
+    input logic [MAX_CANDS-1:0] in_cand_valid,
+    input point_t [MAX_CANDS-1:0] in_cand,
+    input metric_t [MAX_CANDS-1:0] in_metric,
+    input logic [SLOTS-1:0] min_found[2],  // MIN_STAGE cycles in
+    input metric_t min_value[SLOTS][2],
+    input logic [1:0] queue_count,
+    input logic queue_push,
+    input logic queue_pop,
+    input logic out_valid,
+    input logic out_half,
+    input logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] out_llr,
+    input logic out_ill,
+    input vec_tag_t out_tag
 );
 
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
@@ -52,17 +52,16 @@ module gmd_min_tracker_chk
     label_q = index_q ^ (index_q >> 1);
     out = '0;
     for (int b = 0; b < int'(bits); b++) begin
-      out[b]              = 1'((label_i >> (int'(bits) - 1 - b)) & 1);
-      out[int'(bits) + b] = 1'((label_q >> (int'(bits) - 1 - b)) & 1);
+      out[b]            = 1'((label_i >> (int'(bits) - 1 - b)) & 1);
+      out[int'(bits)+b] = 1'((label_q >> (int'(bits) - 1 - b)) & 1);
     end
     return out;
   endfunction
 
   // Bits of the first candidate with the smallest D
-  function automatic logic [SLOTS-1:0] hard_bits(input logic [MAX_CANDS-1:0] valid,
-                                                 input point_t [MAX_CANDS-1:0] cand,
-                                                 input metric_t [MAX_CANDS-1:0] metric,
-                                                 input logic [1:0] bits);
+  function automatic logic [SLOTS-1:0] hard_bits(
+      input logic [MAX_CANDS-1:0] valid, input point_t [MAX_CANDS-1:0] cand,
+      input metric_t [MAX_CANDS-1:0] metric, input logic [1:0] bits);
     int best;
     best = -1;
     for (int k = 0; k < MAX_CANDS; k++) begin
@@ -93,7 +92,8 @@ module gmd_min_tracker_chk
       int stream;
       int live;
       stream = l + (half ? LANES : 0);
-      live = (stream < int'(num_streams) && stream < ROTATIONS) ? 2 * int'(axis_bits(qam[stream])) : 0;
+      live = (stream < int'(num_streams) && stream < ROTATIONS) ? 2 * int'(axis_bits(qam[stream])) :
+          0;
       for (int j = 0; j < MAX_SYM_BITS; j++) begin
         if (j >= live && llr[l][j] != '0) return 1'b1;
       end
@@ -110,15 +110,15 @@ module gmd_min_tracker_chk
     return 1'b0;
   endfunction
 
-  logic     [  COUNT_W-1:0] since_reset;
-  logic     [          1:0] next_rot;
-  logic                     vector_ill;
-  logic     [    SLOTS-1:0] in_hard;
-  metric_t                  in_best;
-  logic     [    SLOTS-1:0] hard_q    [1:MIN_STAGE];
-  metric_t                  best_q    [1:MIN_STAGE];
-  logic                     record_ill;
-  logic                     hard_side_ok;
+  logic    [COUNT_W-1:0] since_reset;
+  logic    [        1:0] next_rot;
+  logic                  vector_ill;
+  logic    [  SLOTS-1:0] in_hard;
+  metric_t               in_best;
+  logic    [  SLOTS-1:0] hard_q       [1:MIN_STAGE];
+  metric_t               best_q       [1:MIN_STAGE];
+  logic                  record_ill;
+  logic                  hard_side_ok;
 
   default clocking @(posedge clk);
   endclocking
@@ -176,7 +176,9 @@ module gmd_min_tracker_chk
   end
 
   hard_side_holds_global_min :
-  assert property (since_reset >= COUNT_W'(MIN_STAGE) && $past(in_valid, MIN_STAGE) |-> hard_side_ok);
+  assert property (since_reset >= COUNT_W'(MIN_STAGE) && $past(
+      in_valid, MIN_STAGE
+  ) |-> hard_side_ok);
 
   // RECORD QUEUE
   // Two halves leave per record, so at most one record may wait behind the one leaving.
@@ -188,8 +190,11 @@ module gmd_min_tracker_chk
   // LATENCY
   // A record that finds the queue empty leaves LATENCY cycles after its last rotation.
   half_0_delay :
-  assert property (since_reset == COUNT_W'(LATENCY) && $past(in_valid && in_last_rot, LATENCY)
-                   && $past(queue_count == '0) |-> out_valid && !out_half);
+  assert property (since_reset == COUNT_W'(LATENCY) && $past(
+      in_valid && in_last_rot, LATENCY
+  ) && $past(
+      queue_count == '0
+  ) |-> out_valid && !out_half);
   no_record_from_nothing :
   assert property (out_valid |-> $past(queue_count != '0 || queue_push));
   half_1_follows :
@@ -197,9 +202,15 @@ module gmd_min_tracker_chk
   half_1_after_half_0 :
   assert property (out_valid && out_half |-> $past(out_valid && !out_half));
   record_sideband :
-  assert property (since_reset == COUNT_W'(LATENCY) && $past(in_valid && in_last_rot, LATENCY)
-                   && $past(queue_count == '0) |-> out_tag == $past(in_tag, LATENCY)
-                   && out_ill == $past(record_ill, LATENCY));
+  assert property (since_reset == COUNT_W'(LATENCY) && $past(
+      in_valid && in_last_rot, LATENCY
+  ) && $past(
+      queue_count == '0
+  ) |-> out_tag == $past(
+      in_tag, LATENCY
+  ) && out_ill == $past(
+      record_ill, LATENCY
+  ));
   halves_agree :
   assert property (out_valid && out_half |-> $stable(out_tag) && $stable(out_ill));
 
@@ -212,7 +223,9 @@ module gmd_min_tracker_chk
 endmodule
 
 bind gmd_min_tracker gmd_min_tracker_chk #(
-    .NUM_STREAMS(NUM_STREAMS)
+    .NUM_STREAMS(NUM_STREAMS),
+    .LATENCY    (LLR_STAGE + 1),
+    .MIN_STAGE  (MIN_STAGE)
 ) u_min_tracker_chk (
     .clk          (clk),
     .rst_n        (rst_n),

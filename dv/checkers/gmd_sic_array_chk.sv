@@ -5,26 +5,26 @@ module gmd_sic_array_chk
 #(
     parameter int unsigned LATENCY = 17
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           in_valid,
-    input logic     [          1:0]       in_rot,
-    input logic                           in_last_rot,
-    input logic     [    QAM_W-1:0]       in_qam,
-    input ufloat_t                        in_lambda_inv,
-    input logic                           in_ill,
-    input vec_tag_t                       in_tag,
-    input logic     [MAX_CANDS-1:0]       in_cand_valid,
-    input point_t   [MAX_CANDS-1:0]       in_cand,
-    input logic                           out_valid,
-    input logic     [          1:0]       out_rot,
-    input logic                           out_last_rot,
-    input logic     [    QAM_W-1:0]       out_qam,
-    input ufloat_t                        out_lambda_inv,
-    input logic                           out_ill,
-    input vec_tag_t                       out_tag,
-    input logic     [MAX_CANDS-1:0]       out_cand_valid,
-    input point_t   [MAX_CANDS-1:0]       out_cand
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     in_valid,
+    input logic     [          1:0] in_rot,
+    input logic                     in_last_rot,
+    input logic     [    QAM_W-1:0] in_qam,
+    input ufloat_t                  in_lambda_inv,
+    input logic                     in_ill,
+    input vec_tag_t                 in_tag,
+    input logic     [MAX_CANDS-1:0] in_cand_valid,
+    input point_t   [MAX_CANDS-1:0] in_cand,
+    input logic                     out_valid,
+    input logic     [          1:0] out_rot,
+    input logic                     out_last_rot,
+    input logic     [    QAM_W-1:0] out_qam,
+    input ufloat_t                  out_lambda_inv,
+    input logic                     out_ill,
+    input vec_tag_t                 out_tag,
+    input logic     [MAX_CANDS-1:0] out_cand_valid,
+    input point_t   [MAX_CANDS-1:0] out_cand
 );
 
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
@@ -60,19 +60,29 @@ module gmd_sic_array_chk
   out_valid_delay :
   assert property (out_valid == (since_reset == COUNT_W'(LATENCY) && $past(in_valid, LATENCY)));
   out_rot_delay :
-  assert property (out_valid |-> out_rot == $past(in_rot, LATENCY)
-                   && out_last_rot == $past(in_last_rot, LATENCY));
+  assert property (out_valid |-> out_rot == $past(
+      in_rot, LATENCY
+  ) && out_last_rot == $past(
+      in_last_rot, LATENCY
+  ));
   out_state_delay :
-  assert property (out_valid |-> out_qam == $past(in_qam, LATENCY)
-                   && out_lambda_inv == $past(in_lambda_inv, LATENCY)
-                   && out_ill == $past(in_ill, LATENCY));
+  assert property (out_valid |-> out_qam == $past(
+      in_qam, LATENCY
+  ) && out_lambda_inv == $past(
+      in_lambda_inv, LATENCY
+  ) && out_ill == $past(
+      in_ill, LATENCY
+  ));
   out_tag_delay :
   assert property (out_valid |-> out_tag == $past(in_tag, LATENCY));
 
   // CANDIDATES
   candidates_pass :
-  assert property (out_valid |-> out_cand_valid == $past(in_cand_valid, LATENCY)
-                   && out_cand == $past(in_cand, LATENCY));
+  assert property (out_valid |-> out_cand_valid == $past(
+      in_cand_valid, LATENCY
+  ) && out_cand == $past(
+      in_cand, LATENCY
+  ));
 
 endmodule
 

@@ -6,23 +6,23 @@ module gmd_min_tracker_tb
     parameter  int unsigned NUM_STREAMS = 8,
     localparam int unsigned LANES       = NUM_STREAMS / 2
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              metric_valid,
-    input  logic     [          1:0]                          metric_rot,
-    input  logic                                              metric_last_rot,
-    input  logic     [    QAM_W-1:0]                          metric_qam,
-    input  ufloat_t                                           metric_lambda_inv,
-    input  logic                                              metric_ill,
-    input  vec_tag_t                                          metric_tag,
-    input  logic     [MAX_CANDS-1:0]                          metric_cand_valid,
-    input  point_t   [MAX_CANDS-1:0]                          metric_cand,
-    input  metric_t  [MAX_CANDS-1:0]                          metric_metric,
-    output logic                                              llr_valid,
-    output logic                                              llr_half,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  metric_valid,
+    input  logic     [          1:0]                              metric_rot,
+    input  logic                                                  metric_last_rot,
+    input  logic     [    QAM_W-1:0]                              metric_qam,
+    input  ufloat_t                                               metric_lambda_inv,
+    input  logic                                                  metric_ill,
+    input  vec_tag_t                                              metric_tag,
+    input  logic     [MAX_CANDS-1:0]                              metric_cand_valid,
+    input  point_t   [MAX_CANDS-1:0]                              metric_cand,
+    input  metric_t  [MAX_CANDS-1:0]                              metric_metric,
+    output logic                                                  llr_valid,
+    output logic                                                  llr_half,
     output logic     [    LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
-    output logic                                              llr_ill,
-    output vec_tag_t                                          llr_tag
+    output logic                                                  llr_ill,
+    output vec_tag_t                                              llr_tag
 );
 
   gmd_metric_if metric_bus ();

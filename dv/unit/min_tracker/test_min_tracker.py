@@ -15,7 +15,7 @@ from unit.sic.rot_bus import D_W, MAX_CANDS, cand_words
 from gmd_model import drsd  # noqa: E402  (path set up by rot_bus)
 from gmd_model.formats import LLR_MAX, LLR_W, pack_lanes, ufloat_pack, unpack_lanes  # noqa: E402
 
-LATENCY = 10  # last rotation in to half 0 out
+LATENCY = 9  # last rotation in to half 0 out
 D_MIN = -(1 << (D_W - 1))
 D_MAX = (1 << (D_W - 1)) - 1
 Z_MAX = (1 << (drsd.Z_W - 1)) - 1

@@ -3,23 +3,23 @@ module gmd_sic_array_tb
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            cand_valid,
-    input  rot_t                            cand_rot,
-    input  vec_tag_t                        cand_tag,
-    input  logic     [MAX_CANDS-1:0]        cand_cand_valid,
-    input  point_t   [MAX_CANDS-1:0]        cand_cand,
-    output logic                            metric_valid,
-    output logic     [          1:0]        metric_rot,
-    output logic                            metric_last_rot,
-    output logic     [    QAM_W-1:0]        metric_qam,
-    output ufloat_t                         metric_lambda_inv,
-    output logic                            metric_ill,
-    output vec_tag_t                        metric_tag,
-    output logic     [MAX_CANDS-1:0]        metric_cand_valid,
-    output point_t   [MAX_CANDS-1:0]        metric_cand,
-    output metric_t  [MAX_CANDS-1:0]        metric_metric
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     cand_valid,
+    input  rot_t                     cand_rot,
+    input  vec_tag_t                 cand_tag,
+    input  logic     [MAX_CANDS-1:0] cand_cand_valid,
+    input  point_t   [MAX_CANDS-1:0] cand_cand,
+    output logic                     metric_valid,
+    output logic     [          1:0] metric_rot,
+    output logic                     metric_last_rot,
+    output logic     [    QAM_W-1:0] metric_qam,
+    output ufloat_t                  metric_lambda_inv,
+    output logic                     metric_ill,
+    output vec_tag_t                 metric_tag,
+    output logic     [MAX_CANDS-1:0] metric_cand_valid,
+    output point_t   [MAX_CANDS-1:0] metric_cand,
+    output metric_t  [MAX_CANDS-1:0] metric_metric
 );
 
   gmd_cand_if cand_bus ();
