@@ -40,10 +40,10 @@ The package names ``SIC_LANES`` = 24, but a rotation brings at most 18 candidate
 A lane holds four layer blocks (``gmd_sic_layer``), layer 3 first, with a slicer between two blocks.
 Every block does the same work on its layer i:
 
-1. products: g_i x_i, rho_ki x_i for every layer k below i, and mu_i (x_iI^2 + x_iQ^2)
+1. products: g_i x_i and rho_ki x_i for every layer k below i
 2. e_i = sat_24(t_i - g_i x_i) and the partial sums of the layers below, less rho_ki x_i
 3. the squares e_iI^2 and e_iQ^2
-4. their sum with the rounding constant 2^11
+4. their sum with the rounding constant 2^11, and mu_i (x_iI^2 + x_iQ^2)
 5. the term rnd(e_iI^2 + e_iQ^2, 12) - mu_i (x_iI^2 + x_iQ^2)
 6. the running D, plus the term when the layer is used
 
@@ -59,7 +59,8 @@ All lanes of a rotation use the same coefficients, so the products by levels are
 For g_i and both parts of each rho_ij the unit builds the eight multiples by -7, -5, ..., 7 with one adder each (3v = 2v + v, 5v = 4v + v, 7v = 8v - v and their negatives), and a lane picks an entry with the level's bits 3 to 1.
 For mu_i it builds the multiples by 1, 9, 25 and 49, and a lane adds the entries of its two magnitudes.
 The thresholds -6 s_i to 6 s_i and the enable mask of the layer's constellation are formed the same way.
-Each table is built in the cycle before the layer that uses it, from a delayed copy of the coefficient, so the lanes carry no coefficients of their own.
+Each table is built in the cycle before the step that uses it, from a delayed copy of the coefficient, so the lanes carry no coefficients of their own.
+The mu table of a layer comes 3 cycles after its other tables, so a lane holds the 8-bit level until step 4 rather than a 39-bit product.
 A lane keeps 4 x 2 general squarers, and every other product is a table selection.
 
 Timing
@@ -127,7 +128,7 @@ Partitions
 The soft stream has c bits per axis (``metric.qam`` of 1 to 3, any other code gives c = 0).
 Bit slot j of a candidate is bit c - 1 - j of the Gray label of its I level for j < c, and bit 2c - 1 - j of the label of its Q level for c <= j < 2c, with the level index (a + 2^c - 1) / 2.
 For each of the 6 slots and each bit value, a tree (``gmd_min_tracker_tree``) takes the minimum of D over the valid candidates on that side, and reports whether the side has any.
-The 12 trees take 18 to 9 in the first stage and two levels in each of the next two.
+The 12 trees take 18 to 3 in their first stage and 3 to 1 in the second.
 Slots at or above 2c have both sides empty.
 
 LLR
@@ -140,20 +141,20 @@ LLR
      - work
    * - 1
      - input registers
-   * - 2 to 4
+   * - 2 and 3
      - partition trees, and w = m_lambda x ls in cycle 2
-   * - 5
+   * - 4
      - D1 - D0, 41 bits
-   * - 6
+   * - 5
      - (D1 - D0) times the low and the high 12 bits of w
-   * - 7
+   * - 6
      - sum of the two partial products, 65 bits
-   * - 8
+   * - 7
      - arithmetic shift right by 42 - x_lambda, saturated to 10 bits
-   * - 9
+   * - 8
      - (q + 1) >> 1, clamped to [-127, 127], or the empty-partition value
 
-The shift in cycle 8 stops one bit short of 43 - x_lambda, and cycle 9 adds the rounding half, which gives rnd(v, 43 - x_lambda) exactly.
+The shift in cycle 7 stops one bit short of 43 - x_lambda, and cycle 8 adds the rounding half, which gives rnd(v, 43 - x_lambda) exactly.
 Holding the shifted value to 10 bits keeps every result above 127 in magnitude above it, so the clamp is exact.
 With only bit-0 candidates the LLR is +127, with only bit-1 candidates -127, and with no candidate on either side (a slot past 2c) 0.
 
@@ -180,7 +181,7 @@ Latency and rate
    * - last rotation on ``metric``
      - t
    * - half 0 on ``llr``, queue empty
-     - t + 10
+     - t + 9
    * - half 1
      - one cycle after half 0
 
@@ -203,7 +204,7 @@ Checkers
 * the same rotation order and candidate packing on ``metric``,
 * for every bit of a rotation with both partitions non-empty, the tree minimum on the hard decision's side (the side of the first candidate with the smallest D) equal to the global minimum over the rotation's candidates, computed by the checker from the input,
 * no push into a full record queue,
-* half 0 exactly 10 cycles after a last rotation that finds the queue empty, with that rotation's tag and the OR of the vector's ``ill`` bits,
+* half 0 exactly 9 cycles after a last rotation that finds the queue empty, with that rotation's tag and the OR of the vector's ``ill`` bits,
 * no half without a queued or arriving record, half 1 right after half 0 with the same tag and ``ill``,
 * zero in every lane past 2c, in every stream at or above ``num_streams`` or 4, and no LLR of -128.
 
