@@ -1,7 +1,7 @@
 Detection sequencer
 ===================
 
-The detection sequencer ``gmd_det_seq`` takes received vectors from ``s_axis_vec`` and sends each one, with its subcarrier's state and a tag, to the MMSE datapath or to the erasure path.
+The detection sequencer ``gmd_det_seq`` takes received vectors from ``s_axis_vec`` and sends each one, with its subcarrier's state and a tag, to the MMSE datapath, to the DRSD datapath or to the erasure path.
 It works on one packet at a time, the head of job control's detection order, and counts the packet's vectors from the descriptor held in that order entry.
 It never reads a descriptor or any per-packet value from a bank.
 
@@ -35,6 +35,9 @@ Ports
    * - ``det``
      - ``gmd_det_if.src``
      - vector halves with their state words to the linear detector
+   * - ``drsd_det``
+     - ``gmd_det_if.src``
+     - vector halves with their state words to the DRSD front end
    * - ``erase``
      - ``gmd_llr_if.src``
      - erasure halves to the LLR assembler, ``LANES`` = ``NUM_STREAMS`` / 2
@@ -59,14 +62,16 @@ The packet stays active until its last vector is taken, and ``ctrl.vec_done`` is
 Vectors
 -------
 
+A vector's path is the erasure path when its packet is a drain or has been hit by ABORT.DET, the DRSD path when the descriptor's ``mode`` is ``MODE_DRSD``, and the MMSE path otherwise.
 ``s_axis_vec_tready`` is high when all of these hold, and it never depends on ``tvalid``:
 
 * a packet is active and has vectors left,
-* no vector was taken in the previous cycle,
+* no vector was taken in the previous cycle, and none in the previous ``VEC_PERIOD`` - 1 = 3 cycles when the last vector went to the DRSD path,
 * the credit count is at least the record's beats (1 when ``rec_llrs`` is at most 40, else 2),
 * the in-flight record counts of the paths other than the vector's own path are zero.
 
-A vector taken in cycle t gets the tag below and goes to the erasure path when the packet is a drain or has been hit by ABORT.DET, and to the MMSE datapath otherwise.
+MMSE and erasure vectors can therefore be taken every 2 cycles and DRSD vectors every 4 cycles, also across back-to-back packets.
+A vector taken in cycle t gets the tag below.
 
 .. list-table::
    :header-rows: 1
@@ -81,17 +86,22 @@ A vector taken in cycle t gets the tag below and goes to the erasure path when t
      - first and last vector of the packet
    * - ``erasure``
      - 1 on the erasure path
+   * - ``counter_hyp``
+     - from the packet's descriptor
    * - ``rec_llrs``
      - ``rec_llr_count(qam, num_streams)``
 
-MMSE vectors read the state words of their subcarrier from the packet's bank, word 0 in cycle t + 1 and word 1 in cycle t + 2.
-The linear detector gets half 0 with word 0 in cycle t + 4 and half 1 with word 1 in cycle t + 5, both with the same ``y`` (the low ``NUM_RX`` antennas of ``tdata``) and tag.
+MMSE and DRSD vectors read the state words of their subcarrier from the packet's bank, word 0 in cycle t + 1 and word 1 in cycle t + 2.
+Half 0 with word 0 comes out in cycle t + 4 and half 1 with word 1 in cycle t + 5, both with the same ``y`` (the low ``NUM_RX`` antennas of ``tdata``) and tag.
+MMSE vectors leave on ``det`` to the linear detector and DRSD vectors on ``drsd_det`` to the DRSD front end.
+The two ports carry the same data, and only ``valid`` tells them apart.
 
 Erasure vectors read nothing.
 The erasure port carries half 0 in cycle t + 4 and half 1 in cycle t + 5, with every LLR zero, ``ill`` low and ``tag.erasure`` set.
 
 ``ctrl.bank_release`` is asserted with ``release_bank`` in cycle t + 2 of the packet's last vector, together with its word-1 read.
 A drain never reads its bank and never asserts ``bank_release``.
+DRSD vectors release the bank in the same way as MMSE vectors.
 
 Credits and paths
 -----------------
@@ -100,9 +110,17 @@ The credit count starts at ``CREDITS`` after reset.
 A taken vector removes its record's beats, and every ``credit.beat_return`` pulse adds one.
 
 The sequencer keeps an in-flight record count for each path (MMSE, DRSD, erasure).
-A taken vector adds one to its own path, and every ``credit.rec_done`` pulse removes one from ``credit.rec_path``.
-Because a vector is only taken while the other paths have no record in flight, records reach the output buffer in the order their vectors were taken.
+A taken vector adds one to its own path, and every ``credit.rec_done`` pulse removes one from ``credit.rec_path``, which the LLR assembler sets from the port the record came in on.
+Because a vector is only taken while the other paths have no record in flight, records reach the output buffer in the order their vectors were taken, whatever the latencies of the paths.
 A path change therefore waits for the old path to empty.
+This covers a change between packets and the change to erasures inside a packet hit by ABORT.DET.
+
+The DRSD datapath is much longer than the MMSE one, so a change from DRSD to MMSE or to erasures costs about the DRSD latency in idle input cycles.
+Back-to-back packets of one path keep their full rate.
+
+A DRSD record has at most 24 LLRs (4 streams of 64-QAM) and always takes one beat.
+At one vector every 4 cycles the 64 credits therefore cover a credit loop of about 256 cycles, which is far longer than the DRSD datapath.
+L_drsd, the latency from ``drsd_det`` half 1 to the minimum tracker's half 1, is 200 cycles in the unit test's full-rate case.
 
 ABORT.DET
 ---------
@@ -134,14 +152,23 @@ The output buffer and job control must be reset with the sequencer.
 Checks
 ------
 
-The bound checker ``gmd_det_seq_chk`` asserts the vector handshake (``tvalid`` and ``tdata`` held until taken), ``tready`` low in reset, one output vector four cycles after each take on exactly one path, the word order of the reads, the abort answer and the credit and count ranges.
+The bound checker ``gmd_det_seq_chk`` asserts:
+
+* the vector handshake (``tvalid`` and ``tdata`` held until taken) and ``tready`` low in reset,
+* one output vector four cycles after each take, on exactly one port and on the path of the take, with half 1 in the cycle after half 0,
+* no take in the ``VEC_PERIOD`` - 1 cycles after a DRSD take, and no DRSD half 0 in the ``VEC_PERIOD`` - 1 cycles after another,
+* the word order of the reads and the abort answer,
+* the credit range, at most one path with records in flight, a take only while the other paths are empty, and no ``rec_done`` on a path without a record in flight.
 
 Tests
 -----
 
 ``dv/unit/det_seq`` runs the sequencer together with the state memory and the LLR assembler.
-Python stand-ins play job control, the inverter and the linear detector with the demapper, whose LLRs are a fixed function of the state word and ``y`` they receive, so a wrong word or vector shows up in the record.
-Expected records are packed by the reference model's record packer.
+Python stand-ins play job control, the inverter, the linear detector with the demapper, and the DRSD datapath.
+The MMSE stand-in's LLRs are a fixed function of the state word and ``y`` of each half.
+The DRSD stand-in takes both halves, checks that word 1 follows word 0 in the next cycle, and returns the record's two halves a fixed latency later, with LLRs that depend on both words and ``y``.
+A wrong word, vector or path therefore shows up in the record.
+Expected records are packed by the reference model's record packer, and every ``rec_done`` is compared with the path of its vector.
 The tests run at 8/8, 4/4 and 2/2.
 
 .. list-table::
@@ -168,6 +195,21 @@ The tests run at 8/8, 4/4 and 2/2.
    * - ``reset_in_traffic``
      - reset in mid-packet, ``tready`` low in reset, a vector offered in the first cycle after reset
      - passed
+   * - ``drsd_packets_in_order``
+     - 16 random DRSD packets (1 to 4 streams, QPSK to 64-QAM) under random backpressure, both words of the subcarrier per vector, closest takes exactly 4 cycles apart, records on ``PATH_DRSD``
+     - passed
+   * - ``drsd_full_rate_never_stalls``
+     - four back-to-back 5-symbol DRSD packets of 64-QAM on up to 4 streams with L_drsd = 200, one take and one output beat every 4 cycles
+     - passed
+   * - ``path_changes_keep_order``
+     - MMSE, DRSD, MMSE, a DRSD drain, MMSE, a DRSD packet hit by ABORT.DET, DRSD and MMSE in turn with L = 8 and L_drsd = 70, every path change seen and waited for
+     - passed
+   * - ``drsd_abort_mid_packet``
+     - ABORT.DET after 5 DRSD vectors with L_drsd = 90, the first erasure taken only after the DRSD records retired, bank release two cycles after the hit
+     - passed
+   * - ``reset_in_drsd_traffic``
+     - reset with DRSD records in flight, ``tready`` low in reset, then an MMSE and a DRSD packet run normally
+     - passed
 
-Every test also checks that no vector is taken for one path while the other path has records in flight, and that the beats in flight never exceed ``CREDITS``.
+Every test also checks that no vector is taken for one path while another path has records in flight, that no take comes sooner than 2 cycles (4 after a DRSD take) after the last one, and that the beats in flight never exceed ``CREDITS``.
 
