@@ -9,7 +9,8 @@ if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
 import gmd_model  # noqa: E402
-from gmd_model import channels, constellation, descriptor, drsd, formats, ingest, theory  # noqa: E402
+from gmd_model import channels, constellation, descriptor, drsd, formats  # noqa: E402
+from gmd_model import ingest, theory  # noqa: E402
 from gmd_model import packet as model_packet  # noqa: E402
 
 from top.scoreboard import Record  # noqa: E402

@@ -558,6 +558,7 @@ async def drsd_descriptor_errors(dut):
     # Illegal DRSD fields
     for reason, desc in illegal_drsd_descriptors(build, legal):
         assert not drsd_legal(desc, build), reason
+        assert gmd_model.descriptor.descriptor_error(desc, build), f"model accepts {reason}"
         raised = await env.push(desc)
         assert raised == ["DESC_ERR"], f"{reason}: status raised {raised}"
     levels = await env.levels()
@@ -568,7 +569,7 @@ async def drsd_descriptor_errors(dut):
                          num_sym=1)
     unused = second.descriptor()
     unused.qam = [3, 1, 5, 4, 7, 0, 6, 5]
-    assert drsd_legal(unused, build)
+    assert drsd_legal(unused, build) and not gmd_model.descriptor.descriptor_error(unused, build)
     assert await env.push(unused) == [], "codes of unused streams refused in DRSD mode"
     third = mmse_packet("drsd-desc-mmse", 4, build, num_sc=4, num_sym=1, counter_hyp=1)
     assert await env.push(third.descriptor()) == [], "COUNTER_HYP refused in MMSE mode"
