@@ -59,6 +59,8 @@ module gmd_top
       .NUM_STREAMS(NUM_STREAMS)
   ) rows ();
   gmd_gram_if #(.NUM_STREAMS(NUM_STREAMS)) gram ();
+  gmd_order_if drsd_order ();
+  gmd_chol_if drsd_chol ();
   gmd_state_wr_if #(.WORD_W(WORD_W)) state_wr ();
   gmd_state_rd_if #(.WORD_W(WORD_W)) state_rd ();
   gmd_det_if #(
@@ -69,6 +71,9 @@ module gmd_top
       .NUM_RX(NUM_RX),
       .WORD_W(WORD_W)
   ) drsd_det ();
+  gmd_rot_if drsd_rot ();
+  gmd_cand_if drsd_cand ();
+  gmd_metric_if drsd_metric ();
   gmd_est_if #(.LANES(LANES)) estimates ();
   gmd_llr_if #(.LANES(LANES)) demap_llr ();
   gmd_llr_if #(.LANES(LANES)) drsd_llr ();
@@ -141,7 +146,18 @@ module gmd_top
       .rst_n(rst_n),
       .rows(rows),
       .gram(gram),
+      .order(drsd_order),
+      .chol(drsd_chol),
       .state_wr(state_wr)
+  );
+
+  // The permuted Cholesky unit reads the same Gram interface as the inverter.
+  gmd_perm_chol u_perm_chol (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gram(gram),
+      .order(drsd_order),
+      .chol(drsd_chol)
   );
 
   // CHANNEL-STATE MEMORY
@@ -196,17 +212,33 @@ module gmd_top
   );
 
   // DRSD DETECTION
-  // The DRSD detection units are not in the build yet. Their LLR port is held idle, so a DRSD
-  // packet's records never retire and detection stalls at its first vector.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_drsd_det;
-  assign unused_drsd_det = ^{drsd_det.valid, drsd_det.half, drsd_det.y, drsd_det.state, drsd_det.tag};
-  // verilator lint_on UNUSEDSIGNAL
-  assign drsd_llr.valid = 1'b0;
-  assign drsd_llr.half = 1'b0;
-  assign drsd_llr.llr = '0;
-  assign drsd_llr.ill = 1'b0;
-  assign drsd_llr.tag = '0;
+  gmd_drsd_front #(.NUM_RX(NUM_RX)) u_drsd_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .det(drsd_det),
+      .rot(drsd_rot)
+  );
+
+  gmd_cand_gen u_cand_gen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rot(drsd_rot),
+      .cand(drsd_cand)
+  );
+
+  gmd_sic_array u_sic_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cand(drsd_cand),
+      .metric(drsd_metric)
+  );
+
+  gmd_min_tracker #(.NUM_STREAMS(NUM_STREAMS)) u_min_tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .metric(drsd_metric),
+      .llr(drsd_llr)
+  );
 
   gmd_llr_assembler #(
       .NUM_STREAMS(NUM_STREAMS),
