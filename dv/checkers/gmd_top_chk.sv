@@ -1,6 +1,7 @@
 // Port-level invariants of gmd_top, bound to the top.
 module gmd_top_chk
   import gmd_pkg::*;
+  import gmd_drsd_pkg::VEC_PERIOD;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -14,10 +15,30 @@ module gmd_top_chk
     input logic                  m_axis_llr_tvalid,
     input logic                  m_axis_llr_tready,
     input logic                  m_axis_llr_tlast,
-    input logic                  irq
+    input logic                  irq,
+
+    // DETECTION PORTS
+    input logic                  mmse_vec_valid,
+    input logic                  mmse_vec_half,
+    input logic                  mmse_rec_valid,
+    input logic                  mmse_rec_half,
+    input logic                  drsd_vec_valid,
+    input logic                  drsd_vec_half,
+    input vec_tag_t              drsd_vec_tag,
+    input logic                  drsd_rec_valid,
+    input logic                  drsd_rec_half,
+    input vec_tag_t              drsd_rec_tag
 );
 
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned DRSD_QUEUE = 64;  // more than the DRSD vectors one credit loop can hold
+  localparam int unsigned QUEUE_W = $clog2(DRSD_QUEUE);
+
+  typedef struct packed {
+    logic [PKT_ID_W-1:0] pkt_id;
+    logic [SYM_W-1:0]    sym;
+    logic [SC_W-1:0]     sc;
+  } vec_pos_t;
 
   logic                    vec_take;
   logic                    llr_take;
@@ -27,6 +48,15 @@ module gmd_top_chk
   llr_user_t               prev_user;
   logic      [COUNT_W-1:0] vectors;
   logic      [COUNT_W-1:0] records;
+
+  logic                    drsd_vec_first;
+  logic                    drsd_rec_end;
+  logic      [COUNT_W-1:0] mmse_open;  // vectors on det without their demapper record yet
+  logic      [COUNT_W-1:0] drsd_open;
+  logic      [QUEUE_W-1:0] drsd_head;
+  logic      [QUEUE_W-1:0] drsd_tail;
+  vec_pos_t                drsd_queue[DRSD_QUEUE];
+  vec_pos_t                drsd_rec_pos;
 
   assign vec_take = s_axis_vec_tvalid && s_axis_vec_tready;
   assign llr_take = m_axis_llr_tvalid && m_axis_llr_tready;
@@ -52,6 +82,60 @@ module gmd_top_chk
       end
     end
   end
+
+  // DETECTION PATHS
+  assign drsd_vec_first = drsd_vec_valid && !drsd_vec_half;
+  assign drsd_rec_end = drsd_rec_valid && drsd_rec_half;
+  assign drsd_rec_pos = '{pkt_id: drsd_rec_tag.pkt_id, sym: drsd_rec_tag.sym, sc: drsd_rec_tag.sc};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mmse_open <= '0;
+      drsd_open <= '0;
+      drsd_head <= '0;
+      drsd_tail <= '0;
+    end else begin
+      mmse_open <= mmse_open + COUNT_W'(mmse_vec_valid && !mmse_vec_half) -
+          COUNT_W'(mmse_rec_valid && mmse_rec_half);
+      drsd_open <= drsd_open + COUNT_W'(drsd_vec_first) - COUNT_W'(drsd_rec_end);
+      if (drsd_vec_first) begin
+        drsd_queue[drsd_tail] <= '{pkt_id: drsd_vec_tag.pkt_id, sym: drsd_vec_tag.sym,
+                                   sc: drsd_vec_tag.sc};
+        drsd_tail <= drsd_tail + 1'b1;
+      end
+      if (drsd_rec_end) drsd_head <= drsd_head + 1'b1;
+    end
+  end
+
+  drsd_vector_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drsd_vec_first |=> !drsd_vec_first [* VEC_PERIOD - 1]);
+
+  drsd_record_has_vector :
+  assert property (@(posedge clk) disable iff (!rst_n) drsd_rec_end |-> drsd_open != '0);
+
+  drsd_records_in_vector_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drsd_rec_end |-> drsd_rec_pos == drsd_queue[drsd_head]);
+
+  drsd_queue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) drsd_open < COUNT_W'(DRSD_QUEUE));
+
+  mmse_record_has_vector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mmse_rec_valid && mmse_rec_half |-> mmse_open != '0);
+
+  // The sequencer feeds one path at a time, so the MMSE and DRSD datapaths never hold
+  // records at once.
+  one_datapath_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mmse_open == '0 || drsd_open == '0);
+
+  drsd_record_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) drsd_rec_end);
+
+  mmse_after_drsd :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  mmse_vec_valid && !mmse_vec_half && $past(drsd_rec_end, 8));
 
   // RESET
   // The outputs must already be low at the first edge that samples rst_n low, because a
@@ -127,4 +211,16 @@ module gmd_top_chk
 
 endmodule
 
-bind gmd_top gmd_top_chk u_top_chk (.*);
+bind gmd_top gmd_top_chk u_top_chk (
+    .*,
+    .mmse_vec_valid(det.valid),
+    .mmse_vec_half (det.half),
+    .mmse_rec_valid(demap_llr.valid),
+    .mmse_rec_half (demap_llr.half),
+    .drsd_vec_valid(drsd_det.valid),
+    .drsd_vec_half (drsd_det.half),
+    .drsd_vec_tag  (drsd_det.tag),
+    .drsd_rec_valid(drsd_llr.valid),
+    .drsd_rec_half (drsd_llr.half),
+    .drsd_rec_tag  (drsd_llr.tag)
+);
