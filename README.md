@@ -6,27 +6,42 @@ This release provides unbiased MMSE detection with max-log LLRs for QPSK to 1024
 Dimension-reduction near-ML soft detection (DRSD) is specified but not built yet.
 
 ```
-              APB4                                                         irq
-               |                                                            ^
-        +--------------+  descriptors, banks, order, aborts, completions    |
-        |  job control |-------------------------------------------------+--+
-        +--------------+                                                 |
-               | start                                                   | records
- s_axis_chan   v                                                         |
- ---->[ channel ingest ]--rows-->[ Gram array ]--P-->[ block Hermitian inverter ]
-        whitening, block            P = Hn^H Hn        LDL^H core, Schur complement,
-        exponent e                  + lambda I         G, bias, SINR, order
-                                                              | state words
-                                                              v
-                                              [ channel-state memory, 2 banks ]
-                                                              | read
- s_axis_vec                                                   v
- ---->[ detection sequencer ]--vector + state-->[ linear detector ]-->[ max-log demapper ]
-        credits, paths, erasures                  s = G y, bias          SINR, scale, 8 bits
-               |                                                              |
-               +---------------- erasure records ---------------+             |
-                                                                v             v
-                                                          [ LLR assembler, output buffer ]--> m_axis_llr
+              APB4                                                             irq
+               |                                                                ^
+        +--------------+  descriptors, banks, order, aborts, completions        |
+        |  job control |-----------------------------------------------------+--+
+        +--------------+                                                     |
+               | start                                                       | records
+ s_axis_chan   v                                                             |
+ ---->[ channel ingest ]--rows-->[ Gram array ]--P--+-->[ block Hermitian inverter ]
+        whitening, block            P = Hn^H Hn     |     LDL^H core, Schur complement,
+        exponent e                  + lambda I      |     G, bias, SINR, order
+                                                    |       order |   ^ R factors  |
+                                                    |             v   |            | state words
+                                                    +-->[ permuted Cholesky ]      |
+                                                          DRSD floor, 4 rotations  v
+                                                      [ channel-state memory, 2 banks ]
+                                                        |
+ s_axis_vec                         state words         |
+ ---->[ detection sequencer ]<--------------------------+
+        credits, paths,  |
+        erasures         +--MMSE vector + state-->[ linear detector ]-->[ max-log demapper ]
+               |         |                          s = G y, bias          SINR, scale, 8 bits
+               |         +--DRSD vector + state-->[ DRSD front end ]                |
+               |                                    matched filter, R^H z = b       |
+               |                                              v                     |
+               |                                  [ candidate generator ]           |
+               |                                    16 nearest points               |
+               |                                              v                     |
+               |                                  [ SIC lane array ]                |
+               |                                    24 lanes, metric D              |
+               |                                              v                     |
+               |                                  [ minimum tracker ]               |
+               |                                    max-log LLRs                    |
+               |                                              |                     |
+               +----------- erasure records ---------+        |                     |
+                                                     v        v                     v
+                                               [ LLR assembler, output buffer ]--> m_axis_llr
 ```
 
 ## Features
