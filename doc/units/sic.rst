@@ -254,3 +254,36 @@ Coverage, formal proofs and a gate-level simulation have not been run, and the t
 
 Synthesis
 ---------
+
+``make synth-unit UNIT=gmd_sic_array`` and ``make synth-unit UNIT=gmd_min_tracker`` (large build) at the slow corner against 2.78 ns give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``gmd_sic_array``
+     - ``gmd_min_tracker``
+   * - area
+     - 73,445 um2, 29 % of it in registers
+     - 7,302 um2, 25 % of it in registers
+   * - cells
+     - 535,947
+     - 53,993
+   * - registers
+     - 73,373
+     - 6,213
+   * - RAM macros
+     - 6 ``fakeregfile_32x46`` for the sideband ring
+     - none
+   * - worst setup slack, ideal clock
+     - +1,643.0 ps
+     - +1,255.8 ps
+   * - period reached by the layout estimate
+     - 910 ps
+     - 1,253 ps
+
+In the lane array, the run's rough count puts 85 % of the gates in the 72 layer blocks, with the 144 squarers at about 28 % and the table selections at about 15 %.
+The latest path of the array's estimate runs from the sideband RAM's read register to the ``metric.cand`` port, and in the tracker it is the sum of the two partial products.
+Both units have far more slack than they need, but the rule of one stage per multiply and per add sets their depth.
+An earlier version of the tracker, with three tree stages, measured 64,049 cells, 10,754 registers and 9,151 um2 by the same target.
+Hold timing, layout and an equivalence check have not been run.
