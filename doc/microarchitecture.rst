@@ -6,6 +6,11 @@ Preprocessing turns each subcarrier's channel matrix into detection state and wr
 Detection reads the draining bank once for every received vector.
 Both halves run on ``clk`` and work on different packets, so the next packet's preprocessing overlaps the current packet's detection.
 
+The descriptor's mode selects MMSE or DRSD detection for the whole packet.
+Both modes share the ingest, the Gram array and the inverter.
+In DRSD mode the permuted Cholesky unit works beside the inverter and returns the rotations' factors for the inverter to pack, and the detection sequencer sends the packet's vectors to the DRSD chain instead of the linear detector.
+Both detection paths and the erasure path end in the LLR assembler.
+
 Units
 -----
 
@@ -27,18 +32,33 @@ Units
    * - block Hermitian inverter
      - ``gmd_inverter`` with ``gmd_ldl_core``
      - one subcarrier per 8 cycles
+   * - permuted Cholesky unit
+     - ``gmd_perm_chol``
+     - four rotations per subcarrier in 8 cycles
    * - channel-state memory
      - ``gmd_state_mem``
      - one word written and one read per cycle, never in the same bank
    * - detection sequencer
      - ``gmd_det_seq``
-     - one vector per 2 cycles
+     - one MMSE vector per 2 cycles, one DRSD vector per 4 cycles
    * - linear detector
      - ``gmd_linear_det``
      - one vector per 2 cycles
    * - max-log demapper
      - ``gmd_demapper``
      - 40 LLRs per cycle
+   * - DRSD front end
+     - ``gmd_drsd_front``
+     - one rotation per cycle, one vector per 4 cycles
+   * - candidate generator
+     - ``gmd_cand_gen``
+     - one rotation per cycle
+   * - SIC lane array
+     - ``gmd_sic_array``
+     - one rotation of up to 18 candidates per cycle
+   * - minimum tracker
+     - ``gmd_min_tracker``
+     - one record per 4 cycles
    * - LLR assembler and output buffer
      - ``gmd_llr_assembler``
      - one beat per cycle
@@ -62,8 +82,16 @@ Units connect through the interfaces in ``rtl/if``.
      - one normalized row per cycle with its subcarrier tag
    * - ``gmd_gram_if``
      - Gram array
-     - inverter
+     - inverter, permuted Cholesky unit
      - upper triangle of P with the tag
+   * - ``gmd_order_if``
+     - inverter
+     - permuted Cholesky unit
+     - V-BLAST order and A-block flag of a DRSD subcarrier
+   * - ``gmd_chol_if``
+     - permuted Cholesky unit
+     - inverter
+     - one rotation's factor per cycle, lambda_D, 1 / lambda_D and the flag
    * - ``gmd_ldl_if``
      - inverter schedule
      - LDL^H core
@@ -86,14 +114,26 @@ Units connect through the interfaces in ``rtl/if``.
      - state word reads
    * - ``gmd_det_if``
      - detection sequencer
-     - linear detector
+     - linear detector, DRSD front end
      - one vector half and its state word per cycle
    * - ``gmd_est_if``
      - linear detector
      - demapper
      - unbiased estimates and SINRs of half the streams
+   * - ``gmd_rot_if``
+     - DRSD front end
+     - candidate generator
+     - one rotation: z, g, s, rho, mu and the layer map
+   * - ``gmd_cand_if``
+     - candidate generator
+     - SIC lane array
+     - a rotation with its soft-layer candidates
+   * - ``gmd_metric_if``
+     - SIC lane array
+     - minimum tracker
+     - the metric D of every candidate of a rotation
    * - ``gmd_llr_if``
-     - demapper, erasure path
+     - demapper, minimum tracker, erasure path
      - LLR assembler
      - LLRs of half the streams
    * - ``gmd_credit_if``
@@ -220,10 +260,19 @@ The unit sections give each latency, and the block-level figures below are their
    * - L_det, a vector taken to its record's first beat
      - 30
      - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 10, assembler 6
+   * - L_det_drsd, a DRSD vector of 4 streams taken to its record's first beat
+     - 79
+     - sequencer 4 to half 0, front end 34 to rotation 3, candidate generator 8, SIC array 17, minimum tracker 9 to half 0 and 1 more to half 1, assembler 6
 
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
 At N = 1,024 that is ceil(8,536 / 2,048) = 5 symbols.
+
+A DRSD packet of N streams finishes its last rotation N - 1 cycles after the first, so L_det_drsd is 75 + N.
+One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil((8N + 1 + L_w + L_pre + L_det_drsd) / 4N) symbols.
+At N = 1,024 that is ceil(8,585 / 4,096) = 3 symbols.
+These bounds hold between packets of one path only.
+The sequencer starts a vector of another path only when the records of the old path have retired (DR-04), so a change between MMSE and DRSD costs about L_det or L_det_drsd cycles of output.
 
 Synthesis
 ---------
