@@ -49,13 +49,6 @@ package gmd_sic_pkg;
     thr_table_t            thr;
   } slicer_t;
 
-  // Product tables of one layer, rho(k) for the layers k below it
-  typedef struct packed {
-    cmult_table_t [LAYERS-2:0] rho;
-    mult_table_t               g;
-    mu_table_t                 mu;
-  } layer_tables_t;
-
   // Cycle in which layer i takes its level, its tables and its partial sums
   function automatic int unsigned layer_cycle(input int unsigned layer);
     return SOFT_CYCLE + LAYER_STEP * (LAYERS - 1 - layer);
