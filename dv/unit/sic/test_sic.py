@@ -4,7 +4,6 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
