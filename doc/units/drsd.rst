@@ -255,7 +255,8 @@ Rates and resources
 
 The sequencer reads both words of a subcarrier for each vector, at most 2,560 bits per 4 cycles.
 The matched filter takes 4 x NUM_RX complex products per vector, and the front end then passes one rotation per cycle through the forward substitution and the candidate generator, so a vector leaves every 4 cycles.
-A rotation's candidates, at most 18, go to 24 pipelined SIC lanes in the same cycle, and each lane takes one multiply stage per product and one stage per complex add.
+A rotation's candidates, at most 18, go to 18 pipelined SIC lanes in the same cycle, and each lane takes one multiply stage per product and one stage per complex add.
+The requirements name 24 lanes. Because the next rotation follows in the next cycle, a lane can only serve one candidate of one rotation, so six more lanes could never be used and are not built.
 Packets with fewer than 4 streams leave the unused rotation slots idle and keep the 4-cycle rate.
 In preprocessing the permuted Cholesky unit factors 4 rotations per subcarrier in the 8-cycle subcarrier period.
 
@@ -296,7 +297,7 @@ Detection pipeline
 
 The detection sequencer reads both state words of the subcarrier for each DRSD vector and passes them with the raw vector on its DRSD port, word 0 then word 1 on consecutive cycles, at most one vector every 4 cycles.
 The front end ``gmd_drsd_front`` forms the matched filter and then one rotation per cycle: the forward substitution and the rotation's coefficients.
-The candidate generator ``gmd_cand_gen`` adds the rotation's candidates, the SIC array ``gmd_sic_array`` computes D for each candidate in 24 lanes, and the minimum tracker ``gmd_min_tracker`` forms the soft stream's LLRs and assembles the record, which it sends to the LLR assembler as two halves like the demapper.
+The candidate generator ``gmd_cand_gen`` adds the rotation's candidates, the SIC array ``gmd_sic_array`` computes D for each candidate in 18 lanes, and the minimum tracker ``gmd_min_tracker`` forms the soft stream's LLRs and assembles the record, which it sends to the LLR assembler as two halves like the demapper.
 A DRSD packet never overtakes and is never overtaken by another packet's records, because the sequencer starts a packet of another path only when the records in flight have retired.
 
 Arithmetic

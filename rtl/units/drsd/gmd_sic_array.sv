@@ -10,8 +10,8 @@ module gmd_sic_array
           gmd_metric_if.src metric
 );
 
-  // One lane per candidate slot. SIC_LANES has six more, which no rotation could fill
-  // because a rotation brings at most MAX_CANDS candidates in one cycle.
+  // One lane per candidate slot. Lanes beyond MAX_CANDS could never be filled, because a
+  // rotation brings at most MAX_CANDS candidates in one cycle and the next one follows at once.
   localparam int unsigned LANES = MAX_CANDS;
   localparam int unsigned SIDE_DEPTH = 32;
   localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
