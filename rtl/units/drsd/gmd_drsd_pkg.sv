@@ -7,7 +7,6 @@ package gmd_drsd_pkg;
   localparam int unsigned ROTATIONS = 4;
   localparam int unsigned OFF_PAIRS = LAYERS * (LAYERS - 1) / 2;  // (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   localparam int unsigned MAX_CANDS = 18;
-  localparam int unsigned SIC_LANES = 24;
   localparam int unsigned VEC_PERIOD = 4;  // cycles per DRSD vector
   localparam int unsigned ROT_PERIOD = 2;  // cycles per rotation in the permuted Cholesky unit
   localparam int unsigned CHOL_RING = 32;  // subcarriers held while the order is formed
@@ -17,7 +16,6 @@ package gmd_drsd_pkg;
   localparam int unsigned R_EXP_W = 6;
   localparam int unsigned HW_EXP_W = 6;
   localparam int unsigned LAYER_IDX_W = 2;
-  localparam int unsigned PERM_W = LAYERS * LAYER_IDX_W;
   localparam int unsigned ROT_BLOCK_W = 358;
 
   // DRSD FLOOR
