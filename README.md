@@ -34,7 +34,7 @@ Dimension-reduction near-ML soft detection (DRSD) is specified but not built yet
                |                                    16 nearest points               |
                |                                              v                     |
                |                                  [ SIC lane array ]                |
-               |                                    24 lanes, metric D              |
+               |                                    18 lanes, metric D              |
                |                                              v                     |
                |                                  [ minimum tracker ]               |
                |                                    max-log LLRs                    |
