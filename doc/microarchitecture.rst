@@ -430,3 +430,61 @@ The ideal-clock timing misses in three places:
 - In ``gmd_demapper`` a path from a stream metric register to a product register is 221 ps late, because synthesis traded the spare time for area. Its estimate meets with 17 ps to spare.
 
 The macros take 231,763 um2 of the top's area, 220,151 um2 of it in the state memory.
+
+Time-shared LDL^H core and post-processing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LDL^H core takes one request every 4 cycles and ``gmd_inv_post`` two streams per cycle, as the inverter's schedule needs (LDL^H core section).
+We ran ``make synth-unit`` for both units and for ``gmd_inverter`` on the sources just before that change and again with only that change applied, before the DRSD path was added to the inverter.
+The core's latency went from 48 to 55 cycles and the post-processing's from 22 to 24, so the measured inverter writes a subcarrier's words 16 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - cells
+     - registers
+     - area (um2)
+     - worst slack, ideal clock (ps)
+     - estimated period (ps)
+   * - ``gmd_ldl_core`` before
+     - 520,307
+     - 54,775
+     - 70,570.1
+     - 1,204.4
+     - 1,268
+   * - ``gmd_ldl_core`` after
+     - 293,153
+     - 43,183
+     - 43,153.7
+     - -229.8
+     - 2,763
+   * - ``gmd_inv_post`` before
+     - 173,816
+     - 22,160
+     - 23,445.2
+     - 930.0
+     - 991
+   * - ``gmd_inv_post`` after
+     - 46,499
+     - 6,997
+     - 6,452.8
+     - 942.7
+     - 1,057
+   * - ``gmd_inverter`` before
+     - 1,788,604
+     - 171,770
+     - 253,071.8
+     - -256.9
+     - 1,387
+   * - ``gmd_inverter`` after
+     - 1,425,657
+     - 140,871
+     - 208,135.6
+     - 507.8
+     - 1,476
+
+The core takes 39 % less area and the post-processing 72 % less, and the inverter 45,000 um2 less.
+Synthesized alone, the core misses the ideal-clock timing by 229.8 ps on the partial products of 40-bit multipliers (``v_02`` and the U row lanes) and meets 2.78 ns by the estimate with only 17 ps to spare.
+Inside the inverter the same core meets both timings, and the inverter's latest estimated path is a column select in front of a product of ``gmd_ldl_vdv``.
+The ideal-clock miss of the inverter listed above was not seen in the run after the change, which ends on the read address of ``u_a_inv_delay`` with 507.8 ps to spare.

@@ -199,6 +199,8 @@ Post-processing inputs
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``gmd_inv_post`` receives for stream k the real part of [P^-1]_kk with its matrix exponent, together with ``tag.lambda`` and ``tag.num_streams``.
+It works on two streams per cycle, so one subcarrier keeps it busy for 4 of the 8 cycles of a period, and it answers ``POST_LATENCY`` = 24 cycles after its input.
+Its inputs must be at least 4 cycles apart, which the schedule meets with one input per period.
 
 .. list-table::
    :header-rows: 1
@@ -304,7 +306,7 @@ Each entry belongs to a different subcarrier.
      -
 
 A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl = 48 cycles after its request.
-The post-processing answers 22 cycles after its input.
+The post-processing answers ``POST_LATENCY`` = 24 cycles after its input.
 Every operation starts at the first cycle of its phase at which its operands are available, and the G products wait one more period so that the bias and SINR of the subcarrier are ready when its words are written.
 This gives these offsets from the A request (T = 0):
 
