@@ -4,7 +4,8 @@ module gmd_perm_chol_tb
   import gmd_drsd_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 8,
-    localparam int unsigned ENTRIES = NUM_STREAMS * (NUM_STREAMS + 1) / 2
+    localparam int unsigned ENTRIES = NUM_STREAMS * (NUM_STREAMS + 1) / 2,
+    localparam int unsigned ORDER_W = LAYERS * LAYER_IDX_W
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -13,7 +14,7 @@ module gmd_perm_chol_tb
     input  logic [$bits(pre_tag_t)-1:0] gram_tag,
     input  logic                        order_valid,
     input  logic [            SC_W-1:0] order_sc,
-    input  logic [          PERM_W-1:0] order_order,
+    input  logic [         ORDER_W-1:0] order_order,
     input  logic                        order_ill,
     output logic                        chol_valid,
     output logic [                 1:0] chol_rot,

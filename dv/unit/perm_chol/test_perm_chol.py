@@ -356,6 +356,20 @@ async def full_rate(dut):
     assert worst < 2.0**-12, f"R^H R error {worst:.2e}"
 
 
+@cocotb.test(**WATCHDOG)
+async def odd_gaps(dut):
+    """Orders 8 and 9 cycles apart in turn, so that back-to-back rotations change cycle parity."""
+    rng = random.Random(35)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    entries = mixed_subcarriers(rng, 40, size, 8 if size > 4 else 4, order_of=random_order)
+    gaps = [SC_PERIOD + index % 2 for index in range(len(entries))]
+    when = bench.place(entries, 3, gaps, 1)
+    await bench.run(when + 1 + LATENCY + 20)
+    bench.check("odd gaps")
+
+
 def corner_cases(rng, size, rx_total):
     cases = []
     nrng = np.random.default_rng(7)

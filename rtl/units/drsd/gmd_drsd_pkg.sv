@@ -24,7 +24,7 @@ package gmd_drsd_pkg;
   // PERMUTED CHOLESKY
   localparam int unsigned CHOL_FRAC = 24;
   localparam int unsigned CHOL_W = 28;
-  localparam int unsigned CHOL_LATENCY = 82;  // order in to rotation 0 out
+  localparam int unsigned CHOL_LATENCY = 88;  // order in to rotation 0 out
 
   // DETECTION FORMATS
   localparam int unsigned DET_FRAC = 18;

@@ -14,9 +14,10 @@ module gmd_perm_chol
   localparam int unsigned S = gram.NUM_STREAMS;
   localparam int unsigned RING_AW = $clog2(CHOL_RING);
   localparam int unsigned CHAIN = chain_latency();
-  localparam int unsigned NATURAL = FRONT_LATENCY + CHAIN + EXP_LATENCY + 1;
+  localparam int unsigned JOIN = BEATS - 1;  // the second beat leaves the chain after the first
+  localparam int unsigned NATURAL = FRONT_LATENCY + CHAIN + JOIN + EXP_LATENCY + 1;
   localparam int unsigned PAD = (CHOL_LATENCY > NATURAL) ? CHOL_LATENCY - NATURAL : 0;
-  localparam int unsigned TAG_DEPTH = CHAIN + EXP_LATENCY + PAD;
+  localparam int unsigned TAG_DEPTH = CHAIN + JOIN + EXP_LATENCY + PAD;
   localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam int unsigned BETA_W = $clog2(P_W + 1);
   localparam int unsigned RECIP_IN_W = 30;
@@ -306,14 +307,17 @@ module gmd_perm_chol
   end
 
   // ROTATION ISSUE
-  // Rotation r of an order enters the factorization 2r cycles after the raised P is held.
-  logic [ROT_PERIOD*(ROTATIONS-1):0] issue_age;
-  logic [             ROTATIONS-1:0] issue_rot;
-  logic [                SLOT_W-1:0] issue_slot;
+  // Rotation r of an order enters the factorization 2r cycles after the raised P is held, as
+  // two beats on consecutive cycles.
+  localparam int unsigned ISSUE_BEATS = ROT_PERIOD * ROTATIONS;
+
+  logic [ISSUE_BEATS-1:0] issue_age;
+  logic [  ROTATIONS-1:0] issue_rot;
+  logic [     SLOT_W-1:0] issue_slot;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) issue_age[ROT_PERIOD*(ROTATIONS-1):1] <= '0;
-    else issue_age[ROT_PERIOD*(ROTATIONS-1):1] <= issue_age[ROT_PERIOD*(ROTATIONS-1)-1:0];
+    if (!rst_n) issue_age[ISSUE_BEATS-1:1] <= '0;
+    else issue_age[ISSUE_BEATS-1:1] <= issue_age[ISSUE_BEATS-2:0];
   end
 
   assign issue_age[0] = hold_valid;
@@ -327,14 +331,19 @@ module gmd_perm_chol
   end
 
   logic       [1:0] rot_index;
+  logic             issue_second;
   perm_t            rot_perm;
-  chol_work_t       issue_work;
+  chol_beat_t       issue_beat;
   logic             issue_valid;
 
   always_comb begin
-    rot_index = '0;
-    for (int r = 0; r < int'(ROTATIONS); r++) begin
-      if (issue_rot[r]) rot_index = 2'(r);
+    rot_index    = '0;
+    issue_second = 1'b0;
+    for (int n = 0; n < int'(ISSUE_BEATS); n++) begin
+      if (issue_age[n]) begin
+        rot_index    = 2'(n / ROT_PERIOD);
+        issue_second = n % ROT_PERIOD != 0;
+      end
     end
   end
 
@@ -363,23 +372,31 @@ module gmd_perm_chol
     return value;
   endfunction
 
-  chol_work_t issue_next;
+  chol_beat_t                                   issue_next;
+  acc_cplx_t  [ OFF_PAIRS-1:0]                  issue_entry;
+  logic       [DIAG_LANES-1:0][LAYER_IDX_W-1:0] diag_stream;
 
   always_comb begin
     issue_next = '0;
     for (int j = 0; j < int'(LAYERS); j++) begin
-      issue_next.acc_diag[j] = permuted_entry(hold_diag, hold_off, rot_perm[j], rot_perm[j]).re;
-      issue_next.used[j]     = hold_used[rot_perm[j]];
+      issue_next.used[j] = hold_used[rot_perm[j]];
       for (int k = j + 1; k < int'(LAYERS); k++) begin
-        issue_next.acc_off[pair_index(j, k)] =
+        issue_entry[pair_index(j, k)] =
             permuted_entry(hold_diag, hold_off, rot_perm[j], rot_perm[k]);
+        issue_next.acc_off[pair_index(j, k)] = issue_second ? issue_entry[pair_index(j, k)].im :
+            issue_entry[pair_index(j, k)].re;
       end
+    end
+    for (int i = 0; i < int'(DIAG_LANES); i++) begin
+      diag_stream[i]         = issue_second ? rot_perm[BEATS*i+1] : rot_perm[BEATS*i];
+      issue_next.acc_diag[i] = acc_t'(hold_diag[diag_stream[i]]) <<< (ACC_FRAC - P_FRAC);
     end
     issue_next.lambda_d  = hold_lambda_d;
     issue_next.ill_shift = hold_ill_shift;
+    issue_next.second    = issue_second;
   end
 
-  always_ff @(posedge clk) issue_work <= issue_next;
+  always_ff @(posedge clk) issue_beat <= issue_next;
 
   // Rotation tag: layer order, index, slot and whether the rotation is used
   localparam int unsigned TAG_W = $bits(perm_t) + 2 + SLOT_W + 1;
@@ -395,9 +412,9 @@ module gmd_perm_chol
   end
 
   // FACTORIZATION
-  chol_work_t [LAYERS:0] layer_work;
+  chol_beat_t [LAYERS:0] layer_beat;
 
-  assign layer_work[0] = issue_work;
+  assign layer_beat[0] = issue_beat;
 
   for (genvar j = 0; j < LAYERS; j++) begin : g_layer
     gmd_perm_chol_layer #(
@@ -405,10 +422,47 @@ module gmd_perm_chol
     ) u_layer (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_work (layer_work[j]),
-        .out_work(layer_work[j+1])
+        .in_beat (layer_beat[j]),
+        .out_beat(layer_beat[j+1])
     );
   end
+
+  // BEAT JOIN
+  // The first beat waits one cycle, and the rows are whole while the second beat leaves.
+  chol_beat_t last_first;
+  chol_beat_t last_second;
+  chol_rows_t joined;
+  logic       joined_ill;
+
+  always_ff @(posedge clk) last_first <= layer_beat[LAYERS];
+
+  assign last_second = layer_beat[LAYERS];
+
+  always_comb begin
+    for (int k = 0; k < int'(LAYERS); k++) begin
+      if (diag_beat(k) == 0) begin
+        joined.r_diag[k] = last_first.r_diag[diag_lane(k)];
+        joined.r_inv[k]  = last_first.r_inv[diag_lane(k)];
+      end else begin
+        joined.r_diag[k] = last_second.r_diag[diag_lane(k)];
+        joined.r_inv[k]  = last_second.r_inv[diag_lane(k)];
+      end
+    end
+    for (int m = 0; m < int'(OFF_PAIRS); m++) begin
+      joined.r_off[m].re = last_first.r_off[m];
+      joined.r_off[m].im = last_second.r_off[m];
+    end
+  end
+
+  assign joined_ill = last_first.ill || last_second.ill;
+
+  // The sums, controls and beat flag end with the last layer.
+  logic unused_last;
+
+  assign unused_last = ^{last_first.acc_diag, last_first.acc_off, last_first.used,
+                         last_first.lambda_d, last_first.ill_shift, last_first.second,
+                         last_second.acc_diag, last_second.acc_off, last_second.used,
+                         last_second.lambda_d, last_second.ill_shift, last_second.second};
 
   // STORED MANTISSAS
   logic signed [  R_EXP_W-1:0]                 exp_r_exp;
@@ -419,7 +473,7 @@ module gmd_perm_chol
 
   gmd_perm_chol_exp u_exp (
       .clk    (clk),
-      .in_work(layer_work[LAYERS]),
+      .in_rows(joined),
       .r_exp  (exp_r_exp),
       .r_diag (exp_r_diag),
       .r_off  (exp_r_off),
@@ -431,7 +485,7 @@ module gmd_perm_chol
       .DEPTH(EXP_LATENCY)
   ) u_ill_wait (
       .clk     (clk),
-      .in_data (layer_work[LAYERS].ill),
+      .in_data (joined_ill),
       .out_data(exp_ill)
   );
 

@@ -5,8 +5,8 @@ module gmd_perm_chol_exp
   import gmd_perm_chol_pkg::*;
 (
     input logic clk,
-    input chol_work_t in_work,
-    output logic signed [R_EXP_W-1:0] r_exp,  // EXP_LATENCY cycles after in_work
+    input chol_rows_t in_rows,
+    output logic signed [R_EXP_W-1:0] r_exp,  // EXP_LATENCY cycles after in_rows
     output logic [LAYERS-1:0][R_MANT_W-1:0] r_diag,
     output logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0] r_off,
     output ufloat_t [LAYERS-1:0] r_inv
@@ -36,12 +36,12 @@ module gmd_perm_chol_exp
   chol_t [COMPS-1:0] comp;
 
   for (genvar i = 0; i < LAYERS; i++) begin : g_diag_comp
-    assign comp[i] = in_work.r_diag[i];
+    assign comp[i] = in_rows.r_diag[i];
   end
 
   for (genvar m = 0; m < OFF_PAIRS; m++) begin : g_off_comp
-    assign comp[LAYERS+2*m]   = in_work.r_off[m].re;
-    assign comp[LAYERS+2*m+1] = in_work.r_off[m].im;
+    assign comp[LAYERS+2*m]   = in_rows.r_off[m].re;
+    assign comp[LAYERS+2*m+1] = in_rows.r_off[m].im;
   end
 
   // BIT LENGTH EXPONENT
@@ -63,16 +63,11 @@ module gmd_perm_chol_exp
   assign diag_need = exp_t'(bitlen(diag_or)) - exp_t'(DIAG_BASE);
   assign off_need  = exp_t'(bitlen(off_or)) - exp_t'(OFF_BASE);
 
-  chol_work_t work_len;
+  chol_rows_t work_len;
   exp_t       base_exp;
 
-  // The sums and controls end with the last layer.
-  logic       unused_work;
-  assign unused_work = ^{work_len.acc_diag, work_len.acc_off, work_len.used, work_len.lambda_d,
-                         work_len.ill_shift, work_len.ill};
-
   always_ff @(posedge clk) begin
-    work_len <= in_work;
+    work_len <= in_rows;
     base_exp <= (diag_need > off_need) ? diag_need : off_need;
   end
 

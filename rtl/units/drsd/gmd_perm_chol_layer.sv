@@ -1,4 +1,4 @@
-// One layer step of the permuted Cholesky factorization: pivot, root, row and trailing update.
+// One layer step of the permuted Cholesky factorization, taking each rotation as two beats.
 module gmd_perm_chol_layer
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -8,8 +8,8 @@ module gmd_perm_chol_layer
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  chol_work_t in_work,
-    output chol_work_t out_work  // layer_latency(J) cycles after in_work
+    input  chol_beat_t in_beat,
+    output chol_beat_t out_beat  // layer_latency(J) cycles after in_beat
 );
 
   localparam logic [P_W-1:0] ONE = P_W'(1) << P_FRAC;
@@ -22,6 +22,9 @@ module gmd_perm_chol_layer
   localparam int unsigned DQ_W = P_W + ROOT_W + 2;
   localparam int unsigned NQ_W = ACC_W + ROOT_W + 1;
   localparam int unsigned PROD_W = 2 * CHOL_W;
+  localparam int unsigned ROW_TAPS = UPDATE_LATENCY - 1;
+  localparam logic PIVOT_SECOND = 1'(diag_beat(J));  // beat that carries d_J
+  localparam int unsigned PIVOT_LANE = diag_lane(J);
   localparam chol_t R_MAX = {1'b0, {(CHOL_W - 1) {1'b1}}};
   localparam chol_t R_MIN = {1'b1, {(CHOL_W - 1) {1'b0}}};
 
@@ -30,24 +33,26 @@ module gmd_perm_chol_layer
 
   // PIVOT
   // P_jj - rnd(s_j, 18) is the rounding of P_jj x 2^18 - s_j with ties toward minus infinity.
-  chol_work_t                    work_pivot;
+  chol_beat_t                    work_pivot;
   logic signed [PIVOT_RAW_W-1:0] pivot_raw;
 
   always_ff @(posedge clk) begin
-    work_pivot <= in_work;
-    pivot_raw  <= PIVOT_RAW_W'((in_work.acc_diag[J] + PIVOT_BIAS) >>> (ACC_FRAC - P_FRAC));
+    work_pivot <= in_beat;
+    pivot_raw  <= PIVOT_RAW_W'((in_beat.acc_diag[PIVOT_LANE] + PIVOT_BIAS) >>> (ACC_FRAC - P_FRAC));
   end
 
   // CLAMP AND FLAG
-  chol_work_t                   work_clamp;
+  chol_beat_t                   work_clamp;
   logic        [       P_W-1:0] pivot;
   logic        [RSQRT_IN_W-1:0] root_in;
   logic        [  THRESH_W-1:0] threshold;
   logic signed [     CMP_W-1:0] pivot_wide;
   logic        [       P_W-1:0] pivot_next;
   logic        [       P_W-5:0] quarter;
+  logic                         on_pivot;
   logic                         flagged;
 
+  assign on_pivot   = work_pivot.second == PIVOT_SECOND;
   assign threshold  = THRESH_W'(work_pivot.lambda_d) << work_pivot.ill_shift;
   assign pivot_wide = CMP_W'(pivot_raw);
   assign flagged    = work_pivot.used[J] && pivot_wide < $signed({1'b0, threshold});
@@ -63,7 +68,7 @@ module gmd_perm_chol_layer
 
   always_ff @(posedge clk) begin
     work_clamp     <= work_pivot;
-    work_clamp.ill <= work_pivot.ill || flagged;
+    work_clamp.ill <= work_pivot.ill || (on_pivot && flagged);
     pivot          <= pivot_next;
     if (quarter > (P_W - 4)'({RSQRT_IN_W{1'b1}})) root_in <= '1;
     else if (quarter == '0) root_in <= RSQRT_IN_W'(1);
@@ -94,21 +99,37 @@ module gmd_perm_chol_layer
       .out_tag  (root_tag)
   );
 
-  chol_work_t           work_root;
+  // An odd layer waits one more cycle, so that its first beat meets the root.
+  chol_beat_t           work_root;
   logic       [P_W-1:0] pivot_root;
 
   gmd_ldl_delay #(
-      .W    ($bits(chol_work_t) + P_W),
-      .DEPTH(RSQRT_LATENCY)
+      .W    ($bits(chol_beat_t) + P_W),
+      .DEPTH(RSQRT_LATENCY + diag_beat(J))
   ) u_root_wait (
       .clk     (clk),
       .in_data ({work_clamp, pivot}),
       .out_data({work_root, pivot_root})
   );
 
+  // The root is live for the first beat and held for the second.
+  logic [      ROOT_W-1:0] root_held;
+  logic [ROOT_SHIFT_W-1:0] shift_held;
+  logic [      ROOT_W-1:0] root_beat;
+  logic [ROOT_SHIFT_W-1:0] shift_beat;
+
+  always_ff @(posedge clk) begin
+    root_held  <= root;
+    shift_held <= root_shift;
+  end
+
+  assign root_beat  = work_root.second ? root_held : root;
+  assign shift_beat = work_root.second ? shift_held : root_shift;
+
   // ROW PRODUCTS
+  // One multiplier per entry of the row takes the real part, then the imaginary part.
   logic signed [DQ_W-1:0] diag_product;
-  nq_t [LAYERS-1:0][1:0] off_product;
+  nq_t [LAYERS-1:0] off_product;
 
   gmd_ldl_mul #(
       .A_W(P_W + 1),
@@ -116,45 +137,36 @@ module gmd_perm_chol_layer
   ) u_mul_diag (
       .clk    (clk),
       .a      ($signed({1'b0, pivot_root})),
-      .b      ($signed({1'b0, root})),
+      .b      ($signed({1'b0, root_beat})),
       .product(diag_product)
   );
 
   for (genvar k = 0; k < LAYERS; k++) begin : g_row_mul
     if (k > J) begin : g_off
-      for (genvar c = 0; c < 2; c++) begin : g_part
-        acc_t operand;
-        assign operand = (c == 0) ? work_root.acc_off[pair_index(
-            J, k
-        )].re : work_root.acc_off[pair_index(
-            J, k
-        )].im;
-
-        gmd_ldl_mul #(
-            .A_W(ACC_W),
-            .B_W(ROOT_W + 1)
-        ) u_mul_off (
-            .clk    (clk),
-            .a      (operand),
-            .b      ($signed({1'b0, root})),
-            .product(off_product[k][c])
-        );
-      end
+      gmd_ldl_mul #(
+          .A_W(ACC_W),
+          .B_W(ROOT_W + 1)
+      ) u_mul_off (
+          .clk    (clk),
+          .a      (work_root.acc_off[pair_index(J, k)]),
+          .b      ($signed({1'b0, root_beat})),
+          .product(off_product[k])
+      );
     end else begin : g_none
       assign off_product[k] = '0;
     end
   end
 
-  chol_work_t                    work_product;
+  chol_beat_t                    work_product;
   logic       [      ROOT_W-1:0] root_product;
   logic       [ROOT_SHIFT_W-1:0] shift_product;
 
   gmd_ldl_delay #(
-      .W    ($bits(chol_work_t) + ROOT_W + ROOT_SHIFT_W),
+      .W    ($bits(chol_beat_t) + ROOT_W + ROOT_SHIFT_W),
       .DEPTH(MUL_LATENCY)
   ) u_product_wait (
       .clk     (clk),
-      .in_data ({work_root, root, root_shift}),
+      .in_data ({work_root, root_beat, shift_beat}),
       .out_data({work_product, root_product, shift_product})
   );
 
@@ -163,51 +175,45 @@ module gmd_perm_chol_layer
   logic       [  DQ_W-1:0] diag_floor;
   logic       [  DQ_W-1:0] diag_round;
   logic       [ FMANT_W:0] inv_mant;
-  chol_cplx_t [LAYERS-1:0] row_off;
-  chol_work_t              row_next;
-  chol_work_t              work_row;
+  chol_t      [LAYERS-1:0] row_off;
+  chol_beat_t              row_next;
+  chol_beat_t              work_row;
 
   assign diag_floor = DQ_W'(diag_product) >> (DIAG_SHIFT - 1 - 32'(shift_product));
   assign diag_round = (diag_floor + 1'b1) >> 1;
   assign inv_mant   = (FMANT_W + 1)'(((ROOT_W + 1)'(root_product) + (ROOT_W + 1)'(16)) >> 5);
 
   for (genvar k = 0; k < LAYERS; k++) begin : g_row_round
-    for (genvar c = 0; c < 2; c++) begin : g_part
-      nq_t   part_floor;
-      nq_t   part_round;
-      chol_t part_sat;
+    nq_t part_floor;
+    nq_t part_round;
 
-      assign part_floor = off_product[k][c] >>> (OFF_SHIFT - 1 - 32'(shift_product));
-      assign part_round = (part_floor + nq_t'(1)) >>> 1;
+    assign part_floor = off_product[k] >>> (OFF_SHIFT - 1 - 32'(shift_product));
+    assign part_round = (part_floor + nq_t'(1)) >>> 1;
 
-      always_comb begin
-        if (part_round > nq_t'(R_MAX)) part_sat = R_MAX;
-        else if (part_round < nq_t'(R_MIN)) part_sat = R_MIN;
-        else part_sat = chol_t'(part_round);
-      end
-
-      if (c == 0) begin : g_re
-        assign row_off[k].re = part_sat;
-      end else begin : g_im
-        assign row_off[k].im = part_sat;
-      end
+    always_comb begin
+      if (part_round > nq_t'(R_MAX)) row_off[k] = R_MAX;
+      else if (part_round < nq_t'(R_MIN)) row_off[k] = R_MIN;
+      else row_off[k] = chol_t'(part_round);
     end
   end
 
   always_comb begin
     row_next = work_product;
-    if (!work_product.used[J]) begin
-      row_next.r_diag[J]     = R_ONE;
-      row_next.r_inv[J].mant = FMANT_W'(1) << (FMANT_W - 1);
-      row_next.r_inv[J].exp  = '0;
-    end else begin
-      row_next.r_diag[J] = (diag_round > DQ_W'({CHOL_W{1'b1}})) ? '1 : CHOL_W'(diag_round);
-      if (inv_mant[FMANT_W]) begin
-        row_next.r_inv[J].mant = FMANT_W'(1) << (FMANT_W - 1);
-        row_next.r_inv[J].exp  = FEXP_W'(shift_product) - FEXP_W'(2);
+    if (work_product.second == PIVOT_SECOND) begin
+      if (!work_product.used[J]) begin
+        row_next.r_diag[PIVOT_LANE]     = R_ONE;
+        row_next.r_inv[PIVOT_LANE].mant = FMANT_W'(1) << (FMANT_W - 1);
+        row_next.r_inv[PIVOT_LANE].exp  = '0;
       end else begin
-        row_next.r_inv[J].mant = FMANT_W'(inv_mant);
-        row_next.r_inv[J].exp  = FEXP_W'(shift_product) - FEXP_W'(3);
+        if (diag_round > DQ_W'({CHOL_W{1'b1}})) row_next.r_diag[PIVOT_LANE] = '1;
+        else row_next.r_diag[PIVOT_LANE] = CHOL_W'(diag_round);
+        if (inv_mant[FMANT_W]) begin
+          row_next.r_inv[PIVOT_LANE].mant = FMANT_W'(1) << (FMANT_W - 1);
+          row_next.r_inv[PIVOT_LANE].exp  = FEXP_W'(shift_product) - FEXP_W'(2);
+        end else begin
+          row_next.r_inv[PIVOT_LANE].mant = FMANT_W'(inv_mant);
+          row_next.r_inv[PIVOT_LANE].exp  = FEXP_W'(shift_product) - FEXP_W'(3);
+        end
       end
     end
     for (int k = int'(J) + 1; k < int'(LAYERS); k++) begin
@@ -219,88 +225,117 @@ module gmd_perm_chol_layer
 
   // TRAILING UPDATE
   if (J == LAYERS - 1) begin : g_last
-    assign out_work = work_row;
+    assign out_beat = work_row;
   end else begin : g_update
-    chol_work_t                 work_update;
-    chol_work_t                 update_next;
+    chol_beat_t [   ROW_TAPS:1] row_tap;  // work_row one to four cycles later
+    chol_beat_t                 update_next;
     acc_t       [   LAYERS-1:0] diag_sum;
-    acc_cplx_t  [OFF_PAIRS-1:0] off_sum;
+    acc_t       [OFF_PAIRS-1:0] off_sum;
 
-    gmd_ldl_delay #(
-        .W    ($bits(chol_work_t)),
-        .DEPTH(MUL_LATENCY + 1)
-    ) u_update_wait (
-        .clk     (clk),
-        .in_data (work_row),
-        .out_data(work_update)
-    );
+    always_ff @(posedge clk) begin
+      row_tap[1] <= work_row;
+      for (int t = 2; t <= int'(ROW_TAPS); t++) row_tap[t] <= row_tap[t-1];
+    end
 
     for (genvar k = 0; k < LAYERS; k++) begin : g_k
       for (genvar l = k; l < LAYERS; l++) begin : g_l
-        if (k > J) begin : g_live
-          chol_cplx_t a;
-          chol_cplx_t b;
-          prod_t [3:0] part;  // re re, im im, re im, im re
-          acc_t sum_re;
-          acc_t sum_im;
+        if (k > J && k == l) begin : g_square
+          // |r_Jk|^2 squares the real part, then the imaginary part, of the beat that
+          // meets its own diagonal lane at the accumulate.
+          chol_t operand;
+          prod_t square;
+          prod_t square_held;
+          acc_t  sum;
 
-          assign a = work_row.r_off[pair_index(J, k)];
-          assign b = work_row.r_off[pair_index(J, l)];
-
-          for (genvar m = 0; m < 4; m++) begin : g_mul
-            if (k < l || m < 2) begin : g_used
-              gmd_ldl_mul #(
-                  .A_W(CHOL_W),
-                  .B_W(CHOL_W)
-              ) u_mul (
-                  .clk    (clk),
-                  .a      ((m == 0 || m == 2) ? a.re : a.im),
-                  .b      ((m == 0 || m == 3) ? b.re : b.im),
-                  .product(part[m])
-              );
-            end else begin : g_none
-              assign part[m] = '0;
-            end
+          if (diag_beat(k) == 0) begin : g_first
+            assign operand = work_row.r_off[pair_index(J, k)];
+          end else begin : g_second
+            assign operand = row_tap[1].r_off[pair_index(J, k)];
           end
 
-          // conj(r_Jk) r_Jl
+          gmd_ldl_mul #(
+              .A_W(CHOL_W),
+              .B_W(CHOL_W)
+          ) u_mul (
+              .clk    (clk),
+              .a      (operand),
+              .b      (operand),
+              .product(square)
+          );
+
           always_ff @(posedge clk) begin
-            sum_re <= ACC_W'(part[0]) + ACC_W'(part[1]);
-            sum_im <= ACC_W'(part[2]) - ACC_W'(part[3]);
+            square_held <= square;
+            sum         <= ACC_W'(square_held) + ACC_W'(square);
           end
 
-          if (k == l) begin : g_diag
-            /* verilator lint_off UNUSEDSIGNAL */
-            acc_t unused_im;
-            /* verilator lint_on UNUSEDSIGNAL */
-            assign unused_im   = sum_im;
-            assign diag_sum[k] = sum_re;
-          end else begin : g_off
-            assign off_sum[pair_index(k, l)].re = sum_re;
-            assign off_sum[pair_index(k, l)].im = sum_im;
+          assign diag_sum[k] = sum;
+        end else if (k > J) begin : g_pair
+          // conj(r_Jk) r_Jl: re re + im im on the first cycle, re im - im re on the second.
+          // Both beats of the row are present from the cycle after the first one is rounded.
+          localparam int unsigned A_LANE = pair_index(J, k);
+          localparam int unsigned B_LANE = pair_index(J, l);
+
+          logic  second_cycle;
+          chol_t a_re;
+          chol_t a_im;
+          chol_t b_other;
+          prod_t by_re;
+          prod_t by_im;
+          acc_t  sum;
+
+          assign second_cycle = row_tap[1].second;
+
+          assign a_re    = second_cycle ? row_tap[2].r_off[A_LANE] : row_tap[1].r_off[A_LANE];
+          assign a_im    = second_cycle ? row_tap[1].r_off[A_LANE] : work_row.r_off[A_LANE];
+          assign b_other = second_cycle ? row_tap[2].r_off[B_LANE] : work_row.r_off[B_LANE];
+
+          gmd_ldl_mul #(
+              .A_W(CHOL_W),
+              .B_W(CHOL_W)
+          ) u_mul_re (
+              .clk    (clk),
+              .a      (a_re),
+              .b      (row_tap[1].r_off[B_LANE]),
+              .product(by_re)
+          );
+
+          gmd_ldl_mul #(
+              .A_W(CHOL_W),
+              .B_W(CHOL_W)
+          ) u_mul_im (
+              .clk    (clk),
+              .a      (a_im),
+              .b      (b_other),
+              .product(by_im)
+          );
+
+          always_ff @(posedge clk) begin
+            if (row_tap[3].second) sum <= ACC_W'(by_re) - ACC_W'(by_im);
+            else sum <= ACC_W'(by_re) + ACC_W'(by_im);
           end
+
+          assign off_sum[pair_index(k, l)] = sum;
         end else if (k == l) begin : g_done_diag
           assign diag_sum[k] = '0;
-        end else begin : g_done_off
+        end else begin : g_done_pair
           assign off_sum[pair_index(k, l)] = '0;
         end
       end
     end
 
+    // The real sums meet the first beat and the imaginary sums the second.
     always_comb begin
-      update_next = work_update;
-      for (int k = 0; k < int'(LAYERS); k++) begin
-        update_next.acc_diag[k] = work_update.acc_diag[k] - diag_sum[k];
-        for (int l = k + 1; l < int'(LAYERS); l++) begin
-          update_next.acc_off[pair_index(k, l)].re = work_update.acc_off[pair_index(k, l)].re -
-              off_sum[pair_index(k, l)].re;
-          update_next.acc_off[pair_index(k, l)].im = work_update.acc_off[pair_index(k, l)].im -
-              off_sum[pair_index(k, l)].im;
-        end
+      update_next = row_tap[ROW_TAPS];
+      for (int i = 0; i < int'(DIAG_LANES); i++) begin
+        update_next.acc_diag[i] = row_tap[ROW_TAPS].acc_diag[i] -
+            (row_tap[ROW_TAPS].second ? diag_sum[BEATS*i+1] : diag_sum[BEATS*i]);
+      end
+      for (int m = 0; m < int'(OFF_PAIRS); m++) begin
+        update_next.acc_off[m] = row_tap[ROW_TAPS].acc_off[m] - off_sum[m];
       end
     end
 
-    always_ff @(posedge clk) out_work <= update_next;
+    always_ff @(posedge clk) out_beat <= update_next;
   end
 
 endmodule

@@ -12,13 +12,15 @@ package gmd_perm_chol_pkg;
   localparam int unsigned RSQRT_IN_W = 32;
   localparam int unsigned THRESH_W = P_W + (1 << ILL_SHIFT_W);
   localparam int unsigned SLOT_W = 4;  // orders in flight
+  localparam int unsigned BEATS = 2;  // cycles of one rotation in the layer steps
+  localparam int unsigned DIAG_LANES = LAYERS / BEATS;
 
   // STAGE COUNTS
   localparam int unsigned RSQRT_LATENCY = 10;
   localparam int unsigned MUL_LATENCY = 2;
   localparam int unsigned RECIP_LATENCY = 13;
   localparam int unsigned ROW_DONE = 2 + RSQRT_LATENCY + MUL_LATENCY + 1;  // pivot, clamp, root, product, round
-  localparam int unsigned UPDATE_LATENCY = MUL_LATENCY + 2;  // products, complex sum, accumulate
+  localparam int unsigned UPDATE_LATENCY = MUL_LATENCY + 3;  // second beat, products, sum, subtract
   localparam int unsigned EXP_LATENCY = 4;
   localparam int unsigned FRONT_LATENCY = 5;  // order to the first layer's input register
 
@@ -35,21 +37,39 @@ package gmd_perm_chol_pkg;
     chol_t re;
   } chol_cplx_t;
 
-  // One rotation between layer steps: the trailing sums, the rows done so far and the controls
+  // One beat of a rotation between layer steps. The first beat carries the real parts and the
+  // even diagonal entries, the second the imaginary parts and the odd ones.
   typedef struct packed {
-    acc_t [LAYERS-1:0]             acc_diag;   // P x 2^18 less the squared rows above
-    acc_cplx_t [OFF_PAIRS-1:0]     acc_off;
-    logic [LAYERS-1:0][CHOL_W-1:0] r_diag;     // unsigned
+    acc_t [DIAG_LANES-1:0]             acc_diag;   // P x 2^18 less the squared rows above
+    acc_t [OFF_PAIRS-1:0]              acc_off;
+    logic [DIAG_LANES-1:0][CHOL_W-1:0] r_diag;     // unsigned
+    chol_t [OFF_PAIRS-1:0]             r_off;
+    ufloat_t [DIAG_LANES-1:0]          r_inv;
+    logic [LAYERS-1:0]                 used;       // layer holds a used stream
+    logic [P_W-1:0]                    lambda_d;
+    logic [ILL_SHIFT_W-1:0]            ill_shift;
+    logic                              ill;        // a pivot of this beat was flagged
+    logic                              second;     // second beat of the rotation
+  } chol_beat_t;
+
+  // One rotation's rows, both beats joined
+  typedef struct packed {
+    logic [LAYERS-1:0][CHOL_W-1:0] r_diag;
     chol_cplx_t [OFF_PAIRS-1:0]    r_off;
     ufloat_t [LAYERS-1:0]          r_inv;
-    logic [LAYERS-1:0]             used;       // layer holds a used stream
-    logic [P_W-1:0]                lambda_d;
-    logic [ILL_SHIFT_W-1:0]        ill_shift;
-    logic                          ill;        // a pivot of this rotation was flagged
-  } chol_work_t;
+  } chol_rows_t;
+
+  // Diagonal entry k travels in beat k % 2 and lane k / 2.
+  function automatic int unsigned diag_beat(input int unsigned k);
+    return k % BEATS;
+  endfunction
+
+  function automatic int unsigned diag_lane(input int unsigned k);
+    return k / BEATS;
+  endfunction
 
   function automatic int unsigned layer_latency(input int unsigned j);
-    return (j < LAYERS - 1) ? ROW_DONE + UPDATE_LATENCY : ROW_DONE;
+    return diag_beat(j) + ROW_DONE + ((j < LAYERS - 1) ? UPDATE_LATENCY : 0);
   endfunction
 
   function automatic int unsigned chain_latency();
