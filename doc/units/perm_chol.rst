@@ -5,6 +5,7 @@ The permuted Cholesky unit ``gmd_perm_chol`` forms the DRSD floor lambda_D and t
 It follows the DRSD detector section (DRSD floor, Preprocessing in DRSD mode and Arithmetic, Permuted Cholesky) bit for bit.
 The unit watches the Gram interface next to the inverter and keeps the A block of P in a ring.
 When the inverter sends a subcarrier's V-BLAST order, the unit reads that subcarrier back, raises the diagonal and factors one rotation every ``ROT_PERIOD`` = 2 cycles in a fixed-latency pipeline without a stall.
+The layer steps pass each rotation as two beats on consecutive cycles, so the row and update multipliers of a step serve both cycles of a rotation.
 
 The unit has no parameters.
 It takes the Gram array's stream count from the ``gram`` interface, so the same RTL serves the large build (``NUM_STREAMS`` = 8) and the small one (4).
@@ -59,6 +60,37 @@ Rotation r leaves the hold register 2r cycles after it is loaded, permuted into 
 Layer 3 holds stream r, layers 2 down to 4 - N hold the other used streams in the order given, strongest first, and the unused streams take the low layers by index.
 1 / lambda_D leaves ``gmd_recip`` 13 cycles after the hold and waits in a table of 16 orders, with the order's ``sc``, lambda_D and its flags, until rotation 3 leaves.
 
+Beats
+~~~~~
+
+A rotation enters the layer steps as two beats of one format (``chol_beat_t``) on consecutive cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - first beat
+     - second beat
+   * - ``acc_off``, ``r_off``
+     - real parts of the six pairs
+     - imaginary parts
+   * - ``acc_diag``, ``r_diag``, ``r_inv`` (two lanes)
+     - entries 0 and 2
+     - entries 1 and 3
+   * - ``used``, ``lambda_d``, ``ill_shift``
+     - same in both beats
+     - same in both beats
+   * - ``ill``
+     - flags of layers 0 and 2
+     - flags of layers 1 and 3
+   * - ``second``
+     - 0
+     - 1
+
+Diagonal entry k is carried in beat k mod 2, so the pivot of layers 0 and 2 comes from the first beat and that of layers 1 and 3 from the second.
+Only the fields still live at a layer are kept by synthesis, so the beat width shrinks along the chain.
+After layer 3 the first beat waits one cycle and both beats are joined into the whole rows for the stored exponent.
+
 Layer steps
 ~~~~~~~~~~~
 
@@ -73,31 +105,68 @@ The working matrix carries, for every entry (j, k) with j <= k, the exact value 
      - work
    * - pivot
      - 1
-     - d_j = P_jj - rnd(s_j, 18), formed as (A_jj + 2^17 - 1) >> 18
+     - d_j = P_jj - rnd(s_j, 18), formed as (A_jj + 2^17 - 1) >> 18 from the beat that carries it
    * - clamp
      - 1
      - flag below lambda_D x 2^ILL_SHIFT, clamp to lambda_D, root input d_j >> 4
    * - root
-     - 10
-     - ``gmd_rsqrt``, the channel ingest's reciprocal square root
+     - 10, 11 in layers 1 and 3
+     - ``gmd_rsqrt``, the channel ingest's reciprocal square root, then a wait until the first beat meets the root
    * - row products
      - 2
-     - d_j q and n_jk q, each split in two partial products (``gmd_ldl_mul``)
+     - n_jk q with the real part on the first beat and the imaginary part on the second through one multiplier, and d_j q on the pivot's beat (``gmd_ldl_mul``)
    * - row rounding
      - 1
-     - r_jj, the saturated r_jk and 1 / r_jj as ``ufloat_t``
+     - r_jk of the beat, the saturated r_jj and 1 / r_jj as ``ufloat_t`` on the pivot's beat
+   * - second beat
+     - 1
+     - wait until both beats of the row exist, layers 0 to 2 only
    * - update products
      - 2
-     - the real products of conj(r_jk) r_jl, layers 0 to 2 only
+     - two multipliers per pair (k, l): re re and im im on the first cycle, re im and im re on the second
    * - complex sum
      - 1
-     - real and imaginary sums, and |r_jk|^2
+     - the real sum on the first cycle and the imaginary difference on the second
    * - accumulate
      - 1
-     - subtraction from the trailing entries
+     - subtraction from the trailing entries of each beat
+
+The root is live for the first beat and held one cycle for the second.
+Each \|r_jk\|^2 has one multiplier that squares the real part and then the imaginary part.
+It starts from the rounded row for an even k and one cycle later for an odd k, so each sum meets the beat that carries its diagonal entry.
 
 A padded layer takes d_j = 1.0, r_jj = 1.0, 1 / r_jj = 1.0 and a zero row, and is never clamped or flagged.
 Its entries in P are not read, so live values in the padded rows and columns of P have no effect.
+
+The table below gives the multipliers of the four layer steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - multiplier
+     - size
+     - one rotation per cycle
+     - two beats per rotation
+   * - row products n_jk q
+     - 60 x 22
+     - 12
+     - 6
+   * - row products d_j q
+     - 39 x 22
+     - 4
+     - 4
+   * - update products
+     - 28 x 28
+     - 28
+     - 14
+   * - reciprocal square roots
+     - 32-bit input
+     - 4
+     - 4
+
+A step has one pivot per rotation, so its d_j q multiplier and its reciprocal square root still work on one cycle of the two.
+Sharing them between two layers would need the layers' pivots on opposite cycles.
+That holds within one order but not across orders, because two orders can be any number of cycles from 8 up apart.
 
 Stored exponent
 ~~~~~~~~~~~~~~~
@@ -126,23 +195,26 @@ Latency and rate
      - 4
    * - rotation issue
      - 1
-   * - layer steps 0, 1 and 2
-     - 19 each
+   * - layer steps 0 and 2
+     - 20 each
+   * - layer step 1
+     - 21
    * - layer step 3
-     - 15
+     - 16
+   * - second beat leaving layer 3
+     - 1
    * - stored exponent
      - 4
    * - output register
      - 1
    * - ``CHOL_LATENCY``, order to rotation 0
-     - 82
+     - 88
 
 ``CHOL_LATENCY`` is set in ``gmd_drsd_pkg``, and the unit stops elaboration when it is below the pipeline's own count.
 A larger value is taken up by a delay before the output register.
 
 The unit accepts one order every ``SC_PERIOD`` = 8 cycles.
-Each layer step accepts a rotation every cycle, so the rotations' 2-cycle spacing leaves every stage idle half the time.
-Sharing the products of a step across the two cycles of a rotation would halve the multipliers and has not been done.
+A rotation takes both cycles of its slot in every layer step, so with an order every 8 cycles the shared multipliers work on every cycle.
 
 Input rules
 ~~~~~~~~~~~
@@ -188,33 +260,48 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
      - 45 subcarriers with an order every 8 cycles, and R^H R of the stored factor against the raised, permuted P in float64 where no pivot was clamped (error below 2^-12 of the largest diagonal)
    * - ``corner_channels``
      - rank-deficient H with the noise at its floor, two identical columns, one antenna at full scale with the others near 2^-13, noise at full scale (lambda at its cap), the DR-16 channel (2 streams, h1 = h0 + delta, delta orthogonal to h0, \|\|delta\|\|^2 = 10 lambda, \|\|h0\|\|^2 = 1, ``REG_FLOOR`` at reset) in both orders, and 12 subcarriers with live values in every padded entry of P
+   * - ``odd_gaps``
+     - 40 subcarriers with orders 8 and 9 cycles apart in turn, 1 cycle after their Gram packets, so the first beat of a rotation falls on either cycle parity
    * - ``reset_in_traffic``
      - a reset with eight orders in flight, none of which may come out, then a Gram packet and an order in the first cycle after the reset
 
-All four pass in both builds bit for bit, and the checker's assertions hold throughout.
+All five pass in both builds bit for bit, and the checker's assertions hold throughout.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
 Synthesis
 ---------
 
-``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gives:
+``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gives the figures below.
+The first column is the earlier pipeline, in which every stage took a rotation per cycle, measured by the same target before the layer steps were changed to two beats.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - result
+     - one rotation per cycle
+     - two beats per rotation
    * - area
-     - 45,050 um2 (0.045 mm2), 46 % of it in registers
+     - 45,050 um2, 46 % of it in registers
+     - 33,404 um2, 46 % of it in registers
    * - cells
-     - 303,051, of which 70,944 are registers
+     - 303,051
+     - 222,657
+   * - registers
+     - 70,944
+     - 52,522
    * - RAM macros
+     - 15 ``fakeregfile_32x46`` for the ring
      - 15 ``fakeregfile_32x46`` for the ring
    * - worst setup slack, ideal clock
      - +1,330.9 ps
+     - +1,378.0 ps
    * - period reached by the layout estimate
      - 1,137 ps
+     - 1,170 ps
 
-The latest path of the estimate is a partial product of the first layer's update, from the rounded row to the multiplier's register.
-By the run's rough count, the delay lines that carry a rotation past the reciprocal square root take about 40 % of the gates.
+Sharing saves 11,646 um2 (26 %), net of the operand selects and the longer layer steps.
+Register area and logic area both fall by about a quarter, since the delay lines carry half a rotation per cycle and 20 multipliers are gone.
+
+The latest path of the estimate runs from the beat flag of the first layer's row taps, through an operand select, to a partial product of that layer's update.
+By the run's rough count, the delay lines that carry a rotation past the reciprocal square root still take about 30 % of the gates.
 Hold timing, layout and an equivalence check have not been run.
