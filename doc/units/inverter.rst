@@ -446,6 +446,25 @@ The 2/2 build runs the first four only, because the model forms DRSD state from 
 ``dv/unit/inv_pack/test_inv_drsd_pack.py`` checks ``gmd_inv_drsd_pack`` alone against the model's ``hw_rows`` and ``pack_state`` at 8 and 4 antennas, 240 cases each.
 The cases include every normalization case of a row and live rows and rotations above the stream count.
 ``dv/unit/pre_chain`` runs channel ingest, the Gram array, the inverter, the permuted Cholesky unit and the state memory from the channel port, with MMSE and DRSD packets alternating.
+Every state word written is compared with the model's ``packet.preprocess``, and the last packet of each bank is read back from the memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result, large and small build
+   * - ``modes_back_to_back``
+     - MMSE packets of 40 subcarriers and DRSD packets of 32, alternating with no gap on the channel port
+     - bit-exact, writes at least 4 cycles apart
+   * - ``drsd_ring_reuse``
+     - a DRSD packet of 6 subcarriers and one of 40, each followed at once by another packet
+     - known failure
+
+The second case fails because the permuted Cholesky unit addresses its ring of P by the low five bits of the subcarrier index alone.
+The order of a DRSD subcarrier leaves the inverter 177 to 184 cycles after its P in the large build and 90 to 97 in the small one.
+The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
+The words of the first DRSD packet then carry the next packet's factors.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
 Synthesis of the large build at the slow corner, with the core and post-processing as they stood and before the DRSD path was added, meets 2.78 ns by an estimate of the layout with 79 ps to spare.
 The longest path is the 24x24 product stage of a multiply unit, and the unit takes about 0.20 mm2 with 172,000 registers, most of them in the two multiply units.

@@ -64,6 +64,7 @@ async def unused_streams_are_zero(dut):
 
 
 def test_inv_pack():
-    run("inv_pack", "gmd_inv_pack", ["rtl/gmd_pkg.sv", "rtl/units/inverter/gmd_inv_pkg.sv",
+    run("inv_pack", "gmd_inv_pack", ["rtl/gmd_pkg.sv", "rtl/units/inverter/gmd_ldl_pkg.sv",
+                                     "rtl/units/drsd/gmd_drsd_pkg.sv", "rtl/units/inverter/gmd_inv_pkg.sv",
                                      "rtl/units/inverter/gmd_inv_pack.sv"],
         "test_inv_pack", Path(__file__).parent)
