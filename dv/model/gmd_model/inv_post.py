@@ -3,7 +3,7 @@ import numpy as np
 from .formats import FEXP_W, FMANT_W, ufloat_pack
 from .recip import bitlen, recip
 
-LATENCY = 22
+LATENCY = 24
 T_FRAC = 40
 KEY_UNUSED = (1 << 33) - 1
 UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)

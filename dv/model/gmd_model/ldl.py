@@ -2,7 +2,7 @@ import numpy as np
 
 from .recip import bitlen, recip, rnd
 
-LATENCY = 48
+LATENCY = 55
 DIM = 4
 
 # WORD LENGTHS
