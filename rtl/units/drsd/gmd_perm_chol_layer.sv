@@ -215,6 +215,11 @@ module gmd_perm_chol_layer
           row_next.r_inv[PIVOT_LANE].exp  = FEXP_W'(shift_product) - FEXP_W'(3);
         end
       end
+    end else if (!PIVOT_SECOND) begin
+      // The second beat's entry of this lane is written by the next layer. Zeroing it here
+      // leaves the lane unread before this stage, so synthesis keeps no registers for it.
+      row_next.r_diag[PIVOT_LANE] = '0;
+      row_next.r_inv[PIVOT_LANE]  = '0;
     end
     for (int k = int'(J) + 1; k < int'(LAYERS); k++) begin
       row_next.r_off[pair_index(J, k)] = work_product.used[J] ? row_off[k] : '0;
