@@ -89,6 +89,7 @@ A rotation enters the layer steps as two beats of one format (``chol_beat_t``) o
 
 Diagonal entry k is carried in beat k mod 2, so the pivot of layers 0 and 2 comes from the first beat and that of layers 1 and 3 from the second.
 Only the fields still live at a layer are kept by synthesis, so the beat width shrinks along the chain.
+Layers 0 and 2 write a zero to the second beat's entry of their ``r_diag`` and ``r_inv`` lane, which the next layer fills, because synthesis keeps a register that only ever holds zero and the lane would otherwise be carried from the issue on.
 After layer 3 the first beat waits one cycle and both beats are joined into the whole rows for the stored exponent.
 
 Layer steps
@@ -282,25 +283,25 @@ The first column is the earlier pipeline, in which every stage took a rotation p
      - two beats per rotation
    * - area
      - 45,050 um2, 46 % of it in registers
-     - 33,404 um2, 46 % of it in registers
+     - 31,549 um2, 45 % of it in registers
    * - cells
      - 303,051
-     - 222,657
+     - 209,504
    * - registers
      - 70,944
-     - 52,522
+     - 48,972
    * - RAM macros
      - 15 ``fakeregfile_32x46`` for the ring
      - 15 ``fakeregfile_32x46`` for the ring
    * - worst setup slack, ideal clock
      - +1,330.9 ps
-     - +1,378.0 ps
+     - +1,281.8 ps
    * - period reached by the layout estimate
      - 1,137 ps
-     - 1,170 ps
+     - 1,250 ps
 
-Sharing saves 11,646 um2 (26 %), net of the operand selects and the longer layer steps.
-Register area and logic area both fall by about a quarter, since the delay lines carry half a rotation per cycle and 20 multipliers are gone.
+Sharing saves 13,501 um2 (30 %), net of the operand selects and the longer layer steps.
+Register area and logic area each fall by about 30 %, since the delay lines carry half a rotation per cycle and 20 multipliers are gone.
 
 The latest path of the estimate runs from the beat flag of the first layer's row taps, through an operand select, to a partial product of that layer's update.
 By the run's rough count, the delay lines that carry a rotation past the reciprocal square root still take about 30 % of the gates.
