@@ -255,8 +255,8 @@ The unit sections give each latency, and the block-level figures below are their
      - 29
      - 2 ``NUM_RX`` + 13 in ingest
    * - L_pre, a subcarrier's last channel beat to its state retired
-     - 284
-     - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 261 to word 1 in either mode, retirement 1
+     - 332
+     - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 309 to word 1 in either mode, retirement 1
    * - L_det, a vector taken to its record's first beat
      - 30
      - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 10, assembler 6
@@ -266,11 +266,11 @@ The unit sections give each latency, and the block-level figures below are their
 
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
-At N = 1,024 that is ceil(8,536 / 2,048) = 5 symbols.
+At N = 1,024 that is ceil(8,584 / 2,048) = 5 symbols.
 
 A DRSD packet of N streams finishes its last rotation N - 1 cycles after the first, so L_det_drsd is 75 + N.
 One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil((8N + 1 + L_w + L_pre + L_det_drsd) / 4N) symbols.
-At N = 1,024 that is ceil(8,585 / 4,096) = 3 symbols.
+At N = 1,024 that is ceil(8,633 / 4,096) = 3 symbols.
 These bounds hold between packets of one path only.
 The sequencer starts a vector of another path only when the records of the old path have retired (DR-04), so a change between MMSE and DRSD costs about L_det or L_det_drsd cycles of output.
 

@@ -62,7 +62,7 @@ Input contract
 * A packet starts in a bank only after the previous packet of that bank has written its last state word.
 
 The rows wait in a delay line on ``gmd_ram_1r1w``, addressed by the bank and the low 5 bits of ``sc``, so it keeps 32 subcarriers per bank.
-A subcarrier's rows are read back at most 200 cycles after they arrive, within the 256 cycles that 32 subcarriers take, so only the bank rule above keeps a later packet from overwriting them.
+A subcarrier's rows are read back at most 210 cycles after they arrive, within the 256 cycles that 32 subcarriers take, so only the bank rule above keeps a later packet from overwriting them.
 There is no ready signal.
 
 Number formats
@@ -305,7 +305,7 @@ Each entry belongs to a different subcarrier.
      - E
      -
 
-A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl = 48 cycles after its request.
+A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl = ``LDL_LATENCY`` = 55 cycles after its request.
 The post-processing answers ``POST_LATENCY`` = 24 cycles after its input.
 Every operation starts at the first cycle of its phase at which its operands are available, and the G products wait one more period so that the bias and SINR of the subcarrier are ready when its words are written.
 This gives these offsets from the A request (T = 0):
@@ -315,37 +315,37 @@ This gives these offsets from the A request (T = 0):
 
    * - operation
      - start
-     - with L_ldl = 48
+     - with L_ldl = 55
    * - X
      - T_X, the first cycle at or after L_ldl + 1 with phase 1
-     - 49
+     - 57
    * - XB, E
      - T_X + 7, T_X + 14
-     - 56, 63
+     - 64, 71
    * - E request
      - T_X + 27
-     - 76
+     - 84
    * - Y
      - T_Y, the first cycle at or after T_X + 28 + L_ldl with phase 5
-     - 125
+     - 141
    * - Z, F
      - T_Y + 7, T_Y + 14
-     - 132, 139
+     - 148, 155
    * - post-processing input
      - T_Y + 21
-     - 146
+     - 162
    * - G products
      - T_Y + 29, 30, 33 and 34
-     - 154, 155, 158, 159
+     - 170, 171, 174, 175
    * - G adds
      - T_Y + 36, 37, 40 and 41
-     - 161, 162, 165, 166
+     - 177, 178, 181, 182
    * - MMSE words packed
      - T_M = T_Y + 47 and T_M + 4
-     - 172, 176
+     - 188, 192
 
-With four streams or fewer, the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 14 with phase 2 (66).
-The MMSE words are packed at T_M = T_G + 11 (77) and T_M + 4, and the post-processing input is at T_M - 24 (53), so that its result is ready for word 0 and still held for word 1.
+With four streams or fewer, the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 16 with phase 2 (74).
+The MMSE words are packed at T_M = T_G + 11 (85) and T_M + 4, and the post-processing input is at T_M - 26 (59), so that its result is ready for word 0 and still held for word 1.
 
 One write offset
 ~~~~~~~~~~~~~~~~
@@ -358,22 +358,22 @@ The DRSD path is the longer one, and the MMSE words wait for it in whole periods
 
    * - event
      - offset
-     - large build
+     - large build, ``CHOL_LATENCY`` = 88
      - four streams or fewer
    * - order sent (``order.valid``)
      - T_O, the first cycle at or after the post-processing result + 2 for which T_O + ``CHOL_LATENCY`` + 9 has the phase of T_M
-     - 171
-     - 84
+     - 195
+     - 92
    * - rotation 0 arrives
      - T_O + ``CHOL_LATENCY``
-     - 235
-     - 148
+     - 283
+     - 180
    * - word 0 and word 1 written
      - T_W = T_O + ``CHOL_LATENCY`` + 9 = T_M + 8 w, and T_W + 4
-     - 244, 248
-     - 157, 161
+     - 292, 296
+     - 189, 193
 
-The wait w is 9 periods in the large build and 10 with four streams or fewer.
+The wait w is 13 periods in both builds.
 ``t_word`` in ``gmd_inv_pkg`` gives T_W from ``LDL_LATENCY``, ``POST_LATENCY`` and ``CHOL_LATENCY``, and the RTL fails to elaborate if the DRSD path ever becomes the shorter one.
 
 Latency
@@ -381,7 +381,7 @@ Latency
 
 A subcarrier whose ``gram.valid`` is at cycle a has its A request at the first cycle at or after a + 6 with phase 0, so it waits 6 to 13 cycles.
 The inverter's share of L_pre runs from ``gram.valid`` to the word 1 write and is the wait plus T_W + 4.
-That is 254 to 261 cycles in the large build and 167 to 174 cycles with four streams or fewer, in both modes.
+That is 302 to 309 cycles in the large build and 199 to 206 cycles with four streams or fewer, in both modes.
 
 Checker
 -------
@@ -462,7 +462,7 @@ Every state word written is compared with the model's ``packet.preprocess``, and
      - known failure
 
 The second case fails because the permuted Cholesky unit addresses its ring of P by the low five bits of the subcarrier index alone.
-The order of a DRSD subcarrier leaves the inverter 177 to 184 cycles after its P in the large build and 90 to 97 in the small one.
+The order of a DRSD subcarrier leaves the inverter 201 to 208 cycles after its P in the large build and 98 to 105 in the small one.
 The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
 The words of the first DRSD packet then carry the next packet's factors.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).

@@ -32,8 +32,8 @@ TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("
 ILL_SHIFT = 2
 SINR_LOSS_DB = 0.3
 SINR_FIELD_TOLERANCE = 0.01
-FLUSH_CYCLES = 340
-BANK_TURNAROUND = 290  # first row of a bank's last subcarrier to the first row of its next packet
+FLUSH_CYCLES = 420
+BANK_TURNAROUND = 340  # first row of a bank's last subcarrier to the first row of its next packet
 REPO = Path(__file__).resolve().parents[3]
 DRSD_PKG = REPO / "rtl" / "units" / "drsd" / "gmd_drsd_pkg.sv"
 CHOL_LATENCY = int(re.search(r"CHOL_LATENCY\s*=\s*(\d+)", DRSD_PKG.read_text()).group(1))
