@@ -9,6 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from common.watchdog import WATCHDOG
 from common.runner import run
+from gmd_model.descriptor import Build, Descriptor, descriptor_error
 from unit.job_ctrl.jc_env import BANK_DRAINING, BANK_FILLING, BANK_FREE, BANK_READY, REGS, Env, Packet
 
 OK, ABORTED = REGS["OUTCOME_OK"], REGS["OUTCOME_ABORTED"]
@@ -226,6 +227,14 @@ DRSD_MAX_STREAMS = 4
 DRSD_CODES = (1, 2, 3)
 
 
+def model_refuses(packet):
+    num_rx, num_streams, max_sc = build()
+    desc = Descriptor(pkt_id=packet.pkt_id, mode=packet.mode, counter_hyp=packet.counter_hyp,
+                      num_streams=packet.streams, num_rx=packet.antennas, qam=(list(packet.qam) + [0] * 8)[:8],
+                      num_sc=packet.num_sc, num_sym=packet.num_sym)
+    return descriptor_error(desc, Build(num_rx, num_streams, max_sc))
+
+
 def drsd_packet(pkt_id, streams, qam, counter_hyp=0):
     packet = Packet(pkt_id, num_sc=3, num_sym=2, streams=streams, antennas=streams, qam=qam)
     packet.mode = 1
@@ -253,6 +262,7 @@ async def drsd_descriptors(dut):
                   drsd_packet(0x30, num_streams + 1, [1] * (num_streams + 1))))
     cases.append(("no streams", drsd_packet(0x31, 0, [])))
     for label, packet in cases:
+        assert model_refuses(packet), f"model accepts {label}"
         await env.push(packet)
         await expect_status(env, ST_DESC_ERR)
         assert (await env.levels())["desc"] == 0, label
@@ -266,6 +276,7 @@ async def drsd_descriptors(dut):
             qam = (qam + [5, 7, 6])[:8]
             legal.append(drsd_packet(0x40 + len(legal), streams, qam, counter_hyp=len(legal) % 2))
     for packet in legal:
+        assert not model_refuses(packet), f"model refuses {packet.streams} streams, codes {packet.qam}"
         while (await env.levels())["desc"] == 8:
             await env.clocks(10)
         await env.push(packet)
