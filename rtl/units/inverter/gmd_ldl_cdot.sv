@@ -38,42 +38,43 @@ module gmd_ldl_cdot #(
   );
 
   // PRODUCTS
-  sum_t [TERMS-1:0][1:0] term;
+  logic signed [TERMS-1:0][3:0][PROD_W-1:0] part;  // rr, ri, ii, ir
 
   for (genvar t = 0; t < TERMS; t++) begin : g_term
-    logic signed [3:0][PROD_W-1:0] part;  // rr, ri, ii, ir
-
     for (genvar c = 0; c < 4; c++) begin : g_part
       gmd_ldl_mul #(
-          .A_W(A_W),
-          .B_W(B_W)
+          .A_W   (A_W),
+          .B_W   (B_W),
+          .IN_REG(1'b1)
       ) u_mul (
           .clk    (clk),
           .a      (a[t][c/2]),
           .b      (b[t][(c==1||c==2)?1 : 0]),
-          .product(part[c])
+          .product(part[t][c])
       );
-    end
-
-    always_ff @(posedge clk) begin
-      if (CONJ_B) begin
-        term[t][0] <= sum_t'($signed(part[0])) + sum_t'($signed(part[2]));
-        term[t][1] <= sum_t'($signed(part[3])) - sum_t'($signed(part[1]));
-      end else begin
-        term[t][0] <= sum_t'($signed(part[0])) - sum_t'($signed(part[2]));
-        term[t][1] <= sum_t'($signed(part[1])) + sum_t'($signed(part[3]));
-      end
     end
   end
 
   // SUM AND ROUND
+  // The complex sums of the products and the base form one sum of rows, so the stage that the
+  // operand registers of the multipliers take is won back here.
   sum_t [1:0] total;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
       sum_t acc;
       acc = '0;
-      for (int t = 0; t < TERMS; t++) acc += term[t][c];
+      for (int t = 0; t < TERMS; t++) begin
+        if (c == 0) begin
+          acc += sum_t'($signed(part[t][0]));
+          if (CONJ_B) acc += sum_t'($signed(part[t][2]));
+          else acc -= sum_t'($signed(part[t][2]));
+        end else begin
+          acc += sum_t'($signed(part[t][3]));
+          if (CONJ_B) acc -= sum_t'($signed(part[t][1]));
+          else acc += sum_t'($signed(part[t][1]));
+        end
+      end
       if (NEGATE) total[c] <= HALF - (sum_t'($signed(base_d[c])) <<< FRAC) - acc;
       else total[c] <= (sum_t'($signed(base_d[c])) <<< FRAC) + HALF + acc;
     end

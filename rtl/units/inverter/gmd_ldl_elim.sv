@@ -25,7 +25,8 @@ module gmd_ldl_elim
   localparam int unsigned PL_W = P_W + LAM_W;
   localparam int unsigned PG_W = P_W + GW;
   localparam int unsigned WIDE_W = 128;
-  localparam int unsigned LAST = SLOTS + 3;
+  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned LAST = SLOTS + MUL_LATENCY;
 
   typedef logic signed [M_W-1:0] m_comp_t;
   typedef logic signed [R_W-1:0] r_comp_t;
@@ -79,8 +80,9 @@ module gmd_ldl_elim
 
     for (genvar c = 0; c < 2; c++) begin : g_part
       gmd_ldl_mul #(
-          .A_W(S_W),
-          .B_W(S_W)
+          .A_W   (S_W),
+          .B_W   (S_W),
+          .IN_REG(1'b1)
       ) u_mul_pivot (
           .clk    (clk),
           .a      ($signed({1'b0, pivot})),
@@ -91,8 +93,9 @@ module gmd_ldl_elim
 
     for (genvar c = 0; c < 4; c++) begin : g_cross
       gmd_ldl_mul #(
-          .A_W(S_W),
-          .B_W(S_W)
+          .A_W   (S_W),
+          .B_W   (S_W),
+          .IN_REG(1'b1)
       ) u_mul_cross (
           .clk    (clk),
           .a      (row_i[c/2]),
@@ -102,10 +105,10 @@ module gmd_ldl_elim
     end
 
     // p s - conj(s_Ji) s_Jk
-    always_ff @(posedge clk) begin
-      r_sum[l][0] <= R_W'(pivot_s[0]) - R_W'(cross_part[0]) - R_W'(cross_part[2]);
-      r_sum[l][1] <= R_W'(pivot_s[1]) - R_W'(cross_part[1]) + R_W'(cross_part[3]);
-    end
+    // Summed without a register of its own in the cycle the products arrive, so that the
+    // operand registers inside the multipliers add no latency.
+    assign r_sum[l][0] = R_W'(pivot_s[0]) - R_W'(cross_part[0]) - R_W'(cross_part[2]);
+    assign r_sum[l][1] = R_W'(pivot_s[1]) - R_W'(cross_part[1]) + R_W'(cross_part[3]);
 
     assign lane_magnitude[l] = (r_sum[l][0][R_W-1] ? ~r_sum[l][0] : r_sum[l][0])
         | (r_sum[l][1][R_W-1] ? ~r_sum[l][1] : r_sum[l][1]);
@@ -124,7 +127,7 @@ module gmd_ldl_elim
 
   for (genvar n = 0; n < TRAIL; n++) begin : g_hold
     always_ff @(posedge clk) begin
-      if (slot[n/LANES+3]) r_hold[n] <= r_sum[n%LANES];
+      if (slot[n/LANES+MUL_LATENCY]) r_hold[n] <= r_sum[n%LANES];
     end
   end
 
@@ -134,9 +137,9 @@ module gmd_ldl_elim
     logic [R_W-1:0] magnitude_acc;
 
     always_ff @(posedge clk) begin
-      if (slot[3]) magnitude_acc <= slot_magnitude;
+      if (slot[MUL_LATENCY]) magnitude_acc <= slot_magnitude;
       for (int s = 1; s + 1 < int'(SLOTS); s++) begin
-        if (slot[s+3]) magnitude_acc <= magnitude_acc | slot_magnitude;
+        if (slot[s+MUL_LATENCY]) magnitude_acc <= magnitude_acc | slot_magnitude;
       end
     end
 
@@ -153,8 +156,9 @@ module gmd_ldl_elim
   /* verilator lint_on UNUSEDSIGNAL */
 
   gmd_ldl_mul #(
-      .A_W(P_W + 1),
-      .B_W(LAM_W + 1)
+      .A_W   (P_W + 1),
+      .B_W   (LAM_W + 1),
+      .IN_REG(1'b1)
   ) u_mul_lambda (
       .clk    (clk),
       .a      ($signed({1'b0, pivot})),
@@ -163,8 +167,9 @@ module gmd_ldl_elim
   );
 
   gmd_ldl_mul #(
-      .A_W(P_W + 1),
-      .B_W(GW + 1)
+      .A_W   (P_W + 1),
+      .B_W   (GW + 1),
+      .IN_REG(1'b1)
   ) u_mul_gamma (
       .clk    (clk),
       .a      ($signed({1'b0, pivot})),
@@ -172,6 +177,8 @@ module gmd_ldl_elim
       .product(pivot_gamma)
   );
 
+  // Both products are valid from slot MUL_LATENCY to MUL_LATENCY + 2, as lambda_in holds
+  // until slot 2.
   logic        [   PL_W-1:0] lambda_prod;
   logic        [   PG_W-1:0] gamma_prod;
   logic        [SHIFT_W-1:0] gamma_len;
@@ -179,14 +186,13 @@ module gmd_ldl_elim
   logic        [     GW-1:0] gamma_mant_r;
   logic signed [     EW-1:0] gamma_exp_n;
 
+  assign gamma_prod = PG_W'(pivot_gamma);
+  assign gamma_len  = bitlen(WIDE_W'(gamma_prod));
+
   always_ff @(posedge clk) begin
-    if (slot[2]) begin
-      lambda_prod <= PL_W'(pivot_lambda);
-      gamma_prod  <= PG_W'(pivot_gamma);
-      gamma_len   <= bitlen(WIDE_W'(PG_W'(pivot_gamma)));
-      gamma_exp_r <= gamma_exp_in;
-    end
-    if (slot[3]) begin
+    if (slot[2]) gamma_exp_r <= gamma_exp_in;
+    if (slot[MUL_LATENCY]) begin
+      lambda_prod  <= PL_W'(pivot_lambda);
       gamma_mant_r <= GW'(gamma_prod >> (gamma_len - SHIFT_W'(GW)));
       gamma_exp_n  <= gamma_exp_r + EW'(gamma_len) - EW'(GW);
     end
@@ -196,10 +202,10 @@ module gmd_ldl_elim
   logic signed [SHIFT_W:0] sigma;
   logic        [  R_W-1:0] magnitude_or;
 
-  assign magnitude_or = R_W'(lambda_prod) | earlier_magnitude | slot_magnitude;
+  assign magnitude_or = R_W'(PL_W'(pivot_lambda)) | earlier_magnitude | slot_magnitude;
 
   always_ff @(posedge clk) begin
-    if (slot[SLOTS+2]) begin
+    if (slot[SLOTS+MUL_LATENCY-1]) begin
       if (magnitude_or == '0) sigma <= '0;
       else sigma <= $signed({1'b0, bitlen(WIDE_W'(magnitude_or))}) - (SHIFT_W + 1)'(S_NORM);
     end

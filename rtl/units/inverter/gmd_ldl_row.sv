@@ -22,7 +22,10 @@ module gmd_ldl_row
   localparam int unsigned X_W = P_W;
   localparam int unsigned WY_W = S_W + RW + 1;
   localparam int unsigned U_COUNT = DIM - 1 - J;
-  localparam int unsigned LAST = ROW_Y + 2 + U_COUNT;
+  localparam int unsigned Y_AT = RECIP_LATENCY + 1;  // reciprocal, from start
+  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned PRODUCT_AT = Y_AT + MUL_LATENCY;  // first product, ROW_Y + 2
+  localparam int unsigned LAST = PRODUCT_AT + U_COUNT;
 
   typedef logic signed [WY_W-1:0] wy_comp_t;
 
@@ -41,12 +44,15 @@ module gmd_ldl_row
   assign slot[0] = start;
 
   // NORMALIZE THE PIVOT
+  // x goes to the reciprocal without a register, because the reciprocal registers its input
+  // and the row multipliers need the cycle for their operand registers.
   logic [    X_W-1:0] x;
   logic [SHIFT_W-1:0] pivot_len;
 
+  assign x = X_W'(pivot << (SHIFT_W'(X_W) - bitlen(128'(pivot))));
+
   always_ff @(posedge clk) begin
     pivot_len <= bitlen(128'(pivot));
-    x         <= X_W'(pivot << (SHIFT_W'(X_W) - bitlen(128'(pivot))));
   end
 
   // RECIPROCAL
@@ -79,7 +85,7 @@ module gmd_ldl_row
 
   gmd_ldl_delay #(
       .W    (2 * S_W),
-      .DEPTH(ROW_Y)
+      .DEPTH(Y_AT)
   ) u_lane_delay (
       .clk     (clk),
       .in_data (lane_in),
@@ -91,7 +97,7 @@ module gmd_ldl_row
 
   gmd_ldl_delay #(
       .W    (SHIFT_W),
-      .DEPTH(RECIP_LATENCY + 2)
+      .DEPTH(PRODUCT_AT - 2)
   ) u_len_delay (
       .clk     (clk),
       .in_data (pivot_len),
@@ -100,7 +106,7 @@ module gmd_ldl_row
 
   gmd_ldl_delay #(
       .W    (EW),
-      .DEPTH(ROW_Y + 2)
+      .DEPTH(PRODUCT_AT)
   ) u_exp_delay (
       .clk     (clk),
       .in_data (gamma_exp),
@@ -113,8 +119,9 @@ module gmd_ldl_row
   /* verilator lint_on UNUSEDSIGNAL */
 
   gmd_ldl_mul #(
-      .A_W(S_W),
-      .B_W(RW + 1)
+      .A_W   (S_W),
+      .B_W   (RW + 1),
+      .IN_REG(1'b1)
   ) u_mul_re (
       .clk    (clk),
       .a      (lane[0]),
@@ -124,8 +131,9 @@ module gmd_ldl_row
 
   if (U_COUNT > 0) begin : g_imag
     gmd_ldl_mul #(
-        .A_W(S_W),
-        .B_W(RW + 1)
+        .A_W   (S_W),
+        .B_W   (RW + 1),
+        .IN_REG(1'b1)
     ) u_mul_im (
         .clk    (clk),
         .a      (lane[1]),
@@ -170,7 +178,7 @@ module gmd_ldl_row
       if (k > int'(J)) begin : g_used
         for (genvar c = 0; c < 2; c++) begin : g_part
           always_ff @(posedge clk) begin
-            if (slot[ROW_Y+2+k-int'(J)]) begin
+            if (slot[PRODUCT_AT+k-int'(J)]) begin
               if (w_y_rounded[c] > V_MAX) u[k][c] <= VW'(V_MAX);
               else if (w_y_rounded[c] < V_MIN) u[k][c] <= VW'(V_MIN);
               else u[k][c] <= VW'(w_y_rounded[c]);

@@ -9,8 +9,8 @@ module gmd_ldl_scale
     input  logic                                 clk,
     input  logic signed [        1:0][  A_W-1:0] a,      // {imag, real}
     input  logic        [    M_W-1:0]            mant,
-    input  logic        [SHIFT_W-1:0]            shift,  // two cycles after a, at least 1
-    output logic signed [        1:0][OUT_W-1:0] result  // three cycles after a, unregistered
+    input  logic        [SHIFT_W-1:0]            shift,  // three cycles after a, at least 1
+    output logic signed [        1:0][OUT_W-1:0] result  // four cycles after a, unregistered
 );
 
   localparam int unsigned PROD_W = A_W + M_W + 1;
@@ -27,8 +27,9 @@ module gmd_ldl_scale
     prod_t rounded;
 
     gmd_ldl_mul #(
-        .A_W(A_W),
-        .B_W(M_W + 1)
+        .A_W   (A_W),
+        .B_W   (M_W + 1),
+        .IN_REG(1'b1)
     ) u_mul (
         .clk    (clk),
         .a      (a[c]),

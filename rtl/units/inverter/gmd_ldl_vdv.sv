@@ -17,11 +17,13 @@ module gmd_ldl_vdv
 
   // Slot s works on column DIM - 1 - s, so every column of V D^-1 that a column of z
   // needs is formed before it.
-  localparam int unsigned T_SHIFT = 2;  // shift of the scaled products
-  localparam int unsigned T_A = 3;  // V D^-1 column written
-  localparam int unsigned T_Z = 4;  // products of a column of z
-  localparam int unsigned T_SUM = 7;  // rounded sums
-  localparam int unsigned T_ZW = 8;  // z column written
+  localparam int unsigned MUL_LATENCY = 3;
+  localparam int unsigned T_EXP = 2;  // shifts and zeta registered
+  localparam int unsigned T_SHIFT = MUL_LATENCY;  // shift of the scaled products
+  localparam int unsigned T_A = T_SHIFT + 1;  // V D^-1 column written
+  localparam int unsigned T_Z = T_A;  // products of a column of z
+  localparam int unsigned T_SUM = T_Z + MUL_LATENCY;  // rounded sums
+  localparam int unsigned T_ZW = T_SUM + 1;  // z column written
   localparam int unsigned LAST = T_ZW + DIM - 1;
   localparam int unsigned PRODUCTS = 4;  // most products of one column of z, at column 1
   localparam int unsigned PROD_W = ZW + VW;
@@ -61,6 +63,7 @@ module gmd_ldl_vdv
   exp_t        [DIM-1:0]              delta_exp_q;
   logic signed [ EW-1:0]              exp_max;
   logic        [DIM-1:0][SHIFT_W-1:0] shift;
+  logic        [DIM-1:0][SHIFT_W-1:0] shift_late;
   logic signed [ EW-1:0]              zeta_a;
 
   always_ff @(posedge clk) begin
@@ -84,8 +87,17 @@ module gmd_ldl_vdv
   end
 
   gmd_ldl_delay #(
+      .W    (DIM * SHIFT_W),
+      .DEPTH(T_SHIFT - T_EXP)
+  ) u_shift_delay (
+      .clk     (clk),
+      .in_data (shift),
+      .out_data(shift_late)
+  );
+
+  gmd_ldl_delay #(
       .W    (EW),
-      .DEPTH(VDV_LATENCY - T_SHIFT)
+      .DEPTH(VDV_LATENCY - T_EXP)
   ) u_zeta_delay (
       .clk     (clk),
       .in_data (zeta_a),
@@ -98,10 +110,10 @@ module gmd_ldl_vdv
 
   always_comb begin
     mant      = delta_mant[DIM-1];
-    shift_sel = shift[DIM-1];
+    shift_sel = shift_late[DIM-1];
     for (int s = 1; s < DIM; s++) begin
       if (slot[s]) mant = delta_mant[DIM-1-s];
-      if (slot[T_SHIFT+s]) shift_sel = shift[DIM-1-s];
+      if (slot[T_SHIFT+s]) shift_sel = shift_late[DIM-1-s];
     end
   end
 
@@ -166,12 +178,13 @@ module gmd_ldl_vdv
   end
 
   // PRODUCTS OF ONE COLUMN OF Z
-  sum_t [PRODUCTS-1:0][1:0] term;
+  // Column k reads the columns of V D^-1 right of k, and the last of them is written at
+  // T_A + s - 1, so the products can start at T_A.
+  logic signed [PRODUCTS-1:0][3:0][PROD_W-1:0] part;  // rr, ri, ii, ir
 
   for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
-    z_cplx_t                       a_operand;
-    v_cplx_t                       v_operand;
-    logic signed [3:0][PROD_W-1:0] part;  // rr, ri, ii, ir
+    z_cplx_t a_operand;
+    v_cplx_t v_operand;
 
     always_comb begin
       a_operand = '0;
@@ -186,24 +199,21 @@ module gmd_ldl_vdv
 
     for (genvar c = 0; c < 4; c++) begin : g_part
       gmd_ldl_mul #(
-          .A_W(ZW),
-          .B_W(VW)
+          .A_W   (ZW),
+          .B_W   (VW),
+          .IN_REG(1'b1)
       ) u_mul (
           .clk    (clk),
           .a      (a_operand[c/2]),
           .b      (v_operand[(c==1||c==2)?1 : 0]),
-          .product(part[c])
+          .product(part[p][c])
       );
-    end
-
-    // a conj(v)
-    always_ff @(posedge clk) begin
-      term[p][0] <= sum_t'($signed(part[0])) + sum_t'($signed(part[2]));
-      term[p][1] <= sum_t'($signed(part[3])) - sum_t'($signed(part[1]));
     end
   end
 
   // ROUNDED SUMS, ONE LANE PER ROW
+  // The products a conj(v) go straight into the row sums, which takes the place of a
+  // separate complex add after the multipliers.
   sum_t [DIM-1:0][1:0] total;
 
   for (genvar j = 0; j < DIM; j++) begin : g_sum
@@ -215,7 +225,8 @@ module gmd_ldl_vdv
           for (int c = 0; c < 2; c++) acc[c] = sum_t'($signed(a[j][DIM-1-s][c])) <<< VF;
           for (int p = 0; p < pair_count(DIM - 1 - s); p++) begin
             if (pair_row(DIM - 1 - s, p) == j) begin
-              for (int c = 0; c < 2; c++) acc[c] += term[p][c];
+              acc[0] += sum_t'($signed(part[p][0])) + sum_t'($signed(part[p][2]));
+              acc[1] += sum_t'($signed(part[p][3])) - sum_t'($signed(part[p][1]));
             end
           end
         end
