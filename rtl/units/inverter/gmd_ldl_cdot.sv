@@ -43,9 +43,10 @@ module gmd_ldl_cdot #(
   for (genvar t = 0; t < TERMS; t++) begin : g_term
     for (genvar c = 0; c < 4; c++) begin : g_part
       gmd_ldl_mul #(
-          .A_W   (A_W),
-          .B_W   (B_W),
-          .IN_REG(1'b1)
+          .A_W    (A_W),
+          .B_W    (B_W),
+          .IN_REG (1'b1),
+          .SPLIT_A(1'b1)
       ) u_mul (
           .clk    (clk),
           .a      (a[t][c/2]),

@@ -80,9 +80,10 @@ module gmd_ldl_elim
 
     for (genvar c = 0; c < 2; c++) begin : g_part
       gmd_ldl_mul #(
-          .A_W   (S_W),
-          .B_W   (S_W),
-          .IN_REG(1'b1)
+          .A_W    (S_W),
+          .B_W    (S_W),
+          .IN_REG (1'b1),
+          .SPLIT_A(1'b1)
       ) u_mul_pivot (
           .clk    (clk),
           .a      ($signed({1'b0, pivot})),
@@ -93,9 +94,10 @@ module gmd_ldl_elim
 
     for (genvar c = 0; c < 4; c++) begin : g_cross
       gmd_ldl_mul #(
-          .A_W   (S_W),
-          .B_W   (S_W),
-          .IN_REG(1'b1)
+          .A_W    (S_W),
+          .B_W    (S_W),
+          .IN_REG (1'b1),
+          .SPLIT_A(1'b1)
       ) u_mul_cross (
           .clk    (clk),
           .a      (row_i[c/2]),
@@ -156,9 +158,10 @@ module gmd_ldl_elim
   /* verilator lint_on UNUSEDSIGNAL */
 
   gmd_ldl_mul #(
-      .A_W   (P_W + 1),
-      .B_W   (LAM_W + 1),
-      .IN_REG(1'b1)
+      .A_W    (P_W + 1),
+      .B_W    (LAM_W + 1),
+      .IN_REG (1'b1),
+      .SPLIT_A(1'b1)
   ) u_mul_lambda (
       .clk    (clk),
       .a      ($signed({1'b0, pivot})),
@@ -167,9 +170,10 @@ module gmd_ldl_elim
   );
 
   gmd_ldl_mul #(
-      .A_W   (P_W + 1),
-      .B_W   (GW + 1),
-      .IN_REG(1'b1)
+      .A_W    (P_W + 1),
+      .B_W    (GW + 1),
+      .IN_REG (1'b1),
+      .SPLIT_A(1'b1)
   ) u_mul_gamma (
       .clk    (clk),
       .a      ($signed({1'b0, pivot})),

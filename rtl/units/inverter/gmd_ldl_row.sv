@@ -119,9 +119,10 @@ module gmd_ldl_row
   /* verilator lint_on UNUSEDSIGNAL */
 
   gmd_ldl_mul #(
-      .A_W   (S_W),
-      .B_W   (RW + 1),
-      .IN_REG(1'b1)
+      .A_W    (S_W),
+      .B_W    (RW + 1),
+      .IN_REG (1'b1),
+      .SPLIT_A(1'b1)
   ) u_mul_re (
       .clk    (clk),
       .a      (lane[0]),
@@ -131,9 +132,10 @@ module gmd_ldl_row
 
   if (U_COUNT > 0) begin : g_imag
     gmd_ldl_mul #(
-        .A_W   (S_W),
-        .B_W   (RW + 1),
-        .IN_REG(1'b1)
+        .A_W    (S_W),
+        .B_W    (RW + 1),
+        .IN_REG (1'b1),
+        .SPLIT_A(1'b1)
     ) u_mul_im (
         .clk    (clk),
         .a      (lane[1]),

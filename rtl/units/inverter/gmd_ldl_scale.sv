@@ -27,9 +27,10 @@ module gmd_ldl_scale
     prod_t rounded;
 
     gmd_ldl_mul #(
-        .A_W   (A_W),
-        .B_W   (M_W + 1),
-        .IN_REG(1'b1)
+        .A_W    (A_W),
+        .B_W    (M_W + 1),
+        .IN_REG (1'b1),
+        .SPLIT_A(1'b1)
     ) u_mul (
         .clk    (clk),
         .a      (a[c]),

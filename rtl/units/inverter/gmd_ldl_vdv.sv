@@ -199,9 +199,10 @@ module gmd_ldl_vdv
 
     for (genvar c = 0; c < 4; c++) begin : g_part
       gmd_ldl_mul #(
-          .A_W   (ZW),
-          .B_W   (VW),
-          .IN_REG(1'b1)
+          .A_W    (ZW),
+          .B_W    (VW),
+          .IN_REG (1'b1),
+          .SPLIT_A(1'b1)
       ) u_mul (
           .clk    (clk),
           .a      (a_operand[c/2]),
