@@ -459,6 +459,12 @@ The core's latency went from 48 to 55 cycles and the post-processing's from 22 t
      - 43,153.7
      - -229.8
      - 2,763
+   * - ``gmd_ldl_core``, operand registers and four partial products per multiply
+     - 333,634
+     - 54,517
+     - 48,850.7
+     - -142.0
+     - 2,703
    * - ``gmd_inv_post`` before
      - 173,816
      - 22,160

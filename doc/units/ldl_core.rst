@@ -214,7 +214,7 @@ It holds 93 multipliers, against 174 in a core that takes a request in every cyc
      - working matrix S^(j), Lambda_j and Gamma_j for j = 0 to 3
    * - 1, 9, 17, 23
      - pivot p_j and its flag
-   * - 15, 23, 31, 37
+   * - 14, 22, 30, 36
      - reciprocal Y_j
    * - 19, 20, 21
      - u_01, u_02, u_03
@@ -226,14 +226,28 @@ It holds 93 multipliers, against 174 in a core that takes a request in every cyc
      - v_02
    * - 40
      - v_13 and v_03, so all of V
-   * - 44 + 3 - m
+   * - 45 + 3 - m
      - column m of V D^-1
    * - 49 + 3 - k
      - column k of z, so all of z at 52
    * - 54
      - response
 
-Every multiply is split over two stages, a partial product of the full first operand with one half of the second and the sum of the two halves.
+Every multiply of the core outside the reciprocal takes three stages in ``gmd_ldl_mul`` (``IN_REG`` and ``SPLIT_A`` set):
+
+1. the operands are registered, with a copy of the two operand halves for each partial product,
+2. four partial products of operand halves are formed, the low halves taken as unsigned,
+3. the partial products are summed.
+
+A source register then drives only the operand copies, and every partial product starts at a register of its own multiplier.
+The core keeps the stage offsets of a two-stage multiply, because the cycle of the operand registers is taken back after the products:
+
+* The complex sums that follow the products are not registered on their own. In ``gmd_ldl_cdot`` and in the products of z they go into the rounded sum, and in the elimination R_ik is held and its magnitude enters the block exponent in the cycle of its products.
+* The elimination normalizes Gamma_(j+1) in one cycle from the product, without a registered bit length.
+* The normalized pivot goes to ``gmd_recip`` without a register, because the reciprocal registers its input.
+* A column of V D^-1 takes 4 cycles from its slot, and the products of a column of z start in the cycle after the last column that they read is written.
+
+``gmd_recip`` and the other users of ``gmd_ldl_mul`` keep its default of two stages and two partial products.
 The stage offsets are functions of ``SPACING`` and of the slot counts in ``gmd_ldl_pkg`` (``step_at``, ``u_at``, ``delta_at``), so the units and the delay lines follow a change of slot counts.
 
 Reciprocal
@@ -337,6 +351,50 @@ Synthesis
 
 Both units are synthesized alone with ``make synth-unit``, the post-processing at 8 streams.
 Their cells, area and slack before and after the time sharing are in the synthesis section of the Microarchitecture note.
+
+The time-shared core missed the ideal-clock timing on the partial products of its 40-bit multipliers.
+Synthesis aims every path at the clock by its layout estimate and gives the spare time to area, so the multipliers end just inside 2.78 ns by the estimate.
+The ideal-clock timing is slower than the estimate on their high-fanout Booth select nets and long carry chains.
+We ran ``make synth-unit UNIT=gmd_ldl_core`` on the time-shared core, with operand registers added to its multipliers, and with the four partial products as well:
+
+.. list-table::
+   :header-rows: 1
+
+   * - core
+     - cells
+     - registers
+     - area (um2)
+     - worst slack, ideal clock (ps)
+     - total negative slack (ps)
+     - estimated period (ps)
+   * - two partial products, no operand registers
+     - 293,153
+     - 43,183
+     - 43,153.7
+     - -229.8
+     - -31,135.1
+     - 2,763
+   * - operand registers
+     - 309,931
+     - 48,875
+     - 45,718.4
+     - -241.8
+     - -28,131.5
+     - 2,715
+   * - operand registers and four partial products
+     - 333,634
+     - 54,517
+     - 48,850.7
+     - -142.0
+     - -11,717.1
+     - 2,703
+
+Operand registers alone did not help, because the late part of these paths lies inside the multiplier.
+With four partial products the core still misses the ideal-clock timing by 142.0 ps.
+The worst path ends on a partial product of the first Newton-Raphson product of the second iteration in ``gmd_recip`` (``u_iter2.u_mul_xy``), which uses the default two-part multiplier.
+It starts at the first iteration's result register, which drives 35 loads.
+Next come a quarter product of ``v_03`` (-137.4 ps) and the sum stage of a product of z (-108.7 ps).
+The core meets 2.78 ns by the estimate with 77 ps to spare.
 
 Verification
 ------------
