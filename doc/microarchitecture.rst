@@ -268,7 +268,7 @@ A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel be
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
 At N = 1,024 that is ceil(8,584 / 2,048) = 5 symbols.
 
-A DRSD packet of N streams finishes its last rotation N - 1 cycles after the first, so L_det_drsd is 75 + N.
+With fewer than 4 streams the last rotation comes earlier, and L_det_drsd is 75 plus the stream count.
 One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil((8N + 1 + L_w + L_pre + L_det_drsd) / 4N) symbols.
 At N = 1,024 that is ceil(8,633 / 4,096) = 3 symbols.
 These bounds hold between packets of one path only.
