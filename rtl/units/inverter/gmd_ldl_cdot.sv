@@ -57,8 +57,8 @@ module gmd_ldl_cdot #(
   end
 
   // SUM AND ROUND
-  // The complex sums of the products and the base form one sum of rows, so the stage that the
-  // operand registers of the multipliers take is won back here.
+  // The complex sums of the products go straight into the rounded sum, which wins back the
+  // cycle of the operand registers inside the multipliers.
   sum_t [1:0] total;
 
   always_ff @(posedge clk) begin

@@ -178,8 +178,8 @@ module gmd_ldl_vdv
   end
 
   // PRODUCTS OF ONE COLUMN OF Z
-  // Column k reads the columns of V D^-1 right of k, and the last of them is written at
-  // T_A + s - 1, so the products can start at T_A.
+  // Column k reads the columns of V D^-1 right of k. The last of them is written at
+  // T_A + s - 1, so the products of slot s can start at T_Z + s with T_Z = T_A.
   logic signed [PRODUCTS-1:0][3:0][PROD_W-1:0] part;  // rr, ri, ii, ir
 
   for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
