@@ -1,4 +1,4 @@
-// Port-level invariants of gmd_top, bound to the top.
+// Port-level and detection-path invariants of gmd_top, bound to the top.
 module gmd_top_chk
   import gmd_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
