@@ -281,8 +281,9 @@ The inverter runs its A block as in MMSE mode (at most 4 streams), which gives d
 Its other matrix units run but their results are not stored.
 The inverter sends each subcarrier's order to the permuted Cholesky unit ``gmd_perm_chol`` on ``gmd_order_if`` together with the subcarrier index.
 
-The permuted Cholesky unit takes the A block of P (entries (i, j), i <= j < 4) and its tag from the Gram interface at the same time as the inverter, and holds them in a ring of 32 subcarriers on a two-port RAM wrapper, addressed by the low five bits of the subcarrier index.
-The order's arrival reads the ring at the order's subcarrier index, so the delay between P and its order needs no counter of its own.
+The permuted Cholesky unit takes the A block of P (entries (i, j), i <= j < 4) and its tag from the Gram interface at the same time as the inverter, and holds them in a ring of 64 entries on a two-port RAM wrapper, addressed by the bank and the low five bits of the subcarrier index.
+The order carries the bank and the subcarrier index and reads the ring there, so the delay between P and its order needs no counter of its own.
+A slot is written again only by the 32nd next subcarrier of the same bank, or by the next packet of that bank, which starts after the packet's last state word, and both come after the order.
 The unit then forms lambda_D and the four rotations' factors, one rotation every 2 cycles, and returns them on ``gmd_chol_if``, one rotation per valid cycle from rotation 0 to 3, ``CHOL_LATENCY`` cycles after the order (``gmd_drsd_pkg``).
 
 The inverter packs the DRSD state words from the rows of H_n^H W in its row delay line and the rotations, and writes them at the same offset from the subcarrier's A request as the MMSE words.

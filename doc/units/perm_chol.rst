@@ -41,7 +41,7 @@ Operation
 Ring
 ~~~~
 
-Every ``gram.valid`` writes the A block (the real parts of the four diagonal entries and the six entries above it), ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift`` to address ``tag.sc[4:0]`` of a ``gmd_ram_1r1w`` of ``CHOL_RING`` = 32 words of 653 bits.
+Every ``gram.valid`` writes the A block (the real parts of the four diagonal entries and the six entries above it), ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift`` to address {``tag.bank``, ``tag.sc[4:0]``} of a ``gmd_ram_1r1w`` of ``CHOL_RING`` = 64 words of 653 bits, and an order reads the ring at its own bank and subcarrier index.
 MMSE subcarriers are written too, so the ring needs no mode.
 An ``order.valid`` reads the word at ``order.sc[4:0]``, and the order's ``sc`` travels with the result.
 
@@ -222,7 +222,7 @@ Input rules
 
 * ``order.valid`` is at least 8 cycles after the previous one.
 * An order comes at least one cycle after its subcarrier's ``gram.valid``, because a read in the write's cycle returns the old word.
-* An order comes before the Gram packet of subcarrier ``sc`` + 32 overwrites the ring word, so within 256 cycles of its own Gram packet at the full rate.
+* An order comes before the Gram packet of subcarrier ``sc`` + 32 of the same bank overwrites the ring word, so within 256 cycles of its own Gram packet at the full rate. The next packet of the other bank writes the other half of the ring.
 
 Special values
 ~~~~~~~~~~~~~~

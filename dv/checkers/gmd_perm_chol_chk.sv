@@ -6,9 +6,11 @@ module gmd_perm_chol_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic                          gram_valid,
+    input logic                          gram_bank,
     input logic       [        SC_W-1:0] gram_sc,
     input logic       [STREAM_CNT_W-1:0] gram_streams,
     input logic                          order_valid,
+    input logic                          order_bank,
     input logic       [        SC_W-1:0] order_sc,
     input logic                          chol_valid,
     input logic       [             1:0] chol_rot,
@@ -19,31 +21,32 @@ module gmd_perm_chol_chk
   localparam int unsigned RING_AW = $clog2(CHOL_RING);
   localparam int unsigned LAST_BEAT = CHOL_LATENCY + ROT_PERIOD * (ROTATIONS - 1);
 
+  // STREAM COUNTS, KEPT LIKE THE UNIT'S RING
+  logic [CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
+
+  always_ff @(posedge clk) begin
+    if (gram_valid) streams_at[{gram_bank, gram_sc[RING_AW-2:0]}] <= gram_streams;
+  end
+
+  logic unused_sc;
+  assign unused_sc = ^gram_sc[SC_W-1:RING_AW-1];
+
   // ORDER HISTORY
-  logic [  LAST_BEAT:1]           order_age;
-  logic [  LAST_BEAT:1][SC_W-1:0] order_sc_age;
-  logic [SC_PERIOD-1:1]           recent;
+  logic [  LAST_BEAT:1]                   order_age;
+  logic [  LAST_BEAT:1][        SC_W-1:0] order_sc_age;
+  logic [  LAST_BEAT:1][STREAM_CNT_W-1:0] order_streams_age;
+  logic [SC_PERIOD-1:1]                   recent;
+  logic [STREAM_CNT_W-1:0]                streams;
 
   always_ff @(posedge clk) begin
     if (!rst_n) order_age <= '0;
     else order_age <= {order_age[LAST_BEAT-1:1], order_valid};
     order_sc_age <= {order_sc_age[LAST_BEAT-1:1], order_sc};
+    order_streams_age <= {order_streams_age[LAST_BEAT-1:1],
+                          streams_at[{order_bank, order_sc[RING_AW-2:0]}]};
   end
 
   assign recent = order_age[SC_PERIOD-1:1];
-
-  // STREAM COUNTS, KEPT LIKE THE UNIT'S RING
-  logic [   CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
-  logic [STREAM_CNT_W-1:0]                   streams;
-
-  always_ff @(posedge clk) begin
-    if (gram_valid) streams_at[gram_sc[RING_AW-1:0]] <= gram_streams;
-  end
-
-  assign streams = streams_at[chol_sc[RING_AW-1:0]];
-
-  logic unused_sc;
-  assign unused_sc = ^gram_sc[SC_W-1:RING_AW];
 
   // EXPECTED BEAT
   logic            beat_due;
@@ -54,11 +57,13 @@ module gmd_perm_chol_chk
     beat_due = 1'b0;
     beat_rot = '0;
     beat_sc  = '0;
+    streams  = '0;
     for (int r = 0; r < int'(ROTATIONS); r++) begin
       if (order_age[CHOL_LATENCY+ROT_PERIOD*r]) begin
         beat_due = 1'b1;
         beat_rot = 2'(r);
         beat_sc  = order_sc_age[CHOL_LATENCY+ROT_PERIOD*r];
+        streams  = order_streams_age[CHOL_LATENCY+ROT_PERIOD*r];
       end
     end
   end
@@ -100,9 +105,11 @@ bind gmd_perm_chol gmd_perm_chol_chk u_perm_chol_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .gram_valid  (gram.valid),
+    .gram_bank   (gram.tag.bank),
     .gram_sc     (gram.tag.sc),
     .gram_streams(gram.tag.num_streams),
     .order_valid (order.valid),
+    .order_bank  (order.bank),
     .order_sc    (order.sc),
     .chol_valid  (chol.valid),
     .chol_rot    (chol.rot),

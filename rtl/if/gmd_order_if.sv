@@ -4,10 +4,11 @@ interface gmd_order_if;
   import gmd_drsd_pkg::*;
 
   logic                                valid;
-  logic [SC_W-1:0]                     sc;  // reads the Cholesky unit's ring of P
+  logic                                bank;
+  logic [SC_W-1:0]                     sc;  // with bank, reads the Cholesky unit's ring of P
   logic [LAYERS-1:0][LAYER_IDX_W-1:0]  order;  // used streams strongest first, then unused ones
   logic                                ill;  // A block flagged a pivot
 
-  modport src(output valid, sc, order, ill);
-  modport dst(input valid, sc, order, ill);
+  modport src(output valid, bank, sc, order, ill);
+  modport dst(input valid, bank, sc, order, ill);
 endinterface

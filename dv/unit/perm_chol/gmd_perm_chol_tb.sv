@@ -13,6 +13,7 @@ module gmd_perm_chol_tb
     input  logic [   ENTRIES*2*P_W-1:0] gram_p_upper,
     input  logic [$bits(pre_tag_t)-1:0] gram_tag,
     input  logic                        order_valid,
+    input  logic                        order_bank,
     input  logic [            SC_W-1:0] order_sc,
     input  logic [         ORDER_W-1:0] order_order,
     input  logic                        order_ill,
@@ -33,6 +34,7 @@ module gmd_perm_chol_tb
   assign gram.p_upper     = gram_p_upper;
   assign gram.tag         = gram_tag;
   assign order_link.valid = order_valid;
+  assign order_link.bank  = order_bank;
   assign order_link.sc    = order_sc;
   assign order_link.order = order_order;
   assign order_link.ill   = order_ill;

@@ -189,6 +189,7 @@ class Bench:
         dut.gram_tag.value = 0
         dut.order_valid.value = 0
         dut.order_sc.value = 0
+        dut.order_bank.value = 0
         dut.order_order.value = 0
         dut.order_ill.value = 0
 
@@ -205,6 +206,7 @@ class Bench:
         when = start
         for entry, gap in zip(entries, gaps):
             entry.tag["sc"] = self.next_sc
+            entry.tag["bank"] = (self.next_sc >> 5) & 1
             self.next_sc = (self.next_sc + 1) % 1024
             self.events.setdefault(when, {})["gram"] = entry
             self.events.setdefault(when + lag, {})["order"] = entry
@@ -239,6 +241,7 @@ class Bench:
                 entry = now["order"]
                 dut.order_valid.value = 1
                 dut.order_sc.value = entry.tag["sc"]
+                dut.order_bank.value = entry.tag["bank"]
                 dut.order_order.value = sum(k << (2 * i) for i, k in enumerate(entry.order))
                 dut.order_ill.value = entry.order_ill
                 if now.get("expect", True) and not self.in_reset:

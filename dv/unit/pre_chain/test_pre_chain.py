@@ -288,10 +288,7 @@ def sources():
 BUILDS = {"large": (8, 8, 1024), "small": (4, 4, 256)}
 
 
-RING_REUSE = pytest.mark.xfail(strict=True, reason="the permuted Cholesky unit keys its ring of P by the low five "
-                               "bits of the subcarrier index only, so the next packet overwrites a DRSD "
-                               "subcarrier's P before its order reads it")
-CASES = [pytest.param("modes_back_to_back"), pytest.param("drsd_ring_reuse", marks=RING_REUSE)]
+CASES = [pytest.param("modes_back_to_back"), pytest.param("drsd_ring_reuse")]
 
 
 @pytest.mark.parametrize("case", CASES)

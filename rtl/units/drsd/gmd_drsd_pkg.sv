@@ -9,7 +9,7 @@ package gmd_drsd_pkg;
   localparam int unsigned MAX_CANDS = 18;
   localparam int unsigned VEC_PERIOD = 4;  // cycles per DRSD vector
   localparam int unsigned ROT_PERIOD = 2;  // cycles per rotation in the permuted Cholesky unit
-  localparam int unsigned CHOL_RING = 32;  // subcarriers held while the order is formed
+  localparam int unsigned CHOL_RING = 64;  // subcarriers of both banks held while the order is formed
 
   // STORED FORMATS
   localparam int unsigned R_MANT_W = 16;

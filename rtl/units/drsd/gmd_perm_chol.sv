@@ -56,8 +56,7 @@ module gmd_perm_chol
   ring_word_t ring_rdata;
   logic       unused_tag;
 
-  assign unused_tag = ^{gram.tag.bank, gram.tag.sc[SC_W-1:RING_AW], gram.tag.last, gram.tag.e,
-                        gram.tag.drsd};
+  assign unused_tag = ^{gram.tag.sc[SC_W-1:RING_AW-1], gram.tag.last, gram.tag.e, gram.tag.drsd};
 
   always_comb begin
     ring_wdata.ill_shift   = gram.tag.ill_shift;
@@ -77,10 +76,10 @@ module gmd_perm_chol
   ) u_ring (
       .clk  (clk),
       .we   (gram.valid),
-      .waddr(gram.tag.sc[RING_AW-1:0]),
+      .waddr({gram.tag.bank, gram.tag.sc[RING_AW-2:0]}),
       .wdata(ring_wdata),
       .re   (order.valid),
-      .raddr(order.sc[RING_AW-1:0]),
+      .raddr({order.bank, order.sc[RING_AW-2:0]}),
       .rdata(ring_rdata)
   );
 

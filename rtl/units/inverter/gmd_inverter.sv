@@ -21,7 +21,7 @@ module gmd_inverter
   localparam int unsigned GROUPS = (NUM_RX > DIM) ? 2 : 1;
   localparam int unsigned WORD_W = state_word_w(NUM_RX);
   localparam int unsigned LDL_TAG_W = SC_W + 1;
-  localparam int unsigned POST_TAG_W = SC_W + 2;
+  localparam int unsigned POST_TAG_W = SC_W + 3;
   localparam int unsigned DRSD_STREAMS = (NUM_STREAMS < LAYERS) ? NUM_STREAMS : LAYERS;
 
   // DRSD and MMSE words share one write offset: the MMSE words wait WAIT periods for the DRSD path.
@@ -244,6 +244,7 @@ module gmd_inverter
   ufloat_t [NUM_STREAMS-1:0]                   sinr_q;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] order_q;
   logic    [       SC_W-1:0]                   order_sc_q;
+  logic                                        order_bank_q;
   logic                                        order_drsd_q;
   logic                                        order_ill_q;
 
@@ -258,7 +259,7 @@ module gmd_inverter
       .in_diag_exp   (post_diag_exp),
       .in_lambda     (post_tag.lambda),
       .in_num_streams(post_tag.num_streams),
-      .in_tag        ({post_tag.drsd, post_ill, post_tag.sc}),
+      .in_tag        ({post_tag.drsd, post_ill, post_tag.bank, post_tag.sc}),
       .out_valid     (post_done),
       .out_bias      (post_bias),
       .out_sinr      (post_sinr),
@@ -271,7 +272,7 @@ module gmd_inverter
       bias_q <= post_bias;
       sinr_q <= post_sinr;
       order_q <= post_order;
-      {order_drsd_q, order_ill_q, order_sc_q} <= post_out_tag;
+      {order_drsd_q, order_ill_q, order_bank_q, order_sc_q} <= post_out_tag;
     end
   end
 
@@ -295,6 +296,7 @@ module gmd_inverter
 
   always_ff @(posedge clk) begin
     if (order_send) begin
+      order.bank <= order_bank_q;
       order.sc <= order_sc_q;
       order.ill <= order_ill_q;
       for (int unsigned i = 0; i < LAYERS; i++) order.order[i] <= order_q[i][LAYER_IDX_W-1:0];
