@@ -1,7 +1,7 @@
 DRSD detector
 =============
 
-The dimension-reduction soft detector computes max-log LLRs for packets of 2 to 4 streams with QPSK, 16-QAM or 64-QAM on each stream, after the DRSD chapter, Section 8.3.2.2.
+The dimension-reduction soft detector computes max-log LLRs for packets of 1 to 4 streams with QPSK, 16-QAM or 64-QAM on each stream, after the DRSD chapter, Section 8.3.2.2.
 It makes one pass per stream, called a rotation, in which that stream is detected softly and the others by ordered successive interference cancellation (SIC).
 Preprocessing stores a permuted Cholesky factor for every rotation.
 Detection runs a matched filter, one forward substitution per rotation, a candidate generator, a bank of SIC lanes and a minimum tracker.
@@ -290,6 +290,7 @@ The inverter packs the DRSD state words from the rows of H_n^H W in its row dela
 That offset is the later of the two paths' ready times, and the shorter path waits in registers, so a mode change never meets a write (one write per cycle is checked by a bound assertion).
 
 Job control accepts a DRSD descriptor with 1 to 4 streams and QPSK, 16-QAM or 64-QAM on each used stream.
+The DRSD units take the 4 x 4 A block of P, so they exist in builds of at least four streams (both shipped builds). The 2 x 2 configuration in which the preprocessing units are also unit-tested runs MMSE only.
 With one stream DRSD has no hard layer and gives exact max-log.
 Any other DRSD descriptor gets the descriptor error.
 
