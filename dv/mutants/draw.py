@@ -42,6 +42,7 @@ TESTS = [
     ("rtl/units/inverter/gmd_ldl_", "dv/unit/ldl_core"),
     ("rtl/units/inverter/gmd_recip", "dv/unit/ldl_core"),
     ("rtl/units/inverter/gmd_inv_post", "dv/unit/inv_post"),
+    ("rtl/units/inverter/gmd_inv_drsd_pack", "dv/unit/inv_pack"),
     ("rtl/units/inverter/gmd_sort_net", "dv/unit/inv_post"),
     ("rtl/units/inverter/gmd_inv", "dv/unit/inverter"),
     ("rtl/units/inverter/gmd_cmat_", "dv/unit/inverter"),
@@ -51,6 +52,11 @@ TESTS = [
     ("rtl/units/gmd_linear_det", "dv/unit/linear_det"),
     ("rtl/units/gmd_lindet_", "dv/unit/linear_det"),
     ("rtl/units/gmd_demap", "dv/unit/demapper"),
+    ("rtl/units/drsd/gmd_perm_chol", "dv/unit/perm_chol"),
+    ("rtl/units/drsd/gmd_drsd_front", "dv/unit/drsd_front"),
+    ("rtl/units/drsd/gmd_cand_gen", "dv/unit/cand_gen"),
+    ("rtl/units/drsd/gmd_sic_", "dv/unit/sic"),
+    ("rtl/units/drsd/gmd_min_tracker", "dv/unit/min_tracker"),
 ]
 
 
@@ -94,7 +100,9 @@ def main():
     keyed = {f"{row[0]}:{row[1]}": row for row in pool}
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {"\t".join(line.split("\t")[1:3]) for line in existing[1:] if line and not line.startswith("#")}
-    next_id = 1 + sum(1 for line in existing if line and line[0].isdigit())
+    # Rows whose line is gone leave the table, so the next id follows the largest one.
+    next_id = 1 + max((int(line.split("\t")[0]) for line in existing if line and line[0].isdigit()),
+                      default=0)
     out = []
     for kind, share in (("control", count - count // 2), ("data", count // 2)):
         keys = [key for key, row in keyed.items() if row[2] == kind
