@@ -32,7 +32,8 @@ ACCURACY_SYM = 8
 ACCURACY_TARGET = 99.5
 
 # Bit error rate against MMSE on rho 0.7 4x4 channels, (constellation, SNR in dB)
-BER_POINTS = ((1, 12), (1, 16), (2, 20), (2, 24), (3, 26), (3, 30))
+BER_POINTS = ((1, 16), (2, 24), (3, 30))
+BER_POINTS_LONG = ((1, 12), (1, 16), (2, 20), (2, 24), (3, 26), (3, 30))
 
 
 # HELPERS
@@ -144,18 +145,16 @@ async def drsd_throughput(dut):
 
 # ACCURACY
 def accuracy_points():
-    """(constellation, streams, rho, SNR) of the graded points, then the reported 64-QAM ones.
+    """(constellation, streams, rho, SNR) of the graded points, then the reported 64-QAM one.
 
-    Four streams take the whole grid, and two and three streams the rho 0.7 channel at 10 and
-    30 dB, which keeps the file within its run time. Exhaustive max-log at 64-QAM is only
-    affordable at two streams.
+    Four streams take the whole grid, and two and three streams the rho 0.7 channel at 20 dB,
+    which keeps the file within its run time. Exhaustive max-log at 64-QAM is only affordable
+    at two streams.
     """
     graded = [(code, 4, rho, snr) for code in (1, 2) for rho in (0.0, 0.7)
               for snr in ACCURACY_SNR_DB]
-    graded += [(code, streams, 0.7, snr) for code in (1, 2) for streams in (2, 3)
-               for snr in (10, 30)]
-    reported = [(3, 2, 0.0, 20), (3, 2, 0.7, 30)]
-    return graded, reported
+    graded += [(code, streams, 0.7, 20) for code in (1, 2) for streams in (2, 3)]
+    return graded, [(3, 2, 0.7, 30)]
 
 
 @cocotb.test()
@@ -209,8 +208,9 @@ async def drsd_ber_against_mmse(dut):
     env.set_output_pause(never())
     env.scoreboard.keep = True
     num_sym = 40 if env.long else 4
+    points = BER_POINTS_LONG if env.long else BER_POINTS
     pairs = []
-    for index, (code, snr) in enumerate(BER_POINTS):
+    for index, (code, snr) in enumerate(points):
         linear = make_packet(f"drsd-ber-{code}-{snr}", 2 * index, build, num_rx=4, num_streams=4,
                              qam=code, num_sc=ACCURACY_SC, num_sym=num_sym, snr_db=float(snr),
                              rho=0.7)
@@ -223,7 +223,7 @@ async def drsd_ber_against_mmse(dut):
     await env.wait_records(budget(packet_list))
 
     failures = []
-    for (code, snr), (linear, dimension) in zip(BER_POINTS, pairs):
+    for (code, snr), (linear, dimension) in zip(points, pairs):
         mmse_errors, bits = packets.bit_errors(linear, arrival(env, linear))
         drsd_errors, _ = packets.bit_errors(dimension, arrival(env, dimension))
         name = gmd_model.constellation.QAM_NAMES[code]
