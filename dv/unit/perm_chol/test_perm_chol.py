@@ -454,6 +454,40 @@ async def corner_channels(dut):
     assert flagged, "no corner case reached the flag"
 
 
+def zero_floor_cases(rng, size):
+    """lambda = 0 and a diagonal below 2^16, so that lambda_D is zero."""
+    cases = []
+    for n in range(1, LAYERS + 1):
+        for _ in range(2):
+            # A zero P would give zero pivots, which the checker refuses on used layers, so P keeps a
+            # small dominant diagonal.
+            p = np.zeros((size, size, 2), dtype=np.int64)
+            for i in range(n):
+                p[i, i, 0] = rng.randint(40000, (1 << 16) - 1)
+                for j in range(i + 1, n):
+                    p[i, j] = [rng.randint(-2000, 2000), rng.randint(-2000, 2000)]
+
+            # Driven on the Gram tag, because the channel ingest never sends lambda below 2^-28.
+            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": 0, "num_streams": n,
+                   "ill_shift": rng.randint(0, 7), "drsd": 1}
+            cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
+    return cases
+
+
+@cocotb.test(**WATCHDOG)
+async def zero_floor(dut):
+    """lambda and the floor both zero: 1 / lambda_D is stored as the largest ufloat."""
+    rng = random.Random(36)
+    bench = Bench(dut)
+    await bench.start()
+    entries = zero_floor_cases(rng, bench.size)
+    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
+    await bench.run(when + 12 + LATENCY + 20)
+    bench.check("zero floor")
+    assert all(entry.expected["lambda_d"] == 0 for entry in entries), "a case left lambda_D = 0"
+    assert all(entry.expected["lambda_inv"] == drsd.UFLOAT_MAX for entry in entries)
+
+
 @cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     """A reset with orders in flight, then a Gram packet and an order in the first cycle after it."""
