@@ -76,10 +76,10 @@ Top-level tests
      - three back-to-back 3-symbol DRSD packets of ``MAX_SUBCARRIERS`` subcarriers, 4 streams of 64-QAM with counter-hypotheses, output never stalled
      - one vector per 4 cycles, no output gap across packets, one subcarrier per 8 cycles in preprocessing
    * - ``drsd_accuracy``
-     - QPSK and 16-QAM at 4 streams on i.i.d. and rho 0.7 channels at 10, 20, 30 and 35 dB, at 2 and 3 streams on rho 0.7 at 10 and 30 dB, 64-QAM at 2 streams, 2,000 vectors per point
+     - QPSK and 16-QAM at 4 streams on i.i.d. and rho 0.7 channels at 10, 20, 30 and 35 dB and at 2 and 3 streams on rho 0.7 at 20 dB, 64-QAM at 2 streams on rho 0.7 at 30 dB, 2,000 vectors per point
      - LLR sign agreement with float64 DRSD of at least 99.5 % at QPSK and 16-QAM
    * - ``drsd_ber_against_mmse``
-     - rho 0.7 4x4 channels, QPSK at 12 and 16 dB, 16-QAM at 20 and 24 dB, 64-QAM at 26 and 30 dB, each point sent once in each mode, 1,000 vectors per point (10,000 with ``GMD_LONG=1``)
+     - rho 0.7 4x4 channels, QPSK at 16 dB, 16-QAM at 24 dB and 64-QAM at 30 dB with 1,000 vectors per point, each point sent once in each mode (with ``GMD_LONG=1`` also 12, 20 and 26 dB, 10,000 vectors per point)
      - DRSD makes no more uncoded bit errors than MMSE at any point
    * - ``dr16_channel_end_to_end``
      - the channel of review item DR-16 on 32 subcarriers, no noise, ``REG_FLOOR`` at reset
@@ -87,8 +87,11 @@ Top-level tests
    * - ``drsd_streams_and_constellations``
      - 1 to 4 streams, QPSK to 64-QAM mixed per stream, random antenna counts and LLR scales, ``COUNTER_HYP`` set and clear, noise in ignored lanes
      - records bit-exact
+   * - ``drsd_short_packets``
+     - 8-subcarrier DRSD packets of 4, 2, 3 and 4 streams back to back, so the next packet's P reaches the permuted Cholesky unit before the last orders of the one before
+     - records bit-exact
    * - ``drsd_corner_channels``
-     - 64-QAM with ``COUNTER_HYP`` clear, a dependent and a duplicated column with sigma^2 near zero, one antenna at full scale
+     - 32-subcarrier packets back to back: 64-QAM with ``COUNTER_HYP`` clear, a dependent and a duplicated column with sigma^2 near zero, one antenna at full scale
      - empty partitions at full scale, flags in records, completions and ``STATUS``
    * - ``mode_changes``
      - MMSE, DRSD, MMSE and then DRSD, MMSE, DRSD packets back to back under random output holds
@@ -120,7 +123,7 @@ The float64 model sees the same quantized H, y and noise variances, scaled by th
 Only QPSK and 16-QAM give full candidate sets, so the 99.5 % target applies to them.
 At 64-QAM the cut set is compared with float64 DRSD, which cuts it the same way, and with exhaustive max-log over all transmit vectors, and both figures are reported without a target.
 Exhaustive max-log runs at 2 streams only, because 4 streams of 64-QAM take 64^4 metrics per vector.
-We chose the SNR points of ``drsd_accuracy`` to keep ``dv/top/test_drsd.py`` near six minutes per build.
+``drsd_accuracy`` runs fewer points than the MMSE grid to keep the run time of ``dv/top/test_drsd.py`` down, because a DRSD vector takes 4 cycles.
 
 The BER comparison counts hard decisions (bit 1 where the LLR is negative) against the sent bits.
 A point's MMSE and DRSD packets carry the same channels, symbols and noise, and its RESULT line gives the error counts behind each rate.

@@ -23,7 +23,6 @@ DRSD_MAX_STREAMS = 4
 DRSD_MAX_QAM = 3
 DRSD_PERIOD = 4  # cycles per vector
 MIXED_DRSD_QAM = [2, 3, 1, 3]
-RING_SAFE_SC = 32  # a whole turn of the Cholesky unit's P ring
 
 # Accuracy grid, 2,000 vectors per point
 ACCURACY_SNR_DB = (10, 20, 30, 35)
@@ -323,28 +322,23 @@ async def drsd_streams_and_constellations(dut):
                              counter_hyp=index % 2)
         packet.junk_seed = index
         packet_list.append(packet)
-
-    # One packet at a time, because the Cholesky checker looks up the stream count when the
-    # factor leaves and a following packet of another count has replaced it by then.
     for packet in packet_list:
         await env.submit(packet)
-        await env.wait_records(budget([packet], slowdown=2))
+    await env.wait_records(budget(packet_list, slowdown=2))
     env.finish(*await completion_problems(env, [normal_completion(p) for p in packet_list]))
 
 
 # SHORT PACKETS
-# The permuted Cholesky unit addresses its ring of P by the low five bits of the subcarrier
-# index, so a packet that follows at once can overwrite the last subcarriers of the one before
-# ahead of their orders, and their factors come from the wrong P. Known failure until the unit
-# is fixed; cocotb reports a pass of this test as a failure.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def drsd_short_packets(dut):
     env = await start(dut, 42)
     build = build_of(env)
     env.set_output_pause(never())
-    packet_list = [drsd_packet(f"drsd-short-{index}", 60 + index, build, num_sc=8, num_sym=1,
-                               snr_db=25.0)
-                   for index in range(3)]
+
+    # The next packet's P reaches the Cholesky unit before this packet's last orders
+    packet_list = [drsd_packet(f"drsd-short-{index}", 60 + index, build, streams=streams,
+                               num_sc=8, num_sym=1, snr_db=25.0)
+                   for index, streams in enumerate((4, 2, 3, 4))]
     for packet in packet_list:
         await env.submit(packet)
     await env.wait_records(budget(packet_list, slowdown=2))
@@ -390,7 +384,7 @@ async def drsd_corner_channels(dut):
 
     # Full-scale clip of an empty partition at 64-QAM
     clip = drsd_packet("drsd-clip", 90, build, qam=[3] * DRSD_MAX_STREAMS, counter_hyp=0,
-                       num_sc=RING_SAFE_SC, num_sym=2, snr_db=24.0, llr_scale=2)
+                       num_sc=32, num_sym=2, snr_db=24.0, llr_scale=2)
     clipped = clipped_bits(clip)
     expected = np.array([r.llrs for r in clip.records]).reshape(clip.num_sym, clip.num_sc, -1)
     assert clipped, "no vector of the clip packet has an empty partition"
@@ -407,7 +401,7 @@ async def drsd_corner_channels(dut):
         h[:, 1:, :] *= 1e-3
 
     quiet = np.full(build.num_rx, 1e-9)
-    size = RING_SAFE_SC
+    size = 32
     rank = packet_from_channel("drsd-rank", 91, build,
                                column_channel("drsd-rank", build, size, 4, dependent), quiet,
                                MIXED_DRSD_QAM, 2, mode=MODE_DRSD, counter_hyp=1)
@@ -566,7 +560,7 @@ async def drsd_descriptor_errors(dut):
     env = await start(dut, 40)
     build = build_of(env)
     env.set_output_pause(never())
-    first = drsd_packet("drsd-desc-first", 1, build, num_sc=RING_SAFE_SC, num_sym=2)
+    first = drsd_packet("drsd-desc-first", 1, build, num_sc=32, num_sym=2)
     legal = first.descriptor()
     legal.pkt_id = 2
 
@@ -589,7 +583,7 @@ async def drsd_descriptor_errors(dut):
     assert levels["DESC_LEVEL"] == 0 and levels["STARTED"] == 1, f"levels {levels}"
 
     # Codes above 64-QAM on unused streams are ignored, and so is COUNTER_HYP in MMSE mode
-    second = drsd_packet("drsd-desc-unused", 3, build, qam=[3, 1, 2, 3], num_sc=RING_SAFE_SC,
+    second = drsd_packet("drsd-desc-unused", 3, build, qam=[3, 1, 2, 3], num_sc=32,
                          num_sym=1)
     unused = second.descriptor()
     unused.qam = [3, 1, 2, 3, 5, 4, 7, 0]
