@@ -41,8 +41,8 @@ First review
    * - DR-05
      - high
      - The permuted Cholesky unit had no pivot floor, so duplicated columns at sigma^2 near zero gave full-confidence LLRs of random sign.
-     - Cholesky pivots get the same regularization and flag as the inverter's.
-     - not built yet (DRSD), rule in the specification
+     - Cholesky pivots get the same regularization and flag as the inverter's, and the DRSD floor keeps every pivot at or above lambda_D.
+     - model ``test_duplicated_columns_hit_the_pivot_floor``, Cholesky unit test ``corner_channels``, top-level ``drsd_corner_channels`` bit-exact
    * - DR-06
      - high
      - The block exponent e was applied to H and lost, so sigma^2 was added 4^e too weak and G came out scaled by 2^-e.
@@ -52,7 +52,7 @@ First review
      - high
      - The regularized R made the SIC lanes measure ||y - Hx||^2 + sigma^2 ||x||^2 instead of D of (8.20).
      - Each layer subtracts sigma^2 \|x_i\|^2, and the invariant is the requirements' own.
-     - not built yet (DRSD), rule in the specification
+     - model ``test_exhaustive_drsd_equals_brute_force_maxlog`` and ``test_invariant_on_study_channels``, SIC unit test bit-exact against the model
    * - DR-08
      - medium
      - Identity padding only below four streams put sigma^2 pivots into E at 6 streams and cost about 0.7 dB.
@@ -67,12 +67,12 @@ First review
      - medium
      - The 4x4 block of nearest levels is not the 16 nearest points.
      - The candidate generator takes the Euclidean 16 nearest with a stated tie rule.
-     - not built yet (DRSD)
+     - model ``test_64qam_candidates_against_brute_force``, candidate generator unit test ``sweep_64qam``
    * - DR-11
      - high
      - At 64-QAM the lanes never see all 64 points, so sign agreement with full sets cannot be measured there.
      - None in hardware. Sign agreement is measured at QPSK and 16-QAM and the cut set's agreement is reported at 64-QAM.
-     - not built yet (DRSD)
+     - top-level ``drsd_accuracy``, model ``test_cut_set_agreement``
    * - DR-12
      - medium
      - 32 complex multipliers covered G y only, while whitening and bias removal needed 32 more real multipliers.
@@ -106,3 +106,31 @@ Second review
      - An ABORT.DET written for packet A after A finished acted on packet B, which had started draining meanwhile.
      - The abort carries the packet ID and acts only when that packet is in the named stage, otherwise it sets ``ABORT_MISS``. IDs of outstanding packets must be unique.
      - top-level ``abort_stale_id``, job control unit test
+
+DRSD review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-16
+     - high
+     - The stored R and matched-filter rows resolve about 2^-15 of P's largest diagonal, while the metric is divided by lambda, which can be 2^-20 of it. Two 16-QAM streams with h1 = h0 + delta, delta orthogonal to h0, \|\|delta\|\|^2 = 10 lambda and no noise gave an MSB LLR of +5 where float64 max-log gives -4, on an unflagged subcarrier.
+     - The DRSD floor lambda_D = max(lambda, P_max 2^-16) is added to P before the Cholesky unit and used in the metric and the LLR scale, in the bit-true and float64 models alike. A subcarrier whose lambda_D exceeds lambda x 2^ILL_SHIFT is flagged.
+     - model ``test_dr16_channel_has_no_confident_wrong_sign`` and ``test_floor_shift_on_the_dr16_channel``, Cholesky unit test ``corner_channels``, top-level ``dr16_channel_end_to_end``
+   * - DR-17
+     - medium
+     - DRSD and MMSE state words reached the one write port at different offsets, so a DRSD packet next to an MMSE packet could write two words in one cycle.
+     - State words leave the inverter at one offset in both modes, the MMSE words waiting for the DRSD path, and the inverter checker asserts the spacing and the offset.
+     - chain test ``dv/unit/pre_chain`` ``modes_back_to_back`` and ``drsd_ring_reuse`` in both builds, every state word against the model, inverter unit test ``modes_back_to_back``, top-level ``mode_changes``
+   * - DR-18
+     - low
+     - Slicing the biased estimate t_i / r_ii pulls outer 16- and 64-QAM levels inward.
+     - The hard layers slice the unbiased estimate. The numerics study found fewer bit errors with it than with the biased estimate at all six points it compared.
+     - numerics study (DRSD, slicing), model ``test_drsd_ber_not_worse_than_mmse``, top-level ``drsd_ber_against_mmse``

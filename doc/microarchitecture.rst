@@ -258,8 +258,8 @@ The unit sections give each latency, and the block-level figures below are their
      - 332
      - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 309 to word 1 in either mode, retirement 1
    * - L_det, a vector taken to its record's first beat
-     - 30
-     - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 10, assembler 6
+     - 31
+     - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 11, assembler 6
    * - L_det_drsd, a DRSD vector of 4 streams taken to its record's first beat
      - 79
      - sequencer 4 to half 0, front end 34 to rotation 3, candidate generator 8, SIC array 17, minimum tracker 9 to half 0 and 1 more to half 1, assembler 6
@@ -326,11 +326,20 @@ The large build maps its arrays as follows.
    * - state memory, one array per bank
      - 2,048 x 1,280
      - 40 ``fakeram7_256x256`` per bank, 5 columns by 8 rows
+   * - inverter word delay of the MMSE words (``u_word_delay``)
+     - up to 32 x 1,280
+     - 28 ``fakeregfile_32x46``
+   * - Cholesky ring of P (``u_ring``)
+     - 64 x 653
+     - 11 ``fakeregfile_64x64``
+   * - SIC array sideband (``u_side_ram``)
+     - 32 x 268
+     - 6 ``fakeregfile_32x46``
    * - LLR output buffer (``u_buffer``)
      - 64 x 395
      - 7 ``fakeregfile_64x64``
 
-That makes 80 one-port macros and 91 register files.
+That makes 80 one-port macros and 136 register files (``make synth``).
 
 Results
 ~~~~~~~
@@ -373,26 +382,26 @@ Areas include the macros.
      - 0
      - 18,666.8
    * - ``gmd_inverter``
-     - -379.6
-     - 1,336
-     - 1,837,539
-     - 171,770
-     - 72
-     - 258,887.9
+     - -248.3
+     - 2,810
+     - 1,276,115
+     - 165,764
+     - 100
+     - 200,447.6
    * - ``gmd_state_mem``
-     - 435.1
+     - 1,581.9
      - 514
-     - 36,276
-     - 5,162
+     - 37,568
+     - 5,268
      - 80
-     - 224,872.6
+     - 225,039.5
    * - ``gmd_det_seq``
-     - 1,219.3
-     - 557
-     - 5,701
-     - 1,472
+     - 1,219.6
+     - 574
+     - 7,458
+     - 1,498
      - 0
-     - 735.2
+     - 871.0
    * - ``gmd_linear_det``
      - 1,453.9
      - 1,027
@@ -401,35 +410,77 @@ Areas include the macros.
      - 0
      - 18,679.0
    * - ``gmd_demapper``
-     - -221.1
-     - 2,763
-     - 76,914
-     - 7,314
+     - -191.1
+     - 2,769
+     - 85,254
+     - 10,212
      - 0
-     - 10,720.0
+     - 12,076.1
    * - ``gmd_llr_assembler``
      - 1,304.4
-     - 618
-     - 17,336
-     - 4,102
+     - 615
+     - 17,938
+     - 4,158
      - 7
-     - 4,156.6
+     - 4,234.2
+   * - ``gmd_perm_chol``
+     - 1,281.8
+     - 1,250
+     - 209,504
+     - 48,972
+     - 15
+     - 31,549
+   * - ``gmd_drsd_front``
+     - 1,284.0
+     - 1,154
+     - 189,441
+     - 31,324
+     - 0
+     - 26,257.1
+   * - ``gmd_cand_gen``
+     - 1,168.5
+     - 993
+     - 83,825
+     - 11,696
+     - 0
+     - 11,355.6
+   * - ``gmd_sic_array``
+     - 1,643
+     - 910
+     - 535,947
+     - 73,373
+     - 6
+     - 73,445
+   * - ``gmd_min_tracker``
+     - 1,256
+     - 1,253
+     - 53,993
+     - 6,213
+     - 0
+     - 7,302
    * - ``make synth`` (``gmd_top``)
-     - -815.7
-     - 1,363
-     - 2,242,457
-     - 218,495
-     - 171
-     - 539,231.7
+     - 774.5
+     - 1,593
+     - 2,804,334
+     - 386,119
+     - 216
+     - 633,269.0
 
-Every unit and the top meet the clock by the estimate, and the latest estimated path of the top is a product in the inverter's block multiplier.
-The ideal-clock timing misses in three places:
+The ``make synth`` row is the whole large build with the DRSD units, and the top and every unit but the inverter meet the clock by the estimate.
+The latest estimated path of the top runs in the DRSD front end's sequencing, and the ideal-clock timing of the top meets with 774.5 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
+That address and the block delay pointers of the inverter are now registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
+The DRSD unit rows were measured on each unit before the Cholesky ring was widened to 64 words.
 
-- In ``gmd_top`` the state memory address (``wr_bank`` selecting between the write and read address) drives the address pins of the 40 macros of a bank through single x1 gates, which that timing leaves unbuffered.
-- In ``gmd_inverter`` bit 0 of the write pointer of ``u_bd_delay`` (an x1 flop with 34 loads) feeds the read address of 28 register files and the staged-word compare, again without buffers.
-- In ``gmd_demapper`` a path from a stream metric register to a product register is 221 ps late, because synthesis traded the spare time for area. Its estimate meets with 17 ps to spare.
+Synthesized alone, three units miss the ideal-clock timing:
 
-The macros take 231,763 um2 of the top's area, 220,151 um2 of it in the state memory.
+- ``gmd_inverter``, with the rate-matched LDL^H core and the DRSD path, misses by 248.3 ps in a product stage of the block multiplier, and its estimate misses 2.78 ns by 30 ps on the same product. The run before the DRSD path met both (see below), and inside ``make synth`` the inverter meets both.
+
+- In ``gmd_demapper`` a path from a stream metric register to a half-width scale product is 191 ps late, because synthesis trades the spare time for area. Its estimate meets with 11 ps to spare. Splitting the 24 x 16 scale product into two half-width products took the miss from 221 ps to 191 ps and the area from 10,720 to 12,076 um2.
+- ``gmd_ldl_core`` misses by 142.0 ps after two attempts (see below).
+
+Synthesis also reports 224 nets on which one register drives many register pins, the widest a candidate slot index of ``gmd_cand_gen`` with 2,244 pins. It leaves their buffers to layout, which has not been run.
+
+The macros take 236,088 um2 of the top's area, 220,151 um2 of it in the state memory.
 
 Time-shared LDL^H core and post-processing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
