@@ -83,10 +83,6 @@ async def wait_bank_pair(env, pair, limit=400):
     raise AssertionError(f"banks never reached {pair}: last {levels}")
 
 
-def spread(values):
-    return f"{min(values):.3f} to {max(values):.3f}"
-
-
 # THROUGHPUT
 @cocotb.test()
 async def drsd_throughput(dut):
