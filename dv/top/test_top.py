@@ -389,7 +389,7 @@ def illegal_descriptors(build, legal):
         ("no subcarriers", variant(num_sc=0)),
         ("too many subcarriers", variant(num_sc=build.max_sc + 1)),
         ("no symbols", variant(num_sym=0)),
-        ("DRSD", variant(mode=1, num_streams=min(4, legal.num_streams), qam=[2] * 8)),
+        ("DRSD above 64-QAM", variant(mode=1, num_streams=min(4, legal.num_streams), qam=[4] * 8)),
     ]
     for code in (0, 6, 7):
         for stream in (0, legal.num_streams - 1):
