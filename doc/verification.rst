@@ -154,5 +154,5 @@ Not yet run
 
 * Line and branch coverage is not measured in CI yet. The runner collects it with ``GMD_COVERAGE=1``.
 * No formal proof has been written. Record order and bank exclusivity are asserted in simulation only.
-* With ``GMD_LONG=1`` only ``drsd_ber_against_mmse`` has been run, in the small build. The five-packet ``drsd_throughput`` has not been run.
+* ``dv/top/test_top.py`` with ``GMD_LONG=1`` was run once in both builds, before the DRSD units were added, and all its tests passed in 926 s. In ``dv/top/test_drsd.py`` only ``drsd_ber_against_mmse`` has been run with ``GMD_LONG=1``, in the small build. The five-packet ``drsd_throughput`` has not been run.
 * No test runs on a synthesized netlist.

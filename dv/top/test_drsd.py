@@ -1,19 +1,16 @@
-import os
 import random
-from pathlib import Path
 
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from common.runner import checker_files, rtl_files, run
 from top import packets
 from top.env import long_holds, never, random_gaps
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, gmd_model,
                          make_packet, packet_from_channel)
 from top.test_top import (BANK_DRAINING, BANK_FILLING, OUTCOME_ABORTED, build_of,
                           completion_problems, first_cycle_accesses, hold_after,
-                          normal_completion, start, watch_banks)
+                          normal_completion, run_build, start, watch_banks)
 
 drsd = gmd_model.drsd
 channels = gmd_model.channels
@@ -639,21 +636,10 @@ async def drsd_reset_mid_traffic(dut):
 
 
 # RUNNERS
-def run_build(build, name, testcase=None):
-    long_run = os.environ.get("GMD_LONG", "0") not in ("", "0")
-    parameters = {"NUM_RX": build.num_rx, "NUM_STREAMS": build.num_streams,
-                  "MAX_SUBCARRIERS": build.max_sc}
-    plusargs = [f"+{key}={value}" for key, value in parameters.items()]
-    plusargs.append(f"+GMD_LONG={int(long_run)}")
-    # The package name keeps the model's own test_drsd module from shadowing this one.
-    run(f"drsd_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
-        "top.test_drsd", Path(__file__).parent, parameters=parameters, plusargs=plusargs,
-        testcase=testcase)
-
-
+# The package name keeps the model's own test_drsd module from shadowing this one.
 def test_drsd_large():
-    run_build(LARGE, "large")
+    run_build(LARGE, "large", module="top.test_drsd")
 
 
 def test_drsd_small():
-    run_build(SMALL, "small")
+    run_build(SMALL, "small", module="top.test_drsd")

@@ -800,14 +800,14 @@ async def reset_mid_traffic(dut):
 
 
 # RUNNERS
-def run_build(build, name, testcase=None):
+def run_build(build, name, testcase=None, module="test_top"):
     long_run = os.environ.get("GMD_LONG", "0") not in ("", "0")
     parameters = {"NUM_RX": build.num_rx, "NUM_STREAMS": build.num_streams,
                   "MAX_SUBCARRIERS": build.max_sc}
     plusargs = [f"+{key}={value}" for key, value in parameters.items()]
     plusargs.append(f"+GMD_LONG={int(long_run)}")
-    run(f"top_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
-        "test_top", Path(__file__).parent, parameters=parameters, plusargs=plusargs,
+    run(f"{module}_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
+        module, Path(__file__).parent, parameters=parameters, plusargs=plusargs,
         testcase=testcase)
 
 
