@@ -359,12 +359,16 @@ module gmd_perm_chol
       value.re = acc_t'(diag[a]) <<< (ACC_FRAC - P_FRAC);
       value.im = '0;
     end else begin
-      if (a < b) begin
-        entry = off[pair_index(int'(a), int'(b))];
-      end else begin
-        entry    = off[pair_index(int'(b), int'(a))];
-        entry.im = -entry.im;
-      end
+      // Pairs by case, so the pair index never leaves the six entries
+      unique case ({a < b ? a : b, a < b ? b : a})
+        4'b0001: entry = off[0];
+        4'b0010: entry = off[1];
+        4'b0011: entry = off[2];
+        4'b0110: entry = off[3];
+        4'b0111: entry = off[4];
+        default: entry = off[5];
+      endcase
+      if (a > b) entry.im = -entry.im;
       value.re = acc_t'(entry.re) <<< (ACC_FRAC - P_FRAC);
       value.im = acc_t'(entry.im) <<< (ACC_FRAC - P_FRAC);
     end

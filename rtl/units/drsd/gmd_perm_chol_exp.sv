@@ -154,11 +154,21 @@ module gmd_perm_chol_exp
     else pick = 2'd2;
   end
 
+  logic [COMPS-1:0][R_MANT_W:0] mant_pick;
+
+  always_comb begin
+    case (pick)
+      2'd0:    mant_pick = mant_try[0];
+      2'd1:    mant_pick = mant_try[1];
+      default: mant_pick = mant_try[2];
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     r_exp <= R_EXP_W'(try_exp - exp_t'(1) + exp_t'(pick));
-    for (int i = 0; i < int'(LAYERS); i++) r_diag[i] <= R_MANT_W'(mant_try[pick][i]);
+    for (int i = 0; i < int'(LAYERS); i++) r_diag[i] <= R_MANT_W'(mant_pick[i]);
     for (int m = 0; m < int'(OFF_PAIRS); m++) begin
-      r_off[m] <= {R_MANT_W'(mant_try[pick][LAYERS+2*m+1]), R_MANT_W'(mant_try[pick][LAYERS+2*m])};
+      r_off[m] <= {R_MANT_W'(mant_pick[LAYERS+2*m+1]), R_MANT_W'(mant_pick[LAYERS+2*m])};
     end
     r_inv <= inv_try;
   end
