@@ -4,8 +4,12 @@ Usage: equiv.py ID [ID ...]
 The module is the one in the mutated file, read with every file of rtl/gmd.f at its default parameters,
 flattened, and compared register by register (equiv_struct, equiv_simple, then equiv_induct). A unit with interface
 ports is read through the flat wrapper of its unit test.
+A unit with a harness in this folder is instead proved only for the traffic that its input rules allow: the harness
+drives the original and the mutant from a reset, assumes the rules and asserts that the outputs agree, and SBY
+proves the assertions with ABC's PDR.
 """
 
+import shutil
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -16,6 +20,13 @@ from run import REPO, apply, load
 # Flat wrappers of units whose ports are interfaces
 WRAPPERS = {
     "gmd_chan_ingest": ("gmd_chan_ingest_tb", "dv/unit/ingest/gmd_chan_ingest_tb.sv"),
+    "gmd_perm_chol": ("gmd_perm_chol_tb", "dv/unit/perm_chol/gmd_perm_chol_tb.sv"),
+    "gmd_min_tracker": ("gmd_min_tracker_tb", "dv/unit/min_tracker/gmd_min_tracker_tb.sv"),
+}
+
+# Harnesses of units whose input rules the proof needs: top module and file
+HARNESSES = {
+    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv"),
 }
 
 
@@ -33,18 +44,46 @@ def read(top, root, name, extra=""):
             f"flatten\nopt_clean\nrename {top} {name}\ndesign -save {name}_design\n")
 
 
+def harness_script(top, extra, root, harness):
+    """Yosys script of the harness with the flattened original as gold and the mutant as gate."""
+    harness_top, harness_file = harness
+    script = read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra) + "design -reset\n"
+    script += (f"read_slang --top {harness_top} {sources(REPO)} {REPO / harness_file}\n"
+               f"hierarchy -top {harness_top}\nproc\n"
+               "design -copy-from gold_design -as gold gold\ndesign -copy-from gate_design -as gate gate\n"
+               f"hierarchy -top {harness_top}\nflatten\nopt_clean\n")
+
+    # Map to single-bit cells before merging, because a multi-bit register that feeds itself (a shift
+    # register) is never merged whole, and then the solver would see two copies of the datapath.
+    return script + "techmap\nopt -fast\n"
+
+
+def prove_harness(row, root, top, extra, harness):
+    work = root / "proof"
+    shutil.rmtree(work, ignore_errors=True)
+    config = root / "proof.sby"
+    config.write_text("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
+                      + harness_script(top, extra, root, harness))
+    result = subprocess.run(["sby", "-f", "-d", str(work), str(config)], capture_output=True, text=True)
+    (root / "proof.log").write_text(result.stdout + result.stderr)
+    return row, "proved equivalent" if result.returncode == 0 else "not proved"
+
+
 def prove(row):
     root = apply(row)
     if root is None:
         return row, "line gone"
-    top, extra = WRAPPERS.get(Path(row["file"]).stem, (Path(row["file"]).stem, ""))
+    stem = Path(row["file"]).stem
+    top, extra = WRAPPERS.get(stem, (stem, ""))
     extra = str(REPO / extra) if extra else ""
+    if stem in HARNESSES:
+        return prove_harness(row, root, top, extra, HARNESSES[stem])
     script = root / "equiv.ys"
     script.write_text(
         read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra)
         + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n"
-        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\nequiv_simple -seq 2\nequiv_induct\n"
-        "equiv_status -assert\n")
+        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct -icells -fwonly $mux -fwonly $pmux\n"
+        "equiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n")
     result = subprocess.run(["yosys", "-q", "-l", str(root / "equiv.log"), str(script)],
                             capture_output=True, text=True)
     return row, "proved equivalent" if result.returncode == 0 else "not proved"
