@@ -31,7 +31,7 @@ Levels
      - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation
    * - mutants
      - ``dv/mutants/``
-     - 30 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row
+     - 38 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row
 
 Every simulation starts its flops from random values (``--x-initial unique``) and checks assertions.
 Channels, symbols and noise come from generators seeded by readable names, so every run is repeatable.
@@ -202,6 +202,6 @@ Not yet run
 -----------
 
 * Line and branch coverage is not measured in CI yet. The runner collects it with ``GMD_COVERAGE=1``.
-* No formal proof has been written. Record order and bank exclusivity are asserted in simulation only.
+* The only formal proofs are the mutant equivalences. Record order and bank exclusivity are asserted in simulation only.
 * ``dv/top/test_top.py`` with ``GMD_LONG=1`` was run once in both builds, before the DRSD units were added, and all its tests passed in 926 s. In ``dv/top/test_drsd.py`` only ``drsd_ber_against_mmse`` has been run with ``GMD_LONG=1``, in the small build. The five-packet ``drsd_throughput`` has not been run.
 * No test runs on a synthesized netlist.

@@ -2,8 +2,7 @@
 
 Garganey-MIMO is a soft-output MIMO detector for OFDM receivers with up to eight receive antennas and eight spatial streams.
 It sits between the channel estimator and the LDPC decoder and emits one record of 8-bit LLRs for every received subcarrier vector.
-This release provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at any stream count.
-Dimension-reduction near-ML soft detection (DRSD) is specified but not built yet.
+It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at any stream count, and dimension-reduction near-ML soft detection (DRSD) for up to four streams of QPSK, 16-QAM or 64-QAM.
 
 ```
               APB4                                                             irq
@@ -52,6 +51,7 @@ Dimension-reduction near-ML soft detection (DRSD) is specified but not built yet
 - Gram array, 4x4 LDL^H core with Newton-Raphson reciprocals, block Hermitian inversion through the Schur complement, V-BLAST order.
 - Two-bank channel-state memory, so the next packet's preprocessing overlaps the current packet's detection.
 - Linear detector with bias removal and per-stream SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
+- DRSD: a DRSD floor on the noise term, a permuted Cholesky factor per soft-stream rotation, matched filter and forward substitution, the 16 nearest 64-QAM points plus counter-hypotheses, 18 SIC lanes and per-bit partition minima, one vector every 4 cycles.
 - Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags.
 
 ## Layout
@@ -94,24 +94,36 @@ Targets are the requirements' figures. Each result names the make target that me
 | LLR hard-decision agreement with float64 max-log on bits with float LLR magnitude above 2, every point | 100.000 % | at least 99.9 % | same |
 | SINR gap at 5, 6 and 7 streams, 35 dB | at most 0.002 dB, no subcarrier flagged | within 0.3 dB | `make test`, `dv/top/test_top.py` `corner_channels` |
 | bit-true model against float64, worst stream deviation over the same 12 points | 0.008 dB | within 0.3 dB | `make test`, `dv/model/test_wordlength.py` |
-| estimated clock period of the large build after synthesis, slow corner | 1,363 ps | 2,780 ps | `make synth` |
-| worst setup slack with an ideal clock and unbuffered wires, large build | -815.7 ps | 0 | `make synth` |
-| deliberate one-line RTL faults caught by their unit tests | 24 of the 24 rows in CI; 4 more proved equivalent, 2 waived | 30 rows, at most 2 waived | `make mutants` |
+| DRSD detection rate, 4 streams of 64-QAM, 9,216 vectors, output never stalled | 4.000 cycles per vector | 4 | `make test`, `dv/top/test_drsd.py` `drsd_throughput` (large build) |
+| DRSD output stall cycles across three back-to-back 3-symbol 1,024-subcarrier packets | 0 | no gap | same |
+| DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
+| DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 99.981 % (99.941 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
+| DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
+| uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors: bit errors of QPSK 16 dB, 16-QAM 24 dB, 64-QAM 30 dB | 50 against 541 of 8,000 bits, 188 against 1,256 of 16,000, 527 against 2,071 of 24,000 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse` |
+| the same with `GMD_LONG=1`, small build, 10,000 vectors per point: QPSK 12 and 16 dB, 16-QAM 20 and 24 dB, 64-QAM 26 and 30 dB | 3,271 / 8,648, 463 / 4,844 of 80,000; 9,922 / 19,993, 1,890 / 13,060 of 160,000; 22,071 / 34,497, 5,281 / 20,823 of 240,000 (DRSD / MMSE) | DRSD no worse | same, with `GMD_LONG=1` |
+| DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.91 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
+| estimated clock period of the large build with DRSD after synthesis, slow corner | 1,593 ps | 2,780 ps | `make synth` |
+| worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
+| deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
 
 The numerics study (`doc/numerics_study.rst`) and the synthesis section of `doc/microarchitecture.rst` have the full tables.
 No place and route, gate-level simulation or equivalence check has been run.
 
 ## Known issues
 
-- DRSD is not built. The permuted Cholesky unit, the DRSD front end, the SIC lane array and the minimum tracker do not exist, and a DRSD descriptor is refused with the descriptor error. Its algorithm and state layout are specified in `doc/units/drsd.rst`.
-- Timing with an ideal clock misses in three places, while the layout estimate meets 2.78 ns everywhere: the state memory address fans out to the 40 macros of a bank (-815.7 ps in `make synth`), the write pointer of an inverter block delay drives 28 register files (-379.6 ps in `make synth-unit UNIT=gmd_inverter`), and one demapper product stage (-221.1 ps in `make synth-unit UNIT=gmd_demapper`, 17 ps to spare in the estimate). Hold timing has not been checked.
-- The LDL^H core accepts a request every cycle and the bias and SINR unit serves all streams at once, four and eight times the rate the inverter needs, so both are larger than a time-shared version.
+- DRSD is worse than MMSE in uncoded BER at low SNR on rho 0.7 4x4 channels, against the target that it be no worse. In the numerics study, 64-QAM at 20 dB gives 10,486 bit errors for DRSD against 10,310 for MMSE of 48,000 bits (`dv/model/test_drsd_wordlength.py`, a listed known failure), and float64 DRSD with all 64 candidates is no better, so the SIC's hard decisions are the cause. The top-level BER test runs only at SNRs where DRSD is better.
+- The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
+- With one antenna 8 to 16 times stronger than the others at 30 to 35 dB, the stored R keeps only a few bits on the weak layers, because a rotation shares one exponent. In the numerics study 7 and 40 of 3,072 confident LLRs (16-QAM, 4 streams) then have the wrong sign on unflagged subcarriers, 99.77 % and 98.70 % agreement with float64 DRSD (listed known failures). Per-layer exponents do not fit the large build's spare state bits.
+- On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
+- A DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, because every stream is the last layer of one rotation. DRSD packets therefore report far more ill-conditioned subcarriers than MMSE packets on the same channels (up to 121 of 240 at some rho 0.7 points of the study).
+- Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
+- In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
+- Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
+- With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
 - Line and branch coverage is not measured in CI, and no formal proof exists yet. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
 - That every vector yields exactly one record is counted by the top-level scoreboard at the end of each test. The concurrent assertions check record order and that no record comes before its vector.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
-- The longer top-level variants (`GMD_LONG=1`, back-to-back 1,024-subcarrier packets) have not been run.
-- The RAM wrappers and their macro tiling have no test of their own. They are exercised only through the unit and top-level tests.
-- The elaboration check passes but reports 19 warnings where an unknown value written by the RTL may pass an arithmetic operator. They have not been reviewed one by one.
+- `dv/top/test_top.py` with `GMD_LONG=1` was run once, before the DRSD units were added, and passed in both builds. In `dv/top/test_drsd.py` only the BER test has been run with `GMD_LONG=1`.
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
