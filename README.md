@@ -120,7 +120,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
-- Line and branch coverage is not measured in CI, and no formal proof exists yet. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
+- Line and branch coverage is not measured in CI, and the only formal proofs are the mutant equivalences. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
 - That every vector yields exactly one record is counted by the top-level scoreboard at the end of each test. The concurrent assertions check record order and that no record comes before its vector.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
