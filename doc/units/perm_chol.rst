@@ -263,10 +263,13 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
      - rank-deficient H with the noise at its floor, two identical columns, one antenna at full scale with the others near 2^-13, noise at full scale (lambda at its cap), the DR-16 channel (2 streams, h1 = h0 + delta, delta orthogonal to h0, \|\|delta\|\|^2 = 10 lambda, \|\|h0\|\|^2 = 1, ``REG_FLOOR`` at reset) in both orders, and 12 subcarriers with live values in every padded entry of P
    * - ``odd_gaps``
      - 40 subcarriers with orders 8 and 9 cycles apart in turn, 1 cycle after their Gram packets, so the first beat of a rotation falls on either cycle parity
+   * - ``zero_floor``
+     - lambda and the floor at zero on the Gram tag with a dominant diagonal below 2^16 of full scale, so lambda_D is zero and 1 / lambda_D is the largest ``ufloat_t``
    * - ``reset_in_traffic``
      - a reset with eight orders in flight, none of which may come out, then a Gram packet and an order in the first cycle after the reset
 
-All five pass in both builds bit for bit, and the checker's assertions hold throughout.
+All six pass in both builds bit for bit, and the checker's assertions hold throughout.
+A P of zero with lambda at zero, which ingest cannot produce, stops the checker on its zero pivots and is not tested.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
 Synthesis

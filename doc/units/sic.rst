@@ -163,6 +163,7 @@ Record
 
 Rotations that are not the vector's last are kept in a table of four streams with a written flag each, and their ``ill`` bits are ORed.
 The last rotation (``last_rot``) completes the record: stream s gets the LLRs of rotation s when s is below ``tag.num_streams`` and the rotation has arrived, and zeros otherwise.
+The tracker relies on the front end's order: rotations 0 to N - 1 of a vector in turn, with N = ``tag.num_streams`` at most 4 and ``last_rot`` on rotation N - 1.
 Lanes 6 to 9 of every stream and all streams from 4 up are zero.
 The record's ``ill`` is the OR over its rotations, and its tag is the last rotation's.
 
