@@ -31,7 +31,7 @@ Levels
      - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation
    * - mutants
      - ``dv/mutants/``
-     - 38 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row
+     - 37 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row or proved equivalent
 
 Every simulation starts its flops from random values (``--x-initial unique``) and checks assertions.
 Channels, symbols and noise come from generators seeded by readable names, so every run is repeatable.
@@ -145,15 +145,15 @@ With the models as black boxes the check gives no warning.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it.
-``make mutants`` applies every row marked for CI to a copy of ``rtl/`` and runs its test.
+The mutant table ``dv/mutants/mutants.tsv`` holds 37 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it.
+``make mutants`` applies every row marked ``yes`` to a copy of ``rtl/`` and runs its test, and proves every row marked ``equiv`` equivalent to the original with ``dv/mutants/equiv.py``.
+A mutated copy must pass both front ends of ``make lint`` (Verilator and slang) before its test runs, so a mutant that is not legal SystemVerilog is reported as not building.
 A build error or a wall-clock time-out is never counted as a kill, while the simulated-time watchdog of the unit tests is.
-A row that survives is either proved equivalent by ``dv/mutants/equiv.py`` or waived with its reason in the table, and the table says which.
+The one row marked ``no`` is waived with its reason in the table.
 
 ``equiv.py`` reads the original and the mutated module through Yosys, flattened, and compares them register by register (``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``).
 Structural merging takes every RTL cell type, so only the cells that really differ are left to the solver.
 Multiplexers are merged forwards only, because a backward merge of two multiplexers whose selects differ (``>`` against ``>=``) asks for equal selects, which fails even where both outputs agree.
-With these settings the ingest wrapper of row 17 is proved in under 2 minutes (``python3 dv/mutants/equiv.py 17``), where the earlier script had not finished in 15, so row 17 is now proved instead of waived and row 27 holds the only waiver.
 
 Some mutants change nothing only because of a unit's input rules, and a proof with free inputs cannot show that.
 For those units ``equiv.py`` runs a harness from ``dv/mutants/`` instead.
@@ -161,30 +161,22 @@ The harness instantiates the original and the mutant, resets both in the first c
 SBY proves the assertions with ABC's PDR for every input sequence that keeps the rules, resets included.
 Before the proof the two copies are mapped to single-bit cells and merged, so the solver sees one copy of the logic they share.
 
-DRSD rows
-~~~~~~~~~
-
-Rows 31 to 42 were drawn over the DRSD units.
+Rows proved equivalent
+~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - rows
-     - outcome
-   * - 31 to 35, 37, 38, 41
-     - caught by their unit tests as drawn, in CI
-   * - 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D)
-     - caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``, in CI
+   * - row
+     - why the outputs cannot differ
+   * - 10, 17, 20
+     - the widened loop writes past the end of its array, which changes nothing
+   * - 28
+     - both branches give the largest exponent when it equals the limit
    * - 39 (``gmd_min_tracker``, stream guard of the record)
-     - proved equivalent under the rotation rules (``gmd_min_tracker_legal.sv``) in 9 minutes 21 seconds (``python3 dv/mutants/equiv.py 39``)
-   * - 40 (``gmd_drsd_front_rot``, z delay loop)
-     - not settled, see below
+     - proved under the rotation rules of ``gmd_min_tracker_legal.sv``, see below
    * - 42 (``gmd_perm_chol``, normalization of the reciprocal input)
-     - proved equivalent on the unit's flat test wrapper in 9 minutes 12 seconds (``python3 dv/mutants/equiv.py 42``)
-
-``zero_floor`` drives lambda = 0 on the Gram tag with every diagonal entry of P below 2^16, so that lambda_D is zero and 1 / lambda_D must be stored as the largest ``ufloat_t``.
-The channel ingest cannot produce this case, because it raises every noise variance to 2^-28 (an all-zero channel with zero noise gives e = 15 and lambda = 4).
-P is not zero in this test, because zero pivots would trip the checker's assertion of a nonzero ``r_diag`` on every used layer.
+     - at beta = 30 both branches pass lambda_D on unshifted
 
 Row 39 lets the record take stream ``tag.num_streams`` as well.
 The front end sends rotations 0 to N - 1 in order with ``last_rot`` on rotation N - 1, so no rotation at or above the stream count is written or completes a record, and no legal stimulus can show the mutant.
@@ -192,11 +184,11 @@ The harness assumes exactly these rules after each reset: rotations in order fro
 Gaps, resets, data and stream counts that change between vectors stay free.
 Row 38, which the unit test catches, fails the same harness proof with a counterexample at step 14 (a wrong ``ill``), so the assumptions do let records through to the comparison.
 
-Row 40 starts the z delay loop two stages early, so it reads and writes ``z_q`` outside its declared range and gives ``z_q[Z_STAGE]`` a procedural write beside the output port of the rounding unit.
-This is not legal SystemVerilog, and slang stops on it with index and mixed-assignment errors, so the equivalence script cannot read the mutant and ``make lint`` would fail on it.
-Verilator accepts it with range warnings.
-It evaluates the port's continuous assignment after the flops in every cycle, so ``z_q[Z_STAGE]`` always holds the rounded value and no test under Verilator can see the fault.
-The row stays out of CI, neither proved nor waived.
+Row 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D) is caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``.
+
+A row left the table because its mutated file does not build under ``make lint``.
+It started the z delay loop of the DRSD front end two stages early, so the loop indexed outside ``z_q`` and wrote ``z_q[Z_STAGE]`` procedurally beside the output port of the rounding unit, and slang stops on both.
+The comment line in the table keeps its number and text.
 
 Not yet run
 -----------

@@ -1,6 +1,7 @@
 """Apply each mutant of the table to a copy of rtl/ and run its test; every CI row must be killed.
 
 Usage: run.py [--all] [ID ...]
+Without IDs, rows marked yes are run against their tests and rows marked equiv are proved equivalent by equiv.py.
 A mutant that does not build, or whose line is gone, is reported so that its row can leave the table.
 A wall-clock time-out is not a kill.
 """
@@ -44,10 +45,14 @@ def apply(row):
 
 
 def builds(root):
-    result = subprocess.run(
+    """The mutated copy passes both front ends of make lint, errors only."""
+    commands = (
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "gmd_top",
-         "-f", "rtl/gmd_large.f"], cwd=root, capture_output=True, text=True)
-    return result.returncode == 0
+         "-f", "rtl/gmd_large.f"],
+        ["slang", "--quiet", "--top", "gmd_top", "-f", "rtl/gmd_large.f"],
+    )
+    return all(subprocess.run(command, cwd=root, capture_output=True, text=True).returncode == 0
+               for command in commands)
 
 
 def run(row):
@@ -75,6 +80,14 @@ def run(row):
     return row, "killed"
 
 
+def settle(row):
+    """Kill a test row, or prove an equiv row equivalent."""
+    if row["ci"] == "equiv":
+        from equiv import prove
+        return prove(row)
+    return run(row)
+
+
 def main():
     args = sys.argv[1:]
     rows = load()
@@ -83,24 +96,27 @@ def main():
     elif args:
         chosen = [row for row in rows if row["id"] in args]
     else:
-        chosen = [row for row in rows if row["ci"] == "yes"]
+        chosen = [row for row in rows if row["ci"] in ("yes", "equiv")]
     if not chosen:
         print("mutants: no row selected")
         return 1
     workers = max(1, (os.cpu_count() or 2) // 2)
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(run, chosen))
+        # The long proofs start first.
+        ordered = sorted(chosen, key=lambda row: row["ci"] != "equiv")
+        outcomes = list(pool.map(settle, ordered))
     bad = 0
-    for row, outcome in outcomes:
+    for row, outcome in sorted(outcomes, key=lambda pair: int(pair[0]["id"])):
         print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome}")
-        if outcome != "killed":
+        if outcome not in ("killed", "proved equivalent"):
             bad += 1
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    print(f"mutants: {killed} of {len(outcomes)} killed")
-    if chosen is not rows:
+    proved = sum(1 for _, outcome in outcomes if outcome == "proved equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {bad} neither, of {len(outcomes)} run")
+    if not args:
         for row in rows:
-            if row["ci"] != "yes":
-                print(f"mutant {row['id']:>3} not run in CI: {row.get('note', '')}")
+            if row not in chosen:
+                print(f"mutant {row['id']:>3} not run: {row.get('note', '')}")
     return 1 if bad else 0
 
 
