@@ -691,12 +691,12 @@ def float_llrs(metric, bits, valid, scale):
 
 
 def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
-                 ill_shift=2, details=False, full_set=False):
+                 ill_shift=2, details=False, full_set=False, rotation_orders=None):
     """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
 
     slicing="biased" slices t_i / r_ii instead of the unbiased estimate. full_set=True takes all M
     points as candidates at 64-QAM too, and exhaustive=True also replaces the SIC by a search over
-    all hard hypotheses.
+    all hard hypotheses. rotation_orders, one order per soft stream, replaces order in that rotation.
     """
     from .constellation import k_mod
     h_n = np.asarray(h_n, dtype=np.complex128)
@@ -715,7 +715,7 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
     llrs = []
     info = {"clamped": False, "flagged": False}
     for rot in range(num_streams):
-        perm = layer_perm(order, num_streams, rot)
+        perm = layer_perm(order if rotation_orders is None else rotation_orders[rot], num_streams, rot)
         r, clamped, flagged = float_factor(p, perm, num_streams, lam_d, ill_shift)
         info["clamped"] |= clamped
         info["flagged"] |= flagged
