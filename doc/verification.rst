@@ -78,9 +78,9 @@ Top-level tests
    * - ``drsd_accuracy``
      - QPSK and 16-QAM at 4 streams on i.i.d. and rho 0.7 channels at 10, 20, 30 and 35 dB and at 2 and 3 streams on rho 0.7 at 20 dB, 64-QAM at 2 streams on rho 0.7 at 30 dB, 2,000 vectors per point
      - LLR sign agreement with float64 DRSD of at least 99.5 % at QPSK and 16-QAM
-   * - ``drsd_ber_against_mmse``
-     - rho 0.7 4x4 channels, QPSK at 16 dB, 16-QAM at 24 dB and 64-QAM at 30 dB with 1,000 vectors per point, each point sent once in each mode (with ``GMD_LONG=1`` also 12, 20 and 26 dB, 10,000 vectors per point)
-     - DRSD makes no more uncoded bit errors than MMSE at any point
+   * - ``drsd_ber_against_mmse_*``
+     - one test per point on rho 0.7 4x4 channels, QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, the first packet (1,024 vectors) of the model's BER grid point sent once in each mode at LLR scale 255
+     - DRSD makes no more uncoded bit errors than MMSE, with 16-QAM at 10 dB and 64-QAM at 10 and 20 dB as known failures
    * - ``dr16_channel_end_to_end``
      - the channel of review item DR-16 on 32 subcarriers, no noise, ``REG_FLOOR`` at reset
      - no LLR of the wrong sign on an unflagged subcarrier where the float64 LLR magnitude is above 2, against exhaustive max-log and against float64 DRSD
@@ -203,5 +203,5 @@ Not yet run
 
 * Line and branch coverage is not measured in CI yet. The runner collects it with ``GMD_COVERAGE=1``.
 * The only formal proofs are the mutant equivalences. Record order and bank exclusivity are asserted in simulation only.
-* ``dv/top/test_top.py`` with ``GMD_LONG=1`` was run once in both builds, before the DRSD units were added, and all its tests passed in 926 s. In ``dv/top/test_drsd.py`` only ``drsd_ber_against_mmse`` has been run with ``GMD_LONG=1``, in the small build. The five-packet ``drsd_throughput`` has not been run.
+* ``dv/top/test_top.py`` with ``GMD_LONG=1`` was run once in both builds, before the DRSD units were added, and all its tests passed in 926 s. In ``dv/top/test_drsd.py`` no test has been run with ``GMD_LONG=1``, and the BER tests do not use it. The five-packet ``drsd_throughput`` has not been run.
 * No test runs on a synthesized netlist.

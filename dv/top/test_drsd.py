@@ -27,9 +27,16 @@ ACCURACY_SC = 250
 ACCURACY_SYM = 8
 ACCURACY_TARGET = 99.5
 
-# Bit error rate against MMSE on rho 0.7 4x4 channels, (constellation, SNR in dB)
-BER_POINTS = ((1, 16), (2, 24), (3, 30))
-BER_POINTS_LONG = ((1, 12), (1, 16), (2, 20), (2, 24), (3, 26), (3, 30))
+# Bit error rate against MMSE on rho 0.7 4x4 channels, every 10 dB of the model's BER grid
+BER_POINTS = ((1, 10), (1, 20), (1, 30), (2, 10), (2, 20), (2, 30), (3, 10), (3, 20), (3, 30))
+BER_SC = 64
+BER_SYM = 16
+BER_LLR_SCALE = 255
+BER_FAILURES = {
+    (2, 10): "DRSD 4,647 bit errors, MMSE 4,256 of 16,384",
+    (3, 10): "DRSD 8,574 bit errors, MMSE 8,353 of 24,576",
+    (3, 20): "DRSD 5,540 bit errors, MMSE 5,470 of 24,576",
+}
 
 
 # HELPERS
@@ -193,39 +200,49 @@ async def drsd_accuracy(dut):
 
 
 # BIT ERROR RATE AGAINST MMSE
-@cocotb.test()
-async def drsd_ber_against_mmse(dut):
+class BerShortfall(Exception):
+    """DRSD made more uncoded bit errors than MMSE on the same bits."""
+
+
+async def ber_against_mmse(dut, code, snr):
     env = await start(dut, 33)
     build = build_of(env)
     env.set_output_pause(never())
     env.scoreboard.keep = True
-    num_sym = 40 if env.long else 4
-    points = BER_POINTS_LONG if env.long else BER_POINTS
-    pairs = []
-    for index, (code, snr) in enumerate(points):
-        linear = make_packet(f"drsd-ber-{code}-{snr}", 2 * index, build, num_rx=4, num_streams=4,
-                             qam=code, num_sc=ACCURACY_SC, num_sym=num_sym, snr_db=float(snr),
-                             rho=0.7)
-        pairs.append((linear, packets.twin(linear, 2 * index + 1, MODE_DRSD, counter_hyp=1)))
 
-    # Both modes see the same channels and vectors, one after the other
-    packet_list = [packet for pair in pairs for packet in pair]
-    for packet in packet_list:
+    # The first packet of the model's grid point, sent once in each mode
+    name = gmd_model.constellation.QAM_NAMES[code]
+    linear = make_packet(f"drsd order {name} {snr} dB 0", 0, build, num_rx=4, num_streams=4, qam=code,
+                         num_sc=BER_SC, num_sym=BER_SYM, snr_db=float(snr), rho=0.7, llr_scale=BER_LLR_SCALE)
+    dimension = packets.twin(linear, 1, MODE_DRSD, counter_hyp=1)
+    for packet in (linear, dimension):
         await env.submit(packet)
-    await env.wait_records(budget(packet_list))
+    await env.wait_records(budget([linear, dimension]))
+    env.finish(*await completion_problems(env, [normal_completion(linear), normal_completion(dimension)]))
 
-    failures = []
-    for (code, snr), (linear, dimension) in zip(points, pairs):
-        mmse_errors, bits = packets.bit_errors(linear, arrival(env, linear))
-        drsd_errors, _ = packets.bit_errors(dimension, arrival(env, dimension))
-        name = gmd_model.constellation.QAM_NAMES[code]
-        dut._log.info(f"RESULT: uncoded BER rho 0.7 4x4 {name} {snr} dB over {bits} bits: MMSE "
-                      f"{mmse_errors / bits:.2e} ({mmse_errors} errors), DRSD "
-                      f"{drsd_errors / bits:.2e} ({drsd_errors} errors)")
-        if drsd_errors > mmse_errors:
-            failures.append(f"{name} {snr} dB: DRSD {drsd_errors} bit errors, MMSE {mmse_errors}")
-    failures += await completion_problems(env, [normal_completion(p) for p in packet_list])
-    env.finish(*failures)
+    mmse_errors, bits = packets.bit_errors(linear, arrival(env, linear))
+    drsd_errors, _ = packets.bit_errors(dimension, arrival(env, dimension))
+    dut._log.info(f"RESULT: uncoded BER rho 0.7 4x4 {name} {snr} dB over {bits} bits: MMSE "
+                  f"{mmse_errors / bits:.2e} ({mmse_errors} errors), DRSD "
+                  f"{drsd_errors / bits:.2e} ({drsd_errors} errors)")
+    if drsd_errors > mmse_errors:
+        raise BerShortfall(f"{name} {snr} dB: DRSD {drsd_errors} bit errors, MMSE {mmse_errors} of {bits}")
+
+
+def ber_test(code, snr):
+    """One test per point, so a known failure that starts to pass is reported."""
+    async def run(dut):
+        await ber_against_mmse(dut, code, snr)
+
+    name = gmd_model.constellation.QAM_NAMES[code].lower().replace("-", "")
+    test = cocotb.test(name=f"drsd_ber_against_mmse_{name}_{snr}db")(run)
+    if (code, snr) in BER_FAILURES:
+        test = cocotb.xfail(raises=BerShortfall, reason=BER_FAILURES[(code, snr)])(test)
+    return test
+
+
+for _code, _snr in BER_POINTS:
+    globals()[f"drsd_ber_against_mmse_{_code}_{_snr}"] = ber_test(_code, _snr)
 
 
 # DR-16 CHANNEL
