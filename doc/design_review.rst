@@ -133,4 +133,4 @@ DRSD review
      - low
      - Slicing the biased estimate t_i / r_ii pulls outer 16- and 64-QAM levels inward.
      - The hard layers slice the unbiased estimate. The numerics study found fewer bit errors with it than with the biased estimate at all six points it compared.
-     - numerics study (DRSD, slicing), model ``test_drsd_ber_not_worse_than_mmse``, top-level ``drsd_ber_against_mmse``
+     - numerics study (DRSD, slicing), model ``dv/model/test_drsd_ber.py``, top-level ``drsd_ber_against_mmse_*``

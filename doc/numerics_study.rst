@@ -694,5 +694,338 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
 Unbiased slicing makes fewer errors than biased slicing at every point, so the rule of the DRSD section stays.
 DRSD beats MMSE at every point but 64-QAM at 20 dB, where it makes 1.7 % more errors at a BER near 0.21.
 Float64 DRSD with all 64 candidates is no better there, so the SIC's wrong hard decisions cause it and neither the cut set nor the word lengths.
-``test_drsd_ber_not_worse_than_mmse`` asserts the comparison at 16-QAM 20 dB and 64-QAM 25 dB and keeps 64-QAM 20 dB as a known failure.
+The BER grid below checks the comparison over the whole SNR range.
 At 64-QAM the cut set costs 15 % more errors than all 64 candidates at 30 dB (1,145 against 996).
+
+BER against MMSE
+~~~~~~~~~~~~~~~~
+
+The requirements ask for uncoded BER no worse than MMSE on correlated 4x4 channels, with no SNR named, so we check the whole range on a grid fixed before any run.
+
+* Channels are rho 0.7 Kronecker with 4 antennas and 4 streams, the same constellation on every stream.
+* The constellations are QPSK, 16-QAM and 64-QAM, and the SNR runs from 10 to 35 dB in steps of 5 dB.
+* A point is a run of packets of 64 subcarriers and 16 symbols (1,024 vectors) in the small build, each on its own seed named after the point and the packet index.
+  Packets are added until the bit-true MMSE path has at least 200 bit errors, with a cap of 64 packets (65,536 vectors). No point reached the cap.
+* MMSE, the bit-true DRSD and float64 DRSD see the same channels, symbols and noise. MMSE slices its unbiased estimates, and both DRSD models decide each bit by the sign of its LLR, a zero LLR deciding for 0.
+* The bit-true DRSD runs at the largest LLR scale (255) to keep zero LLRs rare, with ``COUNTER_HYP`` set.
+
+A point passes when DRSD makes at most as many bit errors as MMSE on the same bits.
+The table gives the counts, from ``cd dv/model && python3 -m gmd_model.drsd_order grid``.
+``make test`` runs the whole grid in ``dv/model/test_drsd_ber.py`` (about 20 s with two workers), one test for the bit-true model and one for float64 DRSD at every point, with the failing points as strict known failures.
+The two DRSD columns use the order of the DRSD section, and the last four columns belong to the order study below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - QAM
+     - SNR (dB)
+     - vectors
+     - bits
+     - MMSE bit-true
+     - DRSD bit-true
+     - DRSD float64
+     - DRSD <= MMSE
+     - bit-true, reduced order
+     - bit-true, sequential order
+     - float64, reduced order
+     - float64, sequential order
+   * - QPSK
+     - 10
+     - 1,024
+     - 8,192
+     - 1,119
+     - 702
+     - 710
+     - yes
+     - 703
+     - 689
+     - 713
+     - 699
+   * - QPSK
+     - 15
+     - 1,024
+     - 8,192
+     - 576
+     - 110
+     - 110
+     - yes
+     - 109
+     - 97
+     - 109
+     - 97
+   * - QPSK
+     - 20
+     - 1,024
+     - 8,192
+     - 209
+     - 4
+     - 4
+     - yes
+     - 4
+     - 4
+     - 4
+     - 4
+   * - QPSK
+     - 25
+     - 2,048
+     - 16,384
+     - 230
+     - 3
+     - 3
+     - yes
+     - 3
+     - 0
+     - 3
+     - 0
+   * - QPSK
+     - 30
+     - 8,192
+     - 65,536
+     - 227
+     - 0
+     - 0
+     - yes
+     - 0
+     - 0
+     - 0
+     - 0
+   * - QPSK
+     - 35
+     - 21,504
+     - 172,032
+     - 209
+     - 0
+     - 0
+     - yes
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 16-QAM
+     - 10
+     - 1,024
+     - 16,384
+     - 4,240
+     - 4,647
+     - 4,636
+     - no
+     - 4,679
+     - 4,670
+     - 4,668
+     - 4,652
+   * - 16-QAM
+     - 15
+     - 1,024
+     - 16,384
+     - 3,091
+     - 3,006
+     - 2,994
+     - yes
+     - 3,001
+     - 2,940
+     - 2,995
+     - 2,940
+   * - 16-QAM
+     - 20
+     - 1,024
+     - 16,384
+     - 2,099
+     - 1,070
+     - 1,058
+     - yes
+     - 957
+     - 923
+     - 946
+     - 909
+   * - 16-QAM
+     - 25
+     - 1,024
+     - 16,384
+     - 1,119
+     - 123
+     - 121
+     - yes
+     - 103
+     - 89
+     - 101
+     - 88
+   * - 16-QAM
+     - 30
+     - 1,024
+     - 16,384
+     - 411
+     - 7
+     - 7
+     - yes
+     - 7
+     - 8
+     - 7
+     - 8
+   * - 16-QAM
+     - 35
+     - 2,048
+     - 32,768
+     - 334
+     - 0
+     - 0
+     - yes
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 64-QAM
+     - 10
+     - 1,024
+     - 24,576
+     - 8,283
+     - 8,574
+     - 8,486
+     - no
+     - 8,630
+     - 8,614
+     - 8,562
+     - 8,528
+   * - 64-QAM
+     - 15
+     - 1,024
+     - 24,576
+     - 7,030
+     - 7,142
+     - 7,104
+     - no
+     - 7,130
+     - 7,173
+     - 7,088
+     - 7,135
+   * - 64-QAM
+     - 20
+     - 1,024
+     - 24,576
+     - 5,459
+     - 5,540
+     - 5,546
+     - no
+     - 5,564
+     - 5,531
+     - 5,561
+     - 5,530
+   * - 64-QAM
+     - 25
+     - 1,024
+     - 24,576
+     - 3,484
+     - 2,899
+     - 2,915
+     - yes
+     - 2,803
+     - 2,756
+     - 2,819
+     - 2,774
+   * - 64-QAM
+     - 30
+     - 1,024
+     - 24,576
+     - 1,876
+     - 473
+     - 471
+     - yes
+     - 442
+     - 439
+     - 443
+     - 441
+   * - 64-QAM
+     - 35
+     - 1,024
+     - 24,576
+     - 790
+     - 37
+     - 35
+     - yes
+     - 37
+     - 35
+     - 36
+     - 34
+
+DRSD beats MMSE at 14 of the 18 points, by a wide margin at every QPSK point, from 20 dB at 16-QAM and from 25 dB at 64-QAM.
+It fails at 16-QAM 10 dB (10 % more errors than MMSE) and at 64-QAM 10, 15 and 20 dB (3.5 %, 1.6 % and 1.5 % more), in the bit-true model and in float64 DRSD alike, so the word lengths do not cause it.
+These are the points with an MMSE BER above 0.2.
+The top-level tests ``drsd_ber_against_mmse_*`` send the first packet of the 10, 20 and 30 dB points through the RTL in both builds.
+Their DRSD counts equal the bit-true model's, and their MMSE counts differ slightly because the RTL's MMSE bits come from the record LLRs (4,256 errors instead of 4,240 at 16-QAM 10 dB, for example). 16-QAM 10 dB and 64-QAM 10 and 20 dB fail there as in the grid, and they are known failures of those tests.
+
+Hard-layer order
+~~~~~~~~~~~~~~~~
+
+Every rotation takes its hard layers in the V-BLAST order of the full channel.
+The ordered SIC of the DRSD chapter (Section 8.3.2.2) solves the reduced problem, in which the soft stream's candidate has been subtracted, so its V-BLAST order is the one with stream r known.
+With Q = P^-1 of the A block, the MMSE error of hard stream i given the streams of a set S is det Q_{S+i} / det Q_S, and the inverter already computes Q.
+We compare three rules for rotation r, each with ties to the lower index:
+
+* full, today's rule, the hard streams by ascending Q_ii,
+* reduced, one step, the hard streams by ascending Q_ii Q_rr - \|Q_ir\|^2, which is Q_rr times the error of stream i with stream r known,
+* reduced, sequential, which takes the hard stream of smallest det Q_{S+i} with S = {r}, adds it to S, and repeats.
+
+The float64 rules work on the float64 inverse, and the bit-true rules on the inverter's A-block mantissas with exact integer determinants (``gmd_model/drsd_order.py``, checked against the inverse of the reduced P by ``dv/model/test_drsd_order.py``).
+The last four columns of the grid table give the bit errors.
+
+Neither rule closes the gap.
+At the four failing points the one-step and the sequential order change the errors by -0.3 % to +0.9 %, and at 16-QAM 10 dB both make slightly more errors than today's order.
+Where DRSD already beats MMSE the new order helps at mid SNR: at 16-QAM 20 dB it removes 11 % (one step) and 14 % (sequential) of the errors, at 16-QAM 25 dB 16 % and 28 %, and at 64-QAM 25 and 30 dB 3 % to 7 %.
+
+With an exhaustive hard detector DRSD gives exactly the max-log LLRs (the invariant of the DRSD section), so max-log shows where a better hard detector, and so a better order, leads.
+We ran exhaustive float64 max-log on the first packet of six grid points (``python3 -m gmd_model.drsd_order bound``), at 64-QAM on its first 8 symbols only, because each vector searches 16.7 million hypotheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - QAM
+     - SNR (dB)
+     - vectors
+     - MMSE bit-true
+     - max-log
+     - DRSD float64
+   * - QPSK
+     - 10
+     - 1,024
+     - 1,119
+     - 630
+     - 710
+   * - 16-QAM
+     - 10
+     - 1,024
+     - 4,240
+     - 4,484
+     - 4,636
+   * - 16-QAM
+     - 15
+     - 1,024
+     - 3,091
+     - 2,755
+     - 2,994
+   * - 64-QAM
+     - 10
+     - 512
+     - 4,155
+     - 4,286
+     - 4,231
+   * - 64-QAM
+     - 15
+     - 512
+     - 3,491
+     - 3,566
+     - 3,590
+   * - 64-QAM
+     - 20
+     - 512
+     - 2,737
+     - 2,673
+     - 2,800
+
+At 16-QAM 10 dB and 64-QAM 10 and 15 dB max-log itself makes 2 % to 6 % more errors than MMSE, so a better hard detector does not lead to the target there.
+At 64-QAM 10 dB the SIC even makes fewer errors than max-log, because the bits of the ML vector do not minimize the bit errors.
+At 64-QAM 20 dB max-log makes 2.3 % fewer errors than MMSE and DRSD 2.3 % more, so the SIC costs the difference, as the all-64-candidates run of the slicing table also showed.
+A hard detector closer to ML, such as the chapter's SIC over several detection orders, might close that point, at the cost of more lanes per vector. We have not studied it.
+
+The result for the design is:
+
+* The requirement's BER target is not met at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, and at the first three of these exhaustive max-log does not meet it either on the vectors above. The other 14 points meet it.
+* The models and the RTL keep the V-BLAST order of the full channel. The per-rotation order stays a study result, because it narrows no failing point and would need four orders on ``gmd_order_if`` instead of one.

@@ -65,19 +65,6 @@ def test_floor_shift_raises_lambda_less_often_when_larger():
     assert counts[0] >= counts[1] >= counts[2] and counts[0] > 0
 
 
-SIC_REASON = ("64-QAM at 20 dB (BER near 0.2): the SIC's wrong hard decisions cost more than the soft stream "
-              "gains, with all 64 candidates as well")
-
-
-@pytest.mark.parametrize("code, snr_db", [
-    (2, 20), (3, 25), pytest.param(3, 20, marks=pytest.mark.xfail(strict=True, reason=SIC_REASON))])
-def test_drsd_ber_not_worse_than_mmse(code, snr_db):
-    result = study.ber_point(code, snr_db, num_sc=40, num_sym=10)
-    errors = result["errors"]
-    assert errors["MMSE bit-true"] >= 500, "too few MMSE errors to compare"
-    assert errors["DRSD bit-true, unbiased"] <= errors["MMSE bit-true"]
-
-
 STORED_FACTOR_REASON = ("the stored R (16-bit mantissas, one exponent per rotation) resolves the weak layers "
                         "too coarsely when one antenna dominates; the floor does not rise and nothing is flagged")
 
