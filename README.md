@@ -99,8 +99,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
 | DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 99.981 % (99.941 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
 | DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
-| uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors: bit errors of QPSK 16 dB, 16-QAM 24 dB, 64-QAM 30 dB | 50 against 541 of 8,000 bits, 188 against 1,256 of 16,000, 527 against 2,071 of 24,000 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse` |
-| the same with `GMD_LONG=1`, small build, 10,000 vectors per point: QPSK 12 and 16 dB, 16-QAM 20 and 24 dB, 64-QAM 26 and 30 dB | 3,271 / 8,648, 463 / 4,844 of 80,000; 9,922 / 19,993, 1,890 / 13,060 of 160,000; 22,071 / 34,497, 5,281 / 20,823 of 240,000 (DRSD / MMSE) | DRSD no worse | same, with `GMD_LONG=1` |
+| uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Known failures at 16-QAM 10 dB, 4,647 against 4,256 of 16,384 bits, 64-QAM 10 dB 8,574 against 8,353 and 20 dB 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
+| the same in the bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Known failures at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, with 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.91 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
 | estimated clock period of the large build with DRSD after synthesis, slow corner | 1,593 ps | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
@@ -111,7 +111,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 
 ## Known issues
 
-- DRSD is worse than MMSE in uncoded BER at low SNR on rho 0.7 4x4 channels, against the target that it be no worse. In the numerics study, 64-QAM at 20 dB gives 10,486 bit errors for DRSD against 10,310 for MMSE of 48,000 bits (`dv/model/test_drsd_wordlength.py`, a listed known failure), and float64 DRSD with all 64 candidates is no better, so the SIC's hard decisions are the cause. The top-level BER test runs only at SNRs where DRSD is better.
+- DRSD is worse than MMSE in uncoded BER on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (`dv/model/test_drsd_ber.py`, listed known failures). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help (numerics study, hard-layer order).
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - With one antenna 8 to 16 times stronger than the others at 30 to 35 dB, the stored R keeps only a few bits on the weak layers, because a rotation shares one exponent. In the numerics study 7 and 40 of 3,072 confident LLRs (16-QAM, 4 streams) then have the wrong sign on unflagged subcarriers, 99.77 % and 98.70 % agreement with float64 DRSD (listed known failures). Per-layer exponents do not fit the large build's spare state bits.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
@@ -125,5 +125,5 @@ No place and route, gate-level simulation or equivalence check has been run.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
-- `dv/top/test_top.py` with `GMD_LONG=1` was run once, before the DRSD units were added, and passed in both builds. In `dv/top/test_drsd.py` only the BER test has been run with `GMD_LONG=1`.
+- `dv/top/test_top.py` with `GMD_LONG=1` was run once, before the DRSD units were added, and passed in both builds. No test of `dv/top/test_drsd.py` has been run with `GMD_LONG=1`.
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
