@@ -1023,9 +1023,64 @@ We ran exhaustive float64 max-log on the first packet of six grid points (``pyth
 At 16-QAM 10 dB and 64-QAM 10 and 15 dB max-log itself makes 2 % to 6 % more errors than MMSE, so a better hard detector does not lead to the target there.
 At 64-QAM 10 dB the SIC even makes fewer errors than max-log, because the bits of the ML vector do not minimize the bit errors.
 At 64-QAM 20 dB max-log makes 2.3 % fewer errors than MMSE and DRSD 2.3 % more, so the SIC costs the difference, as the all-64-candidates run of the slicing table also showed.
-A hard detector closer to ML, such as the chapter's SIC over several detection orders, might close that point, at the cost of more lanes per vector. We have not studied it.
+We also ran float64 DRSD with the SIC of every rotation in all six orders of its three hard layers, keeping the smallest metric of each candidate, which is the chapter's SIC over several detection orders (``python3 -m gmd_model.drsd_order every``, the first packet of each point, the candidate set of today's order).
+
+.. list-table::
+   :header-rows: 1
+
+   * - QAM
+     - SNR (dB)
+     - vectors
+     - MMSE bit-true
+     - DRSD float64
+     - DRSD float64, SIC in every order
+   * - 16-QAM
+     - 10
+     - 1,024
+     - 4,240
+     - 4,636
+     - 4,529
+   * - 16-QAM
+     - 15
+     - 1,024
+     - 3,091
+     - 2,994
+     - 2,789
+   * - 16-QAM
+     - 20
+     - 1,024
+     - 2,099
+     - 1,058
+     - 803
+   * - 64-QAM
+     - 10
+     - 1,024
+     - 8,283
+     - 8,486
+     - 8,504
+   * - 64-QAM
+     - 15
+     - 1,024
+     - 7,030
+     - 7,104
+     - 7,061
+   * - 64-QAM
+     - 20
+     - 1,024
+     - 5,459
+     - 5,546
+     - 5,418
+   * - 64-QAM
+     - 25
+     - 1,024
+     - 3,484
+     - 2,915
+     - 2,583
+
+Every order closes 64-QAM 20 dB on this packet (5,418 errors against 5,459) and leaves the other three failing points failing.
+It needs six times the SIC lanes of today's design at the same vector rate, so we have not taken it further.
 
 The result for the design is:
 
-* The requirement's BER target is not met at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, and at the first three of these exhaustive max-log does not meet it either on the vectors above. The other 14 points meet it.
+* The requirement's BER target is not met at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, and at the first three of these exhaustive max-log does not meet it either on the vectors above. The other 14 points meet it. Only a SIC in several orders reached 64-QAM 20 dB.
 * The models and the RTL keep the V-BLAST order of the full channel. The per-rotation order stays a study result, because it narrows no failing point and would need four orders on ``gmd_order_if`` instead of one.

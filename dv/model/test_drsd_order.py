@@ -63,3 +63,14 @@ def test_float_rotation_orders_default_to_the_single_order():
         same = order.rotation_orders(order.float_inverse(h_n, lam), 4, "full")
         assert np.array_equal(drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, single),
                               drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, single, rotation_orders=same))
+
+
+def test_sic_of_the_shipped_order_alone_is_float_detect():
+    for code in (1, 2, 3):
+        link, desc = study.make_packet(f"drsd order every {code}", 4, code, 6, 4, 20, 0.7)
+        pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
+        for sc in range(6):
+            h_n, y_n, lam, lam_d = study.float_inputs(link, pre, sc)
+            single = order.every_order_llrs(h_n, y_n, lam_d, desc.qam, lam, every=False)
+            shipped = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, drsd.float_order(h_n, lam))
+            assert np.allclose(single, shipped, rtol=1e-12, atol=0)

@@ -190,7 +190,87 @@ def bound_errors(code, snr_db, num_sc=PACKET_SC, num_sym=PACKET_SYM):
     return out
 
 
+# SIC OVER EVERY ORDER
+def sic_metrics(z, r, x3, low, qam, perm, lam_d):
+    """Metric (n, C) of the float64 SIC lanes with the soft layer fixed to x3 (n, C)."""
+    from .constellation import k_mod
+    count, width = x3.shape
+    x = np.zeros((count, width, drsd.LAYERS), dtype=np.complex128)
+    x[:, :, 3] = x3
+    for i in range(2, low - 1, -1):
+        t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+        diag = r[i, i].real
+        unbiased = max(diag - lam_d / diag, 0.0)
+        scale = k_mod(qam[perm[i]])
+        levels = 1 << qam[perm[i]]
+        steps_re = sum((t.real >= unbiased * scale * v).astype(int) for v in range(-(levels - 2), levels - 1, 2))
+        steps_im = sum((t.imag >= unbiased * scale * v).astype(int) for v in range(-(levels - 2), levels - 1, 2))
+        x[:, :, i] = scale * (2 * steps_re - (levels - 1) + 1j * (2 * steps_im - (levels - 1)))
+    metric = np.zeros((count, width))
+    for i in range(low, drsd.LAYERS):
+        t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+        metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
+    return metric
+
+
+def every_order_llrs(h_n, y_n, lam_d, qam, lam, every=True):
+    """Float64 DRSD LLRs with the SIC run in every order of the hard layers, the smallest metric kept.
+
+    The candidate set is the one of the shipped order, so only the hard detector changes. With
+    every=False only the shipped order runs, which is float_detect().
+    """
+    from .constellation import k_mod
+    num_streams = h_n.shape[1]
+    y = np.asarray(y_n, dtype=np.complex128)
+    count = y.shape[0]
+    qam = [int(code) for code in qam]
+    p = np.eye(drsd.LAYERS, dtype=np.complex128)
+    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
+    b = np.zeros((count, drsd.LAYERS), dtype=np.complex128)
+    b[:, :num_streams] = y @ np.conj(h_n)
+    low = drsd.LAYERS - num_streams
+    single = drsd.float_order(h_n, lam)
+    llrs = []
+    for rot in range(num_streams):
+        best = cands = valid = None
+        hard = [k for k in single if k != rot]
+        for index, hard_order in enumerate(permutations(hard) if every else [hard]):
+            perm = drsd.layer_perm(list(hard_order) + [rot], num_streams, rot)
+            r = drsd.float_factor(p, perm, num_streams, lam_d, 2)[0]
+            z = np.zeros((count, drsd.LAYERS), dtype=np.complex128)
+            for i in range(drsd.LAYERS):
+                z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+            if index == 0:
+                z3 = np.stack([z[:, 3].real, z[:, 3].imag], axis=-1)
+                gain = np.full(count, r[3, 3].real * k_mod(qam[rot]))
+                cands, valid = drsd.candidate_sets(z3, gain, qam[rot], 1)
+            x3 = k_mod(qam[rot]) * (cands[..., 0] + 1j * cands[..., 1])
+            metric = sic_metrics(z, r, x3, low, qam, perm, lam_d)
+            best = metric if best is None else np.minimum(best, metric)
+        llrs.append(drsd.float_llrs(best, drsd.level_bits(np.asarray(cands, dtype=np.int64), qam[rot]), valid, lam_d))
+    return np.concatenate(llrs, axis=-1)
+
+
+def every_order_errors(code, snr_db, packets=1):
+    """MMSE, float64 DRSD and float64 DRSD with the SIC in every order, on the grid point's packets."""
+    out = {"vectors": 0, "MMSE bit-true": 0, "DRSD float64, full": 0, "DRSD float64, every order": 0}
+    for index in range(packets):
+        name = f"drsd order {QAM_NAME[code]} {snr_db} dB {index}"
+        link, desc = study.make_packet(name, STREAMS, code, PACKET_SC, PACKET_SYM, snr_db, RHO)
+        bits = np.concatenate([link.bits[s] for s in range(STREAMS)], axis=-1)
+        pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
+        out["vectors"] += PACKET_SC * PACKET_SYM
+        out["MMSE bit-true"] += mmse_errors(link, desc, bits)
+        for sc in range(PACKET_SC):
+            h_n, y_n, lam, lam_d = study.float_inputs(link, pre, sc)
+            out["DRSD float64, full"] += wrong(drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1,
+                                                                 drsd.float_order(h_n, lam)), bits[:, sc])
+            out["DRSD float64, every order"] += wrong(every_order_llrs(h_n, y_n, lam_d, desc.qam, lam), bits[:, sc])
+    return out
+
+
 # REPORT
+EVERY_ORDER_POINTS = ((2, 10), (2, 15), (2, 20), (3, 10), (3, 15), (3, 20), (3, 25))
 BOUND_POINTS = ((1, 10, PACKET_SYM), (2, 10, PACKET_SYM), (2, 15, PACKET_SYM), (3, 10, 8), (3, 15, 8), (3, 20, 8))
 
 
@@ -208,6 +288,16 @@ def main():
                 rows.append([QAM_NAME[code], snr_db, f"{result['vectors']:,}", f"{result['bits']:,}"]
                             + [f"{result[key]:,}" for key in columns])
         print(study.table(["QAM", "SNR (dB)", "vectors", "bits"] + columns, rows))
+    if "every" in sections:
+        rows = []
+        for code, snr_db in EVERY_ORDER_POINTS:
+            result = every_order_errors(code, snr_db)
+            print(code, snr_db, result, flush=True)
+            rows.append([QAM_NAME[code], snr_db, f"{result['vectors']:,}"]
+                        + [f"{result[key]:,}" for key in ("MMSE bit-true", "DRSD float64, full",
+                                                          "DRSD float64, every order")])
+        print(study.table(["QAM", "SNR (dB)", "vectors", "MMSE bit-true", "DRSD float64",
+                           "DRSD float64, SIC in every order"], rows))
     if "bound" in sections:
         rows = []
         for code, snr_db, num_sym in BOUND_POINTS:
