@@ -1077,7 +1077,7 @@ We also ran float64 DRSD with the SIC of every rotation in all six orders of its
      - 2,915
      - 2,583
 
-Every order closes 64-QAM 20 dB on this packet (5,418 errors against 5,459) and leaves the other three failing points failing.
+The SIC in every order closes 64-QAM 20 dB on this packet (5,418 errors against 5,459) and leaves the other three failing points failing.
 It needs six times the SIC lanes of today's design at the same vector rate, so we have not taken it further.
 
 The result for the design is:
