@@ -127,6 +127,8 @@ Exhaustive max-log runs at 2 streams only, because 4 streams of 64-QAM take 64^4
 
 The BER comparison counts hard decisions (bit 1 where the LLR is negative) against the sent bits.
 A point's MMSE and DRSD packets carry the same channels, symbols and noise, and its RESULT line gives the error counts behind each rate.
+Each point is a test of its own, and a known failure passes only on the BER shortfall itself, so a completion or scoreboard error still fails it and a point that starts to meet the target is reported.
+The nine BER tests took 111 s of simulation in the small build and 83 s in the large build (``dv/top/test_drsd.py`` ``drsd_ber_against_mmse_*`` run alone).
 
 RAM wrappers
 ------------
