@@ -192,6 +192,10 @@ Ports
      - the rotation and tag with up to ``MAX_CANDS`` = 18 candidates
 
 ``gmd_cand_gen_chk`` asserts the 8-cycle latency of ``valid``, ``rot`` and ``tag``, the packing of ``cand_valid``, a soft constellation of QPSK to 64-QAM with g_3 >= 0, and the count: 4 for QPSK, 16 for 16-QAM, 16 to 18 for 64-QAM and exactly 16 with ``counter_hyp`` clear.
+It also checks the candidates themselves.
+Every level is odd and inside the soft constellation, and QPSK and 16-QAM come in point index order.
+At 64-QAM the 16 nearest are distinct and share at most two label bits, and the list holds at most one counter-hypothesis per shared bit.
+Every counter-hypothesis is new to the list and opposes a shared bit, and with ``counter_hyp`` set every shared bit is opposed by one of them.
 
 Verification
 ------------
