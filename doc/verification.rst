@@ -24,7 +24,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -105,6 +105,38 @@ Top-level tests
    * - ``drsd_reset_mid_traffic``
      - reset asserted with DRSD vectors in flight
      - ports quiet in reset, a read and a DRSD packet in the first cycle after it
+   * - ``flag_equality``
+     - 2 to 4 streams on i.i.d. and rho 0.7 channels at 10, 20 and 30 dB, 64 subcarriers each, and a dependent column, a duplicated column and one antenna at full scale at 40 dB, each sent as an MMSE packet and as a DRSD packet
+     - records bit-exact, equal flags in both modes on every subcarrier where the model's lambda_D equals lambda (at least 1,000 of them), ``ILL_COUNT`` equal to the flagged subcarriers of the records
+   * - ``dr16_family_sweep``
+     - the DR-16 channel with \|\|delta\|\|^2 at 4 to 400 lambda and ``REG_FLOOR`` at 0x1200 to 0x3C00, so that lambda_D lies between lambda and about 4 lambda, 16 subcarriers and 4 symbols per point
+     - records bit-exact, no LLR of the wrong sign against float64 DRSD or exhaustive max-log where the float magnitude is above 2, the floor is active and the subcarrier is not flagged, at least 5,000 such bits per reference
+   * - ``one_antenna_corner``
+     - antenna 0 raised 8 times and the others lowered by 8 or 16 at 30 and 35 dB, and one antenna at full scale against 10^-3, 2 to 4 streams of QPSK and 16-QAM
+     - records bit-exact, no LLR of the wrong sign against float64 DRSD on an unflagged subcarrier where the float magnitude is above 2, at least 10,000 such bits
+   * - ``zero_subcarriers``
+     - ``REG_FLOOR`` at 0, every noise variance at 0 and every third subcarrier with an all-zero H, MMSE at every stream count of the build and at 2 streams, DRSD at 4 and 2 streams
+     - records bit-exact, every zero subcarrier flagged with all LLRs zero, completions and ``ILL_COUNT``, no assertion
+
+Known failures
+~~~~~~~~~~~~~~
+
+Three tests of ``dv/top/test_drsd_corners.py`` check a rule that today's RTL breaks.
+Each is marked with ``expect_error=RuleNotMet`` and raises ``RuleNotMet`` only after its records and completions have passed, so any other failure still fails the test, and so does a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``flag_equality``
+     - A DRSD subcarrier is also flagged by the pivots of its permuted Cholesky factors, so DRSD packets flag more subcarriers than MMSE packets on the same channels (89 of the 1,204 subcarriers compared differ in the small build).
+   * - ``dr16_family_sweep``
+     - With lambda_D between 1.07 and 3.6 lambda and \|\|delta\|\|^2 at 10 or 20 lambda, neither the floor nor a pivot flags the subcarrier, and up to 10 of 512 confident LLRs per point have the wrong sign against float64 DRSD and up to 33 against exhaustive max-log.
+   * - ``one_antenna_corner``
+     - The stored R keeps too few bits on the weak layers, because a rotation shares one exponent. 16-QAM at 3 and 4 streams gives wrong signs on unflagged subcarriers.
+
+The model tests ``test_mmse_and_drsd_flags_agree_without_the_floor`` and ``test_flag_follows_the_sinr_rule[mmse]`` in ``dv/model/test_drsd_flag_and_candidates.py`` are strict expected failures for the same flag rule.
 
 Accuracy measurement
 --------------------
