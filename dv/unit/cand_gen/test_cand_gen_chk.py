@@ -1,0 +1,51 @@
+import subprocess
+from pathlib import Path
+
+import pytest
+
+from common.runner import BUILD, REPO, resolve
+
+SOURCES = [
+    "rtl/gmd_pkg.sv",
+    "rtl/units/drsd/gmd_drsd_pkg.sv",
+    "dv/checkers/gmd_cand_gen_chk.sv",
+    "dv/unit/cand_gen/gmd_cand_gen_chk_tb.sv",
+]
+
+# (case number of the harness, assertion that must fire or None)
+CASES = {
+    "right_edge": (0, None),
+    "staircase": (1, None),
+    "qpsk": (2, None),
+    "16qam": (3, None),
+    "repeated_counter_hyp": (4, "out_counter_hyp_new"),
+    "member_as_counter_hyp": (5, "out_counter_hyp_new"),
+    "shared_bit_unopposed": (6, "out_counter_hyp_covers"),
+    "repeated_member": (7, "out_nearest_distinct"),
+    "counter_hyp_shares_the_bit": (8, "out_counter_hyp_opposes"),
+    "qpsk_out_of_order": (9, "out_full_set_in_index_order"),
+    "level_outside_16qam": (10, "out_levels_legal"),
+}
+
+
+@pytest.fixture(scope="module")
+def harness():
+    build_dir = BUILD / "cand_gen_chk"
+    command = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
+               "-Wno-style", "--top-module", "gmd_cand_gen_chk_tb", "--Mdir", str(build_dir),
+               "-o", "harness"] + [str(resolve(source)) for source in SOURCES]
+    subprocess.run(command, cwd=REPO, check=True, capture_output=True, text=True)
+    return build_dir / "harness"
+
+
+@pytest.mark.parametrize("name", list(CASES))
+def test_checker_on_candidate_list(harness, name):
+    case_id, assertion = CASES[name]
+    result = subprocess.run([str(harness), f"+CASE={case_id}"], capture_output=True, text=True,
+                            timeout=60)
+    output = result.stdout + result.stderr
+    fired = [line for line in output.splitlines() if "Assertion failed" in line]
+    if assertion is None:
+        assert result.returncode == 0 and not fired and f"case {case_id} done" in output, output
+    else:
+        assert fired and f"u_chk.{assertion}" in fired[0], output
