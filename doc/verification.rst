@@ -130,11 +130,11 @@ Each is marked with ``expect_error=RuleNotMet`` and raises ``RuleNotMet`` only a
    * - test
      - reason
    * - ``flag_equality``
-     - A DRSD subcarrier is also flagged by the pivots of its permuted Cholesky factors, so DRSD packets flag more subcarriers than MMSE packets on the same channels (89 of the 1,204 subcarriers compared differ in the small build).
+     - A DRSD subcarrier is also flagged by the pivots of its permuted Cholesky factors, so DRSD packets flag more subcarriers than MMSE packets on the same channels (89 of the 1,204 subcarriers compared differ in the small build and 45 of 1,185 in the large one).
    * - ``dr16_family_sweep``
      - With lambda_D between 1.07 and 3.6 lambda and \|\|delta\|\|^2 at 10 or 20 lambda, neither the floor nor a pivot flags the subcarrier, and up to 10 of 512 confident LLRs per point have the wrong sign against float64 DRSD and up to 33 against exhaustive max-log.
    * - ``one_antenna_corner``
-     - The stored R keeps too few bits on the weak layers, because a rotation shares one exponent. 16-QAM at 3 and 4 streams gives wrong signs on unflagged subcarriers.
+     - The stored R keeps too few bits on the weak layers, because a rotation shares one exponent. 16-QAM at 3 and 4 streams gives wrong signs on unflagged subcarriers, 86 of 11,583 checked LLRs in the small build and 85 of 19,893 in the large one, where a single unflagged subcarrier with the other antennas at 10^-3 adds 2 of them.
 
 The model tests ``test_mmse_and_drsd_flags_agree_without_the_floor`` and ``test_flag_follows_the_sinr_rule[mmse]`` in ``dv/model/test_drsd_flag_and_candidates.py`` are strict expected failures for the same flag rule.
 

@@ -223,6 +223,8 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
      - two values of g_3, z_3 on every quarter step from -10 g_3 to 10 g_3 on both axes and one step off every level and midpoint, which covers every cell, the edge and corner cells and the region past the outer levels, then one quadrant from 0 to 8.5 g_3 in steps of g_3 / 16
    * - ``reset_in_traffic``
      - reset with rotations in flight
+   * - ``dv/unit/cand_gen/test_cand_gen_chk.py``
+     - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), each of which must fire its own assertion
 
 The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
 No formal proof, coverage measurement or gate-level simulation has been run on these units.
