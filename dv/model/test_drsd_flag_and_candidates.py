@@ -108,7 +108,7 @@ def test_model_candidates_on_every_reached_staircase():
             assert np.any(extra[:, bit] != table[0][bit]), f"{z3}: bit {bit} has no counter-hypothesis"
     assert reached <= set(staircases())
     assert largest == MAX_CANDS
-    assert len(reached) >= 10, f"only {len(reached)} staircases reached"
+    assert len(reached) >= 25, f"only {len(reached)} staircases reached"
 
 
 # ILL-CONDITIONING FLAG

@@ -7,7 +7,7 @@ from top.env import never
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, gmd_model, make_packet,
                          packet_from_channel)
 from top.test_drsd import DRSD_MAX_STREAMS, arrival, budget, column_channel, dr16_bits
-from top.test_top import build_of, completion_problems, normal_completion, run_build, start
+from top.test_top import build_of, normal_completion, run_build, start
 
 channels = gmd_model.channels
 formats = gmd_model.formats
@@ -377,9 +377,9 @@ async def zero_subcarriers(dut):
     build = build_of(env)
     env.set_output_pause(never())
     env.scoreboard.keep = True
+    every_qam = [5, 1, 3, 4, 2, 5, 3, 1][:build.num_streams]
     packet_list = [
-        zero_packet("zero-mmse", 1, build, build.num_streams, [5, 1, 3, 4, 2, 5, 3, 1][:build.num_streams],
-                    MODE_MMSE),
+        zero_packet("zero-mmse", 1, build, build.num_streams, every_qam, MODE_MMSE),
         zero_packet("zero-drsd-4", 2, build, 4, [2, 3, 1, 3], MODE_DRSD),
         zero_packet("zero-drsd-2", 3, build, 2, [3, 2], MODE_DRSD),
         zero_packet("zero-mmse-2", 4, build, 2, [2, 1], MODE_MMSE),
