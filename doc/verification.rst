@@ -136,6 +136,7 @@ Each is marked with ``expect_error=RuleNotMet`` and raises ``RuleNotMet`` only a
    * - ``one_antenna_corner``
      - The stored R keeps too few bits on the weak layers, because a rotation shares one exponent. 16-QAM at 3 and 4 streams gives wrong signs on unflagged subcarriers, 86 of 11,583 checked LLRs in the small build and 85 of 19,893 in the large one, where a single unflagged subcarrier with the other antennas at 10^-3 adds 2 of them.
 
+All four tests of the file pass in both builds, the three above as expected errors (``pytest dv/top/test_drsd_corners.py``, 221 s for the small build and 284 s for the large one, each with its build).
 The model tests ``test_mmse_and_drsd_flags_agree_without_the_floor`` and ``test_flag_follows_the_sinr_rule[mmse]`` in ``dv/model/test_drsd_flag_and_candidates.py`` are strict expected failures for the same flag rule.
 
 Accuracy measurement
