@@ -22,14 +22,14 @@ FLAG_SNR_DB = (10, 20, 30)
 FLAG_SC = 64
 FLAG_MIN_COMPARED = 1000
 
-# DR-16 family: REG_FLOOR (U2.30) against ||delta||^2 / lambda
+# DR-16 family, REG_FLOOR (U2.30) against ||delta||^2 / lambda
 DR16_FLOORS = (0x1200, 0x1800, 0x2400, 0x3000, 0x3C00)
 DR16_RATIOS = (4, 10, 20, 40, 100, 400)
 DR16_SC = 16
 DR16_SYM = 4
 DR16_MIN_CHECKED = 5000
 
-# One dominant antenna: antenna 0 raised 8 times and the others lowered by the strength
+# One dominant antenna, raised 8 times with the others lowered by the strength
 ONE_ANTENNA_STRENGTHS = (8.0, 16.0)
 ONE_ANTENNA_SNR_DB = (30.0, 35.0)
 ONE_ANTENNA_SC = 32
@@ -161,7 +161,7 @@ def flag_pairs(build):
 
 @cocotb.test(expect_error=RuleNotMet)
 async def flag_equality(dut):
-    """Known failure on today's RTL: a DRSD subcarrier is also flagged by its Cholesky pivots."""
+    """Raises RuleNotMet while a DRSD subcarrier is also flagged by its Cholesky pivots."""
     env = await start(dut, 51)
     build = build_of(env)
     env.set_output_pause(never())
@@ -221,7 +221,7 @@ def dr16_family(name, num_sc, ratio, lam):
 
 @cocotb.test(expect_error=RuleNotMet)
 async def dr16_family_sweep(dut):
-    """Known failure: confident wrong signs where the floor is active and nothing is flagged."""
+    """Raises RuleNotMet while an active floor can leave wrong signs on an unflagged subcarrier."""
     env = await start(dut, 52)
     build = build_of(env)
     env.set_output_pause(never())
@@ -322,7 +322,7 @@ def one_antenna_packets(build):
 
 @cocotb.test(expect_error=RuleNotMet)
 async def one_antenna_corner(dut):
-    """Known failure: the stored R of the weak layers is too coarse (one exponent per rotation)."""
+    """Raises RuleNotMet while a rotation's stored R shares one exponent over its layers."""
     env = await start(dut, 53)
     build = build_of(env)
     env.set_output_pause(never())
