@@ -59,14 +59,12 @@ Preprocessing
 
 For each rotation the permuted Cholesky unit factors P_r = R^H R, where [P_r]_ij = P at (pi_r(i), pi_r(j)) and R is upper triangular with a real positive diagonal.
 This R equals the R of the QR decomposition of the MMSE-extended matrix [H_n ; sqrt(lambda) I] with the columns permuted.
-The pivots d_i = r_ii^2 are formed from layer 0 upwards and get the inverter's regularization:
+The pivots d_i = r_ii^2 are formed from layer 0 upwards and get the regularization of the DRSD floor (below):
 
-* An unpadded pivot below lambda x 2^ILL_SHIFT flags the subcarrier as ill-conditioned.
-* An unpadded pivot below lambda is replaced by lambda before the reciprocal square root. In exact arithmetic no pivot of P_r is below lambda, so this clamp only guards against rounding.
+* An unpadded pivot below lambda_D is replaced by lambda_D before the reciprocal square root and flags the subcarrier as ill-conditioned. In exact arithmetic no pivot of P_r is below lambda_D, so this clamp only guards against rounding.
 * Padded pivots are exactly 1.0 and are never clamped or flagged.
 
-The stored ``ill`` bit is set when the A block of the inverter or any rotation flagged a pivot.
-Because the last pivot of rotation r is 1 / [P^-1]_rr, a DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, so DRSD packets report more flagged subcarriers than MMSE packets on the same channels.
+The stored ``ill`` bit is set when the inverter flags the subcarrier, when a rotation clamps a pivot, or when the DRSD floor binds by more than 2^ILL_SHIFT.
 Note that in exact arithmetic the last pivot of rotation r equals 1 / [P^-1]_rr, the quantity behind the MMSE path's SINR.
 
 Front end
@@ -77,7 +75,7 @@ For rotation r the entries are taken in layer order, b_i = [H_n^H y_n] at pi_r(i
 
   z_i = (b_i - sum over j < i of conj(r_ji) z_j) x (1 / r_ii)
 
-The reciprocals come from the stored state, so the front end has no divider.
+The front end forms each 1 / r_ii from the stored r_ii with the inverter's Newton-Raphson reciprocal, so it has no divider and the state holds no reciprocals.
 The unconstrained estimate of the soft stream is u = z_3 x (1 / r_33).
 
 Candidates
@@ -161,11 +159,11 @@ Complex values pack the real part in the low half.
 The stored formats are:
 
 * ``hw``: row k of H_n^H W, entry j = conj([H_n W]_jk), Q1.15 mantissas with the value mantissa x 2^(hw_exp_k - 15). hw_exp_k is minus the largest left shift (0 to 15) that keeps every component of the row in range, so the normalization is exact, and a zero row has hw_exp_k = 0. The conjugate of an imaginary part of -1.0 saturates to 32,767.
-* ``r_diag`` and ``r_off``: unsigned 16-bit mantissas on the diagonal and Q1.15 mantissas off it, all with the value mantissa x 2^(r_exp - 15) and one signed exponent per rotation, the smallest that fits every entry.
-* ``r_inv`` and ``lambda_inv``: ``ufloat_t``.
+* ``r_diag`` and ``r_off``: unsigned 20-bit mantissas on the diagonal and Q1.19 mantissas off it, all with the value mantissa x 2^(r_exp - 19) and one signed exponent per rotation, the smallest that fits every entry.
+* ``lambda_inv``: ``ufloat_t``.
 * ``perm``: stream of layer i in bits 2i + 1 to 2i.
 
-With K = NUM_RX, stream k's row block starts at bit k (32 K + 6) and rotation r's block at 128 K + 24 + 358 r.
+With K = NUM_RX, stream k's row block starts at bit k (32 K + 6) and rotation r's block at 128 K + 24 + 334 r.
 
 .. list-table::
    :header-rows: 1
@@ -191,17 +189,13 @@ With K = NUM_RX, stream k's row block starts at bit k (32 K + 6) and rotation r'
      - 1,061 : 1,056
      - 549 : 544
    * - ``r_diag``, layer i
-     - 16 i + 29 : 16 i + 14
-     - 1,125 : 1,062
-     - 613 : 550
+     - 20 i + 33 : 20 i + 14
+     - 1,141 : 1,062
+     - 629 : 550
    * - ``r_off``, pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3), m-th pair
-     - 32 m + 109 : 32 m + 78
-     - 1,317 : 1,126
-     - 805 : 614
-   * - ``r_inv``, layer i
-     - 22 i + 291 : 22 i + 270
-     - 1,405 : 1,318
-     - 893 : 806
+     - 40 m + 133 : 40 m + 94
+     - 1,381 : 1,142
+     - 869 : 630
 
 The per-subcarrier fields follow the fourth rotation.
 
@@ -214,20 +208,20 @@ The per-subcarrier fields follow the fourth rotation.
      - small build
    * - ``e``
      - unsigned 4 bits
-     - 2,483 : 2,480
-     - 1,971 : 1,968
+     - 2,387 : 2,384
+     - 1,875 : 1,872
    * - ``lambda``
      - unsigned 38 bits, 30 fraction bits
-     - 2,521 : 2,484
-     - 2,009 : 1,972
+     - 2,425 : 2,388
+     - 1,913 : 1,876
    * - ``lambda_inv``
      - ``ufloat_t``, 1 / lambda
-     - 2,543 : 2,522
-     - 2,031 : 2,010
+     - 2,447 : 2,426
+     - 1,935 : 1,914
    * - ``ill``
      - 1 bit
-     - 2,544
-     - 2,032
+     - 2,448
+     - 1,936
 
 The totals fit both builds:
 
@@ -240,21 +234,34 @@ The totals fit both builds:
    * - four rows of H_n^H W with exponents
      - 1,048
      - 536
-   * - four rotations of 358 bits
-     - 1,432
-     - 1,432
+   * - four rotations of 334 bits
+     - 1,336
+     - 1,336
    * - e, lambda, 1 / lambda, ill
      - 65
      - 65
    * - used of two words
-     - 2,545 of 2,560
-     - 2,033 of 2,048
+     - 2,449 of 2,560
+     - 1,937 of 2,048
+
+Stored factor
+~~~~~~~~~~~~~
+
+The stored factor keeps 20-bit mantissas under one exponent per rotation and no reciprocals.
+The precision that matters is that of the largest entries and not that of the small ones.
+When one antenna dominates, P has one large eigenvalue, so row 0 of every rotation's R is large and rows 1 to 3 are small.
+An error e in a large r_0k moves the metric of a candidate x by about 2 Re(conj(R x)_0 e x_k), whose size is |r_0k|^2 2^-(mantissa bits).
+With lambda_D as low as 2^-16 of P's largest diagonal, 16-bit mantissas move LLRs near 2 by about 1, whatever exponent the small rows get, so a per-row exponent does not help.
+
+We therefore widened the mantissas and paid for them with the reciprocals, which the front end can form again from r_ii.
+The same dominant row makes the forward substitution cancel large terms, so the front end carries b, z and R through the substitution at 22 fraction bits and hands z on at 18.
+The numerics study gives the measured effect of each choice on the one-antenna channels.
 
 Rates and resources
 -------------------
 
 The sequencer reads both words of a subcarrier for each vector, at most 2,560 bits per 4 cycles.
-The matched filter takes 4 x NUM_RX complex products per vector, and the front end then passes one rotation per cycle through the forward substitution and the candidate generator, so a vector leaves every 4 cycles.
+The matched filter takes 4 x NUM_RX complex products per vector, and the front end then passes one rotation per cycle through four reciprocals of r_ii, the forward substitution and the candidate generator, so a vector leaves every 4 cycles.
 A rotation's candidates, at most 18, go to 18 pipelined SIC lanes in the same cycle, and each lane takes one multiply stage per product and one stage per complex add.
 The requirements name 24 lanes. Because the next rotation follows in the next cycle, a lane can only serve one candidate of one rotation, so six more lanes could never be used and are not built.
 Packets with fewer than 4 streams leave the unused rotation slots idle and keep the 4-cycle rate.
@@ -263,7 +270,7 @@ In preprocessing the permuted Cholesky unit factors 4 rotations per subcarrier i
 DRSD floor
 ----------
 
-The stored R and matched-filter rows resolve about 2^-15 of P's largest diagonal, while the metric is divided by lambda, which can be far smaller.
+The matched-filter rows resolve about 2^-15 of their largest entry and the stored R about 2^-19 of its own, while the metric is divided by lambda, which can be far smaller.
 We therefore raise the noise term of the DRSD metric to what the stored formats resolve:
 
   lambda_D = max(lambda, floor(P_max x 2^-DRSD_FLOOR_SHIFT))
@@ -319,14 +326,18 @@ For layer j = 0 to 3:
 
 1. s_j = sum over i < j of (Re r_ij)^2 + (Im r_ij)^2, exact at 48 fraction bits, and d_j = [P_r]_jj - rnd(s_j, 18), at 30 fraction bits.
 2. A padded layer has d_j = 1.0, r_jj = 1.0, 1 / r_jj = 1.0 (``ufloat_t`` mantissa 2^15, exponent 0) and zero off-diagonal entries, and skips the steps below.
-3. The subcarrier is flagged when d_j < lambda_D x 2^ILL_SHIFT, and d_j is replaced by lambda_D when d_j < lambda_D.
+3. When d_j < lambda_D, d_j is replaced by lambda_D and the subcarrier is flagged.
 4. x = d_j >> 4 (U0.32, d / 64), raised to 1 if it is 0 and limited to 2^32 - 1 (a pivot of 64 or more, which only a lambda near its cap gives), goes through the reciprocal square root of the channel ingest, which gives the root q (U1.20) and the shift z with 1 / sqrt(d_j) = q x 2^(z - 23).
 5. r_jj = rnd(d_j x q, 29 - z), unsigned. A pivot stays below 128 in the P format, so r_jj stays below 16 and fits ``CHOL_W`` bits.
 6. For k > j, r_jk = sat(rnd(n_jk x q, 47 - z)), with n_jk = [P_r]_jk x 2^18 - sum over i < j of conj(r_ij) r_ik, exact at 48 fraction bits.
-7. 1 / r_jj is stored as ``ufloat_t`` with mantissa rnd(q, 5) and exponent z - 3; a mantissa of 2^16 becomes 2^15 with the exponent raised by one.
 
-The stored exponent ``r_exp`` of a rotation is the smallest value, down to -32, for which every stored mantissa fits: r_diag_i = rnd(r_ii, 9 + r_exp) at most 65,535, and each component of r_off = rnd(r_ij, 9 + r_exp) within -32,768 to 32,767.
+The stored exponent ``r_exp`` of a rotation is the smallest value, down to -32, for which every stored mantissa fits: r_diag_i = rnd(r_ii, 5 + r_exp) at most 2^20 - 1, and each component of r_off = rnd(r_ij, 5 + r_exp) within -2^19 to 2^19 - 1.
 Note that an exponent that fits before rounding can fail after it, so the unit tries the exponent from the bit length and one above it.
+
+A factor whose entries are all zero stores r_exp = -32 and zero mantissas.
+No other factor stores -32, because a nonzero entry of the working factor needs an exponent of at least -25.
+This factor needs lambda_D = 0 and P = 0 at four streams, because with fewer streams the padded layers hold 1.0.
+With lambda_D = 0 a used layer can have a zero pivot, which is not below lambda_D and so is neither clamped nor flagged. Its r_jj and its row are then zero, and the front end treats r_jj = 0 as below.
 
 1 / lambda_D comes from the inverter's reciprocal: with beta the bit length of lambda_D, x = lambda_D shifted to 30 bits with its top bit set (truncated when beta > 30), and y = recip(x) at 20 output bits, the ``ufloat_t`` has mantissa y >> 4 and exponent 30 - beta.
 A lambda_D of zero stores the largest ``ufloat_t``.
@@ -336,11 +347,14 @@ Front end
 
 The detection datapath works in fixed point with ``DET_FRAC`` = 18 fraction bits.
 
-* Matched filter: for used stream k, a_k = sum over j of hw_kj y_j, exact (Q1.15 by Q1.15), and b_k = sat_26(rnd(a_k, 12 - e - hw_exp_k)).
-* Factor: r_ij = r_mant x 2^(r_exp + 3), rounded by rnd when r_exp + 3 is negative, in 23-bit signed components.
-* Forward substitution, layers i = 0 to 3 in turn: n_i = b at pi_r(i) x 2^18 - sum over j < i of conj(r_ji) z_j, exact at 36 fraction bits, and z_i = sat_26(rnd(n_i x m_i, 33 - x_i)), with (m_i, x_i) the stored 1 / r_ii.
+The forward substitution works at ``SUB_FRAC`` = 22 fraction bits, 4 more than the rest, and hands z on at 18.
+
+* Matched filter: for used stream k, a_k = sum over j of hw_kj y_j, exact (Q1.15 by Q1.15), and b'_k = sat_30(rnd(a_k, 8 - e - hw_exp_k)) at 22 fraction bits.
+* Factor: r_ij = r_mant x 2^(r_exp - 1) in 23-bit signed components and r'_ij = r_mant x 2^(r_exp + 3) in 27-bit signed components, each rounded by rnd when its exponent is negative and saturated.
+* Reciprocal: with beta the bit length of r_diag_i and x = r_diag_i x 2^(20 - beta), m_i = recip(x) at 20 input and 20 output bits (the inverter's reciprocal, U1.19) and x_i = 19 - beta - r_exp, so 1 / r_ii is m_i x 2^(x_i - 19). When x = 2^19, which the reciprocal would saturate, m_i = 2^19 and x_i = 20 - beta - r_exp. A zero r_diag_i gives m_i = 2^20 - 1 and x_i = 19 - r_exp.
+* Forward substitution, layers i = 0 to 3 in turn: n_i = b' at pi_r(i) x 2^22 - sum over j < i of conj(r'_ji) z'_j, exact at 44 fraction bits, z'_i = sat_30(rnd(n_i x m_i, 41 - x_i)) for the later layers and z_i = sat_26(rnd(n_i x m_i, 45 - x_i)), each rounded once from the product.
 * Constants per constellation c (1 to 3 bits per axis): K_c = round(2^18 k_mod) = 185,364, 82,897 and 40,450, and Q_c = round(2^36 k_mod^2) = 2^35, 6,871,947,674 and 1,636,178,018.
-* Coefficients of the rotation, with c_i the constellation of layer i's stream: g_i = rnd(r_ii K_ci, 18), rho_ij = rnd(r_ij K_cj, 18) for j > i, mu_i = rnd(lambda_D Q_ci, 42) at 24 fraction bits, and the slicing scale s_i = rnd(u_i K_ci, 18) with u_i = max(r_ii - rnd(lambda_D m_i, 27 - x_i), 0).
+* Coefficients of the rotation, with c_i the constellation of layer i's stream: g_i = rnd(r_ii K_ci, 18), rho_ij = rnd(r_ij K_cj, 18) for j > i, mu_i = rnd(lambda_D Q_ci, 42) at 24 fraction bits, and the slicing scale s_i = rnd(u_i K_ci, 18) with u_i = max(r_ii - rnd(lambda_D m_i, 31 - x_i), 0).
 
 s_i scales the unbiased estimate t_i / (r_ii - lambda_D / r_ii), see Slicing below.
 
@@ -382,7 +396,13 @@ Formats
 
    * - value
      - format
-   * - b, z
+   * - b', z' in the substitution
+     - 30-bit signed, 22 fraction bits, saturated
+   * - r'_ij in the substitution
+     - 27-bit signed, 22 fraction bits, saturated
+   * - 1 / r_ii
+     - 20-bit mantissa U1.19, 7-bit signed exponent
+   * - z
      - 26-bit signed, 18 fraction bits, saturated
    * - r_ij, g_i, rho_ij, s_i in the detector
      - 23-bit signed, 18 fraction bits

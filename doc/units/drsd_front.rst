@@ -18,25 +18,28 @@ Matched filter
 The matched filter ``gmd_drsd_front_mf`` is shared over the 4-cycle vector period and forms one stream per cycle.
 It uses ``NUM_RX`` complex multipliers (four real 16 x 16 products each), an adder tree that is always eight terms wide, so both builds have the same latency, and the rounding stage of the linear detector (``gmd_lindet_round``).
 The block exponent e comes from word 1, which is on the bus in the cycle of stream 0 and is held for streams 1 to 3.
+b leaves the rounding stage at the substitution's 22 fraction bits in 30 bits.
 Streams at or above the packet's stream count give b = 0 whatever their rows hold.
 The four values of b are collected and then held for the four rotations while the next vector's streams arrive.
 
 Rotations
 ~~~~~~~~~
 
-From the cycle after half 1, rotation r is selected from the captured state in cycle r, and its factor is brought to the detection grid (r_mant x 2^(r_exp + 3), rounded, saturated to 23 bits).
-The layer order of b is then taken from ``perm``, and ``gmd_drsd_front_rot`` runs the forward substitution and the coefficients.
+From the cycle after half 1, rotation r is selected from the captured state in cycle r, and its factor is brought to the detection grid (r_mant x 2^(r_exp - 1), rounded, saturated to 23 bits) and to the substitution's grid (r_mant x 2^(r_exp + 3), 27 bits).
+In the same cycle the four mantissas of r_ii are normalized and enter four reciprocal units ``gmd_recip``, one per layer, which take a new rotation every cycle and give 1 / r_ii 14 cycles later.
+A mantissa that is a power of two or zero bypasses the reciprocal's result, as the DRSD section defines.
+The layer order of b is then taken from ``perm``, and b waits 4 cycles for the reciprocals before ``gmd_drsd_front_rot`` runs the forward substitution and the coefficients.
 Slots of rotations at or above the stream count carry no valid, so a vector always takes 4 cycles.
 
 The substitution is one pipeline that every rotation passes through, with five stages per layer:
 
-1. the products conj(r_ji) z_j of the latest z_j with the entries of every later layer (four real products each),
+1. the products conj(r'_ji) z'_j of the latest z'_j with the entries of every later layer (four real products each),
 2. the subtraction of those products from each later layer's running numerator,
 3. the product of n_i with the mantissa of 1 / r_ii,
 4. the exponent shift with one guard bit,
-5. rounding and saturation to 26 bits, which gives z_i.
+5. rounding and saturation, to 30 bits for z'_i and to 26 bits for z_i, both from the same product.
 
-Layer 0 has only the last three.
+Layer 0 has only the last three, and layer 3 forms no z'_3.
 The slicing scale s_i takes six stages (lambda_D m_i, shift, rounding, u_i, u_i K_c, rounding) and ends with z_3, and g, rho and mu take the last two stages.
 mu needs lambda_D Q_c only for 16-QAM and 64-QAM, so two constant multipliers serve all layers, and QPSK is a shift.
 ``layer_qam`` is the tag's code of the layer's stream and 0 on unused layers, whose coefficients are therefore 0.
@@ -44,7 +47,7 @@ mu needs lambda_D Q_c only for 16-QAM and 64-QAM, so two constant multipliers se
 Latency
 ~~~~~~~
 
-Rotation r of a vector whose half 0 is on ``det`` in cycle t appears on ``rot`` in cycle t + 31 + r.
+Rotation r of a vector whose half 0 is on ``det`` in cycle t appears on ``rot`` in cycle t + 35 + r, ``DET_FRONT_LATENCY`` + r with the constant of ``gmd_drsd_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -58,16 +61,18 @@ Rotation r of a vector whose half 0 is on ``det`` in cycle t appears on ``rot`` 
    * - t + 1
      - word 1 on the bus, rotation blocks and per-subcarrier fields captured
    * - t + 2 + r
-     - rotation r selected, factor converted
+     - rotation r selected, factor converted, r_ii normalized
+   * - t + 3 + r
+     - reciprocal input, 1 / r_ii registered at t + 17 + r
    * - t + 11
      - b of stream 3 ready, the vector's b held from t + 12 to t + 15
    * - t + 12 + r
-     - b put in layer order
-   * - t + 13 + r
+     - b put in layer order, then 4 cycles of wait
+   * - t + 17 + r
      - substitution input, layer i gives z_i 5i + 3 cycles later
-   * - t + 25 + r
+   * - t + 29 + r
      - slicing scale starts
-   * - t + 31 + r
+   * - t + 35 + r
      - z_3 and all coefficients on ``rot``
 
 Ports
@@ -94,7 +99,7 @@ Ports
 
 The only parameter is ``NUM_RX`` (8 or 4).
 The input contract is: half 1 directly after half 0, at most one half 0 in any 4 cycles, 1 to 4 streams, and no erasure vectors.
-``gmd_drsd_front_chk`` asserts this contract and, on the output, that rotation 0 follows half 0 by exactly 31 cycles with its tag, that the rotations of a vector are consecutive from 0, that ``rot`` stays below the stream count and that ``last_rot`` marks rotation N - 1.
+``gmd_drsd_front_chk`` asserts this contract and, on the output, that rotation 0 follows half 0 by exactly ``DET_FRONT_LATENCY`` cycles with its tag, that the rotations of a vector are consecutive from 0, that ``rot`` stays below the stream count and that ``last_rot`` marks rotation N - 1.
 
 Candidate generator
 -------------------
@@ -208,9 +213,9 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
    * - ``random_fields_full_rate``
      - ``drsd.pack_state`` from random fields, junk in the rows of unused streams and in the tag's codes of unused streams, back to back
    * - ``gaps_and_extremes``
-     - random gaps, e of 0 and 15, hw_exp of 0 and -15, r_exp and 1 / r_ii exponents over their whole range, saturated z
+     - random gaps, e of 0 and 15, hw_exp of 0 and -15, r_exp over its whole range with r_ii mantissas of 0, 1, 9 and 20 bits and powers of two, saturated z
    * - ``saturated_matched_filter``
-     - full-scale rows and samples at e = 15, b on both rails
+     - full-scale rows and samples at e = 15, b on both rails of its 30 bits
    * - ``reset_in_traffic``
      - reset with rotations in flight, vectors from the first cycle after reset
    * - ``dv/unit/cand_gen`` ``random_rotations``
@@ -227,6 +232,7 @@ Synthesis
 ---------
 
 Both units were synthesized once with ``make synth-unit`` in the large build (``NUM_RX`` = 8) at the ASAP7 slow corner against 2.78 ns.
+The front end's figures are from before it took the reciprocals of r_ii and the finer substitution grid, and it has not been synthesized since.
 The slack is the worst setup slack with an ideal clock and unbuffered wires, and the period is the synthesis estimate with layout effects.
 
 .. list-table::

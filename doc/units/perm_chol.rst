@@ -74,10 +74,10 @@ A rotation enters the layer steps as two beats of one format (``chol_beat_t``) o
    * - ``acc_off``, ``r_off``
      - real parts of the six pairs
      - imaginary parts
-   * - ``acc_diag``, ``r_diag``, ``r_inv`` (two lanes)
+   * - ``acc_diag``, ``r_diag`` (two lanes)
      - entries 0 and 2
      - entries 1 and 3
-   * - ``used``, ``lambda_d``, ``ill_shift``
+   * - ``used``, ``lambda_d``
      - same in both beats
      - same in both beats
    * - ``ill``
@@ -89,7 +89,7 @@ A rotation enters the layer steps as two beats of one format (``chol_beat_t``) o
 
 Diagonal entry k is carried in beat k mod 2, so the pivot of layers 0 and 2 comes from the first beat and that of layers 1 and 3 from the second.
 Only the fields still live at a layer are kept by synthesis, so the beat width shrinks along the chain.
-Layers 0 and 2 write a zero to the second beat's entry of their ``r_diag`` and ``r_inv`` lane, which the next layer fills, because synthesis keeps a register that only ever holds zero and the lane would otherwise be carried from the issue on.
+Layers 0 and 2 write a zero to the second beat's entry of their ``r_diag`` lane, which the next layer fills, because synthesis keeps a register that only ever holds zero and the lane would otherwise be carried from the issue on.
 After layer 3 the first beat waits one cycle and both beats are joined into the whole rows for the stored exponent.
 
 Layer steps
@@ -109,7 +109,7 @@ The working matrix carries, for every entry (j, k) with j <= k, the exact value 
      - d_j = P_jj - rnd(s_j, 18), formed as (A_jj + 2^17 - 1) >> 18 from the beat that carries it
    * - clamp
      - 1
-     - flag below lambda_D x 2^ILL_SHIFT, clamp to lambda_D, root input d_j >> 4
+     - clamp to lambda_D and flag below it, root input d_j >> 4
    * - root
      - 10, 11 in layers 1 and 3
      - ``gmd_rsqrt``, the channel ingest's reciprocal square root, then a wait until the first beat meets the root
@@ -118,7 +118,7 @@ The working matrix carries, for every entry (j, k) with j <= k, the exact value 
      - n_jk q with the real part on the first beat and the imaginary part on the second through one multiplier, and d_j q on the pivot's beat (``gmd_ldl_mul``)
    * - row rounding
      - 1
-     - r_jk of the beat, the saturated r_jj and 1 / r_jj as ``ufloat_t`` on the pivot's beat
+     - r_jk of the beat and the saturated r_jj on the pivot's beat
    * - second beat
      - 1
      - wait until both beats of the row exist, layers 0 to 2 only
@@ -136,7 +136,7 @@ The root is live for the first beat and held one cycle for the second.
 Each \|r_jk\|^2 has one multiplier that squares the real part and then the imaginary part.
 It starts from the rounded row for an even k and one cycle later for an odd k, so each sum meets the beat that carries its diagonal entry.
 
-A padded layer takes d_j = 1.0, r_jj = 1.0, 1 / r_jj = 1.0 and a zero row, and is never clamped or flagged.
+A padded layer takes d_j = 1.0, r_jj = 1.0 and a zero row, and is never clamped or flagged.
 Its entries in P are not read, so live values in the padded rows and columns of P have no effect.
 
 The table below gives the multipliers of the four layer steps.
@@ -174,14 +174,15 @@ Stored exponent
 
 ``gmd_perm_chol_exp`` takes four stages.
 It first finds E, the smallest exponent at which every truncated mantissa fits, from the bit length of the OR of the diagonal entries and of the one's-complement magnitudes of the off-diagonal parts.
-Rounding can move the smallest exponent that fits to E - 1 (a negative part just below -32,768) or E + 1 (a positive part that rounds up to the limit), so all three are rounded in parallel from one aligned value and the smallest that fits is stored.
+Rounding can move the smallest exponent that fits to E - 1 (a negative part just below -2^19) or E + 1 (a positive part that rounds up to the limit), so all three are rounded in parallel from one aligned value and the smallest that fits is stored.
+An all-zero factor stores -32, which a nonzero factor never reaches.
 
 Output
 ~~~~~~
 
 Rotation r of an order whose ``order.valid`` is in cycle T has ``chol.valid`` in cycle T + ``CHOL_LATENCY`` + 2r, so the four beats are 2 cycles apart and ``chol.valid`` is low in between.
 Rotations at or above ``num_streams`` give an all-zero ``factor``.
-``chol.ill`` is the OR of ``order.ill``, the floor flag and the pivot flags of the used rotations, and it is complete on rotation 3.
+``chol.ill`` is the OR of ``order.ill``, the floor flag and the clamp flags of the used rotations, and it is complete on rotation 3.
 ``lambda_d``, ``lambda_inv`` and ``sc`` are driven on every beat.
 
 Latency and rate
@@ -229,7 +230,8 @@ Special values
 
 * A pivot of 64 or more (lambda near its cap of 64) gives a root input above 32 bits, which is saturated to 2^32 - 1.
 * A lambda_D of zero stores the largest ``ufloat_t`` as 1 / lambda_D. The channel ingest never sends a lambda below 2^-28.
-* A root input of zero is raised to 1.
+* A root input of zero is raised to 1. A zero pivot, which only lambda_D = 0 lets through, gives r_jj = 0 and a zero row.
+* With lambda = 0 and P = 0 at four streams every entry is zero and r_exp is -32.
 
 Checker
 -------
@@ -240,7 +242,8 @@ Checker
 * ``chol.valid`` exactly at ``CHOL_LATENCY`` + 2r after each order for r = 0 to 3 and in no other cycle, with the order's ``sc`` and ``rot`` = r,
 * ``rot`` counting up by one from the beat 2 cycles before,
 * an all-zero ``factor`` for rotations at or above the stream count, which the checker keeps in its own copy of the ring,
-* a nonzero ``r_diag`` on every layer of a used rotation that holds a used stream.
+* a nonzero ``r_diag`` on every layer of a used rotation that holds a used stream, unless lambda_D is zero,
+* ``r_exp`` = -32 on a used rotation exactly when all its mantissas are zero.
 
 Verification
 ------------
@@ -265,17 +268,18 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
      - 40 subcarriers with orders 8 and 9 cycles apart in turn, 1 cycle after their Gram packets, so the first beat of a rotation falls on either cycle parity
    * - ``zero_floor``
      - lambda and the floor at zero on the Gram tag with a dominant diagonal below 2^16 of full scale, so lambda_D is zero and 1 / lambda_D is the largest ``ufloat_t``
+   * - ``zero_channel``
+     - lambda = 0 with P = 0 at 1 to 4 streams, and with the row and column of one used stream zero, so pivots of zero pass unclamped and a four-stream zero factor stores r_exp = -32
    * - ``reset_in_traffic``
      - a reset with eight orders in flight, none of which may come out, then a Gram packet and an order in the first cycle after the reset
 
-All six pass in both builds bit for bit, and the checker's assertions hold throughout.
-A P of zero with lambda at zero, which ingest cannot produce, stops the checker on its zero pivots and is not tested.
+All seven pass in both builds bit for bit, and the checker's assertions hold throughout.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
 Synthesis
 ---------
 
-``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gives the figures below.
+``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gave the figures below, before the stored mantissas were widened to 20 bits and the reciprocals of r_jj left the unit. The unit has not been synthesized since.
 The first column is the earlier pipeline, in which every stage took a rotation per cycle, measured by the same target before the layer steps were changed to two beats.
 
 .. list-table::

@@ -2,7 +2,7 @@
 module gmd_drsd_front_chk
   import gmd_pkg::*;
 #(
-    parameter int unsigned LATENCY = 31  // half 0 in to rotation 0 out
+    parameter int unsigned LATENCY = gmd_drsd_pkg::DET_FRONT_LATENCY  // half 0 in to rotation 0 out
 ) (
     input logic     clk,
     input logic     rst_n,

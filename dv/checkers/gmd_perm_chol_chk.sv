@@ -15,7 +15,8 @@ module gmd_perm_chol_chk
     input logic                          chol_valid,
     input logic       [             1:0] chol_rot,
     input logic       [        SC_W-1:0] chol_sc,
-    input rot_state_t                    chol_factor
+    input rot_state_t                    chol_factor,
+    input logic       [         P_W-1:0] chol_lambda_d
 );
 
   localparam int unsigned RING_AW = $clog2(CHOL_RING);
@@ -92,12 +93,19 @@ module gmd_perm_chol_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       chol_valid && STREAM_CNT_W'(chol_rot) >= streams |-> chol_factor == '0);
 
+  // A used layer's pivot is at least lambda_D, so only a zero lambda_D leaves a zero r_ii.
   for (genvar i = 0; i < LAYERS; i++) begin : g_layer
     used_layer_diagonal :
     assert property (@(posedge clk) disable iff (!rst_n)
         chol_valid && STREAM_CNT_W'(chol_rot) < streams && STREAM_CNT_W'(chol_factor.perm[i]) < streams
-        |-> chol_factor.r_diag[i] != '0);
+        && chol_lambda_d != '0 |-> chol_factor.r_diag[i] != '0);
   end
+
+  // The smallest exponent marks an all-zero factor and nothing else.
+  zero_factor_exponent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && STREAM_CNT_W'(chol_rot) < streams
+      |-> (chol_factor.r_exp == R_EXP_MIN) == (chol_factor.r_diag == '0 && chol_factor.r_off == '0));
 
 endmodule
 
@@ -114,5 +122,6 @@ bind gmd_perm_chol gmd_perm_chol_chk u_perm_chol_chk (
     .chol_valid  (chol.valid),
     .chol_rot    (chol.rot),
     .chol_sc     (chol.sc),
-    .chol_factor (chol.factor)
+    .chol_factor (chol.factor),
+    .chol_lambda_d(chol.lambda_d)
 );

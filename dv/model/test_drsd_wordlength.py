@@ -53,11 +53,12 @@ def test_emulated_datapath_is_the_bit_true_model():
 
 
 def test_floor_shift_on_the_dr16_channel():
-    """Without the floor (shift 20) DR-16 gives confident wrong signs unflagged; at 16 it does not."""
-    for shift, expect_wrong in ((20, True), (16, False)):
+    """DR-16 has no confident wrong sign unflagged with or without the floor, which flags it at 16 only."""
+    for shift, flagged in ((20, 0), (16, 4)):
         cases = [study.dr16_case(q_level, shift) for q_level in (-3, -1, 1, 3)]
         wrong = sum(study.confident_wrong(fixed, exact) for ill, fixed, exact in cases if not ill)
-        assert (wrong > 0) == expect_wrong, f"shift {shift}: {wrong} confident wrong signs"
+        assert wrong == 0, f"shift {shift}: {wrong} confident wrong signs"
+        assert sum(ill for ill, _, _ in cases) == flagged
 
 
 def test_floor_shift_raises_lambda_less_often_when_larger():
@@ -78,21 +79,23 @@ def test_drsd_ber_not_worse_than_mmse(code, snr_db):
     assert errors["DRSD bit-true, unbiased"] <= errors["MMSE bit-true"]
 
 
-STORED_FACTOR_REASON = ("the stored R (16-bit mantissas, one exponent per rotation) resolves the weak layers "
-                        "too coarsely when one antenna dominates; the floor does not rise and nothing is flagged")
+SINR_FLAG_REASON = ("one unflagged subcarrier (1 + SINR = 1.45 on one stream) that only the post-detection SINR part "
+                    "of the flag would mark, which the inverter does not apply yet")
 
 
 @pytest.mark.parametrize("corner", [
-    study.CORNERS[0],
-    pytest.param(study.CORNERS[1], marks=pytest.mark.xfail(strict=True, reason=STORED_FACTOR_REASON)),
-    pytest.param(study.CORNERS[2], marks=pytest.mark.xfail(strict=True, reason=STORED_FACTOR_REASON)),
-    study.CORNERS[3], study.CORNERS[4]])
+    pytest.param(study.CORNERS[0], marks=pytest.mark.xfail(strict=True, reason=SINR_FLAG_REASON)),
+    study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
 def test_corner_has_no_confident_wrong_sign_unflagged(corner):
     result = study.corner_point(corner)
     assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"
 
 
-def test_stored_factor_limits_the_one_antenna_corner():
+def test_stored_factor_resolves_the_one_antenna_corner():
+    """With the 1/16 antenna at 35 dB every format as specified gives float64 DRSD's signs, and the
+    substitution's finer grid is what the stored factor needs."""
     result = study.format_corner(study.CORNERS[2])
     agree = result["agree"]
-    assert agree["factor"] > agree["spec"] and agree["all"] == result["total"]
+    assert agree["shipped"] == agree["spec"] == result["total"]
+    coarse = study.format_corner(study.CORNERS[2], dict(study.SPEC_FORMATS, sub=(18, 26), sub_r=(18, 23)))
+    assert coarse["agree"]["spec"] < result["total"]

@@ -20,23 +20,30 @@ ONE = 1 << P_FRAC
 ROOT_IN_MAX = (1 << 32) - 1
 
 # STORED FORMATS
-R_MANT_W = 16
+R_MANT_W = 20
 R_EXP_W = 6
+R_SHIFT = CHOL_FRAC - (R_MANT_W - 1)  # stored mantissa = rnd(r, R_SHIFT + r_exp)
 HW_EXP_W = 6
 HW_SHIFT_MAX = 15
-ROT_BLOCK_W = 358
+ROT_BLOCK_W = 334
+R_DIAG_LSB = 14
+R_OFF_LSB = R_DIAG_LSB + 4 * R_MANT_W
 LAMBDA_W = 38
 E_FIELD_W = 4
 UFLOAT_W = FMANT_W + FEXP_W
-UFLOAT_ONE = (1 << 15, 0)
 UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)
 R_EXP_MIN = -(1 << (R_EXP_W - 1))
 R_EXP_MAX = (1 << (R_EXP_W - 1)) - 1
 
 # DETECTION FORMATS
+RINV_W = 20  # 1 / r_ii mantissa, U1.19
 DET_FRAC = 18
 Z_W = 26
+SUB_GUARD = 4  # extra fraction bits of b, z and R inside the forward substitution
+SUB_FRAC = DET_FRAC + SUB_GUARD
+SUB_W = Z_W + SUB_GUARD
 COEF_W = 23
+SUB_R_W = COEF_W + SUB_GUARD
 E_W = 24
 D_FRAC = 24
 K_MOD = (0, 185364, 82897, 40450)  # round(2^18 k_mod), by bits per axis
@@ -88,32 +95,32 @@ def lambda_reciprocal(lambda_d):
 
 def empty_rotation():
     return {"perm": [0] * LAYERS, "r_exp": 0, "r_diag": [0] * LAYERS, "r_off": [(0, 0)] * len(PAIRS),
-            "r_inv": [(0, 0)] * LAYERS, "d": [0] * LAYERS,
-            "r": [[(0, 0)] * LAYERS for _ in range(LAYERS)]}
+            "d": [0] * LAYERS, "r": [[(0, 0)] * LAYERS for _ in range(LAYERS)]}
 
 
 def stored_exponent(r):
     diagonal = [r[i][i][0] for i in range(LAYERS)]
     parts = [part for i, j in PAIRS for part in r[i][j]]
+    length = max(abs(v).bit_length() for v in diagonal + parts)
+    if length == 0:
+        return R_EXP_MIN
 
     def fits(exp):
-        shift = 9 + exp
+        shift = R_SHIFT + exp
         return (all(rnd(v, shift) <= (1 << R_MANT_W) - 1 for v in diagonal)
-                and all(-(1 << 15) <= rnd(v, shift) < 1 << 15 for v in parts))
+                and all(-(1 << (R_MANT_W - 1)) <= rnd(v, shift) < 1 << (R_MANT_W - 1) for v in parts))
 
-    length = max(abs(v).bit_length() for v in diagonal + parts)
-    exp = max(R_EXP_MIN, length - 26)
+    exp = max(R_EXP_MIN, length - CHOL_FRAC - 2)
     while not fits(exp):
         exp += 1
     assert exp <= R_EXP_MAX, "factor outside the stored exponent range"
     return exp
 
 
-def factor_rotation(p, perm, num_streams, lambda_d, raise_by, ill_shift):
+def factor_rotation(p, perm, num_streams, lambda_d, raise_by):
     r = [[(0, 0)] * LAYERS for _ in range(LAYERS)]
     d = [0] * LAYERS
-    r_inv = [UFLOAT_ONE] * LAYERS
-    flagged = 0
+    clamped = 0
     for j in range(LAYERS):
         if perm[j] >= num_streams:
             d[j] = ONE
@@ -123,9 +130,9 @@ def factor_rotation(p, perm, num_streams, lambda_d, raise_by, ill_shift):
         # pivot
         squares = sum(re * re + im * im for re, im in (r[i][j] for i in range(j)))
         pivot = entry(p, perm[j], perm[j])[0] + raise_by - rnd(squares, 18)
-        if pivot < lambda_d << ill_shift:
-            flagged = 1
-        pivot = max(pivot, lambda_d)
+        if pivot < lambda_d:
+            clamped = 1
+            pivot = lambda_d
         d[j] = pivot
 
         # root
@@ -144,18 +151,12 @@ def factor_rotation(p, perm, num_streams, lambda_d, raise_by, ill_shift):
                 num_im -= a * s - b * c
             r[j][k] = (sat(rnd(num_re * q, 47 - z), CHOL_W), sat(rnd(num_im * q, 47 - z), CHOL_W))
 
-        # reciprocal of the diagonal
-        mant, exp = rnd(q, 5), z - 3
-        if mant == 1 << 16:
-            mant, exp = 1 << 15, exp + 1
-        r_inv[j] = (mant, exp)
-
     r_exp = stored_exponent(r)
-    shift = 9 + r_exp
+    shift = R_SHIFT + r_exp
     return {"perm": list(perm), "r_exp": r_exp,
             "r_diag": [rnd(r[i][i][0], shift) for i in range(LAYERS)],
             "r_off": [(rnd(r[i][j][0], shift), rnd(r[i][j][1], shift)) for i, j in PAIRS],
-            "r_inv": r_inv, "d": d, "r": r, "flagged": flagged}
+            "d": d, "r": r, "flagged": clamped}
 
 
 def perm_chol(p, lam, num_streams, order, ill_shift):
@@ -168,7 +169,7 @@ def perm_chol(p, lam, num_streams, order, ill_shift):
             rots.append(empty_rotation())
             continue
         perm = layer_perm(order, num_streams, rot)
-        factor = factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam, ill_shift)
+        factor = factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam)
         ill |= factor.pop("flagged")
         rots.append(factor)
     return {"lambda_d": lambda_d, "lambda_inv": lambda_reciprocal(lambda_d), "ill": ill, "rot": rots}
@@ -205,21 +206,18 @@ def rot_state_bits(rot):
         bits = put_field(bits, 2 * i, 2, stream)
     bits = put_field(bits, 8, R_EXP_W, to_unsigned(rot["r_exp"], R_EXP_W))
     for i, mant in enumerate(rot["r_diag"]):
-        bits = put_field(bits, 16 * i + 14, R_MANT_W, mant)
+        bits = put_field(bits, R_MANT_W * i + R_DIAG_LSB, R_MANT_W, mant)
     for m, (re, im) in enumerate(rot["r_off"]):
-        bits = put_field(bits, 32 * m + 78, 2 * R_MANT_W, pack_complex(re, im, R_MANT_W))
-    for i, value in enumerate(rot["r_inv"]):
-        bits = put_field(bits, 22 * i + 270, UFLOAT_W, ufloat_pack(*value))
+        bits = put_field(bits, 2 * R_MANT_W * m + R_OFF_LSB, 2 * R_MANT_W, pack_complex(re, im, R_MANT_W))
     return bits
 
 
 def rot_from_bits(bits):
     return {"perm": [get_field(bits, 2 * i, 2) for i in range(LAYERS)],
             "r_exp": to_signed(get_field(bits, 8, R_EXP_W), R_EXP_W),
-            "r_diag": [get_field(bits, 16 * i + 14, R_MANT_W) for i in range(LAYERS)],
-            "r_off": [unpack_complex(get_field(bits, 32 * m + 78, 2 * R_MANT_W), R_MANT_W)
-                      for m in range(len(PAIRS))],
-            "r_inv": [ufloat_unpack(get_field(bits, 22 * i + 270, UFLOAT_W)) for i in range(LAYERS)]}
+            "r_diag": [get_field(bits, R_MANT_W * i + R_DIAG_LSB, R_MANT_W) for i in range(LAYERS)],
+            "r_off": [unpack_complex(get_field(bits, 2 * R_MANT_W * m + R_OFF_LSB, 2 * R_MANT_W), R_MANT_W)
+                      for m in range(len(PAIRS))]}
 
 
 def pack_state(hw_mant, hw_exp, rots, e, lambda_d, lambda_inv, ill, num_rx):
@@ -261,15 +259,26 @@ def unpack_state(word0, word1, num_rx):
 
 
 # FRONT END
-def detector_factor(rot):
-    """R at 18 fraction bits from the stored mantissas."""
-    shift = -(rot["r_exp"] + 3)
+def diag_reciprocal(mant, r_exp):
+    """1 / r_ii as (m, x) with the value m x 2^(x - 19), from the stored r_ii = mant x 2^(r_exp - 19)."""
+    beta = mant.bit_length()
+    if beta == 0:
+        return (1 << RINV_W) - 1, RINV_W - 1 - r_exp
+    x = mant << (R_MANT_W - beta)
+    if x == 1 << (R_MANT_W - 1):
+        return 1 << (RINV_W - 1), RINV_W - beta - r_exp
+    return recip(x, R_MANT_W, RINV_W), RINV_W - 1 - beta - r_exp
+
+
+def detector_factor(rot, frac=DET_FRAC, width=COEF_W):
+    """R at frac fraction bits from the stored mantissas."""
+    shift = (R_MANT_W - 1) - frac - rot["r_exp"]
     r = [[(0, 0)] * LAYERS for _ in range(LAYERS)]
     for i in range(LAYERS):
-        r[i][i] = (sat(rnd(rot["r_diag"][i], shift), COEF_W), 0)
+        r[i][i] = (sat(rnd(rot["r_diag"][i], shift), width), 0)
     for m, (i, j) in enumerate(PAIRS):
         re, im = rot["r_off"][m]
-        r[i][j] = (sat(rnd(re, shift), COEF_W), sat(rnd(im, shift), COEF_W))
+        r[i][j] = (sat(rnd(re, shift), width), sat(rnd(im, shift), width))
     return r
 
 
@@ -281,16 +290,18 @@ def coefficients(state, rot_index, qam, num_streams):
     lam = state["lambda_d"]
     used = [perm[i] < num_streams for i in range(LAYERS)]
     codes = [int(qam[perm[i]]) if used[i] else 0 for i in range(LAYERS)]
+    r_inv = [diag_reciprocal(rot["r_diag"][i], rot["r_exp"]) for i in range(LAYERS)]
     g, s, mu = [], [], []
     for i in range(LAYERS):
         k_c = K_MOD[codes[i]]
-        mant, exp = rot["r_inv"][i]
-        u = max(r[i][i][0] - rnd(lam * mant, 27 - exp), 0)
+        mant, exp = r_inv[i]
+        u = max(r[i][i][0] - rnd(lam * mant, 31 - exp), 0)
         g.append(rnd(r[i][i][0] * k_c, 18))
         s.append(rnd(u * k_c, 18))
         mu.append(rnd(lam * Q_MOD[codes[i]], 42))
     rho = [(rnd(r[i][j][0] * K_MOD[codes[j]], 18), rnd(r[i][j][1] * K_MOD[codes[j]], 18)) for i, j in PAIRS]
-    return {"perm": list(perm), "r": r, "r_inv": list(rot["r_inv"]), "g": g, "s": s, "mu": mu,
+    return {"perm": list(perm), "r": r, "r_sub": detector_factor(rot, SUB_FRAC, SUB_R_W), "r_inv": r_inv,
+            "g": g, "s": s, "mu": mu,
             "rho": rho, "layer_used": used, "layer_qam": codes}
 
 
@@ -301,24 +312,27 @@ def matched_filter(state, y, num_streams):
         for (h_re, h_im), (y_re, y_im) in zip(state["hw_mant"][k], y):
             acc_re += h_re * int(y_re) - h_im * int(y_im)
             acc_im += h_re * int(y_im) + h_im * int(y_re)
-        shift = 12 - state["e"] - state["hw_exp"][k]
-        b[k] = (sat(rnd(acc_re, shift), Z_W), sat(rnd(acc_im, shift), Z_W))
+        shift = 12 - SUB_GUARD - state["e"] - state["hw_exp"][k]
+        b[k] = (sat(rnd(acc_re, shift), SUB_W), sat(rnd(acc_im, shift), SUB_W))
     return b
 
 
 def forward(b, coef):
-    r = coef["r"]
+    """z of the rotation. The substitution carries b, R and z (as z_hat) at SUB_FRAC fraction bits."""
+    r = coef["r_sub"]
     z = []
+    z_hat = []
     for i in range(LAYERS):
-        num_re, num_im = (v << DET_FRAC for v in b[coef["perm"][i]])
+        num_re, num_im = (v << SUB_FRAC for v in b[coef["perm"][i]])
         for j in range(i):
             a, c = r[j][i]
-            z_re, z_im = z[j]
+            z_re, z_im = z_hat[j]
             num_re -= a * z_re + c * z_im
             num_im -= a * z_im - c * z_re
         mant, exp = coef["r_inv"][i]
-        z.append((sat(rnd(num_re * mant, 33 - exp), Z_W), sat(rnd(num_im * mant, 33 - exp), Z_W)))
-    return z
+        z_hat.append((sat(rnd(num_re * mant, 41 - exp), SUB_W), sat(rnd(num_im * mant, 41 - exp), SUB_W)))
+        z.append((sat(rnd(num_re * mant, 45 - exp), Z_W), sat(rnd(num_im * mant, 45 - exp), Z_W)))
+    return z, z_hat
 
 
 def front(state, y, qam, num_streams):
@@ -326,7 +340,7 @@ def front(state, y, qam, num_streams):
     out = []
     for rot in range(num_streams):
         coef = coefficients(state, rot, qam, num_streams)
-        out.append(dict(coef, b=b, z=forward(b, coef)))
+        out.append(dict(coef, b=b, z=forward(b, coef)[0]))
     return out
 
 
@@ -449,6 +463,15 @@ def mul_round(a, m, shift, split):
     return (high * m + part) >> (shift - split)
 
 
+def z_round(num, mant, shift, width):
+    """sat(rnd(num x mant, shift)) of a batch. Shifts below 24 come only from r_ii far below any
+    pivot that ingest gives, and take exact integers."""
+    out = saturate(mul_round(num, mant, np.maximum(shift, 24), 24), width)
+    for n in np.flatnonzero(shift < 24):
+        out[n] = sat(rnd(int(num[n]) * int(mant[n]), int(shift[n])), width)
+    return out
+
+
 def candidate_sets(z3, g3, code, counter_hyp):
     """Candidate levels (n, C, 2) and their valid flags (n, C) of a batch.
 
@@ -516,7 +539,8 @@ def state_tables(states, qam, num_streams, num_rx):
                 "hw": state["hw_mant"], "hw_exp": state["hw_exp"], "e": state["e"],
                 "lambda_inv": state["lambda_inv"],
                 "perm": [c["perm"] for c in coefs], "r": [c["r"] for c in coefs],
-                "r_inv": [c["r_inv"] for c in coefs], "g": [c["g"] for c in coefs],
+                "r_sub": [c["r_sub"] for c in coefs], "r_inv": [c["r_inv"] for c in coefs],
+                "g": [c["g"] for c in coefs],
                 "s": [c["s"] for c in coefs], "mu": [c["mu"] for c in coefs],
                 "rho": [c["rho"] for c in coefs], "codes": [c["layer_qam"] for c in coefs]})
             keys[key] = len(rows) - 1
@@ -540,29 +564,31 @@ def detect_batch(states, y, desc_like):
     hw = tab["hw"]
     acc_re = (hw[..., 0] * y[:, None, :, 0] - hw[..., 1] * y[:, None, :, 1]).sum(axis=-1)
     acc_im = (hw[..., 0] * y[:, None, :, 1] + hw[..., 1] * y[:, None, :, 0]).sum(axis=-1)
-    shift = 12 - tab["e"][:, None] - tab["hw_exp"]
-    b = np.stack([saturate(shift_round(acc_re, shift), Z_W), saturate(shift_round(acc_im, shift), Z_W)],
+    shift = 12 - SUB_GUARD - tab["e"][:, None] - tab["hw_exp"]
+    b = np.stack([saturate(shift_round(acc_re, shift), SUB_W), saturate(shift_round(acc_im, shift), SUB_W)],
                  axis=-1)
 
     llrs = []
     for rot in range(num_streams):
         perm = tab["perm"][:, rot]
-        r = tab["r"][:, rot]
+        r = tab["r_sub"][:, rot]
         mant = tab["r_inv"][:, rot, :, 0]
         exp = tab["r_inv"][:, rot, :, 1]
 
         # forward substitution
         b_layer = np.take_along_axis(b, perm[..., None], axis=1)
         z = np.zeros((count, LAYERS, 2), dtype=np.int64)
+        z_hat = np.zeros((count, LAYERS, 2), dtype=np.int64)
         for i in range(LAYERS):
-            num_re = b_layer[:, i, 0] << DET_FRAC
-            num_im = b_layer[:, i, 1] << DET_FRAC
+            num_re = b_layer[:, i, 0] << SUB_FRAC
+            num_im = b_layer[:, i, 1] << SUB_FRAC
             for j in range(i):
                 a, c = r[:, j, i, 0], r[:, j, i, 1]
-                num_re = num_re - (a * z[:, j, 0] + c * z[:, j, 1])
-                num_im = num_im - (a * z[:, j, 1] - c * z[:, j, 0])
-            z[:, i, 0] = saturate(mul_round(num_re, mant[:, i], 33 - exp[:, i], 16), Z_W)
-            z[:, i, 1] = saturate(mul_round(num_im, mant[:, i], 33 - exp[:, i], 16), Z_W)
+                num_re = num_re - (a * z_hat[:, j, 0] + c * z_hat[:, j, 1])
+                num_im = num_im - (a * z_hat[:, j, 1] - c * z_hat[:, j, 0])
+            for part, num in ((0, num_re), (1, num_im)):
+                z_hat[:, i, part] = z_round(num, mant[:, i], 41 - exp[:, i], SUB_W)
+                z[:, i, part] = z_round(num, mant[:, i], 45 - exp[:, i], Z_W)
 
         # candidates
         code = qam[rot]
@@ -618,7 +644,7 @@ def float_order(h_n, lam):
     return sorted(range(streams), key=lambda k: (diagonal[k], k))
 
 
-def float_factor(p, perm, num_streams, lam_d, ill_shift):
+def float_factor(p, perm, num_streams, lam_d):
     r = np.zeros((LAYERS, LAYERS), dtype=np.complex128)
     clamped = flagged = False
     for j in range(LAYERS):
@@ -626,9 +652,8 @@ def float_factor(p, perm, num_streams, lam_d, ill_shift):
             r[j, j] = 1.0
             continue
         pivot = np.real(p[perm[j], perm[j]]) - np.sum(np.abs(r[:j, j]) ** 2)
-        flagged |= pivot < lam_d * 2.0**ill_shift
         if pivot < lam_d:
-            clamped = True
+            clamped = flagged = True
             pivot = lam_d
         r[j, j] = np.sqrt(pivot)
         for k in range(j + 1, LAYERS):
@@ -691,7 +716,7 @@ def float_llrs(metric, bits, valid, scale):
 
 
 def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
-                 ill_shift=2, details=False, full_set=False):
+                 details=False, full_set=False):
     """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
 
     slicing="biased" slices t_i / r_ii instead of the unbiased estimate. full_set=True takes all M
@@ -716,7 +741,7 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
     info = {"clamped": False, "flagged": False}
     for rot in range(num_streams):
         perm = layer_perm(order, num_streams, rot)
-        r, clamped, flagged = float_factor(p, perm, num_streams, lam_d, ill_shift)
+        r, clamped, flagged = float_factor(p, perm, num_streams, lam_d)
         info["clamped"] |= clamped
         info["flagged"] |= flagged
 

@@ -62,7 +62,7 @@ def preprocess_with_shift(desc, noise_port, h_port, build, shift, floor=packet.R
                 rots.append(drsd.empty_rotation())
                 continue
             perm = drsd.layer_perm(pre.post["order"][sc], desc.num_streams, rot)
-            factor = drsd.factor_rotation(p, perm, desc.num_streams, lambda_d, lambda_d - lam, ill_shift)
+            factor = drsd.factor_rotation(p, perm, desc.num_streams, lambda_d, lambda_d - lam)
             flag |= factor.pop("flagged")
             rots.append(factor)
         hw_mant, hw_exp = drsd.hw_rows(pre.ingest["h_fold"][sc], build.num_rx, desc.num_streams)
@@ -100,9 +100,9 @@ def run_point(channel, snr_db, streams, code, num_sc=40, num_sym=5, exhaustive_s
 
 
 # PARAMETRIZED ARITHMETIC
-SPEC_FORMATS = {"bz": (18, 26), "coef": (18, 23), "e": (18, 24), "mu": (24, None), "d": (24, None),
+SPEC_FORMATS = {"sub": (22, 30), "sub_r": (22, 27), "bz": (18, 26), "coef": (18, 23), "e": (18, 24), "mu": (24, None), "d": (24, None),
                 "rows": True, "factor": True}
-FORMAT_NAMES = {"bz": "b, z", "coef": "r_ij, g_i, rho_ij, s_i", "e": "e_i", "mu": "mu_i",
+FORMAT_NAMES = {"sub": "b, z in the substitution", "sub_r": "r_ij in the substitution", "bz": "z", "coef": "r_ij, g_i, rho_ij, s_i", "e": "e_i", "mu": "mu_i",
                 "d": "D (rounding of e_i squared)", "rows": "stored rows of H_n^H W",
                 "factor": "stored R, 1 / r_ii and 1 / lambda_D"}
 STORED = ("rows", "factor")
@@ -142,26 +142,28 @@ def emulate(state, y, desc, formats, h_n=None, y_n=None):
     if formats["rows"]:
         hw = np.array([[complex(*v) for v in row] for row in state["hw_mant"]])
         hw = hw * 2.0 ** (np.array(state["hw_exp"])[:, None] - 15)
-        b = cfmt(y @ hw.T * 2.0 ** state["e"], formats["bz"])
+        b = cfmt(y @ hw.T * 2.0 ** state["e"], formats["sub"])
     else:
         b = np.zeros((count, 4), dtype=np.complex128)
-        b[:, :num_streams] = cfmt(y_n @ np.conj(h_n), formats["bz"])
+        b[:, :num_streams] = cfmt(y_n @ np.conj(h_n), formats["sub"])
 
     llrs = []
     for rot in range(num_streams):
         stored = state["rots"][rot]
         perm = stored["perm"]
         if formats["factor"]:
-            scale = 2.0 ** (stored["r_exp"] - 15)
+            scale = 2.0 ** (stored["r_exp"] - drsd.R_MANT_W + 1)
             r = np.diag(np.array(stored["r_diag"], dtype=np.float64) * scale).astype(np.complex128)
             for m, (i, j) in enumerate(drsd.PAIRS):
                 r[i, j] = complex(*stored["r_off"][m]) * scale
-            r_inv = np.array([m * 2.0 ** (x - 15) for m, x in stored["r_inv"]])
+            r_inv = np.array([m * 2.0 ** (x - drsd.RINV_W + 1)
+                              for m, x in (drsd.diag_reciprocal(v, stored["r_exp"]) for v in stored["r_diag"])])
         else:
             p = np.eye(4, dtype=np.complex128)
             p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
-            r = drsd.float_factor(p, perm, num_streams, lam_d, 2)[0]
+            r = drsd.float_factor(p, perm, num_streams, lam_d)[0]
             r_inv = 1.0 / np.diag(r).real
+        r_sub = cfmt(r, formats["sub_r"])
         r = cfmt(r, formats["coef"])
         codes = [qam[perm[i]] if perm[i] < num_streams else 0 for i in range(4)]
         k_mod = [0.0] + [constellation.k_mod(c) if exact_k else drsd.K_MOD[c] / 2.0**18 for c in (1, 2, 3)]
@@ -169,8 +171,11 @@ def emulate(state, y, desc, formats, h_n=None, y_n=None):
 
         # forward substitution
         z = np.zeros((count, 4), dtype=np.complex128)
+        z_hat = np.zeros((count, 4), dtype=np.complex128)
         for i in range(4):
-            z[:, i] = cfmt((b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) * r_inv[i], formats["bz"])
+            value = (b[:, perm[i]] - z_hat[:, :i] @ np.conj(r_sub[:i, i])) * r_inv[i]
+            z_hat[:, i] = cfmt(value, formats["sub"])
+            z[:, i] = cfmt(value, formats["bz"])
 
         # coefficients
         diag = r.real.diagonal()
@@ -206,15 +211,16 @@ def emulate(state, y, desc, formats, h_n=None, y_n=None):
     return np.concatenate(llrs, axis=-1)
 
 
-def format_effects(link, desc, build):
+def format_effects(link, desc, build, spec=None):
     """Sign agreement, and LLRs within one step, with float64 DRSD of the emulated datapath at the
-    spec formats and with one format at a time (or all) made ideal."""
+    spec formats (or those given) and with one format at a time (or all) made ideal."""
+    spec = spec or SPEC_FORMATS
     pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
     fixed, _ = packet.drsd_llrs(desc, pre.words, link.y_port, build)
-    variants = {"shipped": None, "spec": dict(SPEC_FORMATS)}
-    for key in SPEC_FORMATS:
-        variants[key] = dict(SPEC_FORMATS, **{key: False if key in STORED else None})
-    variants["all"] = {key: (False if key in STORED else None) for key in SPEC_FORMATS}
+    variants = {"shipped": None, "spec": dict(spec)}
+    for key in spec:
+        variants[key] = dict(spec, **{key: False if key in STORED else None})
+    variants["all"] = {key: (False if key in STORED else None) for key in spec}
     agree = {key: 0 for key in variants}
     close = {key: 0 for key in variants}
     identical = total = 0
@@ -241,9 +247,9 @@ def format_point(channel, snr_db, streams, code, num_sc=30, num_sym=4):
     return format_effects(link, desc, SMALL)
 
 
-def format_corner(corner):
+def format_corner(corner, spec=None):
     link, build = corner_link(corner)
-    return format_effects(link, corner_descriptor(link), build)
+    return format_effects(link, corner_descriptor(link), build, spec)
 
 
 # FLOOR SHIFT
@@ -337,17 +343,22 @@ BER_COLUMNS = ("DRSD bit-true, unbiased", "DRSD float64, unbiased", "DRSD float6
 
 
 # CORNER CHANNELS
+def one_antenna_link(weak, snr_db, streams=4, code=2):
+    """Antenna 0 of 8 raised 8 times and the others divided by weak, large build."""
+    from .descriptor import LARGE
+    h = channels.channel_matrices(channels.generator("drsd one antenna"), 32, 8, streams)
+    h[:, 0] *= 8.0
+    h[:, 1:] /= weak
+    return channels.make_link("drsd one antenna", 8, streams, code, 32, 6, snr_db, h=h), LARGE
+
+
 def corner_link(corner):
     """(link, build) of a corner channel of the requirements, 16-QAM."""
-    from .descriptor import LARGE
     if corner.startswith("one antenna"):
         weak, snr_db = {"one antenna, others 1/64, 30 dB": (64.0, 30.0),
                         "one antenna, others 1/8, 30 dB": (8.0, 30.0),
                         "one antenna, others 1/16, 35 dB": (16.0, 35.0)}[corner]
-        h = channels.channel_matrices(channels.generator("drsd one antenna"), 32, 8, 4)
-        h[:, 0] *= 8.0
-        h[:, 1:] /= weak
-        return channels.make_link("drsd one antenna", 8, 4, 2, 32, 6, snr_db, h=h), LARGE
+        return one_antenna_link(weak, snr_db)
     rng = channels.generator(corner)
     h = channels.channel_matrices(rng, 32, 4, 4)
     if corner == "duplicated columns, noise at zero":
@@ -363,15 +374,29 @@ CORNERS = ("one antenna, others 1/64, 30 dB", "one antenna, others 1/8, 30 dB", 
            "duplicated columns, noise at zero", "rank 3 of 4, noise at zero")
 
 
-def corner_descriptor(link):
+ONE_ANTENNA_WEAK = (8.0, 16.0, 64.0)
+ONE_ANTENNA_GRID = [(weak, snr_db, streams, code) for weak in ONE_ANTENNA_WEAK for snr_db in (30, 35)
+                    for streams in STREAMS for code in (1, 2)]
+
+
+def corner_descriptor(link, code=2):
     streams = link.num_streams
-    return Descriptor(pkt_id=1, num_streams=streams, num_rx=link.num_rx, qam=[2] * streams, num_sc=link.num_sc,
-                      num_sym=link.num_sym, llr_scale=LLR_SCALE, mode=1, counter_hyp=1)
+    return Descriptor(pkt_id=1, num_streams=streams, num_rx=link.num_rx, qam=[code] * streams,
+                      num_sc=link.num_sc, num_sym=link.num_sym, llr_scale=LLR_SCALE, mode=1, counter_hyp=1)
 
 
 def corner_point(corner, shift=drsd.DRSD_FLOOR_SHIFT):
     link, build = corner_link(corner)
-    desc = corner_descriptor(link)
+    return corner_counts(link, build, corner_descriptor(link), shift)
+
+
+def one_antenna_point(weak, snr_db, streams, code):
+    link, build = one_antenna_link(weak, snr_db, streams, code)
+    return corner_counts(link, build, corner_descriptor(link, code))
+
+
+def corner_counts(link, build, desc, shift=drsd.DRSD_FLOOR_SHIFT):
+    """Sign agreement with float64 DRSD, and confident wrong signs on unflagged subcarriers."""
     words, ill, pre = preprocess_with_shift(desc, link.noise_port, link.h_port, build, shift)
     fixed, _ = packet.drsd_llrs(desc, words, link.y_port, build)
     out = {"subcarriers": link.num_sc, "ill": int(ill.sum()), "bits": 0, "agree": 0, "confident": 0,
@@ -401,7 +426,7 @@ def percent(part, whole):
 
 def main():
     import sys
-    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "ber"]
+    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "grid", "ber"]
     qam_name = {1: "QPSK", 2: "16-QAM", 3: "64-QAM"}
     if "agreement" in sections:
         rows = []
@@ -468,6 +493,15 @@ def main():
         for shift in range(13, 17):
             result = corner_point(CORNERS[2], shift)
             print(f"{CORNERS[2]}, DRSD_FLOOR_SHIFT {shift}: {result['ill']} flagged, {result['wrong']} wrong signs")
+    if "grid" in sections:
+        rows = []
+        for weak, snr_db, streams, code in ONE_ANTENNA_GRID:
+            result = one_antenna_point(weak, snr_db, streams, code)
+            print(weak, snr_db, streams, code, result, flush=True)
+            rows.append([f"1/{weak:g}", snr_db, streams, qam_name[code], f"{result['ill']} of {result['subcarriers']}",
+                         percent(result["agree"], result["bits"]), result["confident"], result["wrong"]])
+        print(table(["others", "SNR (dB)", "streams", "QAM", "flagged", "vs float64 DRSD",
+                     "confident bits, unflagged", "wrong signs"], rows))
     if "ber" in sections:
         rows = []
         for code, snrs in ((2, (15, 20, 25)), (3, (20, 25, 30))):

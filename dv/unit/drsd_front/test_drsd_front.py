@@ -22,13 +22,17 @@ from unit.drsd_front.rot_fields import pack_rot, unpack_rot  # noqa: E402
 from unit.llr_assembler.tags import TAG_FIELDS, pack_fields  # noqa: E402
 
 # Half 0 of a vector to rotation 0 on the output; rotation r follows r cycles later.
-LATENCY = 31
+LATENCY = 35
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
     "rtl/if/gmd_det_if.sv",
     "rtl/if/gmd_rot_if.sv",
     "rtl/units/gmd_lindet_round.sv",
+    "rtl/units/inverter/gmd_ldl_delay.sv",
+    "rtl/units/inverter/gmd_ldl_mul.sv",
+    "rtl/units/inverter/gmd_recip_iter.sv",
+    "rtl/units/inverter/gmd_recip.sv",
     "rtl/units/drsd/gmd_drsd_front_mf.sv",
     "rtl/units/drsd/gmd_drsd_front_rot.sv",
     "rtl/units/drsd/gmd_drsd_front.sv",
@@ -62,11 +66,11 @@ def random_rotation(rng, num_streams, extreme):
     perm = list(range(4))
     rng.shuffle(perm)
     r_exp = rng.randint(-32, 31) if extreme else rng.randint(-6, 2)
+    top = 1 << (drsd.R_MANT_W - 1)
+    diag_bits = [rng.choice([0, 1, 2, 9, 20]) if extreme else rng.randint(12, 20) for _ in range(4)]
     return {"perm": perm, "r_exp": r_exp,
-            "r_diag": [rng.randint(0, (1 << 16) - 1) for _ in range(4)],
-            "r_off": [(rng.randint(-(1 << 15), (1 << 15) - 1), rng.randint(-(1 << 15), (1 << 15) - 1))
-                      for _ in range(6)],
-            "r_inv": [random_ufloat(rng, (-32, 31) if extreme else (-4, 6)) for _ in range(4)]}
+            "r_diag": [rng.choice([1 << (bits - 1), rng.getrandbits(bits)]) if bits else 0 for bits in diag_bits],
+            "r_off": [(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in range(6)]}
 
 
 def random_fields_state(rng, num_rx, num_streams, extreme=False):
@@ -267,7 +271,8 @@ async def saturated_matched_filter(dut):
         await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam))
         await bench.gap(2)
     await bench.drain()
-    assert {Z_MAX, -Z_MAX - 1} <= seen, "b did not reach both rails"
+    b_max = (1 << (drsd.SUB_W - 1)) - 1
+    assert {b_max, -b_max - 1} <= seen, "b did not reach both rails"
 
 
 @cocotb.test(**WATCHDOG)

@@ -10,7 +10,7 @@ from cocotb.triggers import Timer
 from common.runner import run
 from common.watchdog import WATCHDOG
 from gmd_model import drsd
-from gmd_model.formats import CPLX_W, FEXP_W, FMANT_W, P_W, pack_complex, ufloat_pack
+from gmd_model.formats import CPLX_W, FMANT_W, P_W, pack_complex, ufloat_pack
 
 IQ_MIN = -(1 << 15)
 IQ_MAX = (1 << 15) - 1
@@ -40,12 +40,11 @@ def random_rows(rng, num_rx, style):
 
 
 def random_rotation(rng):
+    top = 1 << (drsd.R_MANT_W - 1)
     return {"perm": [rng.randrange(4) for _ in range(drsd.LAYERS)],
             "r_exp": rng.randint(drsd.R_EXP_MIN, drsd.R_EXP_MAX),
-            "r_diag": [rng.randrange(1 << 16) for _ in range(drsd.LAYERS)],
-            "r_off": [(rng.randint(IQ_MIN, IQ_MAX), rng.randint(IQ_MIN, IQ_MAX)) for _ in drsd.PAIRS],
-            "r_inv": [(rng.randrange(1 << FMANT_W), rng.randint(-(1 << (FEXP_W - 1)), (1 << (FEXP_W - 1)) - 1))
-                      for _ in range(drsd.LAYERS)]}
+            "r_diag": [rng.randrange(1 << drsd.R_MANT_W) for _ in range(drsd.LAYERS)],
+            "r_off": [(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in drsd.PAIRS]}
 
 
 def drive(dut, word, rows, rots, fields, num_streams):

@@ -301,7 +301,7 @@ def float_check(entry):
         factor = want["rot"][rot]
         if any(d <= want["lambda_d"] for j, d in enumerate(factor["d"]) if factor["perm"][j] < n):
             continue
-        scale = 2.0 ** (factor["r_exp"] - 15)
+        scale = 2.0 ** (factor["r_exp"] - drsd.R_MANT_W + 1)
         r = np.zeros((LAYERS, LAYERS), dtype=complex)
         for i in range(LAYERS):
             r[i, i] = factor["r_diag"][i] * scale
@@ -459,8 +459,7 @@ def zero_floor_cases(rng, size):
     cases = []
     for n in range(1, LAYERS + 1):
         for _ in range(2):
-            # A zero P would give zero pivots, which the checker refuses on used layers, so P keeps a
-            # small dominant diagonal.
+            # P keeps a small dominant diagonal, so that no pivot is zero (see zero_channel).
             p = np.zeros((size, size, 2), dtype=np.int64)
             for i in range(n):
                 p[i, i, 0] = rng.randint(40000, (1 << 16) - 1)
@@ -486,6 +485,48 @@ async def zero_floor(dut):
     bench.check("zero floor")
     assert all(entry.expected["lambda_d"] == 0 for entry in entries), "a case left lambda_D = 0"
     assert all(entry.expected["lambda_inv"] == drsd.UFLOAT_MAX for entry in entries)
+
+
+def zero_channel_cases(rng, size):
+    """lambda = 0 with P = 0, and with one used stream's row and column of P zero."""
+    cases = []
+    for n in range(1, LAYERS + 1):
+        for zero_stream in [None] + list(range(n)):
+            p = np.zeros((size, size, 2), dtype=np.int64)
+            if zero_stream is not None:
+                if n == 1:
+                    continue
+                for i in range(n):
+                    p[i, i, 0] = rng.randint(40000, (1 << 16) - 1)
+                    for j in range(i + 1, n):
+                        p[i, j] = [rng.randint(-2000, 2000), rng.randint(-2000, 2000)]
+                p[zero_stream, :] = 0
+                p[:, zero_stream] = 0
+            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": 0, "num_streams": n,
+                   "ill_shift": rng.randint(0, 7), "drsd": 1}
+            cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
+    return cases
+
+
+@cocotb.test(**WATCHDOG)
+async def zero_channel(dut):
+    """lambda = 0 with an all-zero P, or a zero row of P: zero pivots, which lambda_D = 0 does not clamp."""
+    rng = random.Random(37)
+    bench = Bench(dut)
+    await bench.start()
+    entries = zero_channel_cases(rng, bench.size)
+    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
+    await bench.run(when + 12 + LATENCY + 20)
+    bench.check("zero channel")
+    for entry in entries:
+        want = entry.expected
+        n = entry.tag["num_streams"]
+        assert want["lambda_d"] == 0
+        if entry.p.any():
+            continue
+        for rot in want["rot"][:n]:
+            assert all(rot["r_diag"][i] == 0 for i in range(LAYERS) if rot["perm"][i] < n)
+            assert (rot["r_exp"] == drsd.R_EXP_MIN) == (n == LAYERS)
 
 
 @cocotb.test(**WATCHDOG)

@@ -20,16 +20,24 @@ module gmd_drsd_front
 
   // Stages counted from the first register after the rotation select
   localparam int unsigned B_STAGE = 9;  // the vector's b is complete
-  localparam int unsigned ROT_STAGE = B_STAGE + 1;  // substitution input
+  localparam int unsigned RECIP_LATENCY = 13;
+  localparam int unsigned ROT_STAGE = RECIP_LATENCY + 1;  // substitution input, 1 / r_ii ready
+  localparam int unsigned B_DELAY = ROT_STAGE - B_STAGE - 1;
   localparam int unsigned ROT_LATENCY = LAYERS * 5 - 2;
   localparam int unsigned OUT_STAGE = ROT_STAGE + ROT_LATENCY;
 
   localparam int signed R_SHIFT_OFFSET = DET_FRAC - (R_MANT_W - 1);
+  localparam int signed SUB_SHIFT_OFFSET = SUB_FRAC - (R_MANT_W - 1);
   localparam int unsigned R_WIDE_W = R_MANT_W + 1 + 40;
+  localparam int unsigned BETA_W = $clog2(R_MANT_W + 1);
   localparam coef_t COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
   localparam coef_t COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
-  localparam logic signed [R_WIDE_W-1:0] R_WIDE_MAX = R_WIDE_W'(COEF_MAX);
-  localparam logic signed [R_WIDE_W-1:0] R_WIDE_MIN = R_WIDE_W'(COEF_MIN);
+  localparam sub_r_t SUB_R_MAX = {1'b0, {(SUB_R_W - 1) {1'b1}}};
+  localparam sub_r_t SUB_R_MIN = {1'b1, {(SUB_R_W - 1) {1'b0}}};
+
+  if (ROT_STAGE < B_STAGE + 1 || OUT_STAGE + 3 != DET_FRONT_LATENCY) begin : g_stage_check
+    $error("gmd_drsd_front: stage counts do not match DET_FRONT_LATENCY");
+  end
 
   typedef struct packed {
     rot_state_t [ROTATIONS-1:0] rots;
@@ -47,25 +55,52 @@ module gmd_drsd_front
     logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm;
     coef_t [LAYERS-1:0]           r_diag;
     coef_cplx_t [OFF_PAIRS-1:0]   r_off;
-    ufloat_t [LAYERS-1:0]         r_inv;
+    sub_r_cplx_t [OFF_PAIRS-1:0]  r_sub;
     logic [P_W-1:0]               lambda;
     ufloat_t                      lambda_inv;
     logic                         ill;
     vec_tag_t                     tag;
   } side_t;
 
-  // Factor entry mant x 2^(r_exp + 3) on the detection grid, rounded half up and saturated
-  function automatic coef_t scale_r(input logic signed [R_MANT_W:0] mant,
-                                    input logic signed [R_EXP_W-1:0] r_exp);
+  // Factor entry mant x 2^(r_exp + offset), rounded half up
+  function automatic logic signed [R_WIDE_W-1:0] align_r(input logic signed [R_MANT_W:0] mant,
+                                                         input logic signed [R_EXP_W-1:0] r_exp,
+                                                         input int offset);
     logic signed [R_WIDE_W-1:0] wide;
     int shift;
-    shift = int'(r_exp) + R_SHIFT_OFFSET;
+    shift = int'(r_exp) + offset;
     wide  = R_WIDE_W'(mant);
     if (shift >= 0) wide = wide <<< shift;
     else wide = (wide + (R_WIDE_W'(1) <<< (-shift - 1))) >>> (-shift);
-    if (wide > R_WIDE_MAX) return COEF_MAX;
-    if (wide < R_WIDE_MIN) return COEF_MIN;
+    return wide;
+  endfunction
+
+  // The same entry on the detection grid and on the substitution's finer grid, saturated
+  function automatic coef_t scale_r(input logic signed [R_MANT_W:0] mant,
+                                    input logic signed [R_EXP_W-1:0] r_exp);
+    logic signed [R_WIDE_W-1:0] wide;
+    wide = align_r(mant, r_exp, R_SHIFT_OFFSET);
+    if (wide > R_WIDE_W'(COEF_MAX)) return COEF_MAX;
+    if (wide < R_WIDE_W'(COEF_MIN)) return COEF_MIN;
     return wide[COEF_W-1:0];
+  endfunction
+
+  function automatic sub_r_t scale_sub(input logic signed [R_MANT_W:0] mant,
+                                       input logic signed [R_EXP_W-1:0] r_exp);
+    logic signed [R_WIDE_W-1:0] wide;
+    wide = align_r(mant, r_exp, SUB_SHIFT_OFFSET);
+    if (wide > R_WIDE_W'(SUB_R_MAX)) return SUB_R_MAX;
+    if (wide < R_WIDE_W'(SUB_R_MIN)) return SUB_R_MIN;
+    return wide[SUB_R_W-1:0];
+  endfunction
+
+  function automatic logic [BETA_W-1:0] bitlen(input logic [R_MANT_W-1:0] value);
+    logic [BETA_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < int'(R_MANT_W); b++) begin
+      if (value[b]) length = BETA_W'(b + 1);
+    end
+    return length;
   endfunction
 
   logic    [  WORD_W-1:0]                          word0_q;
@@ -86,10 +121,12 @@ module gmd_drsd_front
   logic    [    LAYERS-1:0][HW_EXP_W-1:0]          mf_hw_exp;
   logic                                            mf_valid;
   logic    [LAYER_IDX_W-1:0]                       mf_stream;
-  z_cplx_t                                         mf_b;
-  z_cplx_t [    LAYERS-2:0]                        b_early_q;
-  z_cplx_t [    LAYERS-1:0]                        b_q;
-  z_cplx_t [    LAYERS-1:0]                        b_layer_q;
+  sub_cplx_t                                       mf_b;
+  sub_cplx_t [  LAYERS-2:0]                        b_early_q;
+  sub_cplx_t [  LAYERS-1:0]                        b_q;
+  sub_cplx_t [  LAYERS-1:0]                        b_layer_q;
+  sub_cplx_t [  LAYERS-1:0]                        b_rot;
+  rinv_t   [    LAYERS-1:0]                        r_inv_q;
 
   z_cplx_t [    LAYERS-1:0]                        rot_z;
   coef_t   [    LAYERS-1:0]                        rot_g;
@@ -171,7 +208,6 @@ module gmd_drsd_front
     entry.lambda_inv = vec_q.lambda_inv;
     entry.ill        = vec_q.ill;
     entry.tag        = vec_q.tag;
-    entry.r_inv      = entry_state.r_inv;
     for (int i = 0; i < LAYERS; i++) begin
       entry.layer_used[i] = {2'b00, entry_state.perm[i]} < vec_q.tag.num_streams;
       entry.layer_qam[i]  = entry.layer_used[i] ? vec_q.tag.qam[entry_state.perm[i]] : '0;
@@ -183,6 +219,63 @@ module gmd_drsd_front
       entry.r_off[m].im = scale_r($signed({entry_state.r_off[m][2*R_MANT_W-1],
                                            entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}),
                                   entry_state.r_exp);
+      entry.r_sub[m].re = scale_sub($signed({entry_state.r_off[m][R_MANT_W-1], entry_state.r_off[m][R_MANT_W-1:0]}),
+                                    entry_state.r_exp);
+      entry.r_sub[m].im = scale_sub($signed({entry_state.r_off[m][2*R_MANT_W-1],
+                                             entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}),
+                                    entry_state.r_exp);
+    end
+  end
+
+  // RECIPROCALS OF THE DIAGONAL
+  // 1 / r_ii comes from the stored r_ii by the inverter's Newton-Raphson reciprocal. A mantissa
+  // that is a power of two skips it, because the reciprocal of exactly 0.5 saturates.
+  for (genvar i = 0; i < LAYERS; i++) begin : g_recip
+    logic [BETA_W-1:0]                beta;
+    logic [R_MANT_W-1:0]              norm;
+    logic [R_MANT_W-1:0]              recip_x;
+    logic signed [RINV_EXP_W-1:0]     recip_exp;
+    logic [1:0]                       recip_kind;  // {zero, power of two}
+    logic signed [RINV_EXP_W-1:0]     done_exp;
+    logic [1:0]                       done_kind;
+    logic [RINV_W-1:0]                recip_y;
+
+    assign beta = bitlen(entry_state.r_diag[i]);
+    assign norm = entry_state.r_diag[i] << (BETA_W'(R_MANT_W) - beta);
+
+    always_ff @(posedge clk) begin
+      recip_x    <= norm;
+      recip_kind <= {beta == '0, norm == R_MANT_W'(1) << (R_MANT_W - 1)};
+      if (norm == R_MANT_W'(1) << (R_MANT_W - 1)) begin
+        recip_exp <= RINV_EXP_W'(RINV_W) - RINV_EXP_W'(beta) - RINV_EXP_W'(entry_state.r_exp);
+      end else begin
+        recip_exp <= RINV_EXP_W'(RINV_W - 1) - RINV_EXP_W'(beta) - RINV_EXP_W'(entry_state.r_exp);
+      end
+    end
+
+    gmd_recip #(
+        .IN_W (R_MANT_W),
+        .OUT_W(RINV_W)
+    ) u_recip (
+        .clk  (clk),
+        .in_x (recip_x),
+        .out_y(recip_y)
+    );
+
+    gmd_ldl_delay #(
+        .W    (RINV_EXP_W + 2),
+        .DEPTH(RECIP_LATENCY)
+    ) u_exp_wait (
+        .clk     (clk),
+        .in_data ({recip_exp, recip_kind}),
+        .out_data({done_exp, done_kind})
+    );
+
+    always_ff @(posedge clk) begin
+      r_inv_q[i].exp <= done_exp;
+      if (done_kind[1]) r_inv_q[i].mant <= '1;
+      else if (done_kind[0]) r_inv_q[i].mant <= RINV_W'(1) << (RINV_W - 1);
+      else r_inv_q[i].mant <= recip_y;
     end
   end
 
@@ -199,17 +292,28 @@ module gmd_drsd_front
   end
 
   // LAYER ORDER
+  // b waits for the reciprocals, which take longer than the matched filter.
   always_ff @(posedge clk) begin
     for (int i = 0; i < LAYERS; i++) b_layer_q[i] <= b_q[side_q[B_STAGE].perm[i]];
   end
 
+  gmd_ldl_delay #(
+      .W    ($bits(b_layer_q)),
+      .DEPTH(B_DELAY)
+  ) u_b_wait (
+      .clk     (clk),
+      .in_data (b_layer_q),
+      .out_data(b_rot)
+  );
+
   // SUBSTITUTION AND COEFFICIENTS
   gmd_drsd_front_rot u_rot (
       .clk         (clk),
-      .in_b        (b_layer_q),
+      .in_b        (b_rot),
       .in_r_diag   (side_q[ROT_STAGE].r_diag),
       .in_r_off    (side_q[ROT_STAGE].r_off),
-      .in_r_inv    (side_q[ROT_STAGE].r_inv),
+      .in_r_sub    (side_q[ROT_STAGE].r_sub),
+      .in_r_inv    (r_inv_q),
       .in_lambda   (side_q[ROT_STAGE].lambda),
       .in_layer_qam(side_q[ROT_STAGE].layer_qam),
       .out_z       (rot_z),

@@ -16,7 +16,7 @@ module gmd_drsd_front_mf
     input  logic     [STREAM_CNT_W-1:0]                        in_num_streams,  // with in_second
     output logic                                               out_valid,
     output logic     [LAYER_IDX_W-1:0]                         out_stream,
-    output z_cplx_t                                            out_b
+    output sub_cplx_t                                          out_b
 );
 
   localparam int unsigned PROD_W = 2 * IQ_W;
@@ -25,7 +25,7 @@ module gmd_drsd_front_mf
   localparam int unsigned QUAD_W = PAIR_W + 1;
   localparam int unsigned SUM_W = QUAD_W + 1;
   localparam int unsigned SHIFT_W = 8;
-  localparam int signed B_SHIFT_OFFSET = DET_FRAC - 2 * (IQ_W - 1);
+  localparam int signed B_SHIFT_OFFSET = SUB_FRAC - 2 * (IQ_W - 1);
   localparam int unsigned RESULT_STAGE = 7;  // op, products, pairs, quads, sum, guard, out
 
   typedef logic signed [IQ_W-1:0] iq_t;
@@ -68,8 +68,8 @@ module gmd_drsd_front_mf
   logic signed [     QUAD_W-1:0]                         quad_im      [   MAX_RX/4];
   logic signed [      SUM_W-1:0]                         sum_re;
   logic signed [      SUM_W-1:0]                         sum_im;
-  z_comp_t                                               b_re;
-  z_comp_t                                               b_im;
+  sub_comp_t                                             b_re;
+  sub_comp_t                                             b_im;
 
   // VECTOR CAPTURE
   always_ff @(posedge clk) begin
@@ -165,7 +165,7 @@ module gmd_drsd_front_mf
   // SCALE TO THE DETECTION GRID
   gmd_lindet_round #(
       .IN_W   (SUM_W),
-      .OUT_W  (Z_W),
+      .OUT_W  (SUB_W),
       .SHIFT_W(SHIFT_W)
   ) u_b_re (
       .clk      (clk),
@@ -176,7 +176,7 @@ module gmd_drsd_front_mf
 
   gmd_lindet_round #(
       .IN_W   (SUM_W),
-      .OUT_W  (Z_W),
+      .OUT_W  (SUB_W),
       .SHIFT_W(SHIFT_W)
   ) u_b_im (
       .clk      (clk),

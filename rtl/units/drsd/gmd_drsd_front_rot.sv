@@ -4,10 +4,11 @@ module gmd_drsd_front_rot
   import gmd_drsd_pkg::*;
 (
     input  logic                                       clk,
-    input  z_cplx_t    [   LAYERS-1:0]                 in_b,          // layer order
+    input  sub_cplx_t  [   LAYERS-1:0]                 in_b,          // layer order
     input  coef_t      [   LAYERS-1:0]                 in_r_diag,
     input  coef_cplx_t [OFF_PAIRS-1:0]                 in_r_off,
-    input  ufloat_t    [   LAYERS-1:0]                 in_r_inv,
+    input  sub_r_cplx_t [OFF_PAIRS-1:0]                in_r_sub,
+    input  rinv_t      [   LAYERS-1:0]                 in_r_inv,
     input  logic       [      P_W-1:0]                 in_lambda,
     input  logic       [   LAYERS-1:0][     QAM_W-1:0] in_layer_qam,
     output z_cplx_t    [   LAYERS-1:0]                 out_z,         // LATENCY cycles later
@@ -18,28 +19,31 @@ module gmd_drsd_front_rot
 );
 
   // Layer i has n_i at stage 5i, its product with 1 / r_ii at 5i + 1 and z_i at 5i + 3.
+  // The substitution runs SUB_GUARD fraction bits finer than z leaves it.
   localparam int unsigned LAYER_STAGES = 5;
   localparam int unsigned LATENCY = LAYER_STAGES * (LAYERS - 1) + 3;
   localparam int unsigned S_START = LATENCY - 6;  // slicing scale takes six stages
   localparam int unsigned K_START = LATENCY - 2;  // g, rho and mu take two
 
-  localparam int unsigned N_W = 53;  // n_i, 36 fraction bits
-  localparam int unsigned PROD_W = COEF_W + Z_W;
-  localparam int unsigned NM_W = N_W + FMANT_W + 1;
+  localparam int unsigned N_W = 61;  // n_i, 44 fraction bits
+  localparam int unsigned PROD_W = SUB_R_W + SUB_W;
+  localparam int unsigned NM_W = N_W + RINV_W + 1;
   localparam int unsigned SHIFT_W = 8;
-  localparam int signed Z_SHIFT_OFFSET = -33;
-  localparam int signed V_SHIFT_OFFSET = -27;
+  localparam int signed Z_HAT_SHIFT_OFFSET = -(2 * SUB_FRAC + RINV_W - 1 - SUB_FRAC);
+  localparam int signed Z_SHIFT_OFFSET = Z_HAT_SHIFT_OFFSET - SUB_GUARD;
+  localparam int signed V_SHIFT_OFFSET = -(P_FRAC + RINV_W - 1 - DET_FRAC);
   localparam int unsigned V_W = 25;  // lambda_D / r_ii, clamped above every r_ii
-  localparam int unsigned W_W = P_W + FMANT_W + 1;
+  localparam int unsigned W_W = P_W + RINV_W + 1;
   localparam int unsigned KP_W = COEF_W + K_FRAC + 1;
   localparam int unsigned MU_PROD_W = P_W + Q_FRAC;
   localparam int unsigned MU_SHIFT = 42;
 
   typedef struct packed {
-    z_cplx_t [LAYERS-1:0]                b;
+    sub_cplx_t [LAYERS-1:0]              b;
     coef_t [LAYERS-1:0]                  r_diag;
     coef_cplx_t [OFF_PAIRS-1:0]          r_off;
-    ufloat_t [LAYERS-1:0]                r_inv;
+    sub_r_cplx_t [OFF_PAIRS-1:0]         r_sub;
+    rinv_t [LAYERS-1:0]                  r_inv;
     logic [P_W-1:0]                      lambda;
     logic [LAYERS-1:0][QAM_W-1:0]        layer_qam;
   } carry_t;
@@ -50,7 +54,7 @@ module gmd_drsd_front_rot
   } n_cplx_t;
 
   typedef struct packed {
-    logic signed [PROD_W-1:0] rr;  // Re r Re z
+    logic signed [PROD_W-1:0] rr;  // Re r Re z_hat
     logic signed [PROD_W-1:0] ii;  // Im r Im z
     logic signed [PROD_W-1:0] ri;  // Re r Im z
     logic signed [PROD_W-1:0] ir;  // Im r Re z
@@ -103,6 +107,7 @@ module gmd_drsd_front_rot
   assign carry_q[0].b         = in_b;
   assign carry_q[0].r_diag    = in_r_diag;
   assign carry_q[0].r_off     = in_r_off;
+  assign carry_q[0].r_sub     = in_r_sub;
   assign carry_q[0].r_inv     = in_r_inv;
   assign carry_q[0].lambda    = in_lambda;
   assign carry_q[0].layer_qam = in_layer_qam;
@@ -119,9 +124,9 @@ module gmd_drsd_front_rot
     n_cplx_t n_q[0:N_STAGE];
     z_cplx_t z_q[Z_STAGE:LATENCY];
 
-    // Running numerator, b_i at 36 fraction bits less one product per earlier layer
-    assign n_q[0].re = N_W'(carry_q[0].b[i].re) <<< DET_FRAC;
-    assign n_q[0].im = N_W'(carry_q[0].b[i].im) <<< DET_FRAC;
+    // Running numerator, b_i at 44 fraction bits less one product per earlier layer
+    assign n_q[0].re = N_W'(carry_q[0].b[i].re) <<< SUB_FRAC;
+    assign n_q[0].im = N_W'(carry_q[0].b[i].im) <<< SUB_FRAC;
 
     for (genvar stage = 1; stage <= N_STAGE; stage++) begin : g_numerator
       localparam int unsigned PAIR = pair_index(stage / LAYER_STAGES - 1, i);
@@ -137,13 +142,52 @@ module gmd_drsd_front_rot
       end
     end
 
-    // Product with the stored 1 / r_ii
+    // Product with 1 / r_ii
     always_ff @(posedge clk) begin
       nm_re_q[i] <= NM_W'(n_q[N_STAGE].re) * $signed({1'b0, carry_q[N_STAGE].r_inv[i].mant});
       nm_im_q[i] <= NM_W'(n_q[N_STAGE].im) * $signed({1'b0, carry_q[N_STAGE].r_inv[i].mant});
     end
 
     assign z_shift[i] = SHIFT_W'($signed(carry_q[N_STAGE+1].r_inv[i].exp)) + SHIFT_W'(Z_SHIFT_OFFSET);
+    // z_i on the substitution's grid and conj(r_ik) z_i for the later layers k
+    if (i < LAYERS - 1) begin : g_z_hat
+      sub_cplx_t                z_hat;
+      logic signed [SHIFT_W-1:0] z_hat_shift;
+
+      assign z_hat_shift = z_shift[i] + SHIFT_W'(SUB_GUARD);
+
+      gmd_lindet_round #(
+          .IN_W   (NM_W),
+          .OUT_W  (SUB_W),
+          .SHIFT_W(SHIFT_W)
+      ) u_z_hat_re (
+          .clk      (clk),
+          .in_value (nm_re_q[i]),
+          .in_shift (z_hat_shift),
+          .out_value(z_hat.re)
+      );
+
+      gmd_lindet_round #(
+          .IN_W   (NM_W),
+          .OUT_W  (SUB_W),
+          .SHIFT_W(SHIFT_W)
+      ) u_z_hat_im (
+          .clk      (clk),
+          .in_value (nm_im_q[i]),
+          .in_shift (z_hat_shift),
+          .out_value(z_hat.im)
+      );
+
+      for (genvar k = i + 1; k < LAYERS; k++) begin : g_product
+        localparam int unsigned PAIR = pair_index(i, k);
+        always_ff @(posedge clk) begin
+          prod_q[PAIR].rr <= carry_q[Z_STAGE].r_sub[PAIR].re * z_hat.re;
+          prod_q[PAIR].ii <= carry_q[Z_STAGE].r_sub[PAIR].im * z_hat.im;
+          prod_q[PAIR].ri <= carry_q[Z_STAGE].r_sub[PAIR].re * z_hat.im;
+          prod_q[PAIR].ir <= carry_q[Z_STAGE].r_sub[PAIR].im * z_hat.re;
+        end
+      end
+    end
 
     gmd_lindet_round #(
         .IN_W   (NM_W),
@@ -173,16 +217,6 @@ module gmd_drsd_front_rot
 
     assign out_z[i] = z_q[LATENCY];
 
-    // conj(r_ik) z_i for the later layers k
-    for (genvar k = i + 1; k < LAYERS; k++) begin : g_product
-      localparam int unsigned PAIR = pair_index(i, k);
-      always_ff @(posedge clk) begin
-        prod_q[PAIR].rr <= carry_q[Z_STAGE].r_off[PAIR].re * z_q[Z_STAGE].re;
-        prod_q[PAIR].ii <= carry_q[Z_STAGE].r_off[PAIR].im * z_q[Z_STAGE].im;
-        prod_q[PAIR].ri <= carry_q[Z_STAGE].r_off[PAIR].re * z_q[Z_STAGE].im;
-        prod_q[PAIR].ir <= carry_q[Z_STAGE].r_off[PAIR].im * z_q[Z_STAGE].re;
-      end
-    end
   end
 
   // SLICING SCALE

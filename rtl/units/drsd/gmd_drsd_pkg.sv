@@ -12,11 +12,12 @@ package gmd_drsd_pkg;
   localparam int unsigned CHOL_RING = 64;  // subcarriers of both banks held while the order is formed
 
   // STORED FORMATS
-  localparam int unsigned R_MANT_W = 16;
+  localparam int unsigned R_MANT_W = 20;
   localparam int unsigned R_EXP_W = 6;
+  localparam logic signed [R_EXP_W-1:0] R_EXP_MIN = {1'b1, {(R_EXP_W - 1) {1'b0}}};  // all-zero factor
   localparam int unsigned HW_EXP_W = 6;
   localparam int unsigned LAYER_IDX_W = 2;
-  localparam int unsigned ROT_BLOCK_W = 358;
+  localparam int unsigned ROT_BLOCK_W = 334;
 
   // DRSD FLOOR
   localparam int unsigned DRSD_FLOOR_SHIFT = 16;
@@ -27,9 +28,16 @@ package gmd_drsd_pkg;
   localparam int unsigned CHOL_LATENCY = 88;  // order in to rotation 0 out
 
   // DETECTION FORMATS
+  localparam int unsigned DET_FRONT_LATENCY = 35;  // half 0 of a vector in to its rotation 0 out
   localparam int unsigned DET_FRAC = 18;
   localparam int unsigned Z_W = 26;  // b and z
   localparam int unsigned COEF_W = 23;  // r, g, rho, s
+  localparam int unsigned SUB_GUARD = 4;  // extra fraction bits of b, r and z in the substitution
+  localparam int unsigned SUB_FRAC = DET_FRAC + SUB_GUARD;
+  localparam int unsigned SUB_W = Z_W + SUB_GUARD;
+  localparam int unsigned SUB_R_W = COEF_W + SUB_GUARD;
+  localparam int unsigned RINV_W = 20;  // 1 / r_ii mantissa, U1.19
+  localparam int unsigned RINV_EXP_W = 7;
   localparam int unsigned T_W = 32;
   localparam int unsigned E_W = 24;
   localparam int unsigned D_FRAC = 24;
@@ -58,6 +66,25 @@ package gmd_drsd_pkg;
     coef_t re;
   } coef_cplx_t;
 
+  typedef logic signed [SUB_W-1:0] sub_comp_t;
+  typedef logic signed [SUB_R_W-1:0] sub_r_t;
+
+  typedef struct packed {
+    sub_comp_t im;
+    sub_comp_t re;
+  } sub_cplx_t;
+
+  typedef struct packed {
+    sub_r_t im;
+    sub_r_t re;
+  } sub_r_cplx_t;
+
+  // 1 / r_ii = mant x 2^(exp - 19)
+  typedef struct packed {
+    logic signed [RINV_EXP_W-1:0] exp;
+    logic [RINV_W-1:0]            mant;
+  } rinv_t;
+
   typedef struct packed {
     logic signed [LEVEL_W-1:0] q;
     logic signed [LEVEL_W-1:0] i;
@@ -65,8 +92,7 @@ package gmd_drsd_pkg;
 
   // One rotation's stored factor, as in the state layout
   typedef struct packed {
-    ufloat_t [LAYERS-1:0]                              r_inv;
-    logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0]              r_off;  // {imag, real} Q1.15
+    logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0]              r_off;  // {imag, real} Q1.19
     logic [LAYERS-1:0][R_MANT_W-1:0]                   r_diag;
     logic signed [R_EXP_W-1:0]                         r_exp;
     logic [LAYERS-1:0][LAYER_IDX_W-1:0]                perm;  // stream of layer i

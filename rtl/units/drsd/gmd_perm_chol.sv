@@ -219,7 +219,6 @@ module gmd_perm_chol
   logic    [      LAYERS-1:0] hold_used;
   perm_t   [   ROTATIONS-1:0] hold_perm;
   logic    [STREAM_CNT_W-1:0] hold_streams;
-  logic    [ ILL_SHIFT_W-1:0] hold_ill_shift;
   logic    [         P_W-1:0] hold_lambda_d;
   logic    [        SC_W-1:0] hold_sc;
   logic                       hold_ill;
@@ -241,7 +240,6 @@ module gmd_perm_chol
       hold_used      <= floor_used;
       hold_perm      <= floor_perm;
       hold_streams   <= floor_word.num_streams;
-      hold_ill_shift <= floor_word.ill_shift;
       hold_lambda_d  <= lambda_d;
       hold_sc        <= floor_sc;
       hold_ill       <= floor_ill || (THRESH_W'(lambda_d) > floor_threshold);
@@ -395,7 +393,6 @@ module gmd_perm_chol
       issue_next.acc_diag[i] = acc_t'(hold_diag[diag_stream[i]]) <<< (ACC_FRAC - P_FRAC);
     end
     issue_next.lambda_d  = hold_lambda_d;
-    issue_next.ill_shift = hold_ill_shift;
     issue_next.second    = issue_second;
   end
 
@@ -443,13 +440,8 @@ module gmd_perm_chol
 
   always_comb begin
     for (int k = 0; k < int'(LAYERS); k++) begin
-      if (diag_beat(k) == 0) begin
-        joined.r_diag[k] = last_first.r_diag[diag_lane(k)];
-        joined.r_inv[k]  = last_first.r_inv[diag_lane(k)];
-      end else begin
-        joined.r_diag[k] = last_second.r_diag[diag_lane(k)];
-        joined.r_inv[k]  = last_second.r_inv[diag_lane(k)];
-      end
+      if (diag_beat(k) == 0) joined.r_diag[k] = last_first.r_diag[diag_lane(k)];
+      else joined.r_diag[k] = last_second.r_diag[diag_lane(k)];
     end
     for (int m = 0; m < int'(OFF_PAIRS); m++) begin
       joined.r_off[m].re = last_first.r_off[m];
@@ -463,15 +455,14 @@ module gmd_perm_chol
   logic unused_last;
 
   assign unused_last = ^{last_first.acc_diag, last_first.acc_off, last_first.used,
-                         last_first.lambda_d, last_first.ill_shift, last_first.second,
+                         last_first.lambda_d, last_first.second,
                          last_second.acc_diag, last_second.acc_off, last_second.used,
-                         last_second.lambda_d, last_second.ill_shift, last_second.second};
+                         last_second.lambda_d, last_second.second};
 
   // STORED MANTISSAS
   logic signed [  R_EXP_W-1:0]                 exp_r_exp;
   logic        [   LAYERS-1:0][  R_MANT_W-1:0] exp_r_diag;
   logic        [OFF_PAIRS-1:0][2*R_MANT_W-1:0] exp_r_off;
-  ufloat_t     [   LAYERS-1:0]                 exp_r_inv;
   logic                                        exp_ill;
 
   gmd_perm_chol_exp u_exp (
@@ -479,8 +470,7 @@ module gmd_perm_chol
       .in_rows(joined),
       .r_exp  (exp_r_exp),
       .r_diag (exp_r_diag),
-      .r_off  (exp_r_off),
-      .r_inv  (exp_r_inv)
+      .r_off  (exp_r_off)
   );
 
   gmd_ldl_delay #(
@@ -496,7 +486,6 @@ module gmd_perm_chol
   rot_state_t out_factor;
   logic       out_ill;
 
-  assign exp_factor.r_inv  = exp_r_inv;
   assign exp_factor.r_off  = exp_r_off;
   assign exp_factor.r_diag = exp_r_diag;
   assign exp_factor.r_exp  = exp_r_exp;

@@ -8,16 +8,17 @@ module gmd_perm_chol_exp
     input chol_rows_t in_rows,
     output logic signed [R_EXP_W-1:0] r_exp,  // EXP_LATENCY cycles after in_rows
     output logic [LAYERS-1:0][R_MANT_W-1:0] r_diag,
-    output logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0] r_off,
-    output ufloat_t [LAYERS-1:0] r_inv
+    output logic [OFF_PAIRS-1:0][2*R_MANT_W-1:0] r_off
 );
 
   localparam int unsigned TRIES = 3;  // exponents E - 1, E and E + 1
   localparam int unsigned LEN_W = $clog2(CHOL_W + 1);
-  localparam int unsigned WIDE_W = CHOL_W + 19;
-  localparam int unsigned ALIGN_W = 21;
-  localparam int unsigned DIAG_BASE = R_MANT_W + 9;  // bit length that fits at exponent 0
-  localparam int unsigned OFF_BASE = R_MANT_W - 1 + 9;
+  localparam int unsigned R_SHIFT = CHOL_FRAC - (R_MANT_W - 1);  // rounding shift at exponent 0
+  localparam int unsigned ALIGN_SHIFT = R_SHIFT - 2;  // one bit below the rounding at E - 1
+  localparam int unsigned WIDE_W = CHOL_W + CHOL_FRAC + 1;
+  localparam int unsigned ALIGN_W = R_MANT_W + 5;
+  localparam int unsigned DIAG_BASE = R_MANT_W + R_SHIFT;  // bit length that fits at exponent 0
+  localparam int unsigned OFF_BASE = R_MANT_W - 1 + R_SHIFT;
   localparam int unsigned COMPS = LAYERS + 2 * OFF_PAIRS;
 
   typedef logic signed [R_EXP_W:0] exp_t;
@@ -49,15 +50,18 @@ module gmd_perm_chol_exp
   // positive mantissa over and let a negative one in below, so E - 1 to E + 1 are tried.
   logic [CHOL_W-1:0] diag_or;
   logic [CHOL_W-1:0] off_or;
+  logic              nonzero;
   exp_t              diag_need;
   exp_t              off_need;
 
   always_comb begin
     diag_or = '0;
     off_or  = '0;
+    nonzero = 1'b0;
     for (int i = 0; i < int'(LAYERS); i++) diag_or |= comp[i];
     for (int c = int'(LAYERS); c < int'(COMPS); c++)
     off_or |= comp[c][CHOL_W-1] ? ~comp[c] : comp[c];
+    for (int c = 0; c < int'(COMPS); c++) nonzero |= |comp[c];
   end
 
   assign diag_need = exp_t'(bitlen(diag_or)) - exp_t'(DIAG_BASE);
@@ -65,19 +69,21 @@ module gmd_perm_chol_exp
 
   chol_rows_t work_len;
   exp_t       base_exp;
+  logic       len_zero;
 
   always_ff @(posedge clk) begin
     work_len <= in_rows;
     base_exp <= (diag_need > off_need) ? diag_need : off_need;
+    len_zero <= !nonzero;
   end
 
   // ALIGNMENT
-  // t = floor(v x 2^(-7 - E)), one bit below the rounding at exponent E - 1.
+  // t = floor(v x 2^(-3 - E)), one bit below the rounding at exponent E - 1.
   chol_t   [ COMPS-1:0] comp_len;
   t_t      [ COMPS-1:0] align_next;
   t_t      [ COMPS-1:0] aligned;
   exp_t                 aligned_exp;
-  ufloat_t [LAYERS-1:0] inv_aligned;
+  logic                 aligned_zero;
 
   for (genvar i = 0; i < LAYERS; i++) begin : g_diag_len
     assign comp_len[i] = work_len.r_diag[i];
@@ -92,18 +98,18 @@ module gmd_perm_chol_exp
     logic signed [WIDE_W-1:0] wide;
 
     if (c < LAYERS) begin : g_unsigned
-      assign wide = $signed(WIDE_W'({1'b0, comp_len[c]})) <<< 18;
+      assign wide = $signed(WIDE_W'({1'b0, comp_len[c]})) <<< CHOL_FRAC;
     end else begin : g_signed
-      assign wide = WIDE_W'(comp_len[c]) <<< 18;
+      assign wide = WIDE_W'(comp_len[c]) <<< CHOL_FRAC;
     end
 
-    assign align_next[c] = t_t'(wide >>> (base_exp + exp_t'(25)));
+    assign align_next[c] = t_t'(wide >>> (base_exp + exp_t'(CHOL_FRAC + ALIGN_SHIFT)));
   end
 
   always_ff @(posedge clk) begin
-    aligned     <= align_next;
-    aligned_exp <= base_exp;
-    inv_aligned <= work_len.r_inv;
+    aligned      <= align_next;
+    aligned_exp  <= base_exp;
+    aligned_zero <= len_zero;
   end
 
   // ROUNDING AT THE THREE EXPONENTS
@@ -116,7 +122,7 @@ module gmd_perm_chol_exp
   logic    [ TRIES-1:0][COMPS-1:0][R_MANT_W:0] mant_try;
   logic    [ TRIES-1:0]                        fits;
   exp_t                                        try_exp;
-  ufloat_t [LAYERS-1:0]                        inv_try;
+  logic                                        try_zero;
 
   always_comb begin
     for (int e = 0; e < int'(TRIES); e++) begin
@@ -138,7 +144,7 @@ module gmd_perm_chol_exp
     mant_try <= round_next;
     fits     <= fits_next;
     try_exp  <= aligned_exp;
-    inv_try  <= inv_aligned;
+    try_zero <= aligned_zero;
   end
 
   // CHOICE
@@ -165,12 +171,11 @@ module gmd_perm_chol_exp
   end
 
   always_ff @(posedge clk) begin
-    r_exp <= R_EXP_W'(try_exp - exp_t'(1) + exp_t'(pick));
+    r_exp <= try_zero ? R_EXP_MIN : R_EXP_W'(try_exp - exp_t'(1) + exp_t'(pick));
     for (int i = 0; i < int'(LAYERS); i++) r_diag[i] <= R_MANT_W'(mant_pick[i]);
     for (int m = 0; m < int'(OFF_PAIRS); m++) begin
       r_off[m] <= {R_MANT_W'(mant_pick[LAYERS+2*m+1]), R_MANT_W'(mant_pick[LAYERS+2*m])};
     end
-    r_inv <= inv_try;
   end
 
 endmodule

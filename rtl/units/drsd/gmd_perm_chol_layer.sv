@@ -15,7 +15,7 @@ module gmd_perm_chol_layer
   localparam logic [P_W-1:0] ONE = P_W'(1) << P_FRAC;
   localparam logic [CHOL_W-1:0] R_ONE = CHOL_W'(1) << CHOL_FRAC;
   localparam acc_t PIVOT_BIAS = acc_t'((1 << (ACC_FRAC - P_FRAC - 1)) - 1);
-  localparam int unsigned CMP_W = THRESH_W + 1;
+  localparam int unsigned CMP_W = PIVOT_RAW_W + 1;
   localparam int unsigned ROOT_EXP = 23;  // 1 / sqrt(d) = root x 2^(shift - 23)
   localparam int unsigned DIAG_SHIFT = P_FRAC + ROOT_EXP - CHOL_FRAC;
   localparam int unsigned OFF_SHIFT = ACC_FRAC + ROOT_EXP - CHOL_FRAC;
@@ -45,7 +45,6 @@ module gmd_perm_chol_layer
   chol_beat_t                   work_clamp;
   logic        [       P_W-1:0] pivot;
   logic        [RSQRT_IN_W-1:0] root_in;
-  logic        [  THRESH_W-1:0] threshold;
   logic signed [     CMP_W-1:0] pivot_wide;
   logic        [       P_W-1:0] pivot_next;
   logic        [       P_W-5:0] quarter;
@@ -53,13 +52,12 @@ module gmd_perm_chol_layer
   logic                         flagged;
 
   assign on_pivot   = work_pivot.second == PIVOT_SECOND;
-  assign threshold  = THRESH_W'(work_pivot.lambda_d) << work_pivot.ill_shift;
   assign pivot_wide = CMP_W'(pivot_raw);
-  assign flagged    = work_pivot.used[J] && pivot_wide < $signed({1'b0, threshold});
+  assign flagged    = work_pivot.used[J] && pivot_wide < $signed(CMP_W'(work_pivot.lambda_d));
 
   always_comb begin
     if (!work_pivot.used[J]) pivot_next = ONE;
-    else if (pivot_wide < $signed(CMP_W'(work_pivot.lambda_d))) pivot_next = work_pivot.lambda_d;
+    else if (flagged) pivot_next = work_pivot.lambda_d;
     else pivot_next = P_W'(pivot_raw);
   end
 
@@ -158,30 +156,27 @@ module gmd_perm_chol_layer
   end
 
   chol_beat_t                    work_product;
-  logic       [      ROOT_W-1:0] root_product;
   logic       [ROOT_SHIFT_W-1:0] shift_product;
 
   gmd_ldl_delay #(
-      .W    ($bits(chol_beat_t) + ROOT_W + ROOT_SHIFT_W),
+      .W    ($bits(chol_beat_t) + ROOT_SHIFT_W),
       .DEPTH(MUL_LATENCY)
   ) u_product_wait (
       .clk     (clk),
-      .in_data ({work_root, root_beat, shift_beat}),
-      .out_data({work_product, root_product, shift_product})
+      .in_data ({work_root, shift_beat}),
+      .out_data({work_product, shift_product})
   );
 
   // ROW ROUNDING
   // Each rounding shifts one bit short, adds one and drops the last bit.
   logic       [  DQ_W-1:0] diag_floor;
   logic       [  DQ_W-1:0] diag_round;
-  logic       [ FMANT_W:0] inv_mant;
   chol_t      [LAYERS-1:0] row_off;
   chol_beat_t              row_next;
   chol_beat_t              work_row;
 
   assign diag_floor = DQ_W'(diag_product) >> (DIAG_SHIFT - 1 - 32'(shift_product));
   assign diag_round = (diag_floor + 1'b1) >> 1;
-  assign inv_mant   = (FMANT_W + 1)'(((ROOT_W + 1)'(root_product) + (ROOT_W + 1)'(16)) >> 5);
 
   for (genvar k = 0; k < LAYERS; k++) begin : g_row_round
     nq_t part_floor;
@@ -200,26 +195,13 @@ module gmd_perm_chol_layer
   always_comb begin
     row_next = work_product;
     if (work_product.second == PIVOT_SECOND) begin
-      if (!work_product.used[J]) begin
-        row_next.r_diag[PIVOT_LANE]     = R_ONE;
-        row_next.r_inv[PIVOT_LANE].mant = FMANT_W'(1) << (FMANT_W - 1);
-        row_next.r_inv[PIVOT_LANE].exp  = '0;
-      end else begin
-        if (diag_round > DQ_W'({CHOL_W{1'b1}})) row_next.r_diag[PIVOT_LANE] = '1;
-        else row_next.r_diag[PIVOT_LANE] = CHOL_W'(diag_round);
-        if (inv_mant[FMANT_W]) begin
-          row_next.r_inv[PIVOT_LANE].mant = FMANT_W'(1) << (FMANT_W - 1);
-          row_next.r_inv[PIVOT_LANE].exp  = FEXP_W'(shift_product) - FEXP_W'(2);
-        end else begin
-          row_next.r_inv[PIVOT_LANE].mant = FMANT_W'(inv_mant);
-          row_next.r_inv[PIVOT_LANE].exp  = FEXP_W'(shift_product) - FEXP_W'(3);
-        end
-      end
+      if (!work_product.used[J]) row_next.r_diag[PIVOT_LANE] = R_ONE;
+      else if (diag_round > DQ_W'({CHOL_W{1'b1}})) row_next.r_diag[PIVOT_LANE] = '1;
+      else row_next.r_diag[PIVOT_LANE] = CHOL_W'(diag_round);
     end else if (!PIVOT_SECOND) begin
       // The second beat's entry of this lane is written by the next layer. Zeroing it here
       // leaves the lane unread before this stage, so synthesis keeps no registers for it.
       row_next.r_diag[PIVOT_LANE] = '0;
-      row_next.r_inv[PIVOT_LANE]  = '0;
     end
     for (int k = int'(J) + 1; k < int'(LAYERS); k++) begin
       row_next.r_off[pair_index(J, k)] = work_product.used[J] ? row_off[k] : '0;

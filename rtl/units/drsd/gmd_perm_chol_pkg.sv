@@ -44,11 +44,9 @@ package gmd_perm_chol_pkg;
     acc_t [OFF_PAIRS-1:0]              acc_off;
     logic [DIAG_LANES-1:0][CHOL_W-1:0] r_diag;     // unsigned
     chol_t [OFF_PAIRS-1:0]             r_off;
-    ufloat_t [DIAG_LANES-1:0]          r_inv;
     logic [LAYERS-1:0]                 used;       // layer holds a used stream
     logic [P_W-1:0]                    lambda_d;
-    logic [ILL_SHIFT_W-1:0]            ill_shift;
-    logic                              ill;        // a pivot of this beat was flagged
+    logic                              ill;        // a pivot of this beat was clamped
     logic                              second;     // second beat of the rotation
   } chol_beat_t;
 
@@ -56,7 +54,6 @@ package gmd_perm_chol_pkg;
   typedef struct packed {
     logic [LAYERS-1:0][CHOL_W-1:0] r_diag;
     chol_cplx_t [OFF_PAIRS-1:0]    r_off;
-    ufloat_t [LAYERS-1:0]          r_inv;
   } chol_rows_t;
 
   // Diagonal entry k travels in beat k % 2 and lane k / 2.
