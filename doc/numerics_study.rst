@@ -258,8 +258,8 @@ Sign agreement
 ~~~~~~~~~~~~~~
 
 The target is at least 99.5 % agreement with float64 DRSD where the candidate set holds all M points (QPSK and 16-QAM).
-Every point of the six SNRs (10 to 35 dB) meets it, the worst with 99.91 %.
-The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
+Every point of the six SNRs (10 to 35 dB) meets it, the worst with 99.97 %.
+The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
 
 .. list-table::
    :header-rows: 1
@@ -281,7 +281,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 100.00 %
      - 100.00 %
      - 4,800
-     - 42 of 240
+     - 28 of 240
    * - i.i.d.
      - QPSK
      - 3
@@ -290,7 +290,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 99.99 %
      - 99.99 %
      - 7,200
-     - 58 of 240
+     - 37 of 240
    * - i.i.d.
      - QPSK
      - 4
@@ -299,7 +299,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 99.98 %
      - 99.98 %
      - 9,600
-     - 70 of 240
+     - 37 of 240
    * - rho 0.7
      - QPSK
      - 2
@@ -308,7 +308,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 100.00 %
      - 100.00 %
      - 4,800
-     - 76 of 240
+     - 57 of 240
    * - rho 0.7
      - QPSK
      - 3
@@ -317,7 +317,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 99.75 %
      - 99.75 %
      - 7,200
-     - 110 of 240
+     - 79 of 240
    * - rho 0.7
      - QPSK
      - 4
@@ -326,7 +326,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 99.36 %
      - 99.36 %
      - 9,600
-     - 115 of 240
+     - 79 of 240
    * - i.i.d.
      - 16-QAM
      - 2
@@ -335,7 +335,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 100.00 %
      - 100.00 %
      - 9,600
-     - 36 of 240
+     - 29 of 240
    * - i.i.d.
      - 16-QAM
      - 3
@@ -343,105 +343,102 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.81 %.
      - 100.00 %
      - 99.56 %
      - 99.56 %
-     - 14,400
-     - 60 of 240
-   * - i.i.d.
-     - 16-QAM
-     - 4
-     - 100.00 %
-     - 100.00 %
-     - 99.06 %
-     - 99.06 %
-     - 19,200
-     - 60 of 240
-   * - rho 0.7
-     - 16-QAM
-     - 2
-     - 100.00 %
-     - 100.00 %
-     - 100.00 %
-     - 100.00 %
-     - 9,600
-     - 73 of 240
-   * - rho 0.7
-     - 16-QAM
-     - 3
-     - 100.00 %
-     - 100.00 %
-     - 97.90 %
-     - 97.90 %
-     - 14,400
-     - 104 of 240
-   * - rho 0.7
-     - 16-QAM
-     - 4
-     - 99.91 % (20 dB)
-     - 99.98 %
-     - 94.61 %
-     - 94.59 %
-     - 19,200
-     - 121 of 240
-   * - i.i.d.
-     - 64-QAM
-     - 2
-     - 100.00 %
-     - 100.00 %
-     - 99.59 %
-     - 99.59 %
      - 14,400
      - 35 of 240
    * - i.i.d.
-     - 64-QAM
-     - 3
-     - 99.83 % (20 dB)
-     - 99.96 %
-     - 98.34 %
-     - 98.38 %
-     - 21,600
-     - 57 of 240
-   * - i.i.d.
-     - 64-QAM
+     - 16-QAM
      - 4
-     - 99.92 % (20 dB)
-     - 99.98 %
-     - 95.80 %
-     - 95.80 %
-     - 28,800
-     - 61 of 240
+     - 99.97 % (10 dB)
+     - 99.99 %
+     - 99.05 %
+     - 99.06 %
+     - 19,200
+     - 38 of 240
    * - rho 0.7
-     - 64-QAM
+     - 16-QAM
      - 2
-     - 99.88 % (25 dB)
-     - 99.94 %
-     - 98.16 %
-     - 98.22 %
+     - 100.00 %
+     - 100.00 %
+     - 100.00 %
+     - 100.00 %
+     - 9,600
+     - 59 of 240
+   * - rho 0.7
+     - 16-QAM
+     - 3
+     - 100.00 %
+     - 100.00 %
+     - 97.90 %
+     - 97.90 %
      - 14,400
      - 70 of 240
    * - rho 0.7
+     - 16-QAM
+     - 4
+     - 100.00 %
+     - 100.00 %
+     - 94.59 %
+     - 94.59 %
+     - 19,200
+     - 79 of 240
+   * - i.i.d.
+     - 64-QAM
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 99.59 %
+     - 99.59 %
+     - 14,400
+     - 24 of 240
+   * - i.i.d.
      - 64-QAM
      - 3
-     - 99.81 % (30 dB)
-     - 99.92 %
-     - 94.37 %
+     - 99.94 % (20 dB)
+     - 99.99 %
+     - 98.37 %
+     - 98.38 %
+     - 21,600
+     - 32 of 240
+   * - i.i.d.
+     - 64-QAM
+     - 4
+     - 99.94 % (20 dB)
+     - 99.99 %
+     - 95.80 %
+     - 95.80 %
+     - 28,800
+     - 42 of 240
+   * - rho 0.7
+     - 64-QAM
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 98.22 %
+     - 98.22 %
+     - 14,400
+     - 58 of 240
+   * - rho 0.7
+     - 64-QAM
+     - 3
+     - 99.94 % (25 dB)
+     - 99.99 %
+     - 94.39 %
      - 94.39 %
      - 21,600
-     - 105 of 240
+     - 71 of 240
    * - rho 0.7
      - 64-QAM
      - 4
-     - 99.88 % (25 dB)
-     - 99.92 %
-     - 91.81 %
+     - 99.96 % (25 dB)
+     - 99.99 %
+     - 91.88 %
      - 91.88 %
      - 28,800
-     - 120 of 240
+     - 83 of 240
 
 The bit-true model and float64 DRSD differ from max-log by nearly the same amount, so the gap to max-log comes from the SIC and the cut set and not from the word lengths.
 lambda_D stayed equal to lambda on every subcarrier of these points.
-
-Many subcarriers are flagged at low SNR.
-A rotation's last pivot is 1 / [P^-1]_rr, so DRSD flags a subcarrier as soon as one stream's unbiased SINR is below 2^ILL_SHIFT - 1 (3 at the reset value).
-The flagged subcarriers are included in the agreement figures.
+A subcarrier is counted as flagged when the inverter's A block flags it, a rotation clamps a pivot or the floor binds by more than 2^ILL_SHIFT, and the flagged subcarriers are included in the agreement figures.
 
 Formats
 ~~~~~~~
@@ -462,61 +459,75 @@ The two stored entries take their values from the float64 channel instead of the
      - one antenna, others 1/8, 30 dB
      - one antenna, others 1/16, 35 dB
    * - none (bit-true)
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.79 %
      - 100.00 / 100.00 %
-     - 99.77 / 95.48 %
-     - 98.70 / 87.21 %
-   * - b, z
-     - 100.00 / 99.90 %
+     - 100.00 / 99.97 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.76 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
+   * - b, z in the substitution
      - 100.00 / 100.00 %
-     - 99.77 / 95.48 %
-     - 98.67 / 87.27 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
+   * - r_ij in the substitution
+     - 100.00 / 100.00 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
+   * - z
+     - 100.00 / 100.00 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
    * - r_ij, g_i, rho_ij, s_i and the constants K_c, Q_c
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.83 %
      - 100.00 / 100.00 %
-     - 99.77 / 95.74 %
-     - 98.76 / 87.01 %
+     - 100.00 / 99.93 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
    * - e_i
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.79 %
      - 100.00 / 100.00 %
-     - 99.77 / 95.48 %
-     - 98.70 / 87.21 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
    * - mu_i
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.79 %
      - 100.00 / 100.00 %
-     - 99.77 / 95.51 %
-     - 98.70 / 87.21 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
    * - D (rounding of e_i squared)
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.79 %
      - 100.00 / 100.00 %
-     - 99.77 / 95.48 %
-     - 98.70 / 87.24 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
    * - stored rows of H_n^H W
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.79 %
      - 100.00 / 100.00 %
-     - 99.77 / 95.48 %
-     - 98.70 / 87.21 %
+     - 100.00 / 99.97 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.87 %
+     - 100.00 / 99.51 %
    * - stored R, 1 / r_ii and 1 / lambda_D
      - 100.00 / 100.00 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.90 %
      - 100.00 / 100.00 %
-     - 100.00 / 99.77 %
-     - 99.97 / 98.40 %
+     - 100.00 / 100.00 %
+     - 100.00 / 99.84 %
+     - 100.00 / 100.00 %
    * - all
      - 100.00 / 100.00 %
      - 100.00 / 100.00 %
@@ -525,10 +536,39 @@ The two stored entries take their values from the float64 channel instead of the
      - 100.00 / 100.00 %
      - 100.00 / 100.00 %
 
-No format of the detection datapath changes a sign on the study channels, and widening any one of them moves the LLRs by less than the stored factor does.
-The stored factor is the limit.
-Its 16-bit mantissas share one exponent per rotation, so a layer whose r_ii is far below the rotation's largest entry keeps few significant bits.
-The one-antenna corners, where one antenna carries most of P, show this most.
+No format changes a sign at these points, and the stored factor is the only one whose ideal value brings the one-antenna channels to every LLR within one step.
+
+Stored factor
+~~~~~~~~~~~~~
+
+We chose the layout of the stored factor on the two unflagged one-antenna channels of the corner table below.
+Each option rounds float64 R to mantissas of the given width, signs included, under one exponent per rotation or per row, and takes 1 / r_ii exactly from the rounded r_ii, with the detection formats of the DRSD section.
+Each entry gives the sign agreement with float64 DRSD and the confident wrong signs on unflagged subcarriers (``python3 -m gmd_model.drsd_study options``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stored R (float64 R rounded)
+     - one antenna, others 1/8, 30 dB
+     - one antenna, others 1/16, 35 dB
+   * - 16 bits, one exponent per rotation
+     - 99.87 %, 4 wrong
+     - 98.54 %, 45 wrong
+   * - 16 bits, one exponent per row
+     - 99.87 %, 4 wrong
+     - 98.60 %, 43 wrong
+   * - 18 bits, one exponent per rotation
+     - 100.00 %, 0 wrong
+     - 99.87 %, 4 wrong
+   * - 20 bits, one exponent per rotation
+     - 100.00 %, 0 wrong
+     - 100.00 %, 0 wrong
+
+One exponent per row gains nothing over one per rotation at 16 bits, because the errors that flip signs are those of the large entries of row 0, which set both exponents.
+Only wider mantissas help, and at 20 bits every sign follows float64 DRSD.
+The state words hold 20-bit mantissas only without the reciprocals of r_ii, so the front end forms those again.
+The forward substitution must then carry the finer values too.
+With b, z and R at 18 fraction bits in the substitution instead of 22, agreement on the 1/16 channel falls to 99.84 % (the same run), and ``test_stored_factor_resolves_the_one_antenna_corner`` asserts both results.
 
 DRSD floor
 ~~~~~~~~~~
@@ -570,12 +610,12 @@ A wrong sign is one against float64 max-log on lambda with a magnitude above 2.
      - 0 of 160
      - 100.00 %
      - 0 of 4
-     - 12
+     - 0
 
-At 18 and above the DR-16 channel is not flagged and 12 of its 32 LLRs take the wrong sign.
-At 16 its subcarrier is flagged (lambda_D is 16 lambda), and its LLRs are zero or of the right sign.
+At 18 and above the DR-16 channel is not flagged, and its LLRs are zero or of the right sign, where the 16-bit stored factor of earlier revisions gave 12 wrong signs.
+At 16 its subcarrier is flagged (lambda_D is 16 lambda).
 From 13 down the floor starts to raise lambda on ordinary 35 dB subcarriers.
-The value 16 of the DRSD section lies inside the range 14 to 17, where both conditions hold.
+We keep the value 16 of the DRSD section, inside the range 14 to 17 where the floor raises no lambda on these subcarriers and still flags DR-16.
 
 Corner channels
 ~~~~~~~~~~~~~~~
@@ -594,35 +634,418 @@ Wrong signs are counted on unflagged subcarriers against float64 DRSD, where its
      - confident bits on unflagged subcarriers
      - wrong signs
    * - one antenna, others 1/64, 30 dB
-     - 32 of 32
-     - 69.34 %
-     - 0
-     - 0
+     - 31 of 32
+     - 95.02 %
+     - 83
+     - 2
    * - one antenna, others 1/8, 30 dB
      - 0 of 32
-     - 99.77 %
-     - 3,072
-     - 7
+     - 100.00 %
+     - 3072
+     - 0
    * - one antenna, others 1/16, 35 dB
      - 0 of 32
-     - 98.70 %
-     - 3,072
-     - 40
+     - 100.00 %
+     - 3072
+     - 0
    * - duplicated columns, noise at zero
      - 32 of 32
-     - 75.23 %
+     - 99.74 %
      - 0
      - 0
    * - rank 3 of 4, noise at zero
      - 32 of 32
-     - 72.14 %
+     - 99.15 %
      - 0
      - 0
 
-The ill-conditioned corners are flagged on every subcarrier, and their low agreement is on flagged LLRs only.
-The two milder one-antenna channels are not flagged, and there the stored factor (see Formats) gives 7 and 40 confident LLRs of the wrong sign.
-Raising the floor does not help: with DRSD_FLOOR_SHIFT at 14 the 1/16 channel still has 9 of them, and only 13 removes them by flagging 31 of its 32 subcarriers (the study prints this sweep after the table).
-``test_corner_has_no_confident_wrong_sign_unflagged`` keeps both channels as known failures.
+The ill-conditioned corners are flagged on every subcarrier, and their agreement is lowest on flagged LLRs.
+The two milder one-antenna channels are not flagged and have no confident wrong sign.
+The first one-antenna channel has 2 on its only unflagged subcarrier, where float64 gives 1 + SINR = 1.45 on one stream, so the post-detection SINR part of the ill-conditioning flag marks it.
+The inverter does not apply that part yet, and ``test_corner_has_no_confident_wrong_sign_unflagged`` keeps this channel as a known failure until it does.
+
+The one-antenna grid runs the same channels (antenna 0 of 8 raised 8 times, the others divided by 8, 16 or 64) at 30 and 35 dB with 2 to 4 streams of QPSK or 16-QAM (``python3 -m gmd_model.drsd_study grid``).
+The last two columns split the wrong signs: those on subcarriers where float64 gives some stream 1 + SINR at or below 2^ILL_SHIFT (reset value), and those on subcarriers where the bit-true V-BLAST order differs from float64's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - others
+     - SNR (dB)
+     - streams
+     - QAM
+     - flagged
+     - agreement with float64 DRSD
+     - confident bits, unflagged
+     - wrong signs
+     - of them at low SINR
+     - of them with another order
+   * - 1/8
+     - 30
+     - 2
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 768
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 2
+     - 16-QAM
+     - 0 of 32
+     - 100.00 %
+     - 1536
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 3
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 1152
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 3
+     - 16-QAM
+     - 0 of 32
+     - 100.00 %
+     - 2304
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 4
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 1536
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 4
+     - 16-QAM
+     - 0 of 32
+     - 100.00 %
+     - 3072
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 2
+     - QPSK
+     - 3 of 32
+     - 100.00 %
+     - 696
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 2
+     - 16-QAM
+     - 3 of 32
+     - 100.00 %
+     - 1392
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 3
+     - QPSK
+     - 2 of 32
+     - 100.00 %
+     - 1080
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 3
+     - 16-QAM
+     - 2 of 32
+     - 100.00 %
+     - 2160
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 4
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 1536
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 4
+     - 16-QAM
+     - 0 of 32
+     - 100.00 %
+     - 3072
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 2
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 768
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 2
+     - 16-QAM
+     - 0 of 32
+     - 100.00 %
+     - 1536
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 3
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 1152
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 3
+     - 16-QAM
+     - 0 of 32
+     - 99.91 %
+     - 2304
+     - 2
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 4
+     - QPSK
+     - 4 of 32
+     - 100.00 %
+     - 1344
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 4
+     - 16-QAM
+     - 4 of 32
+     - 99.28 %
+     - 2686
+     - 18
+     - 0
+     - 15
+   * - 1/16
+     - 35
+     - 2
+     - QPSK
+     - 3 of 32
+     - 100.00 %
+     - 696
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 2
+     - 16-QAM
+     - 3 of 32
+     - 100.00 %
+     - 1392
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 3
+     - QPSK
+     - 2 of 32
+     - 100.00 %
+     - 1080
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 3
+     - 16-QAM
+     - 2 of 32
+     - 100.00 %
+     - 2160
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 4
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 1536
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 4
+     - 16-QAM
+     - 0 of 32
+     - 100.00 %
+     - 3072
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 2
+     - QPSK
+     - 16 of 32
+     - 100.00 %
+     - 384
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 2
+     - 16-QAM
+     - 16 of 32
+     - 100.00 %
+     - 768
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 3
+     - QPSK
+     - 28 of 32
+     - 99.83 %
+     - 144
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 3
+     - 16-QAM
+     - 28 of 32
+     - 99.31 %
+     - 281
+     - 2
+     - 2
+     - 0
+   * - 1/64
+     - 30
+     - 4
+     - QPSK
+     - 31 of 32
+     - 99.09 %
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 4
+     - 16-QAM
+     - 31 of 32
+     - 95.02 %
+     - 83
+     - 2
+     - 2
+     - 0
+   * - 1/64
+     - 35
+     - 2
+     - QPSK
+     - 6 of 32
+     - 100.00 %
+     - 624
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 2
+     - 16-QAM
+     - 6 of 32
+     - 100.00 %
+     - 1248
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 3
+     - QPSK
+     - 22 of 32
+     - 100.00 %
+     - 360
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 3
+     - 16-QAM
+     - 21 of 32
+     - 97.92 %
+     - 792
+     - 20
+     - 20
+     - 0
+   * - 1/64
+     - 35
+     - 4
+     - QPSK
+     - 30 of 32
+     - 99.35 %
+     - 96
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 4
+     - 16-QAM
+     - 30 of 32
+     - 94.01 %
+     - 190
+     - 5
+     - 5
+     - 0
+
+28 of the 36 points meet both targets, among them every point at 1/8 and all but two at 1/16.
+At 1/64 all wrong signs lie on subcarriers of low SINR, and the agreement below 99.5 % at five points comes from flagged subcarriers, where the weak streams have an SINR near 0 dB and the LLRs are small.
+At 1/16 and 30 dB, 2 wrong signs remain with 3 streams and 18 with 4, 15 of them on one subcarrier whose bit-true order differs from float64's.
+These subcarriers have condition numbers near 3 x 10^4.
+``test_one_antenna_grid_has_no_confident_wrong_sign_unflagged`` and ``test_one_antenna_grid_agreement`` keep these 8 points as known failures.
 
 Slicing and BER
 ~~~~~~~~~~~~~~~

@@ -97,5 +97,38 @@ def test_stored_factor_resolves_the_one_antenna_corner():
     result = study.format_corner(study.CORNERS[2])
     agree = result["agree"]
     assert agree["shipped"] == agree["spec"] == result["total"]
-    coarse = study.format_corner(study.CORNERS[2], dict(study.SPEC_FORMATS, sub=(18, 26), sub_r=(18, 23)))
+    coarse = study.format_corner(study.CORNERS[2], dict(study.SPEC_FORMATS, sub=study.SPEC_FORMATS["bz"],
+                                                        sub_r=study.SPEC_FORMATS["coef"]))
     assert coarse["agree"]["spec"] < result["total"]
+
+
+# ONE-ANTENNA GRID
+FACTOR_REASON = "2 confident wrong signs on subcarriers with condition numbers near 3 x 10^4"
+ORDER_REASON = ("15 of the 18 confident wrong signs are on one subcarrier whose fixed-point V-BLAST order differs from "
+                "float64's, and 3 more are on subcarriers with condition numbers near 3 x 10^4")
+SINR_REASON = ("confident wrong signs only on subcarriers that the post-detection SINR part of the flag marks, which "
+               "the inverter does not apply yet")
+FLAGGED_REASON = "agreement below 99.5 % on ill-conditioned subcarriers, whose weak streams have an SINR near 0 dB"
+
+SIGN_FAILURES = {(16.0, 30, 3, 2): FACTOR_REASON, (16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): SINR_REASON,
+                 (64.0, 30, 4, 2): SINR_REASON, (64.0, 35, 3, 2): SINR_REASON, (64.0, 35, 4, 2): SINR_REASON}
+AGREEMENT_FAILURES = {(16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): FLAGGED_REASON, (64.0, 30, 4, 1): FLAGGED_REASON,
+                      (64.0, 30, 4, 2): FLAGGED_REASON, (64.0, 35, 3, 2): FLAGGED_REASON,
+                      (64.0, 35, 4, 1): FLAGGED_REASON, (64.0, 35, 4, 2): FLAGGED_REASON}
+
+
+def grid_params(failures):
+    return [pytest.param(*point, marks=pytest.mark.xfail(strict=True, reason=failures[point]))
+            if point in failures else point for point in study.ONE_ANTENNA_GRID]
+
+
+@pytest.mark.parametrize("weak, snr_db, streams, code", grid_params(SIGN_FAILURES))
+def test_one_antenna_grid_has_no_confident_wrong_sign_unflagged(weak, snr_db, streams, code):
+    result = study.one_antenna_point(weak, snr_db, streams, code)
+    assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"
+
+
+@pytest.mark.parametrize("weak, snr_db, streams, code", grid_params(AGREEMENT_FAILURES))
+def test_one_antenna_grid_agreement(weak, snr_db, streams, code):
+    result = study.one_antenna_point(weak, snr_db, streams, code)
+    assert result["agree"] / result["bits"] >= study.AGREEMENT_TARGET

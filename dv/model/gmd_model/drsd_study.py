@@ -2,7 +2,7 @@ import numpy as np
 
 from . import channels, constellation, drsd, ingest, packet
 from .descriptor import SMALL, Descriptor
-from .formats import IQ_FRAC, LLR_MAX, P_FRAC
+from .formats import ILL_SHIFT_RESET, IQ_FRAC, LLR_MAX, P_FRAC
 
 CHANNELS = {"iid": 0.0, "rho 0.7": 0.7}
 SNRS_DB = (10, 15, 20, 25, 30, 35)
@@ -102,7 +102,8 @@ def run_point(channel, snr_db, streams, code, num_sc=40, num_sym=5, exhaustive_s
 # PARAMETRIZED ARITHMETIC
 SPEC_FORMATS = {"sub": (22, 30), "sub_r": (22, 27), "bz": (18, 26), "coef": (18, 23), "e": (18, 24), "mu": (24, None), "d": (24, None),
                 "rows": True, "factor": True}
-FORMAT_NAMES = {"sub": "b, z in the substitution", "sub_r": "r_ij in the substitution", "bz": "z", "coef": "r_ij, g_i, rho_ij, s_i", "e": "e_i", "mu": "mu_i",
+FORMAT_NAMES = {"sub": "b, z in the substitution", "sub_r": "r_ij in the substitution",
+                "bz": "z leaving the front end", "coef": "r_ij, g_i, rho_ij, s_i", "e": "e_i", "mu": "mu_i",
                 "d": "D (rounding of e_i squared)", "rows": "stored rows of H_n^H W",
                 "factor": "stored R, 1 / r_ii and 1 / lambda_D"}
 STORED = ("rows", "factor")
@@ -122,6 +123,18 @@ def fmt(value, spec):
 
 def cfmt(value, spec):
     return fmt(np.real(value), spec) + 1j * fmt(np.imag(value), spec)
+
+
+def stored_option(r, exponents, bits):
+    """R rounded to mantissas of bits bits (sign included) under one exponent ("rotation") or one per row."""
+    out = np.array(r)
+    rows = [range(4)] if exponents == "rotation" else [[i] for i in range(4)]
+    for group in rows:
+        block = r[list(group)]
+        largest = max(np.abs(block.real).max(), np.abs(block.imag).max())
+        step = 2.0 ** (np.ceil(np.log2(largest)) - bits + 1) if largest > 0 else 1.0
+        out[list(group)] = cfmt(block / step, (0, None)) * step
+    return out
 
 
 def emulate(state, y, desc, formats, h_n=None, y_n=None):
@@ -151,7 +164,12 @@ def emulate(state, y, desc, formats, h_n=None, y_n=None):
     for rot in range(num_streams):
         stored = state["rots"][rot]
         perm = stored["perm"]
-        if formats["factor"]:
+        if isinstance(formats["factor"], tuple):
+            p = np.eye(4, dtype=np.complex128)
+            p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
+            r = stored_option(drsd.float_factor(p, perm, num_streams, lam_d)[0], *formats["factor"])
+            r_inv = 1.0 / np.diag(r).real
+        elif formats["factor"]:
             scale = 2.0 ** (stored["r_exp"] - drsd.R_MANT_W + 1)
             r = np.diag(np.array(stored["r_diag"], dtype=np.float64) * scale).astype(np.complex128)
             for m, (i, j) in enumerate(drsd.PAIRS):
@@ -245,6 +263,32 @@ def format_point(channel, snr_db, streams, code, num_sc=30, num_sym=4):
     name = f"drsd formats {channel} {snr_db} dB {streams} {code}"
     link, desc = make_packet(name, streams, code, num_sc, num_sym, snr_db, CHANNELS[channel])
     return format_effects(link, desc, SMALL)
+
+
+STORED_OPTIONS = (("rotation", 16), ("row", 16), ("rotation", 18), ("rotation", 20))
+
+
+def stored_options(corner):
+    """Sign agreement and confident wrong signs on unflagged subcarriers with float64 R rounded to each
+    option of STORED_OPTIONS, 1 / r_ii exact from it and the detection formats as specified."""
+    link, build = corner_link(corner)
+    desc = corner_descriptor(link)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
+    y = np.zeros((link.num_sym, link.num_sc, build.num_rx, 2), dtype=np.int64)
+    y[:, :, :link.num_rx] = link.y_port
+    out = {option: {"agree": 0, "wrong": 0} for option in STORED_OPTIONS}
+    total = 0
+    for sc in range(link.num_sc):
+        state = drsd.unpack_state(*pre.words[sc], build.num_rx)
+        h_n, y_n, lam, lam_d = float_inputs(link, pre, sc)
+        modelled = drsd.float_detect(h_n, y_n, lam_d, desc.qam, desc.counter_hyp, drsd.float_order(h_n, lam))
+        total += modelled.size
+        for option in STORED_OPTIONS:
+            llrs = emulate(state, y[:, sc], desc, dict(SPEC_FORMATS, factor=option), h_n=h_n, y_n=y_n)
+            out[option]["agree"] += int(same_sign(llrs, quantized(modelled)).sum())
+            if not state["ill"]:
+                out[option]["wrong"] += confident_wrong(llrs, modelled)
+    return out, total
 
 
 def format_corner(corner, spec=None):
@@ -400,15 +444,26 @@ def corner_counts(link, build, desc, shift=drsd.DRSD_FLOOR_SHIFT):
     words, ill, pre = preprocess_with_shift(desc, link.noise_port, link.h_port, build, shift)
     fixed, _ = packet.drsd_llrs(desc, words, link.y_port, build)
     out = {"subcarriers": link.num_sc, "ill": int(ill.sum()), "bits": 0, "agree": 0, "confident": 0,
-           "wrong": 0}
+           "wrong": 0, "wrong_low_sinr": 0, "wrong_order": 0}
+    streams = desc.num_streams
     for sc in range(link.num_sc):
         h_n, y_n, lam, lam_d = float_inputs(link, pre, sc, shift=shift)
-        llrs = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, drsd.float_order(h_n, lam))
+        order = drsd.float_order(h_n, lam)
+        llrs = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, order)
         out["bits"] += llrs.size
         out["agree"] += int(same_sign(fixed[:, sc], quantized(llrs)).sum())
         if not ill[sc]:
+            wrong = confident_wrong(fixed[:, sc], llrs)
             out["confident"] += int(np.sum(np.abs(llrs) > 2))
-            out["wrong"] += confident_wrong(fixed[:, sc], llrs)
+            out["wrong"] += wrong
+
+            # Wrong signs where float64 puts some 1 + SINR_k at or below 2^ILL_SHIFT at its reset value, and
+            # where the fixed-point V-BLAST order differs from float64's.
+            p = np.conj(h_n.T) @ h_n + lam * np.eye(streams)
+            if np.any(1.0 / (lam * np.real(np.diag(np.linalg.inv(p)))) <= 2.0**ILL_SHIFT_RESET):
+                out["wrong_low_sinr"] += wrong
+            if [int(k) for k in pre.post["order"][sc]][:streams] != order:
+                out["wrong_order"] += wrong
     return out
 
 
@@ -426,7 +481,7 @@ def percent(part, whole):
 
 def main():
     import sys
-    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "grid", "ber"]
+    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "options", "grid", "ber"]
     qam_name = {1: "QPSK", 2: "16-QAM", 3: "64-QAM"}
     if "agreement" in sections:
         rows = []
@@ -493,15 +548,32 @@ def main():
         for shift in range(13, 17):
             result = corner_point(CORNERS[2], shift)
             print(f"{CORNERS[2]}, DRSD_FLOOR_SHIFT {shift}: {result['ill']} flagged, {result['wrong']} wrong signs")
+    if "options" in sections:
+        rows = []
+        results = {corner: stored_options(corner) for corner in CORNERS[1:3]}
+        for option in STORED_OPTIONS:
+            row = [f"{option[1]} bits, one exponent per {option[0]}"]
+            for corner in CORNERS[1:3]:
+                counts, total = results[corner]
+                row.append(f"{percent(counts[option]['agree'], total)}, {counts[option]['wrong']} wrong")
+            print(row, flush=True)
+            rows.append(row)
+        print(table(["stored R (float64 R rounded)"] + list(CORNERS[1:3]), rows))
+        coarse = dict(SPEC_FORMATS, sub=SPEC_FORMATS["bz"], sub_r=SPEC_FORMATS["coef"])
+        for corner in CORNERS[1:3]:
+            result = format_corner(corner, coarse)
+            print(f"{corner}, substitution at 18 fraction bits: {percent(result['agree']['spec'], result['total'])}")
     if "grid" in sections:
         rows = []
         for weak, snr_db, streams, code in ONE_ANTENNA_GRID:
             result = one_antenna_point(weak, snr_db, streams, code)
             print(weak, snr_db, streams, code, result, flush=True)
             rows.append([f"1/{weak:g}", snr_db, streams, qam_name[code], f"{result['ill']} of {result['subcarriers']}",
-                         percent(result["agree"], result["bits"]), result["confident"], result["wrong"]])
+                         percent(result["agree"], result["bits"]), result["confident"], result["wrong"],
+                         result["wrong_low_sinr"], result["wrong_order"]])
         print(table(["others", "SNR (dB)", "streams", "QAM", "flagged", "vs float64 DRSD",
-                     "confident bits, unflagged", "wrong signs"], rows))
+                     "confident bits, unflagged", "wrong signs", "of them at low SINR", "of them with another order"],
+                    rows))
     if "ber" in sections:
         rows = []
         for code, snrs in ((2, (15, 20, 25)), (3, (20, 25, 30))):

@@ -101,7 +101,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors: bit errors of QPSK 16 dB, 16-QAM 24 dB, 64-QAM 30 dB | 50 against 541 of 8,000 bits, 188 against 1,256 of 16,000, 527 against 2,071 of 24,000 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse` |
 | the same with `GMD_LONG=1`, small build, 10,000 vectors per point: QPSK 12 and 16 dB, 16-QAM 20 and 24 dB, 64-QAM 26 and 30 dB | 3,271 / 8,648, 463 / 4,844 of 80,000; 9,922 / 19,993, 1,890 / 13,060 of 160,000; 22,071 / 34,497, 5,281 / 20,823 of 240,000 (DRSD / MMSE) | DRSD no worse | same, with `GMD_LONG=1` |
-| DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.91 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
+| DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.97 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
 | estimated clock period of the large build with DRSD after synthesis, slow corner | 1,593 ps | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
@@ -113,13 +113,12 @@ No place and route, gate-level simulation or equivalence check has been run.
 
 - DRSD is worse than MMSE in uncoded BER at low SNR on rho 0.7 4x4 channels, against the target that it be no worse. In the numerics study, 64-QAM at 20 dB gives 10,486 bit errors for DRSD against 10,310 for MMSE of 48,000 bits (`dv/model/test_drsd_wordlength.py`, a listed known failure), and float64 DRSD with all 64 candidates is no better, so the SIC's hard decisions are the cause. The top-level BER test runs only at SNRs where DRSD is better.
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
-- With one antenna 8 to 16 times stronger than the others at 30 to 35 dB, the stored R keeps only a few bits on the weak layers, because a rotation shares one exponent. In the numerics study 7 and 40 of 3,072 confident LLRs (16-QAM, 4 streams) then have the wrong sign on unflagged subcarriers, 99.77 % and 98.70 % agreement with float64 DRSD (listed known failures). Per-layer exponents do not fit the large build's spare state bits.
+- On the one-antenna grid of the numerics study (antenna 0 raised 8 times, the others divided by 8, 16 or 64, 30 and 35 dB, 2 to 4 streams of QPSK or 16-QAM), 8 of 36 points miss a target (listed known failures of `dv/model/test_drsd_wordlength.py`). At 1/16 and 30 dB, 3 and 4 streams of 16-QAM keep 2 and 18 confident wrong signs on unflagged subcarriers, 15 of the 18 on one subcarrier whose V-BLAST order differs from float64's. At 1/64 every wrong sign lies on a subcarrier that the post-detection SINR part of the ill-conditioning flag would mark, which the inverter does not apply yet, and agreement with float64 DRSD falls to 94.01 % on flagged subcarriers.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
-- A DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, because every stream is the last layer of one rotation. DRSD packets therefore report far more ill-conditioned subcarriers than MMSE packets on the same channels (up to 121 of 240 at some rho 0.7 points of the study).
 - Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
-- With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
+- With lambda = 0 and P = 0, an input that ingest cannot produce, no pivot is below lambda_D = 0, so the permuted Cholesky unit does not flag the subcarrier.
 - Line and branch coverage is not measured in CI, and the only formal proofs are the mutant equivalences. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
 - That every vector yields exactly one record is counted by the top-level scoreboard at the end of each test. The concurrent assertions check record order and that no record comes before its vector.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
