@@ -261,16 +261,16 @@ The unit sections give each latency, and the block-level figures below are their
      - 31
      - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 11, assembler 6
    * - L_det_drsd, a DRSD vector of 4 streams taken to its record's first beat
-     - 79
-     - sequencer 4 to half 0, front end 34 to rotation 3, candidate generator 8, SIC array 17, minimum tracker 9 to half 0 and 1 more to half 1, assembler 6
+     - 83
+     - sequencer 4 to half 0, front end 38 to rotation 3, candidate generator 8, SIC array 17, minimum tracker 9 to half 0 and 1 more to half 1, assembler 6
 
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
 At N = 1,024 that is ceil(8,584 / 2,048) = 5 symbols.
 
-With fewer than 4 streams the last rotation comes earlier, and L_det_drsd is 75 plus the stream count.
+With fewer than 4 streams the last rotation comes earlier, and L_det_drsd is 79 plus the stream count.
 One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil((8N + 1 + L_w + L_pre + L_det_drsd) / 4N) symbols.
-At N = 1,024 that is ceil(8,633 / 4,096) = 3 symbols.
+At N = 1,024 that is ceil(8,637 / 4,096) = 3 symbols.
 These bounds hold between packets of one path only.
 The sequencer starts a vector of another path only when the records of the old path have retired (DR-04), so a change between MMSE and DRSD costs about L_det or L_det_drsd cycles of output.
 
@@ -424,19 +424,19 @@ Areas include the macros.
      - 7
      - 4,234.2
    * - ``gmd_perm_chol``
-     - 1,281.8
-     - 1,250
-     - 209,504
-     - 48,972
-     - 15
-     - 31,549
+     - 1,353.7
+     - 1,174
+     - 204,371
+     - 46,665
+     - 11
+     - 31,907.9
    * - ``gmd_drsd_front``
-     - 1,284.0
-     - 1,154
-     - 189,441
-     - 31,324
+     - 1,230.7
+     - 1,256
+     - 271,764
+     - 44,891
      - 0
-     - 26,257.1
+     - 37,958.0
    * - ``gmd_cand_gen``
      - 1,168.5
      - 993
@@ -469,7 +469,8 @@ Areas include the macros.
 The ``make synth`` row is the whole large build with the DRSD units, and the top and every unit but the inverter meet the clock by the estimate.
 The latest estimated path of the top runs in the DRSD front end's sequencing, and the ideal-clock timing of the top meets with 774.5 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
 That address and the block delay pointers of the inverter are now registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
-The DRSD unit rows were measured on each unit before the Cholesky ring was widened to 64 words.
+The ``gmd_perm_chol`` and ``gmd_drsd_front`` rows were measured with the 20-bit stored factor and the 64-word Cholesky ring, by the same script with two threads, and the other DRSD unit rows before the ring was widened.
+The ``make synth`` row predates both.
 
 Synthesized alone, three units miss the ideal-clock timing:
 

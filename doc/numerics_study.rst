@@ -1068,7 +1068,7 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
    * - 16-QAM
      - 15
      - 32,000
-     - 5,900
+     - 5,901
      - 5,902
      - 6,103
      -
@@ -1076,7 +1076,7 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
    * - 16-QAM
      - 20
      - 32,000
-     - 2,144
+     - 2,145
      - 2,139
      - 2,230
      -
@@ -1084,7 +1084,7 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
    * - 16-QAM
      - 25
      - 32,000
-     - 297
+     - 296
      - 292
      - 315
      -
@@ -1092,7 +1092,7 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
    * - 64-QAM
      - 20
      - 48,000
-     - 10,486
+     - 10,478
      - 10,462
      - 10,636
      - 10,470
@@ -1100,7 +1100,7 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
    * - 64-QAM
      - 25
      - 48,000
-     - 5,749
+     - 5,759
      - 5,758
      - 5,820
      - 5,671
@@ -1108,14 +1108,14 @@ A record LLR of zero decides for bit 0, so the bit-true DRSD runs at the largest
    * - 64-QAM
      - 30
      - 48,000
-     - 1,154
+     - 1,136
      - 1,145
      - 1,166
      - 996
      - 4,101
 
 Unbiased slicing makes fewer errors than biased slicing at every point, so the rule of the DRSD section stays.
-DRSD beats MMSE at every point but 64-QAM at 20 dB, where it makes 1.7 % more errors at a BER near 0.21.
+DRSD beats MMSE at every point but 64-QAM at 20 dB, where it makes 1.6 % more errors at a BER near 0.22.
 Float64 DRSD with all 64 candidates is no better there, so the SIC's wrong hard decisions cause it and neither the cut set nor the word lengths.
 ``test_drsd_ber_not_worse_than_mmse`` asserts the comparison at 16-QAM 20 dB and 64-QAM 25 dB and keeps 64-QAM 20 dB as a known failure.
 At 64-QAM the cut set costs 15 % more errors than all 64 candidates at 30 dB (1,145 against 996).

@@ -231,8 +231,8 @@ No formal proof, coverage measurement or gate-level simulation has been run on t
 Synthesis
 ---------
 
-Both units were synthesized once with ``make synth-unit`` in the large build (``NUM_RX`` = 8) at the ASAP7 slow corner against 2.78 ns.
-The front end's figures are from before it took the reciprocals of r_ii and the finer substitution grid, and it has not been synthesized since.
+Both units were synthesized with ``make synth-unit`` in the large build (``NUM_RX`` = 8) at the ASAP7 slow corner against 2.78 ns.
+The front end's second row is the unit with the reciprocals of r_ii and the finer substitution grid, synthesized by the same script with two threads.
 The slack is the worst setup slack with an ideal clock and unbuffered wires, and the period is the synthesis estimate with layout effects.
 
 .. list-table::
@@ -244,12 +244,18 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - registers
      - worst slack (ps)
      - estimated period (ps)
-   * - ``gmd_drsd_front``
+   * - ``gmd_drsd_front``, 1 / r_ii stored
      - 26,257.1
      - 189,441
      - 31,324
      - 1,284.0
      - 1,154
+   * - ``gmd_drsd_front``, 1 / r_ii formed
+     - 37,958.0
+     - 271,764
+     - 44,891
+     - 1,230.7
+     - 1,256
    * - ``gmd_cand_gen``
      - 11,355.6
      - 83,825
@@ -257,6 +263,8 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 1,168.5
      - 993
 
-Registers take 34.8 % of the front end's area and 30.2 % of the candidate generator's.
-In the front end they include the carry of each rotation's factor, 1 / r_ii and lambda_D to the coefficient stages at the end of the substitution.
+Registers take 34.5 % of the front end's area and 30.2 % of the candidate generator's.
+In the front end they include the carry of each rotation's factor and lambda_D to the coefficient stages at the end of the substitution.
+The four reciprocal units and the wider substitution add 11,701 um2 (45 %) to the front end.
+Its latest path of the estimate runs from the carried factor through a product conj(r'_ji) z'_j of the substitution.
 The small build has not been synthesized.

@@ -279,8 +279,9 @@ Coverage, formal proofs and a gate-level simulation have not been run.
 Synthesis
 ---------
 
-``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gave the figures below, before the stored mantissas were widened to 20 bits and the reciprocals of r_jj left the unit. The unit has not been synthesized since.
-The first column is the earlier pipeline, in which every stage took a rotation per cycle, measured by the same target before the layer steps were changed to two beats.
+``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gives the figures below.
+The first column is the earlier pipeline, in which every stage took a rotation per cycle, and the second the two-beat pipeline that still formed 1 / r_jj, both measured by the same target.
+The third is the unit with 20-bit stored mantissas and without 1 / r_jj, synthesized by the same script with two threads.
 
 .. list-table::
    :header-rows: 1
@@ -288,24 +289,31 @@ The first column is the earlier pipeline, in which every stage took a rotation p
    * - figure
      - one rotation per cycle
      - two beats per rotation
+     - 20-bit mantissas, no 1 / r_jj
    * - area
      - 45,050 um2, 46 % of it in registers
      - 31,549 um2, 45 % of it in registers
+     - 31,908 um2, 43 % of it in registers
    * - cells
      - 303,051
      - 209,504
+     - 204,371
    * - registers
      - 70,944
      - 48,972
+     - 46,665
    * - RAM macros
      - 15 ``fakeregfile_32x46`` for the ring
      - 15 ``fakeregfile_32x46`` for the ring
+     - 11 ``fakeregfile_64x64`` for the ring
    * - worst setup slack, ideal clock
      - +1,330.9 ps
      - +1,281.8 ps
+     - +1,353.7 ps
    * - period reached by the layout estimate
      - 1,137 ps
      - 1,250 ps
+     - 1,174 ps
 
 Sharing saves 13,501 um2 (30 %), net of the operand selects and the longer layer steps.
 Register area and logic area each fall by about 30 %, since the delay lines carry half a rotation per cycle and 20 multipliers are gone.

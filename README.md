@@ -111,7 +111,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 
 ## Known issues
 
-- DRSD is worse than MMSE in uncoded BER at low SNR on rho 0.7 4x4 channels, against the target that it be no worse. In the numerics study, 64-QAM at 20 dB gives 10,486 bit errors for DRSD against 10,310 for MMSE of 48,000 bits (`dv/model/test_drsd_wordlength.py`, a listed known failure), and float64 DRSD with all 64 candidates is no better, so the SIC's hard decisions are the cause. The top-level BER test runs only at SNRs where DRSD is better.
+- DRSD is worse than MMSE in uncoded BER at low SNR on rho 0.7 4x4 channels, against the target that it be no worse. In the numerics study, 64-QAM at 20 dB gives 10,478 bit errors for DRSD against 10,310 for MMSE of 48,000 bits (`dv/model/test_drsd_wordlength.py`, a listed known failure), and float64 DRSD with all 64 candidates is no better, so the SIC's hard decisions are the cause. The top-level BER test runs only at SNRs where DRSD is better.
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - On the one-antenna grid of the numerics study (antenna 0 raised 8 times, the others divided by 8, 16 or 64, 30 and 35 dB, 2 to 4 streams of QPSK or 16-QAM), 8 of 36 points miss a target (listed known failures of `dv/model/test_drsd_wordlength.py`). At 1/16 and 30 dB, 3 and 4 streams of 16-QAM keep 2 and 18 confident wrong signs on unflagged subcarriers, 15 of the 18 on one subcarrier whose V-BLAST order differs from float64's. At 1/64 every wrong sign lies on a subcarrier that the post-detection SINR part of the ill-conditioning flag would mark, which the inverter does not apply yet, and agreement with float64 DRSD falls to 94.01 % on flagged subcarriers.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
