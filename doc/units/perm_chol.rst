@@ -268,12 +268,14 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
      - 40 subcarriers with orders 8 and 9 cycles apart in turn, 1 cycle after their Gram packets, so the first beat of a rotation falls on either cycle parity
    * - ``zero_floor``
      - lambda and the floor at zero on the Gram tag with a dominant diagonal below 2^16 of full scale, so lambda_D is zero and 1 / lambda_D is the largest ``ufloat_t``
+   * - ``clamped_pivots``
+     - P = G + (lambda / 2) I with G of rank n - 1 at 2 to 4 streams and the floor below lambda, so every order clamps a pivot to lambda_D and flags the subcarrier
    * - ``zero_channel``
      - lambda = 0 with P = 0 at 1 to 4 streams, and with the row and column of one used stream zero, so pivots of zero pass unclamped and a four-stream zero factor stores r_exp = -32
    * - ``reset_in_traffic``
      - a reset with eight orders in flight, none of which may come out, then a Gram packet and an order in the first cycle after the reset
 
-All seven pass in both builds bit for bit, and the checker's assertions hold throughout.
+All eight pass in both builds bit for bit, and the checker's assertions hold throughout.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
 Synthesis

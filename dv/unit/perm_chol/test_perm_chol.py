@@ -487,6 +487,43 @@ async def zero_floor(dut):
     assert all(entry.expected["lambda_inv"] == drsd.UFLOAT_MAX for entry in entries)
 
 
+def clamped_cases(rng, size):
+    """P = G + (lambda / 2) I with G of rank n - 1, so one pivot of every rotation falls below lambda_D."""
+    cases = []
+    lam = 1 << 16
+    for n in range(2, LAYERS + 1):
+        for _ in range(3):
+            h = np.array([[complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(n)] for _ in range(n)])
+            h[:, n - 1] = h[:, :n - 1] @ np.array([complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(n - 1)])
+            g = h.conj().T @ h
+            g *= (1 << 26) / np.abs(np.diag(g)).max()
+            p = np.zeros((size, size, 2), dtype=np.int64)
+            for i in range(n):
+                p[i, i, 0] = int(round(g[i, i].real)) + lam // 2
+                for j in range(i + 1, n):
+                    p[i, j] = [int(round(g[i, j].real)), int(round(g[i, j].imag))]
+            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
+                   "ill_shift": rng.randint(0, 7), "drsd": 1}
+            cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
+    return cases
+
+
+@cocotb.test(**WATCHDOG)
+async def clamped_pivots(dut):
+    """A pivot below lambda_D is clamped and flags the subcarrier while the floor does not bind."""
+    rng = random.Random(38)
+    bench = Bench(dut)
+    await bench.start()
+    entries = clamped_cases(rng, bench.size)
+    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
+    await bench.run(when + 12 + LATENCY + 20)
+    bench.check("clamped pivots")
+    for entry in entries:
+        want = entry.expected
+        assert want["lambda_d"] == entry.tag["lambda"] and want["ill"] == 1
+        assert any(d == want["lambda_d"] for rot in want["rot"] for d in rot["d"])
+
+
 def zero_channel_cases(rng, size):
     """lambda = 0 with P = 0, and with one used stream's row and column of P zero."""
     cases = []
