@@ -213,7 +213,7 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
    * - ``random_fields_full_rate``
      - ``drsd.pack_state`` from random fields, junk in the rows of unused streams and in the tag's codes of unused streams, back to back
    * - ``gaps_and_extremes``
-     - random gaps, e of 0 and 15, hw_exp of 0 and -15, r_exp over its whole range with r_ii mantissas of 0, 1, 9 and 20 bits and powers of two, saturated z
+     - random gaps, e of 0 and 15, hw_exp of 0 and -15, r_exp over its whole range with r_ii mantissas of 0, 1, 2, 9 and 20 bits and powers of two, saturated z
    * - ``saturated_matched_filter``
      - full-scale rows and samples at e = 15, b on both rails of its 30 bits
    * - ``reset_in_traffic``
