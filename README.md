@@ -114,7 +114,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 - DRSD is worse than MMSE in uncoded BER at low SNR on rho 0.7 4x4 channels, against the target that it be no worse. In the numerics study, 64-QAM at 20 dB gives 10,478 bit errors for DRSD against 10,310 for MMSE of 48,000 bits (`dv/model/test_drsd_wordlength.py`, a listed known failure), and float64 DRSD with all 64 candidates is no better, so the SIC's hard decisions are the cause. The top-level BER test runs only at SNRs where DRSD is better.
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - On the one-antenna grid of the numerics study (antenna 0 raised 8 times, the others divided by 8, 16 or 64, 30 and 35 dB, 2 to 4 streams of QPSK or 16-QAM), 8 of 36 points miss a target (listed known failures of `dv/model/test_drsd_wordlength.py`). At 1/16 and 30 dB, 3 and 4 streams of 16-QAM keep 2 and 18 confident wrong signs on unflagged subcarriers, 15 of the 18 on one subcarrier whose V-BLAST order differs from float64's. At 1/64 every wrong sign lies on a subcarrier that the post-detection SINR part of the ill-conditioning flag would mark, which the inverter does not apply yet, and agreement with float64 DRSD falls to 94.01 % on flagged subcarriers.
-- On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
+- On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. With the 20-bit stored factor none of the 1,024 LLRs of its 32 subcarriers has a float magnitude above 2 and the wrong sign against float64 max-log in the small build, where the 16-bit factor gave 168 (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
