@@ -97,7 +97,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD detection rate, 4 streams of 64-QAM, 9,216 vectors, output never stalled | 4.000 cycles per vector | 4 | `make test`, `dv/top/test_drsd.py` `drsd_throughput` (large build) |
 | DRSD output stall cycles across three back-to-back 3-symbol 1,024-subcarrier packets | 0 | no gap | same |
 | DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
-| DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 99.981 % in the large build before the 20-bit stored factor, 99.991 % in the small build with it | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
+| DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 100.000 % (99.991 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
 | DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors: bit errors of QPSK 16 dB, 16-QAM 24 dB, 64-QAM 30 dB | 50 against 541 of 8,000 bits, 188 against 1,256 of 16,000, 527 against 2,071 of 24,000 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse` |
 | the same with `GMD_LONG=1`, small build, 10,000 vectors per point: QPSK 12 and 16 dB, 16-QAM 20 and 24 dB, 64-QAM 26 and 30 dB | 3,271 / 8,648, 463 / 4,844 of 80,000; 9,922 / 19,993, 1,890 / 13,060 of 160,000; 22,071 / 34,497, 5,281 / 20,823 of 240,000 (DRSD / MMSE) | DRSD no worse | same, with `GMD_LONG=1` |
