@@ -250,7 +250,7 @@ Stored factor
 The stored factor keeps 20-bit mantissas under one exponent per rotation and no reciprocals.
 The precision that matters is that of the largest entries and not that of the small ones.
 When one antenna dominates, P has one large eigenvalue, so row 0 of every rotation's R is large and rows 1 to 3 are small.
-An error e in a large r_0k moves the metric of a candidate x by about 2 Re(conj(R x)_0 e x_k), whose size is |r_0k|^2 2^-(mantissa bits).
+An error e in a large r_0k moves the metric of a candidate x by about 2 Re(conj(R x)_0 e x_k), whose size is \|r_0k\|^2 2^-(mantissa bits).
 With lambda_D as low as 2^-16 of P's largest diagonal, 16-bit mantissas move LLRs near 2 by about 1, whatever exponent the small rows get, so a per-row exponent does not help.
 
 We therefore widened the mantissas and paid for them with the reciprocals, which the front end can form again from r_ii.
