@@ -97,7 +97,7 @@ def state_words(desc, pre, build, rule, ill_shift=packet.ILL_SHIFT_RESET):
                 rots.append(drsd.empty_rotation())
                 continue
             perm = drsd.layer_perm(orders[rot], num_streams, rot)
-            factor = drsd.factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam, ill_shift)
+            factor = drsd.factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam)
             ill |= factor.pop("flagged")
             rots.append(factor)
         hw_mant, hw_exp = drsd.hw_rows(pre.ingest["h_fold"][sc], build.num_rx, num_streams)
@@ -236,7 +236,7 @@ def every_order_llrs(h_n, y_n, lam_d, qam, lam, every=True):
         hard = [k for k in single if k != rot]
         for index, hard_order in enumerate(permutations(hard) if every else [hard]):
             perm = drsd.layer_perm(list(hard_order) + [rot], num_streams, rot)
-            r = drsd.float_factor(p, perm, num_streams, lam_d, 2)[0]
+            r = drsd.float_factor(p, perm, num_streams, lam_d)[0]
             z = np.zeros((count, drsd.LAYERS), dtype=np.complex128)
             for i in range(drsd.LAYERS):
                 z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
