@@ -67,7 +67,7 @@ def inverse_residuals(channel, snr_db, num_sc=NUM_SC):
                               rho=CHANNELS[channel])
     rows = ingest.ingest(link.noise_port, link.h_port, 8, 8, packet.REG_FLOOR_RESET)
     p = gram.gram(rows["h_norm"], rows["lambda"], 8)
-    trace = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], 8, 2, 8, 8)["trace"]
+    trace = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], 8, 8, 8)["trace"]
     real_diagonal = np.eye(4, dtype=bool)[..., None] & (np.arange(2) == 1)
     core = []
     for request, response in ((trace["a"], trace["a_inv"]), (trace["e"], trace["e_inv"])):

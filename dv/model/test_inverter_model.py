@@ -28,7 +28,7 @@ def study_blocks(rho, snr_db, count=60):
     link = channels.make_link(f"core blocks {rho} {snr_db}", 8, 8, 2, count, 1, snr_db, rho=rho)
     rows = ingest.ingest(link.noise_port, link.h_port, 8, 8, REG_FLOOR_RESET)
     p = gram.gram(rows["h_norm"], rows["lambda"], 8)
-    out = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], 8, 2, 8, 8)
+    out = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], 8, 8, 8)
     return out["trace"], rows["lambda"]
 
 
@@ -61,22 +61,24 @@ def test_core_residual_on_random_matrices():
         request = bf.normalize(np.round(upper * 2**20).astype(np.int64), np.full(40, -20),
                                mask=np.triu(np.ones((4, 4), dtype=bool)))
         mant = np.where(np.eye(4, dtype=bool)[..., None] & (np.arange(2) == 1), 0, request[0])
-        response, ill = ldl.ldl_core(mant, request[1], np.zeros(40, dtype=np.int64),
-                                     np.zeros((40, 4), dtype=bool), 2)
+        response, clamped = ldl.ldl_core(mant, request[1], np.zeros(40, dtype=np.int64),
+                                         np.zeros((40, 4), dtype=bool))
         error, cond = residual((mant, request[1]), response)
         assert np.all(error < 2.0**-16 * cond), (cond_db, error.max())
-        assert not ill.any()
+        assert not clamped.any()
 
 
-def test_core_flags_and_pads():
-    a = np.zeros((2, 4, 4, 2), dtype=np.int64)
+def test_core_flags_clamps_and_pads():
+    a = np.zeros((3, 4, 4, 2), dtype=np.int64)
     a[:, range(4), range(4), 0] = 1 << 21
-    a[1, 3, 3, 0] = 1 << 10  # small pivot on stream 3
-    pad = np.array([[False] * 4, [False, False, False, True]])
-    (_, _), ill = ldl.ldl_core(a, np.array([0, 0]), np.array([1 << 12, 1 << 12]), np.zeros((2, 4), bool), 2)
-    assert ill.tolist() == [0, 1]
-    (_, _), ill = ldl.ldl_core(a, np.array([0, 0]), np.array([1 << 12, 1 << 12]), pad, 2)
-    assert ill.tolist() == [0, 0]
+    a[1, 3, 3, 0] = 1 << 10  # pivot of stream 3 below lambda
+    a[2, 3, 3, 0] = 1 << 12  # pivot of stream 3 equal to lambda
+    lam = np.full(3, 1 << 12)
+    pad = np.array([[False] * 4, [False, False, False, True], [False] * 4])
+    (_, _), clamped = ldl.ldl_core(a, np.zeros(3, dtype=np.int64), lam, np.zeros((3, 4), bool))
+    assert clamped.tolist() == [0, 1, 0]
+    (_, _), clamped = ldl.ldl_core(a, np.zeros(3, dtype=np.int64), lam, pad)
+    assert clamped.tolist() == [0, 0, 0]
 
 
 @pytest.mark.parametrize("rho", [0.0, 0.7])
@@ -85,7 +87,7 @@ def test_bit_true_inverse_residual(rho):
     link = channels.make_link(f"inverse residual {rho}", 8, 8, 2, 60, 1, 35.0, rho=rho)
     rows = ingest.ingest(link.noise_port, link.h_port, 8, 8, REG_FLOOR_RESET)
     p = gram.gram(rows["h_norm"], rows["lambda"], 8)
-    trace = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], 8, 2, 8, 8)["trace"]
+    trace = inverter.invert(p, rows["h_fold"], rows["e"], rows["lambda"], 8, 8, 8)["trace"]
     f = bf.to_complex(trace["f"])
     y = bf.to_complex(trace["y"])
     e_inv = bf.to_complex((bf.hermitian(trace["e_inv"][0]), trace["e_inv"][1]))
@@ -101,8 +103,9 @@ def test_post_bias_sinr_and_order():
     diag = rng.uniform(2.0**-10, 60.0, (200, 8))  # [P^-1]_kk in units of 1/lambda
     exp = np.floor(np.log2(diag / 2**24 * 2**30)).astype(np.int64) + 1
     mant = np.floor(diag / 2**24 * 2**30 / 2.0 ** (exp - 22)).astype(np.int64)
-    out = inv_post.post(mant, exp, np.full(200, lam), 6)
+    out = inv_post.post(mant, exp, np.full(200, lam), 6, 2)
     t = lam / 2**30 * mant * 2.0 ** (exp - 22)
+    assert out["ill"].tolist() == (t[:, :6] >= 0.25).any(axis=1).astype(int).tolist()
     bias = np.array([[ufloat_value(*ufloat_unpack(v)) for v in row] for row in out["bias"]])
     sinr = np.array([[ufloat_value(*ufloat_unpack(v)) for v in row] for row in out["sinr"]])
     inside = t[:, :6] < 1

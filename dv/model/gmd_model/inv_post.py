@@ -20,13 +20,23 @@ def limit(mant, exp):
     return mant, exp
 
 
+def fixed_t(mant, exp, lam):
+    """t = lambda [P^-1]_kk with T_FRAC fraction bits, saturated at 1.0, Python ints."""
+    if mant <= 0:
+        return 0
+    shift = exp - 12
+    t = (lam * mant) << shift if shift >= 0 else (lam * mant) >> -shift
+    return min(t, 1 << T_FRAC)
+
+
+def weak(t, ill_shift):
+    """1 + SINR = 1 / t is at most 2^ill_shift."""
+    return int(t >= 1 << (T_FRAC - ill_shift))
+
+
 def bias_sinr(mant, exp, lam):
     """bias and SINR of one used stream as ((mant, exp), (mant, exp)), Python ints."""
-    if mant <= 0:
-        t = 0
-    else:
-        shift = exp - 12
-        t = (lam * mant) << shift if shift >= 0 else (lam * mant) >> -shift
+    t = fixed_t(mant, exp, lam)
     if t >= 1 << T_FRAC:
         return (0, 0), (0, 0)
     if t == 0:
@@ -54,26 +64,32 @@ def order_key(mant, exp, used):
     return ((exp + length + 128) & 0x1FF) << 23 | (mant << (23 - length))
 
 
-def post(diag_mant, diag_exp, lam, num_streams):
-    """Bias, SINR (ufloat_t patterns) and V-BLAST order of a batch of subcarriers.
+def post(diag_mant, diag_exp, lam, num_streams, ill_shift):
+    """Bias, SINR (ufloat_t patterns), V-BLAST order and weak-stream flag of a batch of subcarriers.
 
     diag_mant, diag_exp: int64 (n, S) mantissa and exponent of Re [P^-1]_kk, lam: int64 (n,)
-    tag lambda, num_streams: int. Returns int64 arrays bias (n, S), sinr (n, S), order (n, S).
+    tag lambda, num_streams, ill_shift: ints. Returns int64 arrays bias (n, S), sinr (n, S),
+    order (n, S), t (n, S) with zeros for unused streams, and ill (n,), set when a used stream
+    has 1 + SINR at or below 2^ill_shift.
     """
     diag_mant = np.asarray(diag_mant, dtype=np.int64)
     count, streams = diag_mant.shape
     bias = np.zeros((count, streams), dtype=np.int64)
     sinr = np.zeros((count, streams), dtype=np.int64)
     order = np.zeros((count, streams), dtype=np.int64)
+    t = np.zeros((count, streams), dtype=np.int64)
+    ill = np.zeros(count, dtype=np.int64)
     for index in range(count):
         keys = []
         for k in range(streams):
             mant, exp = int(diag_mant[index, k]), int(diag_exp[index, k])
             used = k < num_streams
             if used:
+                t[index, k] = fixed_t(mant, exp, int(lam[index]))
+                ill[index] |= weak(int(t[index, k]), ill_shift)
                 stream_bias, stream_sinr = bias_sinr(mant, exp, int(lam[index]))
                 bias[index, k] = ufloat_pack(*stream_bias)
                 sinr[index, k] = ufloat_pack(*stream_sinr)
             keys.append((order_key(mant, exp, used), k))
         order[index] = [k for _, k in sorted(keys)]
-    return {"bias": bias, "sinr": sinr, "order": order}
+    return {"bias": bias, "sinr": sinr, "order": order, "t": t, "ill": ill}

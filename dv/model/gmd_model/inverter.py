@@ -44,12 +44,12 @@ def q_blocks(h_fold, num_rx_build, num_streams_build):
              for a in range(rx_blocks)] for s in range(stream_blocks)]
 
 
-def core_call(matrix, lam, stream_base, num_streams, ill_shift):
+def core_call(matrix, lam, stream_base, num_streams):
     """One LDL^H core request from a (mant, x) matrix; the lower triangle is not sent."""
     mant, x = matrix
     mant = np.where(np.eye(BLOCK, dtype=bool)[..., None] & (np.arange(2) == 1), 0, mant)
     pad = np.broadcast_to(stream_base + np.arange(BLOCK) >= num_streams, np.shape(x) + (BLOCK,))
-    return ldl.ldl_core(mant, x, lambda_mant(lam, x), pad, ill_shift)
+    return ldl.ldl_core(mant, x, lambda_mant(lam, x), pad)
 
 
 def g_rows(blocks, e):
@@ -76,13 +76,14 @@ def g_rows(blocks, e):
     return np.concatenate(rows_mant, axis=-3), np.concatenate(rows_exp, axis=-1)
 
 
-def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
+def invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build):
     """Inverter of a batch of subcarriers, bit for bit.
 
     p: int64 (n, S, S, 2) full Gram matrices (as from gram.gram), h_fold: int64 (n, NUM_RX, S, 2),
-    e, lam: int64 (n,) from the tag, num_streams and ill_shift: ints of the packet.
+    e, lam: int64 (n,) from the tag, num_streams: int of the packet.
     Returns a dict of int64 arrays: g (n, S, NUM_RX, 2), g_exp (n, S), the post-processing
-    inputs diag_mant (n, S) and diag_exp (n, S), ill (n,), and the intermediate matrices.
+    inputs diag_mant (n, S) and diag_exp (n, S), clamped (n,) from the core calls, and the
+    intermediate matrices.
     """
     p = np.asarray(p, dtype=np.int64)
     count = p.shape[0]
@@ -95,12 +96,12 @@ def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_
         a = convert_hermitian(p[:, :BLOCK, :BLOCK])
         d = convert_hermitian(p[:, BLOCK:, BLOCK:])
         b = bf.normalize(p[:, :BLOCK, BLOCK:], np.full(count, -P_FRAC))
-        a_inv, ill_a = core_call(a, lam, 0, num_streams, ill_shift)
+        a_inv, clamped_a = core_call(a, lam, 0, num_streams)
         a_inv_h = (bf.hermitian(a_inv[0]), a_inv[1])
         x = bf.multiply((bf.conj_transpose(b[0]), b[1]), a_inv_h)
         xb = bf.multiply(x, b)
         e_mat = bf.add((bf.hermitian(d[0]), d[1]), xb, 1, -1)
-        e_inv, ill_e = core_call(e_mat, lam, BLOCK, num_streams, ill_shift)
+        e_inv, clamped_e = core_call(e_mat, lam, BLOCK, num_streams)
         e_inv_h = (bf.hermitian(e_inv[0]), e_inv[1])
         y = bf.multiply(e_inv_h, x)
         z = bf.multiply((bf.conj_transpose(x[0]), x[1]), y)
@@ -114,7 +115,7 @@ def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_
                                     np.diagonal(e_inv[0][..., 0], axis1=-2, axis2=-1)], axis=-1)
         diag_exp = np.concatenate([np.repeat(f[1][:, None], BLOCK, axis=1),
                                    np.repeat(e_inv[1][:, None], BLOCK, axis=1)], axis=-1)
-        ill = ill_a | ill_e
+        clamped = clamped_a | clamped_e
         trace.update(a=a, b=b, d=d, a_inv=a_inv, x=x, xb=xb, e=e_mat, e_inv=e_inv, y=y, z=z, f=f)
     else:
         size = p.shape[-2]
@@ -122,7 +123,7 @@ def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_
         padded[:, range(BLOCK), range(BLOCK), 0] = 1 << P_FRAC
         padded[:, :size, :size] = p
         a = convert_hermitian(padded)
-        a_inv, ill = core_call(a, lam, 0, num_streams, ill_shift)
+        a_inv, clamped = core_call(a, lam, 0, num_streams)
         a_inv_h = (bf.hermitian(a_inv[0]), a_inv[1])
         blocks = [[bf.multiply(a_inv_h, q[0][blk]) for blk in range(rx_blocks)]]
         diag_mant = np.diagonal(a_inv[0][..., 0], axis1=-2, axis2=-1)[:, :size]
@@ -134,17 +135,28 @@ def invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_
     rx = np.asarray(h_fold).shape[-3]
     trace.update(g_blocks=blocks)
     return {"g": g[:, :streams, :rx], "g_exp": g_exp[:, :streams], "diag_mant": diag_mant,
-            "diag_exp": diag_exp, "ill": np.asarray(ill, dtype=np.int64), "trace": trace}
+            "diag_exp": diag_exp, "clamped": np.asarray(clamped, dtype=np.int64), "trace": trace}
+
+
+def subcarrier_flags(inv, lam, num_streams, ill_shift):
+    """Post-processing of invert()'s result and the inverter's ill-conditioned flag.
+
+    The flag is set when a core pivot was clamped or a used stream has lambda [P^-1]_kk at
+    or above 2^-ill_shift. It is stored in inv["ill"], and the post-processing result is returned.
+    """
+    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], lam, num_streams, ill_shift)
+    inv["ill"] = inv["clamped"] | post["ill"]
+    return post
 
 
 def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
     """Both state words of every subcarrier, as the inverter writes them.
 
-    Arguments as for invert(). Returns ([(word0, word1)] Python ints per subcarrier, ill (n,),
-    the invert() result and the post-processing result).
+    Arguments as for invert(), and the packet's ill_shift. Returns ([(word0, word1)] Python ints
+    per subcarrier, ill (n,), the invert() result and the post-processing result).
     """
-    inv = invert(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build)
-    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], lam, num_streams)
+    inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
+    post = subcarrier_flags(inv, lam, num_streams, ill_shift)
     words = []
     for sc in range(inv["g"].shape[0]):
         streams = []

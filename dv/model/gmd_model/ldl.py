@@ -39,22 +39,22 @@ def conj(a):
     return (a[0], -a[1])
 
 
-def factor(a, lam, pad, ill_shift):
+def factor(a, lam, pad):
     """Fraction-free LDL^H factorization of one request.
 
     a: dict (i, k) -> (re, im) for i <= k, Python ints. Returns pivots p, kept rows w, the
-    scales Gamma as (g, gamma) and the ill flag.
+    scales Gamma as (g, gamma) and the clamp flag of the unpadded pivots.
     """
     s = {key: (value[0], 0) if key[0] == key[1] else value for key, value in a.items()}
     lam_j = lam
     g, gamma = 1 << (GW - 1), -(GW - 1)
     pivots, rows, scales = [], [], []
-    ill = 0
+    clamped = 0
     for j in range(DIM):
         raw = s[(j, j)][0]
-        if not pad[j] and raw < lam_j << ill_shift:
-            ill = 1
         pivot = max(raw, 1) if pad[j] else max(raw, lam_j, 1)
+        if not pad[j] and pivot != raw:
+            clamped = 1
         pivots.append(pivot)
         rows.append({k: s[(j, k)] for k in range(j + 1, DIM)})
         scales.append((g, gamma))
@@ -81,17 +81,17 @@ def factor(a, lam, pad, ill_shift):
         length = bitlen(product)
         g, gamma = product >> (length - GW) if length >= GW else product << (GW - length), \
             gamma + length - GW - sigma
-    return pivots, rows, scales, ill
+    return pivots, rows, scales, clamped
 
 
-def invert_one(a, exp, lam, pad, ill_shift):
+def invert_one(a, exp, lam, pad):
     """LDL^H core on one request, Python ints.
 
     a: dict (i, k) -> (re, im) mantissas for i <= k, exp: request exponent, lam: lambda_mant,
-    pad: 4 flags, ill_shift: int. Returns (dict (i, k) -> (re, im) response mantissas,
-    response exponent, ill flag).
+    pad: 4 flags. Returns (dict (i, k) -> (re, im) response mantissas, response exponent,
+    clamp flag).
     """
-    pivots, rows, scales, ill = factor(a, lam, pad, ill_shift)
+    pivots, rows, scales, clamped = factor(a, lam, pad)
 
     # pivot reciprocals and U
     delta, eps, u = [], [], {}
@@ -146,26 +146,26 @@ def invert_one(a, exp, lam, pad, ill_shift):
     shift = length - RSP_FRAC
     weight = zeta + RSP_FRAC - exp
     out = {key: (rnd(value[0], shift), rnd(value[1], shift)) for key, value in z.items()}
-    return out, max(EXP_MIN, min(EXP_MAX, weight + length)), ill
+    return out, max(EXP_MIN, min(EXP_MAX, weight + length)), clamped
 
 
-def ldl_core(mant, exp, lam, pad, ill_shift):
+def ldl_core(mant, exp, lam, pad):
     """LDL^H core on a batch of requests.
 
     mant: int64 (n, 4, 4, 2) with the request in its upper triangle, exp, lam: int64 (n,),
-    pad: bool (n, 4), ill_shift: int. Returns ((inv int64 (n, 4, 4, 2) upper triangle with
-    zeros below, rsp_exp int64 (n,)), ill int64 (n,)).
+    pad: bool (n, 4). Returns ((inv int64 (n, 4, 4, 2) upper triangle with zeros below,
+    rsp_exp int64 (n,)), clamped int64 (n,)).
     """
     mant = np.asarray(mant, dtype=np.int64)
     count = mant.shape[0]
     inv = np.zeros((count, DIM, DIM, 2), dtype=np.int64)
     rsp_exp = np.zeros(count, dtype=np.int64)
-    ill = np.zeros(count, dtype=np.int64)
+    clamped = np.zeros(count, dtype=np.int64)
     for index in range(count):
         request = {(i, k): (int(mant[index, i, k, 0]), int(mant[index, i, k, 1]))
                    for i in range(DIM) for k in range(i, DIM)}
-        out, rsp_exp[index], ill[index] = invert_one(request, int(exp[index]), int(lam[index]),
-                                                     [bool(flag) for flag in pad[index]], int(ill_shift))
+        out, rsp_exp[index], clamped[index] = invert_one(request, int(exp[index]), int(lam[index]),
+                                                         [bool(flag) for flag in pad[index]])
         for (i, k), value in out.items():
             inv[index, i, k] = value
-    return (inv, rsp_exp), ill
+    return (inv, rsp_exp), clamped

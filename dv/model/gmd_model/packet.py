@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demapper, drsd, gram, ingest, inv_post, inverter, record, state
+from . import demapper, drsd, gram, ingest, inverter, record, state
 from .descriptor import Completion
 from .formats import ILL_SHIFT_RESET, MODE_DRSD, OUTCOME_ABORTED, ufloat_unpack
 from .linear_det import linear_det
@@ -52,8 +52,8 @@ def drsd_state(desc, rows, p, build, ill_shift):
     """DRSD state words: the inverter's A block gives the order and its flag, the rest is perm_chol."""
     block = drsd.LAYERS
     inv = inverter.invert(p[:, :block, :block], rows["h_fold"][:, :, :block], rows["e"], rows["lambda"],
-                          desc.num_streams, ill_shift, build.num_rx, block)
-    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], rows["lambda"], desc.num_streams)
+                          desc.num_streams, build.num_rx, block)
+    post = inverter.subcarrier_flags(inv, rows["lambda"], desc.num_streams, ill_shift)
     words = []
     ill = np.zeros(p.shape[0], dtype=np.int64)
     factors = []
