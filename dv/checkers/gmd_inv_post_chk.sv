@@ -13,6 +13,7 @@ module gmd_inv_post_chk #(
     input logic [NUM_STREAMS-1:0][    gmd_pkg::UFLOAT_W-1:0] out_bias,
     input logic [NUM_STREAMS-1:0][    gmd_pkg::UFLOAT_W-1:0] out_sinr,
     input logic [NUM_STREAMS-1:0][gmd_pkg::STREAM_IDX_W-1:0] out_order,
+    input logic                                              out_ill,
     input logic [      TAG_W-1:0]                            out_tag
 );
 
@@ -41,7 +42,7 @@ module gmd_inv_post_chk #(
 
   result_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      {out_bias, out_sinr, out_order, out_tag}
+      {out_bias, out_sinr, out_order, out_ill, out_tag}
   ));
 
 endmodule
@@ -58,5 +59,6 @@ bind gmd_inv_post gmd_inv_post_chk #(
     .out_bias (out_bias),
     .out_sinr (out_sinr),
     .out_order(out_order),
+    .out_ill  (out_ill),
     .out_tag  (out_tag)
 );

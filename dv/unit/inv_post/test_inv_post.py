@@ -1,4 +1,4 @@
-"""gmd_inv_post against the bit-true implementation of its note and float64 SINR and bias."""
+"""gmd_inv_post against the bit-true implementation of its note and float64 SINR, bias and flag."""
 
 import random
 import sys
@@ -84,19 +84,20 @@ class Bench:
                 order = [(order_word >> (3 * k)) & 7 for k in range(self.streams)]
                 self.received.append((unpack_ufloat(int(dut.out_bias.value), self.streams),
                                       unpack_ufloat(int(dut.out_sinr.value), self.streams),
-                                      order, int(dut.out_tag.value)))
+                                      order, int(dut.out_tag.value), int(dut.out_ill.value)))
 
     async def send(self, items, gap=SPACING):
         """Items gap cycles apart, or a gap drawn per item from a list."""
         dut = self.dut
-        for n, (mants, exps, lam, count) in enumerate(items):
+        for n, (mants, exps, lam, count, shift) in enumerate(items):
             dut.in_valid.value = 1
             dut.in_diag_mant.value = sum((m & 0xFFFFFF) << (24 * k) for k, m in enumerate(mants))
             dut.in_diag_exp.value = sum((x & 0xFF) << (8 * k) for k, x in enumerate(exps))
             dut.in_lambda.value = lam
             dut.in_num_streams.value = count
+            dut.in_ill_shift.value = shift
             dut.in_tag.value = n & 0xFF
-            self.sent.append((mants, exps, lam, count))
+            self.sent.append((mants, exps, lam, count, shift))
             await RisingEdge(dut.clk)
             dut.in_valid.value = 0
             for _ in range((gap[n % len(gap)] if isinstance(gap, list) else gap) - 1):
@@ -109,9 +110,10 @@ class Bench:
         for n, (start, end) in enumerate(zip(self.input_cycles, self.output_cycles)):
             assert end - start == LATENCY, f"item {n}: answered after {end - start} cycles"
         for n, (item, got) in enumerate(zip(self.sent, self.received)):
-            mants, exps, lam, count = item
-            want = model.post(np.array([mants]), np.array([exps]), np.array([lam]), count)
+            mants, exps, lam, count, shift = item
+            want = model.post(np.array([mants]), np.array([exps]), np.array([lam]), count, shift)
             assert got[3] == n & 0xFF, f"item {n}: tag"
+            assert got[4] == want["ill"][0], f"item {n}: ill {got[4]} != {want['ill'][0]}"
             assert [ufloat_pack(*f) for f in got[0]] == list(want["bias"][0]), f"item {n}: bias"
             assert [ufloat_pack(*f) for f in got[1]] == list(want["sinr"][0]), f"item {n}: sinr"
             assert got[2] == list(want["order"][0]), f"item {n}: order"
@@ -134,7 +136,7 @@ def channel_items(rng, streams, count):
         p[used:, used:] = np.eye(streams - used)
         diag = np.real(np.diag(np.linalg.inv(p)))
         mants, exps = diag_fields(diag, rng)
-        items.append((mants, exps, int(round(lam * 2 ** 30)), used))
+        items.append((mants, exps, int(round(lam * 2 ** 30)), used, int(rng.integers(0, 8))))
     return items
 
 
@@ -149,7 +151,12 @@ async def channel_diagonals(dut):
     await bench.send(items)
     bench.check()
     worst = 0.0
-    for (mants, exps, lam, count), (bias, sinr, order, _) in zip(items, bench.received):
+    flagged = 0
+    for (mants, exps, lam, count, shift), (bias, sinr, order, _, ill) in zip(items, bench.received):
+        ratios = [lam * 2.0 ** -30 * mants[k] * 2.0 ** (exps[k] - 22) * 2.0 ** shift for k in range(count)]
+        if all(abs(r - 1) > 1e-3 for r in ratios):
+            assert ill == int(max(ratios) >= 1), f"ill {ill} with 1 + SINR over 2^ILL_SHIFT of {ratios}"
+            flagged += ill
         for k in range(count):
             t = lam * 2.0 ** -30 * mants[k] * 2.0 ** (exps[k] - 22)
             assert abs(ufloat_value(sinr[k]) / (1 / t - 1) - 1) < 2 ** -12
@@ -158,7 +165,8 @@ async def channel_diagonals(dut):
         values = [mants[k] * 2.0 ** exps[k] for k in range(count)]
         assert order[:count] == sorted(range(count), key=lambda k: (values[k], k))
         assert order[count:] == list(range(count, streams))
-    dut._log.info("worst SINR relative error %.3g", worst)
+    assert flagged >= 20, f"only {flagged} inputs flagged"
+    dut._log.info("worst SINR relative error %.3g, %d of %d inputs flagged", worst, flagged, len(items))
 
 
 @cocotb.test(**WATCHDOG)
@@ -179,11 +187,39 @@ async def special_values(dut):
                 mants.append(rnd.randrange(1, 1 << 23))
             exps.append(rnd.choice((-128, 127, rnd.randrange(-128, 128), rnd.randrange(-10, 40))))
         lam = rnd.choice((0, 1, (1 << 38) - 1, rnd.getrandbits(38), 1 << 30))
-        items.append((mants, exps, lam, rnd.randrange(0, streams + 1)))
+        items.append((mants, exps, lam, rnd.randrange(0, streams + 1), rnd.randrange(8)))
     bench = Bench(dut, streams)
     await bench.start()
     await bench.send(items, gap=[rnd.randrange(SPACING, 10) for _ in items])
     bench.check()
+
+
+@cocotb.test(**WATCHDOG)
+async def threshold_edges(dut):
+    """One stream with t exactly at 2^-ILL_SHIFT or one LSB of T below it, for every ILL_SHIFT."""
+    streams = int(dut.NUM_STREAMS.value)
+    rnd = random.Random(23)
+    items = []
+    for n in range(256):
+        shift = n % 8
+        lam = rnd.getrandbits(rnd.randrange(20, 39)) | 1
+        exp = 30 - shift - lam.bit_length() + rnd.randrange(1, 3)
+        # smallest mantissa with floor(lam m 2^(exp - 12)) >= 2^(40 - shift)
+        need = 1 << (40 - shift + 12 - exp)
+        edge = -(-need // lam)
+        count = rnd.randrange(1, streams + 1)
+        mants = [rnd.randrange(1, 1 << 10) for _ in range(streams)]
+        exps = [exp] * streams
+        mants[rnd.randrange(count)] = edge - (n // 8) % 2
+        if count < streams:
+            mants[rnd.randrange(count, streams)] = (1 << 23) - 1  # unused, never flags
+        items.append((mants, exps, lam, count, shift))
+    bench = Bench(dut, streams)
+    await bench.start()
+    await bench.send(items)
+    bench.check()
+    flags = [got[4] for got in bench.received]
+    assert flags == [1 - (n // 8) % 2 for n in range(len(items))], "flag off at the threshold"
 
 
 SOURCES = [

@@ -96,7 +96,8 @@ class Subcarrier:
 
 
 def float_ill(p_float, lam, num_streams, ill_shift):
-    """Ill-conditioned verdict from float64 LDL^H pivots of A and of E, None when too close to call."""
+    """Ill-conditioned verdict from float64 1 + SINR_k = 1 / (lambda [P^-1]_kk) and the LDL^H pivots
+    of A and of E, None when too close to call."""
     size = p_float.shape[0]
     blocks = [(0, min(4, size))] if size <= 4 else [(0, 4), (4, size)]
     pivots = []
@@ -110,10 +111,10 @@ def float_ill(p_float, lam, num_streams, ill_shift):
             if start + j < num_streams:
                 pivots.append(m[j, j].real)
             m[j + 1:, j + 1:] -= np.outer(m[j + 1:, j], m[j, j + 1:]) / m[j, j]
-    threshold = lam * 2.0 ** ill_shift
-    if min(pivots) < 0.9 * threshold:
+    ratio = lam * np.real(np.diag(np.linalg.inv(p_float)))[:num_streams].max() * 2.0 ** ill_shift
+    if min(pivots) < 0.9 * lam or ratio > 1.1:
         return 1
-    if min(pivots) > 1.1 * threshold:
+    if min(pivots) > 1.1 * lam and ratio < 0.9:
         return 0
     return None
 
@@ -550,7 +551,7 @@ async def rank_deficient(dut):
     streams = bench.build.num_streams
     packets = [("rank", dict(num_streams=streams, num_sc=6, snr_db=90, duplicate=True))]
     subcarriers, _ = await run_packets(bench, packets, lambda count: [8] * count)
-    assert all(entry.expect_ill == 1 for entry in subcarriers), "float64 pivots do not flag the channel"
+    assert all(entry.expect_ill == 1 for entry in subcarriers), "float64 does not flag the channel"
     check_all(bench.build, subcarriers, bench.writes, "rank")
 
 

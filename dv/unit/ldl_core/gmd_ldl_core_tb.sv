@@ -11,7 +11,6 @@ module gmd_ldl_core_tb
     input  logic signed [      INV_EXP_W-1:0] req_exp,
     input  logic        [     INV_MANT_W-1:0] req_lambda_mant,
     input  logic        [                3:0] req_pad,
-    input  logic        [    ILL_SHIFT_W-1:0] req_ill_shift,
     input  logic        [          TAG_W-1:0] req_tag,
     output logic                              rsp_valid,
     output logic        [10*2*INV_MANT_W-1:0] rsp_inv,
@@ -27,7 +26,6 @@ module gmd_ldl_core_tb
   assign ldl.req_exp         = req_exp;
   assign ldl.req_lambda_mant = req_lambda_mant;
   assign ldl.req_pad         = req_pad;
-  assign ldl.req_ill_shift   = req_ill_shift;
   assign ldl.req_tag         = req_tag;
   assign rsp_valid           = ldl.rsp_valid;
   assign rsp_inv             = ldl.rsp_inv;

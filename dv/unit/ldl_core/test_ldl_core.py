@@ -97,10 +97,10 @@ def channel_blocks(rng, rho, snr_db):
     return lam, [a, d - b.conj().T @ np.linalg.solve(a, b)]
 
 
-def request(matrix, lam, pad=0, ill_shift=2):
+def request(matrix, lam, pad=0):
     entries, x = normalize(matrix)
     lam_mant = min(int(round(lam * 2.0 ** (22 - x))), (1 << MW) - 1)
-    return dict(entries=entries, x=x, lam=lam_mant, pad=pad, ill_shift=ill_shift)
+    return dict(entries=entries, x=x, lam=lam_mant, pad=pad)
 
 
 class Bench:
@@ -143,7 +143,6 @@ class Bench:
             dut.req_exp.value = req["x"] & 0xFF
             dut.req_lambda_mant.value = req["lam"]
             dut.req_pad.value = req["pad"]
-            dut.req_ill_shift.value = req["ill_shift"]
             dut.req_tag.value = n & 0x7FF
             self.sent.append(req)
             await RisingEdge(dut.clk)
@@ -167,8 +166,7 @@ def check(bench, residual_check=True):
         _, tag, mant, exp, ill = got
         assert tag == n & 0x7FF
         out, want_exp, want_ill = model.invert_one(dict(zip(PAIRS, req["entries"])), req["x"], req["lam"],
-                                                   [bool((req["pad"] >> j) & 1) for j in range(4)],
-                                                   req["ill_shift"])
+                                                   [bool((req["pad"] >> j) & 1) for j in range(4)])
         want_mant = [out[pair] for pair in PAIRS]
         assert mant == want_mant, f"request {n}: inverse mantissas differ"
         assert exp == want_exp, f"request {n}: exponent {exp} != {want_exp}"
@@ -236,7 +234,7 @@ async def uneven_spacing(dut):
 
 @cocotb.test(**WATCHDOG)
 async def near_singular(dut):
-    """Duplicated columns and pivots below lambda are clamped and flagged."""
+    """Duplicated columns and pivots below lambda are clamped and flagged, pivots above lambda are not."""
     rng = np.random.default_rng(9)
     reqs = []
     for n in range(60):
@@ -245,22 +243,23 @@ async def near_singular(dut):
         lam = 10 ** (-rng.uniform(1, 6))
         a = h.conj().T @ h + lam * np.eye(4)
         # every third request asks for a lambda above the matrix's own, so its last pivot is clamped
-        reqs.append(request(a, lam * (1, 1, 4)[n % 3], ill_shift=n % 8))
+        reqs.append(request(a, lam * (1, 1, 4)[n % 3]))
     bench = Bench(dut)
     await bench.start()
     await bench.send(reqs)
     await bench.drain()
     check(bench, residual_check=False)
-    decided = 0
+    below = above = 0
     for req, got in zip(bench.sent, bench.received):
         pivots = float_pivots(dense(req["entries"], req["x"]))
-        threshold = req["lam"] * 2.0 ** (req["x"] - 22 + req["ill_shift"])
-        if pivots.min() < threshold / 2:
-            assert got[4] == 1, "pivot well below the threshold not flagged"
-            decided += 1
-        elif pivots.min() > threshold * 2:
-            assert got[4] == 0, "pivot well above the threshold flagged"
-    assert decided >= 15, f"only {decided} matrices clearly below the threshold"
+        lam = req["lam"] * 2.0 ** (req["x"] - 22)
+        if pivots.min() < 0.9 * lam:
+            assert got[4] == 1, "pivot clearly below lambda not flagged"
+            below += 1
+        elif pivots.min() > 1.1 * lam:
+            assert got[4] == 0, "pivots clearly above lambda flagged"
+            above += 1
+    assert below >= 15 and above >= 15, f"only {below} and {above} matrices clearly below and above lambda"
     clamped = 0
     for req, got in zip(bench.sent, bench.received):
         a = dense(req["entries"], req["x"])
@@ -329,7 +328,7 @@ async def random_words(dut):
             im = rnd.randrange(-(1 << (width - 1)), 1 << (width - 1))
             entries.append((re, im))
         reqs.append(dict(entries=entries, x=rnd.randrange(-128, 128), lam=rnd.getrandbits(rnd.choice((0, 8, 24))),
-                         pad=rnd.getrandbits(4), ill_shift=rnd.getrandbits(3)))
+                         pad=rnd.getrandbits(4)))
     bench = Bench(dut)
     await bench.start()
     await bench.send(reqs)

@@ -290,14 +290,12 @@ module gmd_inv_block
       ldl.req_exp         <= a_x;
       ldl.req_lambda_mant <= a_lambda;
       ldl.req_pad         <= pad_mask(tag.num_streams, 0);
-      ldl.req_ill_shift   <= tag.ill_shift;
       ldl.req_tag         <= {1'b0, tag.sc};
     end else if (phase == phase_of(T_E_REQ - 1)) begin
       ldl.req_a           <= e_upper;
       ldl.req_exp         <= e_x;
       ldl.req_lambda_mant <= e_lambda;
       ldl.req_pad         <= pad_mask(tags[(T_E_REQ-1)/PERIOD].num_streams, DIM);
-      ldl.req_ill_shift   <= tags[(T_E_REQ-1)/PERIOD].ill_shift;
       ldl.req_tag         <= {1'b1, tags[(T_E_REQ-1)/PERIOD].sc};
     end
   end

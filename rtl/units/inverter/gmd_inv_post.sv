@@ -12,11 +12,13 @@ module gmd_inv_post
     input  logic    [ NUM_STREAMS-1:0][   INV_EXP_W-1:0] in_diag_exp,     // signed
     input  logic    [         P_W-1:0]                   in_lambda,
     input  logic    [STREAM_CNT_W-1:0]                   in_num_streams,
+    input  logic    [ ILL_SHIFT_W-1:0]                   in_ill_shift,
     input  logic    [       TAG_W-1:0]                   in_tag,
     output logic                                         out_valid,
     output ufloat_t [ NUM_STREAMS-1:0]                   out_bias,
     output ufloat_t [ NUM_STREAMS-1:0]                   out_sinr,
     output logic    [ NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
+    output logic                                         out_ill,         // some 1 + SINR <= 2^in_ill_shift
     output logic    [       TAG_W-1:0]                   out_tag
 );
 
@@ -80,6 +82,8 @@ module gmd_inv_post
   logic [         P_W-1:0]                  lambda_hold;
   logic [STREAM_CNT_W-1:0]                  count_hold;
   logic [STREAM_CNT_W-1:0]                  count_out;
+  logic [ ILL_SHIFT_W-1:0]                  shift_hold;
+  logic [ ILL_SHIFT_W-1:0]                  shift_out;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -87,17 +91,24 @@ module gmd_inv_post
       exp_hold    <= in_diag_exp;
       lambda_hold <= in_lambda;
       count_hold  <= in_num_streams;
+      shift_hold  <= in_ill_shift;
     end
   end
 
   gmd_ldl_delay #(
-      .W    (STREAM_CNT_W),
+      .W    (STREAM_CNT_W + ILL_SHIFT_W),
       .DEPTH(T_PACK - 1)
   ) u_count_delay (
       .clk     (clk),
-      .in_data (count_hold),
-      .out_data(count_out)
+      .in_data ({count_hold, shift_hold}),
+      .out_data({count_out, shift_out})
   );
+
+  // WEAK STREAMS
+  // t >= 2^-ILL_SHIFT exactly when the bit length of the saturated t reaches T_FRAC + 1 - ILL_SHIFT.
+  logic [NUM_STREAMS-1:0] weak_stream;
+
+  assign out_ill = |weak_stream;
 
   // ORDER KEYS
   logic [NUM_STREAMS-1:0][KEY_W-1:0] key;
@@ -332,6 +343,7 @@ module gmd_inv_post
         .out_data(bias_mant)
     );
 
+    logic                      weak_now;
     logic        [X_W+Y_W-1:0] ratio_u;
     logic                      ratio_top;
     logic signed [  LEN_W+1:0] sinr_exp;
@@ -348,6 +360,7 @@ module gmd_inv_post
         {2'b0, t_len_p}
     ) + (ratio_top ? '0 : -(LEN_W + 2)'(1));
     assign bias_exp = (LEN_W + 2)'(T_FRAC) - $signed({2'b0, w_len_p});
+    assign weak_now = t_len_p + LEN_W'(shift_out) > LEN_W'(T_FRAC);
 
     always_comb begin
       if (sinr_exp > (LEN_W + 2)'(31)) sinr_value = UF_MAX;
@@ -371,6 +384,7 @@ module gmd_inv_post
       if (K < NUM_STREAMS) begin : g_used
         always_ff @(posedge clk) begin
           if (slot[T_PACK+s]) begin
+            weak_stream[K] <= K < int'(count_out) && weak_now;
             if (K >= int'(count_out) || t_large_p) begin
               out_sinr[K] <= '0;
               out_bias[K] <= '0;

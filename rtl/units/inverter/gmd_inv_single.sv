@@ -123,7 +123,6 @@ module gmd_inv_single
       ldl.req_exp         <= a_x;
       ldl.req_lambda_mant <= a_lambda;
       ldl.req_pad         <= pad_mask(tag.num_streams);
-      ldl.req_ill_shift   <= tag.ill_shift;
       ldl.req_tag         <= {1'b0, tag.sc};
     end
   end

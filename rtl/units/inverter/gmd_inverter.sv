@@ -243,10 +243,12 @@ module gmd_inverter
   ufloat_t [NUM_STREAMS-1:0]                   bias_q;
   ufloat_t [NUM_STREAMS-1:0]                   sinr_q;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] order_q;
+  logic                                        post_weak;
   logic    [       SC_W-1:0]                   order_sc_q;
   logic                                        order_bank_q;
   logic                                        order_drsd_q;
   logic                                        order_ill_q;
+  logic                                        weak_q;
 
   gmd_inv_post #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -259,11 +261,13 @@ module gmd_inverter
       .in_diag_exp   (post_diag_exp),
       .in_lambda     (post_tag.lambda),
       .in_num_streams(post_tag.num_streams),
+      .in_ill_shift  (post_tag.ill_shift),
       .in_tag        ({post_tag.drsd, post_ill, post_tag.bank, post_tag.sc}),
       .out_valid     (post_done),
       .out_bias      (post_bias),
       .out_sinr      (post_sinr),
       .out_order     (post_order),
+      .out_ill       (post_weak),
       .out_tag       (post_out_tag)
   );
 
@@ -272,6 +276,7 @@ module gmd_inverter
       bias_q <= post_bias;
       sinr_q <= post_sinr;
       order_q <= post_order;
+      weak_q <= post_weak;
       {order_drsd_q, order_ill_q, order_bank_q, order_sc_q} <= post_out_tag;
     end
   end
@@ -298,7 +303,7 @@ module gmd_inverter
     if (order_send) begin
       order.bank <= order_bank_q;
       order.sc <= order_sc_q;
-      order.ill <= order_ill_q;
+      order.ill <= order_ill_q || weak_q;
       for (int unsigned i = 0; i < LAYERS; i++) order.order[i] <= order_q[i][LAYER_IDX_W-1:0];
     end
   end
@@ -314,7 +319,11 @@ module gmd_inverter
   end
 
   // MMSE WORDS
+  // The post-processing result stays in place for both words, so its weak-stream flag joins the core's here.
+  logic              word_ill;
   logic [WORD_W-1:0] mmse_data;
+
+  assign word_ill = wr_ill || weak_q;
 
   gmd_inv_pack #(
       .NUM_RX     (NUM_RX),
@@ -328,7 +337,7 @@ module gmd_inverter
       .bias       (bias_q),
       .sinr       (sinr_q),
       .order      (order_q),
-      .ill        (wr_ill),
+      .ill        (word_ill),
       .num_streams(wr_tag.num_streams),
       .data       (mmse_data)
   );
@@ -388,7 +397,7 @@ module gmd_inverter
       late_ill  <= '0;
     end else if (phase == phase_of(T_MMSE)) begin
       late_live <= {late_live[WAIT-1:0], wr_en};
-      late_ill  <= {late_ill[WAIT-1:0], wr_ill};
+      late_ill  <= {late_ill[WAIT-1:0], word_ill};
     end
   end
 

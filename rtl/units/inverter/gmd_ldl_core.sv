@@ -1,6 +1,5 @@
 // 4x4 Hermitian inverse through an LDL^H factorization, one request every SPACING cycles.
 module gmd_ldl_core
-  import gmd_pkg::ILL_SHIFT_W;
   import gmd_ldl_pkg::*;
 (
     input logic           clk,
@@ -18,7 +17,6 @@ module gmd_ldl_core
   logic signed [         XW-1:0] x0;
   logic        [      LAM_W-1:0] lambda0;
   logic        [        DIM-1:0] pad0;
-  logic        [ILL_SHIFT_W-1:0] ill_shift0;
   logic        [      TAG_W-1:0] tag0;
 
   // Requests are SPACING cycles apart, so the request register holds each one that long.
@@ -31,7 +29,6 @@ module gmd_ldl_core
       x0         <= ldl.req_exp;
       lambda0    <= LAM_W'(ldl.req_lambda_mant);
       pad0       <= ldl.req_pad;
-      ill_shift0 <= ldl.req_ill_shift;
       tag0       <= ldl.req_tag;
     end
   end
@@ -65,18 +62,17 @@ module gmd_ldl_core
   assign gamma_exp_step[0]  = -EW'(GW - 1);
 
   for (genvar j = 0; j < DIM; j++) begin : g_step
-    logic    [            1:0] pad_and_unused;
-    logic    [ILL_SHIFT_W-1:0] ill_shift_j;
-    logic                      pad_j;
-    s_cplx_t [        DIM-1:0] w;
+    logic    [    1:0] pad_and_unused;
+    logic              pad_j;
+    s_cplx_t [DIM-1:0] w;
 
     gmd_ldl_delay #(
-        .W    (1 + ILL_SHIFT_W),
+        .W    (1),
         .DEPTH(step_at(j))
     ) u_ctrl_delay (
         .clk     (clk),
-        .in_data ({pad0[j], ill_shift0}),
-        .out_data({pad_j, ill_shift_j})
+        .in_data (pad0[j]),
+        .out_data(pad_j)
     );
 
     gmd_ldl_pivot u_pivot (
@@ -84,7 +80,6 @@ module gmd_ldl_core
         .pivot_raw(s_step[j][entry(j, j)][0]),
         .lambda   (lambda_step[j]),
         .pad      (pad_j),
-        .ill_shift(ill_shift_j),
         .pivot    (pivot[j]),
         .ill      (ill_step[j])
     );
