@@ -41,8 +41,8 @@ First review
    * - DR-05
      - high
      - The permuted Cholesky unit had no pivot floor, so duplicated columns at sigma^2 near zero gave full-confidence LLRs of random sign.
-     - Cholesky pivots get the same regularization and flag as the inverter's, and the DRSD floor keeps every pivot at or above lambda_D.
-     - model ``test_duplicated_columns_hit_the_pivot_floor``, Cholesky unit test ``corner_channels``, top-level ``drsd_corner_channels`` bit-exact
+     - Cholesky pivots get the same regularization as the inverter's, and the DRSD floor keeps every pivot at or above lambda_D. The ill-conditioning flag has one definition in both modes (Interface), and a clamped pivot of either unit sets it.
+     - model ``test_duplicated_columns_hit_the_pivot_floor`` and ``test_ill_flag.py`` (every subcarrier of duplicated and dependent columns flagged in DRSD mode), Cholesky unit test ``corner_channels``, top-level ``drsd_corner_channels`` bit-exact
    * - DR-06
      - high
      - The block exponent e was applied to H and lost, so sigma^2 was added 4^e too weak and G came out scaled by 2^-e.
@@ -94,8 +94,8 @@ Second review
    * - DR-13
      - high
      - Two 16-QAM streams with identical columns, sigma^2 = 1e-6 and a floor of 1e-4: replacing the low pivot by the floor reported 20 dB SINR for streams that interfere at equal power, so the decoder got confident wrong bits.
-     - lambda = max(4^e sigma^2, REG_FLOOR) is added to P's diagonal and used for bias and SINR, the pivot clamp only guards rounding, and the flag has its own threshold lambda x 2^ILL_SHIFT.
-     - model ``test_duplicated_columns_report_no_false_confidence`` (the review's case, stored SINR near 0 dB and flagged), inverter unit test ``rank_deficient`` and top-level ``corner_channels`` bit-exact against the model
+     - lambda = max(4^e sigma^2, REG_FLOOR) is added to P's diagonal and used for bias and SINR, and the pivot clamp only guards rounding. The flag marks a subcarrier with a stream at 1 + SINR = 1 / (lambda [P^-1]_kk) <= 2^ILL_SHIFT, which two equal columns (1 + SINR near 2) meet at the reset value.
+     - model ``test_duplicated_columns_report_no_false_confidence`` (the review's case, stored SINR near 0 dB and flagged) and ``test_ill_flag.py`` (every subcarrier of equal columns flagged), inverter unit test ``rank_deficient`` and top-level ``corner_channels`` bit-exact against the model
    * - DR-14
      - high
      - A packet aborted while filling became a drain, but the next packet overwrote the bank's shadow descriptor, so the drain discarded the wrong number of vectors.
@@ -122,7 +122,7 @@ DRSD review
    * - DR-16
      - high
      - The stored R and matched-filter rows resolve about 2^-15 of P's largest diagonal, while the metric is divided by lambda, which can be 2^-20 of it. Two 16-QAM streams with h1 = h0 + delta, delta orthogonal to h0, \|\|delta\|\|^2 = 10 lambda and no noise gave an MSB LLR of +5 where float64 max-log gives -4, on an unflagged subcarrier.
-     - The DRSD floor lambda_D = max(lambda, P_max 2^-16) is added to P before the Cholesky unit and used in the metric and the LLR scale, in the bit-true and float64 models alike. A subcarrier whose lambda_D exceeds lambda x 2^ILL_SHIFT is flagged.
+     - The DRSD floor lambda_D = max(lambda, P_max 2^-16) is added to P before the Cholesky unit and used in the metric and the LLR scale, in the bit-true and float64 models alike. A subcarrier whose lambda_D exceeds lambda x 2^ILL_SHIFT is flagged (rule 3 of the ill-conditioning flag).
      - model ``test_dr16_channel_has_no_confident_wrong_sign`` and ``test_floor_shift_on_the_dr16_channel``, Cholesky unit test ``corner_channels``, top-level ``dr16_channel_end_to_end``
    * - DR-17
      - medium

@@ -204,7 +204,7 @@ LLR n of the record is lane n mod 40 of beat n div 40.
      - subcarrier index
    * - 30
      - ``ill``
-     - the subcarrier was flagged ill-conditioned in preprocessing
+     - the subcarrier is flagged ill-conditioned (below)
    * - 31
      - ``erasure``
      - the vector was discarded after an abort and every LLR is zero
@@ -216,6 +216,30 @@ LLR n of the record is lane n mod 40 of beat n div 40.
      - last record of the packet
 
 An erasure record has the same length, ``tkeep`` and indices as the record it replaces.
+
+Ill-conditioning flag
+~~~~~~~~~~~~~~~~~~~~~
+
+Every subcarrier gets one ill-conditioning flag in preprocessing, with the same definition in both modes.
+It is the ``ill`` bit of the subcarrier's records, it sets ``STATUS.ILL`` and it is counted in ``CMPL0.ILL_COUNT``.
+With s the packet's ``ILL_SHIFT``, a subcarrier is flagged when any of these holds:
+
+1. a used stream k has 1 + SINR_k <= 2^s, where 1 + SINR_k = 1 / (lambda [P^-1]_kk) comes from the diagonal of the inverse that the inverter forms in both modes, and lambda is the regularization, never the DRSD floor,
+2. a pivot was clamped, that is an unpadded LDL^H pivot of the inverter fell below lambda (both modes) or a pivot of the permuted Cholesky unit fell below lambda_D (DRSD mode),
+3. in DRSD mode, lambda_D > lambda x 2^s.
+
+SINR_k is the unbiased post-detection SINR that the decoder sees, so a flag normally means that some stream of the subcarrier is at or below 2^s - 1 (3, or 4.8 dB, at the reset value).
+In exact arithmetic no pivot falls below its floor, and rule 2 only catches rounding.
+
+The comparisons are bit-true:
+
+* Rule 1 uses t_k = lambda [P^-1]_kk with 40 fraction bits, T_k = floor(L m_k 2^(x_k - 12)) for m_k > 0 and 0 otherwise. L is the 38-bit lambda with 30 fraction bits, and m_k 2^(x_k - 22) is the inverter's Re [P^-1]_kk. Stream k counts when T_k >= 2^(40 - s), which is t_k >= 2^-s exactly, since 2^(40 - s) is an integer.
+* Rule 2 compares the raw pivot with its floor at the working scale of the unit that forms it (step 2 of the LDL^H core's factorization, and the permuted Cholesky unit).
+* Rule 3 compares lambda_D with lambda x 2^s, both unsigned with 30 fraction bits.
+
+Rules 1 and 2 in the inverter use the same values in both modes.
+On the same channel with at most 4 streams, an MMSE packet and a DRSD packet are therefore flagged alike on every subcarrier where lambda_D = lambda and no Cholesky pivot is clamped.
+The reset value of ``ILL_SHIFT`` and the number of subcarriers it flags are in the numerics study, section "Ill-conditioning threshold".
 
 Constellations and bit order
 ----------------------------

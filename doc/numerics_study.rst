@@ -231,6 +231,240 @@ Notes
 * The demapper's grid value Z carries 10 fraction bits of a grid step, which is coarser than the Q4.14 estimate for QPSK and 16-QAM. At a post-detection SINR near 39 dB one step of Z moves a QPSK LLR by about 15, so bits of that SINR close to a decision boundary can round to zero. No study point reaches that case.
 * With the LLR scale at 1.0 many low-confidence bits round to zero, so uncoded hard-decision BER of the 8-bit LLRs is slightly worse than that of float64 max-log. Confident bits are not affected.
 
+Ill-conditioning threshold
+--------------------------
+
+The reset value of ``ILL_SHIFT`` was chosen on the bit-true model with ``dv/model/test_ill_flag.py`` (``make test``), and ``python3 dv/model/ill_study.py`` prints the same counts for every ``ILL_SHIFT`` from 0 to 7.
+Both run preprocessing only, so they count the flag that the records carry.
+We take the smallest value that flags every subcarrier of the corner channels below, and the test fails if the reset value is not that value.
+The test also compares the flags of the grid with float64 1 / (lambda [P^-1]_kk) on the model's Gram matrix, and they agree on every subcarrier where that is not within 0.1 % of 2^ILL_SHIFT.
+
+Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as named, sent once with the noise beat at zero (ingest raises it to its floor) and once at 60 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - antennas x streams
+     - mode
+     - ILL_SHIFT 1
+     - ILL_SHIFT 2 (reset)
+     - ILL_SHIFT 3
+   * - h1 = h0
+     - 8x8
+     - MMSE
+     - 20, 24
+     - 32, 32
+     - 32, 32
+   * - h1 = h0
+     - 4x4
+     - MMSE
+     - 20, 14
+     - 32, 32
+     - 32, 32
+   * - h1 = h0
+     - 4x4
+     - DRSD
+     - 32, 32
+     - 32, 32
+     - 32, 32
+   * - h4 to h7 equal to h0 to h3
+     - 8x8
+     - MMSE
+     - 32, 32
+     - 32, 32
+     - 32, 32
+   * - h3 = h0 + h1 - h2
+     - 4x4
+     - DRSD
+     - 32, 32
+     - 32, 32
+     - 32, 32
+   * - h3 = h0 + h1 - h2, measured only
+     - 8x4
+     - MMSE
+     - 1, 2
+     - 19, 20
+     - 32, 32
+   * - h3 = h0 + h1 - h2, measured only
+     - 4x4
+     - MMSE
+     - 1, 1
+     - 18, 20
+     - 32, 32
+
+Two equal columns drive 1 + SINR of both streams toward 2 from below as sigma^2 goes to zero, and the rounding of the inverse leaves 8 to 18 of 32 above 2, so ``ILL_SHIFT`` 1 misses them.
+A dependency spread evenly over four streams drives 1 + SINR of each toward 4 from below, which puts it on the threshold of ``ILL_SHIFT`` 2, and an MMSE packet flags only 18 to 20 of its 32 subcarriers.
+In DRSD mode the DRSD floor flags this channel on every subcarrier.
+``ILL_SHIFT`` 3 would flag it in MMSE mode too, at the cost of a third more flagged subcarriers on the accuracy grid below.
+
+The grid is the accuracy grid's kind of channel (Method above) at 8x8 in the large build and at 4x4 in the small build, 250 subcarriers per point on seeds of its own, in MMSE mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - streams
+     - channel
+     - SNR (dB)
+     - ILL_SHIFT 1
+     - ILL_SHIFT 2 (reset)
+     - ILL_SHIFT 3
+   * - 8x8
+     - iid
+     - 10
+     - 49
+     - 250
+     - 250
+   * - 8x8
+     - iid
+     - 15
+     - 6
+     - 183
+     - 249
+   * - 8x8
+     - iid
+     - 20
+     - 1
+     - 75
+     - 180
+   * - 8x8
+     - iid
+     - 25
+     - 0
+     - 22
+     - 80
+   * - 8x8
+     - iid
+     - 30
+     - 0
+     - 11
+     - 28
+   * - 8x8
+     - iid
+     - 35
+     - 0
+     - 1
+     - 8
+   * - 8x8
+     - rho 0.7
+     - 10
+     - 244
+     - 250
+     - 250
+   * - 8x8
+     - rho 0.7
+     - 15
+     - 87
+     - 250
+     - 250
+   * - 8x8
+     - rho 0.7
+     - 20
+     - 12
+     - 236
+     - 250
+   * - 8x8
+     - rho 0.7
+     - 25
+     - 2
+     - 126
+     - 236
+   * - 8x8
+     - rho 0.7
+     - 30
+     - 0
+     - 39
+     - 139
+   * - 8x8
+     - rho 0.7
+     - 35
+     - 0
+     - 6
+     - 49
+   * - 4x4
+     - iid
+     - 10
+     - 57
+     - 225
+     - 250
+   * - 4x4
+     - iid
+     - 15
+     - 21
+     - 111
+     - 210
+   * - 4x4
+     - iid
+     - 20
+     - 3
+     - 49
+     - 96
+   * - 4x4
+     - iid
+     - 25
+     - 3
+     - 15
+     - 34
+   * - 4x4
+     - iid
+     - 30
+     - 0
+     - 5
+     - 12
+   * - 4x4
+     - iid
+     - 35
+     - 0
+     - 1
+     - 2
+   * - 4x4
+     - rho 0.7
+     - 10
+     - 208
+     - 250
+     - 250
+   * - 4x4
+     - rho 0.7
+     - 15
+     - 80
+     - 238
+     - 250
+   * - 4x4
+     - rho 0.7
+     - 20
+     - 16
+     - 155
+     - 235
+   * - 4x4
+     - rho 0.7
+     - 25
+     - 5
+     - 71
+     - 159
+   * - 4x4
+     - rho 0.7
+     - 30
+     - 3
+     - 16
+     - 53
+   * - 4x4
+     - rho 0.7
+     - 35
+     - 3
+     - 7
+     - 20
+   * - all 24 points
+     -
+     -
+     - 800 of 6,000
+     - 2,592 of 6,000
+     - 3,540 of 6,000
+
+The flag marks a stream at or below 4.8 dB of unbiased SINR at the reset value.
+At 35 dB it marks 1 to 7 of 250 subcarriers.
+At 10 to 20 dB many streams of these loads are that weak, because the SNR is per antenna and shared by all streams, and most subcarriers are flagged whatever the value.
+No value flags both corners above and few subcarriers of the low-SNR points, and we keep the corners.
+
 DRSD
 ----
 

@@ -246,7 +246,7 @@ Fields
    * - ``CONFIG``
      - 2:0
      - ``ILL_SHIFT``
-     - a subcarrier is ill-conditioned when an unpadded pivot is below lambda x 2^ILL_SHIFT
+     - threshold s of the ill-conditioning flag, which marks a subcarrier with a stream at 1 + SINR <= 2^s (Interface, "Ill-conditioning flag")
    * - ``ABORT``
      - 7:0
      - ``PKT_ID``

@@ -42,7 +42,7 @@ Ports
      - upper triangle of P with the subcarrier tag
    * - ``order``
      - ``gmd_order_if.src``
-     - V-BLAST order of a DRSD subcarrier's A block, with its index and the A-block flag, to ``gmd_perm_chol``
+     - V-BLAST order of a DRSD subcarrier's A block, with its index and the inverter's flag, to ``gmd_perm_chol``
    * - ``chol``
      - ``gmd_chol_if.dst``
      - the four rotations of a DRSD subcarrier from ``gmd_perm_chol``
@@ -176,8 +176,7 @@ F, Y and the products keep all 16 entries as computed, Hermitian or not.
 For ``NUM_STREAMS`` <= 4 the sequence is A^-1 = core(A) and G_0a = H(A^-1) Q_0a.
 There is one antenna block when ``NUM_RX`` <= 4 and two otherwise.
 
-Core requests carry ``req_pad`` bit i set when stream 4s + i is at or above ``tag.num_streams`` (s is 0 for A and 1 for E), ``req_ill_shift`` from the tag, and lambda_mant at the request's exponent.
-The subcarrier is ill-conditioned when ``rsp_ill`` is set on either of its core responses.
+Core requests carry ``req_pad`` bit i set when stream 4s + i is at or above ``tag.num_streams`` (s is 0 for A and 1 for E) and lambda_mant at the request's exponent.
 
 Weights and state
 -----------------
@@ -198,7 +197,7 @@ The row is then G_kj = mantissa x 2^(g_exp - 15), with the 2^e of the block expo
 Post-processing inputs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``gmd_inv_post`` receives for stream k the real part of [P^-1]_kk with its matrix exponent, together with ``tag.lambda`` and ``tag.num_streams``.
+``gmd_inv_post`` receives for stream k the real part of [P^-1]_kk with its matrix exponent, together with ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift``.
 It works on two streams per cycle, so one subcarrier keeps it busy for 4 of the 8 cycles of a period, and it answers ``POST_LATENCY`` = 24 cycles after its input.
 Its inputs must be at least 4 cycles apart, which the schedule meets with one input per period.
 
@@ -220,9 +219,21 @@ State words
 
 The words follow the Microarchitecture note, section "State layout".
 Word h holds streams h S/2 to (h + 1) S/2 - 1, each with its G row, ``g_exp``, and ``bias`` and ``sinr`` from the post-processing.
-Word 1 also carries ``order`` from the post-processing and ``ill``.
+Word 1 also carries ``order`` from the post-processing and ``ill`` (below).
 Streams at or above ``tag.num_streams`` carry zero ``g``, ``g_exp``, ``bias`` and ``sinr``.
 ``state_wr.bank``, ``sc`` and ``last_sc`` come from the tag, and ``state_wr.ill`` repeats the ``ill`` bit with word 1.
+
+Ill-conditioning flag
+~~~~~~~~~~~~~~~~~~~~~
+
+The inverter's flag covers rules 1 and 2 of the Interface section's "Ill-conditioning flag", with the same values in both modes:
+
+* ``rsp_ill`` of a core response (an unpadded pivot clamped, step 2 of the LDL^H core's factorization), for the A request and, with more than four streams, the E request,
+* ``out_ill`` of the post-processing, set when a used stream's registered T_k = floor(L m_k 2^(x_k - 12)) reaches 2^(40 - ``tag.ill_shift``), with m_k and x_k the post-processing inputs of the table above.
+
+A core flag is recorded in the subcarrier's stage of the schedule when its response arrives at L_ldl and T_E_req + L_ldl, and travels with the post-processing input as part of its tag.
+``out_ill`` is registered with the bias, SINR and order when the post-processing answers, and that register stays in place for both state words and for ``order``.
+The subcarrier's flag is the OR of the two, and it goes into word 1, ``state_wr.ill`` and ``order.ill``.
 
 DRSD mode
 ---------
@@ -230,7 +241,7 @@ DRSD mode
 A subcarrier is in DRSD mode when ``tag.drsd`` is set, which ingest copies from the descriptor.
 The matrix schedule does not change.
 The A block is inverted as in MMSE mode, and the other matrix units run on the padded P, but their results are not stored.
-The post-processing result gives the V-BLAST order, and its first four entries go out on ``order`` with the subcarrier index and the A-block flag.
+The post-processing result gives the V-BLAST order, and its first four entries go out on ``order`` with the subcarrier index and the inverter's flag of the A block.
 Because the stream count is at most 4, the first four entries are the used streams followed by the unused ones, and two bits per entry are enough.
 
 The permuted Cholesky unit answers on ``chol`` with rotations 0 to 3, one per valid cycle, at most 2 cycles apart.
@@ -246,7 +257,7 @@ They travel in the word 0 slot of the word delay line (``gmd_inv_mdelay``) that 
 
 The packer places the rows, the rotations, e, ``lambda_d``, ``lambda_inv`` and ``ill`` as in the DRSD section of the specification.
 Rows and rotations at or above ``tag.num_streams`` are zero.
-The stored ``ill`` is the A-block flag ORed with ``chol.ill``, and ``state_wr.ill`` repeats it with word 1.
+The stored ``ill`` is the inverter's flag ORed with ``chol.ill``, which adds the Cholesky unit's clamps and the DRSD floor (rules 2 and 3), and ``state_wr.ill`` repeats it with word 1.
 
 Schedule
 --------
@@ -407,7 +418,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
 * P times the P^-1 that G gives back through the folded rows, when they are square,
 * the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
 * the stored SINR within 1 % of 1 / (lambda [P^-1]_kk) - 1,
-* the ill flag against float64 LDL^H pivots of A and E, where they are not within 10 % of the threshold.
+* the ill flag against float64 lambda [P^-1]_kk 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
 
 .. list-table::
    :header-rows: 1

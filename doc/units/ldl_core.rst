@@ -7,7 +7,7 @@ Its multipliers are shared between the rows or columns of one request, and each 
 We factor A = U^H D U with U unit upper triangular by fraction-free elimination, so the loop from one pivot to the next holds no reciprocal.
 The reciprocals of the pivots, U, V = U^-1 and A^-1 = V D^-1 V^H are formed after the factorization, without a loop.
 
-The post-processing unit ``gmd_inv_post`` turns diag(P^-1) into each stream's bias and SINR and sorts the streams into the V-BLAST order with ``gmd_sort_net``.
+The post-processing unit ``gmd_inv_post`` turns diag(P^-1) into each stream's bias and SINR, flags a subcarrier with a weak stream and sorts the streams into the V-BLAST order with ``gmd_sort_net``.
 Both units share the Newton-Raphson reciprocal ``gmd_recip``.
 
 Conventions
@@ -87,7 +87,7 @@ A closer request corrupts the one before it, because both would use the same mul
 Request
 -------
 
-The request carries the upper triangle a_ik (i <= k, row-major, entry e of ``req_a`` is the e-th pair in that order), the exponent x, lambda_mant L (unsigned, at the exponent x), the pad mask and ill_shift.
+The request carries the upper triangle a_ik (i <= k, row-major, entry e of ``req_a`` is the e-th pair in that order), the exponent x, lambda_mant L (unsigned, at the exponent x) and the pad mask.
 The imaginary parts of a_ii are taken as zero.
 The matrix must be positive definite for the result to be meaningful, but every input gives the defined output below.
 
@@ -98,7 +98,7 @@ The working matrix starts as S^(0) = a, with Lambda_0 = L, Gamma_0 = (g_0, gamma
 Step j, for j = 0 to 3 in order, works on S^(j):
 
 1. The raw pivot is pi_j = Re S^(j)_jj.
-2. Unpadded streams (``req_pad[j]`` = 0) are flagged when pi_j < Lambda_j x 2^ill_shift.
+2. Unpadded streams (``req_pad[j]`` = 0) are flagged when pi_j < max(Lambda_j, 1), which is when step 3 clamps them.
 3. The pivot is p_j = max(pi_j, 1) for a padded stream and max(pi_j, Lambda_j, 1) otherwise.
 4. Row j is kept: w_jk = S^(j)_jk for k > j.
 5. For j < 3 and every j < i <= k <= 3, R_ik = p_j S^(j)_ik - (S^(j)_ji)* S^(j)_jk, exact.
@@ -109,6 +109,7 @@ Step j, for j = 0 to 3 in order, works on S^(j):
 Entries of S^(j+1) outside rows and columns j+1 to 3 are not used again.
 The diagonal of every S^(j) stays real, since the imaginary parts of a_ii are zero.
 ``rsp_ill`` is set when any stream was flagged in step 2, and padded pivots are never flagged or clamped (the guard at 1 only keeps a broken padded input finite).
+The core has no threshold of its own, because the subcarrier's flag compares 1 + SINR with 2^ILL_SHIFT in the post-processing.
 
 In exact arithmetic S^(j) is the Schur complement after j eliminations times Gamma_j = g_j 2^gamma_j, so the true pivot is d_j = p_j / Gamma_j.
 Lambda_j is lambda at the same scale, and the comparison in steps 2 and 3 is the comparison of d_j with lambda.
@@ -294,6 +295,9 @@ Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m
    * - ``in_num_streams``
      - 4
      - streams in use, 1 to ``NUM_STREAMS``
+   * - ``in_ill_shift``
+     - 3
+     - s, the packet's ``ILL_SHIFT``
    * - ``in_tag``
      - ``TAG_W``
      - returned with the result
@@ -303,6 +307,9 @@ Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m
    * - ``out_order``
      - ``NUM_STREAMS`` x 3
      - V-BLAST order, entry 0 first
+   * - ``out_ill``
+     - 1
+     - a used stream has T >= 2^(40 - s)
 
 Bias and SINR
 ~~~~~~~~~~~~~
@@ -320,6 +327,14 @@ For a used stream:
 
 An exponent above 31 gives the largest value and one below -32 gives zero.
 The SINR is thus (1 - t_k) / t_k and the bias 1 / (1 - t_k), each truncated.
+
+Weak streams
+~~~~~~~~~~~~
+
+``out_ill`` is the OR over the used streams of T >= 2^(40 - s), which is rule 1 of the ill-conditioning flag (Interface, "Ill-conditioning flag").
+A lane keeps T saturated at 2^40 in its t register at lane stage 4 and registers the bit length of that register at stage 5.
+When a stream's ``bias`` and ``sinr`` are written, its flag register is written too, with bitlen(T) + s > 40 for a used stream and zero for an unused one.
+``out_ill`` is the OR of the flag registers.
 
 Order
 ~~~~~
@@ -429,8 +444,8 @@ The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every out
      - 60 channel blocks at random spacings of 4 to 9 cycles
      - responses spaced as the requests, residual bound
    * - ``near_singular``
-     - duplicated columns, lambda up to 4 times the matrix's own, every ill_shift
-     - flag against float64 pivots, clamped inverse against a float64 LDL^H with the same clamp
+     - duplicated columns, lambda up to 4 times the matrix's own
+     - flag against float64 pivots more than 10 % from lambda, clamped inverse against a float64 LDL^H with the same clamp
    * - ``padded_streams``
      - 1 to 3 used streams, identity padding, lambda above the padding
      - none
@@ -438,14 +453,17 @@ The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every out
      - reset with requests in flight
      - no stale response, next request answered
    * - ``random_words``
-     - arbitrary mantissas, exponents, lambda, pad and ill_shift
+     - arbitrary mantissas, exponents, lambda and pad
      - none
    * - ``every_cycle`` (reciprocal)
      - 3,200 inputs at 31 and 26 bits, one per cycle, with both range ends and every seed-interval edge
      - within 2 LSB of the exact reciprocal
    * - ``channel_diagonals`` (post-processing)
-     - diag(P^-1) at 10 to 35 dB, 1 to S used streams, one every 4 cycles, at S = 8, 4 and 2
-     - SINR and bias within 2^-12 of float64, order against a float sort
+     - diag(P^-1) at 10 to 35 dB, 1 to S used streams, random ``ILL_SHIFT``, one every 4 cycles, at S = 8, 4 and 2
+     - SINR and bias within 2^-12 of float64, order against a float sort, ``out_ill`` against float64 t_k 2^s where no t_k 2^s is within 0.1 % of 1
    * - ``special_values`` (post-processing)
-     - ties, non-positive diagonals, t at or above 1, lambda of 0, extreme exponents, random spacings of 4 to 9 cycles
+     - ties, non-positive diagonals, t at or above 1, lambda of 0, extreme exponents, random ``ILL_SHIFT``, random spacings of 4 to 9 cycles
      - none
+   * - ``threshold_edges`` (post-processing)
+     - one used stream with T = 2^(40 - s) or one less, every s, odd lambda, a large t on an unused stream
+     - ``out_ill`` set exactly on the inputs at the threshold
