@@ -430,7 +430,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
      - i.i.d. and rho 0.7 channels at 10, 20 and 35 dB, subcarriers peaking at 1, 0.2 and 0.01 of full scale, one subcarrier every 8 cycles
      - 0.004 dB for G, 0.11 dB for the unbiased estimates
    * - ``stream_counts``
-     - every stream count of the build, half the antennas, random gaps
+     - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of streams + 3 mod 8
      - 0.001 dB
    * - ``rank_deficient``
      - two equal columns with the noise at the floor, every subcarrier flagged
@@ -439,7 +439,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
      - reset with ten subcarriers in flight, then a new packet
      - no write after the reset, next packet bit-exact
    * - ``drsd_subcarriers``
-     - DRSD packets of every stream count up to 4, i.i.d. and rho 0.7, three scales, rotations 2 cycles apart
+     - DRSD packets of every stream count up to 4, i.i.d. and rho 0.7, three scales, ``ILL_SHIFT`` of streams + 1 on the i.i.d. ones, rotations 2 cycles apart
      - bit-exact
    * - ``drsd_singular``
      - DRSD with two equal columns at the noise floor, rotations on consecutive cycles

@@ -120,7 +120,7 @@ def float_ill(p_float, lam, num_streams, ill_shift):
 
 
 def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None, num_rx=None,
-                duplicate=False, bank=0, mode=0):
+                duplicate=False, bank=0, mode=0, ill_shift=ILL_SHIFT):
     """Subcarriers of one packet from a fixed-seed link, with the model's state words."""
     num_rx = num_rx or build.num_rx
     link = channels.make_link(name, num_rx, num_streams, 2, num_sc, 1, snr_db, rho=rho,
@@ -131,19 +131,19 @@ def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None,
     qam = [1 + s % 3 for s in range(num_streams)] if mode == MODE_DRSD else [2] * num_streams
     desc = Descriptor(pkt_id=0, num_streams=num_streams, num_rx=num_rx, qam=qam, num_sc=num_sc, num_sym=1,
                       mode=mode)
-    pre = preprocess(desc, link.noise_port, h_port, build, ill_shift=ILL_SHIFT)
+    pre = preprocess(desc, link.noise_port, h_port, build, ill_shift=ill_shift)
     h = (h_port[..., 0] + 1j * h_port[..., 1]) / 2.0**IQ_FRAC
     noise = link.noise_quantized()
     subcarriers = []
     for sc in range(num_sc):
         tag = {"bank": bank, "sc": sc, "last": int(sc == num_sc - 1), "e": int(pre.ingest["e"][sc]),
                "lambda": int(pre.ingest["lambda"][sc]), "num_streams": num_streams,
-               "ill_shift": ILL_SHIFT, "drsd": int(mode == MODE_DRSD)}
+               "ill_shift": ill_shift, "drsd": int(mode == MODE_DRSD)}
         p = pre.gram[sc]
         p_float = (p[..., 0] + 1j * p[..., 1]) / 2.0**P_FRAC
         entry = Subcarrier(h_fold=pre.ingest["h_fold"][sc], p=p, tag=tag, words=pre.words[sc],
                            h=h[sc], noise=noise, num_streams=num_streams, singular=duplicate)
-        entry.expect_ill = float_ill(p_float, tag["lambda"] / 2.0**P_FRAC, num_streams, ILL_SHIFT)
+        entry.expect_ill = float_ill(p_float, tag["lambda"] / 2.0**P_FRAC, num_streams, ill_shift)
         if mode == MODE_DRSD:
             entry.drsd = True
             entry.order = [int(k) for k in pre.post["order"][sc]][:drsd.LAYERS]
@@ -395,7 +395,7 @@ def check_subcarrier(build, entry, writes):
     if writes[1]["ill"] != ill_bit:
         failures.append("state_wr.ill disagrees with the ill field")
     if entry.expect_ill is not None and ill_bit != entry.expect_ill:
-        failures.append(f"ill {ill_bit}, float64 pivots say {entry.expect_ill}")
+        failures.append(f"ill {ill_bit}, float64 says {entry.expect_ill}")
 
     # float64 G from the inverter's own inputs
     ns = entry.num_streams
@@ -530,11 +530,12 @@ async def accuracy_back_to_back(dut):
 
 @cocotb.test(**WATCHDOG)
 async def stream_counts(dut):
-    """Every stream count of the build with random gaps, padded streams carrying zeros."""
+    """Every stream count of the build with random gaps and ILL_SHIFT varied, padded streams carrying zeros."""
     bench = Bench(dut, build_of_dut())
     await bench.start()
     rng = random.Random(5)
-    packets = [(f"streams {count}", dict(num_streams=count, num_sc=5, snr_db=30, rho=0.5))
+    packets = [(f"streams {count}", dict(num_streams=count, num_sc=5, snr_db=30, rho=0.5,
+                                         ill_shift=(count + 3) % 8))
                for count in range(1, bench.build.num_streams + 1)]
     packets.append(("fewer antennas", dict(num_streams=max(1, bench.build.num_streams // 2), num_sc=4,
                                            snr_db=20, num_rx=max(1, bench.build.num_rx // 2))))
@@ -585,7 +586,8 @@ async def drsd_subcarriers(dut):
     await bench.start()
     packets = []
     for count in drsd_streams(bench.build):
-        packets.append((f"drsd {count} iid", dict(num_streams=count, num_sc=6, snr_db=25, mode=MODE_DRSD)))
+        packets.append((f"drsd {count} iid", dict(num_streams=count, num_sc=6, snr_db=25, mode=MODE_DRSD,
+                                                  ill_shift=count + 1)))
         packets.append((f"drsd {count} rho", dict(num_streams=count, num_sc=6, snr_db=35, rho=0.7,
                                                   mode=MODE_DRSD)))
     packets.append(("drsd scale", dict(num_streams=max(drsd_streams(bench.build)), num_sc=6, snr_db=15,
