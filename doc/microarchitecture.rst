@@ -87,7 +87,7 @@ Units connect through the interfaces in ``rtl/if``.
    * - ``gmd_order_if``
      - inverter
      - permuted Cholesky unit
-     - V-BLAST order and A-block flag of a DRSD subcarrier
+     - V-BLAST order and the inverter's ill-conditioning flag of a DRSD subcarrier
    * - ``gmd_chol_if``
      - permuted Cholesky unit
      - inverter

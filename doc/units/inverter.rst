@@ -449,7 +449,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
      - bit-exact, writes exactly 4 cycles apart
 
 In DRSD mode the test stands in for the permuted Cholesky unit.
-It checks every order against the model's V-BLAST order and A-block flag, and answers ``CHOL_LATENCY`` cycles later with the model's ``perm_chol`` rotations.
+It checks every order against the model's V-BLAST order and the inverter's flag, and answers ``CHOL_LATENCY`` cycles later with the model's ``perm_chol`` rotations.
 The DRSD words are compared field by field with the model's ``pack_state``.
 All seven tests pass at 8/8 and 4/4.
 The 2/2 build runs the first four only, because the model forms DRSD state from a P of at least four streams.

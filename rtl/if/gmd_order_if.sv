@@ -7,7 +7,7 @@ interface gmd_order_if;
   logic                                bank;
   logic [SC_W-1:0]                     sc;  // with bank, reads the Cholesky unit's ring of P
   logic [LAYERS-1:0][LAYER_IDX_W-1:0]  order;  // used streams strongest first, then unused ones
-  logic                                ill;  // A block flagged a pivot
+  logic                                ill;  // inverter flag, a clamped pivot or a weak stream of the A block
 
   modport src(output valid, bank, sc, order, ill);
   modport dst(input valid, bank, sc, order, ill);
