@@ -117,7 +117,6 @@ No place and route, gate-level simulation or equivalence check has been run.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. With the 20-bit stored factor none of the 1,024 LLRs of its 32 subcarriers has a float magnitude above 2 and the wrong sign against float64 max-log in the small build, where the 16-bit factor gave 168 (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - Across the DR-16 channel's family the floor can be active without flagging the subcarrier. With lambda_D between 1.07 and 3.6 lambda and ||delta||^2 at 10 or 20 lambda, 22 of 12,616 checked LLRs have the wrong sign against float64 DRSD and 79 of 13,304 against exhaustive max-log, all on unflagged subcarriers (the same in both builds, `dv/top/test_drsd_corners.py` `dr16_family_sweep`, a listed known failure).
 - The one-antenna corner also fails at the top level: 86 of 11,583 confident LLRs on unflagged subcarriers have the wrong sign against float64 DRSD in the small build and 85 of 19,893 in the large one, mostly at 3 and 4 streams of 16-QAM (`dv/top/test_drsd_corners.py` `one_antenna_corner`, a listed known failure).
-- A DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, because every stream is the last layer of one rotation. DRSD packets therefore report far more ill-conditioned subcarriers than MMSE packets on the same channels (up to 121 of 240 at some rho 0.7 points of the study).
 - On the same channels MMSE and DRSD packets give different flags on 89 of 1,204 subcarriers where the floor does not bind in the small build and on 45 of 1,185 in the large one (`dv/top/test_drsd_corners.py` `flag_equality`, a listed known failure), and in the small build MMSE packets miss 76 of 1,096 flags that the SINR rule 1 + SINR_k <= 2^ILL_SHIFT would set (`dv/model/test_drsd_flag_and_candidates.py`, a listed known failure).
 - Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
