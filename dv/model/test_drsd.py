@@ -418,11 +418,6 @@ def one_antenna_packet(streams, weak, snr_db):
     return link, desc, pre, llrs, ill
 
 
-SINR_FLAG_REASON = ("subcarrier 15 has 1 + SINR = 1.45 on one stream and is flagged only by the post-detection "
-                    "SINR part of the flag, which the inverter does not apply yet")
-
-
-@pytest.mark.xfail(strict=True, reason=SINR_FLAG_REASON)
 def test_one_antenna_at_full_scale():
     """The MMSE corner (antenna 0 raised 8 times, the others 64 times lower) leaves no stream resolvable."""
     link, desc, pre, llrs, ill = one_antenna_packet(4, 64.0, 30.0)

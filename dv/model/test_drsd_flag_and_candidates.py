@@ -114,8 +114,6 @@ def test_model_candidates_on_every_reached_staircase():
 # ILL-CONDITIONING FLAG
 FLAG_POINTS = [(streams, rho, snr) for streams in (2, 3, 4) for rho in (0.0, 0.7)
                for snr in (10.0, 20.0, 30.0)]
-FLAG_REASON = ("today's rule flags an MMSE subcarrier on its LDL^H pivots and a DRSD one also on its "
-               "permuted Cholesky pivots, not on 1 + SINR_k = 1 / (lambda [P^-1]_kk) alone")
 FLAG_MARGIN = 0.1  # subcarriers this close to a threshold are left out
 
 
@@ -146,7 +144,6 @@ def float_flag_margin(p, lam, lam_d, streams, ill_shift):
     return min(margins)
 
 
-@pytest.mark.xfail(strict=True, reason=FLAG_REASON)
 @pytest.mark.parametrize("build", [SMALL, LARGE], ids=["small", "large"])
 def test_mmse_and_drsd_flags_agree_without_the_floor(build):
     compared = 0
@@ -165,7 +162,7 @@ def test_mmse_and_drsd_flags_agree_without_the_floor(build):
 
 
 @pytest.mark.parametrize("mode", [
-    pytest.param(MODE_MMSE, marks=pytest.mark.xfail(strict=True, reason=FLAG_REASON)), MODE_DRSD],
+    MODE_MMSE, MODE_DRSD],
     ids=["mmse", "drsd"])
 def test_flag_follows_the_sinr_rule(mode):
     compared = 0

@@ -66,13 +66,8 @@ def test_floor_shift_raises_lambda_less_often_when_larger():
     assert counts[0] >= counts[1] >= counts[2] and counts[0] > 0
 
 
-SINR_FLAG_REASON = ("one unflagged subcarrier (1 + SINR = 1.45 on one stream) that only the post-detection SINR part "
-                    "of the flag would mark, which the inverter does not apply yet")
-
-
 @pytest.mark.parametrize("corner", [
-    pytest.param(study.CORNERS[0], marks=pytest.mark.xfail(strict=True, reason=SINR_FLAG_REASON)),
-    study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
+    study.CORNERS[0], study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
 def test_corner_has_no_confident_wrong_sign_unflagged(corner):
     result = study.corner_point(corner)
     assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"
@@ -93,12 +88,9 @@ def test_stored_factor_resolves_the_one_antenna_corner():
 FACTOR_REASON = "2 confident wrong signs on subcarriers with condition numbers near 3 x 10^4"
 ORDER_REASON = ("15 of the 18 confident wrong signs are on one subcarrier whose fixed-point V-BLAST order differs from "
                 "float64's, and 3 more are on subcarriers with condition numbers near 3 x 10^4")
-SINR_REASON = ("confident wrong signs only on subcarriers that the post-detection SINR part of the flag marks, which "
-               "the inverter does not apply yet")
 FLAGGED_REASON = "agreement below 99.5 % on ill-conditioned subcarriers, whose weak streams have an SINR near 0 dB"
 
-SIGN_FAILURES = {(16.0, 30, 3, 2): FACTOR_REASON, (16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): SINR_REASON,
-                 (64.0, 30, 4, 2): SINR_REASON, (64.0, 35, 3, 2): SINR_REASON, (64.0, 35, 4, 2): SINR_REASON}
+SIGN_FAILURES = {(16.0, 30, 3, 2): FACTOR_REASON, (16.0, 30, 4, 2): ORDER_REASON}
 AGREEMENT_FAILURES = {(16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): FLAGGED_REASON, (64.0, 30, 4, 1): FLAGGED_REASON,
                       (64.0, 30, 4, 2): FLAGGED_REASON, (64.0, 35, 3, 2): FLAGGED_REASON,
                       (64.0, 35, 4, 1): FLAGGED_REASON, (64.0, 35, 4, 2): FLAGGED_REASON}
