@@ -159,9 +159,9 @@ def flag_pairs(build):
     return pairs
 
 
-@cocotb.test(expect_error=RuleNotMet)
+@cocotb.test()
 async def flag_equality(dut):
-    """Raises RuleNotMet while a DRSD subcarrier is also flagged by its Cholesky pivots."""
+    """MMSE and DRSD packets of the same channels flag the same subcarriers where the floor does not bind."""
     env = await start(dut, 51)
     build = build_of(env)
     env.set_output_pause(never())
@@ -219,9 +219,9 @@ def dr16_family(name, num_sc, ratio, lam):
     return h / 2.0
 
 
-@cocotb.test(expect_error=RuleNotMet)
+@cocotb.test()
 async def dr16_family_sweep(dut):
-    """Raises RuleNotMet while an active floor can leave wrong signs on an unflagged subcarrier."""
+    """No confident wrong sign on an unflagged subcarrier across the DR-16 family, floor active."""
     env = await start(dut, 52)
     build = build_of(env)
     env.set_output_pause(never())
@@ -322,7 +322,7 @@ def one_antenna_packets(build):
 
 @cocotb.test(expect_error=RuleNotMet)
 async def one_antenna_corner(dut):
-    """Raises RuleNotMet while a rotation's stored R shares one exponent over its layers."""
+    """Raises RuleNotMet while 2 confident LLRs per build on unflagged 4-stream 16-QAM subcarriers keep the wrong sign."""
     env = await start(dut, 53)
     build = build_of(env)
     env.set_output_pause(never())
