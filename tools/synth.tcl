@@ -79,6 +79,8 @@ report_worst_slack -max
 report_worst_slack -min
 report_checks -path_count 5 -format full
 report_checks -group_path_count 10 -format end
+# Every failing endpoint, one line each, to group the misses by unit and stage.
+report_checks -group_path_count 100000 -slack_max 0 -format end
 report_design_area
 report_memories
 report_cell_usage -flat
