@@ -163,9 +163,9 @@ A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 11.
    * - 1
      - input registers, with the stream decode and the constant lookup ahead of them
    * - 2
-     - grid products x R_c, SINR times k_m
+     - grid products x R_c as two products by the halves of R_c, SINR times k_m
    * - 3
-     - grid rounding, LLR scale product
+     - sum of the two grid products and grid rounding, LLR scale product
    * - 4
      - nearest level of each axis, leading-zero count
    * - 5
@@ -175,13 +175,13 @@ A half presented on ``est`` in cycle t appears on ``llr`` in cycle t + 11.
    * - 7
      - L_p / 4, the product of those two
    * - 8
-     - scale product v / 4 as two products by the halves of the weight
+     - scale product v / 4 as four 12 x 8 products of the metric halves and the weight halves
    * - 9
-     - sum of the two half products
+     - sums over the weight halves
    * - 10
-     - shift with one guard bit
+     - sum over the metric halves
    * - 11
-     - rounding and saturation, output registers
+     - shift, rounding and saturation, output registers
 
 Implementation notes
 --------------------
@@ -190,7 +190,8 @@ Implementation notes
 * A silent lane gets a zero a0 - a1, and zero stays zero through the later stages.
 * Levels are odd, so both factors of L_p are even. The pipeline carries L_p / 4 and takes the factor 4 back in the shift count, which keeps the scale multiplier at 24 x 16 bits.
 * The slicer takes the nearest level i, and for each label bit p the run index r = (i + 2^p) >> (p + 1). Bit p of the label is bit 0 of r, and the nearest level of the other partition lies just below or just above the run, on the side of Z. At the first and the last run only one side exists.
-* Synthesis of the large build at the ASAP7 slow corner meets the 2.78 ns clock by the layout estimate, with about 83,000 cells, 7,300 of them registers.
+* The wide products are split into parts that are summed in later stages (grid product over the halves of R_c, scale product over the halves of the metric and the weight), and the shift and rounding share one stage, which keeps the latency at 11 cycles.
+* ``make synth-unit UNIT=gmd_demapper`` at the ASAP7 slow corner meets the 2.78 ns clock with an ideal clock and by the layout estimate, with about 94,000 cells, 13,100 of them registers.
 
 Verification
 ------------

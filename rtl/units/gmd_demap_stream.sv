@@ -13,6 +13,8 @@ module gmd_demap_stream
 
   localparam int unsigned RECIP_W = 16;  // 1/k_mod, U5.11
   localparam int unsigned GRID_PROD_W = EST_W + RECIP_W + 1;
+  localparam int unsigned RECIP_HALF_W = RECIP_W / 2;
+  localparam int unsigned GRID_PART_W = EST_W + RECIP_HALF_W + 1;
   localparam int unsigned GRID_SHIFT = EST_FRAC + 11 - 10;
   localparam int unsigned Z_W = 19;  // grid value, Q9.10
   localparam int unsigned Z_FRAC = 10;
@@ -25,8 +27,10 @@ module gmd_demap_stream
   localparam int unsigned OFFSET_W = Z_W + 1;  // Z - 1024 (a0 + a1) / 2
   localparam int unsigned METRIC_W = 24;  // L_p / 4, below 2^22 in magnitude
   localparam int unsigned PRODUCT_W = METRIC_W + WEIGHT_W;
-  localparam int unsigned HALF_W = WEIGHT_W / 2;
-  localparam int unsigned PARTIAL_W = METRIC_W + HALF_W + 1;
+  localparam int unsigned WEIGHT_HALF_W = WEIGHT_W / 2;
+  localparam int unsigned METRIC_HALF_W = METRIC_W / 2;
+  localparam int unsigned PARTIAL_W = METRIC_HALF_W + WEIGHT_HALF_W + 1;
+  localparam int unsigned PAIR_W = METRIC_HALF_W + WEIGHT_W + 1;
   localparam int unsigned METRIC_SCALE_LOG2 = 2;
   localparam int unsigned BIT_SLOTS = 8;
 
@@ -80,15 +84,15 @@ module gmd_demap_stream
   logic signed [      EST_W-1:0] est_re_q;
   logic signed [      EST_W-1:0] est_im_q;
   logic        [    FMANT_W-1:0] sinr_mant_q;
-  logic        [    RECIP_W-1:0] recip_q;
+  logic        [    RECIP_W-1:0] recip_q        [           2];  // one copy per axis
   logic        [    FMANT_W-1:0] kmod_sq_mant_q;
 
   logic        [            2:0] axis_bits_q    [         1:5];
   logic signed [     FEXP_W-1:0] sinr_exp_q     [         1:4];
   logic        [LLR_SCALE_W-1:0] llr_scale_q    [         1:2];
 
-  logic signed [GRID_PROD_W-1:0] grid_prod_re;
-  logic signed [GRID_PROD_W-1:0] grid_prod_im;
+  logic signed [GRID_PART_W-1:0] grid_low       [           2];  // with the rounding half
+  logic signed [GRID_PART_W-1:0] grid_high      [           2];
   logic        [    FMANT_W-1:0] gain;
 
   logic signed [        Z_W-1:0] z_re;
@@ -99,7 +103,7 @@ module gmd_demap_stream
   logic        [    COUNT_W-1:0] zeros;
 
   logic        [   WEIGHT_W-1:0] weight_q       [         5:7];
-  logic signed [    SHIFT_W-1:0] shift_q        [         5:9];
+  logic signed [    SHIFT_W-1:0] shift_q        [        5:10];
 
   logic signed [        Z_W-1:0] axis_z         [           2];
   logic signed [    LEVEL_W-1:0] axis_diff      [           2] [MAX_AXIS_BITS];
@@ -112,8 +116,9 @@ module gmd_demap_stream
   logic signed [    LEVEL_W-1:0] lane_diff      [MAX_SYM_BITS];
   logic signed [   OFFSET_W-1:0] lane_offset    [MAX_SYM_BITS];
   logic signed [   METRIC_W-1:0] metric         [MAX_SYM_BITS];
-  logic signed [  PARTIAL_W-1:0] partial_low    [MAX_SYM_BITS];
-  logic signed [  PARTIAL_W-1:0] partial_high   [MAX_SYM_BITS];
+  logic signed [  PARTIAL_W-1:0] partial        [MAX_SYM_BITS] [2][2];  // metric half, weight half
+  logic signed [     PAIR_W-1:0] pair_low       [MAX_SYM_BITS];
+  logic signed [     PAIR_W-1:0] pair_high      [MAX_SYM_BITS];
   logic signed [  PRODUCT_W-1:0] product        [MAX_SYM_BITS];
 
   // INPUT STAGE
@@ -123,7 +128,8 @@ module gmd_demap_stream
     est_re_q       <= in_est_re;
     est_im_q       <= in_est_im;
     sinr_mant_q    <= in_sinr.mant;
-    recip_q        <= RECIP_KMOD[in_axis_bits];
+    recip_q[0]     <= RECIP_KMOD[in_axis_bits];
+    recip_q[1]     <= RECIP_KMOD[in_axis_bits];
     kmod_sq_mant_q <= KMOD_SQ_MANT[in_axis_bits];
   end
 
@@ -138,16 +144,35 @@ module gmd_demap_stream
   end
 
   // GRID AND GAIN PRODUCTS
+  // The grid product is taken as two products by the halves of 1/k_mod and summed in the
+  // rounding stage, because the full 18 x 16 product did not fit one cycle.
+  localparam logic signed [GRID_PART_W-1:0] GRID_HALF = 1 <<< (GRID_SHIFT - 1);
+
+  logic signed [EST_W-1:0] est_axis[2];
+
+  assign est_axis[0] = est_re_q;
+  assign est_axis[1] = est_im_q;
+
   always_ff @(posedge clk) begin
-    grid_prod_re <= est_re_q * $signed({1'b0, recip_q});
-    grid_prod_im <= est_im_q * $signed({1'b0, recip_q});
-    gain         <= FMANT_W'((GAIN_W'(sinr_mant_q) * GAIN_W'(kmod_sq_mant_q)) >> FMANT_W);
+    for (int a = 0; a < 2; a++) begin
+      grid_low[a] <= est_axis[a] * $signed({1'b0, recip_q[a][RECIP_HALF_W-1:0]}) + GRID_HALF;
+      grid_high[a] <= est_axis[a] * $signed({1'b0, recip_q[a][RECIP_W-1:RECIP_HALF_W]});
+    end
+    gain <= FMANT_W'((GAIN_W'(sinr_mant_q) * GAIN_W'(kmod_sq_mant_q)) >> FMANT_W);
   end
 
   // GRID ROUNDING AND LLR SCALE
+  logic signed [GRID_PROD_W-1:0] grid_sum[2];
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      grid_sum[a] = (GRID_PROD_W'(grid_high[a]) <<< RECIP_HALF_W) + GRID_PROD_W'(grid_low[a]);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    z_re  <= Z_W'((grid_prod_re + GRID_PROD_W'(2 ** (GRID_SHIFT - 1))) >>> GRID_SHIFT);
-    z_im  <= Z_W'((grid_prod_im + GRID_PROD_W'(2 ** (GRID_SHIFT - 1))) >>> GRID_SHIFT);
+    z_re  <= Z_W'(grid_sum[0] >>> GRID_SHIFT);
+    z_im  <= Z_W'(grid_sum[1] >>> GRID_SHIFT);
     scale <= gain * llr_scale_q[2];
   end
 
@@ -189,7 +214,7 @@ module gmd_demap_stream
     shift_q[5] <= SHIFT_W'(sinr_exp_q[4]) + SHIFT_W'(KMOD_SQ_EXP[axis_bits_q[4]])
         - SHIFT_W'(zeros) - SHIFT_W'(5 - METRIC_SCALE_LOG2);
     for (int stage = 6; stage <= 7; stage++) weight_q[stage] <= weight_q[stage-1];
-    for (int stage = 6; stage <= 9; stage++) shift_q[stage] <= shift_q[stage-1];
+    for (int stage = 6; stage <= 10; stage++) shift_q[stage] <= shift_q[stage-1];
   end
 
   always_comb begin
@@ -243,24 +268,39 @@ module gmd_demap_stream
     end
 
     // METRIC AND SCALE PRODUCTS
-    // The scale product is formed from two half-width products and summed in its own stage,
-    // because the full 24 x 16 product does not fit one cycle.
+    // The 24 x 16 scale product is split into four 12 x 8 products, summed over the weight
+    // halves and then over the metric halves, because each wider piece was too slow for one
+    // cycle. The rounding then takes one stage, so the latency is unchanged.
+    logic        [METRIC_HALF_W-1:0] metric_low;
+    logic signed [METRIC_HALF_W-1:0] metric_high;
+    logic        [WEIGHT_HALF_W-1:0] weight_part[2];
+
+    assign metric_low = metric[j][METRIC_HALF_W-1:0];
+    assign metric_high = metric[j][METRIC_W-1:METRIC_HALF_W];
+    assign weight_part[0] = weight_q[7][WEIGHT_HALF_W-1:0];
+    assign weight_part[1] = weight_q[7][WEIGHT_W-1:WEIGHT_HALF_W];
+
     always_ff @(posedge clk) begin
-      metric[j]       <= lane_diff[j] * lane_offset[j];
-      partial_low[j]  <= metric[j] * $signed({1'b0, weight_q[7][HALF_W-1:0]});
-      partial_high[j] <= metric[j] * $signed({1'b0, weight_q[7][WEIGHT_W-1:HALF_W]});
-      product[j]      <= (PRODUCT_W'(partial_high[j]) <<< HALF_W) + PRODUCT_W'(partial_low[j]);
+      metric[j] <= lane_diff[j] * lane_offset[j];
+      for (int w = 0; w < 2; w++) begin
+        partial[j][0][w] <= $signed({1'b0, metric_low}) * $signed({1'b0, weight_part[w]});
+        partial[j][1][w] <= metric_high * $signed({1'b0, weight_part[w]});
+      end
+      pair_low[j] <= (PAIR_W'(partial[j][0][1]) <<< WEIGHT_HALF_W) + PAIR_W'(partial[j][0][0]);
+      pair_high[j] <= (PAIR_W'(partial[j][1][1]) <<< WEIGHT_HALF_W) + PAIR_W'(partial[j][1][0]);
+      product[j] <= (PRODUCT_W'(pair_high[j]) <<< METRIC_HALF_W) + PRODUCT_W'(pair_low[j]);
     end
 
     gmd_lindet_round #(
         .IN_W     (PRODUCT_W),
         .OUT_W    (LLR_W),
         .SHIFT_W  (SHIFT_W),
-        .SYMMETRIC(1'b1)
+        .SYMMETRIC(1'b1),
+        .GUARD_REG(1'b0)
     ) u_round (
         .clk      (clk),
         .in_value (product[j]),
-        .in_shift (shift_q[9]),
+        .in_shift (shift_q[10]),
         .out_value(out_llr[j])
     );
   end

@@ -1,9 +1,10 @@
-// Two-stage power-of-two scaling with round half up and saturation.
+// Power-of-two scaling with round half up and saturation, in two stages or one.
 module gmd_lindet_round #(
     parameter int unsigned IN_W = 36,
     parameter int unsigned OUT_W = 24,
     parameter int unsigned SHIFT_W = 8,
-    parameter bit SYMMETRIC = 1'b0  // saturate to +-(2^(OUT_W-1) - 1)
+    parameter bit SYMMETRIC = 1'b0,  // saturate to +-(2^(OUT_W-1) - 1)
+    parameter bit GUARD_REG = 1'b1  // 0 puts both stages in one cycle
 ) (
     input  logic                      clk,
     input  logic signed [   IN_W-1:0] in_value,
@@ -44,10 +45,18 @@ module gmd_lindet_round #(
     wide = (WIDE_W'(in_value) <<< left_count) >>> right_count;
   end
 
-  always_ff @(posedge clk) begin
-    if (wide > WIDE_W'(GUARD_MAX)) guard <= GUARD_MAX;
-    else if (wide < WIDE_W'(GUARD_MIN)) guard <= GUARD_MIN;
-    else guard <= GUARD_W'(wide);
+  logic signed [GUARD_W-1:0] guard_next;
+
+  always_comb begin
+    if (wide > WIDE_W'(GUARD_MAX)) guard_next = GUARD_MAX;
+    else if (wide < WIDE_W'(GUARD_MIN)) guard_next = GUARD_MIN;
+    else guard_next = GUARD_W'(wide);
+  end
+
+  if (GUARD_REG) begin : g_guard_reg
+    always_ff @(posedge clk) guard <= guard_next;
+  end else begin : g_guard_comb
+    assign guard = guard_next;
   end
 
   // ROUND STAGE
