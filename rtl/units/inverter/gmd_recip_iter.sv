@@ -26,8 +26,9 @@ module gmd_recip_iter #(
   logic        [ Y_W-1:0] y_err;
 
   gmd_ldl_mul #(
-      .A_W(X_W + 1),
-      .B_W(Y_W + 1)
+      .A_W    (X_W + 1),
+      .B_W    (Y_W + 1),
+      .SPLIT_A(1'b1)
   ) u_mul_xy (
       .clk    (clk),
       .a      ($signed({1'b0, x})),
@@ -56,8 +57,9 @@ module gmd_recip_iter #(
   // CORRECTION
 
   gmd_ldl_mul #(
-      .A_W(Y_W + 1),
-      .B_W(F_W + 1)
+      .A_W    (Y_W + 1),
+      .B_W    (F_W + 1),
+      .SPLIT_A(1'b1)
   ) u_mul_yf (
       .clk    (clk),
       .a      ($signed({1'b0, y_err})),
