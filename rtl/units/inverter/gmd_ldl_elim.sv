@@ -204,15 +204,18 @@ module gmd_ldl_elim
 
   // BLOCK EXPONENT
   logic signed [SHIFT_W:0] sigma;
+  logic signed [SHIFT_W:0] sigma_next;
   logic        [  R_W-1:0] magnitude_or;
 
   assign magnitude_or = R_W'(PL_W'(pivot_lambda)) | earlier_magnitude | slot_magnitude;
 
+  always_comb begin
+    if (magnitude_or == '0) sigma_next = '0;
+    else sigma_next = $signed({1'b0, bitlen(WIDE_W'(magnitude_or))}) - (SHIFT_W + 1)'(S_NORM);
+  end
+
   always_ff @(posedge clk) begin
-    if (slot[SLOTS+MUL_LATENCY-1]) begin
-      if (magnitude_or == '0) sigma <= '0;
-      else sigma <= $signed({1'b0, bitlen(WIDE_W'(magnitude_or))}) - (SHIFT_W + 1)'(S_NORM);
-    end
+    if (slot[SLOTS+MUL_LATENCY-1]) sigma <= sigma_next;
   end
 
   // ROUNDED OUTPUTS
@@ -226,10 +229,22 @@ module gmd_ldl_elim
     localparam int E = trail_entry(J, n);
 
     for (genvar c = 0; c < 2; c++) begin : g_norm
+      // Each component shifts by its own decoded copy of sigma, because one register
+      // drove the shifters of every trailing entry.
+      logic             right;
+      logic [SHIFT_W:0] count;
+
+      always_ff @(posedge clk) begin
+        if (slot[SLOTS+MUL_LATENCY-1]) begin
+          right <= sigma_next > 0;
+          count <= (sigma_next > 0) ? (SHIFT_W + 1)'(sigma_next - 1) : (SHIFT_W + 1)'(-sigma_next);
+        end
+      end
+
       always_ff @(posedge clk) begin
         if (slot[LAST]) begin
-          if (sigma > 0) s_out[E][c] <= S_W'(((r_hold[n][c] >>> (sigma - 1)) + R_ONE) >>> 1);
-          else s_out[E][c] <= S_W'(r_hold[n][c] <<< (-sigma));
+          if (right) s_out[E][c] <= S_W'(((r_hold[n][c] >>> count) + R_ONE) >>> 1);
+          else s_out[E][c] <= S_W'(r_hold[n][c] <<< count);
         end
       end
     end
