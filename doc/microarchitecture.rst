@@ -382,12 +382,12 @@ Areas include the macros.
      - 0
      - 18,666.8
    * - ``gmd_inverter``
-     - -248.3
-     - 2,810
-     - 1,276,115
-     - 165,764
+     - -175.9
+     - 2,743
+     - 1,341,377
+     - 199,255
      - 100
-     - 200,447.6
+     - 212,834.2
    * - ``gmd_state_mem``
      - 1,581.9
      - 514
@@ -410,12 +410,12 @@ Areas include the macros.
      - 0
      - 18,679.0
    * - ``gmd_demapper``
-     - -191.1
-     - 2,769
-     - 85,254
-     - 10,212
+     - 223.7
+     - 2,667
+     - 94,074
+     - 13,108
      - 0
-     - 12,076.1
+     - 13,620.3
    * - ``gmd_llr_assembler``
      - 1,304.4
      - 615
@@ -471,16 +471,103 @@ The latest estimated path of the top runs in the DRSD front end's sequencing, an
 That address and the block delay pointers of the inverter are now registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
 The DRSD unit rows were measured on each unit before the Cholesky ring was widened to 64 words.
 
-Synthesized alone, three units miss the ideal-clock timing:
-
-- ``gmd_inverter``, with the rate-matched LDL^H core and the DRSD path, misses by 248.3 ps in a product stage of the block multiplier, and its estimate misses 2.78 ns by 30 ps on the same product. The run before the DRSD path met both (see below), and inside ``make synth`` the inverter meets both.
-
-- In ``gmd_demapper`` a path from a stream metric register to a half-width scale product is 191 ps late, because synthesis trades the spare time for area. Its estimate meets with 11 ps to spare. Splitting the 24 x 16 scale product into two half-width products took the miss from 221 ps to 191 ps and the area from 10,720 to 12,076 um2.
-- ``gmd_ldl_core`` misses by 142.0 ps after two attempts (see below).
-
-Synthesis also reports 224 nets on which one register drives many register pins, the widest a candidate slot index of ``gmd_cand_gen`` with 2,244 pins. It leaves their buffers to layout, which has not been run.
-
+The inverter and demapper rows were measured after the timing changes below, and the top row before them.
+Synthesized alone, ``gmd_demapper`` now meets both timings, and ``gmd_inverter`` and ``gmd_ldl_core`` meet the estimate but still miss the ideal-clock timing (see below).
 The macros take 236,088 um2 of the top's area, 220,151 um2 of it in the state memory.
+
+Timing of single units
+~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis recovers area on every path until its layout estimate has no slack left.
+The ideal-clock timing is 100 to 250 ps more pessimistic than that estimate on adders wider than about 40 bits and on nets with many loads, so such a stage can meet the estimate and miss the ideal clock.
+We gave the late stages of the three units narrower products or registered copies of their wide controls, without changing a latency, and kept the results bit-exact:
+
+- ``gmd_demapper``: the 18 x 16 grid product is formed as two products by the halves of R_c, summed in the rounding stage, with a copy of R_c per axis. The 24 x 16 scale product is formed as four 12 x 8 products, summed over the weight halves and then over the metric halves. The shift and rounding of the LLR take one stage instead of two.
+- ``gmd_cmat_mul``: each 24 x 24 real product is formed as two products by the halves of the b mantissa, which are summed in the next stage. The conjugation signs are registered with those sums in one copy per quarter of the bits, and the pair and final sums share one stage.
+- ``gmd_recip_iter``: both products use four partial products.
+- ``gmd_ldl_elim``: every component of S^(j+1) has its own register of the decoded block exponent shift.
+
+``SYNTH_AIM=0.92`` keeps 8 % of the period out of area recovery (``tools/README.rst``).
+It is not the default, and the rows with it are listed to show how much of each remaining miss comes from area recovery.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - RTL
+     - worst slack, ideal clock (ps)
+     - estimated period (ps)
+     - area (um2)
+   * - ``make synth-unit UNIT=gmd_demapper``
+     - before the changes
+     - -191.2
+     - 2,769
+     - 12,076.1
+   * - ``make synth-unit UNIT=gmd_demapper``
+     - after
+     - 223.7
+     - 2,667
+     - 13,620.3
+   * - ``make synth-unit UNIT=gmd_demapper SYNTH_AIM=0.92``
+     - after
+     - 98.0
+     - 2,550
+     - 13,630.9
+   * - ``make synth-unit UNIT=gmd_ldl_core``
+     - before the changes
+     - -142.0
+     - 2,703
+     - 48,850.7
+   * - ``make synth-unit UNIT=gmd_ldl_core``
+     - after
+     - -101.2
+     - 2,706
+     - 49,195.2
+   * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=0.92``
+     - after
+     - 2.7
+     - 2,526
+     - 49,479.8
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - before the changes
+     - -248.3
+     - 2,810
+     - 200,447.6
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - block multiplier and reciprocal changed
+     - -218.6
+     - 2,746
+     - 212,552.0
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - after
+     - -175.9
+     - 2,743
+     - 212,834.2
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=0.92``
+     - after
+     - 17.1
+     - 2,531
+     - 214,211.0
+
+The demapper meets both timings.
+Its worst ideal-clock path is now the SINR gain product, and the area grew by 13 %, most of it in the registers of the partial products.
+
+The LDL^H core misses the ideal-clock timing by 101.2 ps after the changes, a known miss (LDL^H core section).
+Its 208 failing endpoints are on 21 x 21 quarter products and on the sums of 59- to 80-bit products.
+With ``SYNTH_AIM=0.92`` it meets with 2.7 ps to spare for 0.6 % more area.
+
+Before the changes the inverter's worst endpoint was a complex product of the block multiplier, whose conjugation sign drove a 30-load select.
+It now misses the ideal-clock timing by 175.9 ps and meets the estimate with 37 ps to spare, also a known miss.
+The block multiplier's own worst endpoint went from -248.3 ps to -147.5 ps (the sum over k), and its complex products to -109.0 ps.
+The other misses are those of the LDL^H core, now worse inside the inverter (-173.2 ps), and the normalized ratio ``x_w`` of ``gmd_inv_post`` (-175.9 ps), a leading-one shift whose count drives up to 39 loads.
+The changes added 33,000 registers and 12,400 um2 to the inverter, most of them in the block multiplier's partial products.
+With ``SYNTH_AIM=0.92`` the inverter meets both timings, with 17.1 ps to spare on the ideal clock, for 0.6 % more area.
+
+Synthesis also reports nets on which one register drives 16 or more register pins, and it leaves their buffers to layout, which has not been run.
+In ``make synth`` there are 224 of them, and the widest (2,244 pins) leads into the candidate slot index of ``gmd_cand_gen``.
+Synthesized alone, that unit meets the ideal clock with 1,168.5 ps to spare and its widest such net, into the slot index ``slot_q``, has 82 pins, so we left it as it is.
+Such nets on failing paths of the single units were the conjugation signs of the block multiplier and the shift of the elimination, which now have copies.
+The widest in ``gmd_inverter`` (778 pins) leads into the conjugation flags of the add unit and is on no failing path.
 
 Time-shared LDL^H core and post-processing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

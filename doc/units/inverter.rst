@@ -124,6 +124,9 @@ Multiply unit
 R = M_a M_b, where either operand can be a Hermitian expansion, a conjugate transpose or a block of H_f^H.
 Each component of R is the exact integer sum over k of the products of mantissas, with t = x_a + x_b - 44, and R = N(c, t).
 
+The unit takes 7 cycles: operand registers, the products of each a mantissa with the two 12-bit halves of a b mantissa, the sums of those halves, the complex products, the sum over k and two cycles of normalization.
+The signs of conjugated operands are registered with the half sums, one copy for each quarter of the complex product's bits, and enter the complex products as inverted terms plus one.
+
 Add unit
 ~~~~~~~~
 
@@ -466,8 +469,9 @@ The order of a DRSD subcarrier leaves the inverter 201 to 208 cycles after its P
 The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
 The words of the first DRSD packet then carry the next packet's factors.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
-Synthesis of the large build at the slow corner, with the core and post-processing as they stood and before the DRSD path was added, meets 2.78 ns by an estimate of the layout with 79 ps to spare.
-The longest path is the 24x24 product stage of a multiply unit, and the unit takes about 0.20 mm2 with 172,000 registers, most of them in the two multiply units.
-The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations, and it has not been synthesized.
+``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path) meets 2.78 ns by an estimate of the layout with 37 ps to spare and misses the ideal-clock timing by 175.9 ps, a known miss.
+The unit takes 0.21 mm2 with 199,000 registers, most of them in the two multiply units.
+Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.
+The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations.
 Coverage, formal proofs and layout of the unit were not run.
 

@@ -198,6 +198,7 @@ Each shared unit works on one request in up to 4 consecutive slots, chosen by a 
 An elimination step takes a cycle for its pivot, so at most 3 slots remain in its window.
 The trailing entries are taken in row-major order.
 The OR of magnitudes for sigma_j is accumulated over the slots, and every entry of S^(j+1) is rounded in the cycle after the last slot.
+Each component of S^(j+1) reads its own register of the decoded shift (direction and count), written in the cycle of sigma_j, because a single sigma register drove the shifters of every trailing entry.
 Column k of z needs the columns m >= k of V D^-1, so both run from column 3 down to column 0 and z starts one slot behind.
 The products of column k are a_jm (V_km)* for j <= k < m, numbered with j first.
 
@@ -247,7 +248,7 @@ The core keeps the stage offsets of a two-stage multiply, because the cycle of t
 * The normalized pivot goes to ``gmd_recip`` without a register, because the reciprocal registers its input.
 * A column of V D^-1 takes 4 cycles from its slot, and the products of a column of z start in the cycle after the last column that they read is written.
 
-``gmd_recip`` and the other users of ``gmd_ldl_mul`` keep its default of two stages and two partial products.
+``gmd_recip`` keeps the two stages without operand registers but forms four partial products (``SPLIT_A`` set) in both products of each iteration, and the post-processing keeps the default of two stages and two partial products.
 The stage offsets are functions of ``SPACING`` and of the slot counts in ``gmd_ldl_pkg`` (``step_at``, ``u_at``, ``delta_at``), so the units and the delay lines follow a change of slot counts.
 
 Reciprocal
@@ -388,6 +389,13 @@ We ran ``make synth-unit UNIT=gmd_ldl_core`` on the time-shared core, with opera
      - -142.0
      - -11,717.1
      - 2,703
+   * - the same, four partial products in ``gmd_recip`` and decoded shift copies in the elimination
+     - 335,999
+     - 55,110
+     - 49,195.2
+     - -101.2
+     - -6,311.1
+     - 2,706
 
 Operand registers alone did not help, because the late part of these paths lies inside the multiplier.
 With four partial products the core still misses the ideal-clock timing by 142.0 ps.
@@ -395,6 +403,13 @@ The worst path ends on a partial product of the first Newton-Raphson product of 
 It starts at the first iteration's result register, which drives 35 loads.
 Next come a quarter product of ``v_03`` (-137.4 ps) and the sum stage of a product of z (-108.7 ps).
 The core meets 2.78 ns by the estimate with 77 ps to spare.
+
+Four partial products in both Newton-Raphson products took the reciprocal off the list of misses, and the decoded shift copies did the same for the rounding of S^(j+1), where the gates behind the one sigma register drove up to 58 loads each.
+The core then misses by 101.2 ps, still a known miss.
+The 208 failing endpoints lie on the 21 x 21 quarter products of ``v_02``, ``v_13`` and ``v_03`` (down to -97.9 ps), on the sum stages of the 59- to 80-bit products of z, of V D^-1 and of the rows of U (down to -101.2 ps) and on the rounded sums of z (-93.7 ps).
+Each is a product or an adder of more than 40 bits that synthesis builds just fast enough for the estimate.
+Closing them in the RTL takes narrower partial products and one more stage per multiply, which moves every stage offset of the core and the inverter's schedule, and we have not done that.
+With ``SYNTH_AIM=0.92`` the same RTL meets the ideal clock with 2.7 ps to spare (Microarchitecture note, synthesis section).
 
 Verification
 ------------

@@ -116,7 +116,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 - With one antenna 8 to 16 times stronger than the others at 30 to 35 dB, the stored R keeps only a few bits on the weak layers, because a rotation shares one exponent. In the numerics study 7 and 40 of 3,072 confident LLRs (16-QAM, 4 streams) then have the wrong sign on unflagged subcarriers, 99.77 % and 98.70 % agreement with float64 DRSD (listed known failures). Per-layer exponents do not fit the large build's spare state bits.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - A DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, because every stream is the last layer of one rotation. DRSD packets therefore report far more ill-conditioned subcarriers than MMSE packets on the same channels (up to 121 of 240 at some rho 0.7 points of the study).
-- Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
+- Synthesized alone (`make synth-unit`), `gmd_inverter` misses the ideal-clock timing by 175.9 ps and `gmd_ldl_core` by 101.2 ps, on products and adders wider than 40 bits that synthesis builds just fast enough for its layout estimate, which both units meet. With `SYNTH_AIM=0.92`, a margin that is not the default, both meet the ideal clock as well (17.1 ps and 2.7 ps to spare). `gmd_demapper` meets both timings. Inside `make synth`, measured before these timing changes, the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
