@@ -533,6 +533,11 @@ It is not the default, and the rows with it are listed to show how much of each 
      - -248.3
      - 2,810
      - 200,447.6
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=0.92``
+     - before the changes
+     - -255.6
+     - 2,641
+     - 203,345.9
    * - ``make synth-unit UNIT=gmd_inverter``
      - block multiplier and reciprocal changed
      - -218.6
@@ -562,6 +567,7 @@ The block multiplier's own worst endpoint went from -248.3 ps to -147.5 ps (the 
 The other misses are those of the LDL^H core, now worse inside the inverter (-173.2 ps), and the normalized ratio ``x_w`` of ``gmd_inv_post`` (-175.9 ps), a leading-one shift whose count drives up to 39 loads.
 The changes added 33,000 registers and 12,400 um2 to the inverter, most of them in the block multiplier's partial products.
 With ``SYNTH_AIM=0.92`` the inverter meets both timings, with 17.1 ps to spare on the ideal clock, for 0.6 % more area.
+The margin alone does not do it: the sources before the changes, synthesized with the margin, still miss by 255.6 ps on the 24 x 24 products and by up to 141.5 ps on the reciprocal products.
 
 Synthesis also reports nets on which one register drives 16 or more register pins, and it leaves their buffers to layout, which has not been run.
 In ``make synth`` there are 224 of them, and the widest (2,244 pins) leads into the candidate slot index of ``gmd_cand_gen``.
