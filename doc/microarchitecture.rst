@@ -459,21 +459,21 @@ Areas include the macros.
      - 0
      - 7,302
    * - ``make synth`` (``gmd_top``)
-     - 774.5
-     - 1,593
-     - 2,804,334
-     - 386,119
+     - 892.4
+     - 1,507
+     - 2,927,813
+     - 422,625
      - 216
-     - 633,269.0
+     - 652,803.3
 
 The ``make synth`` row is the whole large build with the DRSD units, and the top and every unit but the inverter meet the clock by the estimate.
-The latest estimated path of the top runs in the DRSD front end's sequencing, and the ideal-clock timing of the top meets with 774.5 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
+The latest estimated path of the top runs in the DRSD front end's sequencing, and the ideal-clock timing of the top meets with 892.4 ps to spare (774.5 ps before the timing changes below), where the build before the DRSD units missed by 815.7 ps on the state memory address.
 That address and the block delay pointers of the inverter are now registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
 The DRSD unit rows were measured on each unit before the Cholesky ring was widened to 64 words.
 
-The inverter and demapper rows were measured after the timing changes below, and the top row before them.
+The inverter, demapper and top rows were measured after the timing changes below.
 Synthesized alone, ``gmd_demapper`` now meets both timings, and ``gmd_inverter`` and ``gmd_ldl_core`` meet the estimate but still miss the ideal-clock timing (see below).
-The macros take 236,088 um2 of the top's area, 220,151 um2 of it in the state memory.
+The macros take 237,088 um2 of the top's area, 220,151 um2 of it in the state memory.
 
 Timing of single units
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -569,9 +569,11 @@ The changes added 33,000 registers and 12,400 um2 to the inverter, most of them 
 With ``SYNTH_AIM=0.92`` the inverter meets both timings, with 17.1 ps to spare on the ideal clock, for 0.6 % more area.
 The margin alone does not do it: the sources before the changes, synthesized with the margin, still miss by 255.6 ps on the 24 x 24 products and by up to 141.5 ps on the reciprocal products.
 
-Synthesis also reports nets on which one register drives 16 or more register pins, and it leaves their buffers to layout, which has not been run.
-In ``make synth`` there are 224 of them, and the widest (2,244 pins) leads into the candidate slot index of ``gmd_cand_gen``.
-Synthesized alone, that unit meets the ideal clock with 1,168.5 ps to spare and its widest such net, into the slot index ``slot_q``, has 82 pins, so we left it as it is.
+Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which has not been run.
+In ``make synth`` there are 224 of them, and the widest (2,472 pins) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
+That net is no register's output but the constant 0 of a tie cell.
+Row 0 of ``slot_q`` and many other registers hold constants, and synthesis keeps them because the script keeps equal registers apart, which also keeps constant ones.
+In ``gmd_cand_gen`` alone the same tie net feeds 83 register inputs, and the unit meets the ideal clock with 1,168.5 ps to spare, so we left it as it is.
 Such nets on failing paths of the single units were the conjugation signs of the block multiplier and the shift of the elimination, which now have copies.
 The widest in ``gmd_inverter`` (778 pins) leads into the conjugation flags of the add unit and is on no failing path.
 
