@@ -575,7 +575,7 @@ That net is no register's output but the constant 0 of a tie cell.
 Row 0 of ``slot_q`` and many other registers hold constants, and synthesis keeps them because the script keeps equal registers apart, which also keeps constant ones.
 In ``gmd_cand_gen`` alone the same tie net feeds 83 register inputs, and the unit meets the ideal clock with 1,168.5 ps to spare, so we left it as it is.
 Such nets on failing paths of the single units were the conjugation signs of the block multiplier and the shift of the elimination, which now have copies.
-The widest in ``gmd_inverter`` (778 pins) leads into the conjugation flags of the add unit and is on no failing path.
+The widest in ``gmd_inverter`` (778 pins) is the same kind of tie net, into the constant conjugation flags of the add unit.
 
 Time-shared LDL^H core and post-processing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
