@@ -67,6 +67,9 @@ read_sdc syn/gmd.sdc
 
 # SYNTHESIS
 if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS) }
+# Area recovery otherwise spends all slack against the layout estimate, which is less
+# pessimistic than the ideal-clock report_checks, so wide adders end up missing it.
+if {[info exists ::env(SYNTH_AIM)]} { set_layout_estimate -figures [list aim $::env(SYNTH_AIM)] }
 synthesize -effort medium -goal speed
 write_verilog $out_dir/$top.v
 
@@ -79,6 +82,8 @@ report_worst_slack -max
 report_worst_slack -min
 report_checks -path_count 5 -format full
 report_checks -group_path_count 10 -format end
+# Every failing endpoint, one line each, to group the misses by unit and stage.
+report_checks -group_path_count 100000 -slack_max 0 -format end
 report_design_area
 report_memories
 report_cell_usage -flat
