@@ -13,6 +13,9 @@ module gmd_llr_assembler_chk
     input logic                  drsd_half,
     input logic                  erase_valid,
     input logic                  erase_half,
+    input vec_tag_t              demap_tag,
+    input vec_tag_t              drsd_tag,
+    input vec_tag_t              erase_tag,
     input logic                  buffer_write,
     input logic                  rec_done,
     input logic [           1:0] rec_path,
@@ -40,6 +43,26 @@ module gmd_llr_assembler_chk
   logic      [      SC_W-1:0] prev_sc;
   logic      [LLR_BEAT_W-1:0] keep_bits;
 
+  // Records that have entered, in input order, until their last beat leaves
+  localparam int unsigned REC_QUEUE = 2 * DEPTH + 8;
+  localparam int unsigned REC_QUEUE_W = $clog2(REC_QUEUE);
+
+  typedef struct packed {
+    logic [PKT_ID_W-1:0] pkt_id;
+    logic [SYM_W-1:0]    sym;
+    logic [SC_W-1:0]     sc;
+    logic                first;
+    logic                last;
+  } rec_pos_t;
+
+  vec_tag_t                     in_tag;
+  rec_pos_t                     rec_queue  [REC_QUEUE];
+  logic     [REC_QUEUE_W-1:0]   rec_head;
+  logic     [REC_QUEUE_W-1:0]   rec_tail;
+  logic     [  REC_QUEUE_W:0]   rec_held;
+  logic                         rec_in;
+  logic                         rec_leaves;
+
   always_comb begin
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       keep_bits[lane*LLR_W+:LLR_W] = {LLR_W{tkeep[lane]}};
@@ -50,6 +73,26 @@ module gmd_llr_assembler_chk
   assign in_half = demap_valid ? demap_half : drsd_valid ? drsd_half : erase_half;
   assign in_port = demap_valid ? 2'd0 : drsd_valid ? 2'd1 : 2'd2;
   assign user = llr_user_t'(tuser);
+  assign in_tag = demap_valid ? demap_tag : drsd_valid ? drsd_tag : erase_tag;
+  assign rec_in = in_valid && in_half;
+  assign rec_leaves = tvalid && tready && tlast;
+
+  // RECORD QUEUE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_head <= '0;
+      rec_tail <= '0;
+      rec_held <= '0;
+    end else begin
+      if (rec_in) begin
+        rec_queue[rec_tail] <= '{pkt_id: in_tag.pkt_id, sym: in_tag.sym, sc: in_tag.sc,
+                                 first: in_tag.first, last: in_tag.last};
+        rec_tail <= (rec_tail == REC_QUEUE_W'(REC_QUEUE - 1)) ? '0 : rec_tail + 1'b1;
+      end
+      if (rec_leaves) rec_head <= (rec_head == REC_QUEUE_W'(REC_QUEUE - 1)) ? '0 : rec_head + 1'b1;
+      rec_held <= rec_held + (REC_QUEUE_W + 1)'(rec_in) - (REC_QUEUE_W + 1)'(rec_leaves);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +174,19 @@ module gmd_llr_assembler_chk
       (user.sym == prev_sym && user.sc == prev_sc + 1'b1) ||
       (user.sym == prev_sym + 1'b1 && user.sc == '0));
 
+  // One record leaves for every record that came in, in the order they came in.
+  rec_queue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_held < (REC_QUEUE_W + 1)'(REC_QUEUE));
+
+  beat_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> rec_held != '0);
+
+  record_leaves_in_input_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid |-> user.pkt_id == rec_queue[rec_head].pkt_id && user.sym == rec_queue[rec_head].sym
+      && user.sc == rec_queue[rec_head].sc && user.first == rec_queue[rec_head].first
+      && user.last == rec_queue[rec_head].last);
+
   // COVER POINTS
   drsd_record :
   cover property (@(posedge clk) disable iff (!rst_n) rec_done && rec_path == PATH_DRSD);
@@ -159,6 +215,9 @@ bind gmd_llr_assembler gmd_llr_assembler_chk #(
     .drsd_half   (drsd.half),
     .erase_valid (erase.valid),
     .erase_half  (erase.half),
+    .demap_tag   (demap.tag),
+    .drsd_tag    (drsd.tag),
+    .erase_tag   (erase.tag),
     .buffer_write(rec_valid),
     .rec_done    (credit.rec_done),
     .rec_path    (credit.rec_path),

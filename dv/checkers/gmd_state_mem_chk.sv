@@ -30,6 +30,16 @@ module gmd_state_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req |-> bank_state[rd_bank] != BANK_FILLING);
 
+  // Preprocessing writes only the bank it fills and detection reads only the bank it drains,
+  // so no bank is ever written while it is read.
+  write_only_filling :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && !bank_squash[wr_bank] |-> bank_state[wr_bank] == BANK_FILLING);
+
+  read_only_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req |-> bank_state[rd_bank] == BANK_DRAINING);
+
   no_write_while_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_write && ram_read |-> ram_write_bank != ram_read_bank);

@@ -17,6 +17,10 @@ module gmd_top_chk
     input logic                  m_axis_llr_tlast,
     input logic                  irq,
 
+    // DETECTION ORDER
+    input logic                  det_head_take,
+    input desc_t                 det_head_desc,
+
     // DETECTION PORTS
     input logic                  mmse_vec_valid,
     input logic                  mmse_vec_half,
@@ -33,6 +37,14 @@ module gmd_top_chk
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned DRSD_QUEUE = 64;  // more than the DRSD vectors one credit loop can hold
   localparam int unsigned QUEUE_W = $clog2(DRSD_QUEUE);
+  localparam int unsigned PKT_QUEUE = 64;  // packets with every vector taken and a record owed
+  localparam int unsigned PKT_QUEUE_W = $clog2(PKT_QUEUE);
+  localparam int unsigned TAKE_QUEUE = 128;  // more than the output buffer's credits
+  localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
+  // A taken vector's record has left within this many cycles of its take when tready was
+  // high throughout: the 4-stream DRSD path's 79 cycles to the first beat, one more beat,
+  // and a margin for the output register.
+  localparam int unsigned PROGRESS_BOUND = 84;
 
   typedef struct packed {
     logic [PKT_ID_W-1:0] pkt_id;
@@ -58,6 +70,32 @@ module gmd_top_chk
   vec_pos_t                drsd_queue[DRSD_QUEUE];
   vec_pos_t                drsd_rec_pos;
 
+  typedef struct packed {
+    logic [PKT_ID_W-1:0] pkt_id;
+    logic [COUNT_W-1:0]  vectors;
+  } pkt_count_t;
+
+  logic                         in_packet;  // vectors of the started packet still to take
+  logic       [ PKT_ID_W-1:0]   in_pkt_id;
+  logic       [  COUNT_W-1:0]   in_expected;
+  logic       [  COUNT_W-1:0]   in_taken;
+  logic                         in_packet_end;
+  pkt_count_t                   pkt_queue      [PKT_QUEUE];
+  logic       [PKT_QUEUE_W-1:0] pkt_head;
+  logic       [PKT_QUEUE_W-1:0] pkt_tail;
+  logic       [  COUNT_W-1:0]   pkt_pending;
+  logic       [  COUNT_W-1:0]   out_records;  // records of the packet now leaving
+  logic                         rec_end;
+  logic                         packet_rec_end;
+
+  logic       [  COUNT_W-1:0]   cycle;
+  logic       [  COUNT_W-1:0]   ready_from;  // first cycle of the current run of tready high
+  logic       [  COUNT_W-1:0]   take_cycle     [TAKE_QUEUE];
+  logic       [TAKE_QUEUE_W-1:0] take_head;
+  logic       [TAKE_QUEUE_W-1:0] take_tail;
+  logic                         oldest_waiting;
+  logic       [  COUNT_W-1:0]   oldest_take;
+
   assign vec_take = s_axis_vec_tvalid && s_axis_vec_tready;
   assign llr_take = m_axis_llr_tvalid && m_axis_llr_tready;
   assign user = llr_user_t'(m_axis_llr_tuser);
@@ -82,6 +120,82 @@ module gmd_top_chk
       end
     end
   end
+
+  // RECORDS PER PACKET
+  // Vectors are counted from the descriptor that the sequencer starts, records from tuser.
+  assign in_packet_end = vec_take && in_packet && in_taken + 1'b1 == in_expected;
+  assign rec_end = llr_take && m_axis_llr_tlast;
+  assign packet_rec_end = rec_end && user.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet   <= 1'b0;
+      pkt_head    <= '0;
+      pkt_tail    <= '0;
+      pkt_pending <= '0;
+      out_records <= '0;
+    end else begin
+      if (det_head_take) begin
+        in_packet <= 1'b1;
+        in_pkt_id <= det_head_desc.pkt_id;
+        in_expected <= COUNT_W'(det_head_desc.num_sc) * COUNT_W'(det_head_desc.num_sym);
+        in_taken <= '0;
+      end else if (vec_take) begin
+        in_taken <= in_taken + 1'b1;
+        if (in_packet_end) in_packet <= 1'b0;
+      end
+      if (in_packet_end) begin
+        pkt_queue[pkt_tail] <= '{pkt_id: in_pkt_id, vectors: in_taken + 1'b1};
+        pkt_tail <= pkt_tail + 1'b1;
+      end
+      if (packet_rec_end) pkt_head <= pkt_head + 1'b1;
+      pkt_pending <= pkt_pending + COUNT_W'(in_packet_end) - COUNT_W'(packet_rec_end);
+      if (rec_end) out_records <= user.last ? '0 : out_records + 1'b1;
+    end
+  end
+
+  vector_in_started_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_take |-> in_packet);
+
+  packet_queue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_pending < COUNT_W'(PKT_QUEUE));
+
+  // At the last record of every packet, that packet's vectors must all be taken and must
+  // number exactly its records, so a lost or repeated record stops the test there.
+  records_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   packet_rec_end |-> pkt_pending != '0
+                   && user.pkt_id == pkt_queue[pkt_head].pkt_id
+                   && out_records + 1'b1 == pkt_queue[pkt_head].vectors);
+
+  // PROGRESS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= '0;
+      ready_from <= '0;
+      take_head <= '0;
+      take_tail <= '0;
+    end else begin
+      cycle <= cycle + 1'b1;
+      if (!m_axis_llr_tready) ready_from <= cycle + 1'b1;
+      if (vec_take) begin
+        take_cycle[take_tail] <= cycle;
+        take_tail <= take_tail + 1'b1;
+      end
+      if (rec_end) take_head <= take_head + 1'b1;
+    end
+  end
+
+  assign oldest_waiting = vectors != records;
+  assign oldest_take = take_cycle[take_head];
+
+  take_queue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) vectors - records < COUNT_W'(TAKE_QUEUE));
+
+  record_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   oldest_waiting && oldest_take >= ready_from
+                   |-> cycle - oldest_take <= COUNT_W'(PROGRESS_BOUND));
 
   // DETECTION PATHS
   assign drsd_vec_first = drsd_vec_valid && !drsd_vec_half;
@@ -213,6 +327,8 @@ endmodule
 
 bind gmd_top gmd_top_chk u_top_chk (
     .*,
+    .det_head_take (det_ctrl.head_take),
+    .det_head_desc (det_ctrl.head_desc),
     .mmse_vec_valid(det.valid),
     .mmse_vec_half (det.half),
     .mmse_rec_valid(demap_llr.valid),

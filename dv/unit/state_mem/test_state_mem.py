@@ -29,6 +29,7 @@ class BankModel:
         self.mem = [dict(), dict()]
         self.fill = None  # [bank, num_sc, next index, aborted]
         self.drain = None  # [bank, num_sc, reads left]
+        self.releasing = None  # bank freed at the next step
         self.reads = deque()
         self.retires = deque()
         self.ready_order = deque()
@@ -41,6 +42,7 @@ class BankModel:
         self.squash = [0, 0]
         self.fill = None
         self.drain = None
+        self.releasing = None
         self.reads.clear()
         self.retires.clear()
         self.ready_order.clear()
@@ -82,6 +84,11 @@ class BankModel:
             assert not self.retires, f"cycle {cycle}: retire missing"
 
         self.idle_inputs()
+
+        # job control frees a drained bank in the cycle after its last read
+        if self.releasing is not None:
+            self.state[self.releasing] = FREE
+            self.releasing = None
 
         # start a fill or a drain
         if self.fill is None:
@@ -136,7 +143,7 @@ class BankModel:
                 self.reads.append([RD_LAT, bank, addr, self.mem[bank][addr]])
             self.drain[1] -= 1
             if self.drain[1] == 0:
-                self.state[bank] = FREE
+                self.releasing = bank
                 self.drain = None
 
         dut.bank_state.value = self.state[0] | (self.state[1] << 2)
@@ -205,7 +212,7 @@ async def first_cycle_after_reset(dut):
     assert int(dut.retire_last.value) == 1
     assert int(dut.retire_ill.value) == 1
     assert int(dut.retire_dropped.value) == 0
-    dut.bank_state.value = READY << 2
+    dut.bank_state.value = DRAINING << 2
     dut.rd_req.value = 1
     dut.rd_bank.value = 1
     dut.rd_sc.value = 3
