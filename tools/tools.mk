@@ -12,3 +12,21 @@ SYNTH_UNIT_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(UNIT) bu
 
 # The Makefile appends the build name (large or small).
 SYNTH_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(TOP) build/synth/$(TOP)
+
+# make test-event: the top-level testbench in Poppy, small build, every checker bound.
+# cocotb reaches Poppy through its Icarus VPI library. A failed cocotb test still exits 0 under
+# Poppy, so the results file is read afterwards, and a failure or an empty run fails the target.
+EVENT_SIM_DIR = build/event
+EVENT_SIM_FILTER ?= .*
+EVENT_SIM_PARAMS = NUM_RX=4 NUM_STREAMS=4 MAX_SUBCARRIERS=256
+EVENT_SIM_ENV = COCOTB_TEST_MODULES=test_top COCOTB_TOPLEVEL=gmd_top TOPLEVEL_LANG=verilog \
+  COCOTB_RANDOM_SEED=1 COCOTB_TEST_FILTER='$(EVENT_SIM_FILTER)' \
+  COCOTB_RESULTS_FILE=$(CURDIR)/$(EVENT_SIM_DIR)/results.xml \
+  PYGPI_PYTHON_BIN=$$(command -v $(PYTHON)) \
+  GPI_USERS="$$($(PYTHON) -c 'import find_libpython; print(find_libpython.find_libpython())');$$($(PYTHON) -c 'import cocotb_tools.config as c; print(c.pygpi_entry_point())')" \
+  PYTHONPATH=$(CURDIR)/dv/top:$(CURDIR)/dv:$(CURDIR)/dv/model
+EVENT_SIM_CMD = rm -rf $(EVENT_SIM_DIR) && mkdir -p $(EVENT_SIM_DIR) && \
+  { $(EVENT_SIM_ENV) poppy sim --timescale 1ns/1ps -vpi $$(cocotb-config --lib-name-path vpi icarus) \
+    --top $(TOP) $(addprefix -G,$(EVENT_SIM_PARAMS)) $(addprefix +,$(EVENT_SIM_PARAMS)) +GMD_LONG=0 \
+    $$(grep -v -e '^//' -e '^-' rtl/gmd.f) dv/checkers/*.sv > $(EVENT_SIM_DIR)/sim.log 2>&1; } ; \
+  $(PYTHON) -c "from pathlib import Path; from cocotb_tools.runner import get_results; total, failed = get_results(Path('$(EVENT_SIM_DIR)/results.xml')); print(f'event-driven simulation: {total - failed} of {total} tests passed, log in $(EVENT_SIM_DIR)/sim.log'); raise SystemExit(failed != 0 or total == 0)"
