@@ -7,7 +7,7 @@ JOBS ?= auto
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth synth-unit mutants mutants-draw clean
+.PHONY: all ci lint lint-verilator lint-slang test test-event elab formal synth synth-unit mutants mutants-draw clean
 
 all: lint test elab
 
@@ -31,6 +31,25 @@ lint-slang:
 # TEST
 test:
 	$(PYTHON) -m pytest -q -n $(JOBS) dv
+
+# TOP-LEVEL TESTBENCH IN THE EVENT-DRIVEN SIMULATOR
+test-event:
+	@$(EVENT_SIM_CMD)
+
+# FORMAL
+# Each task must end in PASS: a failed, undecided or timed-out proof fails the target.
+FORMAL_TASKS := seq_kind seq_cover assembler_kind assembler_cover banks_bmc banks_cover
+FORMAL_TIMEOUT ?= 540
+
+formal:
+	@mkdir -p build/formal
+	@for task in $(FORMAL_TASKS); do \
+	  echo "formal: $$task"; \
+	  rm -rf build/formal/$$task; \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$$task gmd_formal.sby $$task \
+	    > ../../build/formal/$$task.log 2>&1) || { tail -n 20 build/formal/$$task.log; exit 1; }; \
+	  grep "DONE" build/formal/$$task.log; \
+	done
 
 # ELABORATION CHECK
 elab:
