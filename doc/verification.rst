@@ -29,6 +29,9 @@ Levels
    * - bound checkers
      - ``dv/checkers/``
      - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation
+   * - formal proofs
+     - ``dv/formal/``
+     - record order and count, a progress bound and bank ownership at 2 RX and 2 streams (``make formal``)
    * - mutants
      - ``dv/mutants/``
      - 38 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row
@@ -198,10 +201,178 @@ Verilator accepts it with range warnings.
 It evaluates the port's continuous assignment after the flops in every cycle, so ``z_q[Z_STAGE]`` always holds the rounded value and no test under Verilator can see the fault.
 The row stays out of CI, neither proved nor waived.
 
+Record and bank assertions
+--------------------------
+
+Three bound checkers carry the record and bank properties in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - assertion
+     - what it checks
+   * - ``gmd_top_chk``
+     - ``records_per_packet``
+     - at the last record of every packet, the packet's vectors have all been taken and number exactly its records, counted from the descriptor that the sequencer starts
+   * - ``gmd_top_chk``
+     - ``record_within_bound``
+     - with ``tready`` high since the oldest waiting vector was taken, its record has left within 84 cycles (79 cycles to the first beat of a 4-stream DRSD record, one more beat and a margin)
+   * - ``gmd_llr_assembler_chk``
+     - ``record_leaves_in_input_order``, ``beat_has_record``
+     - every beat on ``m_axis_llr`` belongs to the oldest record that entered the assembler and has not left, with its packet ID, indices, first and last flags
+   * - ``gmd_state_mem_chk``
+     - ``write_only_filling``, ``read_only_draining``
+     - state words are written only into a filling bank (or a squashed one, whose write the memory drops) and read only from a draining bank
+
+These assertions held in ``dv/unit/state_mem``, ``dv/unit/llr_assembler`` and ``dv/unit/det_seq`` at every size, in ``back_to_back``, ``throughput``, ``abort_det_mid_packet`` and ``abort_pre_mid_packet`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_det_mid_packet`` of ``dv/top/test_drsd.py``, all in the small build under Verilator.
+In the large build ``back_to_back`` and ``throughput`` of ``dv/top/test_top.py`` and ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_pre_mid_packet`` of ``dv/top/test_drsd.py`` passed with them too.
+``first_cycle_after_reset`` in ``dv/unit/state_mem`` now reads a draining bank, and the random test frees a drained bank in the cycle after its last read, as job control does.
+Before that change the test's stand-in read a ready bank and freed a bank in the cycle of its last read, which ``read_only_draining`` caught.
+
+Event-driven simulation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-event`` runs all of ``dv/top/test_top.py`` in the small build in the event-driven simulator, with every checker bound.
+All 16 tests passed in 80 s of wall time.
+A planted assertion that fails after three records stopped ``back_to_back`` there, so the bound checkers are evaluated in this simulator too.
+``tools/README.rst`` says how the results file is read.
+
+Formal proofs
+-------------
+
+``make formal`` proves the record and bank properties at 2 RX and 2 streams with SymbiYosys.
+The proof build has ``MAX_SUBCARRIERS`` = 2, so a packet of two subcarriers wraps the subcarrier count, and a 4-beat output buffer, which gives the sequencer 4 credits.
+The descriptor queue, the detection order and the completion queue keep their 8 entries, because their depth is a package constant.
+Yosys reads the RTL through ``read_slang``, and every proved property is a clocked ``assert property`` of one expression.
+
+We split the control logic at the sequencer's two sides into three harnesses in ``dv/formal``.
+Each harness holds real RTL with its neighbours replaced by stand-ins, and the rules that a stand-in follows are what the neighbouring harness proves.
+There are two gaps in this chain.
+The descriptor and head rules that the sequencer harness assumes come from the bounded bank proof, and that each detection datapath returns one record per vector in order is asserted only in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - RTL under proof
+     - stand-ins
+     - method and result
+   * - ``gmd_formal_seq``
+     - ``gmd_det_seq`` and the read pipeline of ``gmd_state_mem``
+     - job control: any head, legal descriptor and ABORT.DET request, and never a head whose bank is still draining. Output buffer: ``rec_done`` only on a path that owes a record, one beat per record at 2 streams, and a beat returned only after its record
+     - k-induction of depth 12, proved (``seq_kind``)
+   * - ``gmd_formal_assembler``
+     - ``gmd_llr_assembler`` with its output buffer
+     - records on the three ports in any order and timing, half 1 in the cycle after half 0, within the credits (at most 4 beats between a record's half 0 and its beat's return)
+     - k-induction of depth 16, proved (``assembler_kind``)
+   * - ``gmd_formal_banks``
+     - ``gmd_job_ctrl`` with its APB registers, queues and banks, ``gmd_chan_ingest`` and ``gmd_state_mem``
+     - preprocessing arithmetic (below). Sequencer: starts a packet only on a ready head while idle, reads and releases a bank only between the take of a packet in it and the release, and completes packets in order after their last vector
+     - bounded model check of depth 66 (``banks_bmc``)
+
+The harnesses prove these properties, with the name of each assertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - assertions
+     - property
+   * - seq
+     - ``one_output_per_take``, ``output_on_take_path``, ``output_tag``, ``second_half_follows``, ``second_half_same_path``, ``one_port_at_a_time``
+     - every taken vector leaves the sequencer exactly once, 4 cycles after its take, on the port of its path, with the packet ID, symbol, subcarrier and first and last flags that a reference counter gives from the descriptor, and half 1 follows in the next cycle on the same port
+   * - seq
+     - ``vector_in_packet``, ``packet_after_last_vector``, ``abort_rule``
+     - vectors are taken only inside a started packet, the next packet starts only after the last vector, and ABORT.DET hits exactly under the rule of the sequencer section
+   * - seq
+     - ``take_on_idle_paths``, ``beats_within_credits``
+     - a vector is taken only while the other two paths owe no record, and the beats owed to the output never exceed the credits
+   * - seq
+     - ``read_in_drain_window``, ``release_in_drain_window``
+     - a bank is read and released only between the take of a packet that is not a drain in that bank and the release
+   * - assembler
+     - ``tracked_record_in_place``, ``other_records_untagged``, ``record_has_input``
+     - the k-th record to enter is the k-th record whose last beat leaves ``m_axis_llr``, and no other record leaves with its tag
+   * - assembler
+     - ``tracked_done_in_place``, ``done_has_input``, ``done_before_out``, ``buffer_in_range``
+     - the k-th ``rec_done`` and completion event carry the k-th record's path, packet ID, last flag and erasure flag, and the buffer never overflows
+   * - assembler
+     - ``tracked_record_in_time``
+     - with ``tready`` high from a record's half 0 on, its last beat leaves within 12 cycles
+   * - banks
+     - ``drain_window_is_draining``, ``ready_head_not_draining``, ``head_desc_legal``
+     - a bank between the take of its packet and the release is draining, a ready head never names such a bank, and the head's descriptor is legal
+   * - banks
+     - ``write_only_filling``, ``pre_slots_suffice``
+     - state words are written only into a filling bank or a squashed one, whose write the memory drops
+
+The requirements' properties follow from these.
+
+* One record per vector, in order: the sequencer sends every taken vector once, in take order, to one path, and takes it only while the other paths owe nothing. Each detection datapath returns one record per vector in order (below). The assembler lets records out one for one in the order they came in and reports each with its path, which is the rule the sequencer harness assumes for its path counts. Records of two paths are therefore never in flight together, and the output order is the take order.
+* No bank written while it is read: reads happen only in a bank's drain window, the drain window is the draining state, and writes land only in filling banks or in squashed banks whose writes are dropped.
+* Progress: with ``tready`` held high from the take, a record leaves within 4 + L + 12 cycles, where L is the time from half 0 entering its datapath to half 0 leaving it. From the latencies of the specification L is 20 cycles for MMSE and 64 plus the stream count for DRSD, when the minimum tracker's record queue is empty.
+
+The stand-ins cut these parts, for these reasons.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - in the proof
+     - why the properties keep
+   * - Gram array, block inverter, permuted Cholesky unit
+     - ``gmd_formal_pre`` writes word 0 and then word 1 of every subcarrier whose last row leaves ingest, in order, one word per cycle, after any delay the solver picks, with a free ill-conditioned flag
+     - bank use depends on the state words only through their bank, subcarrier, order and the retire event of word 1. Any delay includes the inverter's fixed one
+   * - linear detector and demapper, DRSD front end, candidate generator, SIC lanes and minimum tracker
+     - not in any harness. The sequencer harness proves what enters them and the assembler harness takes records at any time
+     - the assembler proof holds for every timing, so for the MMSE latency of 20 cycles and the DRSD latency of 64 plus the stream count. What it needs of a datapath is one record per vector, in order, on the vector's own path. That is asserted in simulation only, by the latency assertions of ``gmd_linear_det_chk``, ``gmd_demapper_chk`` and ``gmd_cand_gen_chk`` and by ``drsd_records_in_vector_order`` in ``gmd_top_chk``
+   * - state data, received vectors, LLR values
+     - zero or free
+     - no control decision reads them
+
+The bounded proof of the bank harness covers every input sequence of 66 cycles from reset, with resets free after the first cycle.
+An earlier run to depth 70 also passed, in 7 minutes 38 seconds.
+``banks_cover`` reaches, within that depth, one MMSE and one DRSD packet each filled and drained, both banks used, and an ABORT.PRE, first at step 65.
+The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, an erasure after an ABORT.DET hit, releases of both banks and all credits in use, and that the assembler proof reaches a tracked record behind three others and a full, stalled buffer.
+The two k-induction harnesses also prove helper assertions (``helper_*``), which tie the registers of the RTL to the harness's reference so that the induction closes.
+A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`` at step 5, and one in the skid shift of ``gmd_llr_assembler`` fails the assembler proof at step 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task of ``make formal``
+     - result
+     - wall time
+   * - ``seq_kind``
+     - proved by k-induction of depth 12
+     - 2 s
+   * - ``seq_cover``
+     - 5 of 5 cover statements reached, by step 10
+     - 1 s
+   * - ``assembler_kind``
+     - proved by k-induction of depth 16
+     - 3 s
+   * - ``assembler_cover``
+     - 3 of 3 cover statements reached, by step 15
+     - 1 s
+   * - ``banks_bmc``
+     - no assertion fails to depth 66
+     - 250 s
+   * - ``banks_cover``
+     - the scenario above reached at step 65
+     - 38 s
+
+The whole ``make formal`` took 4 minutes 59 seconds of wall time on one core, with the event-driven simulation running beside it.
+
+Two other forms were tried and are not in ``make formal``.
+A harness of the whole detection side with fixed-latency stand-ins for both datapaths reached only 24 steps of bounded model checking in several minutes, and PDR did not close it in 3 minutes, nor an earlier form of the bank harness with the real sequencer in about 10.
+The bank harness is bounded, because k-induction of it needs invariants over the detection order, the descriptor queue and the ingest pipeline that we have not written.
+
 Not yet run
 -----------
 
 * Line and branch coverage is not measured in CI yet. The runner collects it with ``GMD_COVERAGE=1``.
-* The only formal proofs are the mutant equivalences. Record order and bank exclusivity are asserted in simulation only.
+* The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
 * ``dv/top/test_top.py`` with ``GMD_LONG=1`` was run once in both builds, before the DRSD units were added, and all its tests passed in 926 s. In ``dv/top/test_drsd.py`` only ``drsd_ber_against_mmse`` has been run with ``GMD_LONG=1``, in the small build. The five-packet ``drsd_throughput`` has not been run.
 * No test runs on a synthesized netlist.

@@ -75,10 +75,12 @@ It installs the Python packages of `dv/requirements.txt` and runs `make ci`, whi
 | `make test` | pytest over `dv/`: model self-tests and word-length study, unit tests and top-level tests under Verilator with assertions on |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds |
 | `make mutants` | the mutants of the table that are enabled in CI, each against its test |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound and bank ownership (verification section of the specification) |
+| `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns |
 | `make synth` | synthesis of the whole large build at the same corner |
 
-The tool commands behind `elab`, `synth` and `synth-unit` are in `tools/`, and `tools/README.rst` says which tool runs each step.
+The tool commands behind `elab`, `synth`, `synth-unit` and `test-event` are in `tools/`, and `tools/README.rst` says which tool runs each step.
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
 ## Measured results
@@ -120,8 +122,8 @@ No place and route, gate-level simulation or equivalence check has been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
-- Line and branch coverage is not measured in CI, and the only formal proofs are the mutant equivalences. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
-- That every vector yields exactly one record is counted by the top-level scoreboard at the end of each test. The concurrent assertions check record order and that no record comes before its vector.
+- Line and branch coverage is not measured in CI.
+- The bank properties are proved only to a depth of 66 cycles at 2 RX and 2 streams (`make formal`). The record proof takes from simulation that each detection datapath returns one record per vector in order, which its checker asserts there.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
