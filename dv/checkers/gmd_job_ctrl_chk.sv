@@ -23,6 +23,8 @@ module gmd_job_ctrl_chk
     input logic                        any_free,
     input logic                        order_retire,
     input logic [        PKT_ID_W-1:0] retire_id,
+    input desc_t                       start_desc,
+    input cmpl_t                       cmpl_entry,
 
     // ABORTS
     input logic abort_cmd,
@@ -90,6 +92,32 @@ module gmd_job_ctrl_chk
   record_of_oldest_packet :
   assert property (cmpl_rec |-> cmpl_rec_id == retire_id);
 
+  // RECORDS PER PACKET
+  // Packets complete in the order they start, and each must report one record per vector,
+  // erasures included.
+  localparam int unsigned COUNT_QUEUE_W = $clog2(CMPL_DEPTH);
+
+  logic [COUNT_W-1:0]       expected_records[CMPL_DEPTH];
+  logic [COUNT_QUEUE_W-1:0] expected_head;
+  logic [COUNT_QUEUE_W-1:0] expected_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_head <= '0;
+      expected_tail <= '0;
+    end else begin
+      if (start) begin
+        expected_records[expected_tail] <= COUNT_W'(start_desc.num_sc) * COUNT_W'(start_desc.num_sym);
+        expected_tail <= expected_tail + 1'b1;
+      end
+      if (order_retire) expected_head <= expected_head + 1'b1;
+    end
+  end
+
+  completion_counts_every_vector :
+  assert property (order_retire |-> cmpl_entry.records == expected_records[expected_head]
+                   && cmpl_entry.erasures <= cmpl_entry.records);
+
   // ABORTS
   one_answer_per_abort :
   assert property ((abort_cmd && !det_forward) || det_pending |-> abort_acted != abort_missed);
@@ -151,6 +179,8 @@ bind gmd_job_ctrl gmd_job_ctrl_chk u_job_ctrl_chk (
     .any_free        (any_free),
     .order_retire    (order_retire),
     .retire_id       (retire_id),
+    .start_desc      (desc_head),
+    .cmpl_entry      (cmpl_entry),
     .abort_cmd       (abort_cmd),
     .det_forward     (det_forward),
     .det_pending     (det_pending),
