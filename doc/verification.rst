@@ -204,7 +204,7 @@ The row stays out of CI, neither proved nor waived.
 Record and bank assertions
 --------------------------
 
-Three bound checkers carry the record and bank properties in every simulation.
+Four bound checkers carry the record and bank properties in every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +218,9 @@ Three bound checkers carry the record and bank properties in every simulation.
    * - ``gmd_top_chk``
      - ``record_within_bound``
      - with ``tready`` high since the oldest waiting vector was taken, its record has left within 84 cycles (79 cycles to the first beat of a 4-stream DRSD record, one more beat and a margin)
+   * - ``gmd_job_ctrl_chk``
+     - ``completion_counts_every_vector``
+     - every completion reports as many records as its packet has vectors, erasures included, with packets completing in the order they started
    * - ``gmd_llr_assembler_chk``
      - ``record_leaves_in_input_order``, ``beat_has_record``
      - every beat on ``m_axis_llr`` belongs to the oldest record that entered the assembler and has not left, with its packet ID, indices, first and last flags
@@ -225,7 +228,8 @@ Three bound checkers carry the record and bank properties in every simulation.
      - ``write_only_filling``, ``read_only_draining``
      - state words are written only into a filling bank (or a squashed one, whose write the memory drops) and read only from a draining bank
 
-These assertions held in ``dv/unit/state_mem``, ``dv/unit/llr_assembler`` and ``dv/unit/det_seq`` at every size, in ``back_to_back``, ``throughput``, ``abort_det_mid_packet`` and ``abort_pre_mid_packet`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_det_mid_packet`` of ``dv/top/test_drsd.py``, all in the small build under Verilator.
+These assertions held in ``dv/unit/state_mem``, ``dv/unit/llr_assembler``, ``dv/unit/det_seq`` and ``dv/unit/job_ctrl`` at every size, in ``back_to_back``, ``throughput``, ``abort_det_mid_packet`` and ``abort_pre_mid_packet`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_det_mid_packet`` of ``dv/top/test_drsd.py``, all in the small build under Verilator.
+``completion_backlog``, ``abort_det_after_last_vector`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` ran in the small build with the completion check as well.
 In the large build ``back_to_back`` and ``throughput`` of ``dv/top/test_top.py`` and ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_pre_mid_packet`` of ``dv/top/test_drsd.py`` passed with them too.
 ``first_cycle_after_reset`` in ``dv/unit/state_mem`` now reads a draining bank, and the random test frees a drained bank in the cycle after its last read, as job control does.
 Before that change the test's stand-in read a ready bank and freed a bank in the cycle of its last read, which ``read_only_draining`` caught.
