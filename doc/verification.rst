@@ -230,7 +230,7 @@ Four bound checkers carry the record and bank properties in every simulation.
 
 Under Verilator the assertions of ``gmd_top_chk``, ``gmd_llr_assembler_chk`` and ``gmd_state_mem_chk`` held in ``dv/unit/state_mem``, ``dv/unit/llr_assembler`` and ``dv/unit/det_seq`` at every size, in ``back_to_back``, ``throughput``, ``abort_det_mid_packet`` and ``abort_pre_mid_packet`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_det_mid_packet`` of ``dv/top/test_drsd.py`` in the small build.
 In the large build ``back_to_back`` and ``throughput`` of ``dv/top/test_top.py`` and ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_pre_mid_packet`` of ``dv/top/test_drsd.py`` passed with them too.
-The completion check was added later and held in ``dv/unit/job_ctrl`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_after_last_vector``, ``completion_backlog`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` in the small build.
+The completion check of ``gmd_job_ctrl_chk`` held in ``dv/unit/job_ctrl`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_after_last_vector``, ``completion_backlog`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` in the small build.
 ``first_cycle_after_reset`` in ``dv/unit/state_mem`` now reads a draining bank, and the random test frees a drained bank in the cycle after its last read, as job control does.
 Before that change the test's stand-in read a ready bank and freed a bank in the cycle of its last read, which ``read_only_draining`` caught.
 
@@ -238,7 +238,7 @@ Event-driven simulation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-event`` runs all of ``dv/top/test_top.py`` in the small build in the event-driven simulator, with every checker bound.
-All 16 tests passed with all four checks in 76 s of wall time.
+All 16 tests passed with the four checkers above in 76 s of wall time.
 A planted assertion that fails after three records stopped ``back_to_back`` there, so the bound checkers are evaluated in this simulator too.
 ``tools/README.rst`` says how the results file is read.
 
