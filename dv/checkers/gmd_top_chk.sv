@@ -42,9 +42,9 @@ module gmd_top_chk
   localparam int unsigned TAKE_QUEUE = 128;  // more than the output buffer's credits
   localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
   // A taken vector's record has left within this many cycles of its take when tready was
-  // high throughout: the 4-stream DRSD path's 79 cycles to the first beat, one more beat,
+  // high throughout: the 4-stream DRSD path's 83 cycles to the first beat, one more beat,
   // and a margin for the output register.
-  localparam int unsigned PROGRESS_BOUND = 84;
+  localparam int unsigned PROGRESS_BOUND = 88;
 
   typedef struct packed {
     logic [PKT_ID_W-1:0] pkt_id;
