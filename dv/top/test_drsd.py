@@ -2,8 +2,10 @@ import random
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common.runner import cocotb_tests
 from top import packets
 from top.env import long_holds, never, random_gaps
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, gmd_model,
@@ -637,9 +639,11 @@ async def drsd_reset_mid_traffic(dut):
 
 # RUNNERS
 # The package name keeps the model's own test_drsd module from shadowing this one.
-def test_drsd_large():
-    run_build(LARGE, "large", module="top.test_drsd")
+@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+def test_drsd_large(testcase):
+    run_build(LARGE, "large", testcase, module="top.test_drsd")
 
 
-def test_drsd_small():
-    run_build(SMALL, "small", module="top.test_drsd")
+@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+def test_drsd_small(testcase):
+    run_build(SMALL, "small", testcase, module="top.test_drsd")

@@ -4,9 +4,10 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from common.runner import checker_files, rtl_files, run
+from common.runner import checker_files, cocotb_tests, rtl_files, run
 from top import packets
 from top.env import TopEnv, long_holds, never, random_gaps
 from top.packets import (LARGE, SMALL, erasure_records, gmd_model, make_packet,
@@ -806,14 +807,16 @@ def run_build(build, name, testcase=None, module="test_top"):
                   "MAX_SUBCARRIERS": build.max_sc}
     plusargs = [f"+{key}={value}" for key, value in parameters.items()]
     plusargs.append(f"+GMD_LONG={int(long_run)}")
-    run(f"{module}_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
+    run(f"top_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
         module, Path(__file__).parent, parameters=parameters, plusargs=plusargs,
         testcase=testcase)
 
 
-def test_top_large():
-    run_build(LARGE, "large")
+@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+def test_top_large(testcase):
+    run_build(LARGE, "large", testcase)
 
 
-def test_top_small():
-    run_build(SMALL, "small")
+@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+def test_top_small(testcase):
+    run_build(SMALL, "small", testcase)

@@ -295,6 +295,6 @@ CASES = [pytest.param("modes_back_to_back"), pytest.param("drsd_ring_reuse")]
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_pre_chain(build, case):
     num_rx, num_streams, max_sc = BUILDS[build]
-    run(f"pre_chain_{build}_{case}", "gmd_pre_chain_tb", sources(), "test_pre_chain", Path(__file__).parent,
+    run(f"pre_chain_{build}", "gmd_pre_chain_tb", sources(), "test_pre_chain", Path(__file__).parent,
         parameters={"NUM_RX": num_rx, "NUM_STREAMS": num_streams, "MAX_SUBCARRIERS": max_sc},
         plusargs=[f"+num_rx={num_rx}", f"+num_streams={num_streams}", f"+max_sc={max_sc}"], testcase=case)
