@@ -7,11 +7,13 @@ JOBS ?= auto
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth synth-unit mutants mutants-draw clean
+.PHONY: all ci lint lint-verilator lint-slang test coverage coverage-report elab synth synth-unit mutants \
+	mutants-draw clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+# The coverage target runs the whole test suite once, built with coverage.
+ci: lint coverage elab mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -31,6 +33,17 @@ lint-slang:
 # TEST
 test:
 	$(PYTHON) -m pytest -q -n $(JOBS) dv
+
+# COVERAGE
+COVERAGE_DIR := build/cov
+
+coverage:
+	rm -f $(COVERAGE_DIR)/*/coverage.*.dat
+	GMD_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) dv; status=$$?; \
+	  $(PYTHON) dv/coverage/report.py $(COVERAGE_DIR) && exit $$status
+
+coverage-report:
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)
 
 # ELABORATION CHECK
 elab:
