@@ -31,7 +31,9 @@ lint-slang:
 	done
 
 # TEST
+# The two top-level models are built side by side first, then shared by the parallel tests.
 test:
+	$(PYTHON) dv/top/build_models.py
 	$(PYTHON) -m pytest -q -n $(JOBS) dv
 
 # COVERAGE
@@ -39,6 +41,7 @@ COVERAGE_DIR := build/cov
 
 coverage:
 	rm -f $(COVERAGE_DIR)/*/coverage.*.dat
+	GMD_COVERAGE=1 $(PYTHON) dv/top/build_models.py
 	GMD_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) dv; status=$$?; \
 	  $(PYTHON) dv/coverage/report.py $(COVERAGE_DIR) && exit $$status
 

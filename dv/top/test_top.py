@@ -801,15 +801,20 @@ async def reset_mid_traffic(dut):
 
 
 # RUNNERS
-def run_build(build, name, testcase=None, module="test_top"):
-    long_run = os.environ.get("GMD_LONG", "0") not in ("", "0")
+def top_model(build, name):
+    """Build name, sources and parameters of the top-level model of a build."""
     parameters = {"NUM_RX": build.num_rx, "NUM_STREAMS": build.num_streams,
                   "MAX_SUBCARRIERS": build.max_sc}
+    return f"top_{name}", rtl_files("rtl/gmd.f") + checker_files(), parameters
+
+
+def run_build(build, name, testcase=None, module="test_top"):
+    long_run = os.environ.get("GMD_LONG", "0") not in ("", "0")
+    model_name, sources, parameters = top_model(build, name)
     plusargs = [f"+{key}={value}" for key, value in parameters.items()]
     plusargs.append(f"+GMD_LONG={int(long_run)}")
-    run(f"top_{name}", "gmd_top", rtl_files("rtl/gmd.f") + checker_files(),
-        module, Path(__file__).parent, parameters=parameters, plusargs=plusargs,
-        testcase=testcase)
+    run(model_name, "gmd_top", sources, module, Path(__file__).parent, parameters=parameters,
+        plusargs=plusargs, testcase=testcase)
 
 
 @pytest.mark.parametrize("testcase", cocotb_tests(__file__))
