@@ -18,17 +18,42 @@ BRANCH_TARGET = 90.0
 
 
 def load_exclusions():
-    """Rows of (file glob, line pattern or empty for the whole file, reason)."""
+    """Rows of (file glob, rule, reason).
+
+    The rule is empty for the whole file, "function NAME" for the body of a function, or a
+    regular expression that a line's text must match.
+    """
     rows = []
     with EXCLUSIONS.open() as handle:
         for row in csv.DictReader((line for line in handle if not line.startswith("#")),
                                   delimiter="\t"):
             if not row["reason"].strip():
                 raise SystemExit(f"exclusion without a reason: {row}")
-            pattern = row["line"].strip()
-            rows.append((row["file"].strip(), re.compile(pattern) if pattern else None,
-                         row["reason"].strip()))
+            rule = row["rule"].strip()
+            if rule.startswith("function "):
+                rule = ("function", rule.split()[1])
+            elif rule:
+                rule = ("line", re.compile(rule))
+            else:
+                rule = None
+            rows.append((row["file"].strip(), rule, row["reason"].strip()))
     return rows
+
+
+def function_lines(text, name):
+    """Line numbers of a function's declaration through its endfunction."""
+    numbers = set()
+    inside = False
+    for number, line in enumerate(text, start=1):
+        if not inside and re.match(rf"\s*function\b.*\b{re.escape(name)}\s*\(", line):
+            inside = True
+        if inside:
+            numbers.add(number)
+            if re.match(r"\s*endfunction\b", line):
+                return numbers
+    if not numbers:
+        raise SystemExit(f"exclusion names function {name}, which is not found")
+    return numbers
 
 
 def relative(path):
@@ -82,11 +107,21 @@ def parse_points(merged):
     return points
 
 
-def excluded(source, number, text, rules):
-    for pattern, line_rule, reason in rules:
-        if fnmatch.fnmatch(source, pattern) and (line_rule is None or line_rule.search(text)):
-            return reason
-    return None
+def exclusions_of(source, text, rules):
+    """Reason of every excluded line of a source file, by line number."""
+    reasons = {}
+    for pattern, rule, reason in rules:
+        if not fnmatch.fnmatch(source, pattern):
+            continue
+        if rule is None:
+            numbers = range(1, len(text) + 1)
+        elif rule[0] == "function":
+            numbers = function_lines(text, rule[1])
+        else:
+            numbers = [n for n, line in enumerate(text, start=1) if rule[1].search(line)]
+        for number in numbers:
+            reasons.setdefault(number, reason)
+    return reasons
 
 
 def main():
@@ -108,17 +143,17 @@ def main():
         if not source.startswith("rtl/"):
             continue
         text = (REPO / source).read_text().splitlines()
-        line_of = lambda number: text[number - 1] if 0 < number <= len(text) else ""
+        reasons = exclusions_of(source, text, rules)
         kept_lines = {}
         for number, hits in lines[source].items():
-            reason = excluded(source, number, line_of(number), rules)
+            reason = reasons.get(number)
             if reason:
                 skipped[reason].add((source, number))
             else:
                 kept_lines[number] = hits
         kept_branches = {}
         for key, hits in branches[source].items():
-            reason = excluded(source, key[0], line_of(key[0]), rules)
+            reason = reasons.get(key[0])
             if reason:
                 skipped[reason].add((source, key[0]))
             else:

@@ -135,27 +135,43 @@ async def abort_det_before_detection(dut):
 async def order_queue_full(dut):
     env = await start(dut, 45)
     build = build_of(env)
+    env.set_output_pause(never())
     depth = env.map.const("CMPL_DEPTH")
-    packet_list = [make_packet(f"order-{index}", 80 + index, build, qam=1, num_rx=1,
-                               num_streams=1, num_sc=1, num_sym=1) for index in range(depth + 2)]
+    head = make_packet("order-head", 80, build, qam=2, num_sc=8, num_sym=2)
+    drains = []
+    for index in range(depth - 1):
+        packet = make_packet(f"order-drain-{index}", 81 + index, build, qam=1, num_rx=2,
+                             num_streams=2, num_sc=4, num_sym=1, model=False)
+        packet.records = erasure_records(packet)
+        drains.append(packet)
+    last = make_packet("order-last", 90, build, qam=3, num_sc=4, num_sym=1)
 
-    # Records held at the output, so started packets stay in the detection order
-    env.llr.pause = True
-    for packet in packet_list:
-        await env.submit(packet)
+    # The head packet waits for its vectors, and drained packets line up behind it without banks
+    env.vec.pause = True
+    await env.submit(head)
+    for packet in drains:
+        assert await env.push(packet.descriptor()) == []
+        assert await env.abort(packet.pkt_id, "DET") == "ABORTED"
+        env.queue_beats(packet)
     levels = None
     for _ in range(200):
         levels = await env.levels()
         if levels["STARTED"] == depth:
             break
         await ClockCycles(dut.clk, 50)
-    assert levels["STARTED"] == depth, f"levels with the output held {levels}"
+    assert levels["STARTED"] == depth, f"levels with the vectors held {levels}"
+
+    # A full order holds back the next start
+    await env.submit(last)
     await ClockCycles(dut.clk, 500)
     levels = await env.levels()
-    assert levels["STARTED"] == depth and levels["DESC_LEVEL"] == 2, f"levels {levels}"
-    env.llr.pause = False
+    assert levels["STARTED"] == depth and levels["DESC_LEVEL"] == 1, f"levels {levels}"
+    env.vec.pause = False
+    packet_list = [head] + drains + [last]
     await env.wait_records(budget(packet_list))
-    env.finish(*await completion_problems(env, [normal_completion(p) for p in packet_list]))
+    env.finish(*await completion_problems(env, [normal_completion(head)] + [
+        (packet.pkt_id, OUTCOME_ABORTED, packet.vectors, packet.vectors, None)
+        for packet in drains] + [normal_completion(last)]))
 
 
 # RUNNERS
