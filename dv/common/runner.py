@@ -123,7 +123,8 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
     The model is built on first use and reused by every later run with the same name and inputs.
     """
     build_dir = build(name, toplevel, sources, parameters, build_args)
-    label = f"{test_module.rsplit('.', 1)[-1]}.{testcase or 'all'}"
+    cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
+    label = f"{test_module.rsplit('.', 1)[-1]}.{'+'.join(cases) or 'all'}"
     coverage_file = build_dir / f"coverage.{label}.dat"
     results_file = build_dir / f"results.{label}.xml"
     if COVERAGE:
@@ -138,7 +139,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs)
         + ([f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else []),
-        test_filter=rf"(^|\.){re.escape(testcase)}$" if testcase else None,
+        test_filter=rf"(^|\.)({'|'.join(map(re.escape, cases))})$" if cases else None,
         results_xml=str(results_file),
         # The test's own folder comes first, because dv/model holds test modules of the same names.
         extra_env={"PYTHONPATH": os.pathsep.join([str(test_dir), str(REPO / "dv"),

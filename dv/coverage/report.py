@@ -32,6 +32,8 @@ def load_exclusions():
             rule = row["rule"].strip()
             if rule.startswith("function "):
                 rule = ("function", rule.split()[1])
+            elif rule.startswith("cover "):
+                rule = ("cover", rule.split()[1])
             elif rule:
                 rule = ("line", re.compile(rule))
             else:
@@ -72,14 +74,16 @@ def parse_info(info):
         tag, _, value = text.partition(":")
         if tag == "SF":
             source = relative(value)
-        elif tag == "DA" and source:
+        elif tag == "DA":
             number, count = value.split(",")[:2]
-            lines[source][int(number)] = max(lines[source].get(int(number), 0), int(count))
-        elif tag == "BRDA" and source:
+            if source:
+                lines[source][int(number)] = max(lines[source].get(int(number), 0), int(count))
+        elif tag == "BRDA":
             number, block, branch, count = value.split(",")
             key = (int(number), block, branch)
             hits = 0 if count == "-" else int(count)
-            branches[source][key] = max(branches[source].get(key, 0), hits)
+            if source:
+                branches[source][key] = max(branches[source].get(key, 0), hits)
         elif tag in ("TN", "end_of_record", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH", ""):
             continue
         else:
@@ -115,6 +119,8 @@ def exclusions_of(source, text, rules):
             continue
         if rule is None:
             numbers = range(1, len(text) + 1)
+        elif rule[0] == "cover":
+            continue
         elif rule[0] == "function":
             numbers = function_lines(text, rule[1])
         else:
@@ -190,6 +196,12 @@ def main():
             missed.append(f"{source} branches: " + " ".join(f"{n}:{b}" for n, _, b in keys))
 
     points = parse_points(merged)
+    waived = {}
+    for key in list(points):
+        for pattern, rule, reason in rules:
+            if (rule and rule[0] == "cover" and fnmatch.fnmatch(key[0], pattern)
+                    and key[2].split(":", 1)[-1] == rule[1]):
+                waived[key] = (points.pop(key), reason)
     never = sorted(key for key, hits in points.items() if not hits)
 
     report.append("")
@@ -200,6 +212,8 @@ def main():
     report.append(f"branch coverage: {branch_hit} of {branch_all} ({branch_pct:.1f} %), "
                   f"target {BRANCH_TARGET} %")
     report.append(f"functional points: {len(points) - len(never)} of {len(points)} hit")
+    for (source, _, name), (hits, reason) in sorted(waived.items()):
+        report.append(f"functional point not judged: {source} {name} ({hits} hits), {reason}")
     points_text = [f"{hits:>10} {source} {kind} {name}"
                    for (source, kind, name), hits in sorted(points.items())]
     (build / "points.txt").write_text("\n".join(points_text) + "\n")
