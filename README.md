@@ -67,12 +67,15 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 ## Running the checks
 
 The test command is `bash .ci/run`.
-It installs the Python packages of `dv/requirements.txt` and runs `make ci`, which is `make lint test elab mutants`.
+It installs the Python packages of `dv/requirements.txt` and runs `make ci`, which is `make lint coverage elab mutants`.
+The coverage target runs the same tests as `make test`, built with coverage, so CI runs the suite once.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds |
 | `make test` | pytest over `dv/`: model self-tests and word-length study, unit tests and top-level tests under Verilator with assertions on |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point |
+| `make coverage-report` | the merged figures of the last coverage run, without simulating |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds |
 | `make mutants` | the mutants of the table that are enabled in CI, each against its test |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns |
@@ -104,6 +107,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.91 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
 | estimated clock period of the large build with DRSD after synthesis, slow corner | 1,593 ps | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 96.0 % and 97.3 % | 90 % and 90 % | `make coverage` |
+| functional cover points hit | 136 of 136 | all | `make coverage` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
 
 The numerics study (`doc/numerics_study.rst`) and the synthesis section of `doc/microarchitecture.rst` have the full tables.
@@ -120,7 +125,8 @@ No place and route, gate-level simulation or equivalence check has been run.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
-- Line and branch coverage is not measured in CI, and the only formal proofs are the mutant equivalences. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
+- The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
+- The only formal proofs are the mutant equivalences. Record order and bank exclusivity are checked by concurrent assertions in simulation only.
 - That every vector yields exactly one record is counted by the top-level scoreboard at the end of each test. The concurrent assertions check record order and that no record comes before its vector.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
