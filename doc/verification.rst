@@ -24,11 +24,11 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
-     - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation
+     - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation, and the top-level cover points of ``gmd_top_cov.sv``
    * - mutants
      - ``dv/mutants/``
      - 38 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row
@@ -105,6 +105,18 @@ Top-level tests
    * - ``drsd_reset_mid_traffic``
      - reset asserted with DRSD vectors in flight
      - ports quiet in reset, a read and a DRSD packet in the first cycle after it
+   * - ``mmse_shapes``, ``drsd_shapes``
+     - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
+     - records bit-exact, completions in order
+   * - ``abort_pre_outside_input``
+     - ABORT.PRE of a packet still in the descriptor queue, of one in detection and of one whose vectors are all taken
+     - ``ABORT_MISS`` each time, both packets bit-exact
+   * - ``abort_det_before_detection``
+     - ABORT.DET of a packet halfway through its channel stream and of one whose channel stream is complete but whose vectors are held
+     - erasure records for both, the next packet bit-exact
+   * - ``order_queue_full``
+     - a packet whose vectors are held, then seven packets aborted by ABORT.DET while queued, then one more packet
+     - ``STARTED`` reaches 8 and the last packet waits in the descriptor queue until the order drains, erasure records for the drained packets
 
 Accuracy measurement
 --------------------
@@ -198,10 +210,161 @@ Verilator accepts it with range warnings.
 It evaluates the port's continuous assignment after the flops in every cycle, so ``z_q[Z_STAGE]`` always holds the rounded value and no test under Verilator can see the fault.
 The row stays out of CI, neither proved nor waived.
 
+Coverage
+--------
+
+``make coverage`` runs the whole test suite once with every model built for line, branch and user coverage (Verilator ``--coverage-line --coverage-user``), so CI runs it in place of ``make test``.
+Every simulation writes its own coverage file into its model's build folder under ``build/cov``.
+``dv/coverage/report.py`` merges them with ``verilator_coverage --write`` and ``--write-info`` into ``build/cov/merged.dat`` and ``build/cov/merged.info``, and judges the merged result.
+The target fails when line or branch coverage is below 90 %, when a functional point is never hit, or when a test failed.
+It leaves the missed lines and branches in ``build/cov/missed.txt`` and every functional point with its count in ``build/cov/points.txt``.
+``make coverage-report`` judges the files of an earlier run again without simulating.
+
+Line and branch figures count the files under ``rtl/`` from the lcov file.
+A line counts as covered when any simulation ran it, and a branch when any simulation took it.
+The checkers, the testbenches and the models under ``dv/`` are never counted.
+Exclusions are listed in ``dv/coverage/exclusions.tsv`` with their reasons, by file, by function body or by a line pattern, never by line number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - excluded
+     - reason
+   * - ``rtl/lib/macros/*``
+     - behavioural models of the platform macros, which synthesis replaces by the macros
+   * - cover point ``buffer_nearly_full`` of ``gmd_llr_assembler_chk.sv``
+     - not reachable. The sequencer's 64 credits cover every beat up to the output handshake, and with the output held the output register and the two-entry skid hold 3 of them, so the buffer RAM never holds more than 61 beats where the point asks for 62. ``output_held_at_limit`` covers the limit instead.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+     - target
+   * - RTL lines, large and small builds, unit and top-level tests merged
+     - 3,223 of 3,357 (96.0 %)
+     - 90 %
+   * - RTL branches, the same
+     - 3,671 of 3,771 (97.3 %)
+     - 90 %
+   * - functional points of the checkers (123 in ``gmd_top_cov.sv``)
+     - 136 of 136 hit
+     - all
+
+These figures come from one ``make coverage`` run at ``JOBS=2`` (124 coverage files).
+Three of its items had failed on errors of the test code, ``order_queue_full`` in both builds and the 2/2 inverter case, and were run again with ``GMD_COVERAGE=1`` after their fixes before ``make coverage-report`` gave the figures.
+No RTL line or branch is excluded besides the macro models.
+The lines left uncovered are of these kinds, and all of them count as misses:
+
+* constant functions evaluated only at elaboration, such as the schedule functions of ``gmd_inv_pkg`` and ``gmd_ldl_pkg``, ``state_word_w``, the macro choice of the RAM wrappers and the reciprocal seed table,
+* ``rec_llr_count`` of ``gmd_pkg``, which no RTL calls,
+* branches of parameters that no build takes, such as the padding of ``gmd_inv_front`` and the conjugate and negated forms of ``gmd_ldl_cdot``,
+* the case items of ``k_of`` in the DRSD front end, which every DRSD test runs but which the simulator records as never taken,
+* the saturation of the normalized whitened value in ingest and a few single branches of the inverter, the minimum tracker and the SIC layers, which no test has reached.
+
+Functional points
+~~~~~~~~~~~~~~~~~
+
+``dv/checkers/gmd_top_cov.sv`` is bound into ``gmd_top`` in every top-level simulation.
+Its points sample job control at a packet start, a descriptor push or an abort write, and the detection paths at the assembler's inputs.
+Hit counts are of the run above, large and small builds together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - counts
+     - hits
+   * - ``cg_top_qam.cp_mmse``
+     - streams of MMSE packets at QPSK, 16, 64, 256 and 1024-QAM
+     - 275, 291, 302, 198, 277
+   * - ``cg_top_qam.cp_drsd``
+     - streams of DRSD packets at QPSK, 16 and 64-QAM
+     - 163, 164, 151
+   * - ``cg_top_shape.cp_mmse_s<N>``, bin k
+     - MMSE packets of N streams and N + k antennas
+     - every one of the 36 pairs at least once (N = 1 and 8 antennas: 5 and 1, N = 8 and 8 antennas: 92)
+   * - ``cg_top_shape.cp_drsd_s<N>``, bin k
+     - DRSD packets of N streams and N + k antennas
+     - every one of the 26 pairs at least once (N = 4 and 4 antennas: 47)
+   * - ``counter_hyp_on``, ``counter_hyp_off``
+     - DRSD packets with a 64-QAM stream, ``COUNTER_HYP`` set and clear
+     - 64, 20
+   * - ``err_streams_zero``, ``err_streams_over``, ``err_rx_below_streams``, ``err_rx_over``
+     - pushes with no stream, more streams than the build, fewer antennas than streams, more antennas than the build
+     - 2, 3, 5, 2
+   * - ``err_qam_none``, ``err_qam_over``, ``err_sc_zero``, ``err_sc_over``, ``err_sym_zero``
+     - pushes with a used stream of code 0, of code 6 or 7, no subcarrier, more subcarriers than the build, no symbol
+     - 5, 8, 2, 2, 2
+   * - ``err_drsd_streams``, ``err_drsd_qam``
+     - DRSD pushes with more than 4 streams, with 256 or 1024-QAM on a used stream
+     - 3, 6
+   * - ``err_dup_queued``, ``err_dup_started``, ``err_overflow``
+     - pushes of an ID in the descriptor queue, of an ID in the detection order, into a full queue
+     - 2, 2, 2
+   * - ``desc_queue_full``, ``desc_queue_empties``
+     - cycles with the descriptor queue full, and the queue going empty
+     - 233,094, 110
+   * - ``order_queue_full``, ``order_queue_empties``
+     - cycles with 8 packets started, and the order going empty
+     - 1,187, 92
+   * - ``cmpl_queue_full``, ``cmpl_queue_empties``
+     - cycles with the completion queue full, and the queue going empty
+     - 4,464, 256
+   * - ``cg_top_abort.x_stage_phase``
+     - abort writes by stage (PRE, DET) and by the named packet's phase: in the descriptor queue, in channel input, started and not taken, in detection, every vector taken, none
+     - PRE 2, 4, 2, 2, 2, 4; DET 16, 2, 2, 4, 2, 4
+   * - ``bank_swap_other_busy``
+     - detection takes a bank while the other one is not free
+     - 303
+   * - ``output_held_at_limit``
+     - output held with the sequencer out of credits
+     - 2,075
+   * - ``mmse_ill_record``, ``drsd_ill_record``
+     - records flagged ill-conditioned on each path
+     - 27,264, 37,493
+   * - ``mmse_llr_top``, ``mmse_llr_bottom``, ``drsd_llr_top``, ``drsd_llr_bottom``
+     - records with an LLR at 127 and at -127 on each path
+     - 59,273, 59,875, 95,051, 95,936
+   * - ``cg_top_cands.cp_count``
+     - rotations with 16, 17 and 18 DRSD candidates
+     - 178,315, 50,158, 4,249
+
+The other checkers hold 14 cover points. 13 of them were hit in the same run, and ``buffer_nearly_full`` is the exclusion above.
+
+Run time
+~~~~~~~~
+
+Every model is built once per configuration under a file lock and reused by later runs while its sources, options and parameters are unchanged.
+The two top-level models are built side by side before pytest starts, and every cocotb test of ``dv/top`` is its own pytest item, so parallel workers share the models.
+``GMD_BUILD_JOBS`` sets the compile jobs of one model (2 by default).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run, from an empty build folder, ``JOBS=2``, ``GMD_BUILD_JOBS=1``
+     - wall time
+     - of which top-level models
+     - result
+   * - ``make test``
+     - 1,296 s
+     - 237 s
+     - 407 passed, 3 known failures
+   * - ``make coverage``
+     - 2,450 s
+     - 951 s
+     - 3 items failed on test errors, fixed since (see Results)
+
+Both runs shared the 8-core machine with other work at a load average of 8 to 30, so a dedicated 2-core machine can be faster or slower.
+The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``).
+Runs with 8 workers have not been timed.
+
 Not yet run
 -----------
 
-* Line and branch coverage is not measured in CI yet. The runner collects it with ``GMD_COVERAGE=1``.
 * The only formal proofs are the mutant equivalences. Record order and bank exclusivity are asserted in simulation only.
 * ``dv/top/test_top.py`` with ``GMD_LONG=1`` was run once in both builds, before the DRSD units were added, and all its tests passed in 926 s. In ``dv/top/test_drsd.py`` only ``drsd_ber_against_mmse`` has been run with ``GMD_LONG=1``, in the small build. The five-packet ``drsd_throughput`` has not been run.
 * No test runs on a synthesized netlist.
