@@ -245,17 +245,16 @@ Results
      - result
      - target
    * - RTL lines, large and small builds, unit and top-level tests merged
-     - 3,223 of 3,357 (96.0 %)
+     - 3,224 of 3,357 (96.0 %)
      - 90 %
    * - RTL branches, the same
-     - 3,671 of 3,771 (97.3 %)
+     - 3,675 of 3,771 (97.5 %)
      - 90 %
    * - functional points of the checkers (123 in ``gmd_top_cov.sv``)
      - 136 of 136 hit
      - all
 
-These figures come from one ``make coverage`` run at ``JOBS=2`` (124 coverage files).
-Three of its items had failed on errors of the test code, ``order_queue_full`` in both builds and the 2/2 inverter case, and were run again with ``GMD_COVERAGE=1`` after their fixes before ``make coverage-report`` gave the figures.
+These figures come from one ``make coverage`` run at ``JOBS=2`` in which every test passed apart from the 3 known failures, 125 coverage files in all.
 No RTL line or branch is excluded besides the macro models.
 The lines left uncovered are of these kinds, and all of them count as misses:
 
@@ -270,7 +269,7 @@ Functional points
 
 ``dv/checkers/gmd_top_cov.sv`` is bound into ``gmd_top`` in every top-level simulation.
 Its points sample job control at a packet start, a descriptor push or an abort write, and the detection paths at the assembler's inputs.
-Hit counts are of the run above, large and small builds together.
+Hit counts are of the same run, large and small builds together.
 
 .. list-table::
    :header-rows: 1
@@ -345,7 +344,7 @@ The two top-level models are built side by side before pytest starts, and every 
 .. list-table::
    :header-rows: 1
 
-   * - run, from an empty build folder, ``JOBS=2``, ``GMD_BUILD_JOBS=1``
+   * - run, ``JOBS=2``, ``GMD_BUILD_JOBS=1``, from an empty build folder unless stated
      - wall time
      - of which top-level models
      - result
@@ -356,9 +355,13 @@ The two top-level models are built side by side before pytest starts, and every 
    * - ``make coverage``
      - 2,450 s
      - 951 s
-     - 3 items failed on test errors, fixed since (see Results)
+     - 3 items failed on errors of the test code, fixed since
+   * - ``make coverage`` again, every model already built
+     - 758 s
+     - reused
+     - 407 passed, 3 known failures, coverage passed
 
-Both runs shared the 8-core machine with other work at a load average of 8 to 30, so a dedicated 2-core machine can be faster or slower.
+The runs shared the 8-core machine with other work at a load average of 8 to 30, so a dedicated 2-core machine can be faster or slower.
 The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``).
 Runs with 8 workers have not been timed.
 

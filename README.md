@@ -107,7 +107,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.91 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
 | estimated clock period of the large build with DRSD after synthesis, slow corner | 1,593 ps | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
-| RTL line and branch coverage, unit and top-level tests, both builds | 96.0 % and 97.3 % | 90 % and 90 % | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 96.0 % and 97.5 % | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
 
