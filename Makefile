@@ -7,11 +7,20 @@ JOBS ?= auto
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-event elab formal synth synth-unit mutants mutants-draw clean
+.PHONY: all ci lint lint-verilator lint-slang test test-event coverage coverage-report elab formal synth \
+	synth-unit mutants mutants-draw clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+# CI runs the test suite once, built with coverage, and the coverage target judges that run.
+ci:
+	$(MAKE) lint
+	rm -f $(COVERAGE_DIR)/*/coverage.*.dat
+	GMD_COVERAGE=1 $(MAKE) test
+	$(MAKE) elab
+	$(MAKE) coverage-report
+	$(MAKE) formal
+	$(MAKE) mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -29,7 +38,9 @@ lint-slang:
 	done
 
 # TEST
+# The two top-level models are built side by side first, then shared by the parallel tests.
 test:
+	$(PYTHON) dv/top/build_models.py
 	$(PYTHON) -m pytest -q -n $(JOBS) dv
 
 # TOP-LEVEL TESTBENCH IN THE EVENT-DRIVEN SIMULATOR
@@ -50,6 +61,18 @@ formal:
 	    > ../../build/formal/$$task.log 2>&1) || { tail -n 20 build/formal/$$task.log; exit 1; }; \
 	  grep "DONE" build/formal/$$task.log; \
 	done
+
+# COVERAGE
+COVERAGE_DIR := build/cov
+
+coverage:
+	rm -f $(COVERAGE_DIR)/*/coverage.*.dat
+	GMD_COVERAGE=1 $(PYTHON) dv/top/build_models.py
+	GMD_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) dv; status=$$?; \
+	  $(PYTHON) dv/coverage/report.py $(COVERAGE_DIR) && exit $$status
+
+coverage-report:
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)
 
 # ELABORATION CHECK
 elab:
