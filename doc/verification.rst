@@ -406,7 +406,8 @@ The bank harness is bounded, because k-induction of it needs invariants over the
 Coverage
 --------
 
-``make coverage`` runs the whole test suite once with every model built for line, branch and user coverage (Verilator ``--coverage-line --coverage-user``), so CI runs it in place of ``make test``.
+``make coverage`` runs the whole test suite once with every model built for line, branch and user coverage (Verilator ``--coverage-line --coverage-user``).
+CI runs ``make test`` with ``GMD_COVERAGE=1``, which builds the same models, and then ``make coverage-report``, so the suite runs once.
 Every simulation writes its own coverage file into its model's build folder under ``build/cov``.
 ``dv/coverage/report.py`` merges them with ``verilator_coverage --write`` and ``--write-info`` into ``build/cov/merged.dat`` and ``build/cov/merged.info``, and judges the merged result.
 The target fails when line or branch coverage is below 90 %, when a functional point is never hit, or when a test failed.
