@@ -67,7 +67,10 @@ read_sdc syn/gmd.sdc
 
 # SYNTHESIS
 if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS) }
-synthesize -effort medium -goal speed
+# The stages guide the equivalence check of the routed netlist.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)]} { lappend stage_options -stages $::env(SYNTH_STAGES) }
+synthesize -effort medium -goal speed {*}$stage_options
 write_verilog $out_dir/$top.v
 
 # REPORTS

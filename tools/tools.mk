@@ -12,3 +12,7 @@ SYNTH_UNIT_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(UNIT) bu
 
 # The Makefile appends the build name (large or small).
 SYNTH_CMD = SYNTH_THREADS=$(shell nproc) gatesyn tools/synth.tcl $(TOP) build/synth/$(TOP)
+
+# Layout of one block (UNIT or UNIT.BUILD): synthesis with stages for the proof, the OpenROAD
+# flow on laypnr with pnr/config.mk, then eqcheck of the routed netlist.
+PNR_BLOCK_CMD = bash tools/pnr_block.sh
