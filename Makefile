@@ -7,7 +7,7 @@ JOBS ?= auto
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth synth-unit mutants mutants-draw clean
+.PHONY: all ci lint lint-verilator lint-slang test elab synth synth-unit pnr pnr-report mutants mutants-draw clean
 
 all: lint test elab
 
@@ -45,6 +45,22 @@ synth-unit:
 
 synth:
 	$(SYNTH_CMD) large
+
+# LAYOUT
+# Blocks are laid out one at a time, each whole or at the small build's size (UNIT.small).
+PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  echo "pnr: $$block"; \
+	  $(PNR_BLOCK_CMD) $$block || status=1; \
+	done; \
+	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS)
 
 # MUTANTS
 mutants:
