@@ -7,7 +7,7 @@ JOBS ?= auto
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth synth-unit pnr pnr-report mutants mutants-draw clean
+.PHONY: all ci lint lint-verilator lint-slang test elab synth synth-unit pnr pnr-report gate-reset mutants mutants-draw clean
 
 all: lint test elab
 
@@ -61,6 +61,12 @@ pnr:
 
 pnr-report:
 	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS)
+
+# GATE-LEVEL RESET
+gate-reset:
+	mkdir -p $(GATE_DIR)
+	$(GATE_SYNTH_CMD)
+	$(GATE_RESET_CMD)
 
 # MUTANTS
 mutants:
