@@ -13,9 +13,10 @@ set_output_delay -max 700 -clock clk [all_outputs]
 set_output_delay -min 50 -clock clk [all_outputs]
 
 # EXCEPTIONS
-# The synchronous reset reaches every register through one net, which is buffered only at the
-# first sizing after global placement. Its paths are left out until then, so that the floorplan
-# repair does not size for a net that is not yet built. pnr/time_reset.tcl takes this back.
+# The synchronous reset fans out to every register, and synthesis leaves its buffers to layout.
+# Its paths are left out until the first sizing after global placement has built them, so that
+# the floorplan repair and timing-driven placement do not work on unbuffered reset wires.
+# pnr/time_reset.tcl takes the exception back from then on.
 foreach reset [get_ports -quiet rst_n] {
   set_false_path -from $reset -comment "reset net unbuffered before placement"
 }
