@@ -66,9 +66,11 @@ pnr-report:
 	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS)
 
 # GATE-LEVEL RESET
-gate-reset:
+$(GATE_DIR)/synth/$(TOP).v:
 	mkdir -p $(GATE_DIR)
 	$(GATE_SYNTH_CMD)
+
+gate-reset: $(GATE_DIR)/synth/$(TOP).v
 	$(GATE_RESET_CMD)
 
 # MUTANTS
