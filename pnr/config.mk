@@ -32,14 +32,14 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # took up to 8 ps of hold slack from short register-to-register paths.
 export HOLD_SLACK_MARGIN = 20
 
-# RESET TIMING
+# HOOKS
 export PRE_RESIZE_TCL = $(PNR_HOME)/pnr/time_reset.tcl
 export PRE_DETAIL_PLACE_TCL = $(PNR_HOME)/pnr/time_reset.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_HOME)/pnr/time_reset.tcl
 export PRE_CTS_TCL = $(PNR_HOME)/pnr/time_reset.tcl
 export POST_CTS_TCL = $(PNR_HOME)/pnr/hold_repair.tcl
 
-export NUM_CORES = 3
-
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/pnr/signoff.tcl
+
+export NUM_CORES = 3

@@ -4,8 +4,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
-# Every unit talks to neighbouring units on the same clock, so a port gets a quarter of the
-# period at most on each side and at least 50 ps of hold.
+# Neighbouring units on the same clock take up to a quarter of the period on each side of a
+# port, and at least 50 ps.
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
 set_input_delay -max 700 -clock clk $data_inputs
 set_input_delay -min 50 -clock clk $data_inputs
