@@ -19,6 +19,7 @@ Garganey-MIMO
    units/perm_chol
    units/drsd_front
    units/sic
+   physical
    numerics_study
    verification
    design_review

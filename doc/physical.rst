@@ -1,0 +1,254 @@
+Physical design
+===============
+
+We lay out the block unit by unit on ASAP7 with the stock OpenROAD flow, because the whole large build (2.8 million cells after synthesis) is past what one layout can take.
+``make pnr`` runs each block of ``PNR_BLOCKS`` in turn and then prints the sign-off table below.
+It runs outside the per-landing CI.
+The tool commands behind it are in ``tools/`` (``tools/README.rst``).
+
+Flow
+----
+
+Each block goes through these steps, in ``build/pnr/<block>``:
+
+- Synthesis of the unit at the slow corner, as ``make synth-unit`` does, keeping the inner stages for the equivalence proof.
+- The OpenROAD flow from floorplan to GDS with ``pnr/config.mk`` and the constraints of ``syn/layout.sdc``, timed at the slow (``WC``, 0.63 V, 100 C) and fast (``BC``, 0.77 V, 25 C) corners. The RAM macros come from the platform's ``fakeram7`` and ``fakeregfile`` LEF and Liberty files, and the macro placer sets them with a 2 um halo.
+- An equivalence proof of the routed netlist against the unit's RTL, with the macros compared at their pins. A proof that is not decided fails the block.
+- ``pnr/report.py``, which reads the flow's reports and fails on any miss or on a report that it cannot find or parse.
+
+A block is named by its unit for the large build, or ``<unit>.small`` for the small build's parameters.
+A block whose ports need a longer die edge than its cells give has its own utilization in ``pnr/blocks/<block>.mk``.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - clock ``clk``
+     - 2.78 ns, 50 ps uncertainty for setup and for hold
+   * - input delay, every input but ``clk``
+     - 700 ps maximum, 50 ps minimum
+   * - output delay, every output
+     - 700 ps maximum, 50 ps minimum
+   * - false path from ``rst_n``
+     - floorplan and global placement only
+
+The false path is the only timing exception.
+The synchronous reset fans out to every register, and synthesis leaves its buffers to layout.
+Before they exist the reset's delay means nothing, so its paths are left out of the floorplan repair and timing-driven global placement.
+The hook ``pnr/time_reset.tcl`` takes the exception back at every later placement step and at clock tree synthesis, so the constraints written after the clock tree time the reset like any other input.
+
+Hold is repaired after clock tree synthesis to 20 ps above zero (``HOLD_SLACK_MARGIN``) by ``pnr/hold_repair.tcl`` with no cap on the buffer count.
+The flow's own repair stops at a buffer count of a fifth of the design, which left ``gmd_det_seq`` with 645 hold misses at the fast corner.
+The margin covers what routed wires take from short register-to-register paths, which was up to 8 ps in ``gmd_det_seq`` without it.
+
+Pass marks
+----------
+
+A block passes when every net is routed, the router reports no DRC violation, and setup and hold slack are zero or more at both corners.
+The slack comes from the final step's extracted parasitics, per corner (``pnr/signoff.tcl``).
+
+Results
+-------
+
+We ran the blocks one at a time with the per-block step that ``make pnr`` loops over, and the figures below are those that ``pnr/report.py`` prints for them (``make pnr-report``), with the cells after synthesis from the same run's synthesis log.
+Cells after layout count the taps, the clock tree and the repair buffers, and leave out fillers and decaps.
+Area is that of the cells and macros, and utilization is that area over the core.
+Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells after synthesis
+     - cells after layout
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+   * - ``gmd_det_seq``
+     - 7,458
+     - 13,573
+     - 0
+     - 1,313.0
+     - 7.6
+     - 902.0
+     - 50.0
+     - 1,119.5
+     - 7.6
+   * - ``gmd_job_ctrl``
+     - 9,250
+     - 14,792
+     - 0
+     - 1,742.0
+     - 60.6
+     - 943.4
+     - 96.0
+     - 1,141.7
+     - 18.8
+   * - ``gmd_llr_assembler``
+     - 17,938
+     - 34,649
+     - 7
+     - 5,541.7
+     - 58.6
+     - 919.5
+     - 90.1
+     - 1,141.8
+     - 14.2
+   * - ``gmd_state_mem``
+     - 37,568
+     - 161,074
+     - 80
+     - 237,312.0
+     - 46.8
+     - 334.4
+     - 87.0
+     - 1,303.9
+     - 8.6
+   * - ``gmd_chan_ingest``
+     - 48,426
+     - 69,660
+     - 12
+     - 9,327.4
+     - 54.5
+     - 719.7
+     - 66.9
+     - 1,045.9
+     - 12.4
+   * - ``gmd_min_tracker``
+     - 53,993
+     - 76,835
+     - 0
+     - 9,187.9
+     - 56.8
+     - 1,284.9
+     - 71.7
+     - 1,712.6
+     - 15.1
+   * - ``gmd_cand_gen``
+     - 83,825
+     - 125,589
+     - 0
+     - 14,896.8
+     - 59.2
+     - 835.0
+     - 80.9
+     - 1,498.4
+     - 11.9
+   * - ``gmd_gram_array``
+     - 144,964
+     - 193,360
+     - 0
+     - 22,305.7
+     - 54.1
+     - 319.5
+     - 80.7
+     - 1,251.0
+     - 12.4
+   * - ``gmd_linear_det``
+     - 141,298
+     - 178,554
+     - 0
+     - 21,581.2
+     - 52.5
+     - 1,608.2
+     - 73.6
+     - 1,808.0
+     - 13.0
+   * - ``gmd_drsd_front``
+     - 189,441
+     - 298,545
+     - 0
+     - 35,570.2
+     - 61.0
+     - 838.0
+     - 67.8
+     - 1,496.9
+     - 7.7
+   * - ``gmd_perm_chol``
+     - 206,045
+     - 353,872
+     - 11
+     - 45,105.5
+     - 63.1
+     - 419.3
+     - 30.0
+     - 1,301.4
+     - 10.3
+   * - ``gmd_sic_coef``
+     - 35,273
+     - 60,980
+     - 0
+     - 6,855.8
+     - 36.4
+     - 1,667.0
+     - 83.3
+     - 1,828.0
+     - 13.3
+   * - ``gmd_sic_lane``
+     - 29,408
+     - 48,458
+     - 0
+     - 5,357.2
+     - 38.2
+     - 1,295.2
+     - 79.7
+     - 1,704.0
+     - 15.1
+   * - ``gmd_demapper``
+     - 85,254
+     - 107,668
+     - 0
+     - 13,872.0
+     - 51.8
+     - 521.2
+     - 81.5
+     - 1,437.6
+     - 12.8
+   * - ``gmd_inverter.small``
+     - 760,815
+     - 1,023,560
+     - 24
+     - 139,651.0
+     - 53.0
+     - 14.4
+     - 52.3
+     - 1,161.2
+     - 2.6
+
+The blocks cover every unit of the large build except two:
+
+- The SIC lane array (536,000 cells after synthesis) is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
+- The inverter (1.28 million cells) is laid out at the small build's size, ``gmd_inverter.small``.
+
+The top level, which only connects the units, is not laid out.
+
+Synthesis alone reports ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
+After layout, with the clock tree built and the late paths repaired, the demapper meets the slow corner with 521.2 ps to spare.
+``gmd_ldl_core`` is not laid out alone, but the small build's inverter holds the full-size core, because the core takes no build parameters.
+The latest path of ``gmd_inverter.small`` at the slow corner runs inside the multiplier of ``gmd_inv_single``, from ``a_flip_q`` to ``re_q``, with 14.4 ps to spare.
+This is the least setup margin of all blocks.
+
+Hold repair costs area in the blocks with many short register-to-register paths.
+Repair buffers take 12,374 um2 of the 45,106 um2 of ``gmd_perm_chol`` and 6,942 um2 in ``gmd_state_mem``.
+The 50 ps clock uncertainty of the synthesis constraints applies to hold as well, and we kept it.
+
+Gate-level reset
+----------------
+
+``make gate-reset`` synthesizes the small build (2,056,534 cells) and runs ``dv/gate/tb_reset_x.sv`` on the netlist from unknown register values, with the platform's cell models and no timing.
+The testbench holds ``rst_n`` low for 16 cycles with every input idle, then runs 200 idle cycles.
+It checks that ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``pready``, ``pslverr``, ``m_axis_llr_tvalid`` and ``irq`` are known in every cycle after the first reset edge, and that all but ``pslverr`` are low while ``rst_n`` is low.
+``m_axis_llr_tlast`` belongs to the output beat, like ``tdata``, ``tkeep`` and ``tuser``, so it is checked only while ``tvalid`` is high.
+The netlist passes.
+A copy of the testbench with ``rst_n`` never asserted fails on unknown ``tready``, ``tvalid`` and ``irq``, which shows that the check sees unknown values.
+
+The top-level tests have not been run on a netlist.
+Under cocotb the simulator was killed at 10 GB of memory with the small build's netlist, before the first clock edge, and a unit's netlist cannot run the top-level tests.

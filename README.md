@@ -61,8 +61,9 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 | `rtl/` | `gmd_pkg`, interfaces (`rtl/if`), RAM wrappers and FIFO (`rtl/lib`), units (`rtl/units`), `gmd_top`, file lists `gmd_large.f` and `gmd_small.f` |
 | `dv/` | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/top`), bound checkers (`dv/checkers`), mutants (`dv/mutants`) |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst`, register header `doc/gmd_regs.h` |
-| `syn/` | timing constraints |
-| `tools/` | commands of the synthesis tool, see `tools/README.rst` |
+| `syn/` | timing constraints for synthesis (`gmd.sdc`) and layout (`layout.sdc`) |
+| `pnr/` | layout flow config, its hooks, block settings and the sign-off report reader |
+| `tools/` | commands of the synthesis, layout, simulation and equivalence tools, see `tools/README.rst` |
 
 ## Running the checks
 
@@ -77,8 +78,10 @@ It installs the Python packages of `dv/requirements.txt` and runs `make ci`, whi
 | `make mutants` | the mutants of the table that are enabled in CI, each against its test |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns |
 | `make synth` | synthesis of the whole large build at the same corner |
+| `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table (not part of `make ci`) |
+| `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it |
 
-The tool commands behind `elab`, `synth` and `synth-unit` are in `tools/`, and `tools/README.rst` says which tool runs each step.
+The tool commands behind `elab`, `synth`, `synth-unit`, `pnr` and `gate-reset` are in `tools/`, and `tools/README.rst` says which tool runs each step.
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
 ## Measured results
@@ -104,10 +107,15 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.91 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
 | estimated clock period of the large build with DRSD after synthesis, slow corner | 1,593 ps | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
+| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its tables and one lane, the inverter at the small build's size) | 15 of 15 | all | `make pnr` |
+| least setup slack after layout, slow corner | 14.4 ps (`gmd_inverter.small`), 319.5 ps in the large build's units | 0 | `make pnr` |
+| least hold slack after layout, fast corner | 2.6 ps (`gmd_inverter.small`) | 0 | `make pnr` |
+| routed netlists proved equal to their RTL, macros at their pins | 15 of 15 | all | `make pnr` |
+| handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and low during reset | known | `make gate-reset` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
 
-The numerics study (`doc/numerics_study.rst`) and the synthesis section of `doc/microarchitecture.rst` have the full tables.
-No place and route, gate-level simulation or equivalence check has been run.
+The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/microarchitecture.rst` and the layout results of `doc/physical.rst` have the full tables.
+The top-level tests have not been run on a netlist.
 
 ## Known issues
 
@@ -116,7 +124,9 @@ No place and route, gate-level simulation or equivalence check has been run.
 - With one antenna 8 to 16 times stronger than the others at 30 to 35 dB, the stored R keeps only a few bits on the weak layers, because a rotation shares one exponent. In the numerics study 7 and 40 of 3,072 confident LLRs (16-QAM, 4 streams) then have the wrong sign on unflagged subcarriers, 99.77 % and 98.70 % agreement with float64 DRSD (listed known failures). Per-layer exponents do not fit the large build's spare state bits.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. On those flagged subcarriers 168 LLRs with a float magnitude above 2 have the wrong sign against float64 max-log, up to 7 in magnitude (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - A DRSD subcarrier is flagged whenever one of its streams has an unbiased post-detection SINR below about 2^ILL_SHIFT - 1, because every stream is the last layer of one rotation. DRSD packets therefore report far more ill-conditioned subcarriers than MMSE packets on the same channels (up to 121 of 240 at some rho 0.7 points of the study).
-- Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with one register driving many register pins (up to 2,244 in `gmd_cand_gen`) are left to layout buffering, which has not been run.
+- Synthesized alone, `gmd_inverter` misses the ideal-clock timing by 248.3 ps in a block multiplier product and its layout estimate by 30 ps, `gmd_demapper` misses the ideal-clock timing by 191.1 ps after two attempts, and `gmd_ldl_core` by 142.0 ps after two attempts (`make synth-unit`). Inside `make synth` the whole large build meets both timings. After layout the demapper meets the slow corner (`make pnr`, `doc/physical.rst`).
+- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`).
+- Hold repair with the 50 ps clock uncertainty adds many buffers: 12,374 of the 45,106 um2 of `gmd_perm_chol` after layout.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, the permuted Cholesky unit stores r_exp = -25 where the model stores -26 and the specification's rule gives -32, and its checker stops on the zero pivots.
