@@ -8,7 +8,7 @@ JOBS ?= auto
 include tools/tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test test-event coverage coverage-report elab formal synth \
-	synth-unit mutants mutants-draw clean
+	synth-unit pnr pnr-report gate-reset mutants mutants-draw clean
 
 all: lint test elab
 
@@ -87,6 +87,33 @@ synth-unit:
 
 synth:
 	$(SYNTH_CMD) large
+
+# LAYOUT
+# Blocks are laid out one at a time, each whole or at the small build's size (UNIT.small). The
+# SIC lane array is laid out as its coefficient tables and one of its identical lanes.
+PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl gmd_llr_assembler gmd_state_mem gmd_chan_ingest \
+  gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_linear_det gmd_drsd_front gmd_perm_chol \
+  gmd_sic_coef gmd_sic_lane gmd_demapper gmd_inverter.small
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  echo "pnr: $$block"; \
+	  $(PNR_BLOCK_CMD) $$block || status=1; \
+	done; \
+	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS)
+
+# GATE-LEVEL RESET
+$(GATE_DIR)/synth/$(TOP).v:
+	mkdir -p $(GATE_DIR)
+	$(GATE_SYNTH_CMD)
+
+gate-reset: $(GATE_DIR)/synth/$(TOP).v
+	$(GATE_RESET_CMD)
 
 # MUTANTS
 mutants:

@@ -70,7 +70,10 @@ if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS)
 # Area recovery otherwise spends all slack against the layout estimate, which is less
 # pessimistic than the ideal-clock report_checks, so wide adders end up missing it.
 if {[info exists ::env(SYNTH_AIM)]} { set_layout_estimate -figures [list aim $::env(SYNTH_AIM)] }
-synthesize -effort medium -goal speed
+# The stages guide the equivalence check of the routed netlist.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)]} { lappend stage_options -stages $::env(SYNTH_STAGES) }
+synthesize -effort medium -goal speed {*}$stage_options
 write_verilog $out_dir/$top.v
 
 # REPORTS

@@ -61,8 +61,9 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 | `rtl/` | `gmd_pkg`, interfaces (`rtl/if`), RAM wrappers and FIFO (`rtl/lib`), units (`rtl/units`), `gmd_top`, file lists `gmd_large.f` and `gmd_small.f` |
 | `dv/` | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/top`), bound checkers (`dv/checkers`), mutants (`dv/mutants`) |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst`, register header `doc/gmd_regs.h` |
-| `syn/` | timing constraints |
-| `tools/` | commands of the synthesis tool, see `tools/README.rst` |
+| `syn/` | timing constraints for synthesis (`gmd.sdc`) and layout (`layout.sdc`) |
+| `pnr/` | layout flow config, its hooks, block settings and the sign-off report reader |
+| `tools/` | commands of the synthesis, layout, simulation and equivalence tools, see `tools/README.rst` |
 
 ## Running the checks
 
@@ -82,8 +83,10 @@ The coverage target runs the same tests as `make test`, built with coverage, so 
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns |
 | `make synth` | synthesis of the whole large build at the same corner |
+| `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table (not part of `make ci`) |
+| `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it |
 
-The tool commands behind `elab`, `synth`, `synth-unit` and `test-event` are in `tools/`, and `tools/README.rst` says which tool runs each step.
+The tool commands behind `elab`, `synth`, `synth-unit`, `pnr` and `gate-reset` are in `tools/`, and `tools/README.rst` says which tool runs each step.
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
 ## Measured results
@@ -111,10 +114,16 @@ Targets are the requirements' figures. Each result names the make target that me
 | worst setup slack with an ideal clock and unbuffered wires, large build | 892.4 ps | 0 | `make synth` |
 | RTL line and branch coverage, unit and top-level tests, both builds | 96.0 % and 97.5 % | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
+| worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
+| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its tables and one lane, the inverter at the small build's size) | 15 of 15 | all | `make pnr` |
+| least setup slack after layout, slow corner | 14.4 ps (`gmd_inverter.small`), 319.5 ps in the large build's units | 0 | `make pnr` |
+| least hold slack after layout, fast corner | 2.6 ps (`gmd_inverter.small`) | 0 | `make pnr` |
+| routed netlists proved equal to their RTL, macros at their pins | 15 of 15 | all | `make pnr` |
+| handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and low during reset | known | `make gate-reset` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
 
-The numerics study (`doc/numerics_study.rst`) and the synthesis section of `doc/microarchitecture.rst` have the full tables.
-No place and route, gate-level simulation or equivalence check has been run.
+The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/microarchitecture.rst` and the layout results of `doc/physical.rst` have the full tables.
+The top-level tests have not been run on a netlist.
 
 ## Known issues
 
@@ -124,6 +133,8 @@ No place and route, gate-level simulation or equivalence check has been run.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. With the 20-bit stored factor none of the 1,024 LLRs of its 32 subcarriers has a float magnitude above 2 and the wrong sign against float64 max-log in the small build, where the 16-bit factor gave 168 (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - The one-antenna corner also fails at the top level: 86 of 11,583 confident LLRs on unflagged subcarriers have the wrong sign against float64 DRSD in the small build and 85 of 19,893 in the large one, mostly at 3 and 4 streams of 16-QAM (`dv/top/test_drsd_corners.py` `one_antenna_corner`, a listed known failure).
 - Synthesized alone (`make synth-unit`), `gmd_inverter` misses the ideal-clock timing by 175.9 ps and `gmd_ldl_core` by 101.2 ps, on products and adders wider than 40 bits that synthesis builds just fast enough for its layout estimate, which both units meet. With `SYNTH_AIM=0.92`, a margin that is not the default, both meet the ideal clock as well (17.1 ps and 2.7 ps to spare). `gmd_demapper` meets both timings. Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with 16 or more register pins are left to layout buffering, which has not been run. The widest (2,472 pins, into `gmd_cand_gen`) is a constant tie net into registers that hold constants, which synthesis keeps.
+- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`).
+- Hold repair with the 50 ps clock uncertainty adds many buffers: 12,374 of the 45,106 um2 of `gmd_perm_chol` after layout.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, no pivot is below lambda_D = 0, so the permuted Cholesky unit does not flag the subcarrier.
