@@ -134,3 +134,48 @@ DRSD review
      - Slicing the biased estimate t_i / r_ii pulls outer 16- and 64-QAM levels inward.
      - The hard layers slice the unbiased estimate. The numerics study found fewer bit errors with it than with the biased estimate at all six points it compared.
      - numerics study (DRSD, slicing), model ``dv/model/test_drsd_ber.py``, top-level ``drsd_ber_against_mmse_*``
+
+DRSD numerics review
+--------------------
+
+A code review of the DRSD units looked for the places where their LLRs leave float64 at the edges of the dynamic range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-19
+     - high
+     - One antenna 8 times stronger and the others 8 or 16 times weaker at 30 and 35 dB, 4 streams of 16-QAM: one exponent per rotation over 16-bit mantissas kept a few bits on the weak layers, and 7 and 40 of 3,072 confident LLRs had the wrong sign on unflagged subcarriers.
+     - The stored factor keeps 20-bit mantissas under one exponent per rotation and no stored 1 / r_ii, which the front end forms from r_ii with four Newton-Raphson reciprocals, and the forward substitution works at 22 fraction bits. A per-row exponent was studied and gains nothing, because the errors sit in the large row 0 (numerics study, stored factor).
+     - model ``test_one_antenna_grid_has_no_confident_wrong_sign_unflagged`` and ``test_one_antenna_grid_agreement`` (36 points, 8 listed known failures), ``test_corner_has_no_confident_wrong_sign_unflagged``, unit tests ``dv/unit/perm_chol`` and ``dv/unit/drsd_front``, top-level ``one_antenna_corner`` (listed known failure, 2 confident wrong signs per build)
+   * - DR-20
+     - medium
+     - Every rotation took the hard layers in the V-BLAST order of the full channel, and DRSD made more bit errors than MMSE at low SNR on rho 0.7 4x4 channels.
+     - None in hardware. The per-rotation order of the reduced problem (one step and sequential) changes the failing points by less than 1 %, and exhaustive max-log is itself worse than MMSE at three of the four (numerics study, hard-layer order and BER grid).
+     - model ``dv/model/test_drsd_order.py`` and ``dv/model/test_drsd_ber.py`` (18 points, 4 listed known failures), top-level ``drsd_ber_against_mmse_*`` (9 points, 3 listed known failures)
+   * - DR-21
+     - medium
+     - A DRSD subcarrier was flagged whenever one stream's unbiased SINR was low, because every stream is the last layer of one rotation, while MMSE flagged only from the pivots of its own elimination order, so one channel got different flags in the two modes.
+     - One flag for both modes: a stream with 1 + SINR_k <= 2^ILL_SHIFT from the inverse's diagonal, a clamped pivot, or in DRSD mode a floor that binds by more than the threshold (interface section).
+     - model ``test_ill_flag.py`` and ``test_mmse_and_drsd_flags_agree_without_the_floor``, inverter and post-processing unit tests, top-level ``flag_equality`` in both builds
+   * - DR-22
+     - medium
+     - On the DR-16 channel the floor flagged every subcarrier, so the check for confident wrong signs on unflagged subcarriers covered no bit.
+     - The channel's family is swept across the flag threshold, so the floor is active on unflagged subcarriers, and the test asserts a minimum number of checked bits.
+     - top-level ``dr16_family_sweep`` (at least 5,000 bits against each reference)
+   * - DR-23
+     - low
+     - The candidate generator dropped any counter-hypothesis beyond the second without a trace.
+     - The checker asserts that at most two label bits are shared by the 16 nearest and that every counter-hypothesis is new and opposes one of them, and the model shows that no reachable staircase needs more than 18 candidates.
+     - ``gmd_cand_gen_chk`` with its own test ``dv/unit/cand_gen/test_cand_gen_chk.py``, model ``test_every_staircase_leaves_at_most_two_counter_hypotheses`` and ``test_model_candidates_on_every_reached_staircase``
+   * - DR-24
+     - low
+     - With lambda = 0 and P = 0 the Cholesky unit, the model and the specification stored three different r_exp.
+     - An all-zero factor stores r_exp = -32 in all three. Ingest raises every noise variance to its floor, so a zero channel with ``REG_FLOOR`` at 0 gives e = 15 and lambda = 4, and the subcarrier is flagged with all LLRs zero.
+     - Cholesky unit test ``zero_channel``, top-level ``zero_subcarriers`` in both modes and builds
