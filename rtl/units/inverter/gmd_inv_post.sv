@@ -37,6 +37,8 @@ module gmd_inv_post
   localparam int unsigned LEN_W = 7;
   localparam int unsigned T_SHIFT = 12;  // 52 fraction bits of lambda m, less T_FRAC
   localparam int unsigned T_RECIP = 5;  // reciprocal input stage of a lane
+  localparam int unsigned T_RECIP_W = T_RECIP + 1;
+  localparam int unsigned SHIFT_COPIES = 2;
   localparam int unsigned T_RATIO = T_RECIP + 13;
   localparam int unsigned T_PACK = T_RATIO + 2;  // result written, one cycle before it shows
   localparam int unsigned LAST = LATENCY;
@@ -250,6 +252,8 @@ module gmd_inv_post
     logic           t_zero;
     logic           t_large;
     logic [X_W-1:0] x_t;
+    logic [T_W-1:0] w_fix;
+    len_t           w_shift    [SHIFT_COPIES];
     logic [X_W-1:0] x_w;
 
     assign w_next     = (T_W'(1) << T_FRAC) - t_fix;
@@ -262,7 +266,18 @@ module gmd_inv_post
       t_zero  <= t_fix == '0;
       t_large <= t_fix[T_FRAC];
       x_t     <= X_W'((t_fix << (LEN_W'(T_FRAC) - t_len_next)) >> (T_FRAC - X_W));
-      x_w     <= X_W'((w_next << (LEN_W'(T_FRAC) - w_len_next)) >> (T_FRAC - X_W));
+      w_fix   <= w_next;
+      for (int c = 0; c < int'(SHIFT_COPIES); c++) w_shift[c] <= LEN_W'(T_FRAC) - w_len_next;
+    end
+
+    // The subtraction, leading-one count and shift of 1 - t do not fit one cycle, so x_w
+    // comes a cycle after x_t and its reciprocal takes one cycle of the bias delay. Each half
+    // of x_w reads its own copy of the shift.
+    localparam int unsigned HALF_W = X_W / 2;
+
+    always_ff @(posedge clk) begin
+      x_w[X_W-1:HALF_W] <= (X_W - HALF_W)'((w_fix << w_shift[0]) >> (T_FRAC - X_W + HALF_W));
+      x_w[HALF_W-1:0]   <= HALF_W'((w_fix << w_shift[1]) >> (T_FRAC - X_W));
     end
 
     // RECIPROCALS
@@ -301,7 +316,7 @@ module gmd_inv_post
 
     gmd_ldl_delay #(
         .W    (X_W),
-        .DEPTH(T_RATIO - T_RECIP)
+        .DEPTH(T_RATIO - T_RECIP_W)
     ) u_xw_delay (
         .clk     (clk),
         .in_data (x_w),
@@ -336,7 +351,7 @@ module gmd_inv_post
 
     gmd_ldl_delay #(
         .W    (FMANT_W),
-        .DEPTH(T_PACK - T_RATIO)
+        .DEPTH(T_PACK - T_RATIO - 1)
     ) u_bias_delay (
         .clk     (clk),
         .in_data (y_w[Y_W-1-:FMANT_W]),
