@@ -5,12 +5,13 @@
 MACRO_MODELS = $(basename $(notdir $(wildcard rtl/lib/macros/*.sv)))
 ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches $(addprefix --blackbox ,$(MACRO_MODELS)) -f
 
-# make synth-unit UNIT=gmd_gram_array [PARAMS="NUM_RX=8 NUM_STREAMS=8"] [SYNTH_AIM=0.92]
+# make synth-unit UNIT=gmd_gram_array [PARAMS="NUM_RX=8 NUM_STREAMS=8"] [SYNTH_AIM=0.95]
 # SYNTH_AIM below 1 keeps that share of the period as the aim of area recovery (see README.rst).
+# SYNTH_AIM= (empty) leaves the aim at gatesyn's own default.
 UNIT ?= $(TOP)
 PARAMS ?=
 SYNTH_THREADS ?= $(shell nproc)
-SYNTH_AIM ?=
+SYNTH_AIM ?= 0.92
 SYNTH_ENV = SYNTH_THREADS=$(SYNTH_THREADS) $(if $(SYNTH_AIM),SYNTH_AIM=$(SYNTH_AIM))
 SYNTH_UNIT_CMD = $(SYNTH_ENV) gatesyn tools/synth.tcl $(UNIT) build/synth/$(UNIT) large $(PARAMS)
 
