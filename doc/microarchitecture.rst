@@ -361,119 +361,116 @@ Areas include the macros.
      - macros
      - area (um2)
    * - ``gmd_job_ctrl``
-     - 995.8
-     - 941
-     - 9,102
-     - 2,118
+     - 1,035.7
+     - 1,057
+     - 9,185
+     - 2,153
      - 0
-     - 1,286.7
+     - 1,300.6
    * - ``gmd_chan_ingest``
-     - 746.6
-     - 1,092
-     - 47,998
-     - 5,879
+     - 916.2
+     - 1,167
+     - 49,072
+     - 5,978
      - 12
-     - 7,486.6
+     - 7,595.6
    * - ``gmd_gram_array``
-     - 924.9
-     - 980
-     - 145,853
-     - 11,285
+     - 960.8
+     - 1,094
+     - 146,307
+     - 11,633
      - 0
-     - 18,666.8
+     - 18,718.2
    * - ``gmd_inverter``
-     - -175.9
-     - 2,743
-     - 1,341,377
-     - 199,255
+     - 32.6
+     - 2,619
+     - 1,355,998
+     - 199,034
      - 100
-     - 212,834.2
+     - 214,268.2
    * - ``gmd_state_mem``
-     - 1,581.9
-     - 514
-     - 37,568
+     - 1,493.5
+     - 555
+     - 39,153
      - 5,268
      - 80
-     - 225,039.5
+     - 225,252.9
    * - ``gmd_det_seq``
-     - 1,219.6
-     - 574
-     - 7,458
+     - 1,221.6
+     - 623
+     - 7,535
      - 1,498
      - 0
-     - 871.0
+     - 879.6
    * - ``gmd_linear_det``
-     - 1,453.9
-     - 1,027
-     - 142,343
-     - 9,927
+     - 1,495.4
+     - 1,092
+     - 142,962
+     - 9,936
      - 0
-     - 18,679.0
+     - 18,696.5
    * - ``gmd_demapper``
-     - 223.7
-     - 2,667
-     - 94,074
+     - 98.0
+     - 2,550
+     - 94,511
      - 13,108
      - 0
-     - 13,620.3
+     - 13,630.9
    * - ``gmd_llr_assembler``
      - 1,304.4
-     - 615
-     - 17,938
+     - 681
+     - 17,919
      - 4,158
      - 7
-     - 4,234.2
+     - 4,231.8
    * - ``gmd_perm_chol``
-     - 1,353.7
-     - 1,174
-     - 204,371
-     - 46,665
+     - 1,355.1
+     - 1,261
+     - 205,622
+     - 46,766
      - 11
-     - 31,907.9
+     - 32,028.8
    * - ``gmd_drsd_front``
-     - 1,230.7
-     - 1,256
-     - 271,764
-     - 44,891
+     - 1,208.9
+     - 1,380
+     - 265,630
+     - 45,295
      - 0
-     - 37,958.0
+     - 37,338.6
    * - ``gmd_cand_gen``
-     - 1,168.5
-     - 993
-     - 83,825
+     - 1,225.1
+     - 1,067
+     - 85,463
      - 11,696
      - 0
-     - 11,355.6
+     - 11,527.8
    * - ``gmd_sic_array``
-     - 1,643
-     - 910
-     - 535,947
+     - 1,585.3
+     - 1,035
+     - 514,474
      - 73,373
      - 6
-     - 73,445
+     - 72,051.1
    * - ``gmd_min_tracker``
-     - 1,256
-     - 1,253
-     - 53,993
+     - 1,289.2
+     - 1,366
+     - 53,773
      - 6,213
      - 0
-     - 7,302
+     - 7,311.8
    * - ``make synth`` (``gmd_top``)
-     - 892.4
-     - 1,507
-     - 2,927,813
-     - 422,625
+     - 964.8
+     - 1,600
+     - 3,037,812
+     - 434,076
      - 216
-     - 652,803.3
+     - 670,035.8
 
-The ``make synth`` row is the whole large build with the DRSD units, and the top and every unit but the inverter meet the clock by the estimate.
-The latest estimated path of the top runs in the DRSD front end's sequencing, and the ideal-clock timing of the top meets with 892.4 ps to spare (774.5 ps before the timing changes below), where the build before the DRSD units missed by 815.7 ps on the state memory address.
-That address and the block delay pointers of the inverter are now registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
-The ``gmd_perm_chol`` and ``gmd_drsd_front`` rows were measured with the 20-bit stored factor and the 64-word Cholesky ring, by the same script with two threads, and the other DRSD unit rows before the ring was widened.
-The ``make synth`` row predates both.
-
-The inverter, demapper and top rows were measured after the timing changes below.
-Synthesized alone, ``gmd_demapper`` now meets both timings, and ``gmd_inverter`` and ``gmd_ldl_core`` meet the estimate but still miss the ideal-clock timing (see below).
+Every row was measured on the current sources (see below) with the script's default margin of 8 % of the period kept out of area recovery, and with ``SYNTH_THREADS=2``.
+Every unit meets both timings when synthesized alone, the inverter with the least to spare (32.6 ps on the ideal clock).
+The ``make synth`` row is the whole large build with the DRSD units.
+Its latest estimated path is a product of the LDL^H core's row unit inside the inverter, and its ideal-clock timing meets with 964.8 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
+That address and the block delay pointers of the inverter are registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
 The macros take 237,088 um2 of the top's area, 220,151 um2 of it in the state memory.
 
 Timing of single units
@@ -481,15 +478,19 @@ Timing of single units
 
 Synthesis recovers area on every path until its layout estimate has no slack left.
 The ideal-clock timing is 100 to 250 ps more pessimistic than that estimate on adders wider than about 40 bits and on nets with many loads, so such a stage can meet the estimate and miss the ideal clock.
-We gave the late stages of the three units narrower products or registered copies of their wide controls, without changing a latency, and kept the results bit-exact:
+We gave the late stages of four units narrower products, registered copies of their wide controls or one more register stage, without changing a latency, and kept the results bit-exact:
 
 - ``gmd_demapper``: the 18 x 16 grid product is formed as two products by the halves of R_c, summed in the rounding stage, with a copy of R_c per axis. The 24 x 16 scale product is formed as four 12 x 8 products, summed over the weight halves and then over the metric halves. The shift and rounding of the LLR take one stage instead of two.
 - ``gmd_cmat_mul``: each 24 x 24 real product is formed as two products by the halves of the b mantissa, which are summed in the next stage. The conjugation signs are registered with those sums in one copy per quarter of the bits, and the pair and final sums share one stage.
 - ``gmd_recip_iter``: both products use four partial products.
 - ``gmd_ldl_elim``: every component of S^(j+1) has its own register of the decoded block exponent shift.
+- ``gmd_inv_post``: 1 - t and its shift count are registered, and the normalized ``x_w`` is formed one cycle after ``x_t``, each half of it from its own copy of the count. The reciprocal of ``x_w`` takes one of the two cycles in which the bias mantissa waited for the ratio, so the latency stays 24 cycles.
 
-``SYNTH_AIM=0.92`` keeps 8 % of the period out of area recovery (``tools/README.rst``).
-It is not the default, and the rows with it are listed to show how much of each remaining miss comes from area recovery.
+The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
+With that margin every unit of the results table meets both timings when synthesized alone.
+Rows with ``SYNTH_AIM=`` (empty) were synthesized without the margin and show how much of each miss comes from area recovery.
+In the RTL column, "current" is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, and "flag merged" is the same without ``x_w`` registered.
+The rows of current and flag-merged sources ran with ``SYNTH_THREADS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -499,82 +500,104 @@ It is not the default, and the rows with it are listed to show how much of each 
      - worst slack, ideal clock (ps)
      - estimated period (ps)
      - area (um2)
-   * - ``make synth-unit UNIT=gmd_demapper``
+   * - ``make synth-unit UNIT=gmd_demapper SYNTH_AIM=``
      - before the changes
      - -191.2
      - 2,769
      - 12,076.1
-   * - ``make synth-unit UNIT=gmd_demapper``
+   * - ``make synth-unit UNIT=gmd_demapper SYNTH_AIM=``
      - after
      - 223.7
      - 2,667
      - 13,620.3
-   * - ``make synth-unit UNIT=gmd_demapper SYNTH_AIM=0.92``
-     - after
+   * - ``make synth-unit UNIT=gmd_demapper``
+     - current
      - 98.0
      - 2,550
      - 13,630.9
-   * - ``make synth-unit UNIT=gmd_ldl_core``
+   * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=``
      - before the changes
      - -142.0
      - 2,703
      - 48,850.7
-   * - ``make synth-unit UNIT=gmd_ldl_core``
+   * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=``
      - after
      - -101.2
      - 2,706
      - 49,195.2
-   * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=0.92``
+   * - ``make synth-unit UNIT=gmd_ldl_core``
      - after
      - 2.7
      - 2,526
      - 49,479.8
-   * - ``make synth-unit UNIT=gmd_inverter``
+   * - ``make synth-unit UNIT=gmd_ldl_core``
+     - current
+     - 76.9
+     - 2,580
+     - 49,362.3
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
      - before the changes
      - -248.3
      - 2,810
      - 200,447.6
-   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=0.92``
+   * - ``make synth-unit UNIT=gmd_inverter``
      - before the changes
      - -255.6
      - 2,641
      - 203,345.9
-   * - ``make synth-unit UNIT=gmd_inverter``
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
      - block multiplier and reciprocal changed
      - -218.6
      - 2,746
      - 212,552.0
-   * - ``make synth-unit UNIT=gmd_inverter``
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
      - after
      - -175.9
      - 2,743
      - 212,834.2
-   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=0.92``
+   * - ``make synth-unit UNIT=gmd_inverter``
      - after
      - 17.1
      - 2,531
      - 214,211.0
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
+     - flag merged
+     - -158.3
+     - 2,828
+     - 211,479.2
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
+     - current
+     - -222.1
+     - 2,981
+     - 211,675.8
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - current
+     - 32.6
+     - 2,619
+     - 214,268.2
 
-The demapper meets both timings.
-Its worst ideal-clock path is now the SINR gain product, and the area grew by 13 %, most of it in the registers of the partial products.
+The demapper meets both timings with and without the margin.
+Its worst ideal-clock path is the SINR gain product, and the area grew by 13 % with the changes, most of it in the registers of the partial products.
 
-The LDL^H core misses the ideal-clock timing by 101.2 ps after the changes, a known miss (LDL^H core section).
-Its 208 failing endpoints are on 21 x 21 quarter products and on the sums of 59- to 80-bit products.
-With ``SYNTH_AIM=0.92`` it meets with 2.7 ps to spare for 0.6 % more area.
+Without the margin the LDL^H core missed the ideal-clock timing by 101.2 ps after the changes, on 21 x 21 quarter products and on the sums of 59- to 80-bit products.
+With the margin the current core meets with 76.9 ps to spare.
 
 Before the changes the inverter's worst endpoint was a complex product of the block multiplier, whose conjugation sign drove a 30-load select.
-It now misses the ideal-clock timing by 175.9 ps and meets the estimate with 37 ps to spare, also a known miss.
-The block multiplier's own worst endpoint went from -248.3 ps to -147.5 ps (the sum over k), and its complex products to -109.0 ps.
-The other misses are those of the LDL^H core, now worse inside the inverter (-173.2 ps), and the normalized ratio ``x_w`` of ``gmd_inv_post`` (-175.9 ps), a leading-one shift whose count drives up to 39 loads.
+After them, without the margin, the block multiplier's own worst endpoint went from -248.3 ps to -147.5 ps (the sum over k) and its complex products to -109.0 ps.
+The other misses of that run were those of the LDL^H core (-173.2 ps inside the inverter) and the normalized ``x_w`` of ``gmd_inv_post`` (-175.9 ps), a leading-one shift whose count drove up to 39 loads.
 The changes added 33,000 registers and 12,400 um2 to the inverter, most of them in the block multiplier's partial products.
-With ``SYNTH_AIM=0.92`` the inverter meets both timings, with 17.1 ps to spare on the ideal clock, for 0.6 % more area.
-The margin alone does not do it: the sources before the changes, synthesized with the margin, still miss by 255.6 ps on the 24 x 24 products and by up to 141.5 ps on the reciprocal products.
+
+Without the margin the inverter's timing moved by some 60 ps on the ideal clock and 150 ps by the estimate between two runs of nearly equal sources, on paths that the sources did not change.
+With the flags merged it missed the ideal clock by 158.3 ps and the estimate by 48 ps, and ``x_w`` was already off its list of failing endpoints.
+With ``x_w`` registered as well it missed by 222.1 ps and reached 2,981 ps by the estimate, on the same block multiplier products and sums (-222.1 ps), the LDL^H core (-139.8 ps), the products ``u_mul_t`` and ``u_mul_ratio`` of ``gmd_inv_post`` (-103.0 ps) and the front end (-29.8 ps), and ``x_w`` is not among the failing endpoints.
+With the margin the current inverter meets both timings, with 32.6 ps to spare on the ideal clock, for 1.2 % more area than without it.
+The margin alone is not enough for the sources before the changes, which still miss by 255.6 ps on the 24 x 24 products and by up to 141.5 ps on the reciprocal products.
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which has not been run.
-In ``make synth`` there are 224 of them, and the widest (2,472 pins) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
+In ``make synth`` there are 224 of them, and the widest (2,598 pins) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
 That net is no register's output but the constant 0 of a tie cell.
 Row 0 of ``slot_q`` and many other registers hold constants, and synthesis keeps them because the script keeps equal registers apart, which also keeps constant ones.
-In ``gmd_cand_gen`` alone the same tie net feeds 83 register inputs, and the unit meets the ideal clock with 1,168.5 ps to spare, so we left it as it is.
+In ``gmd_cand_gen`` alone the same tie net feeds 82 register inputs, and the unit meets the ideal clock with 1,225.1 ps to spare, so we left it as it is.
 Such nets on failing paths of the single units were the conjugation signs of the block multiplier and the shift of the elimination, which now have copies.
 The widest in ``gmd_inverter`` (778 pins) is the same kind of tie net, into the constant conjugation flags of the add unit.
 
