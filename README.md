@@ -102,8 +102,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Known failures at 16-QAM 10 dB, 4,647 against 4,256 of 16,384 bits, 64-QAM 10 dB 8,574 against 8,353 and 20 dB 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | the same in the bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Known failures at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, with 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.97 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
-| estimated clock period of the large build with DRSD after synthesis, slow corner | 1,507 ps | 2,780 ps | `make synth` |
-| worst setup slack with an ideal clock and unbuffered wires, large build | 892.4 ps | 0 | `make synth` |
+| estimated clock period of the large build with DRSD after synthesis, slow corner | 1,600 ps | 2,780 ps | `make synth` |
+| worst setup slack with an ideal clock and unbuffered wires, large build | 964.8 ps | 0 | `make synth` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
 
 The numerics study (`doc/numerics_study.rst`) and the synthesis section of `doc/microarchitecture.rst` have the full tables.
@@ -116,7 +116,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 - On the one-antenna grid of the numerics study (antenna 0 raised 8 times, the others divided by 8, 16 or 64, 30 and 35 dB, 2 to 4 streams of QPSK or 16-QAM), 8 of 36 points miss a target (listed known failures of `dv/model/test_drsd_wordlength.py`). At 1/16 and 30 dB, 3 and 4 streams of 16-QAM keep 2 and 18 confident wrong signs on unflagged subcarriers, 15 of the 18 on one subcarrier whose V-BLAST order differs from float64's. At 1/64 every wrong sign lies on a subcarrier that the post-detection SINR part of the ill-conditioning flag would mark, which the inverter does not apply yet, and agreement with float64 DRSD falls to 94.01 % on flagged subcarriers.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. With the 20-bit stored factor none of the 1,024 LLRs of its 32 subcarriers has a float magnitude above 2 and the wrong sign against float64 max-log in the small build, where the 16-bit factor gave 168 (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - The one-antenna corner also fails at the top level: 86 of 11,583 confident LLRs on unflagged subcarriers have the wrong sign against float64 DRSD in the small build and 85 of 19,893 in the large one, mostly at 3 and 4 streams of 16-QAM (`dv/top/test_drsd_corners.py` `one_antenna_corner`, a listed known failure).
-- Synthesized alone (`make synth-unit`), `gmd_inverter` misses the ideal-clock timing by 175.9 ps and `gmd_ldl_core` by 101.2 ps, on products and adders wider than 40 bits that synthesis builds just fast enough for its layout estimate, which both units meet. With `SYNTH_AIM=0.92`, a margin that is not the default, both meet the ideal clock as well (17.1 ps and 2.7 ps to spare). `gmd_demapper` meets both timings. Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with 16 or more register pins are left to layout buffering, which has not been run. The widest (2,472 pins, into `gmd_cand_gen`) is a constant tie net into registers that hold constants, which synthesis keeps.
+- Synthesis keeps 8 % of the period out of area recovery by default (`tools/README.rst`). With that margin every unit meets the ideal-clock timing and the layout estimate when synthesized alone (`make synth-unit`), `gmd_inverter` with the least to spare (32.6 ps), and so does the whole large build (`make synth`). Without it (`make synth-unit UNIT=gmd_inverter SYNTH_AIM=`) the inverter misses the ideal clock by 222.1 ps and the estimate by 201 ps, on the block multiplier's products and sums and on the LDL^H core. Hold timing has not been checked, and 224 nets with 16 or more register pins are left to layout buffering, which has not been run. The widest (2,598 pins, into `gmd_cand_gen`) is a constant tie net into registers that hold constants, which synthesis keeps.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, no pivot is below lambda_D = 0, so the permuted Cholesky unit does not flag the subcarrier.
