@@ -69,7 +69,10 @@ read_sdc syn/gmd.sdc
 if {[info exists ::env(SYNTH_THREADS)]} { set_thread_count $::env(SYNTH_THREADS) }
 # Area recovery otherwise spends all slack against the layout estimate, which is less
 # pessimistic than the ideal-clock report_checks, so wide adders end up missing it.
-if {[info exists ::env(SYNTH_AIM)]} { set_layout_estimate -figures [list aim $::env(SYNTH_AIM)] }
+# make exports SYNTH_AIM= from its command line as an empty variable, which means no margin.
+if {[info exists ::env(SYNTH_AIM)] && $::env(SYNTH_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $::env(SYNTH_AIM)]
+}
 synthesize -effort medium -goal speed
 write_verilog $out_dir/$top.v
 
