@@ -530,6 +530,11 @@ The rows of current and flag-merged sources ran with ``SYNTH_THREADS=2``.
      - 2.7
      - 2,526
      - 49,479.8
+   * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=``
+     - current
+     - -135.3
+     - 2,720
+     - 49,082.9
    * - ``make synth-unit UNIT=gmd_ldl_core``
      - current
      - 76.9
@@ -580,7 +585,7 @@ The demapper meets both timings with and without the margin.
 Its worst ideal-clock path is the SINR gain product, and the area grew by 13 % with the changes, most of it in the registers of the partial products.
 
 Without the margin the LDL^H core missed the ideal-clock timing by 101.2 ps after the changes, on 21 x 21 quarter products and on the sums of 59- to 80-bit products.
-With the margin the current core meets with 76.9 ps to spare.
+The current core misses by 135.3 ps without the margin, mostly on the products and sums of ``u_solve``, and meets with 76.9 ps to spare with it, for 0.6 % more area.
 
 Before the changes the inverter's worst endpoint was a complex product of the block multiplier, whose conjugation sign drove a 30-load select.
 After them, without the margin, the block multiplier's own worst endpoint went from -248.3 ps to -147.5 ps (the sum over k) and its complex products to -109.0 ps.
