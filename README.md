@@ -116,7 +116,7 @@ No place and route, gate-level simulation or equivalence check has been run.
 - On the one-antenna grid of the numerics study (antenna 0 raised 8 times, the others divided by 8, 16 or 64, 30 and 35 dB, 2 to 4 streams of QPSK or 16-QAM), 8 of 36 points miss a target (listed known failures of `dv/model/test_drsd_wordlength.py`). At 1/16 and 30 dB, 3 and 4 streams of 16-QAM keep 2 and 18 confident wrong signs on unflagged subcarriers, 15 of the 18 on one subcarrier whose V-BLAST order differs from float64's. At 1/64 every wrong sign lies on a subcarrier that the post-detection SINR part of the ill-conditioning flag would mark, which the inverter does not apply yet, and agreement with float64 DRSD falls to 94.01 % on flagged subcarriers.
 - On the DRSD review's channel (DR-16) the DRSD floor flags every subcarrier, so the top-level check that no unflagged LLR has the wrong sign covers no bit. With the 20-bit stored factor none of the 1,024 LLRs of its 32 subcarriers has a float magnitude above 2 and the wrong sign against float64 max-log in the small build, where the 16-bit factor gave 168 (`dv/top/test_drsd.py` `dr16_channel_end_to_end` prints them).
 - The one-antenna corner also fails at the top level: 86 of 11,583 confident LLRs on unflagged subcarriers have the wrong sign against float64 DRSD in the small build and 85 of 19,893 in the large one, mostly at 3 and 4 streams of 16-QAM (`dv/top/test_drsd_corners.py` `one_antenna_corner`, a listed known failure).
-- Synthesis keeps 8 % of the period out of area recovery by default (`tools/README.rst`). With that margin every unit meets the ideal-clock timing and the layout estimate when synthesized alone (`make synth-unit`), `gmd_inverter` with the least to spare (32.6 ps), and so does the whole large build (`make synth`). Without it (`make synth-unit UNIT=gmd_inverter SYNTH_AIM=`) the inverter misses the ideal clock by 222.1 ps and the estimate by 201 ps, on the block multiplier's products and sums and on the LDL^H core. Hold timing has not been checked, and 224 nets with 16 or more register pins are left to layout buffering, which has not been run. The widest (2,598 pins, into `gmd_cand_gen`) is a constant tie net into registers that hold constants, which synthesis keeps.
+- Synthesis keeps 8 % of the period out of area recovery by default (`tools/README.rst`). With that margin every unit meets the ideal-clock timing and the layout estimate when synthesized alone (`make synth-unit`), `gmd_inverter` with the least to spare (32.6 ps), and so does the whole large build (`make synth`). Without it (`make synth-unit UNIT=gmd_inverter SYNTH_AIM=`) the inverter misses the ideal clock by 222.1 ps and the estimate by 201 ps, on the block multiplier's products and sums and on the LDL^H core, and `gmd_ldl_core` misses the ideal clock by 135.3 ps. Hold timing has not been checked, and 224 nets with 16 or more register pins are left to layout buffering, which has not been run. The widest (2,598 pins, into `gmd_cand_gen`) is a constant tie net into registers that hold constants, which synthesis keeps.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, no pivot is below lambda_D = 0, so the permuted Cholesky unit does not flag the subcarrier.
