@@ -358,6 +358,7 @@ The bias and SINR are formed in ``POST_LANES`` = 2 lanes.
 In the input cycle the lanes take streams 0 and 1 from the ports, and the unit keeps the other streams, lambda and the stream count in a register.
 In each of the next cycles the lanes take the next two streams from that register, so 8 streams take 4 cycles.
 A lane takes 20 cycles from its input to its result register, through the product for t, the fixed-point t with its normalized reciprocal inputs, the two reciprocals and the SINR product.
+X_W is normalized one cycle after X_T from a registered W and shift count, because the subtraction, leading-one count and shift do not fit one cycle, and Y_W waits one cycle less for the SINR product.
 Each stream's ``bias`` and ``sinr`` register is written when its lane result is ready, 20 to 23 cycles after the input, and all of them are read at cycle 24.
 The first results of an input 4 cycles later replace them one cycle after that, so 4 cycles is the shortest spacing.
 The inverter gives one input per 8 cycles.
@@ -424,7 +425,8 @@ The core then misses by 101.2 ps, still a known miss.
 The 208 failing endpoints lie on the 21 x 21 quarter products of ``v_02``, ``v_13`` and ``v_03`` (down to -97.9 ps), on the sum stages of the 59- to 80-bit products of z, of V D^-1 and of the rows of U (down to -101.2 ps) and on the rounded sums of z (-93.7 ps).
 Each is a product or an adder of more than 40 bits that synthesis builds just fast enough for the estimate.
 Closing them in the RTL takes narrower partial products and one more stage per multiply, which moves every stage offset of the core and the inverter's schedule, and we have not done that.
-With ``SYNTH_AIM=0.92`` the same RTL meets the ideal clock with 2.7 ps to spare (Microarchitecture note, synthesis section).
+With the margin of 8 % that synthesis now keeps by default (``SYNTH_AIM=0.92``) the same RTL meets the ideal clock with 2.7 ps to spare, and the current core with 76.9 ps (Microarchitecture note, synthesis section).
+The rows above were measured without that margin, which is ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=`` today.
 
 Verification
 ------------
