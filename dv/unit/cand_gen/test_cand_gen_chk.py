@@ -1,3 +1,4 @@
+import fcntl
 import subprocess
 
 import pytest
@@ -30,11 +31,19 @@ CASES = {
 @pytest.fixture(scope="module")
 def harness():
     build_dir = BUILD / "cand_gen_chk"
+    build_dir.mkdir(parents=True, exist_ok=True)
     command = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--top-module", "gmd_cand_gen_chk_tb", "--Mdir", str(build_dir),
                "-o", "harness"] + [str(resolve(source)) for source in SOURCES]
-    subprocess.run(command, cwd=REPO, check=True, capture_output=True, text=True)
-    return build_dir / "harness"
+    # Parallel workers share one build, so the first one builds it under the lock.
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        harness = build_dir / "harness"
+        stale = not harness.exists() or any(resolve(source).stat().st_mtime > harness.stat().st_mtime
+                                            for source in SOURCES)
+        if stale:
+            subprocess.run(command, cwd=REPO, check=True, capture_output=True, text=True)
+    return harness
 
 
 @pytest.mark.parametrize("name", list(CASES))
