@@ -439,16 +439,16 @@ Results
      - result
      - target
    * - RTL lines, large and small builds, unit and top-level tests merged
-     - 3,224 of 3,357 (96.0 %)
+     - 3,288 of 3,419 (96.2 %)
      - 90 %
    * - RTL branches, the same
-     - 3,675 of 3,771 (97.5 %)
+     - 3,746 of 3,843 (97.5 %)
      - 90 %
    * - functional points of the checkers (123 in ``gmd_top_cov.sv``)
      - 136 of 136 hit
      - all
 
-These figures come from one ``make coverage`` run at ``JOBS=2`` in which every test passed apart from the 3 known failures, 125 coverage files in all.
+These figures come from the test run of a full ``.ci/run`` (``make test`` with ``GMD_COVERAGE=1``, then ``make coverage-report``), in which every test passed apart from the listed known failures, 125 coverage files in all.
 No RTL line or branch is excluded besides the macro models.
 The lines left uncovered are of these kinds, and all of them count as misses:
 
@@ -463,7 +463,7 @@ Functional points
 
 ``dv/checkers/gmd_top_cov.sv`` is bound into ``gmd_top`` in every top-level simulation.
 Its points sample job control at a packet start, a descriptor push or an abort write, and the detection paths at the assembler's inputs.
-Hit counts are of the same run, large and small builds together.
+Hit counts are of an earlier ``make coverage`` run at ``JOBS=2``, large and small builds together, made before the DRSD corner tests were added to the suite. The full ``.ci/run`` of the figures above hit all 136 points again, and its counts are in ``build/cov/points.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +526,7 @@ Hit counts are of the same run, large and small builds together.
      - rotations with 16, 17 and 18 DRSD candidates
      - 178,315, 50,158, 4,249
 
-The other checkers hold 14 cover points. 13 of them were hit in the same run, and ``buffer_nearly_full`` is the exclusion above.
+The other checkers hold 14 cover points. 13 of them were hit in that run, and ``buffer_nearly_full`` is the exclusion above.
 
 Run time
 ~~~~~~~~
