@@ -564,4 +564,4 @@ Not yet run
 
 * The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
 * Every top-level test module ran once with ``GMD_LONG=1`` in both builds (``pytest dv/top`` with 2 workers, 23 of 23 items passed in 801 s). That run was made before the timing stages of the demapper, block multiplier, reciprocal and elimination (bit-exact, same latencies), the new record and bank assertions, the runner that builds each model once and ``dv/top/test_cover.py`` were merged, and it has not been repeated since.
-* No test runs on a synthesized netlist.
+* No top-level test runs on a synthesized netlist. ``make gate-reset`` runs the small build's netlist through reset from unknown values (physical design section), and the event-driven simulator ran out of memory on the same netlist under cocotb.
