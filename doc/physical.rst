@@ -18,6 +18,8 @@ Each block goes through these steps, in ``build/pnr/<block>``:
 
 A block is named by its unit for the large build, or ``<unit>.small`` for the small build's parameters.
 A block whose ports need a longer die edge than its cells give has its own utilization in ``pnr/blocks/<block>.mk``.
+``gmd_drsd_front`` has its own utilization as well, 30 %.
+At the default 45 %, global routing left a band near the top edge of the die at up to 274 % of what detailed routing can fill, and the flow stopped.
 
 Constraints
 -----------
@@ -59,10 +61,26 @@ Cells after layout count the taps, the clock tree and the repair buffers, and le
 Area is that of the cells and macros, and utilization is that area over the core.
 Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 
+The blocks come from two states of the RTL, given by commit in the table.
+Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all three:
+
+- the DRSD stored factor, in ``gmd_drsd_front`` and ``gmd_perm_chol``
+- the timing changes of the demapper and of the inverter's block multiplier, reciprocal and LDL^H elimination, at unchanged latency
+- the ill-conditioning flag, in ``gmd_inv_post``, ``gmd_ldl_core`` and ``gmd_inverter``
+
+We laid out ``gmd_drsd_front``, ``gmd_perm_chol`` and ``gmd_demapper`` again from commit 745cd6b.
+The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, with two exceptions:
+
+- ``gmd_inverter.small`` takes all three changes, so its row describes the inverter before them.
+- ``gmd_linear_det`` shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``. Its default keeps the registered guard stage that the linear detector uses, so the unit's logic is the same. Its layout was not run again on the new source.
+
+The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end, the Cholesky unit and the inverter.
+
 .. list-table::
    :header-rows: 1
 
    * - block
+     - RTL commit
      - cells after synthesis
      - cells after layout
      - macros
@@ -73,6 +91,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - setup slack BC (ps)
      - hold slack BC (ps)
    * - ``gmd_det_seq``
+     - 2a40248
      - 7,458
      - 13,573
      - 0
@@ -83,6 +102,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,119.5
      - 7.6
    * - ``gmd_job_ctrl``
+     - 2a40248
      - 9,250
      - 14,792
      - 0
@@ -93,6 +113,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,141.7
      - 18.8
    * - ``gmd_llr_assembler``
+     - 2a40248
      - 17,938
      - 34,649
      - 7
@@ -103,6 +124,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,141.8
      - 14.2
    * - ``gmd_state_mem``
+     - 2a40248
      - 37,568
      - 161,074
      - 80
@@ -113,6 +135,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,303.9
      - 8.6
    * - ``gmd_chan_ingest``
+     - 2a40248
      - 48,426
      - 69,660
      - 12
@@ -123,6 +146,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,045.9
      - 12.4
    * - ``gmd_min_tracker``
+     - 2a40248
      - 53,993
      - 76,835
      - 0
@@ -133,6 +157,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,712.6
      - 15.1
    * - ``gmd_cand_gen``
+     - 2a40248
      - 83,825
      - 125,589
      - 0
@@ -143,6 +168,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,498.4
      - 11.9
    * - ``gmd_gram_array``
+     - 2a40248
      - 144,964
      - 193,360
      - 0
@@ -153,6 +179,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,251.0
      - 12.4
    * - ``gmd_linear_det``
+     - 2a40248
      - 141,298
      - 178,554
      - 0
@@ -163,26 +190,29 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,808.0
      - 13.0
    * - ``gmd_drsd_front``
-     - 189,441
-     - 298,545
+     - 745cd6b
+     - 269,278
+     - 424,522
      - 0
-     - 35,570.2
-     - 61.0
-     - 838.0
-     - 67.8
-     - 1,496.9
-     - 7.7
+     - 50,884.1
+     - 40.5
+     - 459.6
+     - 45.9
+     - 1,320.0
+     - 5.4
    * - ``gmd_perm_chol``
-     - 206,045
-     - 353,872
+     - 745cd6b
+     - 203,755
+     - 344,348
      - 11
-     - 45,105.5
-     - 63.1
-     - 419.3
-     - 30.0
-     - 1,301.4
-     - 10.3
+     - 43,873.6
+     - 62.2
+     - 831.3
+     - 41.6
+     - 1,493.1
+     - 12.3
    * - ``gmd_sic_coef``
+     - 2a40248
      - 35,273
      - 60,980
      - 0
@@ -193,6 +223,7 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,828.0
      - 13.3
    * - ``gmd_sic_lane``
+     - 2a40248
      - 29,408
      - 48,458
      - 0
@@ -203,16 +234,18 @@ Every block in the table has every net routed, no DRC violation after detailed r
      - 1,704.0
      - 15.1
    * - ``gmd_demapper``
-     - 85,254
-     - 107,668
+     - 745cd6b
+     - 94,074
+     - 123,064
      - 0
-     - 13,872.0
-     - 51.8
-     - 521.2
-     - 81.5
-     - 1,437.6
-     - 12.8
+     - 16,008.0
+     - 53.0
+     - 732.8
+     - 71.3
+     - 1,483.2
+     - 14.9
    * - ``gmd_inverter.small``
+     - 2a40248
      - 760,815
      - 1,023,560
      - 24
@@ -230,14 +263,16 @@ The blocks cover every unit of the large build except two:
 
 The top level, which only connects the units, is not laid out.
 
-Synthesis alone reports ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
-After layout, with the clock tree built and the late paths repaired, the demapper meets the slow corner with 521.2 ps to spare.
+Before the timing changes, synthesis alone reported ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
+The demapper of commit 745cd6b meets the ideal clock in the synthesis step of ``make pnr`` with 223.7 ps to spare, and the slow corner after layout with 732.8 ps.
 ``gmd_ldl_core`` is not laid out alone, but the small build's inverter holds the full-size core, because the core takes no build parameters.
-The latest path of ``gmd_inverter.small`` at the slow corner runs inside the multiplier of ``gmd_inv_single``, from ``a_flip_q`` to ``re_q``, with 14.4 ps to spare.
+In the layout from commit 2a40248, the latest path of ``gmd_inverter.small`` at the slow corner runs inside the multiplier of ``gmd_inv_single``, from ``a_flip_q`` to ``re_q``, with 14.4 ps to spare.
 This is the least setup margin of all blocks.
 
 Hold repair costs area in the blocks with many short register-to-register paths.
-Repair buffers take 12,374 um2 of the 45,106 um2 of ``gmd_perm_chol`` and 6,942 um2 in ``gmd_state_mem``.
+In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.
+These are the instances that hold repair named in the routed netlist of ``make pnr``, at their slow-corner Liberty areas.
+In the earlier layout of ``gmd_state_mem``, repair buffers took 6,942 um2.
 The 50 ps clock uncertainty of the synthesis constraints applies to hold as well, and we kept it.
 
 Gate-level reset
