@@ -68,7 +68,8 @@ Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all thr
 - the timing changes of the demapper and of the inverter's block multiplier, reciprocal and LDL^H elimination, at unchanged latency
 - the ill-conditioning flag, in ``gmd_inv_post``, ``gmd_ldl_core`` and ``gmd_inverter``
 
-We laid out ``gmd_drsd_front``, ``gmd_perm_chol`` and ``gmd_demapper`` again from commit 745cd6b.
+We laid out ``gmd_drsd_front``, ``gmd_perm_chol``, ``gmd_demapper`` and ``gmd_inverter.small`` again from commit 745cd6b.
+The first three pass. ``gmd_inverter.small`` fails, as described below the table, so its row is still the one from commit 2a40248.
 The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, with two exceptions:
 
 - ``gmd_inverter.small`` takes all three changes, so its row describes the inverter before them.
@@ -268,6 +269,60 @@ The demapper of commit 745cd6b meets the ideal clock in the synthesis step of ``
 ``gmd_ldl_core`` is not laid out alone, but the small build's inverter holds the full-size core, because the core takes no build parameters.
 In the layout from commit 2a40248, the latest path of ``gmd_inverter.small`` at the slow corner runs inside the multiplier of ``gmd_inv_single``, from ``a_flip_q`` to ``re_q``, with 14.4 ps to spare.
 This is the least setup margin of all blocks.
+
+Laid out from commit 745cd6b, ``gmd_inverter.small`` misses setup at the slow corner and hold at the fast corner.
+Every net is routed and the router reports no DRC violation.
+``make pnr-report`` gives these figures, with the cells after synthesis from the synthesis log of the same run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells after synthesis
+     - 808,737
+   * - cells after layout
+     - 1,120,610
+   * - macros
+     - 24
+   * - area (um2)
+     - 151,238.0
+   * - utilization (%)
+     - 53.8
+   * - setup slack WC (ps)
+     - -59.6
+   * - hold slack WC (ps)
+     - 27.5
+   * - setup slack BC (ps)
+     - 1,131.9
+   * - hold slack BC (ps)
+     - -6.0
+
+The worst path of each miss, from the final report of the flow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - corner
+     - startpoint
+     - endpoint
+     - slack (ps)
+   * - setup
+     - WC
+     - input ``chol.rot[0]``
+     - ``rots_in[825]`` of ``gmd_inverter``
+     - -59.6
+   * - hold
+     - BC
+     - ``g_single.u_single.tags[7][0]``
+     - ``g_single.u_single.tags[8][0]``
+     - -6.0
+
+The setup path starts at the 700 ps input delay and passes 67 hold buffers, which take 2,206 ps at the slow corner.
+Hold repair put them on the port's net, which selects the rotation that ``rots_in`` writes, because the port's minimum input delay is 50 ps and the clock reaches the registers at the fast corner about 370 ps after the clock pin.
+The hold miss is one step of the tag delay line in ``gmd_inv_single``, where the routed wires took more than the 20 ps repair margin.
+We kept the clock and the pass marks, and the block stays a known failure.
 
 Hold repair costs area in the blocks with many short register-to-register paths.
 In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.

@@ -115,9 +115,9 @@ Targets are the requirements' figures. Each result names the make target that me
 | RTL line and branch coverage, unit and top-level tests, both builds | 96.0 % and 97.5 % | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 774.5 ps | 0 | `make synth` |
-| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its tables and one lane, the inverter at the small build's size) | 15 of 15 | all | `make pnr` |
-| least setup slack after layout, slow corner | 14.4 ps (`gmd_inverter.small`), 319.5 ps in the large build's units | 0 | `make pnr` |
-| least hold slack after layout, fast corner | 2.6 ps (`gmd_inverter.small`) | 0 | `make pnr` |
+| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its tables and one lane, the inverter at the small build's size) | 14 of 15. Known failure: `gmd_inverter.small` laid out from the current RTL (`doc/physical.rst` gives the RTL commit of each block) | all | `make pnr` |
+| least setup slack after layout, slow corner | -59.6 ps (`gmd_inverter.small`), 319.5 ps in the large build's units | 0 | `make pnr` |
+| least hold slack after layout, fast corner | -6.0 ps (`gmd_inverter.small`), 5.4 ps in the large build's units | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 15 of 15 | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and low during reset | known | `make gate-reset` |
 | deliberate one-line RTL faults caught by their unit tests | 30 of the 30 rows in CI; 6 more proved equivalent, 1 waived, 1 not settled | 30 rows, at most 2 waived | `make mutants`, `dv/mutants/equiv.py` |
@@ -135,7 +135,7 @@ The top-level tests have not been run on a netlist.
 - Synthesized alone (`make synth-unit`), `gmd_inverter` misses the ideal-clock timing by 175.9 ps and `gmd_ldl_core` by 101.2 ps, on products and adders wider than 40 bits that synthesis builds just fast enough for its layout estimate, which both units meet. With `SYNTH_AIM=0.92`, a margin that is not the default, both meet the ideal clock as well (17.1 ps and 2.7 ps to spare). `gmd_demapper` meets both timings. Inside `make synth` the whole large build meets both timings. Hold timing has not been checked, and 224 nets with 16 or more register pins are left to layout buffering, which has not been run. The widest (2,472 pins, into `gmd_cand_gen`) is a constant tie net into registers that hold constants, which synthesis keeps.
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`).
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` after layout.
-- `gmd_inverter.small` is laid out from the RTL before the inverter's timing changes and ill-conditioning flag, so its layout figures do not describe the current inverter (`doc/physical.rst` gives the RTL commit of every block).
+- Laid out from the current RTL, `gmd_inverter.small` misses setup at the slow corner by 59.6 ps, from the input `chol.rot[0]` through 67 hold buffers to `rots_in[825]`, and hold at the fast corner by 6.0 ps in the tag delay line of `gmd_inv_single` (`make pnr`, known failure). Its passing row in `doc/physical.rst` comes from the RTL before the inverter's timing changes and ill-conditioning flag.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - Mutant row 40 (the z delay loop of the DRSD front end started two stages early) is not settled. The mutant writes outside its array and gives one register two drivers, which the simulator resolves exactly like the original, so no test can kill it and the equivalence script cannot read it.
 - With lambda = 0 and P = 0, an input that ingest cannot produce, no pivot is below lambda_D = 0, so the permuted Cholesky unit does not flag the subcarrier.
