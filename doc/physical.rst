@@ -271,7 +271,7 @@ In the layout from commit 2a40248, the latest path of ``gmd_inverter.small`` at 
 This is the least setup margin of all blocks.
 
 Laid out from commit 745cd6b, ``gmd_inverter.small`` misses setup at the slow corner and hold at the fast corner.
-Every net is routed and the router reports no DRC violation.
+Every net is routed, the router reports no DRC violation, and the equivalence check proved the routed netlist equal to its RTL.
 ``make pnr-report`` gives these figures, with the cells after synthesis from the synthesis log of the same run:
 
 .. list-table::
