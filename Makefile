@@ -96,7 +96,7 @@ synth:
 # SIC lane array is laid out as its coefficient tables and one of its identical lanes.
 PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl gmd_llr_assembler gmd_state_mem gmd_chan_ingest \
   gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_linear_det gmd_drsd_front gmd_perm_chol \
-  gmd_sic_coef gmd_sic_lane gmd_demapper gmd_inverter.small
+  gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inverter.small
 
 pnr:
 	@status=0; \

@@ -12,6 +12,7 @@ Flow
 Each block goes through these steps, in ``build/pnr/<block>``:
 
 - Synthesis of the unit at the slow corner, as ``make synth-unit`` does, keeping the inner stages for the equivalence proof.
+  The margin of area recovery (``SYNTH_AIM``) reaches this step only when it is given on the ``make pnr`` command line, so by default the netlist is synthesized without it.
 - The OpenROAD flow from floorplan to GDS with ``pnr/config.mk`` and the constraints of ``syn/layout.sdc``, timed at the slow (``WC``, 0.63 V, 100 C) and fast (``BC``, 0.77 V, 25 C) corners. The RAM macros come from the platform's ``fakeram7`` and ``fakeregfile`` LEF and Liberty files, and the macro placer sets them with a 2 um halo.
 - An equivalence proof of the routed netlist against the unit's RTL, with the macros compared at their pins. A proof that is not decided fails the block.
 - ``pnr/report.py``, which reads the flow's reports and fails on any miss or on a report that it cannot find or parse.
@@ -61,15 +62,18 @@ Cells after layout count the taps, the clock tree and the repair buffers, and le
 Area is that of the cells and macros, and utilization is that area over the core.
 Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 
-The blocks come from two states of the RTL, given by commit in the table.
+The blocks come from three states of the RTL, given by commit in the table.
 Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all three:
 
 - the DRSD stored factor, in ``gmd_drsd_front`` and ``gmd_perm_chol``
 - the timing changes of the demapper and of the inverter's block multiplier, reciprocal and LDL^H elimination, at unchanged latency
 - the ill-conditioning flag, in ``gmd_inv_post``, ``gmd_ldl_core`` and ``gmd_inverter``
 
+Commit 4deed7b adds the last timing change of ``gmd_inv_post`` and leaves every other unit as it was in commit 745cd6b.
+
 We laid out ``gmd_drsd_front``, ``gmd_perm_chol``, ``gmd_demapper`` and ``gmd_inverter.small`` again from commit 745cd6b.
 The first three pass. ``gmd_inverter.small`` fails, as described below the table, so its row is still the one from commit 2a40248.
+``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
 The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, with two exceptions:
 
 - ``gmd_inverter.small`` takes all three changes, so its row describes the inverter before them.
@@ -245,6 +249,17 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 71.3
      - 1,483.2
      - 14.9
+   * - ``gmd_ldl_core``
+     - 4deed7b
+     - 335,279
+     - 439,776
+     - 0
+     - 57,619.2
+     - 53.1
+     - 110.5
+     - 57.7
+     - 1,299.8
+     - 8.9
    * - ``gmd_inverter.small``
      - 2a40248
      - 760,815
@@ -260,15 +275,20 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
 The blocks cover every unit of the large build except two:
 
 - The SIC lane array (536,000 cells after synthesis) is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
-- The inverter (1.28 million cells) is laid out at the small build's size, ``gmd_inverter.small``.
+- The inverter (1.28 million cells) is laid out at the small build's size, ``gmd_inverter.small``. Its LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core, laid out alone as well.
 
 The top level, which only connects the units, is not laid out.
 
 Before the timing changes, synthesis alone reported ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
 The demapper of commit 745cd6b meets the ideal clock in the synthesis step of ``make pnr`` with 223.7 ps to spare, and the slow corner after layout with 732.8 ps.
-``gmd_ldl_core`` is not laid out alone, but the small build's inverter holds the full-size core, because the core takes no build parameters.
 In the layout from commit 2a40248, the latest path of ``gmd_inverter.small`` at the slow corner runs inside the multiplier of ``gmd_inv_single``, from ``a_flip_q`` to ``re_q``, with 14.4 ps to spare.
 This is the least setup margin of all blocks.
+
+``gmd_ldl_core`` of commit 4deed7b passes alone.
+Its synthesis step in ``make pnr``, without the margin, missed the ideal clock by 135.3 ps on the products of ``u_solve``, while the layout estimate of synthesis met the clock with 60 ps to spare.
+After layout the latest path at the slow corner runs inside the product ``u_mul_gamma`` of the first elimination step, from ``partial[13]`` to ``product[55]``, with 110.5 ps to spare.
+The least hold slack, 8.9 ps at the fast corner, is on a path from the row register ``g_step[2].u_row.u`` into an operand register of ``u_solve.u_v13``.
+With two threads the flow took 10 minutes, at up to 5.3 GB of memory, and the equivalence proof another 14 minutes.
 
 Laid out from commit 745cd6b, ``gmd_inverter.small`` misses setup at the slow corner and hold at the fast corner.
 Every net is routed, the router reports no DRC violation, and the equivalence check proved the routed netlist equal to its RTL.
