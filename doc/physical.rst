@@ -74,10 +74,9 @@ Commit 4deed7b adds the last timing change of ``gmd_inv_post`` and leaves every 
 We laid out ``gmd_drsd_front``, ``gmd_perm_chol``, ``gmd_demapper`` and ``gmd_inverter.small`` again from commit 745cd6b.
 The first three pass. ``gmd_inverter.small`` fails, as described below the table, so its row is still the one from commit 2a40248.
 ``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
-The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, with two exceptions:
-
-- ``gmd_inverter.small`` takes all three changes, so its row describes the inverter before them.
-- ``gmd_linear_det`` shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``. Its default keeps the registered guard stage that the linear detector uses, so the unit's logic is the same. Its layout was not run again on the new source.
+``gmd_linear_det`` was laid out again from commit 4deed7b, because it shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``.
+Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
+The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, except that ``gmd_inverter.small`` takes all three changes and that of commit 4deed7b, so its row describes the inverter before them.
 
 The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end, the Cholesky unit and the inverter.
 
@@ -184,7 +183,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,251.0
      - 12.4
    * - ``gmd_linear_det``
-     - 2a40248
+     - 4deed7b
      - 141,298
      - 178,554
      - 0
