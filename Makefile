@@ -93,7 +93,8 @@ synth:
 
 # LAYOUT
 # Blocks are laid out one at a time, each whole or at the small build's size (UNIT.small). The
-# SIC lane array is laid out as its coefficient tables and one of its identical lanes.
+# SIC lane array is laid out as its coefficient tables and one of its identical lanes, and the
+# inverter's LDL^H core, which takes no build parameters, also alone at full size.
 PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl gmd_llr_assembler gmd_state_mem gmd_chan_ingest \
   gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_linear_det gmd_drsd_front gmd_perm_chol \
   gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inverter.small
