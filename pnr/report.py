@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -7,6 +8,10 @@ from pathlib import Path
 LAYOUT_DIR = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
 BLOCKS = sys.argv[2:]
 CORNERS = ("WC", "BC")
+
+# A corner with no timed path reads as a slack of about 1e42, which would pass as a large
+# positive figure, so any slack beyond a microsecond counts as not timed.
+UNTIMED_SLACK = 1e6
 
 
 class ReportError(Exception):
@@ -25,6 +30,13 @@ def metric(metrics, key, path):
     return float(metrics[key])
 
 
+def timed_slack(text, kind, corner, path):
+    value = float(text)
+    if not math.isfinite(value) or abs(value) >= UNTIMED_SLACK:
+        raise ReportError(f"no {kind} path timed at {corner} in {path}: {text}")
+    return value
+
+
 def read_signoff(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -33,12 +45,13 @@ def read_signoff(path):
     for line in path.read_text().splitlines():
         corner = re.fullmatch(r"corner (\w+) setup (\S+) hold (\S+)", line)
         nets = re.fullmatch(r"unrouted_nets (\d+)", line)
-        if corner:
-            slack[corner[1]] = (float(corner[2]), float(corner[3]))
-        elif nets:
+        if corner and corner[1] not in slack:
+            slack[corner[1]] = (timed_slack(corner[2], "setup", corner[1], path),
+                                timed_slack(corner[3], "hold", corner[1], path))
+        elif nets and unrouted is None:
             unrouted = int(nets[1])
         else:
-            raise ReportError(f"unparsed line in {path}: {line!r}")
+            raise ReportError(f"unparsed or repeated line in {path}: {line!r}")
     missing = [corner for corner in CORNERS if corner not in slack]
     if missing or unrouted is None:
         raise ReportError(f"{path} lacks {' '.join(missing) or 'unrouted_nets'}")
@@ -52,6 +65,12 @@ def read_block(block_dir):
     final = read_json(logs / "6_report.json")
     route = read_json(logs / "5_2_route.json")
     slack, unrouted = read_signoff(reports / "6_signoff.rpt")
+
+    # A final report or slack file left from an earlier run of the folder must not pass for this one.
+    routed = (logs / "5_2_route.json").stat().st_mtime
+    for path in (logs / "6_report.json", reports / "6_signoff.rpt"):
+        if path.stat().st_mtime < routed:
+            raise ReportError(f"{path} is older than the route of {block}")
     return {
         "cells": int(metric(final, "finish__design__instance__count__stdcell", logs)),
         "macros": int(metric(final, "finish__design__instance__count__macros", logs)),
@@ -93,7 +112,7 @@ def main():
     for block_dir in blocks:
         try:
             figures = read_block(block_dir)
-        except (ReportError, ValueError) as error:
+        except (ReportError, ValueError, TypeError, OSError) as error:
             print(f"{block_dir.name:<24} FAIL: {error}")
             failed += 1
             continue
