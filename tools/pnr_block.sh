@@ -14,10 +14,18 @@ flow_home=${FLOW_HOME:-/opt/orfs/flow}
 mkdir -p "$dir"
 
 # SYNTHESIS
-if [[ ! -s $dir/synth/$unit.v ]]; then
-  rm -rf "$dir/stages"
-  SYNTH_THREADS=$cores SYNTH_STAGES=$dir/stages \
+# The unit is synthesized with the same default margin as make synth-unit (SYNTH_AIM). gatesyn
+# runs again whenever the margin changed or a source, the synthesis constraints or the script is
+# newer than the last run, since an old netlist with the same function would pass eqcheck
+# against the new RTL.
+aim=${SYNTH_AIM-0.92}
+stamp=$dir/synth.stamp
+if [[ ! -s $dir/synth/$unit.v || "$(cat "$stamp" 2>/dev/null)" != "aim $aim" ||
+      -n $(find rtl syn/gmd.sdc tools/synth.tcl -newer "$stamp" -print -quit) ]]; then
+  rm -rf "$dir/synth" "$dir/stages" "$stamp"
+  SYNTH_THREADS=$cores SYNTH_AIM=$aim SYNTH_STAGES=$dir/stages \
     gatesyn tools/synth.tcl "$unit" "$dir/synth" "$build" > "$dir/synth.log" 2>&1
+  echo "aim $aim" > "$stamp"
 fi
 
 # LAYOUT

@@ -36,9 +36,10 @@ EVENT_SIM_CMD = rm -rf $(EVENT_SIM_DIR) && mkdir -p $(EVENT_SIM_DIR) && \
     $$(grep -v -e '^//' -e '^-' rtl/gmd.f) dv/checkers/*.sv > $(EVENT_SIM_DIR)/sim.log 2>&1; } ; \
   $(PYTHON) -c "from pathlib import Path; from cocotb_tools.runner import get_results; total, failed = get_results(Path('$(EVENT_SIM_DIR)/results.xml')); print(f'event-driven simulation: {total - failed} of {total} tests passed, log in $(EVENT_SIM_DIR)/sim.log'); raise SystemExit(failed != 0 or total == 0)"
 
-# Layout of one block (UNIT or UNIT.BUILD): synthesis with stages for the proof, the OpenROAD
-# flow on laypnr with pnr/config.mk, then eqcheck of the routed netlist.
-PNR_BLOCK_CMD = bash tools/pnr_block.sh
+# Layout of one block (UNIT or UNIT.BUILD): synthesis with stages for the proof and the same
+# SYNTH_AIM as synth-unit, the OpenROAD flow on laypnr with pnr/config.mk, then eqcheck of the
+# routed netlist.
+PNR_BLOCK_CMD = SYNTH_AIM=$(SYNTH_AIM) bash tools/pnr_block.sh
 
 # make gate-reset: the small build's netlist in Poppy from unknown register values, with the
 # platform's cell models and no timing. The RAM macros run on their models in rtl/lib/macros.
