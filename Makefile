@@ -111,8 +111,11 @@ pnr-report:
 	$(PYTHON) pnr/report.py build/pnr $(PNR_BLOCKS)
 
 # GATE-LEVEL RESET
-$(GATE_DIR)/synth/$(TOP).v:
+# The netlist is made again after any change to the sources or the synthesis setup, so the check
+# never runs on an older design.
+$(GATE_DIR)/synth/$(TOP).v: $(shell find rtl -type f) syn/gmd.sdc tools/synth.tcl
 	mkdir -p $(GATE_DIR)
+	rm -f $@
 	$(GATE_SYNTH_CMD)
 
 gate-reset: $(GATE_DIR)/synth/$(TOP).v
