@@ -14,11 +14,11 @@ flow_home=${FLOW_HOME:-/opt/orfs/flow}
 mkdir -p "$dir"
 
 # SYNTHESIS
-# The unit is synthesized with the same default margin as make synth-unit (SYNTH_AIM). gatesyn
-# runs again whenever the margin changed or a source, the synthesis constraints or the script is
-# newer than the last run, since an old netlist with the same function would pass eqcheck
-# against the new RTL.
-aim=${SYNTH_AIM-0.92}
+# Layout synthesis keeps no area recovery margin unless SYNTH_AIM is given, because the flow's
+# own repair closes the timing and every recorded layout was made that way. gatesyn runs again
+# whenever the margin changed or a source, the synthesis constraints or the script is newer than
+# the last run, since an old netlist with the same function would pass eqcheck against the new RTL.
+aim=${SYNTH_AIM-}
 stamp=$dir/synth.stamp
 if [[ ! -s $dir/synth/$unit.v || "$(cat "$stamp" 2>/dev/null)" != "aim $aim" ||
       -n $(find rtl syn/gmd.sdc tools/synth.tcl -newer "$stamp" -print -quit) ]]; then
