@@ -65,6 +65,16 @@ The rows wait in a delay line on ``gmd_ram_1r1w``, addressed by the bank and the
 A subcarrier's rows are read back at most 210 cycles after they arrive, within the 256 cycles that 32 subcarriers take, so only the bank rule above keeps a later packet from overwriting them.
 There is no ready signal.
 
+Input registers
+~~~~~~~~~~~~~~~
+
+Every input bit that the unit uses, other than ``clk`` and ``rst_n``, drives exactly one register pin, through at most that register's enable.
+Hold repair pads input nets when the unit is laid out alone, and a padded net in front of a decode or a wide fan-out had left too little of the period for the logic behind it.
+
+* ``rows`` is registered before the row index picks a slot of the delay line's word, with ``valid`` reset, so a row is written one cycle later than it arrives.
+* ``gram.valid`` is registered with reset. The hold register of P and the tag follows ``gram`` in every cycle in which no subcarrier waits for its start, and in the cycle of a start, so the subcarrier is in place one cycle after ``gram.valid`` as before and its request keeps the same cycle.
+* Every field of ``chol`` is registered without enable, with ``valid`` reset. From that copy, one registered write enable per rotation and a registered copy of the factor load the rotation's register, so a rotation is in place 3 cycles after it arrives, and no register drives more than one rotation's 334 enables.
+
 Number formats
 --------------
 
@@ -248,7 +258,7 @@ The post-processing result gives the V-BLAST order, and its first four entries g
 Because the stream count is at most 4, the first four entries are the used streams followed by the unused ones, and two bits per entry are enough.
 
 The permuted Cholesky unit answers on ``chol`` with rotations 0 to 3, one per valid cycle, at most 2 cycles apart.
-We keep each rotation in a register picked by ``chol.rot`` and copy all four, with ``lambda_d``, ``lambda_inv`` and ``ill`` from rotation 3, into a hold register 7 cycles after rotation 0.
+We keep each rotation in a register picked by ``chol.rot`` (input registers above) and copy all four, with ``lambda_d``, ``lambda_inv`` and ``ill`` from rotation 3, into a hold register 9 cycles after rotation 0 arrives.
 The hold register stays unchanged until word 1 is packed, because the next subcarrier's rotation 0 arrives 8 cycles after this one's.
 
 The rows of streams 0 to 3 are read from the row delay line a second time, 4 and 3 cycles before the MMSE words, at phases the G products leave free.
@@ -375,15 +385,15 @@ The DRSD path is the longer one, and the MMSE words wait for it in whole periods
      - large build, ``CHOL_LATENCY`` = 88
      - four streams or fewer
    * - order sent (``order.valid``)
-     - T_O, the first cycle at or after the post-processing result + 2 for which T_O + ``CHOL_LATENCY`` + 9 has the phase of T_M
-     - 195
-     - 92
+     - T_O, the first cycle at or after the post-processing result + 2 for which T_O + ``CHOL_LATENCY`` + 11 has the phase of T_M
+     - 193
+     - 90
    * - rotation 0 arrives
      - T_O + ``CHOL_LATENCY``
-     - 283
-     - 180
+     - 281
+     - 178
    * - word 0 and word 1 written
-     - T_W = T_O + ``CHOL_LATENCY`` + 9 = T_M + 8 w, and T_W + 4
+     - T_W = T_O + ``CHOL_LATENCY`` + 11 = T_M + 8 w, and T_W + 4
      - 292, 296
      - 189, 193
 
@@ -476,7 +486,7 @@ Every state word written is compared with the model's ``packet.preprocess``, and
      - known failure
 
 The second case fails because the permuted Cholesky unit addresses its ring of P by the low five bits of the subcarrier index alone.
-The order of a DRSD subcarrier leaves the inverter 201 to 208 cycles after its P in the large build and 98 to 105 in the small one.
+The order of a DRSD subcarrier leaves the inverter 199 to 206 cycles after its P in the large build and 96 to 103 in the small one.
 The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
 The words of the first DRSD packet then carry the next packet's factors.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).

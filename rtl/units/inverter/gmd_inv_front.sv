@@ -28,22 +28,32 @@ module gmd_inv_front
   localparam logic signed [P_W-1:0] ONE = P_W'(2 ** P_FRAC);
 
   // INPUT HOLD
-  // The subcarrier waits here for phase 3 so that the request lands on phase 0.
+  // The subcarrier waits here for phase 3 so that the request lands on phase 0. The hold register
+  // follows the port in every cycle it is free, which keeps gram.valid off its enables, and
+  // gram.valid itself is registered at the port.
   logic     [ENTRIES-1:0][2*P_W-1:0] p_q;
   pre_tag_t                          tag_in_q;
+  logic                              valid_q;
   logic                              pending;
+  logic                              held;
   logic                              start;
 
-  assign start = pending && (phase == PHASE_W'(PHASE_START));
+  assign held  = valid_q || pending;
+  assign start = held && (phase == PHASE_W'(PHASE_START));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) pending <= 1'b0;
-    else if (gram.valid) pending <= 1'b1;
-    else if (start) pending <= 1'b0;
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      pending <= 1'b0;
+    end else begin
+      valid_q <= gram.valid;
+      pending <= held && !start;
+    end
   end
 
+  // A start frees the register in the cycle that the next subcarrier may arrive.
   always_ff @(posedge clk) begin
-    if (gram.valid) begin
+    if (!held || start) begin
       p_q      <= gram.p_upper;
       tag_in_q <= gram.tag;
     end

@@ -8,6 +8,7 @@ module gmd_inv_hline
     parameter int unsigned SLOTS       = 32  // subcarriers kept per bank
 ) (
     input  logic                                                  clk,
+    input  logic                                                  rst_n,
            gmd_row_if.dst                                         rows,
     input  logic                                                  rd_en,
     input  logic                                                  rd_bank,
@@ -29,6 +30,29 @@ module gmd_inv_hline
     return ADDR_W'({bank, slot});
   endfunction
 
+  // INPUT REGISTERS
+  // The row index picks a slot of the assembled word, so the rows are registered at the port
+  // before that decode.
+  logic                           in_valid;
+  logic [$clog2(NUM_RX)-1:0]      in_row;
+  logic                           in_last_row;
+  logic [ROW_W-1:0]               in_fold;
+  logic                           in_bank;
+  logic [SLOT_W-1:0]              in_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_valid <= 1'b0;
+    else in_valid <= rows.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    in_row      <= rows.row;
+    in_last_row <= rows.last_row;
+    in_fold     <= rows.h_fold;
+    in_bank     <= rows.tag.bank;
+    in_slot     <= rows.tag.sc[SLOT_W-1:0];
+  end
+
   // ROW ASSEMBLY
   // Row slots above the last row of a group stay zero, which pads the two-antenna build.
   logic [DIM-1:0][ROW_W-1:0] held;
@@ -37,20 +61,20 @@ module gmd_inv_hline
   logic                      group;
   logic                      write;
 
-  assign slot  = 2'(rows.row % DIM);
-  assign group = (GROUPS > 1) ? (int'(rows.row) >= DIM) : 1'b0;
-  assign write = rows.valid && (slot == 2'(DIM - 1) || rows.last_row);
+  assign slot  = 2'(in_row % DIM);
+  assign group = (GROUPS > 1) ? (int'(in_row) >= DIM) : 1'b0;
+  assign write = in_valid && (slot == 2'(DIM - 1) || in_last_row);
 
   always_comb begin
     word = held;
     for (int unsigned s = 0; s < DIM; s++) begin
-      if (slot == 2'(s)) word[s] = rows.h_fold;
+      if (slot == 2'(s)) word[s] = in_fold;
       else if (slot == 2'd0) word[s] = '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rows.valid) held <= word;
+    if (in_valid) held <= word;
   end
 
   // STORAGE
@@ -62,7 +86,7 @@ module gmd_inv_hline
   ) u_ram (
       .clk  (clk),
       .we   (write),
-      .waddr(address(rows.tag.bank, rows.tag.sc[SLOT_W-1:0], group)),
+      .waddr(address(in_bank, in_slot, group)),
       .wdata(word),
       .re   (rd_en),
       .raddr(address(rd_bank, rd_sc[SLOT_W-1:0], rd_group)),

@@ -157,10 +157,12 @@ package gmd_inv_pkg;
   endfunction
 
   // DRSD PATH
-  // Rotation 3 may come up to ROT_PERIOD (ROTATIONS - 1) cycles after rotation 0, then the
-  // rotations are copied to a hold register, and word 0 is packed from that copy.
+  // Each rotation passes CHOL_IN_LATENCY input registers before its own, rotation 3 may come up
+  // to ROT_PERIOD (ROTATIONS - 1) cycles after rotation 0, then the rotations are copied to a
+  // hold register, and word 0 is packed from that copy.
+  localparam int unsigned CHOL_IN_LATENCY = 2;  // port copy, then per-rotation enables
   localparam int unsigned ROT_SPREAD = gmd_drsd_pkg::ROT_PERIOD * (gmd_drsd_pkg::ROTATIONS - 1);
-  localparam int unsigned CHOL_TO_WORD = ROT_SPREAD + 3;
+  localparam int unsigned CHOL_TO_WORD = CHOL_IN_LATENCY + ROT_SPREAD + 3;
 
   function automatic int unsigned t_post(input int unsigned ldl_latency, input bit block);
     if (block) return t_post_block(ldl_latency);

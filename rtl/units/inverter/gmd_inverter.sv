@@ -29,7 +29,7 @@ module gmd_inverter
   localparam int unsigned WAIT = word_wait(LDL_LATENCY, BLOCK);
   localparam int unsigned T_ORDER = t_order(LDL_LATENCY, BLOCK);
   localparam int unsigned T_POST_DONE = t_post(LDL_LATENCY, BLOCK) + POST_LATENCY;
-  localparam int unsigned T_HOLD = T_ORDER + CHOL_LATENCY + ROT_SPREAD + 1;
+  localparam int unsigned T_HOLD = T_ORDER + CHOL_LATENCY + CHOL_IN_LATENCY + ROT_SPREAD + 1;
   localparam int unsigned T_ROWS = T_MMSE - 3;  // first DRSD row copy on h_rows
   localparam int SLOT = int'(PERIOD);
 
@@ -102,6 +102,7 @@ module gmd_inverter
       .NUM_STREAMS(NUM_STREAMS)
   ) u_hline (
       .clk     (clk),
+      .rst_n   (rst_n),
       .rows    (rows),
       .rd_en   (h_rd_en),
       .rd_bank (h_rd_bank),
@@ -408,6 +409,47 @@ module gmd_inverter
     end
   end
 
+  // CHOLESKY INPUT REGISTERS
+  // Every field is copied at the port, so that hold buffers on an input net never sit in front of
+  // the rotation decode and its fan-out.
+  logic                chol_valid_q;
+  logic [         1:0] chol_rot_q;
+  logic [    SC_W-1:0] chol_sc_q;
+  rot_state_t          chol_factor_q;
+  logic [     P_W-1:0] chol_lambda_d_q;
+  ufloat_t             chol_lambda_inv_q;
+  logic                chol_ill_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chol_valid_q <= 1'b0;
+    else chol_valid_q <= chol.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    chol_rot_q        <= chol.rot;
+    chol_sc_q         <= chol.sc;
+    chol_factor_q     <= chol.factor;
+    chol_lambda_d_q   <= chol.lambda_d;
+    chol_lambda_inv_q <= chol.lambda_inv;
+    chol_ill_q        <= chol.ill;
+  end
+
+  // ROTATION ENABLES
+  // One registered enable per rotation drives that rotation's register alone.
+  logic       [ROTATIONS-1:0] rot_write;
+  rot_state_t                 rot_factor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rot_write <= '0;
+    else begin
+      for (int unsigned r = 0; r < ROTATIONS; r++) begin
+        rot_write[r] <= chol_valid_q && chol_rot_q == 2'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) rot_factor <= chol_factor_q;
+
   // ROTATIONS
   rot_state_t [ROTATIONS-1:0] rots_in;
   rot_state_t [ROTATIONS-1:0] rots_hold;
@@ -419,13 +461,13 @@ module gmd_inverter
   logic                       chol_ill_hold;
 
   always_ff @(posedge clk) begin
-    if (chol.valid) begin
-      rots_in[chol.rot] <= chol.factor;
-      if (chol.rot == 2'(ROTATIONS - 1)) begin
-        lambda_d_in   <= chol.lambda_d;
-        lambda_inv_in <= chol.lambda_inv;
-        chol_ill_in   <= chol.ill;
-      end
+    for (int unsigned r = 0; r < ROTATIONS; r++) begin
+      if (rot_write[r]) rots_in[r] <= rot_factor;
+    end
+    if (chol_valid_q && chol_rot_q == 2'(ROTATIONS - 1)) begin
+      lambda_d_in   <= chol_lambda_d_q;
+      lambda_inv_in <= chol_lambda_inv_q;
+      chol_ill_in   <= chol_ill_q;
     end
     if (phase == phase_of(T_HOLD)) begin
       rots_hold       <= rots_in;
@@ -437,7 +479,7 @@ module gmd_inverter
 
   // The subcarrier index of the rotations is checked against the order in the checker only.
   logic unused_chol_sc;
-  assign unused_chol_sc = ^chol.sc;
+  assign unused_chol_sc = ^chol_sc_q;
 
   // WRITE STROBES
   logic     fin_en;
