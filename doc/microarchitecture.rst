@@ -354,6 +354,7 @@ Areas include the macros.
    :header-rows: 1
 
    * - target
+     - RTL commit
      - worst slack, ideal clock (ps)
      - estimated period (ps)
      - cells
@@ -361,6 +362,7 @@ Areas include the macros.
      - macros
      - area (um2)
    * - ``gmd_job_ctrl``
+     - 3cc5f9c
      - 1,035.7
      - 1,057
      - 9,185
@@ -368,6 +370,7 @@ Areas include the macros.
      - 0
      - 1,300.6
    * - ``gmd_chan_ingest``
+     - 3cc5f9c
      - 916.2
      - 1,167
      - 49,072
@@ -375,6 +378,7 @@ Areas include the macros.
      - 12
      - 7,595.6
    * - ``gmd_gram_array``
+     - 3cc5f9c
      - 960.8
      - 1,094
      - 146,307
@@ -382,13 +386,15 @@ Areas include the macros.
      - 0
      - 18,718.2
    * - ``gmd_inverter``
-     - 32.6
-     - 2,619
-     - 1,355,998
-     - 199,034
+     - b02d056
+     - -18.9
+     - 2,714
+     - 1,358,212
+     - 200,038
      - 100
-     - 214,268.2
+     - 214,691.5
    * - ``gmd_state_mem``
+     - 3cc5f9c
      - 1,493.5
      - 555
      - 39,153
@@ -396,6 +402,7 @@ Areas include the macros.
      - 80
      - 225,252.9
    * - ``gmd_det_seq``
+     - 3cc5f9c
      - 1,221.6
      - 623
      - 7,535
@@ -403,6 +410,7 @@ Areas include the macros.
      - 0
      - 879.6
    * - ``gmd_linear_det``
+     - 3cc5f9c
      - 1,495.4
      - 1,092
      - 142,962
@@ -410,6 +418,7 @@ Areas include the macros.
      - 0
      - 18,696.5
    * - ``gmd_demapper``
+     - 3cc5f9c
      - 98.0
      - 2,550
      - 94,511
@@ -417,6 +426,7 @@ Areas include the macros.
      - 0
      - 13,630.9
    * - ``gmd_llr_assembler``
+     - 3cc5f9c
      - 1,304.4
      - 681
      - 17,919
@@ -424,6 +434,7 @@ Areas include the macros.
      - 7
      - 4,231.8
    * - ``gmd_perm_chol``
+     - 3cc5f9c
      - 1,355.1
      - 1,261
      - 205,622
@@ -431,6 +442,7 @@ Areas include the macros.
      - 11
      - 32,028.8
    * - ``gmd_drsd_front``
+     - 3cc5f9c
      - 1,208.9
      - 1,380
      - 265,630
@@ -438,6 +450,7 @@ Areas include the macros.
      - 0
      - 37,338.6
    * - ``gmd_cand_gen``
+     - 3cc5f9c
      - 1,225.1
      - 1,067
      - 85,463
@@ -445,6 +458,7 @@ Areas include the macros.
      - 0
      - 11,527.8
    * - ``gmd_sic_array``
+     - 3cc5f9c
      - 1,585.3
      - 1,035
      - 514,474
@@ -452,6 +466,7 @@ Areas include the macros.
      - 6
      - 72,051.1
    * - ``gmd_min_tracker``
+     - 3cc5f9c
      - 1,289.2
      - 1,366
      - 53,773
@@ -459,19 +474,25 @@ Areas include the macros.
      - 0
      - 7,311.8
    * - ``make synth`` (``gmd_top``)
-     - 964.8
-     - 1,600
-     - 3,037,812
-     - 434,076
+     - b02d056
+     - 941.3
+     - 1,639
+     - 2,981,271
+     - 435,080
      - 216
-     - 670,035.8
+     - 663,003.8
 
-Every row was measured on the current sources (see below) with the script's default margin of 8 % of the period kept out of area recovery, and with ``SYNTH_THREADS=2``.
-Every unit meets both timings when synthesized alone, the inverter with the least to spare (32.6 ps on the ideal clock).
+Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, and with ``SYNTH_THREADS=2``.
+Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
+We measured the inverter and the whole large build again on b02d056 and kept the other rows, whose RTL is the same in both commits.
+Every unit but the inverter meets both timings when synthesized alone.
+The inverter meets 2.78 ns by the estimate and misses the ideal clock by 18.9 ps (Timing of single units).
+
 The ``make synth`` row is the whole large build with the DRSD units.
-Its latest estimated path is a product of the LDL^H core's row unit inside the inverter, and its ideal-clock timing meets with 964.8 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
+Its latest estimated path runs from the rotation phase register ``seq_q`` of the DRSD front end to the first stage of its sideband (``side_q``), and its ideal-clock timing meets with 941.3 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
 That address and the block delay pointers of the inverter are registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
 The macros take 237,088 um2 of the top's area, 220,151 um2 of it in the state memory.
+The run took 30 minutes and peaked at 8.8 GB of memory, with other jobs sharing the machine's 8 cores.
 
 Timing of single units
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -487,10 +508,11 @@ We gave the late stages of four units narrower products, registered copies of th
 - ``gmd_inv_post``: 1 - t and its shift count are registered, and the normalized ``x_w`` is formed one cycle after ``x_t``, each half of it from its own copy of the count. The reciprocal of ``x_w`` takes one of the two cycles in which the bias mantissa waited for the ratio, so the latency stays 24 cycles.
 
 The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
-With that margin every unit of the results table meets both timings when synthesized alone.
+With that margin every unit of the results table met both timings alone on commit 3cc5f9c, and on commit b02d056 the inverter misses the ideal clock.
 Rows with ``SYNTH_AIM=`` (empty) were synthesized without the margin and show how much of each miss comes from area recovery.
-In the RTL column, "current" is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, and "flag merged" is the same without ``x_w`` registered.
-The rows of current and flag-merged sources ran with ``SYNTH_THREADS=2``.
+In the RTL column, 3cc5f9c is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, "flag merged" is the same without ``x_w`` registered, and b02d056 adds the inverter's input registers.
+The demapper and the LDL^H core are the same in 3cc5f9c and b02d056.
+The rows of 3cc5f9c, b02d056 and flag-merged sources ran with ``SYNTH_THREADS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -511,7 +533,7 @@ The rows of current and flag-merged sources ran with ``SYNTH_THREADS=2``.
      - 2,667
      - 13,620.3
    * - ``make synth-unit UNIT=gmd_demapper``
-     - current
+     - 3cc5f9c
      - 98.0
      - 2,550
      - 13,630.9
@@ -531,12 +553,12 @@ The rows of current and flag-merged sources ran with ``SYNTH_THREADS=2``.
      - 2,526
      - 49,479.8
    * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=``
-     - current
+     - 3cc5f9c
      - -135.3
      - 2,720
      - 49,082.9
    * - ``make synth-unit UNIT=gmd_ldl_core``
-     - current
+     - 3cc5f9c
      - 76.9
      - 2,580
      - 49,362.3
@@ -571,21 +593,36 @@ The rows of current and flag-merged sources ran with ``SYNTH_THREADS=2``.
      - 2,828
      - 211,479.2
    * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
-     - current
+     - 3cc5f9c
      - -222.1
      - 2,981
      - 211,675.8
    * - ``make synth-unit UNIT=gmd_inverter``
-     - current
+     - 3cc5f9c
      - 32.6
      - 2,619
      - 214,268.2
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
+     - b02d056
+     - -231.1
+     - 2,766
+     - 212,879.8
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - b02d056
+     - -18.9
+     - 2,714
+     - 214,691.5
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=0.9``
+     - b02d056
+     - -117.2
+     - 2,488
+     - 215,668.1
 
 The demapper meets both timings with and without the margin.
 Its worst ideal-clock path is the SINR gain product, and the area grew by 13 % with the changes, most of it in the registers of the partial products.
 
 Without the margin the LDL^H core missed the ideal-clock timing by 101.2 ps after the changes, on 21 x 21 quarter products and on the sums of 59- to 80-bit products.
-The current core misses by 135.3 ps without the margin, mostly on the products and sums of ``u_solve``, and meets with 76.9 ps to spare with it, for 0.6 % more area.
+The core of 3cc5f9c misses by 135.3 ps without the margin, mostly on the products and sums of ``u_solve``, and meets with 76.9 ps to spare with it, for 0.6 % more area.
 
 Before the changes the inverter's worst endpoint was a complex product of the block multiplier, whose conjugation sign drove a 30-load select.
 After them, without the margin, the block multiplier's own worst endpoint went from -248.3 ps to -147.5 ps (the sum over k) and its complex products to -109.0 ps.
@@ -595,16 +632,24 @@ The changes added 33,000 registers and 12,400 um2 to the inverter, most of them 
 Without the margin the inverter's timing moved by some 60 ps on the ideal clock and 150 ps by the estimate between two runs of nearly equal sources, on paths that the sources did not change.
 With the flags merged it missed the ideal clock by 158.3 ps and the estimate by 48 ps, and ``x_w`` was already off its list of failing endpoints.
 With ``x_w`` registered as well it missed by 222.1 ps and reached 2,981 ps by the estimate, on the same block multiplier products and sums (-222.1 ps), the LDL^H core (-139.8 ps), the products ``u_mul_t`` and ``u_mul_ratio`` of ``gmd_inv_post`` (-103.0 ps) and the front end (-29.8 ps), and ``x_w`` is not among the failing endpoints.
-With the margin the current inverter meets both timings, with 32.6 ps to spare on the ideal clock, for 1.2 % more area than without it.
+With the margin the inverter of 3cc5f9c meets both timings, with 32.6 ps to spare on the ideal clock, for 1.2 % more area than without it.
 The margin alone is not enough for the sources before the changes, which still miss by 255.6 ps on the 24 x 24 products and by up to 141.5 ps on the reciprocal products.
 
-Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which has not been run.
-In ``make synth`` there are 224 of them, and the widest (2,598 pins) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
+The input registers of b02d056 add 1,004 registers and 423 um2 to the inverter, which now misses the ideal clock by 18.9 ps with the margin.
+Both failing endpoints are in the LDL^H core's elimination, which the change did not touch (-32.5 ps in all).
+The worst path starts at the shift count ``count`` of ``u_ldl.g_step[1].g_elim.u_elim.g_trail[2].g_norm[1]``, whose output and its decoded forms drive 33 to 60 loads each, and runs through the shifter and the rounding increment into ``s_out[639]``.
+The other is the same path in step 0, from ``g_trail[1].g_norm[0]`` into ``s_out[351]`` (-13.7 ps).
+By the estimate the unit meets 2.78 ns with 66 ps to spare, and its latest estimated path is a complex product of the block multiplier.
+Without the margin it misses by 231.1 ps, worst in ``u_solve`` of the LDL^H core, then in the elimination (-157.4 ps), ``gmd_inv_post`` (-149.4 ps) and the block multiplier (-135.7 ps).
+A 10 % margin (``SYNTH_AIM=0.9``) does not close it either: the elimination then meets, and 10 endpoints of the block multiplier's high-half products miss by up to 117.2 ps.
+
+Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which has not been run on the whole build.
+In ``make synth`` of b02d056 there are 224 of them, as on 3cc5f9c, and the widest (2,600 pins, 2,598 on 3cc5f9c) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
 That net is no register's output but the constant 0 of a tie cell.
 Row 0 of ``slot_q`` and many other registers hold constants, and synthesis keeps them because the script keeps equal registers apart, which also keeps constant ones.
 In ``gmd_cand_gen`` alone the same tie net feeds 82 register inputs, and the unit meets the ideal clock with 1,225.1 ps to spare, so we left it as it is.
 Such nets on failing paths of the single units were the conjugation signs of the block multiplier and the shift of the elimination, which now have copies.
-The widest in ``gmd_inverter`` (778 pins) is the same kind of tie net, into the constant conjugation flags of the add unit.
+The widest of the 8 such nets in ``gmd_inverter`` (778 pins on both commits) is the same kind of tie net, into the constant conjugation flags of the add unit.
 
 Time-shared LDL^H core and post-processing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
