@@ -82,7 +82,7 @@ The last full run of `.ci/run` took 43 minutes on 8 cores that other jobs were s
 | `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 402 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
-| `make synth` | synthesis of the whole large build at the same corner | not in CI |
+| `make synth` | synthesis of the whole large build at the same corner | not in CI (30 minutes and 8.8 GB with `SYNTH_THREADS=2`) |
 | `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table | not in CI |
 | `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it | not in CI |
 
@@ -120,8 +120,9 @@ Targets are the requirements' figures. Each result names the make target that me
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams | proved to a depth of 66 cycles, which covers an MMSE and a DRSD packet with a bank swap and an abort | proved | `make formal` |
 | deliberate one-line RTL faults (mutants) | 30 of 30 test rows killed, 6 rows proved equivalent, 1 waived | every row, at most 2 waived | `make mutants` |
-| estimated clock period of the large build after synthesis, slow corner | 1,600 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
-| worst setup slack with an ideal clock and unbuffered wires, large build | 964.8 ps | 0 | `make synth` |
+| estimated clock period of the large build after synthesis, slow corner | 1,639 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
+| worst setup slack with an ideal clock and unbuffered wires, large build | 941.3 ps | 0 | `make synth` |
+| units synthesized alone that meet the ideal clock and the layout estimate, large build | 13 of 14. `gmd_inverter` misses the ideal clock by 18.9 ps (known issues) | all | `make synth-unit` |
 | blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 14 of 15. `gmd_inverter.small` misses (known issues) | all | `make pnr` |
 | least setup and hold slack of the passing blocks, slow and fast corners | 319.5 ps setup (`gmd_gram_array`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 15 of 15 | all | `make pnr` |
@@ -137,7 +138,7 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - At the reset value of `ILL_SHIFT` (2) the flag marks every subcarrier of the duplicated-column channels and, in DRSD mode, of a column that is a combination of three others, but an MMSE packet of that last channel is flagged on only 18 to 20 of 32 subcarriers, because 1 + SINR of each stream tends to 4 from below. The flag means a stream at or below an SINR of 2^ILL_SHIFT - 1, so at 10 to 20 dB most subcarriers of the accuracy grid's 8x8 channels are flagged (counts in the numerics study). No value of `ILL_SHIFT` flags the corners and only a few grid subcarriers.
 - The bank properties are proved only to a depth of 66 cycles, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
-- Synthesis aims area recovery at 92 % of the period by default (`SYNTH_AIM`, `tools/README.rst`), and with that margin every unit meets the ideal clock and the layout estimate alone (`make synth-unit`). Without it `gmd_inverter` misses the ideal clock by 222.1 ps and its layout estimate (2,981 ps), and `gmd_ldl_core` misses the ideal clock by 135.3 ps. The large build has 224 nets with 16 or more register pins, left to layout buffering. The widest (2,598 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it.
+- Synthesized alone with the default margin (`SYNTH_AIM=0.92`, `tools/README.rst`), `gmd_inverter` misses the ideal clock by 18.9 ps since its input registers were added (`make synth-unit`). Both failing endpoints are in the LDL^H core's elimination, which the change did not touch, from the shift count `u_ldl.g_step[1].g_elim.u_elim.g_trail[2].g_norm[1].count` through the shifter and rounding into `s_out[639]`. The unit meets the layout estimate (2,714 ps), and the other units meet both timings. A 10 % margin moves the miss to the block multiplier (-117.2 ps), and without a margin the inverter misses by 231.1 ps and `gmd_ldl_core` by 135.3 ps. The large build has 224 nets with 16 or more register pins, left to layout buffering (`make synth`). The widest (2,600 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it.
 - Laid out alone, `gmd_inverter.small` misses setup at the slow corner by 59.6 ps, from the input `chol.rot[0]` through 67 hold buffers to `rots_in[825]`, and hold at the fast corner by 6.0 ps in the tag delay line of `gmd_inv_single` (`make pnr`). That layout was made from the RTL with the inverter's timing stages and the new flag, before the post-processing's last timing change and the default synthesis margin. The hold buffers on the input come from its 50 ps minimum input delay against about 370 ps of clock tree at the fast corner, which the unit sees only when laid out alone. The same block laid out from the RTL before those changes passed with 14.4 ps of setup and 2.6 ps of hold slack. `doc/physical.rst` gives the RTL of every row.
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, `gmd_ldl_core` only inside it, and the top level not at all (`make pnr`). Eleven blocks keep layouts made from the RTL before the DRSD stored factor, the flag and the timing changes, which left their own RTL unchanged.
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
