@@ -35,8 +35,8 @@ BER_SC = 64
 BER_SYM = 16
 BER_LLR_SCALE = 255
 BER_FAILURES = {
-    (2, 10): "DRSD 4,647 bit errors, MMSE 4,256 of 16,384",
-    (3, 10): "DRSD 8,574 bit errors, MMSE 8,353 of 24,576",
+    (2, 10): "DRSD 4,646 bit errors, MMSE 4,256 of 16,384",
+    (3, 10): "DRSD 8,572 bit errors, MMSE 8,353 of 24,576",
     (3, 20): "DRSD 5,540 bit errors, MMSE 5,470 of 24,576",
 }
 
@@ -231,13 +231,17 @@ async def ber_against_mmse(dut, code, snr):
         raise BerShortfall(f"{name} {snr} dB: DRSD {drsd_errors} bit errors, MMSE {mmse_errors} of {bits}")
 
 
+def ber_test_name(code, snr):
+    name = gmd_model.constellation.QAM_NAMES[code].lower().replace("-", "")
+    return f"drsd_ber_against_mmse_{name}_{snr}db"
+
+
 def ber_test(code, snr):
     """One test per point, so a known failure that starts to pass is reported."""
     async def run(dut):
         await ber_against_mmse(dut, code, snr)
 
-    name = gmd_model.constellation.QAM_NAMES[code].lower().replace("-", "")
-    test = cocotb.test(name=f"drsd_ber_against_mmse_{name}_{snr}db")(run)
+    test = cocotb.test(name=ber_test_name(code, snr))(run)
     if (code, snr) in BER_FAILURES:
         test = cocotb.xfail(raises=BerShortfall, reason=BER_FAILURES[(code, snr)])(test)
     return test
@@ -655,12 +659,17 @@ async def drsd_reset_mid_traffic(dut):
 
 
 # RUNNERS
+# The BER tests are made in a loop, which the source scan of cocotb_tests does not see, so they
+# are listed by name to become pytest items of their own.
+DRSD_TESTS = cocotb_tests(__file__) + [ber_test_name(code, snr) for code, snr in BER_POINTS]
+
+
 # The package name keeps the model's own test_drsd module from shadowing this one.
-@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+@pytest.mark.parametrize("testcase", DRSD_TESTS)
 def test_drsd_large(testcase):
     run_build(LARGE, "large", testcase, module="top.test_drsd")
 
 
-@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+@pytest.mark.parametrize("testcase", DRSD_TESTS)
 def test_drsd_small(testcase):
     run_build(SMALL, "small", testcase, module="top.test_drsd")
