@@ -168,6 +168,8 @@ The BER comparison counts hard decisions (bit 1 where the LLR is negative) again
 A point's MMSE and DRSD packets carry the same channels, symbols and noise, and its RESULT line gives the error counts behind each rate.
 Each point is a test of its own, and a known failure passes only on the BER shortfall itself, so a completion or scoreboard error still fails it and a point that starts to meet the target is reported.
 The nine BER tests took 111 s of simulation in the small build and 83 s in the large build (``dv/top/test_drsd.py`` ``drsd_ber_against_mmse_*`` run alone).
+They are made in a loop, which the source scan that lists a module's cocotb tests does not see, so ``make test`` left them out until the runner of ``dv/top/test_drsd.py`` listed them by name.
+The CI runs and run times below were made before that change.
 
 RAM wrappers
 ------------
@@ -533,6 +535,7 @@ Run time
 
 Every model is built once per configuration under a file lock and reused by later runs while its sources, options and parameters are unchanged.
 The two top-level models are built side by side before pytest starts, and every cocotb test of ``dv/top`` is its own pytest item, so parallel workers share the models.
+The four tests of ``dv/top/test_drsd_corners.py`` are the exception and run as one item per build.
 ``GMD_BUILD_JOBS`` sets the compile jobs of one model (2 by default).
 
 .. list-table::
@@ -559,9 +562,44 @@ The runs shared the 8-core machine with other work at a load average of 8 to 30,
 The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``).
 Runs with 8 workers have not been timed.
 
+Long runs
+~~~~~~~~~
+
+``GMD_LONG=1`` lengthens three tests and leaves the others as they are.
+``back_to_back`` sends four 3-symbol packets of up to 1,024 subcarriers instead of three 2-symbol packets of 128, and ``throughput`` and ``drsd_throughput`` send five packets instead of three.
+It is not part of ``make test`` or CI.
+
+We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers and once after them.
+Every item passed, with the listed known failures (``one_antenna_corner`` and three BER points per build) failing as expected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - items
+     - model build
+     - pytest wall time
+     - load average
+   * - ``4deed7b``
+     - 83 of 83 passed, then the 18 BER items, 18 of 18 passed
+     - 274 s
+     - 565 s and 73 s
+     - 8 to 11
+   * - ``3f82c8e`` (inverter input registers)
+     - 101 of 101 passed
+     - 520 s
+     - 1,528 s
+     - 9 to 16
+
+The 101 items are 84 simulations and the 17 tests of ``dv/top/test_env.py``.
+Every RESULT line of the two runs is the same, 293 in each, the simulated times included.
+The long ``throughput`` measured 2.000 cycles per vector over 25,600 vectors in the large build and 6,400 in the small one, and ``drsd_throughput`` 4.000 over 15,360 and 3,840, with no output stall cycle across the five packets in any of them.
+Preprocessing took 8.000 cycles per subcarrier in the large build and 7.961 in the small one, for every packet of both tests.
+The simulated times are equal, so the longer wall time of the second run comes from the shared machine, on which ``drsd_accuracy`` of the small build took 461 s against 150 s in the first.
+
 Not yet run
 -----------
 
 * The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
-* Every top-level test module ran once with ``GMD_LONG=1`` in both builds (``pytest dv/top`` with 2 workers, 23 of 23 items passed in 801 s). That run was made before the timing stages of the demapper, block multiplier, reciprocal and elimination (bit-exact, same latencies), the new record and bank assertions, the runner that builds each model once and ``dv/top/test_cover.py`` were merged, and it has not been repeated since.
+* The long runs (``GMD_LONG=1``) were made with one simulator seed, and only by hand, so a later change is not checked by them until they are run again.
 * No top-level test runs on a synthesized netlist. ``make gate-reset`` runs the small build's netlist through reset from unknown values (physical design section), and the event-driven simulator ran out of memory on the same netlist under cocotb.

@@ -146,5 +146,6 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
-- Every top-level test module ran once with `GMD_LONG=1` in both builds and passed (23 of 23 pytest items, 801 s with 2 workers), before the timing stages (bit-exact, same latencies), the record and bank assertions and `dv/top/test_cover.py` were merged. It has not been repeated since.
+- The long top-level runs (`GMD_LONG=1`) are not part of CI and were last made by hand. All of `dv/top` passed with them in both builds on RTL `3f82c8e` (the inverter's input registers), 101 of 101 pytest items in 1,528 s with 2 workers, with the same results as on `4deed7b` before it (verification section, long runs).
+- The top-level DRSD BER tests `drsd_ber_against_mmse_*` were not collected by `make test` before the runner of `dv/top/test_drsd.py` listed them by name, so the CI step times above do not include them (73 s with 2 workers for both builds, `dv/top/test_drsd.py -k ber_against` run alone).
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
