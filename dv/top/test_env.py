@@ -1,3 +1,5 @@
+import importlib
+
 import numpy as np
 import pytest
 from cocotbext.axi import AxiStreamFrame
@@ -319,3 +321,19 @@ def test_noise_free_link():
     expected = h[None, :, 0, 0] * link.x[..., 0]
     assert np.allclose(link.y_quantized()[..., 0], expected, atol=2.0**-15)
     assert np.allclose(link.y, np.einsum("crs,ncs->ncr", h, link.x))
+
+
+# PYTEST ITEMS
+@pytest.mark.parametrize("module_name", ["test_top", "test_drsd", "test_cover"])
+def test_every_cocotb_test_is_a_pytest_item(module_name):
+    module = importlib.import_module(f"top.{module_name}")
+    made = sorted(value.name for value in vars(module).values() if hasattr(value, "generate_tests"))
+    runners = [value for name, value in vars(module).items()
+               if name.startswith("test_") and hasattr(value, "pytestmark")]
+    assert made and runners
+    for runner in runners:
+        listed = [mark.args[1] for mark in runner.pytestmark if mark.name == "parametrize"]
+        assert listed, f"{runner.__name__} is not parametrized"
+        missing = sorted(set(made) - set(listed[0]))
+        extra = sorted(set(listed[0]) - set(made))
+        assert not missing and not extra, f"{runner.__name__}: missing {missing}, unknown {extra}"
