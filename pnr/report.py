@@ -9,8 +9,8 @@ LAYOUT_DIR = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
 BLOCKS = sys.argv[2:]
 CORNERS = ("WC", "BC")
 
-# A corner with no timed path reads as a slack of about 1e42, which would pass as a large
-# positive figure, so any slack beyond a microsecond counts as not timed.
+# The timer gives a corner with no timed path a slack of 1e30 or more, which would pass as a
+# large positive figure, so any slack beyond a microsecond counts as not timed.
 UNTIMED_SLACK = 1e6
 
 
