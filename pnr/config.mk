@@ -30,7 +30,8 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # TIMING REPAIR
 # Hold is repaired to 20 ps above zero before routing because routed wires at the fast corner
 # took up to 8 ps of hold slack from short register-to-register paths.
-export HOLD_SLACK_MARGIN = 20
+# A block's own file can raise the margin.
+export HOLD_SLACK_MARGIN ?= 20
 
 # HOOKS
 export PRE_RESIZE_TCL = $(PNR_HOME)/pnr/time_reset.tcl
