@@ -43,8 +43,25 @@ PNR_BLOCK_CMD = bash tools/pnr_block.sh
 # make gate-reset: the small build's netlist in Poppy from unknown register values, with the
 # platform's cell models and no timing. The RAM macros run on their models in rtl/lib/macros.
 FLOW_HOME ?= /opt/orfs/flow
-GATE_DIR = build/gate
+# GATE_PARAMS (NAME=VALUE ..) overrides the small build's parameters, with a GATE_DIR of its own.
+GATE_DIR ?= build/gate
+GATE_PARAMS ?=
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_SYNTH_CMD = SYNTH_THREADS=3 gatesyn tools/synth.tcl $(TOP) $(GATE_DIR)/synth small > $(GATE_DIR)/synth.log
+GATE_SYNTH_CMD = SYNTH_THREADS=3 gatesyn tools/synth.tcl $(TOP) $(GATE_DIR)/synth small $(GATE_PARAMS) \
+  > $(GATE_DIR)/synth.log
 GATE_RESET_CMD = poppy sim -nospecify --top tb_reset_x rtl/gmd_pkg.sv $(wildcard rtl/lib/macros/*.sv) \
   $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v $(GATE_DIR)/synth/$(TOP).v dv/gate/tb_reset_x.sv
+
+# make gate-top: the same netlist under cocotb in Poppy's compiled mode, which takes Verilator's
+# options and cocotb's Verilator harness. Poppy's event-driven mode under cocotb needs several
+# times the memory of its plain run (log-excerpts.rst). -O0 and the platform's flop model for
+# Verilator (dff.v, the only flops in the netlist) keep the build smaller.
+GATE_TOP_CELLS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  dff.v empty.v)
+GATE_TOP_VERILATE = poppy verilate -cc --exe -Mdir $(GATE_TOP_DIR) --top-module $(TOP) --vpi \
+  --prefix Vtop -o $(TOP) -O0 --timing --x-initial unique --x-assign unique -Wno-fatal \
+  --timescale-override 1ns/1ps \
+  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
+  dv/gate/gmd_top_ports.vlt $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+  $(wildcard rtl/lib/macros/*.sv) $(GATE_TOP_CELLS) $(GATE_DIR)/synth/$(TOP).v
