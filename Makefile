@@ -8,7 +8,7 @@ JOBS ?= auto
 include tools/tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test test-event coverage coverage-report elab formal synth \
-	synth-unit pnr pnr-report gate-reset mutants mutants-draw clean
+	synth-unit pnr pnr-report gate-reset gate-top mutants mutants-draw clean
 
 all: lint test elab
 
@@ -117,6 +117,24 @@ $(GATE_DIR)/synth/$(TOP).v:
 
 gate-reset: $(GATE_DIR)/synth/$(TOP).v
 	$(GATE_RESET_CMD)
+
+# GATE-LEVEL TOP-LEVEL TESTS
+# The build and the tests run under a cap on resident memory, because the simulator reserves
+# far more address space than it uses and a limit on virtual memory stops it early.
+GATE_TOP_DIR = $(GATE_DIR)/top
+GATE_TOP_MEMORY ?= 11
+GATE_TOP_JOBS ?= 2
+COCOTB_SHARE = $(shell cocotb-config --share)
+COCOTB_LIBS = $(shell cocotb-config --lib-dir)
+
+$(GATE_TOP_DIR)/$(TOP): $(GATE_DIR)/synth/$(TOP).v dv/gate/gmd_top_ports.vlt
+	rm -rf $(GATE_TOP_DIR)
+	$(PYTHON) dv/common/memcap.py $(GATE_TOP_MEMORY) $(GATE_TOP_VERILATE)
+	$(MAKE) -j $(GATE_TOP_JOBS) -C $(GATE_TOP_DIR) -f Vtop.mk
+
+gate-top: $(GATE_TOP_DIR)/$(TOP)
+	$(PYTHON) dv/common/memcap.py $(GATE_TOP_MEMORY) $(PYTHON) dv/gate/run_top.py $(GATE_TOP_DIR) \
+	  $(GATE_PARAMS)
 
 # MUTANTS
 mutants:

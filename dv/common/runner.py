@@ -123,6 +123,13 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
     The model is built on first use and reused by every later run with the same name and inputs.
     """
     build_dir = build(name, toplevel, sources, parameters, build_args)
+    run_model(name, build_dir, toplevel, test_module, test_dir, seed, plusargs, testcase)
+
+
+def run_model(name, build_dir, toplevel, test_module, test_dir, seed=1, plusargs=(),
+              testcase=None):
+    """Run test_module on a model already built in build_dir, and fail unless every test ran
+    and passed."""
     cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
     label = f"{test_module.rsplit('.', 1)[-1]}.{'+'.join(cases) or 'all'}"
     coverage_file = build_dir / f"coverage.{label}.dat"

@@ -1,0 +1,63 @@
+import os
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+PAGE = os.sysconf("SC_PAGE_SIZE")
+
+
+def tree(root):
+    """The process and all of its descendants."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            parent = int((entry / "stat").read_text().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry.name))
+    found, todo = [], [root]
+    while todo:
+        pid = todo.pop()
+        found.append(pid)
+        todo += children.get(pid, [])
+    return found
+
+
+def resident(pids):
+    total = 0
+    for pid in pids:
+        try:
+            total += int(Path(f"/proc/{pid}/statm").read_text().split()[1]) * PAGE
+        except (OSError, IndexError, ValueError):
+            pass
+    return total
+
+
+def main():
+    limit = int(float(sys.argv[1]) * 2**30)
+    command = sys.argv[2:]
+    # The simulator reserves several GB of address space at start, so a limit on virtual memory
+    # (prlimit --as) stops it long before its resident memory is large. The resident memory of
+    # the whole process tree is watched instead.
+    process = subprocess.Popen(command, start_new_session=True)
+    peak = 0
+    while process.poll() is None:
+        used = resident(tree(process.pid))
+        peak = max(peak, used)
+        if used > limit:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            print(f"memcap: stopped at {used / 2**30:.1f} GB, limit {limit / 2**30:.1f} GB",
+                  file=sys.stderr)
+            return 1
+        time.sleep(0.5)
+    print(f"memcap: peak resident {peak / 2**30:.2f} GB", file=sys.stderr)
+    return process.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
