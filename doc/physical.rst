@@ -46,6 +46,7 @@ The hook ``pnr/time_reset.tcl`` takes the exception back at every later placemen
 Hold is repaired after clock tree synthesis to 20 ps above zero (``HOLD_SLACK_MARGIN``) by ``pnr/hold_repair.tcl`` with no cap on the buffer count.
 The flow's own repair stops at a buffer count of a fifth of the design, which left ``gmd_det_seq`` with 645 hold misses at the fast corner.
 The margin covers what routed wires take from short register-to-register paths, which was up to 8 ps in ``gmd_det_seq`` without it.
+``gmd_inverter.small`` sets 35 ps in its own file (``pnr/blocks/gmd_inverter.small.mk``), because the routed wires of its tag delay line took 26 ps with the 20 ps margin.
 
 Pass marks
 ----------
@@ -69,10 +70,10 @@ Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all thr
 - the ill-conditioning flag, in ``gmd_inv_post``, ``gmd_ldl_core`` and ``gmd_inverter``
 
 We laid out ``gmd_drsd_front``, ``gmd_perm_chol``, ``gmd_demapper`` and ``gmd_inverter.small`` again from commit 745cd6b.
-The first three pass. ``gmd_inverter.small`` fails, as described below the table, so its row is still the one from commit 2a40248.
-The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, with two exceptions:
+The first three pass. ``gmd_inverter.small`` failed, as described below the table.
+Its row comes from commit 3f82c8e, which adds the post-processing's last timing change, the default synthesis margin and the inverter's input registers (Block Hermitian inverter, "Input registers").
+The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, with one exception:
 
-- ``gmd_inverter.small`` takes all three changes, so its row describes the inverter before them.
 - ``gmd_linear_det`` shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``. Its default keeps the registered guard stage that the linear detector uses, so the unit's logic is the same. Its layout was not run again on the new source.
 
 The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end, the Cholesky unit and the inverter.
@@ -246,16 +247,16 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,483.2
      - 14.9
    * - ``gmd_inverter.small``
-     - 2a40248
-     - 760,815
-     - 1,023,560
+     - 3f82c8e
+     - 811,347
+     - 1,190,965
      - 24
-     - 139,651.0
-     - 53.0
-     - 14.4
-     - 52.3
-     - 1,161.2
-     - 2.6
+     - 156,254.0
+     - 55.4
+     - 47.0
+     - 43.4
+     - 1,220.8
+     - 16.4
 
 The blocks cover every unit of the large build except two:
 
@@ -267,10 +268,14 @@ The top level, which only connects the units, is not laid out.
 Before the timing changes, synthesis alone reported ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
 The demapper of commit 745cd6b meets the ideal clock in the synthesis step of ``make pnr`` with 223.7 ps to spare, and the slow corner after layout with 732.8 ps.
 ``gmd_ldl_core`` is not laid out alone, but the small build's inverter holds the full-size core, because the core takes no build parameters.
-In the layout from commit 2a40248, the latest path of ``gmd_inverter.small`` at the slow corner runs inside the multiplier of ``gmd_inv_single``, from ``a_flip_q`` to ``re_q``, with 14.4 ps to spare.
+In the layout from commit 3f82c8e, the latest path of ``gmd_inverter.small`` at the slow corner runs inside the input conversion, from ``u_front.u_norm_a.length_q[0]`` to ``u_front.u_norm_a.out_mant[9]``, with 47.0 ps to spare.
 This is the least setup margin of all blocks.
+The least hold slack, 16.4 ps at the fast corner, is in a delay line of the LDL^H core (``u_ldl.u_solve.u_v01_v3_delay`` to ``u_ldl.u_solve.u_v01_delay``).
+Detailed routing of this block stopped twice when the router reached the address-space limit that we set for it (14 GiB, then 20 GiB with 4 threads), and the run was resumed from its global route with 2 threads, which peaked at 13.6 GB.
+The equivalence check left the routed netlist undecided within its default budget of 30 minutes on 3 threads, and a second run with 4 threads and a budget of 80 minutes proved it equal to the RTL in 16 minutes, at a peak of 16.6 GB.
+The earlier layout from commit 2a40248 passed with 14.4 ps of setup and 2.6 ps of hold slack.
 
-Laid out from commit 745cd6b, ``gmd_inverter.small`` misses setup at the slow corner and hold at the fast corner.
+Laid out from commit 745cd6b, ``gmd_inverter.small`` missed setup at the slow corner and hold at the fast corner.
 Every net is routed, the router reports no DRC violation, and the equivalence check proved the routed netlist equal to its RTL.
 ``make pnr-report`` gives these figures, with the cells after synthesis from the synthesis log of the same run:
 
@@ -322,7 +327,9 @@ The worst path of each miss, from the final report of the flow:
 The setup path starts at the 700 ps input delay and passes 67 hold buffers, which take 2,206 ps at the slow corner.
 Hold repair put them on the port's net, which selects the rotation that ``rots_in`` writes, because the port's minimum input delay is 50 ps and the clock reaches the registers at the fast corner about 370 ps after the clock pin.
 The hold miss is one step of the tag delay line in ``gmd_inv_single``, where the routed wires took more than the 20 ps repair margin.
-We kept the clock and the pass marks, and the block stays a known failure.
+We kept the clock and the pass marks and changed the RTL instead.
+Every input bit that the inverter uses, other than the clock and the reset, now drives a single register pin, so the hold buffers on an input net delay only that register, and the rotations are written from registered per-rotation enables.
+The tag delay line is repaired with the 35 ps hold margin of the block's own file.
 
 Hold repair costs area in the blocks with many short register-to-register paths.
 In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.

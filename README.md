@@ -122,8 +122,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | deliberate one-line RTL faults (mutants) | 30 of 30 test rows killed, 6 rows proved equivalent, 1 waived | every row, at most 2 waived | `make mutants` |
 | estimated clock period of the large build after synthesis, slow corner | 1,600 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 964.8 ps | 0 | `make synth` |
-| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 14 of 15. `gmd_inverter.small` misses (known issues) | all | `make pnr` |
-| least setup and hold slack of the passing blocks, slow and fast corners | 319.5 ps setup (`gmd_gram_array`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
+| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 15 of 15 | all | `make pnr` |
+| least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 15 of 15 | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and low during reset | known | `make gate-reset` |
 
@@ -138,7 +138,7 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - The bank properties are proved only to a depth of 66 cycles, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
 - Synthesis aims area recovery at 92 % of the period by default (`SYNTH_AIM`, `tools/README.rst`), and with that margin every unit meets the ideal clock and the layout estimate alone (`make synth-unit`). Without it `gmd_inverter` misses the ideal clock by 222.1 ps and its layout estimate (2,981 ps), and `gmd_ldl_core` misses the ideal clock by 135.3 ps. The large build has 224 nets with 16 or more register pins, left to layout buffering. The widest (2,598 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it.
-- Laid out alone, `gmd_inverter.small` misses setup at the slow corner by 59.6 ps, from the input `chol.rot[0]` through 67 hold buffers to `rots_in[825]`, and hold at the fast corner by 6.0 ps in the tag delay line of `gmd_inv_single` (`make pnr`). That layout was made from the RTL with the inverter's timing stages and the new flag, before the post-processing's last timing change and the default synthesis margin. The hold buffers on the input come from its 50 ps minimum input delay against about 370 ps of clock tree at the fast corner, which the unit sees only when laid out alone. The same block laid out from the RTL before those changes passed with 14.4 ps of setup and 2.6 ps of hold slack. `doc/physical.rst` gives the RTL of every row.
+- `gmd_inverter.small` passes layout with 47.0 ps of setup slack at the slow corner, the least of all blocks, in the input conversion of the inverter (`make pnr`). Its detailed routing needs about 13.6 GB with 2 threads, and it stopped twice at an address-space limit of 14 and 20 GiB (the latter with 4 threads), so the run was resumed from its global route. Its equivalence proof was undecided within the default 30-minute budget and passed in 16 minutes with a longer budget and 4 threads, at a peak of 16.6 GB (`doc/physical.rst`).
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, `gmd_ldl_core` only inside it, and the top level not at all (`make pnr`). Eleven blocks keep layouts made from the RTL before the DRSD stored factor, the flag and the timing changes, which left their own RTL unchanged.
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - The top-level tests have not been run on a netlist: the event-driven simulator was stopped at 10 GB of memory on the small build's 2.06 million cells.
