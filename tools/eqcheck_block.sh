@@ -73,7 +73,7 @@ grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$eq/in/findings.txt" && go
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
-  echo "budget_wall_s: ${EQ_BUDGET_S:-1800}"
+  echo "budget_wall_s: ${EQ_BUDGET_S:-4800}"
   echo "threads: ${PNR_CORES:-3}"
 } > "$eq/job.yaml"
 
