@@ -286,7 +286,7 @@ In the layout from commit 3f82c8e, the latest path of ``gmd_inverter.small`` at 
 This is the least setup margin of all blocks.
 The least hold slack, 16.4 ps at the fast corner, is in a delay line of the LDL^H core (``u_ldl.u_solve.u_v01_v3_delay`` to ``u_ldl.u_solve.u_v01_delay``).
 Detailed routing of this block stopped twice when the router reached the address-space limit that we set for it (14 GiB, then 20 GiB with 4 threads), and the run was resumed from its global route with 2 threads, which peaked at 13.6 GB.
-The equivalence check left the routed netlist undecided within its default budget of 30 minutes on 3 threads, and a second run with 4 threads and a budget of 80 minutes proved it equal to the RTL in 16 minutes, at a peak of 16.6 GB.
+The equivalence check left the routed netlist undecided within a budget of 30 minutes on 3 threads, and a second run with 4 threads and a budget of 80 minutes, now the default of ``make pnr``, proved it equal to the RTL in 16 minutes, at a peak of 16.6 GB.
 The earlier layout from commit 2a40248 passed with 14.4 ps of setup and 2.6 ps of hold slack.
 
 ``gmd_ldl_core`` of commit 4deed7b passes alone.
