@@ -13,7 +13,7 @@ Each block goes through these steps, in ``build/pnr/<block>``:
 
 - Synthesis of the unit at the slow corner, as ``make synth-unit`` does, keeping the inner stages for the equivalence proof.
   The margin of area recovery (``SYNTH_AIM``) reaches this step only when it is given on the ``make pnr`` command line, so by default the netlist is synthesized without it.
-- The OpenROAD flow from floorplan to GDS with ``pnr/config.mk`` and the constraints of ``syn/layout.sdc``, timed at the slow (``WC``, 0.63 V, 100 C) and fast (``BC``, 0.77 V, 25 C) corners. The RAM macros come from the platform's ``fakeram7`` and ``fakeregfile`` LEF and Liberty files, and the macro placer sets them with a 2 um halo.
+- The OpenROAD flow from floorplan to GDS with ``pnr/config.mk`` and the constraints of ``syn/layout.sdc``, timed at the slow (``WC``, 0.63 V, 100 C) and fast (``BC``, 0.77 V, 0 C) corners. The RAM macros come from the platform's ``fakeram7`` and ``fakeregfile`` LEF and Liberty files, and the macro placer sets them with a 2 um halo.
 - An equivalence proof of the routed netlist against the unit's RTL, with the macros compared at their pins. A proof that is not decided fails the block.
 - ``pnr/report.py``, which reads the flow's reports and fails on any miss or on a report that it cannot find or parse.
 
