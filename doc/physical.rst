@@ -62,7 +62,7 @@ Cells after layout count the taps, the clock tree and the repair buffers, and le
 Area is that of the cells and macros, and utilization is that area over the core.
 Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 
-The blocks come from three states of the RTL, given by commit in the table.
+The blocks come from four states of the RTL, given by commit in the table.
 Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all three:
 
 - the DRSD stored factor, in ``gmd_drsd_front`` and ``gmd_perm_chol``
@@ -70,13 +70,19 @@ Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all thr
 - the ill-conditioning flag, in ``gmd_inv_post``, ``gmd_ldl_core`` and ``gmd_inverter``
 
 Commit 4deed7b adds the last timing change of ``gmd_inv_post`` and leaves every other unit as it was in commit 745cd6b.
+Commit 9517fdc has the same RTL as commit 4deed7b, file for file, with a newer layout script and report reader.
+The script synthesizes again when a source is newer than the last run and stamps the synthesis margin, and the reader fails on a corner with no timed path, a repeated corner line and a slack file older than the route.
 
-We laid out ``gmd_drsd_front``, ``gmd_perm_chol``, ``gmd_demapper`` and ``gmd_inverter.small`` again from commit 745cd6b.
-The first three pass. ``gmd_inverter.small`` fails, as described below the table, so its row is still the one from commit 2a40248.
+We laid out ten blocks again from commit 9517fdc, two at a time with two threads each: ``gmd_det_seq``, ``gmd_job_ctrl``, ``gmd_llr_assembler``, ``gmd_chan_ingest``, ``gmd_min_tracker``, ``gmd_sic_lane``, ``gmd_sic_coef``, ``gmd_cand_gen``, ``gmd_gram_array`` and ``gmd_demapper``.
+All ten pass, and each gave the same cells after synthesis and the same figures after layout as its earlier layout, to the last digit.
+That layout was from commit 745cd6b for ``gmd_demapper`` and from commit 2a40248 for the other nine.
+``gmd_state_mem`` keeps its layout from commit 2a40248, and ``gmd_drsd_front`` and ``gmd_perm_chol`` theirs from commit 745cd6b.
+None of the three units changed after those commits.
 ``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
 ``gmd_linear_det`` was laid out again from commit 4deed7b, because it shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``.
 Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
-The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was, except that ``gmd_inverter.small`` takes all three changes and that of commit 4deed7b, so its row describes the inverter before them.
+``gmd_inverter.small`` was laid out again from commit 745cd6b and fails, as described below the table, so its row is still the one from commit 2a40248.
+It takes all three changes and that of commit 4deed7b, so its row describes the inverter before them.
 
 The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end, the Cholesky unit and the inverter.
 
@@ -95,7 +101,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - setup slack BC (ps)
      - hold slack BC (ps)
    * - ``gmd_det_seq``
-     - 2a40248
+     - 9517fdc
      - 7,458
      - 13,573
      - 0
@@ -106,7 +112,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,119.5
      - 7.6
    * - ``gmd_job_ctrl``
-     - 2a40248
+     - 9517fdc
      - 9,250
      - 14,792
      - 0
@@ -117,7 +123,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,141.7
      - 18.8
    * - ``gmd_llr_assembler``
-     - 2a40248
+     - 9517fdc
      - 17,938
      - 34,649
      - 7
@@ -139,7 +145,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,303.9
      - 8.6
    * - ``gmd_chan_ingest``
-     - 2a40248
+     - 9517fdc
      - 48,426
      - 69,660
      - 12
@@ -150,7 +156,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,045.9
      - 12.4
    * - ``gmd_min_tracker``
-     - 2a40248
+     - 9517fdc
      - 53,993
      - 76,835
      - 0
@@ -161,7 +167,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,712.6
      - 15.1
    * - ``gmd_cand_gen``
-     - 2a40248
+     - 9517fdc
      - 83,825
      - 125,589
      - 0
@@ -172,7 +178,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,498.4
      - 11.9
    * - ``gmd_gram_array``
-     - 2a40248
+     - 9517fdc
      - 144,964
      - 193,360
      - 0
@@ -216,7 +222,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,493.1
      - 12.3
    * - ``gmd_sic_coef``
-     - 2a40248
+     - 9517fdc
      - 35,273
      - 60,980
      - 0
@@ -227,7 +233,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,828.0
      - 13.3
    * - ``gmd_sic_lane``
-     - 2a40248
+     - 9517fdc
      - 29,408
      - 48,458
      - 0
@@ -238,7 +244,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,704.0
      - 15.1
    * - ``gmd_demapper``
-     - 745cd6b
+     - 9517fdc
      - 94,074
      - 123,064
      - 0
