@@ -73,11 +73,11 @@ Commit 4deed7b adds the last timing change of ``gmd_inv_post`` and leaves every 
 Commit 9517fdc has the same RTL as commit 4deed7b, file for file, with a newer layout script and report reader.
 The script synthesizes again when a source is newer than the last run and stamps the synthesis margin, and the reader fails on a corner with no timed path, a repeated corner line and a slack file older than the route.
 
-We laid out ten blocks again from commit 9517fdc, two at a time with two threads each: ``gmd_det_seq``, ``gmd_job_ctrl``, ``gmd_llr_assembler``, ``gmd_chan_ingest``, ``gmd_min_tracker``, ``gmd_sic_lane``, ``gmd_sic_coef``, ``gmd_cand_gen``, ``gmd_gram_array`` and ``gmd_demapper``.
-All ten pass, and each gave the same cells after synthesis and the same figures after layout as its earlier layout, to the last digit.
-That layout was from commit 745cd6b for ``gmd_demapper`` and from commit 2a40248 for the other nine.
-``gmd_state_mem`` keeps its layout from commit 2a40248, and ``gmd_drsd_front`` and ``gmd_perm_chol`` theirs from commit 745cd6b.
-None of the three units changed after those commits.
+We laid out 13 blocks again from commit 9517fdc, two at a time with two threads each: every block in the table except ``gmd_linear_det``, ``gmd_ldl_core`` and ``gmd_inverter.small``.
+All 13 pass, and each gave the same cells after synthesis and the same figures after layout as its earlier layout, to the last digit.
+That layout was from commit 745cd6b for ``gmd_drsd_front``, ``gmd_perm_chol`` and ``gmd_demapper``, and from commit 2a40248 for the other ten.
+Each run was limited to 10 GB of address space, and the detailed route of ``gmd_state_mem`` stopped at once under that limit, because the router reserves about 18 GB of address space for the routing grid of its 507,000 um2 core.
+We took that run on from its own global route under a 22 GB limit, through the detailed route, the final report and the equivalence check, and the router then used at most 3.9 GB of memory.
 ``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
 ``gmd_linear_det`` was laid out again from commit 4deed7b, because it shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``.
 Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
@@ -134,7 +134,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,141.8
      - 14.2
    * - ``gmd_state_mem``
-     - 2a40248
+     - 9517fdc
      - 37,568
      - 161,074
      - 80
@@ -200,7 +200,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,808.0
      - 13.0
    * - ``gmd_drsd_front``
-     - 745cd6b
+     - 9517fdc
      - 269,278
      - 424,522
      - 0
@@ -211,7 +211,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,320.0
      - 5.4
    * - ``gmd_perm_chol``
-     - 745cd6b
+     - 9517fdc
      - 203,755
      - 344,348
      - 11

@@ -139,7 +139,7 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
 - Synthesis aims area recovery at 92 % of the period by default (`SYNTH_AIM`, `tools/README.rst`), and with that margin every unit meets the ideal clock and the layout estimate alone (`make synth-unit`). Without it `gmd_inverter` misses the ideal clock by 222.1 ps and its layout estimate (2,981 ps), and `gmd_ldl_core` misses the ideal clock by 135.3 ps. `make pnr` synthesizes without the margin unless `SYNTH_AIM` is given on its command line, and the core laid out alone from such a netlist meets the slow corner with 110.5 ps to spare. The large build has 224 nets with 16 or more register pins, left to layout buffering. The widest (2,598 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it.
 - Laid out alone, `gmd_inverter.small` misses setup at the slow corner by 59.6 ps, from the input `chol.rot[0]` through 67 hold buffers to `rots_in[825]`, and hold at the fast corner by 6.0 ps in the tag delay line of `gmd_inv_single` (`make pnr`). That layout was made from the RTL with the inverter's timing stages and the new flag, before the post-processing's last timing change and the default synthesis margin. The hold buffers on the input come from its 50 ps minimum input delay against about 370 ps of clock tree at the fast corner, which the unit sees only when laid out alone. The same block laid out from the RTL before those changes passed with 14.4 ps of setup and 2.6 ps of hold slack. `doc/physical.rst` gives the RTL of every row.
-- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). `gmd_state_mem` and the passing row of `gmd_inverter.small` are layouts of the RTL before the DRSD stored factor, the flag and the timing changes, which left the memory's RTL unchanged (`doc/physical.rst` gives the commit of every row).
+- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). Only the passing row of `gmd_inverter.small` is a layout of the RTL before the DRSD stored factor, the flag and the timing changes. Every other block was laid out from the current RTL (`doc/physical.rst` gives the commit of every row).
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - The top-level tests have not been run on a netlist: the event-driven simulator was stopped at 10 GB of memory on the small build's 2.06 million cells.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
