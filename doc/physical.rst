@@ -76,8 +76,8 @@ The script synthesizes again when a source is newer than the last run and stamps
 We laid out 13 blocks again from commit 9517fdc, two at a time with two threads each: every block in the table except ``gmd_linear_det``, ``gmd_ldl_core`` and ``gmd_inverter.small``.
 All 13 pass, and each gave the same cells after synthesis and the same figures after layout as its earlier layout, to the last digit.
 That layout was from commit 745cd6b for ``gmd_drsd_front``, ``gmd_perm_chol`` and ``gmd_demapper``, and from commit 2a40248 for the other ten.
-Each run was limited to 10 GB of address space, and the detailed route of ``gmd_state_mem`` stopped at once under that limit, because the router reserves about 18 GB of address space for the routing grid of its 507,000 um2 core.
-We took that run on from its own global route under a 22 GB limit, through the detailed route, the final report and the equivalence check, and the router then used at most 3.9 GB of memory.
+Each run was limited to 10 GB of address space, and the detailed route of ``gmd_state_mem`` stopped at once under that limit, because the router reserves 14.2 GB of address space for the routing grid of its 507,000 um2 core, about 18 GB in all.
+We took that run on from its own global route under a 22 GB limit, through the detailed route, the final report and the equivalence check, and the router then used at most 3.8 GB of memory.
 ``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
 ``gmd_linear_det`` was laid out again from commit 4deed7b, because it shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``.
 Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
