@@ -62,7 +62,7 @@ Cells after layout count the taps, the clock tree and the repair buffers, and le
 Area is that of the cells and macros, and utilization is that area over the core.
 Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 
-The blocks come from four states of the RTL, given by commit in the table.
+The table gives the commit of each block's RTL.
 Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all three:
 
 - the DRSD stored factor, in ``gmd_drsd_front`` and ``gmd_perm_chol``
