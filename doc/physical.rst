@@ -63,7 +63,7 @@ Cells after layout count the taps, the clock tree and the repair buffers, and le
 Area is that of the cells and macros, and utilization is that area over the core.
 Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 
-The blocks come from three states of the RTL, given by commit in the table.
+The table gives the commit of each block's RTL.
 Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all three:
 
 - the DRSD stored factor, in ``gmd_drsd_front`` and ``gmd_perm_chol``
@@ -71,14 +71,18 @@ Commit 2a40248 is the RTL before three changes, and commit 745cd6b holds all thr
 - the ill-conditioning flag, in ``gmd_inv_post``, ``gmd_ldl_core`` and ``gmd_inverter``
 
 Commit 4deed7b adds the last timing change of ``gmd_inv_post`` and leaves every other unit as it was in commit 745cd6b.
+Commit 9517fdc has the same RTL as commit 4deed7b, file for file, with a newer layout script and report reader.
+The script synthesizes again when a source is newer than the last run and stamps the synthesis margin, and the reader fails on a corner with no timed path, a repeated corner line and a slack file older than the route.
 
-We laid out ``gmd_drsd_front``, ``gmd_perm_chol``, ``gmd_demapper`` and ``gmd_inverter.small`` again from commit 745cd6b.
-The first three pass.
-``gmd_inverter.small`` failed from commit 745cd6b, as described below the table, and its row comes from commit 3f82c8e, which adds the post-processing's last timing change and the inverter's input registers (Block Hermitian inverter, "Input registers").
+We laid out 13 blocks again from commit 9517fdc, two at a time with two threads each: every block in the table except ``gmd_linear_det``, ``gmd_ldl_core`` and ``gmd_inverter.small``.
+All 13 pass, and each gave the same cells after synthesis and the same figures after layout as its earlier layout, to the last digit.
+That layout was from commit 745cd6b for ``gmd_drsd_front``, ``gmd_perm_chol`` and ``gmd_demapper``, and from commit 2a40248 for the other ten.
+Each run was limited to 10 GB of address space, and the detailed route of ``gmd_state_mem`` stopped at once under that limit, because the router reserves 14.2 GB of address space for the routing grid of its 507,000 um2 core, about 18 GB in all.
+We took that run on from its own global route under a 22 GB limit, through the detailed route, the final report and the equivalence check, and the router then used at most 3.8 GB of memory.
 ``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
 ``gmd_linear_det`` was laid out again from commit 4deed7b, because it shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``.
 Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
-The other blocks keep their layouts from commit 2a40248, and the changes leave their RTL as it was.
+``gmd_inverter.small`` was laid out again from commit 745cd6b and failed, as described below the table, and its row comes from commit 3f82c8e, which adds the inverter's input registers (Block Hermitian inverter, "Input registers") to the RTL of commit 9517fdc.
 
 The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end, the Cholesky unit and the inverter.
 
@@ -97,7 +101,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - setup slack BC (ps)
      - hold slack BC (ps)
    * - ``gmd_det_seq``
-     - 2a40248
+     - 9517fdc
      - 7,458
      - 13,573
      - 0
@@ -108,7 +112,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,119.5
      - 7.6
    * - ``gmd_job_ctrl``
-     - 2a40248
+     - 9517fdc
      - 9,250
      - 14,792
      - 0
@@ -119,7 +123,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,141.7
      - 18.8
    * - ``gmd_llr_assembler``
-     - 2a40248
+     - 9517fdc
      - 17,938
      - 34,649
      - 7
@@ -130,7 +134,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,141.8
      - 14.2
    * - ``gmd_state_mem``
-     - 2a40248
+     - 9517fdc
      - 37,568
      - 161,074
      - 80
@@ -141,7 +145,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,303.9
      - 8.6
    * - ``gmd_chan_ingest``
-     - 2a40248
+     - 9517fdc
      - 48,426
      - 69,660
      - 12
@@ -152,7 +156,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,045.9
      - 12.4
    * - ``gmd_min_tracker``
-     - 2a40248
+     - 9517fdc
      - 53,993
      - 76,835
      - 0
@@ -163,7 +167,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,712.6
      - 15.1
    * - ``gmd_cand_gen``
-     - 2a40248
+     - 9517fdc
      - 83,825
      - 125,589
      - 0
@@ -174,7 +178,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,498.4
      - 11.9
    * - ``gmd_gram_array``
-     - 2a40248
+     - 9517fdc
      - 144,964
      - 193,360
      - 0
@@ -196,7 +200,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,808.0
      - 13.0
    * - ``gmd_drsd_front``
-     - 745cd6b
+     - 9517fdc
      - 269,278
      - 424,522
      - 0
@@ -207,7 +211,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,320.0
      - 5.4
    * - ``gmd_perm_chol``
-     - 745cd6b
+     - 9517fdc
      - 203,755
      - 344,348
      - 11
@@ -218,7 +222,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,493.1
      - 12.3
    * - ``gmd_sic_coef``
-     - 2a40248
+     - 9517fdc
      - 35,273
      - 60,980
      - 0
@@ -229,7 +233,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,828.0
      - 13.3
    * - ``gmd_sic_lane``
-     - 2a40248
+     - 9517fdc
      - 29,408
      - 48,458
      - 0
@@ -240,7 +244,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,704.0
      - 15.1
    * - ``gmd_demapper``
-     - 745cd6b
+     - 9517fdc
      - 94,074
      - 123,064
      - 0
