@@ -644,7 +644,7 @@ By the estimate the unit meets 2.78 ns with 66 ps to spare, and its latest estim
 Without the margin it misses by 231.1 ps, worst in ``u_solve`` of the LDL^H core, then in the elimination (-157.4 ps), ``gmd_inv_post`` (-149.4 ps) and the block multiplier (-135.7 ps).
 A 10 % margin (``SYNTH_AIM=0.9``) does not close it either: the elimination then meets, and 10 endpoints of the block multiplier's high-half products miss by up to 117.2 ps.
 
-Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which has not been run on the whole build.
+Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
 In ``make synth`` of b02d056 there are 224 of them, as on 3cc5f9c, and the widest (2,600 pins, 2,598 on 3cc5f9c) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
 That net is no register's output but the constant 0 of a tie cell.
 Row 0 of ``slot_q`` and many other registers hold constants, and synthesis keeps them because the script keeps equal registers apart, which also keeps constant ones.

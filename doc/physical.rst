@@ -1,7 +1,7 @@
 Physical design
 ===============
 
-We lay out the block unit by unit on ASAP7 with the stock OpenROAD flow, because the whole large build (2.8 million cells after synthesis) is past what one layout can take.
+We lay out the block unit by unit on ASAP7 with the stock OpenROAD flow, because the whole large build (2,981,271 cells after ``make synth``) is past what one layout can take.
 ``make pnr`` runs each block of ``PNR_BLOCKS`` in turn and then prints the sign-off table below.
 It runs outside the per-landing CI.
 The tool commands behind it are in ``tools/`` (``tools/README.rst``).
@@ -58,7 +58,7 @@ The slack comes from the final step's extracted parasitics, per corner (``pnr/si
 Results
 -------
 
-We ran the blocks one at a time with the per-block step that ``make pnr`` loops over, and the figures below are those that ``pnr/report.py`` prints for them (``make pnr-report``), with the cells after synthesis from the same run's synthesis log.
+We ran the blocks with the per-block step that ``make pnr`` loops over, one or two at a time, and the figures below are those that ``pnr/report.py`` prints for them (``make pnr-report``), with the cells after synthesis from the same run's synthesis log.
 Cells after layout count the taps, the clock tree and the repair buffers, and leave out fillers and decaps.
 Area is that of the cells and macros, and utilization is that area over the core.
 Every block in the table has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
@@ -279,13 +279,13 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
 
 The blocks cover every unit of the large build except two:
 
-- The SIC lane array (536,000 cells after synthesis) is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
-- The inverter (1.28 million cells) is laid out at the small build's size, ``gmd_inverter.small``. Its LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core, laid out alone as well.
+- The SIC lane array (514,474 cells after ``make synth-unit``) is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
+- The inverter (1,358,212 cells after ``make synth-unit``) is laid out at the small build's size, ``gmd_inverter.small``. Its LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core, laid out alone as well.
 
 The top level, which only connects the units, is not laid out.
 
 Before the timing changes, synthesis alone reported ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
-The demapper of commit 745cd6b meets the ideal clock in the synthesis step of ``make pnr`` with 223.7 ps to spare, and the slow corner after layout with 732.8 ps.
+The demapper of commit 9517fdc meets the ideal clock in the synthesis step of ``make pnr`` with 223.7 ps to spare, and the slow corner after layout with 732.8 ps.
 In the layout from commit 3f82c8e, the latest path of ``gmd_inverter.small`` at the slow corner runs inside the input conversion, from ``u_front.u_norm_a.length_q[0]`` to ``u_front.u_norm_a.out_mant[9]``, with 47.0 ps to spare.
 This is the least setup margin of all blocks.
 The least hold slack, 16.4 ps at the fast corner, is in a delay line of the LDL^H core (``u_ldl.u_solve.u_v01_v3_delay`` to ``u_ldl.u_solve.u_v01_delay``).
@@ -358,7 +358,7 @@ The tag delay line is repaired with the 35 ps hold margin of the block's own fil
 Hold repair costs area in the blocks with many short register-to-register paths.
 In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.
 These are the instances that hold repair named in the routed netlist of ``make pnr``, at their slow-corner Liberty areas.
-In the earlier layout of ``gmd_state_mem``, repair buffers took 6,942 um2.
+In an earlier layout of ``gmd_state_mem`` with the same figures, repair buffers took 6,942 um2.
 The 50 ps clock uncertainty of the synthesis constraints applies to hold as well, and we kept it.
 
 Gate-level reset
