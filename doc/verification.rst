@@ -400,7 +400,7 @@ A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`
      - the scenario above reached at step 65
      - 38 s
 
-The whole ``make formal`` took 4 minutes 59 seconds of wall time on one core, with the event-driven simulation running beside it.
+The whole ``make formal`` took 4 minutes 59 seconds of wall time on one core, with the event-driven simulation running beside it, and 541 s as a step of the last full CI run.
 
 Two other forms were tried and are not in ``make formal``.
 A harness of the whole detection side with fixed-latency stand-ins for both datapaths reached only 24 steps of bounded model checking in several minutes, and PDR did not close it in 3 minutes, nor an earlier form of the bank harness with the real sequencer in about 10.
