@@ -21,6 +21,9 @@ RTL_ROOT = Path(os.environ.get("GMD_RTL_ROOT", REPO))
 # cores they are given.
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("GMD_BUILD_JOBS", "2"))
 
+# Seed of the random flop start values and of cocotb
+SEED = int(os.environ.get("GMD_SEED", "1"))
+
 
 def resolve(source):
     """Repository-relative source path, with rtl/ taken from RTL_ROOT."""
@@ -116,7 +119,7 @@ def build(name, toplevel, sources, parameters=None, build_args=()):
     return build_dir
 
 
-def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=1,
+def run(name, toplevel, sources, test_module, test_dir, parameters=None, seed=SEED,
         build_args=(), plusargs=(), testcase=None):
     """Run test_module, or only its test named testcase, and fail unless every test ran and passed.
 
