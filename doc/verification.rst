@@ -569,8 +569,9 @@ Long runs
 ``GMD_LONG=1`` lengthens three tests and leaves the others as they are.
 ``back_to_back`` sends four 3-symbol packets of up to 1,024 subcarriers instead of three 2-symbol packets of 128, and ``throughput`` and ``drsd_throughput`` send five packets instead of three.
 It is not part of ``make test`` or CI.
+``GMD_SEED`` sets the seed of the random flop start values and of cocotb (1 by default), while the stimulus keeps its named seeds.
 
-We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers and once after them.
+We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers and twice after them, at seeds 1 and 7.
 Every item passed, with the listed known failures (``one_antenna_corner`` and three BER points per build) failing as expected.
 
 .. list-table::
@@ -591,9 +592,14 @@ Every item passed, with the listed known failures (``one_antenna_corner`` and th
      - 520 s
      - 1,528 s
      - 9 to 16
+   * - ``3f82c8e``, seed 7
+     - 104 of 104 passed, with the 3 new collection self-tests of ``dv/top/test_env.py``
+     - reused
+     - 1,192 s
+     - 10 to 16
 
 The 101 items are 84 simulations and the 17 tests of ``dv/top/test_env.py``.
-Every RESULT line of the two runs is the same, 293 in each, the simulated times included.
+Every RESULT line of the three runs is the same, 293 in each, the simulated times included.
 The long ``throughput`` measured 2.000 cycles per vector over 25,600 vectors in the large build and 6,400 in the small one, and ``drsd_throughput`` 4.000 over 15,360 and 3,840, with no output stall cycle across the five packets in any of them.
 Preprocessing took 8.000 cycles per subcarrier in the large build and 7.961 in the small one, for every packet of both tests.
 The simulated times are equal, so the longer wall time of the second run comes from the shared machine, on which ``drsd_accuracy`` of the small build took 461 s against 150 s in the first.
@@ -602,5 +608,5 @@ Not yet run
 -----------
 
 * The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
-* The long runs (``GMD_LONG=1``) were made with one simulator seed, and only by hand, so a later change is not checked by them until they are run again.
+* The long runs (``GMD_LONG=1``) are made by hand, so a later change is not checked by them until they are run again.
 * No top-level test runs on a synthesized netlist. ``make gate-reset`` runs the small build's netlist through reset from unknown values (physical design section), and the event-driven simulator ran out of memory on the same netlist under cocotb.
