@@ -146,6 +146,6 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
-- The long top-level runs (`GMD_LONG=1`) are not part of CI and were last made by hand. All of `dv/top` passed with them in both builds on RTL `3f82c8e` (the inverter's input registers), 101 of 101 pytest items in 1,528 s with 2 workers, with the same results as on `4deed7b` before it and at a second seed (`GMD_SEED=7`, 104 of 104 items with the new collection self-tests, 1,192 s) (verification section, long runs).
+- The long top-level runs (`GMD_LONG=1 python3 -m pytest -n 2 dv/top`) are not part of CI and are made by hand. On RTL `3f82c8e` (the inverter's input registers) all of `dv/top` passed with them in both builds, 101 of 101 pytest items in 1,528 s, with the same results as on `4deed7b` before it. A second run at `GMD_SEED=7` passed 104 of 104 items, the new collection self-tests included, in 1,192 s. The verification section has the figures.
 - The top-level DRSD BER tests `drsd_ber_against_mmse_*` were not collected by `make test` before the runner of `dv/top/test_drsd.py` listed them by name, so the CI step times above do not include them (73 s with 2 workers for both builds, `dv/top/test_drsd.py -k ber_against` run alone).
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
