@@ -43,12 +43,9 @@ PNR_BLOCK_CMD = bash tools/pnr_block.sh
 # make gate-reset: the small build's netlist in Poppy from unknown register values, with the
 # platform's cell models and no timing. The RAM macros run on their models in rtl/lib/macros.
 FLOW_HOME ?= /opt/orfs/flow
-# GATE_PARAMS (NAME=VALUE ..) overrides the small build's parameters, with a GATE_DIR of its own.
-GATE_DIR ?= build/gate
-GATE_PARAMS ?=
+GATE_DIR = build/gate
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_SYNTH_CMD = SYNTH_THREADS=3 gatesyn tools/synth.tcl $(TOP) $(GATE_DIR)/synth small $(GATE_PARAMS) \
-  > $(GATE_DIR)/synth.log
+GATE_SYNTH_CMD = SYNTH_THREADS=3 gatesyn tools/synth.tcl $(TOP) $(GATE_DIR)/synth small > $(GATE_DIR)/synth.log
 GATE_RESET_CMD = poppy sim -nospecify --top tb_reset_x rtl/gmd_pkg.sv $(wildcard rtl/lib/macros/*.sv) \
   $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v $(GATE_DIR)/synth/$(TOP).v dv/gate/tb_reset_x.sv
 
