@@ -133,8 +133,7 @@ $(GATE_TOP_DIR)/$(TOP): $(GATE_DIR)/synth/$(TOP).v dv/gate/gmd_top_ports.vlt
 	$(MAKE) -j $(GATE_TOP_JOBS) -C $(GATE_TOP_DIR) -f Vtop.mk
 
 gate-top: $(GATE_TOP_DIR)/$(TOP)
-	$(PYTHON) dv/common/memcap.py $(GATE_TOP_MEMORY) $(PYTHON) dv/gate/run_top.py $(GATE_TOP_DIR) \
-	  $(GATE_PARAMS)
+	$(PYTHON) dv/common/memcap.py $(GATE_TOP_MEMORY) $(PYTHON) dv/gate/run_top.py $(GATE_TOP_DIR)
 
 # MUTANTS
 mutants:

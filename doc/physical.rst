@@ -333,12 +333,14 @@ The 50 ps clock uncertainty of the synthesis constraints applies to hold as well
 Gate-level reset
 ----------------
 
-``make gate-reset`` synthesizes the small build (2,056,534 cells) and runs ``dv/gate/tb_reset_x.sv`` on the netlist from unknown register values, with the platform's cell models and no timing.
+``make gate-reset`` synthesizes the small build (2,112,491 cells with the inverter's input registers) and runs ``dv/gate/tb_reset_x.sv`` on the netlist from unknown register values, with the platform's cell models and no timing.
 The testbench holds ``rst_n`` low for 16 cycles with every input idle, then runs 200 idle cycles.
 It checks that ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``pready``, ``pslverr``, ``m_axis_llr_tvalid`` and ``irq`` are known in every cycle after the first reset edge, and that all but ``pslverr`` are low while ``rst_n`` is low.
 ``m_axis_llr_tlast`` belongs to the output beat, like ``tdata``, ``tkeep`` and ``tuser``, so it is checked only while ``tvalid`` is high.
 The netlist passes.
 A copy of the testbench with ``rst_n`` never asserted fails on unknown ``tready``, ``tvalid`` and ``irq``, which shows that the check sees unknown values.
 
-The top-level tests have not been run on a netlist.
-Under cocotb the simulator was killed at 10 GB of memory with the small build's netlist, before the first clock edge, and a unit's netlist cannot run the top-level tests.
+The netlist passed again after the inverter's input registers were merged (60 s, 2.7 GB of resident memory).
+
+``make gate-top`` runs one MMSE and one DRSD top-level test on the same netlist under cocotb (verification section).
+The small build's netlist needs more memory than this machine had to spare under cocotb, so those tests have not run on it.

@@ -272,6 +272,24 @@ All 16 tests passed with the four checkers above in 76 s of wall time.
 A planted assertion that fails after three records stopped ``back_to_back`` there, so the bound checkers are evaluated in this simulator too.
 ``tools/README.rst`` says how the results file is read.
 
+Top-level tests on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` runs ``streams_and_constellations`` of ``dv/top/test_top.py`` and ``drsd_streams_and_constellations`` of ``dv/top/test_drsd.py`` under cocotb on the netlist that ``make gate-reset`` synthesizes.
+Between them they send every constellation and stream count of the build in both modes with random output backpressure, and they compare every record bit for bit with the bit-true model and every completion with the model's.
+The netlist is compiled with the platform's cell models and the RAM macros' models in ``rtl/lib/macros``, and every flop starts from a random value.
+Only the ports of ``gmd_top`` are visible, so no checker is bound and the tests that read internal signals cannot run on it.
+The build parameters reach the testbench as plusargs.
+The target reads the results file of each test and fails unless both ran and passed.
+
+The build and the tests run under a cap on resident memory (``GATE_TOP_MEMORY``, 11 GB by default), which also stops them when the machine runs low.
+On this 23 GB machine shared with other jobs we give one job at most 12 GB, and the small build's netlist (2,112,491 cells) does not fit.
+``make gate-top GATE_TOP_MEMORY=12`` stopped the compile at 12.0 GB after 90 s, while it was still growing by about 1.5 GB every 10 s.
+The simulator's event-driven mode under cocotb stopped at the same cap before the first clock edge, and Verilator would need about 55 GB at its memory per cell on a unit's netlist (``tools/README.rst`` has the measurements).
+The synthesis script run with 2 RX and 2 streams gives 1,969,028 cells, so a smaller build is no way round it.
+The target has therefore not passed, and neither test has run on a netlist.
+The compile and the port visibility were tried on the netlist of ``gmd_min_tracker`` alone, with a cocotb test that only resets it and runs the clock.
+
 Formal proofs
 -------------
 
@@ -564,4 +582,4 @@ Not yet run
 
 * The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
 * Every top-level test module ran once with ``GMD_LONG=1`` in both builds (``pytest dv/top`` with 2 workers, 23 of 23 items passed in 801 s). That run was made before the timing stages of the demapper, block multiplier, reciprocal and elimination (bit-exact, same latencies), the new record and bank assertions, the runner that builds each model once and ``dv/top/test_cover.py`` were merged, and it has not been repeated since.
-* No top-level test runs on a synthesized netlist. ``make gate-reset`` runs the small build's netlist through reset from unknown values (physical design section), and the event-driven simulator ran out of memory on the same netlist under cocotb.
+* No top-level test has run on the small build's netlist, which needs more memory than this machine had to spare (top-level tests on the netlist, above). ``make gate-reset`` runs it through reset from unknown values (physical design section).

@@ -5,7 +5,6 @@ import sys
 import time
 from pathlib import Path
 
-PAGE = os.sysconf("SC_PAGE_SIZE")
 RESERVE = 1.5 * 2**30  # left to other jobs on a shared machine
 
 
@@ -29,10 +28,13 @@ def tree(root):
 
 
 def resident(pids):
+    """Proportional set size of the processes, so pages they share count once."""
     total = 0
     for pid in pids:
         try:
-            total += int(Path(f"/proc/{pid}/statm").read_text().split()[1]) * PAGE
+            for line in Path(f"/proc/{pid}/smaps_rollup").read_text().splitlines():
+                if line.startswith("Pss:"):
+                    total += int(line.split()[1]) * 1024
         except (OSError, IndexError, ValueError):
             pass
     return total

@@ -19,10 +19,6 @@ def main():
     build_dir = Path(sys.argv[1]).resolve()
     parameters = {"NUM_RX": SMALL.num_rx, "NUM_STREAMS": SMALL.num_streams,
                   "MAX_SUBCARRIERS": SMALL.max_sc}
-    for override in sys.argv[2:]:
-        name, value = override.split("=")
-        assert name in parameters, f"unknown build parameter {name}"
-        parameters[name] = int(value)
     plusargs = [f"+{name}={value}" for name, value in parameters.items()] + ["+GMD_LONG=0"]
     failed = []
     for module, testcase in TESTS:

@@ -325,8 +325,6 @@ async def drsd_streams_and_constellations(dut):
     rng = random.Random(35)
     env.set_output_pause(random_gaps(random.Random(135), 0.2))
     shapes = [[1], [2], [3], [3, 1], [1, 3], [1, 3, 2], [3, 3, 3], [2, 3, 1, 3], [1, 1, 2, 2]]
-    # A netlist run may use a build with fewer than 4 streams
-    shapes = [qam for qam in shapes if len(qam) <= min(DRSD_MAX_STREAMS, build.num_streams)]
     packet_list = []
     for index, qam in enumerate(shapes):
         streams = len(qam)

@@ -85,8 +85,9 @@ The last full run of `.ci/run` took 43 minutes on 8 cores that other jobs were s
 | `make synth` | synthesis of the whole large build at the same corner | not in CI |
 | `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table | not in CI |
 | `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it | not in CI |
+| `make gate-top` | one MMSE and one DRSD top-level test under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
 
-The tool commands behind `elab`, `synth`, `synth-unit`, `test-event`, `pnr` and `gate-reset` are in `tools/`, and `tools/README.rst` says which tool runs each step.
+The tool commands behind `elab`, `synth`, `synth-unit`, `test-event`, `pnr`, `gate-reset` and `gate-top` are in `tools/`, and `tools/README.rst` says which tool runs each step.
 `GMD_LONG=1` lengthens the top-level tests (five-packet throughput, longer accuracy runs).
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
@@ -126,6 +127,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | least setup and hold slack of the passing blocks, slow and fast corners | 319.5 ps setup (`gmd_gram_array`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 15 of 15 | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and low during reset | known | `make gate-reset` |
+| one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | not run: the compile stopped at the 12 GB memory cap (known issues) | both pass | `make gate-top` |
 
 The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/microarchitecture.rst`, the layout results of `doc/physical.rst` and the verification section (`doc/verification.rst`) have the full tables.
 
@@ -141,7 +143,7 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - Laid out alone, `gmd_inverter.small` misses setup at the slow corner by 59.6 ps, from the input `chol.rot[0]` through 67 hold buffers to `rots_in[825]`, and hold at the fast corner by 6.0 ps in the tag delay line of `gmd_inv_single` (`make pnr`). That layout was made from the RTL with the inverter's timing stages and the new flag, before the post-processing's last timing change and the default synthesis margin. The hold buffers on the input come from its 50 ps minimum input delay against about 370 ps of clock tree at the fast corner, which the unit sees only when laid out alone. The same block laid out from the RTL before those changes passed with 14.4 ps of setup and 2.6 ps of hold slack. `doc/physical.rst` gives the RTL of every row.
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, `gmd_ldl_core` only inside it, and the top level not at all (`make pnr`). Eleven blocks keep layouts made from the RTL before the DRSD stored factor, the flag and the timing changes, which left their own RTL unchanged.
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
-- The top-level tests have not been run on a netlist: the event-driven simulator was stopped at 10 GB of memory on the small build's 2.06 million cells.
+- The top-level tests have not run on the small build's netlist. `make gate-top` runs one MMSE and one DRSD top-level test on it under cocotb, but its compile passed the 12 GB of resident memory that we give one job on this shared machine within 90 s, the simulator's event-driven mode under cocotb passed the same cap before the first clock edge, and Verilator would need about 55 GB (verification section, `tools/README.rst`). `make gate-reset` passes on the same netlist.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
