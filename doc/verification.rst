@@ -288,7 +288,8 @@ On this 23 GB machine shared with other jobs we give one job at most 12 GB, and 
 The simulator's event-driven mode under cocotb stopped at the same cap before the first clock edge, and Verilator would need about 55 GB at its memory per cell on a unit's netlist (``tools/README.rst`` has the measurements).
 The synthesis script run with 2 RX and 2 streams gives 1,969,028 cells, so a smaller build is no way round it.
 The target has therefore not passed, and neither test has run on a netlist.
-The compile and the port visibility were tried on the netlist of ``gmd_min_tracker`` alone, with a cocotb test that only resets it and runs the clock.
+We ran the rest of the target by hand on the small build's RTL, compiled with the same options from the sources of ``rtl/gmd.f`` in place of the netlist.
+Both tests passed through ``dv/gate/run_top.py`` in 5 s, so the harness, the visible ports and the results check work, and with the large build's plusargs ``streams_and_constellations`` failed on the same model, as it should.
 
 Formal proofs
 -------------
