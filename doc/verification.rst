@@ -285,8 +285,8 @@ The target reads the results file of each test and fails unless both ran and pas
 The build and the tests run under a cap on resident memory (``GATE_TOP_MEMORY``, 11 GB by default), which also stops them when the machine runs low.
 On this 23 GB machine shared with other jobs we give one job at most 12 GB, and the small build's netlist (2,112,491 cells) does not fit.
 ``make gate-top GATE_TOP_MEMORY=12`` stopped the compile at 12.0 GB after 90 s, while it was still growing by about 1.5 GB every 10 s.
-The simulator's event-driven mode under cocotb stopped at the same cap before the first clock edge, and Verilator would need about 55 GB at its memory per cell on a unit's netlist (``tools/README.rst`` has the measurements).
-The synthesis script run with 2 RX and 2 streams gives 1,969,028 cells, so a smaller build is no way round it.
+Run by hand in the simulator's event-driven mode under cocotb, the netlist passed the same cap before the first clock edge, and Verilator would need about 55 GB at its memory per cell on a unit's netlist (``tools/README.rst`` has the measurements).
+The synthesis script run by hand with 2 RX and 2 streams gives 1,969,028 cells, so a smaller build is no way round it.
 The target has therefore not passed, and neither test has run on a netlist.
 We ran the rest of the target by hand on the small build's RTL, compiled with the same options from the sources of ``rtl/gmd.f`` in place of the netlist.
 Both tests passed through ``dv/gate/run_top.py`` in 5 s, so the harness, the visible ports and the results check work, and with the large build's plusargs ``streams_and_constellations`` failed on the same model, as it should.
