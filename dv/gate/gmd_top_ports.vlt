@@ -1,7 +1,7 @@
 `verilator_config
 
-// Only the ports are public. With every net of the flat netlist public the build ran out of
-// memory, and the tests drive and watch the ports alone.
+// Only the ports are public. Every net of the flat netlist made public adds about half again
+// to the build's memory, and the tests drive and watch the ports alone.
 public_flat_rw -module "gmd_top" -var "clk"
 public_flat_rw -module "gmd_top" -var "rst_n"
 public_flat_rw -module "gmd_top" -var "psel"
