@@ -271,7 +271,7 @@ Event-driven simulation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-event`` runs all of ``dv/top/test_top.py`` in the small build in the event-driven simulator, with every checker bound.
-All 16 tests passed with the four checkers above in 76 s of wall time.
+All 16 tests passed with the four checkers above on the RTL of commit 3f82c8e, in 234 s of simulation and 3 minutes 59 seconds for the whole target on a shared machine.
 A planted assertion that fails after three records stopped ``back_to_back`` there, so the bound checkers are evaluated in this simulator too.
 ``tools/README.rst`` says how the results file is read.
 
