@@ -290,6 +290,20 @@ On this 23 GB machine shared with other jobs we give one job at most 12 GB, and 
 ``make gate-top GATE_TOP_MEMORY=12`` stopped the compile at 12.0 GB after 90 s, while it was still growing by about 1.5 GB every 10 s.
 Run by hand in the simulator's event-driven mode under cocotb, the netlist passed the same cap before the first clock edge, and Verilator would need about 55 GB at its memory per cell on a unit's netlist (``tools/README.rst`` has the measurements).
 The synthesis script run by hand with 2 RX and 2 streams gives 1,969,028 cells, so a smaller build is no way round it.
+
+Because the compiled mode ran out of memory, we also tried the open tools with plain logic in place of the cell models, by hand and under a cap of 10 GB (``memcap.py``).
+None of these routes fit, and the table in ``tools/README.rst`` has the figures.
+
+* yosys read the ASAP7 RVT Liberty files with ``read_liberty -ignore_miss_func``, so that each cell got its function and each flop its ff group, and flattened the netlist.
+  On ``gmd_min_tracker`` (53,773 cells) this took 24 s and 1.0 GB, but the result has about nine assignments per cell, and Verilator's ``--lint-only`` then needed 2.13 GB where the cell models need 1.41 GB.
+  On the small build yosys reached the cap after 116 s, while it was still reading the netlist.
+* ``dv/gate/inline_cells.py`` replaces each cell by one assignment of its Liberty function, or one register for a flop.
+  A yosys proof on one instance of each of the 92 cell types in the netlist found it equal to yosys's own reading of the Liberty files, and the same proof failed on a copy with one AND changed to an OR.
+  On ``gmd_min_tracker``, ``--lint-only`` needed 0.59 GB (11 KB per cell), and still 0.50 GB with every function cut to an XOR of its inputs, so the cost is in the nets and assignments and not in the expressions.
+  On the small build the script took 32 s, and Verilator with the options of ``make gate-top`` and ``--output-split`` reached the cap after about 60 s, before it wrote any C++.
+  Icarus Verilog reached a cap of 8 GB on the same file after 40 s.
+
+At about 10 KB per cell Verilator would need over 20 GB for the small build in any of these forms, so ``make gate-top`` keeps the cell models.
 The target has therefore not passed, and neither test has run on a netlist.
 We ran the rest of the target by hand on the small build's RTL, compiled with the same options from the sources of ``rtl/gmd.f`` in place of the netlist.
 Both tests passed through ``dv/gate/run_top.py`` in 5 s, so the harness, the visible ports and the results check work, and with the large build's plusargs ``streams_and_constellations`` failed on the same model, as it should.
