@@ -299,7 +299,8 @@ None of these routes fit, and the table in ``tools/README.rst`` has the figures.
   On the small build yosys reached the cap after 116 s, while it was still reading the netlist.
 * ``dv/gate/inline_cells.py`` replaces each cell by one assignment of its Liberty function, or one register for a flop.
   A yosys proof on one instance of each of the 92 cell types in the netlist found it equal to yosys's own reading of the Liberty files, and the same proof failed on a copy with one AND changed to an OR.
-  On ``gmd_min_tracker``, ``--lint-only`` needed 0.59 GB (11 KB per cell), and still 0.50 GB with every function cut to an XOR of its inputs, so the cost is in the nets and assignments and not in the expressions.
+  On ``gmd_min_tracker``, ``--lint-only`` needed 0.59 GB (11 KB per cell), and still 0.50 GB with every function cut to an XOR of its inputs, so the cost is not in the expressions.
+  Folding the 13,471 nets that have one reader into that reader's expression took it to 0.54 GB.
   On the small build the script took 32 s, and Verilator with the options of ``make gate-top`` and ``--output-split`` reached the cap after about 60 s, before it wrote any C++.
   Icarus Verilog reached a cap of 8 GB on the same file after 40 s.
 
