@@ -127,7 +127,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 | all | `make pnr` |
 | least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16 | all | `make pnr` |
-| handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and low during reset | known | `make gate-reset` |
+| handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 3f82c8e | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | not run: the compile stopped at the 12 GB memory cap (known issues) | both pass | `make gate-top` |
 
 The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/microarchitecture.rst`, the layout results of `doc/physical.rst` and the verification section (`doc/verification.rst`) have the full tables.
