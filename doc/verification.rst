@@ -285,13 +285,13 @@ Only the ports of ``gmd_top`` are visible, so no checker is bound and the tests 
 The build parameters reach the testbench as plusargs.
 The target reads the results file of each test and fails unless both ran and passed.
 
-The build and the tests run under a cap on resident memory (``GATE_TOP_MEMORY``, 11 GB by default), which also stops them when the machine runs low.
-On this 23 GB machine shared with other jobs we give one job at most 12 GB, and the small build's netlist (2,112,491 cells) does not fit.
-``make gate-top GATE_TOP_MEMORY=12`` stopped the compile at 12.0 GB after 90 s, while it was still growing by about 1.5 GB every 10 s.
-Run by hand in the simulator's event-driven mode under cocotb, the netlist passed the same cap before the first clock edge, and Verilator would need about 55 GB at its memory per cell on a unit's netlist (``tools/README.rst`` has the measurements).
-The synthesis script run by hand with 2 RX and 2 streams gives 1,969,028 cells, so a smaller build is no way round it.
+The build and the tests run under a cap on resident memory (``GATE_TOP_MEMORY``, 18 GB by default), which also stops them when the machine runs low.
+The small build's netlist of the RTL of commit 3f82c8e (2,112,491 cells) passes.
+With the machine otherwise idle, ``make gate-top GATE_TOP_MEMORY=20`` compiled it in about 2 minutes at a peak of 14.6 GB, and ``streams_and_constellations`` and ``drsd_streams_and_constellations`` passed in 5 s and 7 s.
+Under a cap of 12 GB, while other jobs shared the machine, the compile was stopped after 90 s, and the simulator's event-driven mode under cocotb passed the same cap before the first clock edge (``tools/README.rst`` has the measurements).
+The same compiled netlist with the large build's plusargs fails ``streams_and_constellations``, so a mismatch between the netlist and the model fails the target.
 
-Because the compiled mode ran out of memory, we also tried the open tools with plain logic in place of the cell models, by hand and under a cap of 10 GB (``memcap.py``).
+Before the compiled mode was given that much memory, we also tried the open tools with plain logic in place of the cell models, by hand and under a cap of 10 GB (``memcap.py``).
 None of these routes fit, and the table in ``tools/README.rst`` has the figures.
 
 * yosys read the ASAP7 RVT Liberty files with ``read_liberty -ignore_miss_func``, so that each cell got its function and each flop its ff group, and flattened the netlist.
@@ -304,10 +304,7 @@ None of these routes fit, and the table in ``tools/README.rst`` has the figures.
   On the small build the script took 32 s, and Verilator with the options of ``make gate-top`` and ``--output-split`` reached the cap after about 60 s, before it wrote any C++.
   Icarus Verilog reached a cap of 8 GB on the same file after 40 s.
 
-At about 10 KB per cell Verilator would need over 20 GB for the small build in any of these forms, so ``make gate-top`` keeps the cell models.
-The target has therefore not passed, and neither test has run on a netlist.
-We ran the rest of the target by hand on the small build's RTL, compiled with the same options from the sources of ``rtl/gmd.f`` in place of the netlist.
-Both tests passed through ``dv/gate/run_top.py`` in 5 s, so the harness, the visible ports and the results check work, and with the large build's plusargs ``streams_and_constellations`` failed on the same model, as it should.
+At about 10 KB per cell Verilator would need over 20 GB for the small build in any of these forms, so ``make gate-top`` keeps the cell models in the compiled mode.
 
 Formal proofs
 -------------
@@ -643,4 +640,4 @@ Not yet run
 
 * The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
 * The long runs (``GMD_LONG=1``) are made by hand, so a later change is not checked by them until they are run again.
-* No top-level test has run on the small build's netlist, which needs more memory than this machine had to spare (top-level tests on the netlist, above). ``make gate-reset`` runs it through reset from unknown values (physical design section).
+* Two top-level tests run on the small build's netlist (``make gate-top``), without checkers, and no test runs on a routed netlist.

@@ -128,7 +128,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16 | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 3f82c8e | known | `make gate-reset` |
-| one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | not run: the compile stopped at the 12 GB memory cap (known issues) | both pass | `make gate-top` |
+| one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 3f82c8e | both pass | `make gate-top` |
 
 The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/microarchitecture.rst`, the layout results of `doc/physical.rst` and the verification section (`doc/verification.rst`) have the full tables.
 
@@ -144,7 +144,7 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - `gmd_inverter.small` passes layout with 47.0 ps of setup slack at the slow corner, the least of all blocks, in the input conversion of the inverter (`make pnr`). Its detailed routing needs about 13.6 GB with 2 threads, and it stopped twice at an address-space limit of 14 and 20 GiB (the latter with 4 threads), so the run was resumed from its global route. Its equivalence proof was undecided within the 30-minute budget of that run and passed in 16 minutes with the 80-minute budget that `make pnr` now gives and 4 threads, at a peak of 16.6 GB (`doc/physical.rst`).
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). `doc/physical.rst` gives the RTL commit of every row: the small inverter and the LDL^H core come from the current RTL of their units, and the other blocks from RTL that has not changed since.
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
-- The top-level tests have not run on the small build's netlist. `make gate-top` runs one MMSE and one DRSD top-level test on it under cocotb, but its compile passed the 12 GB of resident memory that we give one job on this shared machine within 90 s, the simulator's event-driven mode under cocotb passed the same cap before the first clock edge, and Verilator would need about 55 GB (verification section, `tools/README.rst`). `make gate-reset` passes on the same netlist.
+- `make gate-top` needs about 15 GB of memory for the small build's netlist (14.6 GB peak while it compiles), so it passes only on a machine with that much to spare, and under a 12 GB cap on a shared machine it stopped. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
