@@ -473,16 +473,16 @@ Results
      - result
      - target
    * - RTL lines, large and small builds, unit and top-level tests merged
-     - 3,288 of 3,419 (96.2 %)
+     - 3,316 of 3,447 (96.2 %)
      - 90 %
    * - RTL branches, the same
-     - 3,746 of 3,843 (97.5 %)
+     - 3,778 of 3,875 (97.5 %)
      - 90 %
    * - functional points of the checkers (123 in ``gmd_top_cov.sv``)
      - 136 of 136 hit
      - all
 
-These figures come from the test run of a full ``.ci/run`` (``make test`` with ``GMD_COVERAGE=1``, then ``make coverage-report``), in which every test passed apart from the listed known failures, 125 coverage files in all.
+These figures come from the test run of a full ``.ci/run`` (``make test`` with ``GMD_COVERAGE=1``, then ``make coverage-report``), on the RTL of commit 3f82c8e, in which every test passed apart from the listed known failures, 143 coverage files in all.
 No RTL line or branch is excluded besides the macro models.
 The lines left uncovered are of these kinds, and all of them count as misses:
 

@@ -116,7 +116,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | MMSE and DRSD packets of the same channels, subcarriers where the floor does not bind and the flags differ | 0 of 1,204 (small), 0 of 1,185 (large) | none | `make test`, `dv/top/test_drsd_corners.py` `flag_equality` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
-| RTL line and branch coverage, unit and top-level tests, both builds | 3,288 of 3,419 lines (96.2 %) and 3,746 of 3,843 branches (97.5 %) | 90 % and 90 % | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 3,316 of 3,447 lines (96.2 %) and 3,778 of 3,875 branches (97.5 %) | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams | proved to a depth of 66 cycles, which covers an MMSE and a DRSD packet with a bank swap and an abort | proved | `make formal` |
