@@ -140,7 +140,7 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - At the reset value of `ILL_SHIFT` (2) the flag marks every subcarrier of the duplicated-column channels and, in DRSD mode, of a column that is a combination of three others, but an MMSE packet of that last channel is flagged on only 18 to 20 of 32 subcarriers, because 1 + SINR of each stream tends to 4 from below. The flag means a stream at or below an SINR of 2^ILL_SHIFT - 1, so at 10 to 20 dB most subcarriers of the accuracy grid's 8x8 channels are flagged (counts in the numerics study). No value of `ILL_SHIFT` flags the corners and only a few grid subcarriers.
 - The bank properties are proved only to a depth of 66 cycles, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
-- Synthesized alone with the default margin (`SYNTH_AIM=0.92`, `tools/README.rst`), `gmd_inverter` misses the ideal clock by 18.9 ps since its input registers were added (`make synth-unit`). Both failing endpoints are in the LDL^H core's elimination, which the change did not touch, from the shift count `u_ldl.g_step[1].g_elim.u_elim.g_trail[2].g_norm[1].count` through the shifter and rounding into `s_out[639]`. The unit meets the layout estimate (2,714 ps), and the other units meet both timings. A 10 % margin moves the miss to the block multiplier (-117.2 ps), and without a margin the inverter misses by 231.1 ps and `gmd_ldl_core` by 135.3 ps. The large build has 224 nets with 16 or more register pins, left to layout buffering (`make synth`). The widest (2,600 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it. `make pnr` synthesizes without the margin unless `SYNTH_AIM` is given on its command line, and the LDL^H core laid out alone from such a netlist meets the slow corner with 110.5 ps to spare.
+- Synthesized alone with the default margin (`SYNTH_AIM=0.92`, `tools/README.rst`), `gmd_inverter` misses the ideal clock by 18.9 ps since its input registers were added (`make synth-unit`). Both failing endpoints are in the LDL^H core's elimination, which the change did not touch, from the shift count `u_ldl.g_step[1].g_elim.u_elim.g_trail[2].g_norm[1].count` through the shifter and rounding into `s_out[639]`. The unit meets the layout estimate (2,714 ps), and the other units meet both timings. After layout the small build's inverter, which holds the full-size core, meets the slow corner with 47.0 ps to spare, and the core laid out alone with 110.5 ps (`make pnr`). This is the second round of timing work on the inverter alone, and the ideal-clock miss is left as it is. A 10 % margin moves the miss to the block multiplier (-117.2 ps), and without a margin the inverter misses by 231.1 ps and `gmd_ldl_core` by 135.3 ps. The large build has 224 nets with 16 or more register pins, left to layout buffering (`make synth`). The widest (2,600 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it. `make pnr` synthesizes without the margin unless `SYNTH_AIM` is given on its command line, and the LDL^H core laid out alone from such a netlist meets the slow corner with 110.5 ps to spare.
 - `gmd_inverter.small` passes layout with 47.0 ps of setup slack at the slow corner, the least of all blocks, in the input conversion of the inverter (`make pnr`). Its detailed routing needs about 13.6 GB with 2 threads, and it stopped twice at an address-space limit of 14 and 20 GiB (the latter with 4 threads), so the run was resumed from its global route. Its equivalence proof was undecided within the 30-minute budget of that run and passed in 16 minutes with the 80-minute budget that `make pnr` now gives and 4 threads, at a peak of 16.6 GB (`doc/physical.rst`).
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). `doc/physical.rst` gives the RTL commit of every row: the small inverter and the LDL^H core come from the current RTL of their units, and the other blocks from RTL that has not changed since.
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
