@@ -169,7 +169,7 @@ A point's MMSE and DRSD packets carry the same channels, symbols and noise, and 
 Each point is a test of its own, and a known failure passes only on the BER shortfall itself, so a completion or scoreboard error still fails it and a point that starts to meet the target is reported.
 The nine BER tests took 111 s of simulation in the small build and 83 s in the large build (``dv/top/test_drsd.py`` ``drsd_ber_against_mmse_*`` run alone).
 They are made in a loop, which the source scan that lists a module's cocotb tests does not see, so ``make test`` left them out until the runner of ``dv/top/test_drsd.py`` listed them by name.
-The CI runs and run times below were made before that change.
+The first three runs of the run-time table below were made before that change.
 ``test_every_cocotb_test_is_a_pytest_item`` in ``dv/top/test_env.py`` now fails when a cocotb test of ``dv/top/test_top.py``, ``dv/top/test_drsd.py`` or ``dv/top/test_cover.py`` is not a pytest item of each build, and it failed on the runner before the change.
 
 RAM wrappers
@@ -431,7 +431,7 @@ A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`
      - the scenario above reached at step 65
      - 38 s
 
-The whole ``make formal`` took 4 minutes 59 seconds of wall time on one core, with the event-driven simulation running beside it, and 541 s as a step of the last full CI run.
+The whole ``make formal`` took 4 minutes 59 seconds of wall time on one core, with the event-driven simulation running beside it, and 425 s as a step of the last full CI run.
 
 Two other forms were tried and are not in ``make formal``.
 A harness of the whole detection side with fixed-latency stand-ins for both datapaths reached only 24 steps of bounded model checking in several minutes, and PDR did not close it in 3 minutes, nor an earlier form of the bank harness with the real sequencer in about 10.
@@ -589,6 +589,10 @@ The four tests of ``dv/top/test_drsd_corners.py`` are the exception and run as o
      - 758 s
      - reused
      - 407 passed, 3 known failures, coverage passed
+   * - ``make test`` with ``GMD_COVERAGE=1`` as a step of the last full ``.ci/run``, with the BER tests collected
+     - 1,861 s
+     - built in the same step
+     - 582 passed, 17 known failures, coverage passed
 
 The runs shared the 8-core machine with other work at a load average of 8 to 30, so a dedicated 2-core machine can be faster or slower.
 The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``).

@@ -70,16 +70,16 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 The test command is `bash .ci/run`.
 It installs the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
 `make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, with `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
-The last full run of `.ci/run` took 43 minutes on 8 cores that other jobs were sharing, and the table gives each step's wall time as `make ci` printed it.
+The last full run of `.ci/run` took 46 minutes on 8 cores that other jobs were sharing, and the table gives each step's wall time as `make ci` printed it.
 
 | target | what it runs | last full run |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds | 17 s |
-| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared | 1,642 s (with coverage) |
-| `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 1 s |
+| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared | 1,861 s (with coverage) |
+| `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
 | `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 2 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound and bank ownership | 541 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 402 s |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound and bank ownership | 425 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 444 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (30 minutes and 8.8 GB with `SYNTH_THREADS=2`) |
@@ -150,5 +150,4 @@ The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/mic
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
 - The long top-level runs (`GMD_LONG=1 python3 -m pytest -n 2 dv/top`) are not part of CI and are made by hand. On RTL `3f82c8e` (the inverter's input registers) all of `dv/top` passed with them in both builds, 101 of 101 pytest items in 1,528 s, with the same results as on `4deed7b` before it. A second run at `GMD_SEED=7` passed 104 of 104 items, the new collection self-tests included, in 1,192 s. The verification section has the figures.
-- The top-level DRSD BER tests `drsd_ber_against_mmse_*` were not collected by `make test` before the runner of `dv/top/test_drsd.py` listed them by name, so the CI step times above do not include them (73 s with 2 workers for both builds, `dv/top/test_drsd.py -k ber_against` run alone).
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
