@@ -224,16 +224,18 @@ Every subcarrier gets one ill-conditioning flag in preprocessing, with the same 
 It is the ``ill`` bit of the subcarrier's records, it sets ``STATUS.ILL`` and it is counted in ``CMPL0.ILL_COUNT``.
 With s the packet's ``ILL_SHIFT``, a subcarrier is flagged when any of these holds:
 
-1. a used stream k has 1 + SINR_k <= 2^s, where 1 + SINR_k = 1 / (lambda [P^-1]_kk) comes from the diagonal of the inverse that the inverter forms in both modes, and lambda is the regularization, never the DRSD floor,
+1. a used stream k has a noise enhancement P_kk [P^-1]_kk >= 2^s, where P is the regularized Gram matrix that the inverter inverts in both modes and [P^-1]_kk comes from the inverse it forms,
 2. a pivot was clamped, that is an unpadded LDL^H pivot of the inverter fell below lambda (both modes) or a pivot of the permuted Cholesky unit fell below lambda_D (DRSD mode),
 3. in DRSD mode, lambda_D > lambda x 2^s.
 
-SINR_k is the unbiased post-detection SINR that the decoder sees, so a flag normally means that some stream of the subcarrier is at or below 2^s - 1 (3, or 4.8 dB, at the reset value).
+The noise enhancement equals (1 + SNR_k) / (1 + SINR_k), with SNR_k the SNR of stream k's matched filter and SINR_k its unbiased MMSE SINR.
+It is 1 for a stream orthogonal to the others and tends to 1 at low SNR, where the regularization dominates, so rule 1 measures how much the other streams cost stream k and not how noisy the subcarrier is.
+Dependent columns at high SNR, or with only the floor as lambda, drive it far above 1.
 In exact arithmetic no pivot falls below its floor, and rule 2 only catches rounding.
 
 The comparisons are bit-true:
 
-* Rule 1 uses t_k = lambda [P^-1]_kk with 40 fraction bits, T_k = floor(L m_k 2^(x_k - 12)) for m_k > 0 and 0 otherwise. L is the 38-bit lambda with 30 fraction bits, and m_k 2^(x_k - 22) is the inverter's Re [P^-1]_kk. Stream k counts when T_k >= 2^(40 - s), which is t_k >= 2^-s exactly, since 2^(40 - s) is an integer.
+* Rule 1 takes Q_k, the integer P_kk as the inverter receives it (38 bits with 30 fraction bits, lambda included), and m_k 2^(x_k - 22), the inverter's Re [P^-1]_kk with its 24-bit mantissa and matrix exponent. Stream k counts when m_k > 0 and bitlen(Q_k m_k) + x_k >= 53 + s, which is Q_k m_k 2^(x_k - 52) >= 2^s exactly. A stream with m_k <= 0 does not count under rule 1.
 * Rule 2 compares the raw pivot with its floor at the working scale of the unit that forms it (step 2 of the LDL^H core's factorization, and the permuted Cholesky unit).
 * Rule 3 compares lambda_D with lambda x 2^s, both unsigned with 30 fraction bits.
 

@@ -75,7 +75,7 @@ Register map
    * - 0x034
      - ``CONFIG``
      - RW
-     - 0x00000002
+     - 0x0000000D
      - ill-conditioning threshold
    * - 0x038
      - ``ABORT``
@@ -244,9 +244,9 @@ Fields
      - ``FLOOR``
      - regularization floor REG_FLOOR, U2.30 (reset value 2^-20)
    * - ``CONFIG``
-     - 2:0
+     - 3:0
      - ``ILL_SHIFT``
-     - threshold s of the ill-conditioning flag, which marks a subcarrier with a stream at 1 + SINR <= 2^s (Interface, "Ill-conditioning flag")
+     - threshold s of the ill-conditioning flag, which marks a subcarrier with a stream whose noise enhancement reaches 2^s (Interface, "Ill-conditioning flag")
    * - ``ABORT``
      - 7:0
      - ``PKT_ID``
