@@ -25,7 +25,7 @@
 /* RESET VALUES */
 #define GMD_ID_RESET                0x474D0100u
 #define GMD_REG_FLOOR_RESET         0x00000400u
-#define GMD_CONFIG_RESET            0x0000000Du
+#define GMD_CONFIG_RESET            0x0000000Au
 
 /* ID */
 #define GMD_ID_BLOCK_SHIFT          16u

@@ -75,7 +75,7 @@ Register map
    * - 0x034
      - ``CONFIG``
      - RW
-     - 0x0000000D
+     - 0x0000000A
      - ill-conditioning threshold
    * - 0x038
      - ``ABORT``
