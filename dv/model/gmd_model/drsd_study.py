@@ -10,6 +10,7 @@ STREAMS = (2, 3, 4)
 CODES = (1, 2, 3)
 LLR_SCALE = 16
 AGREEMENT_TARGET = 0.995
+WEAK_ONE_PLUS_SINR = 4.0  # the split of wrong signs by stream SINR, 4.8 dB
 
 
 # FLOAT64 INPUTS
@@ -46,7 +47,7 @@ def make_packet(name, streams, code, num_sc, num_sym, snr_db, rho, counter_hyp=1
 
 
 def preprocess_with_shift(desc, noise_port, h_port, build, shift, floor=packet.REG_FLOOR_RESET,
-                          ill_shift=2):
+                          ill_shift=ILL_SHIFT_RESET):
     """DRSD state words with another DRSD_FLOOR_SHIFT, composed from the shipped steps."""
     pre = packet.preprocess(desc, noise_port, h_port, build, floor, ill_shift)
     words = []
@@ -457,10 +458,10 @@ def corner_counts(link, build, desc, shift=drsd.DRSD_FLOOR_SHIFT):
             out["confident"] += int(np.sum(np.abs(llrs) > 2))
             out["wrong"] += wrong
 
-            # Wrong signs where float64 puts some 1 + SINR_k at or below 2^ILL_SHIFT at its reset value, and
+            # Wrong signs where float64 puts some 1 + SINR_k at or below WEAK_ONE_PLUS_SINR, and
             # where the fixed-point V-BLAST order differs from float64's.
             p = np.conj(h_n.T) @ h_n + lam * np.eye(streams)
-            if np.any(1.0 / (lam * np.real(np.diag(np.linalg.inv(p)))) <= 2.0**ILL_SHIFT_RESET):
+            if np.any(1.0 / (lam * np.real(np.diag(np.linalg.inv(p)))) <= WEAK_ONE_PLUS_SINR):
                 out["wrong_low_sinr"] += wrong
             if [int(k) for k in pre.post["order"][sc]][:streams] != order:
                 out["wrong_order"] += wrong

@@ -9,6 +9,7 @@ KEY_UNUSED = (1 << 33) - 1
 UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)
 EXP_MIN = -(1 << (FEXP_W - 1))
 EXP_MAX = (1 << (FEXP_W - 1)) - 1
+LEVEL_NONE = -(1 << 20)  # a stream that never counts under rule 1
 
 
 def limit(mant, exp):
@@ -29,9 +30,14 @@ def fixed_t(mant, exp, lam):
     return min(t, 1 << T_FRAC)
 
 
-def weak(t, ill_shift):
-    """1 + SINR = 1 / t is at most 2^ill_shift."""
-    return int(t >= 1 << (T_FRAC - ill_shift))
+def enhancement_level(q, mant, exp):
+    """bitlen(Q m) + x - 53 of a used stream, Python ints.
+
+    The stream's noise enhancement Q m 2^(x - 52) reaches 2^s exactly when the level is at least s.
+    """
+    if mant <= 0:
+        return LEVEL_NONE
+    return bitlen(q * mant) + exp - 53
 
 
 def bias_sinr(mant, exp, lam):
@@ -64,13 +70,14 @@ def order_key(mant, exp, used):
     return ((exp + length + 128) & 0x1FF) << 23 | (mant << (23 - length))
 
 
-def post(diag_mant, diag_exp, lam, num_streams, ill_shift):
-    """Bias, SINR (ufloat_t patterns), V-BLAST order and weak-stream flag of a batch of subcarriers.
+def post(diag_mant, diag_exp, lam, num_streams, ill_shift, p_diag):
+    """Bias, SINR (ufloat_t patterns), V-BLAST order and noise-enhancement flag of a batch of subcarriers.
 
     diag_mant, diag_exp: int64 (n, S) mantissa and exponent of Re [P^-1]_kk, lam: int64 (n,)
-    tag lambda, num_streams, ill_shift: ints. Returns int64 arrays bias (n, S), sinr (n, S),
-    order (n, S), t (n, S) with zeros for unused streams, and ill (n,), set when a used stream
-    has 1 + SINR at or below 2^ill_shift.
+    tag lambda, num_streams, ill_shift: ints, p_diag: int64 (n, S) the integer P_kk with 30
+    fraction bits, lambda included. Returns int64 arrays bias (n, S), sinr (n, S), order (n, S),
+    t (n, S) and level (n, S) with zeros (LEVEL_NONE for level) for unused streams, and ill (n,),
+    set when a used stream has P_kk [P^-1]_kk at or above 2^ill_shift.
     """
     diag_mant = np.asarray(diag_mant, dtype=np.int64)
     count, streams = diag_mant.shape
@@ -78,7 +85,9 @@ def post(diag_mant, diag_exp, lam, num_streams, ill_shift):
     sinr = np.zeros((count, streams), dtype=np.int64)
     order = np.zeros((count, streams), dtype=np.int64)
     t = np.zeros((count, streams), dtype=np.int64)
+    level = np.full((count, streams), LEVEL_NONE, dtype=np.int64)
     ill = np.zeros(count, dtype=np.int64)
+    p_diag = np.asarray(p_diag, dtype=np.int64)
     for index in range(count):
         keys = []
         for k in range(streams):
@@ -86,10 +95,11 @@ def post(diag_mant, diag_exp, lam, num_streams, ill_shift):
             used = k < num_streams
             if used:
                 t[index, k] = fixed_t(mant, exp, int(lam[index]))
-                ill[index] |= weak(int(t[index, k]), ill_shift)
+                level[index, k] = enhancement_level(int(p_diag[index, k]), mant, exp)
+                ill[index] |= int(level[index, k] >= ill_shift)
                 stream_bias, stream_sinr = bias_sinr(mant, exp, int(lam[index]))
                 bias[index, k] = ufloat_pack(*stream_bias)
                 sinr[index, k] = ufloat_pack(*stream_sinr)
             keys.append((order_key(mant, exp, used), k))
         order[index] = [k for _, k in sorted(keys)]
-    return {"bias": bias, "sinr": sinr, "order": order, "t": t, "ill": ill}
+    return {"bias": bias, "sinr": sinr, "order": order, "t": t, "level": level, "ill": ill}

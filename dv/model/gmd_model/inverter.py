@@ -138,13 +138,16 @@ def invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build):
             "diag_exp": diag_exp, "clamped": np.asarray(clamped, dtype=np.int64), "trace": trace}
 
 
-def subcarrier_flags(inv, lam, num_streams, ill_shift):
+def subcarrier_flags(inv, p, lam, num_streams, ill_shift):
     """Post-processing of invert()'s result and the inverter's ill-conditioned flag.
 
-    The flag is set when a core pivot was clamped or a used stream has lambda [P^-1]_kk at
-    or above 2^-ill_shift. It is stored in inv["ill"], and the post-processing result is returned.
+    p is the Gram matrix given to invert(). The flag is set when a core pivot was clamped or a
+    used stream has P_kk [P^-1]_kk at or above 2^ill_shift. It is stored in inv["ill"], and the
+    post-processing result is returned.
     """
-    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], lam, num_streams, ill_shift)
+    streams = inv["diag_mant"].shape[-1]
+    p_diag = np.diagonal(np.asarray(p, dtype=np.int64)[..., 0], axis1=-2, axis2=-1)[:, :streams]
+    post = inv_post.post(inv["diag_mant"], inv["diag_exp"], lam, num_streams, ill_shift, p_diag)
     inv["ill"] = inv["clamped"] | post["ill"]
     return post
 
@@ -156,7 +159,7 @@ def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_str
     per subcarrier, ill (n,), the invert() result and the post-processing result).
     """
     inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
-    post = subcarrier_flags(inv, lam, num_streams, ill_shift)
+    post = subcarrier_flags(inv, p, lam, num_streams, ill_shift)
     words = []
     for sc in range(inv["g"].shape[0]):
         streams = []

@@ -53,7 +53,7 @@ def drsd_state(desc, rows, p, build, ill_shift):
     block = drsd.LAYERS
     inv = inverter.invert(p[:, :block, :block], rows["h_fold"][:, :, :block], rows["e"], rows["lambda"],
                           desc.num_streams, build.num_rx, block)
-    post = inverter.subcarrier_flags(inv, rows["lambda"], desc.num_streams, ill_shift)
+    post = inverter.subcarrier_flags(inv, p[:, :block, :block], rows["lambda"], desc.num_streams, ill_shift)
     words = []
     ill = np.zeros(p.shape[0], dtype=np.int64)
     factors = []
