@@ -5,7 +5,6 @@ import numpy as np
 from gmd_model import channels, packet
 from gmd_model.descriptor import LARGE, SMALL, Descriptor
 from gmd_model.formats import ILL_SHIFT_RESET, ILL_SHIFT_W, MODE_DRSD, P_FRAC
-from gmd_model.inv_post import weak
 
 SHIFTS = range(1 << ILL_SHIFT_W)
 SNRS_DB = (10, 15, 20, 25, 30, 35)
@@ -55,20 +54,19 @@ def preprocess(name, build, num_rx, num_streams, h=None, snr_db=60.0, rho=0.0, m
 
 # FLAGS AT EVERY SHIFT
 def mmse_flags(pre, num_streams):
-    """Flags (shift, sc) at every ILL_SHIFT from one preprocessing run: a clamp or a weak stream."""
-    t = pre.post["t"][:, :num_streams]
+    """Flags (shift, sc) at every ILL_SHIFT from one preprocessing run: a clamp or an enhanced stream."""
+    level = pre.post["level"][:, :num_streams].max(axis=1)
     clamped = pre.inverter["clamped"].astype(bool)
-    return np.array([clamped | np.array([any(weak(int(v), s) for v in row) for row in t]) for s in SHIFTS])
+    return np.array([clamped | (level >= s) for s in SHIFTS])
 
 
 def float_verdicts(pre, num_streams):
-    """Flags (shift, sc) from float64 1 / (lambda [P^-1]_kk) on the Gram matrix, -1 when too close."""
+    """Flags (shift, sc) from float64 P_kk [P^-1]_kk on the Gram matrix, -1 when too close."""
     p = (pre.gram[..., 0] + 1j * pre.gram[..., 1])[:, :num_streams, :num_streams] / 2.0**P_FRAC
-    lam = pre.ingest["lambda"] / 2.0**P_FRAC
-    t = lam[:, None] * np.real(np.diagonal(np.linalg.inv(p), axis1=-2, axis2=-1))
+    enhancement = np.real(np.diagonal(p, axis1=-2, axis2=-1) * np.diagonal(np.linalg.inv(p), axis1=-2, axis2=-1))
     verdicts = []
     for s in SHIFTS:
-        ratio = t.max(axis=1) * 2.0**s
+        ratio = enhancement.max(axis=1) / 2.0**s
         verdicts.append(np.where(np.abs(ratio - 1) < NEAR, -1, (ratio >= 1).astype(int)))
     return np.array(verdicts)
 
@@ -99,9 +97,9 @@ def corner(index, quiet):
             "noise": "at the floor" if quiet else "60 dB", "counts": counts, "required": required}
 
 
-def smallest_flagging_shift(corners):
-    """The smallest ILL_SHIFT that flags every subcarrier of every required corner channel."""
-    for s in SHIFTS:
+def largest_flagging_shift(corners):
+    """The largest ILL_SHIFT that flags every subcarrier of every required corner channel."""
+    for s in reversed(SHIFTS):
         if all(result["counts"][s] == CORNER_SC for result in corners if result["required"]):
             return s
     return None
@@ -113,7 +111,7 @@ def main():
     for result in corners:
         print(f"  {result['name']:24} {result['size']:4} {result['mode']} noise {result['noise']:13}"
               + "".join(f"{count:4}" for count in result["counts"]) + ("" if result["required"] else "  measured only"))
-    print(f"smallest ILL_SHIFT that flags every subcarrier of the required corners: {smallest_flagging_shift(corners)}")
+    print(f"largest ILL_SHIFT that flags every subcarrier of the required corners: {largest_flagging_shift(corners)}")
     print(f"accuracy grid, {GRID_SC} subcarriers, flagged at ILL_SHIFT " + " ".join(map(str, SHIFTS)))
     for streams in (8, 4):
         for channel in CHANNELS:

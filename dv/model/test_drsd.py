@@ -463,8 +463,8 @@ def test_duplicated_columns_hit_the_pivot_floor(streams):
         modelled, info = drsd.float_detect(h_n, y_n, lam_d, desc.qam, 1, drsd.float_order(h_n, lam),
                                            details=True)
         p = np.conj(h_n.T) @ h_n + lam * np.eye(streams)
-        sinr_flag = np.any(1.0 / (lam * np.real(np.diag(np.linalg.inv(p)))) <= 2.0**ILL_SHIFT_RESET)
-        assert (info["flagged"] or lam_d > lam * 2.0**ILL_SHIFT_RESET or sinr_flag) and np.all(np.isfinite(modelled))
+        enhanced = np.any(np.real(np.diag(p) * np.diag(np.linalg.inv(p))) >= 2.0**ILL_SHIFT_RESET)
+        assert (info["flagged"] or lam_d > lam * 2.0**ILL_SHIFT_RESET or enhanced) and np.all(np.isfinite(modelled))
 
 
 def test_rank_deficient_channel():
@@ -485,5 +485,5 @@ def test_rank_deficient_channel():
 def test_ill_shift_moves_the_pivot_flag():
     link, desc = drsd_packet("drsd ill shift", SMALL, 4, 4, 1, 40, 1, 10.0)
     counts = [int(packet.preprocess(desc, link.noise_port, link.h_port, SMALL, ill_shift=shift).ill.sum())
-              for shift in (0, ILL_SHIFT_RESET, 5)]
-    assert counts[0] <= counts[1] <= counts[2] and counts[0] < counts[2]
+              for shift in (0, 5, ILL_SHIFT_RESET)]
+    assert counts[0] >= counts[1] >= counts[2] and counts[0] > counts[2]

@@ -117,7 +117,7 @@ FLAG_POINTS = [(streams, rho, snr) for streams in (2, 3, 4) for rho in (0.0, 0.7
 FLAG_MARGIN = 0.1  # subcarriers this close to a threshold are left out
 
 
-def flag_packets(build, streams, rho, snr):
+def flag_packets(build, streams, rho, snr, ill_shift=ILL_SHIFT_RESET):
     link = channels.make_link(f"flag rule {streams} {rho} {snr}", build.num_rx, streams,
                               [1, 2, 3, 2][:streams], 64, 1, snr, rho=rho)
     found = {}
@@ -125,20 +125,20 @@ def flag_packets(build, streams, rho, snr):
         desc = Descriptor(pkt_id=mode, num_streams=streams, num_rx=build.num_rx,
                           qam=list(link.qam), num_sc=64, num_sym=1, llr_scale=16, mode=mode,
                           counter_hyp=1)
-        found[mode] = packet.preprocess(desc, link.noise_port, link.h_port, build)
+        found[mode] = packet.preprocess(desc, link.noise_port, link.h_port, build, ill_shift=ill_shift)
     return found
 
 
 def float_flag_margin(p, lam, lam_d, streams, ill_shift):
-    """Distance of the new flag rule from its thresholds, negative when flagged.
+    """Distance of the flag rule from its thresholds, negative when flagged.
 
-    1 + SINR_k = 1 / (lambda [P^-1]_kk) against 2^ILL_SHIFT, and in DRSD mode lambda_D
+    The noise enhancement P_kk [P^-1]_kk against 2^ILL_SHIFT, and in DRSD mode lambda_D
     against lambda x 2^ILL_SHIFT, each as a ratio, in float64 from the model's P.
     """
     matrix = (p[:streams, :streams, 0] + 1j * p[:streams, :streams, 1]) / 2.0**P_FRAC
     lam = lam / 2.0**P_FRAC
-    one_plus_sinr = 1.0 / (lam * np.real(np.diag(np.linalg.inv(matrix))))
-    margins = [np.min(one_plus_sinr) / 2.0**ill_shift - 1.0]
+    enhancement = np.real(np.diag(matrix) * np.diag(np.linalg.inv(matrix)))
+    margins = [2.0**ill_shift / np.max(enhancement) - 1.0]
     if lam_d is not None:
         margins.append(lam * 2.0**ill_shift / (lam_d / 2.0**P_FRAC) - 1.0)
     return min(margins)
@@ -161,23 +161,26 @@ def test_mmse_and_drsd_flags_agree_without_the_floor(build):
     assert not differ, "; ".join(differ)
 
 
+@pytest.mark.parametrize("ill_shift", [ILL_SHIFT_RESET, 4], ids=["reset", "shift4"])
 @pytest.mark.parametrize("mode", [
     MODE_MMSE, MODE_DRSD],
     ids=["mmse", "drsd"])
-def test_flag_follows_the_sinr_rule(mode):
+def test_flag_follows_the_enhancement_rule(mode, ill_shift):
     compared = 0
+    flagged = 0
     wrong = []
     for streams, rho, snr in FLAG_POINTS:
-        pre = flag_packets(SMALL, streams, rho, snr)[mode]
+        pre = flag_packets(SMALL, streams, rho, snr, ill_shift)[mode]
         lam = pre.ingest["lambda"]
         for sc in range(len(pre.ill)):
             lam_d = int(pre.chol[sc]["lambda_d"]) if mode == MODE_DRSD else None
-            margin = float_flag_margin(pre.gram[sc], int(lam[sc]), lam_d, streams,
-                                       ILL_SHIFT_RESET)
+            margin = float_flag_margin(pre.gram[sc], int(lam[sc]), lam_d, streams, ill_shift)
             if abs(margin) < FLAG_MARGIN:
                 continue
             compared += 1
+            flagged += int(margin < 0)
             if bool(pre.ill[sc]) != (margin < 0):
                 wrong.append((streams, rho, snr, sc, int(pre.ill[sc]), round(margin, 3)))
+    print(f"RESULT: ILL_SHIFT {ill_shift}: {compared} subcarriers compared, {flagged} of them flagged by float64")
     assert compared >= 1000, f"{compared} subcarriers compared"
     assert not wrong, f"{len(wrong)} of {compared} flags off the rule, first {wrong[:3]}"

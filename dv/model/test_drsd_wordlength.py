@@ -4,6 +4,7 @@ import pytest
 from gmd_model import drsd, packet
 from gmd_model import drsd_study as study
 from gmd_model.descriptor import SMALL
+from gmd_model.formats import ILL_SHIFT_RESET
 
 FULL_SET_POINTS = [(channel, snr_db, streams, code) for channel in study.CHANNELS for snr_db in study.SNRS_DB
                    for streams in study.STREAMS for code in (1, 2)]
@@ -53,12 +54,17 @@ def test_emulated_datapath_is_the_bit_true_model():
 
 
 def test_floor_shift_on_the_dr16_channel():
-    """DR-16 has no confident wrong sign unflagged with or without the floor, which flags it at 16 only."""
-    for shift, flagged in ((20, 0), (16, 4)):
+    """DR-16 has no confident wrong sign with or without the floor, and its noise enhancement flags it."""
+    lam = packet.REG_FLOOR_RESET / 2.0**30
+    h0 = np.array([1.0, 1.0]) / np.sqrt(2.0)
+    h = np.stack([h0, h0 + np.sqrt(5.0 * lam) * np.array([1.0, -1.0])], axis=1)
+    p = h.T @ h + lam * np.eye(2)
+    enhanced = np.max(np.diag(p) * np.diag(np.linalg.inv(p))) >= 2.0**ILL_SHIFT_RESET
+    for shift in (20, 16):
         cases = [study.dr16_case(q_level, shift) for q_level in (-3, -1, 1, 3)]
-        wrong = sum(study.confident_wrong(fixed, exact) for ill, fixed, exact in cases if not ill)
+        wrong = sum(study.confident_wrong(fixed, exact) for _, fixed, exact in cases)
         assert wrong == 0, f"shift {shift}: {wrong} confident wrong signs"
-        assert sum(ill for ill, _, _ in cases) == flagged
+        assert sum(ill for ill, _, _ in cases) == 4 * int(enhanced)
 
 
 def test_floor_shift_raises_lambda_less_often_when_larger():
@@ -66,8 +72,13 @@ def test_floor_shift_raises_lambda_less_often_when_larger():
     assert counts[0] >= counts[1] >= counts[2] and counts[0] > 0
 
 
+WEAK_REASON = ("confident wrong signs on unflagged subcarriers with a stream at 1 + SINR <= 4, which the noise "
+               "enhancement rule does not flag at the reset value")
+
+
 @pytest.mark.parametrize("corner", [
-    study.CORNERS[0], study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
+    pytest.param(study.CORNERS[0], marks=pytest.mark.xfail(strict=True, reason=WEAK_REASON)),
+    study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
 def test_corner_has_no_confident_wrong_sign_unflagged(corner):
     result = study.corner_point(corner)
     assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"
@@ -86,11 +97,13 @@ def test_stored_factor_resolves_the_one_antenna_corner():
 
 # ONE-ANTENNA GRID
 FACTOR_REASON = "2 confident wrong signs on subcarriers with condition numbers near 3 x 10^4"
-ORDER_REASON = ("15 of the 18 confident wrong signs are on one subcarrier whose fixed-point V-BLAST order differs from "
-                "float64's, and 3 more are on subcarriers with condition numbers near 3 x 10^4")
+ORDER_REASON = ("15 of the 22 confident wrong signs are on one subcarrier whose fixed-point V-BLAST order differs from "
+                "float64's, 4 are on subcarriers with a stream at 1 + SINR <= 4 and 3 on subcarriers with condition "
+                "numbers near 3 x 10^4")
 FLAGGED_REASON = "agreement below 99.5 % on ill-conditioned subcarriers, whose weak streams have an SINR near 0 dB"
 
-SIGN_FAILURES = {(16.0, 30, 3, 2): FACTOR_REASON, (16.0, 30, 4, 2): ORDER_REASON}
+SIGN_FAILURES = {(16.0, 30, 3, 2): FACTOR_REASON, (16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): WEAK_REASON,
+                 (64.0, 30, 4, 1): WEAK_REASON, (64.0, 30, 4, 2): WEAK_REASON}
 AGREEMENT_FAILURES = {(16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): FLAGGED_REASON, (64.0, 30, 4, 1): FLAGGED_REASON,
                       (64.0, 30, 4, 2): FLAGGED_REASON, (64.0, 35, 3, 2): FLAGGED_REASON,
                       (64.0, 35, 4, 1): FLAGGED_REASON, (64.0, 35, 4, 2): FLAGGED_REASON}

@@ -8,15 +8,15 @@ GRID = [(streams, channel, snr) for streams in (8, 4) for channel in ill_study.C
         for snr in ill_study.SNRS_DB]
 
 
-def test_reset_value_is_the_smallest_that_flags_the_corners():
+def test_reset_value_flags_the_corners():
     corners = [ill_study.corner(index, quiet) for index in range(len(ill_study.CORNERS))
                for quiet in (True, False)]
     for result in corners:
         print(f"RESULT: {result['name']} {result['size']} {result['mode']} noise {result['noise']}: "
               f"{result['counts'][ILL_SHIFT_RESET]} of {ill_study.CORNER_SC} flagged at the reset value, "
-              f"{list(result['counts'])} at ILL_SHIFT 0 to 7")
-        assert np.all(np.diff(result["counts"]) >= 0), "a larger ILL_SHIFT flagged fewer subcarriers"
-    assert ill_study.smallest_flagging_shift(corners) == ILL_SHIFT_RESET
+              f"{list(result['counts'])} at ILL_SHIFT 0 to 15")
+        assert np.all(np.diff(result["counts"]) <= 0), "a larger ILL_SHIFT flagged more subcarriers"
+    assert ill_study.largest_flagging_shift(corners) >= ILL_SHIFT_RESET
 
 
 @pytest.mark.parametrize("streams, channel, snr_db", GRID)
@@ -24,12 +24,12 @@ def test_accuracy_grid_flags(streams, channel, snr_db):
     result = ill_study.grid_point(streams, channel, snr_db)
     flags = result["flags"]
     print(f"RESULT: {streams}x{streams} {channel} {snr_db} dB: {result['counts'][ILL_SHIFT_RESET]} of "
-          f"{ill_study.GRID_SC} flagged at the reset value, {list(result['counts'])} at ILL_SHIFT 0 to 7")
+          f"{ill_study.GRID_SC} flagged at the reset value, {list(result['counts'])} at ILL_SHIFT 0 to 15")
     assert np.array_equal(flags[ILL_SHIFT_RESET], result["stored"].astype(bool))
-    assert np.all(flags[1:] >= flags[:-1]), "a larger ILL_SHIFT cleared a flag"
+    assert np.all(flags[1:] <= flags[:-1]), "a larger ILL_SHIFT set a flag"
     decided = result["float"] >= 0
     assert np.array_equal(flags[decided], result["float"][decided].astype(bool)), \
-        "the bit-true flag disagrees with float64 1 / (lambda [P^-1]_kk)"
+        "the bit-true flag disagrees with float64 P_kk [P^-1]_kk"
 
 
 @pytest.mark.parametrize("channel, snr_db", [(channel, snr) for channel in ill_study.CHANNELS

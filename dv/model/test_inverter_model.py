@@ -1,3 +1,5 @@
+from fractions import Fraction
+
 import numpy as np
 import pytest
 
@@ -103,9 +105,13 @@ def test_post_bias_sinr_and_order():
     diag = rng.uniform(2.0**-10, 60.0, (200, 8))  # [P^-1]_kk in units of 1/lambda
     exp = np.floor(np.log2(diag / 2**24 * 2**30)).astype(np.int64) + 1
     mant = np.floor(diag / 2**24 * 2**30 / 2.0 ** (exp - 22)).astype(np.int64)
-    out = inv_post.post(mant, exp, np.full(200, lam), 6, 2)
+    q = rng.integers(lam, 1 << 36, (200, 8))  # P_kk with 30 fraction bits
+    out = inv_post.post(mant, exp, np.full(200, lam), 6, 16, q)
     t = lam / 2**30 * mant * 2.0 ** (exp - 22)
-    assert out["ill"].tolist() == (t[:, :6] >= 0.25).any(axis=1).astype(int).tolist()
+    expected = np.array([[Fraction(int(q[row, k]) * int(mant[row, k])) * Fraction(2) ** int(exp[row, k] - 52) >= 2**16
+                          for k in range(6)] for row in range(200)]).any(axis=1)
+    assert 0 < expected.sum() < 200
+    assert out["ill"].tolist() == expected.astype(int).tolist()
     bias = np.array([[ufloat_value(*ufloat_unpack(v)) for v in row] for row in out["bias"]])
     sinr = np.array([[ufloat_value(*ufloat_unpack(v)) for v in row] for row in out["sinr"]])
     inside = t[:, :6] < 1

@@ -169,4 +169,10 @@ def test_duplicated_columns_report_no_false_confidence():
     for stream in entry.streams[:2]:
         sinr = float(ufloat_value(*ufloat_unpack(stream.sinr)))
         assert 0.5 < sinr < 2.0, f"stored SINR {10 * np.log10(sinr):.1f} dB for an unresolvable stream"
-    assert pre.ill[0] == 1
+
+    # P_kk [P^-1]_kk is (1 + lambda)^2 / ((1 + lambda)^2 - 1), about 5,000 with lambda at the floor
+    p = (pre.gram[0, :2, :2, 0] + 1j * pre.gram[0, :2, :2, 1]) / 2.0**30
+    enhancement = np.real(np.diag(p) * np.diag(np.linalg.inv(p))).max()
+    assert 2.0**12 < enhancement < 2.0**13
+    assert pre.ill[0] == 0
+    assert preprocess(desc, noise, h, PROOF, floor=floor, ill_shift=12).ill[0] == 1
