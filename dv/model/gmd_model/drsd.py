@@ -162,7 +162,7 @@ def factor_rotation(p, perm, num_streams, lambda_d, raise_by):
 def perm_chol(p, lam, num_streams, order, ill_shift):
     lam = int(lam)
     lambda_d = floor([entry(p, k, k)[0] for k in range(LAYERS)], lam, num_streams)
-    ill = int(lambda_d > lam << ill_shift)
+    clamped = 0
     rots = []
     for rot in range(ROTATIONS):
         if rot >= num_streams:
@@ -170,9 +170,11 @@ def perm_chol(p, lam, num_streams, order, ill_shift):
             continue
         perm = layer_perm(order, num_streams, rot)
         factor = factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam)
-        ill |= factor.pop("flagged")
+        clamped |= factor.pop("flagged")
         rots.append(factor)
-    return {"lambda_d": lambda_d, "lambda_inv": lambda_reciprocal(lambda_d), "ill": ill, "rot": rots}
+    ill = int(lambda_d > lam << ill_shift) | clamped
+    return {"lambda_d": lambda_d, "lambda_inv": lambda_reciprocal(lambda_d), "ill": ill, "clamped": clamped,
+            "rot": rots}
 
 
 # STATE LAYOUT
