@@ -6,7 +6,7 @@ import pytest
 from gmd_model import channels, constellation, drsd, packet, record
 from gmd_model.descriptor import LARGE, SMALL, Descriptor
 from gmd_model.drsd_study import float_inputs, quantized
-from gmd_model.formats import ILL_SHIFT_RESET, IQ_FRAC
+from gmd_model.formats import ILL_SHIFT_RESET, IQ_FRAC, P_FRAC
 
 
 def drsd_packet(name, build, streams, rx, qam, num_sc, num_sym, snr_db, counter_hyp=1, llr_scale=16,
@@ -419,12 +419,24 @@ def one_antenna_packet(streams, weak, snr_db):
 
 
 def test_one_antenna_at_full_scale():
-    """The MMSE corner (antenna 0 raised 8 times, the others 64 times lower) leaves no stream resolvable."""
+    """The MMSE corner (antenna 0 raised 8 times, the others 64 times lower), flagged where the noise
+    enhancement of a stream reaches 2^ILL_SHIFT."""
     link, desc, pre, llrs, ill = one_antenna_packet(4, 64.0, 30.0)
     assert np.all(np.abs(llrs) <= 127)
     assert np.all(pre.ingest["e"] > 0)
     assert all(drsd.unpack_state(*words, 8)["hw_exp"][k] <= 0 for words in pre.words for k in range(4))
-    assert np.all(ill == 1)
+
+    p = (pre.gram[:, :4, :4, 0] + 1j * pre.gram[:, :4, :4, 1]) / 2.0**P_FRAC
+    enhancement = np.real(np.diagonal(p, axis1=-2, axis2=-1) * np.diagonal(np.linalg.inv(p), axis1=-2, axis2=-1))
+    ratio = enhancement.max(axis=1) / 2.0**ILL_SHIFT_RESET
+    lam = pre.ingest["lambda"]
+    other_rules = np.array([chol["clamped"] | int(chol["lambda_d"] > int(value) << ILL_SHIFT_RESET)
+                            for chol, value in zip(pre.chol, lam)]) | pre.inverter["clamped"]
+    expected = (ratio >= 1) | other_rules.astype(bool)
+    decided = np.abs(ratio - 1) >= 2.0**-10
+    print(f"RESULT: {int(ill.sum())} of 32 flagged, {int((~decided).sum())} near the threshold")
+    assert decided.sum() >= 30
+    assert np.array_equal(ill[decided].astype(bool), expected[decided])
 
 
 def test_one_antenna_well_above_the_others():
