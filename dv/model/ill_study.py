@@ -112,7 +112,8 @@ def summary(pre, num_streams, mode, **labels):
                 counts=flagged.sum(axis=1), rule1=rule1.sum(axis=1), float_counts=(verdicts == 1).sum(axis=1),
                 near=(~decided).sum(axis=1), disagree=(decided & (rule1 != (verdicts == 1))).sum(axis=1),
                 flags=flagged, stored=pre.ill.astype(bool), worst_error=float(error.max()) if error.size else 0.0,
-                lambda_free=np.array([chol["lambda_d"] for chol in pre.chol]) == pre.ingest["lambda"]
+                floor_free=np.array([chol["lambda_d"] == lam and not chol["clamped"]
+                                     for chol, lam in zip(pre.chol, pre.ingest["lambda"])])
                 if mode == MODE_DRSD else None)
 
 
