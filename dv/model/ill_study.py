@@ -112,6 +112,7 @@ def summary(pre, num_streams, mode, **labels):
                 counts=flagged.sum(axis=1), rule1=rule1.sum(axis=1), float_counts=(verdicts == 1).sum(axis=1),
                 near=(~decided).sum(axis=1), disagree=(decided & (rule1 != (verdicts == 1))).sum(axis=1),
                 flags=flagged, stored=pre.ill.astype(bool), worst_error=float(error.max()) if error.size else 0.0,
+                smallest=float(np.log2(exact.max(axis=1).min())), largest=float(np.log2(exact.max())),
                 floor_free=np.array([chol["lambda_d"] == lam and not chol["clamped"]
                                      for chol, lam in zip(pre.chol, pre.ingest["lambda"])])
                 if mode == MODE_DRSD else None)
@@ -167,15 +168,19 @@ def row(counts):
 def main():
     header = " " * 44 + row(SHIFTS)
     corners = all_corners()
-    print(f"corner channels, {CORNER_SC} subcarriers, flagged at ILL_SHIFT 0 to {SHIFTS[-1]}")
+    print(f"corner channels, {CORNER_SC} subcarriers, flagged at ILL_SHIFT 0 to {SHIFTS[-1]}, "
+          "log2 of the smallest float64 noise enhancement of a subcarrier")
     print(header)
     for result in corners:
-        print(f"  {result['name']:20} {result['size']:4} {result['mode']} {result['noise']:13}" + row(result["counts"]))
+        print(f"  {result['name']:20} {result['size']:4} {result['mode']} {result['noise']:13}" + row(result["counts"])
+              + f"  {result['smallest']:5.1f}")
     grid = full_grid()
-    print(f"accuracy grid, MMSE, {GRID_SC} subcarriers, flagged at ILL_SHIFT 0 to {SHIFTS[-1]}")
+    print(f"accuracy grid, MMSE, {GRID_SC} subcarriers, flagged at ILL_SHIFT 0 to {SHIFTS[-1]}, "
+          "log2 of the largest float64 noise enhancement")
     print(header)
     for point in grid:
-        print(f"  {point['size']:4} {point['channel']:8} {point['snr_db']:3} dB" + " " * 22 + row(point["counts"]))
+        print(f"  {point['size']:4} {point['channel']:8} {point['snr_db']:3} dB" + " " * 22 + row(point["counts"])
+              + f"  {point['largest']:5.1f}")
 
     results = corners + grid
     compared = sum(int(result["subcarriers"] * len(SHIFTS) - result["near"].sum()) for result in results)

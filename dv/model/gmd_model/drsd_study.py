@@ -11,6 +11,7 @@ CODES = (1, 2, 3)
 LLR_SCALE = 16
 AGREEMENT_TARGET = 0.995
 WEAK_ONE_PLUS_SINR = 4.0  # the split of wrong signs by stream SINR, 4.8 dB
+ILL_SHIFT_SPAN = range(9, 16)
 
 
 # FLOAT64 INPUTS
@@ -430,19 +431,19 @@ def corner_descriptor(link, code=2):
                       num_sc=link.num_sc, num_sym=link.num_sym, llr_scale=LLR_SCALE, mode=1, counter_hyp=1)
 
 
-def corner_point(corner, shift=drsd.DRSD_FLOOR_SHIFT):
+def corner_point(corner, shift=drsd.DRSD_FLOOR_SHIFT, ill_shift=ILL_SHIFT_RESET):
     link, build = corner_link(corner)
-    return corner_counts(link, build, corner_descriptor(link), shift)
+    return corner_counts(link, build, corner_descriptor(link), shift, ill_shift)
 
 
-def one_antenna_point(weak, snr_db, streams, code):
+def one_antenna_point(weak, snr_db, streams, code, ill_shift=ILL_SHIFT_RESET):
     link, build = one_antenna_link(weak, snr_db, streams, code)
-    return corner_counts(link, build, corner_descriptor(link, code))
+    return corner_counts(link, build, corner_descriptor(link, code), ill_shift=ill_shift)
 
 
-def corner_counts(link, build, desc, shift=drsd.DRSD_FLOOR_SHIFT):
+def corner_counts(link, build, desc, shift=drsd.DRSD_FLOOR_SHIFT, ill_shift=ILL_SHIFT_RESET):
     """Sign agreement with float64 DRSD, and confident wrong signs on unflagged subcarriers."""
-    words, ill, pre = preprocess_with_shift(desc, link.noise_port, link.h_port, build, shift)
+    words, ill, pre = preprocess_with_shift(desc, link.noise_port, link.h_port, build, shift, ill_shift=ill_shift)
     fixed, _ = packet.drsd_llrs(desc, words, link.y_port, build)
     out = {"subcarriers": link.num_sc, "ill": int(ill.sum()), "bits": 0, "agree": 0, "confident": 0,
            "wrong": 0, "wrong_low_sinr": 0, "wrong_order": 0}
@@ -482,7 +483,7 @@ def percent(part, whole):
 
 def main():
     import sys
-    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "options", "grid", "ber"]
+    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "options", "grid", "ber", "ill"]
     qam_name = {1: "QPSK", 2: "16-QAM", 3: "64-QAM"}
     if "agreement" in sections:
         rows = []
@@ -585,6 +586,18 @@ def main():
                 rows.append([qam_name[code], snr_db, f"{result['bits']:,}"]
                             + [f"{errors[key]:,}" if key in errors else "" for key in BER_COLUMNS])
         print(table(["QAM", "SNR (dB)", "bits"] + list(BER_COLUMNS), rows))
+    if "ill" in sections:
+        rows = []
+        for ill_shift in ILL_SHIFT_SPAN:
+            grid = [one_antenna_point(*point, ill_shift=ill_shift) for point in ONE_ANTENNA_GRID]
+            corners = [corner_point(corner, ill_shift=ill_shift) for corner in CORNERS]
+            rows.append([ill_shift, f"{sum(r['ill'] for r in grid)} of {sum(r['subcarriers'] for r in grid)}",
+                         sum(r["wrong"] for r in grid), sum(1 for r in grid if r["wrong"]),
+                         f"{sum(r['ill'] for r in corners)} of {sum(r['subcarriers'] for r in corners)}",
+                         sum(r["wrong"] for r in corners)])
+            print(rows[-1], flush=True)
+        print(table(["ILL_SHIFT", "one-antenna grid flagged", "grid wrong signs, unflagged", "grid points with any",
+                     "corners flagged", "corner wrong signs, unflagged"], rows))
     return 0
 
 
