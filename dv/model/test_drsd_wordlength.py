@@ -72,13 +72,8 @@ def test_floor_shift_raises_lambda_less_often_when_larger():
     assert counts[0] >= counts[1] >= counts[2] and counts[0] > 0
 
 
-WEAK_REASON = ("confident wrong signs on unflagged subcarriers with a stream at 1 + SINR <= 4, which the noise "
-               "enhancement rule does not flag at the reset value")
-
-
 @pytest.mark.parametrize("corner", [
-    pytest.param(study.CORNERS[0], marks=pytest.mark.xfail(strict=True, reason=WEAK_REASON)),
-    study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
+    study.CORNERS[0], study.CORNERS[1], study.CORNERS[2], study.CORNERS[3], study.CORNERS[4]])
 def test_corner_has_no_confident_wrong_sign_unflagged(corner):
     result = study.corner_point(corner)
     assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"
@@ -96,14 +91,10 @@ def test_stored_factor_resolves_the_one_antenna_corner():
 
 
 # ONE-ANTENNA GRID
-FACTOR_REASON = "2 confident wrong signs on subcarriers with condition numbers near 3 x 10^4"
-ORDER_REASON = ("15 of the 22 confident wrong signs are on one subcarrier whose fixed-point V-BLAST order differs from "
-                "float64's, 4 are on subcarriers with a stream at 1 + SINR <= 4 and 3 on subcarriers with condition "
-                "numbers near 3 x 10^4")
+ORDER_REASON = ("22 confident wrong signs, 15 of them on one subcarrier whose fixed-point V-BLAST order differs from "
+                "float64's, all on subcarriers flagged at the reset value")
 FLAGGED_REASON = "agreement below 99.5 % on ill-conditioned subcarriers, whose weak streams have an SINR near 0 dB"
 
-SIGN_FAILURES = {(16.0, 30, 3, 2): FACTOR_REASON, (16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): WEAK_REASON,
-                 (64.0, 30, 4, 1): WEAK_REASON, (64.0, 30, 4, 2): WEAK_REASON}
 AGREEMENT_FAILURES = {(16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): FLAGGED_REASON, (64.0, 30, 4, 1): FLAGGED_REASON,
                       (64.0, 30, 4, 2): FLAGGED_REASON, (64.0, 35, 3, 2): FLAGGED_REASON,
                       (64.0, 35, 4, 1): FLAGGED_REASON, (64.0, 35, 4, 2): FLAGGED_REASON}
@@ -114,7 +105,7 @@ def grid_params(failures):
             if point in failures else point for point in study.ONE_ANTENNA_GRID]
 
 
-@pytest.mark.parametrize("weak, snr_db, streams, code", grid_params(SIGN_FAILURES))
+@pytest.mark.parametrize("weak, snr_db, streams, code", study.ONE_ANTENNA_GRID)
 def test_one_antenna_grid_has_no_confident_wrong_sign_unflagged(weak, snr_db, streams, code):
     result = study.one_antenna_point(weak, snr_db, streams, code)
     assert result["wrong"] == 0, f"{result['wrong']} of {result['confident']} confident bits"

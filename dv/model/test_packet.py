@@ -3,7 +3,7 @@ import pytest
 
 from gmd_model import channels, descriptor, record, state, theory
 from gmd_model.descriptor import LARGE, PROOF, SMALL, Descriptor, descriptor_error
-from gmd_model.formats import OUTCOME_ABORTED, OUTCOME_OK
+from gmd_model.formats import ILL_SHIFT_RESET, OUTCOME_ABORTED, OUTCOME_OK
 from gmd_model.packet import estimates, preprocess, run_packet
 
 
@@ -174,5 +174,6 @@ def test_duplicated_columns_report_no_false_confidence():
     p = (pre.gram[0, :2, :2, 0] + 1j * pre.gram[0, :2, :2, 1]) / 2.0**30
     enhancement = np.real(np.diag(p) * np.diag(np.linalg.inv(p))).max()
     assert 2.0**12 < enhancement < 2.0**13
-    assert pre.ill[0] == 0
+    assert pre.ill[0] == int(enhancement >= 2.0**ILL_SHIFT_RESET)
     assert preprocess(desc, noise, h, PROOF, floor=floor, ill_shift=12).ill[0] == 1
+    assert preprocess(desc, noise, h, PROOF, floor=floor, ill_shift=13).ill[0] == 0
