@@ -234,12 +234,25 @@ Notes
 Ill-conditioning threshold
 --------------------------
 
-The reset value of ``ILL_SHIFT`` was chosen on the bit-true model with ``dv/model/test_ill_flag.py`` (``make test``), and ``python3 dv/model/ill_study.py`` prints the same counts for every ``ILL_SHIFT`` from 0 to 7.
-Both run preprocessing only, so they count the flag that the records carry.
-We take the smallest value that flags every subcarrier of the corner channels below, and the test fails if the reset value is not that value.
-The test also compares the flags of the grid with float64 1 / (lambda [P^-1]_kk) on the model's Gram matrix, and they agree on every subcarrier where that is not within 0.1 % of 2^ILL_SHIFT.
+The first rule of the ill-conditioning flag marks a subcarrier when the noise enhancement P_kk [P^-1]_kk of a used stream reaches 2^ILL_SHIFT (Interface, "Ill-conditioning flag").
+We chose the reset value of ``ILL_SHIFT`` on the bit-true model.
+``python3 dv/model/ill_study.py`` prints the flagged subcarriers at every value from 0 to 15, and ``dv/model/test_ill_flag.py`` (``make test``) asserts the figures of this section.
+Both run preprocessing only, so they count the flag that the records carry, with all three rules of its mode.
 
-Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as named, sent once with the noise beat at zero (ingest raises it to its floor) and once at 60 dB.
+The value must flag every subcarrier of the corner channels below and no subcarrier of the i.i.d. accuracy grid at 10 dB, and it must flag at most 1 % of the subcarriers of the i.i.d. grid at 35 dB in each shape.
+Values 4 to 15 meet the first two conditions and values 10 to 15 meet all three.
+We take 10, the smallest of them, for two reasons:
+
+* It lies furthest below the corners, whose smallest noise enhancement is 2^15.9. The noise enhancement of dependent columns falls with the SNR, so a low value keeps such channels flagged further down.
+* In DRSD mode it is the only value of the six at which the one-antenna channels of the DRSD section carry no confident wrong sign on an unflagged subcarrier (table at the end of this section).
+
+The test fails if the reset value is outside the values that meet the three conditions.
+
+Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as named, sent once with the noise beat at zero (ingest raises it to its floor) and once at 60 dB, in each mode the shape allows.
+Rank S/2 is H = A B with A of S/2 columns and B of S/2 rows.
+The 8x8 channels run in the large build, the 4x4 channels in the small build and 4 streams on 8 antennas in the large build.
+Each cell gives the noise at the floor first.
+The last column is the smallest float64 noise enhancement of a subcarrier, taken over its streams' largest.
 
 .. list-table::
    :header-rows: 1
@@ -247,223 +260,517 @@ Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as n
    * - channel
      - antennas x streams
      - mode
-     - ILL_SHIFT 1
-     - ILL_SHIFT 2 (reset)
-     - ILL_SHIFT 3
+     - flagged at every ILL_SHIFT from 0 to 15
+     - smallest noise enhancement (log2)
    * - h1 = h0
      - 8x8
      - MMSE
-     - 20, 24
      - 32, 32
-     - 32, 32
+     - 17.2, 17.0
    * - h1 = h0
      - 4x4
      - MMSE
-     - 20, 14
      - 32, 32
-     - 32, 32
+     - 15.9, 16.4
    * - h1 = h0
      - 4x4
      - DRSD
      - 32, 32
-     - 32, 32
-     - 32, 32
+     - 15.9, 16.4
    * - h4 to h7 equal to h0 to h3
      - 8x8
      - MMSE
      - 32, 32
+     - 18.1, 18.3
+   * - h3 = h0 + h1 - h2
+     - 4x4
+     - MMSE
      - 32, 32
-     - 32, 32
+     - 17.0, 16.9
    * - h3 = h0 + h1 - h2
      - 4x4
      - DRSD
      - 32, 32
-     - 32, 32
-     - 32, 32
-   * - h3 = h0 + h1 - h2, measured only
+     - 17.0, 16.9
+   * - h3 = h0 + h1 - h2
      - 8x4
      - MMSE
-     - 1, 2
-     - 19, 20
      - 32, 32
-   * - h3 = h0 + h1 - h2, measured only
+     - 17.3, 17.5
+   * - h3 = h0 + h1 - h2
+     - 8x4
+     - DRSD
+     - 32, 32
+     - 17.3, 17.5
+   * - rank S/2
+     - 8x8
+     - MMSE
+     - 32, 32
+     - 18.0, 17.9
+   * - rank S/2
      - 4x4
      - MMSE
-     - 1, 1
-     - 18, 20
      - 32, 32
+     - 17.1, 17.1
+   * - rank S/2
+     - 4x4
+     - DRSD
+     - 32, 32
+     - 17.1, 17.1
+   * - rank S/2
+     - 8x4
+     - MMSE
+     - 32, 32
+     - 16.9, 17.2
+   * - rank S/2
+     - 8x4
+     - DRSD
+     - 32, 32
+     - 16.9, 17.2
 
-Two equal columns drive 1 + SINR of both streams toward 2 from below as sigma^2 goes to zero, and the rounding of the inverse leaves 8 to 18 of 32 above 2, so ``ILL_SHIFT`` 1 misses them.
-A dependency spread evenly over four streams drives 1 + SINR of each toward 4 from below, which puts it on the threshold of ``ILL_SHIFT`` 2, and an MMSE packet flags only 18 to 20 of its 32 subcarriers.
-In DRSD mode the DRSD floor flags this channel on every subcarrier.
-``ILL_SHIFT`` 3 would flag it in MMSE mode too, at the cost of a third more flagged subcarriers on the accuracy grid below.
-
-The grid is the accuracy grid's kind of channel (Method above) at 8x8 in the large build and at 4x4 in the small build, 250 subcarriers per point on seeds of its own, in MMSE mode.
+The grid is the accuracy grid's kind of channel (Method above) at 8x8, 4x4 and 4 streams on 8 antennas, 300 subcarriers per point on seeds of its own, in MMSE mode.
+At 10 dB no value of 4 and above flags a subcarrier of the i.i.d. grid, and no value of 5 and above one of the rho 0.7 grid.
 
 .. list-table::
    :header-rows: 1
 
-   * - streams
+   * - antennas x streams
      - channel
      - SNR (dB)
-     - ILL_SHIFT 1
-     - ILL_SHIFT 2 (reset)
-     - ILL_SHIFT 3
+     - ILL_SHIFT 8
+     - ILL_SHIFT 9
+     - ILL_SHIFT 10 (reset)
+     - ILL_SHIFT 11
+     - ILL_SHIFT 12
+     - ILL_SHIFT 13
+     - largest noise enhancement (log2)
    * - 8x8
-     - iid
+     - i.i.d.
      - 10
-     - 49
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.9
    * - 8x8
-     - iid
+     - i.i.d.
      - 15
-     - 6
-     - 183
-     - 249
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.1
    * - 8x8
-     - iid
+     - i.i.d.
      - 20
-     - 1
-     - 75
-     - 180
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.5
    * - 8x8
-     - iid
+     - i.i.d.
      - 25
      - 0
-     - 22
-     - 80
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.8
    * - 8x8
-     - iid
+     - i.i.d.
      - 30
+     - 5
      - 0
-     - 11
-     - 28
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.6
    * - 8x8
-     - iid
+     - i.i.d.
      - 35
-     - 0
+     - 14
+     - 5
      - 1
-     - 8
+     - 0
+     - 0
+     - 0
+     - 10.4
    * - 8x8
      - rho 0.7
      - 10
-     - 244
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.3
    * - 8x8
      - rho 0.7
      - 15
-     - 87
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.5
    * - 8x8
      - rho 0.7
      - 20
-     - 12
-     - 236
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.7
    * - 8x8
      - rho 0.7
      - 25
      - 2
-     - 126
-     - 236
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.7
    * - 8x8
      - rho 0.7
      - 30
+     - 46
+     - 3
      - 0
-     - 39
-     - 139
+     - 0
+     - 0
+     - 0
+     - 9.9
    * - 8x8
      - rho 0.7
      - 35
-     - 0
-     - 6
-     - 49
-   * - 4x4
-     - iid
-     - 10
-     - 57
-     - 225
-     - 250
-   * - 4x4
-     - iid
-     - 15
-     - 21
-     - 111
-     - 210
-   * - 4x4
-     - iid
-     - 20
-     - 3
-     - 49
-     - 96
-   * - 4x4
-     - iid
-     - 25
-     - 3
-     - 15
-     - 34
-   * - 4x4
-     - iid
-     - 30
-     - 0
-     - 5
-     - 12
-   * - 4x4
-     - iid
-     - 35
-     - 0
+     - 114
+     - 40
+     - 9
      - 1
+     - 0
+     - 0
+     - 11.6
+   * - 4x4
+     - i.i.d.
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3.1
+   * - 4x4
+     - i.i.d.
+     - 15
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.4
+   * - 4x4
+     - i.i.d.
+     - 20
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.5
+   * - 4x4
+     - i.i.d.
+     - 25
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 7.1
+   * - 4x4
+     - i.i.d.
+     - 30
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.7
+   * - 4x4
+     - i.i.d.
+     - 35
      - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 9.3
    * - 4x4
      - rho 0.7
      - 10
-     - 208
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.4
    * - 4x4
      - rho 0.7
      - 15
-     - 80
-     - 238
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.6
    * - 4x4
      - rho 0.7
      - 20
-     - 16
-     - 155
-     - 235
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 7.5
    * - 4x4
      - rho 0.7
      - 25
-     - 5
-     - 71
-     - 159
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.8
    * - 4x4
      - rho 0.7
      - 30
-     - 3
-     - 16
-     - 53
+     - 19
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 9.4
    * - 4x4
      - rho 0.7
      - 35
+     - 37
+     - 16
      - 3
-     - 7
+     - 0
+     - 0
+     - 0
+     - 10.3
+   * - 8x4
+     - i.i.d.
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.3
+   * - 8x4
+     - i.i.d.
+     - 15
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.6
+   * - 8x4
+     - i.i.d.
      - 20
-   * - all 24 points
-     -
-     -
-     - 800 of 6,000
-     - 2,592 of 6,000
-     - 3,540 of 6,000
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.5
+   * - 8x4
+     - i.i.d.
+     - 25
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.0
+   * - 8x4
+     - i.i.d.
+     - 30
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.9
+   * - 8x4
+     - i.i.d.
+     - 35
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3.2
+   * - 8x4
+     - rho 0.7
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.9
+   * - 8x4
+     - rho 0.7
+     - 15
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.9
+   * - 8x4
+     - rho 0.7
+     - 20
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.7
+   * - 8x4
+     - rho 0.7
+     - 25
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.0
+   * - 8x4
+     - rho 0.7
+     - 30
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.0
+   * - 8x4
+     - rho 0.7
+     - 35
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.0
 
-The flag marks a stream at or below 4.8 dB of unbiased SINR at the reset value.
-At 35 dB it marks 1 to 7 of 250 subcarriers.
-At 10 to 20 dB many streams of these loads are that weak, because the SNR is per antenna and shared by all streams, and most subcarriers are flagged whatever the value.
-No value flags both corners above and few subcarriers of the low-SNR points, and we keep the corners.
+At the reset value the i.i.d. grid at 35 dB has 1 of 300 subcarriers flagged at 8x8 (0.3 %) and none at 4x4 or at 4 streams on 8 antennas.
+The rho 0.7 grid at 35 dB has 9 of 300 flagged at 8x8 (3.0 %), 3 of 300 at 4x4 (1.0 %) and none at 4 streams on 8 antennas, and it has none at 30 dB and below.
+The noise enhancement of a channel of full rank grows with the SNR toward its value without regularization, so the largest values of the grid are at 35 dB.
+
+The test compares the bit-true first rule with float64 P_kk [P^-1]_kk on the model's Gram matrix at every value from 0 to 15, on every subcarrier of the corners and the grid.
+On the grid the bit-true Q_k m_k 2^(x_k - 52) is within 1.1 % of float64, because [P^-1]_kk keeps 24 bits under the exponent of its matrix.
+We therefore leave out a verdict when no stream is more than 1/64 (1.6 %) above 2^s and one is within 1/64 of it.
+Of the 186,112 verdicts, 532 fall in that margin (1 at the reset value and none above it), and the other 185,580 agree.
+On the 8x8 corners the bit-true inverse can be far from float64 where a pivot is clamped, but both put every subcarrier above 2^15.
+
+The 4x4 and 4-on-8 grid channels sent as DRSD packets are flagged exactly as the MMSE packets at every value, on all 3,600 subcarriers of each shape, because the DRSD floor does not bind there and no Cholesky pivot is clamped.
+The DRSD corners are flagged like the MMSE corners where lambda_D equals lambda, and on every subcarrier where the floor binds.
+
+The DRSD section's one-antenna grid (36 points) and its five corner channels carry the confident wrong signs on unflagged subcarriers below, counted as in that section (``cd dv/model && python3 -m gmd_model.drsd_study ill``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ILL_SHIFT
+     - one-antenna grid flagged
+     - grid wrong signs, unflagged
+     - grid points with any
+     - corners flagged
+     - corner wrong signs, unflagged
+   * - 9
+     - 846 of 1152
+     - 0
+     - 0
+     - 153 of 160
+     - 0
+   * - 10
+     - 667 of 1152
+     - 0
+     - 0
+     - 138 of 160
+     - 0
+   * - 11
+     - 502 of 1152
+     - 3
+     - 1
+     - 123 of 160
+     - 0
+   * - 12
+     - 348 of 1152
+     - 23
+     - 2
+     - 104 of 160
+     - 0
+   * - 13
+     - 232 of 1152
+     - 37
+     - 5
+     - 89 of 160
+     - 9
+   * - 14
+     - 100 of 1152
+     - 201
+     - 8
+     - 67 of 160
+     - 103
+   * - 15
+     - 18 of 1152
+     - 391
+     - 9
+     - 64 of 160
+     - 138
 
 DRSD
 ----

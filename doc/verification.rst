@@ -22,7 +22,7 @@ Levels
      - the bit-true model against float64 on the SINR and LLR targets, see the numerics study
    * - ill-conditioning threshold
      - ``dv/model/test_ill_flag.py``
-     - the reset value of ``ILL_SHIFT`` against the corner channels, the flag against float64 1 / (lambda [P^-1]_kk) on the accuracy grid, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
+     - the reset value of ``ILL_SHIFT`` against the corner channels and the i.i.d. grid at 10 and 35 dB, the flag against float64 P_kk [P^-1]_kk on the corners and the accuracy grid at every value, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
    * - unit tests
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
