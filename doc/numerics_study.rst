@@ -822,7 +822,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 4,800
-     - 28 of 240
+     - 0 of 240
    * - i.i.d.
      - QPSK
      - 3
@@ -831,7 +831,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.99 %
      - 99.99 %
      - 7,200
-     - 37 of 240
+     - 0 of 240
    * - i.i.d.
      - QPSK
      - 4
@@ -840,7 +840,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.98 %
      - 99.98 %
      - 9,600
-     - 37 of 240
+     - 0 of 240
    * - rho 0.7
      - QPSK
      - 2
@@ -849,7 +849,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 4,800
-     - 57 of 240
+     - 0 of 240
    * - rho 0.7
      - QPSK
      - 3
@@ -858,7 +858,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.75 %
      - 99.75 %
      - 7,200
-     - 79 of 240
+     - 1 of 240
    * - rho 0.7
      - QPSK
      - 4
@@ -867,7 +867,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.36 %
      - 99.36 %
      - 9,600
-     - 79 of 240
+     - 1 of 240
    * - i.i.d.
      - 16-QAM
      - 2
@@ -876,7 +876,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 9,600
-     - 29 of 240
+     - 0 of 240
    * - i.i.d.
      - 16-QAM
      - 3
@@ -885,7 +885,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.56 %
      - 99.56 %
      - 14,400
-     - 35 of 240
+     - 0 of 240
    * - i.i.d.
      - 16-QAM
      - 4
@@ -894,7 +894,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.05 %
      - 99.06 %
      - 19,200
-     - 38 of 240
+     - 0 of 240
    * - rho 0.7
      - 16-QAM
      - 2
@@ -903,7 +903,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 9,600
-     - 59 of 240
+     - 1 of 240
    * - rho 0.7
      - 16-QAM
      - 3
@@ -912,7 +912,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 97.90 %
      - 97.90 %
      - 14,400
-     - 70 of 240
+     - 2 of 240
    * - rho 0.7
      - 16-QAM
      - 4
@@ -921,7 +921,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 94.59 %
      - 94.59 %
      - 19,200
-     - 79 of 240
+     - 0 of 240
    * - i.i.d.
      - 64-QAM
      - 2
@@ -930,7 +930,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.59 %
      - 99.59 %
      - 14,400
-     - 24 of 240
+     - 0 of 240
    * - i.i.d.
      - 64-QAM
      - 3
@@ -939,7 +939,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 98.37 %
      - 98.38 %
      - 21,600
-     - 32 of 240
+     - 0 of 240
    * - i.i.d.
      - 64-QAM
      - 4
@@ -948,7 +948,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 95.80 %
      - 95.80 %
      - 28,800
-     - 42 of 240
+     - 0 of 240
    * - rho 0.7
      - 64-QAM
      - 2
@@ -957,7 +957,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 98.22 %
      - 98.22 %
      - 14,400
-     - 58 of 240
+     - 0 of 240
    * - rho 0.7
      - 64-QAM
      - 3
@@ -966,7 +966,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 94.39 %
      - 94.39 %
      - 21,600
-     - 71 of 240
+     - 0 of 240
    * - rho 0.7
      - 64-QAM
      - 4
@@ -975,11 +975,11 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 91.88 %
      - 91.88 %
      - 28,800
-     - 83 of 240
+     - 3 of 240
 
 The bit-true model and float64 DRSD differ from max-log by nearly the same amount, so the gap to max-log comes from the SIC and the cut set and not from the word lengths.
 lambda_D stayed equal to lambda on every subcarrier of these points.
-A subcarrier is counted as flagged when the inverter's A block flags it, a rotation clamps a pivot or the floor binds by more than 2^ILL_SHIFT, and the flagged subcarriers are included in the agreement figures.
+A subcarrier is counted as flagged when the inverter's A block flags it (a noise enhancement of 2^ILL_SHIFT or a clamped pivot), a rotation clamps a pivot or lambda_D exceeds lambda x 2^ILL_SHIFT, and the flagged subcarriers are included in the agreement figures.
 
 Formats
 ~~~~~~~
@@ -1082,7 +1082,7 @@ No format changes a sign at these points, and the stored factor is the only one 
 Stored factor
 ~~~~~~~~~~~~~
 
-We chose the layout of the stored factor on the two unflagged one-antenna channels of the corner table below.
+We chose the layout of the stored factor on the two milder one-antenna channels of the corner table below.
 Each option rounds float64 R to mantissas of the given width, signs included, under one exponent per rotation or per row, and takes 1 / r_ii exactly from the rounded r_ii, with the detection formats of the DRSD section.
 Each entry gives the sign agreement with float64 DRSD and the confident wrong signs on unflagged subcarriers (``python3 -m gmd_model.drsd_study options``).
 
@@ -1094,17 +1094,18 @@ Each entry gives the sign agreement with float64 DRSD and the confident wrong si
      - one antenna, others 1/16, 35 dB
    * - 16 bits, one exponent per rotation
      - 99.87 %, 4 wrong
-     - 98.54 %, 45 wrong
+     - 98.54 %, 0 wrong
    * - 16 bits, one exponent per row
      - 99.87 %, 4 wrong
-     - 98.60 %, 43 wrong
+     - 98.60 %, 0 wrong
    * - 18 bits, one exponent per rotation
      - 100.00 %, 0 wrong
-     - 99.87 %, 4 wrong
+     - 99.87 %, 0 wrong
    * - 20 bits, one exponent per rotation
      - 100.00 %, 0 wrong
      - 100.00 %, 0 wrong
 
+The flag marks 31 of the 32 subcarriers of the 1/16 channel, so its wrong signs are not counted, and its agreement carries the comparison.
 One exponent per row gains nothing over one per rotation at 16 bits, because the errors that flip signs are those of the large entries of row 0, which set both exponents.
 Only wider mantissas help, and at 20 bits every sign follows float64 DRSD.
 The state words hold 20-bit mantissas only without the reciprocals of r_ii, so the front end forms those again.
@@ -1140,23 +1141,17 @@ A wrong sign is one against float64 max-log on lambda with a magnitude above 2.
      - 100.00 %
      - 4 of 4
      - 0
-   * - 14 to 17
+   * - 14 to 20
      - 0 of 160
      - 0 of 160
      - 100.00 %
      - 4 of 4
      - 0
-   * - 18 to 20
-     - 0 of 160
-     - 0 of 160
-     - 100.00 %
-     - 0 of 4
-     - 0
 
-At 18 and above the DR-16 channel is not flagged, and its LLRs are zero or of the right sign, where the 16-bit stored factor of earlier revisions gave 12 wrong signs.
-At 16 its subcarrier is flagged (lambda_D is 16 lambda).
+The noise enhancement of the DR-16 channel is far above 2^ILL_SHIFT, so its subcarriers are flagged at every value.
+Its LLRs are zero or of the right sign at every value, where the 16-bit stored factor of earlier revisions gave 12 wrong signs.
 From 13 down the floor starts to raise lambda on ordinary 35 dB subcarriers.
-We keep the value 16 of the DRSD section, inside the range 14 to 17 where the floor raises no lambda on these subcarriers and still flags DR-16.
+Since the floor no longer decides the flag of DR-16, every value from 14 to 20 serves, and we keep the value 16 of the DRSD section.
 
 Corner channels
 ~~~~~~~~~~~~~~~
@@ -1175,19 +1170,19 @@ Wrong signs are counted on unflagged subcarriers against float64 DRSD, where its
      - confident bits on unflagged subcarriers
      - wrong signs
    * - one antenna, others 1/64, 30 dB
-     - 31 of 32
+     - 32 of 32
      - 95.02 %
-     - 83
-     - 2
+     - 0
+     - 0
    * - one antenna, others 1/8, 30 dB
-     - 0 of 32
+     - 11 of 32
      - 100.00 %
-     - 3072
+     - 2016
      - 0
    * - one antenna, others 1/16, 35 dB
-     - 0 of 32
+     - 31 of 32
      - 100.00 %
-     - 3072
+     - 96
      - 0
    * - duplicated columns, noise at zero
      - 32 of 32
@@ -1200,13 +1195,11 @@ Wrong signs are counted on unflagged subcarriers against float64 DRSD, where its
      - 0
      - 0
 
-The ill-conditioned corners are flagged on every subcarrier, and their agreement is lowest on flagged LLRs.
-The two milder one-antenna channels are not flagged and have no confident wrong sign.
-The first one-antenna channel has 2 on its only unflagged subcarrier, where float64 gives 1 + SINR = 1.45 on one stream, so the post-detection SINR part of the ill-conditioning flag marks it.
-The inverter does not apply that part yet, and ``test_corner_has_no_confident_wrong_sign_unflagged`` keeps this channel as a known failure until it does.
+The ill-conditioned corners and the first one-antenna channel are flagged on every subcarrier, and their agreement is lowest on flagged LLRs.
+The two milder one-antenna channels are flagged on 11 and 31 of 32 subcarriers, and none of the five has a confident wrong sign on an unflagged subcarrier.
 
 The one-antenna grid runs the same channels (antenna 0 of 8 raised 8 times, the others divided by 8, 16 or 64) at 30 and 35 dB with 2 to 4 streams of QPSK or 16-QAM (``python3 -m gmd_model.drsd_study grid``).
-The last two columns split the wrong signs: those on subcarriers where float64 gives some stream 1 + SINR at or below 2^ILL_SHIFT (reset value), and those on subcarriers where the bit-true V-BLAST order differs from float64's.
+The last two columns split the wrong signs into those on subcarriers where float64 gives some stream 1 + SINR at or below 4 and those on subcarriers where the bit-true V-BLAST order differs from float64's.
 
 .. list-table::
    :header-rows: 1
@@ -1245,66 +1238,6 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 30
      - 3
      - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1152
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 30
-     - 3
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 2304
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 30
-     - 4
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1536
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 30
-     - 4
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 3072
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 35
-     - 2
-     - QPSK
-     - 3 of 32
-     - 100.00 %
-     - 696
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 35
-     - 2
-     - 16-QAM
-     - 3 of 32
-     - 100.00 %
-     - 1392
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 35
-     - 3
-     - QPSK
      - 2 of 32
      - 100.00 %
      - 1080
@@ -1312,7 +1245,7 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
      - 0
    * - 1/8
-     - 35
+     - 30
      - 3
      - 16-QAM
      - 2 of 32
@@ -1322,9 +1255,39 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
      - 0
    * - 1/8
-     - 35
+     - 30
      - 4
      - QPSK
+     - 11 of 32
+     - 100.00 %
+     - 1008
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 4
+     - 16-QAM
+     - 11 of 32
+     - 100.00 %
+     - 2016
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 2
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 768
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 2
+     - 16-QAM
      - 0 of 32
      - 100.00 %
      - 1536
@@ -1333,216 +1296,66 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
    * - 1/8
      - 35
-     - 4
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 3072
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 2
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 768
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 2
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 1536
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
      - 3
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1152
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 3
-     - 16-QAM
-     - 0 of 32
-     - 99.91 %
-     - 2304
-     - 2
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 4
      - QPSK
      - 4 of 32
      - 100.00 %
-     - 1344
+     - 1008
      - 0
      - 0
      - 0
-   * - 1/16
-     - 30
-     - 4
-     - 16-QAM
-     - 4 of 32
-     - 99.28 %
-     - 2686
-     - 18
-     - 0
-     - 15
-   * - 1/16
+   * - 1/8
      - 35
-     - 2
-     - QPSK
-     - 3 of 32
-     - 100.00 %
-     - 696
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 35
-     - 2
+     - 3
      - 16-QAM
      - 3 of 32
      - 100.00 %
-     - 1392
+     - 2088
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 4
+     - QPSK
+     - 12 of 32
+     - 100.00 %
+     - 960
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 4
+     - 16-QAM
+     - 12 of 32
+     - 100.00 %
+     - 1920
      - 0
      - 0
      - 0
    * - 1/16
-     - 35
-     - 3
+     - 30
+     - 2
      - QPSK
-     - 2 of 32
+     - 7 of 32
      - 100.00 %
-     - 1080
+     - 600
      - 0
      - 0
      - 0
    * - 1/16
-     - 35
-     - 3
+     - 30
+     - 2
      - 16-QAM
-     - 2 of 32
+     - 7 of 32
      - 100.00 %
-     - 2160
+     - 1200
      - 0
      - 0
      - 0
    * - 1/16
-     - 35
-     - 4
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1536
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 35
-     - 4
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 3072
-     - 0
-     - 0
-     - 0
-   * - 1/64
      - 30
-     - 2
-     - QPSK
-     - 16 of 32
-     - 100.00 %
-     - 384
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 2
-     - 16-QAM
-     - 16 of 32
-     - 100.00 %
-     - 768
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 3
-     - QPSK
-     - 28 of 32
-     - 99.83 %
-     - 144
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 3
-     - 16-QAM
-     - 28 of 32
-     - 99.31 %
-     - 281
-     - 2
-     - 2
-     - 0
-   * - 1/64
-     - 30
-     - 4
-     - QPSK
-     - 31 of 32
-     - 99.09 %
-     - 48
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 4
-     - 16-QAM
-     - 31 of 32
-     - 95.02 %
-     - 83
-     - 2
-     - 2
-     - 0
-   * - 1/64
-     - 35
-     - 2
-     - QPSK
-     - 6 of 32
-     - 100.00 %
-     - 624
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 35
-     - 2
-     - 16-QAM
-     - 6 of 32
-     - 100.00 %
-     - 1248
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 35
      - 3
      - QPSK
      - 22 of 32
@@ -1551,42 +1364,221 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
      - 0
      - 0
-   * - 1/64
+   * - 1/16
+     - 30
+     - 3
+     - 16-QAM
+     - 23 of 32
+     - 99.91 %
+     - 648
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 4
+     - QPSK
+     - 31 of 32
+     - 100.00 %
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 4
+     - 16-QAM
+     - 31 of 32
+     - 99.28 %
+     - 96
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 2
+     - QPSK
+     - 8 of 32
+     - 100.00 %
+     - 576
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 2
+     - 16-QAM
+     - 8 of 32
+     - 100.00 %
+     - 1152
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 3
+     - QPSK
+     - 24 of 32
+     - 100.00 %
+     - 288
+     - 0
+     - 0
+     - 0
+   * - 1/16
      - 35
      - 3
      - 16-QAM
-     - 21 of 32
-     - 97.92 %
-     - 792
-     - 20
-     - 20
+     - 24 of 32
+     - 100.00 %
+     - 576
      - 0
-   * - 1/64
+     - 0
+     - 0
+   * - 1/16
      - 35
      - 4
      - QPSK
-     - 30 of 32
-     - 99.35 %
+     - 31 of 32
+     - 100.00 %
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 4
+     - 16-QAM
+     - 31 of 32
+     - 100.00 %
+     - 96
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 2
+     - QPSK
+     - 26 of 32
+     - 100.00 %
+     - 144
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 2
+     - 16-QAM
+     - 27 of 32
+     - 100.00 %
+     - 240
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 3
+     - QPSK
+     - 31 of 32
+     - 99.83 %
+     - 36
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 3
+     - 16-QAM
+     - 31 of 32
+     - 99.31 %
+     - 72
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 4
+     - QPSK
+     - 32 of 32
+     - 99.09 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 4
+     - 16-QAM
+     - 32 of 32
+     - 95.02 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 2
+     - QPSK
+     - 28 of 32
+     - 100.00 %
      - 96
      - 0
      - 0
      - 0
    * - 1/64
      - 35
+     - 2
+     - 16-QAM
+     - 28 of 32
+     - 100.00 %
+     - 192
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 3
+     - QPSK
+     - 32 of 32
+     - 100.00 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 3
+     - 16-QAM
+     - 32 of 32
+     - 97.92 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 4
+     - QPSK
+     - 32 of 32
+     - 99.35 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
      - 4
      - 16-QAM
-     - 30 of 32
+     - 32 of 32
      - 94.01 %
-     - 190
-     - 5
-     - 5
+     - 0
+     - 0
+     - 0
      - 0
 
-28 of the 36 points meet both targets, among them every point at 1/8 and all but two at 1/16.
-At 1/64 all wrong signs lie on subcarriers of low SINR, and the agreement below 99.5 % at five points comes from flagged subcarriers, where the weak streams have an SINR near 0 dB and the LLRs are small.
-At 1/16 and 30 dB, 2 wrong signs remain with 3 streams and 18 with 4, 15 of them on one subcarrier whose bit-true order differs from float64's.
-These subcarriers have condition numbers near 3 x 10^4.
-``test_one_antenna_grid_has_no_confident_wrong_sign_unflagged`` and ``test_one_antenna_grid_agreement`` keep these 8 points as known failures.
+No point has a confident wrong sign on an unflagged subcarrier, and 29 of the 36 points also meet the agreement target, among them every point at 1/8 and all but one at 1/16.
+At 1/64 the agreement below 99.5 % at six points comes from flagged subcarriers, where the weak streams have an SINR near 0 dB and the LLRs are small.
+At 1/16 and 30 dB the point with 4 streams of 16-QAM agrees on 99.28 %, and its confident wrong signs lie on flagged subcarriers, most of them on one whose bit-true order differs from float64's.
+``test_one_antenna_grid_agreement`` keeps these 7 points as known failures.
 
 Slicing and BER
 ~~~~~~~~~~~~~~~

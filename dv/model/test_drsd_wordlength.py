@@ -91,8 +91,8 @@ def test_stored_factor_resolves_the_one_antenna_corner():
 
 
 # ONE-ANTENNA GRID
-ORDER_REASON = ("22 confident wrong signs, 15 of them on one subcarrier whose fixed-point V-BLAST order differs from "
-                "float64's, all on subcarriers flagged at the reset value")
+ORDER_REASON = ("agreement 99.28 %, with the confident wrong signs on flagged subcarriers, most of them on one whose "
+                "fixed-point V-BLAST order differs from float64's")
 FLAGGED_REASON = "agreement below 99.5 % on ill-conditioned subcarriers, whose weak streams have an SINR near 0 dB"
 
 AGREEMENT_FAILURES = {(16.0, 30, 4, 2): ORDER_REASON, (64.0, 30, 3, 2): FLAGGED_REASON, (64.0, 30, 4, 1): FLAGGED_REASON,
