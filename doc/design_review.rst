@@ -94,8 +94,8 @@ Second review
    * - DR-13
      - high
      - Two 16-QAM streams with identical columns, sigma^2 = 1e-6 and a floor of 1e-4: replacing the low pivot by the floor reported 20 dB SINR for streams that interfere at equal power, so the decoder got confident wrong bits.
-     - lambda = max(4^e sigma^2, REG_FLOOR) is added to P's diagonal and used for bias and SINR, and the pivot clamp only guards rounding. The flag marks a subcarrier with a stream at 1 + SINR = 1 / (lambda [P^-1]_kk) <= 2^ILL_SHIFT, which two equal columns (1 + SINR near 2) meet at the reset value.
-     - model ``test_duplicated_columns_report_no_false_confidence`` (the review's case, stored SINR near 0 dB and flagged) and ``test_ill_flag.py`` (every subcarrier of equal columns flagged), inverter unit test ``rank_deficient`` and top-level ``corner_channels`` bit-exact against the model
+     - lambda = max(4^e sigma^2, REG_FLOOR) is added to P's diagonal and used for bias and SINR, and the pivot clamp only guards rounding. The flag marks a subcarrier with a stream whose noise enhancement P_kk [P^-1]_kk reaches 2^ILL_SHIFT. Two equal columns give about \|\|h\|\|^2 / (2 lambda), which reaches 2^13 only when lambda is more than 42 dB below the column energy, so the review's case, at about 5,000, is not flagged at the reset value, and its stored SINR near 0 dB keeps its LLRs small.
+     - model ``test_duplicated_columns_report_no_false_confidence`` (the review's case, stored SINR near 0 dB) and ``test_ill_flag.py`` (every subcarrier of equal columns flagged with the noise at its floor and at 60 dB), inverter unit test ``rank_deficient``, top-level ``corner_channels`` bit-exact against the model and ``dv/top/test_ill.py`` (every corner subcarrier flagged)
    * - DR-14
      - high
      - A packet aborted while filling became a drain, but the next packet overwrote the bank's shadow descriptor, so the drain discarded the wrong number of vectors.
@@ -162,7 +162,7 @@ A code review of the DRSD units looked for the places where their LLRs leave flo
    * - DR-21
      - medium
      - A DRSD subcarrier was flagged whenever one stream's unbiased SINR was low, because every stream is the last layer of one rotation, while MMSE flagged only from the pivots of its own elimination order, so one channel got different flags in the two modes.
-     - One flag for both modes: a stream with 1 + SINR_k <= 2^ILL_SHIFT from the inverse's diagonal, a clamped pivot, or in DRSD mode a floor that binds by more than the threshold (interface section).
+     - One flag for both modes: a stream whose noise enhancement P_kk [P^-1]_kk reaches 2^ILL_SHIFT, from the P and the inverse that the inverter forms in both modes, a clamped pivot, or in DRSD mode a floor that binds by more than the threshold (interface section).
      - model ``test_ill_flag.py`` and ``test_mmse_and_drsd_flags_agree_without_the_floor``, inverter and post-processing unit tests, top-level ``flag_equality`` in both builds
    * - DR-22
      - medium
@@ -179,3 +179,23 @@ A code review of the DRSD units looked for the places where their LLRs leave flo
      - With lambda = 0 and P = 0 the Cholesky unit, the model and the specification stored three different r_exp.
      - An all-zero factor stores r_exp = -32 in all three. Ingest raises every noise variance to its floor, so a zero channel with ``REG_FLOOR`` at 0 gives e = 15 and lambda = 4, and the subcarrier is flagged with all LLRs zero.
      - Cholesky unit test ``zero_channel``, top-level ``zero_subcarriers`` in both modes and builds
+
+Conditioning rule review
+------------------------
+
+A review of the ill-conditioning flag's first rule, once it measured noise enhancement, asked how many subcarriers of ordinary channels each threshold marks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-25
+     - medium
+     - A stream of an i.i.d. N x N channel at high SNR exceeds a noise enhancement T with probability near 1 - (1 - 1/T)^(N-1), which is 5.3 % at N = 8 and T = 128. With a 3-bit ``ILL_SHIFT`` the largest threshold is 128, so up to 43 % of the subcarriers of an 8x8 channel would still be flagged at high SNR.
+     - ``ILL_SHIFT`` widens to 4 bits with a reset value of 13 from the numerics study, and the specification states the share of subcarriers flagged at that value (numerics study, ill-conditioning threshold).
+     - model ``dv/model/test_ill_flag.py`` and top-level ``dv/top/test_ill.py`` (the share flagged at the reset value on i.i.d. and rho 0.7 channels at 8x8, 4x4 and 4 streams on 8 antennas, at 10 and 35 dB, and every subcarrier of the corner channels flagged)
