@@ -22,7 +22,7 @@ Levels
      - the bit-true model against float64 on the SINR and LLR targets, see the numerics study
    * - ill-conditioning threshold
      - ``dv/model/test_ill_flag.py``
-     - the reset value of ``ILL_SHIFT`` against the corner channels, the flag against float64 1 / (lambda [P^-1]_kk) on the accuracy grid, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
+     - the reset value of ``ILL_SHIFT`` against the corner channels, the share of subcarriers it flags on i.i.d. and rho 0.7 channels, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
    * - unit tests
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
