@@ -196,6 +196,6 @@ A review of the ill-conditioning flag's first rule, once it measured noise enhan
      - covered by
    * - DR-25
      - medium
-     - A stream of an i.i.d. N x N channel at high SNR exceeds a noise enhancement T with probability near 1 - (1 - 1/T)^(N-1), which is 5.3 % at N = 8 and T = 128. With a 3-bit ``ILL_SHIFT`` the largest threshold is 128, so up to 43 % of the subcarriers of an 8x8 channel would still be flagged at high SNR.
+     - A stream of an i.i.d. N x N channel at high SNR exceeds a noise enhancement T with probability near 1 - (1 - 1/T)^(N-1), which is 5.3 % per stream at N = 8 and T = 128. With a 3-bit ``ILL_SHIFT`` the largest threshold is 128, so at high SNR up to 43 % of the subcarriers of an 8x8 channel (eight streams of 5.3 % each) would still be flagged.
      - ``ILL_SHIFT`` widens to 4 bits with a reset value of 13 from the numerics study, and the specification states the share of subcarriers flagged at that value (numerics study, ill-conditioning threshold).
      - model ``dv/model/test_ill_flag.py`` and top-level ``dv/top/test_ill.py`` (the share flagged at the reset value on i.i.d. and rho 0.7 channels at 8x8, 4x4 and 4 streams on 8 antennas, at 10 and 35 dB, and every subcarrier of the corner channels flagged)
