@@ -31,8 +31,6 @@ module gmd_ldl_elim
   typedef logic signed [M_W-1:0] m_comp_t;
   typedef logic signed [R_W-1:0] r_comp_t;
 
-  localparam r_comp_t R_ONE = 1;
-
   // SLOT TIMING
   logic [LAST:0] slot;
 
@@ -241,12 +239,19 @@ module gmd_ldl_elim
         end
       end
 
+      // The register holds the result one bit short, and its half-step is added after it,
+      // because the shift and the increment did not fit in one cycle. A left shift fills the
+      // extra bit with zero, so the half-step leaves it exact.
+      logic [S_W:0] shifted;
+
       always_ff @(posedge clk) begin
         if (slot[LAST]) begin
-          if (right) s_out[E][c] <= S_W'(((r_hold[n][c] >>> count) + R_ONE) >>> 1);
-          else s_out[E][c] <= S_W'(r_hold[n][c] <<< count);
+          if (right) shifted <= (S_W + 1)'(r_hold[n][c] >>> count);
+          else shifted <= {S_W'(r_hold[n][c] <<< count), 1'b0};
         end
       end
+
+      assign s_out[E][c] = S_W'((shifted + (S_W + 1)'(1)) >> 1);
     end
   end
 
