@@ -386,13 +386,13 @@ Areas include the macros.
      - 0
      - 18,718.2
    * - ``gmd_inverter``
-     - b02d056
-     - -18.9
-     - 2,714
-     - 1,358,212
-     - 200,038
+     - fa98f8a
+     - 9.7
+     - 2,580
+     - 1,352,969
+     - 200,055
      - 100
-     - 214,691.5
+     - 214,228.2
    * - ``gmd_state_mem``
      - 3cc5f9c
      - 1,493.5
@@ -482,12 +482,14 @@ Areas include the macros.
      - 216
      - 663,003.8
 
-Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, and with ``SYNTH_THREADS=2``.
+Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
-We measured the inverter and the whole large build again on b02d056 and kept the other rows, whose RTL is the same in both commits.
+Commit fa98f8a moves the rounding increment of the LDL^H core's elimination into a stage of its own and changes no other unit.
+We measured the inverter and the whole large build again on b02d056, the inverter again on fa98f8a, and kept the other rows, whose RTL is the same in these commits.
+The ``make synth`` row was not run again on fa98f8a.
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
-Every unit but the inverter meets both timings when synthesized alone.
-The inverter meets 2.78 ns by the estimate and misses the ideal clock by 18.9 ps (Timing of single units).
+Every unit meets both timings when synthesized alone.
+The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a (Timing of single units).
 
 The ``make synth`` row is the whole large build with the DRSD units.
 Its latest estimated path runs from the rotation phase register ``seq_q`` of the DRSD front end to the first stage of its sideband (``side_q``), and its ideal-clock timing meets with 941.3 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
@@ -505,15 +507,15 @@ We gave the late stages of four units narrower products, registered copies of th
 - ``gmd_demapper``: the 18 x 16 grid product is formed as two products by the halves of R_c, summed in the rounding stage, with a copy of R_c per axis. The 24 x 16 scale product is formed as four 12 x 8 products, summed over the weight halves and then over the metric halves. The shift and rounding of the LLR take one stage instead of two.
 - ``gmd_cmat_mul``: each 24 x 24 real product is formed as two products by the halves of the b mantissa, which are summed in the next stage. The conjugation signs are registered with those sums in one copy per quarter of the bits, and the pair and final sums share one stage.
 - ``gmd_recip_iter``: both products use four partial products.
-- ``gmd_ldl_elim``: every component of S^(j+1) has its own register of the decoded block exponent shift.
+- ``gmd_ldl_elim``: every component of S^(j+1) has its own register of the decoded block exponent shift. The shift is registered one bit short of the result, and the rounding increment is added behind that register, in the first stage of the next step.
 - ``gmd_inv_post``: 1 - t and its shift count are registered, and the normalized ``x_w`` is formed one cycle after ``x_t``, each half of it from its own copy of the count. The reciprocal of ``x_w`` takes one of the two cycles in which the bias mantissa waited for the ratio, so the latency stays 24 cycles.
 
 The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
-With that margin every unit of the results table met both timings alone on commit 3cc5f9c, and on commit b02d056 the inverter misses the ideal clock.
+With that margin every unit of the results table met both timings alone on commit 3cc5f9c, on commit b02d056 the inverter missed the ideal clock, and on fa98f8a every unit meets both again.
 Rows with ``SYNTH_AIM=`` (empty) were synthesized without the margin and show how much of each miss comes from area recovery.
-In the RTL column, 3cc5f9c is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, "flag merged" is the same without ``x_w`` registered, and b02d056 adds the inverter's input registers.
+In the RTL column, 3cc5f9c is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, "flag merged" is the same without ``x_w`` registered, b02d056 adds the inverter's input registers, and fa98f8a adds the separate rounding stage of the elimination.
 The demapper and the LDL^H core are the same in 3cc5f9c and b02d056.
-The rows of 3cc5f9c, b02d056 and flag-merged sources ran with ``SYNTH_THREADS=2``.
+The rows of 3cc5f9c, b02d056 and flag-merged sources ran with ``SYNTH_THREADS=2``, and the rows of fa98f8a with ``SYNTH_THREADS=3``.
 
 .. list-table::
    :header-rows: 1
@@ -618,6 +620,26 @@ The rows of 3cc5f9c, b02d056 and flag-merged sources ran with ``SYNTH_THREADS=2`
      - -117.2
      - 2,488
      - 215,668.1
+   * - ``make synth-unit UNIT=gmd_ldl_core``
+     - fa98f8a
+     - 92.9
+     - 2,516
+     - 49,366.9
+   * - ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=``
+     - fa98f8a
+     - -75.8
+     - 2,682
+     - 49,013.4
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - fa98f8a
+     - 9.7
+     - 2,580
+     - 214,228.2
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
+     - fa98f8a
+     - -120.8
+     - 2,777
+     - 213,848.4
 
 The demapper meets both timings with and without the margin.
 Its worst ideal-clock path is the SINR gain product, and the area grew by 13 % with the changes, most of it in the registers of the partial products.
@@ -643,6 +665,21 @@ The other is the same path in step 0, from ``g_trail[1].g_norm[0]`` into ``s_out
 By the estimate the unit meets 2.78 ns with 66 ps to spare, and its latest estimated path is a complex product of the block multiplier.
 Without the margin it misses by 231.1 ps, worst in ``u_solve`` of the LDL^H core, then in the elimination (-157.4 ps), ``gmd_inv_post`` (-149.4 ps) and the block multiplier (-135.7 ps).
 A 10 % margin (``SYNTH_AIM=0.9``) does not close it either: the elimination then meets, and 10 endpoints of the block multiplier's high-half products miss by up to 117.2 ps.
+
+That path held the 64-bit shifter and the rounding increment of S^(j+1) in one cycle.
+In fa98f8a the shifter fills a register one bit wider than the result, and the increment is added behind it, in the stage where the next step reads S^(j+1) (LDL^H core section), so the latency stays 55 cycles.
+With the margin the inverter then meets the ideal clock with 9.7 ps to spare, and 2.78 ns by the estimate with 200 ps.
+Its worst path ends on a partial product of ``u_mul_t`` in ``gmd_inv_post``, from the slot register of its operand select, and the elimination's worst endpoint is a partial product of its cross terms (38.6 ps).
+The LDL^H core alone meets the ideal clock with 92.9 ps to spare, worst on a quarter product of ``v_13``.
+
+Without the margin both units still miss, and no failing endpoint of either run lies on the shift or the rounding of S^(j+1).
+The core misses by 75.8 ps on 133 endpoints, all of them partial products or sum stages of ``gmd_ldl_mul`` but the rounded sums of ``u_vdv`` and ``v_13`` (down to -41.8 ps).
+The worst is the sum stage of a scaled product of V D^-1 (``u_vdv.g_a_row[3].u_scale``), then the quarter products of ``v_03``, ``v_13`` and ``v_02`` (down to -72.9 ps), and the elimination's only miss is the sum stage of its Gamma product (-1.2 ps).
+The inverter misses by 120.8 ps on 417 endpoints.
+They are the products of ``u_solve`` (down to -120.8 ps, a quarter product of ``v_13``), the block multiplier (-81.2 ps), ``u_mul_ratio`` and ``u_mul_t`` of ``gmd_inv_post`` (down to -73.8 ps), the rows of U (-31.1 ps), ``u_norm_d`` of the front end (-15.9 ps) and the sum stages of the elimination's products (-7.7 ps).
+As in the earlier runs of the core, nearly all of them are products and adders of more than 40 bits, and the worst path of the core alone runs through a chain of 35 full adders.
+The estimate meets 2.78 ns in both runs, with 98 ps to spare for the core and 3 ps for the inverter.
+Closing these misses takes narrower partial products and one more stage per multiply (LDL^H core section), or changes to units outside the core, and we have not made them.
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
 In ``make synth`` of b02d056 there are 224 of them, as on 3cc5f9c, and the widest (2,600 pins, 2,598 on 3cc5f9c) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.

@@ -490,7 +490,8 @@ The order of a DRSD subcarrier leaves the inverter 199 to 206 cycles after its P
 The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
 The words of the first DRSD packet then carry the next packet's factors.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
-``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path and the input registers) meets 2.78 ns by an estimate of the layout with 66 ps to spare and misses the ideal-clock timing by 18.9 ps in the LDL^H core's elimination, a known miss.
+``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path and the input registers) meets 2.78 ns by an estimate of the layout with 200 ps to spare and the ideal-clock timing with 9.7 ps.
+Without the synthesis margin (``SYNTH_AIM=``) it misses the ideal clock by 120.8 ps on wide products, a known miss.
 The unit takes 0.21 mm2 with 200,000 registers, most of them in the two multiply units.
 Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.
 The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations.

@@ -198,8 +198,13 @@ Each shared unit works on one request in up to 4 consecutive slots, chosen by a 
 
 An elimination step takes a cycle for its pivot, so at most 3 slots remain in its window.
 The trailing entries are taken in row-major order.
-The OR of magnitudes for sigma_j is accumulated over the slots, and every entry of S^(j+1) is rounded in the cycle after the last slot.
+The OR of magnitudes for sigma_j is accumulated over the slots, and every entry of S^(j+1) is shifted in the cycle after the last slot.
 Each component of S^(j+1) reads its own register of the decoded shift (direction and count), written in the cycle of sigma_j, because a single sigma register drove the shifters of every trailing entry.
+The shift stops one bit short of the result, in a register one bit wider than the component.
+The half-step that rounds it is added behind the register, in the first stage of S^(j+1), where the pivot, the row of U and the next elimination read it.
+The shift and the rounding increment did not fit one cycle together, and this split keeps the stage of S^(j+1) and the latency.
+A left shift leaves the extra bit at zero, so the half-step does not change it.
+Lambda_(j+1) is still shifted and rounded in one cycle, from the single sigma register.
 Column k of z needs the columns m >= k of V D^-1, so both run from column 3 down to column 0 and z starts one slot behind.
 The products of column k are a_jm (V_km)* for j <= k < m, numbered with j first.
 
@@ -425,7 +430,8 @@ The core then misses by 101.2 ps, still a known miss.
 The 208 failing endpoints lie on the 21 x 21 quarter products of ``v_02``, ``v_13`` and ``v_03`` (down to -97.9 ps), on the sum stages of the 59- to 80-bit products of z, of V D^-1 and of the rows of U (down to -101.2 ps) and on the rounded sums of z (-93.7 ps).
 Each is a product or an adder of more than 40 bits that synthesis builds just fast enough for the estimate.
 Closing them in the RTL takes narrower partial products and one more stage per multiply, which moves every stage offset of the core and the inverter's schedule, and we have not done that.
-With the margin of 8 % that synthesis now keeps by default (``SYNTH_AIM=0.92``) the same RTL meets the ideal clock with 2.7 ps to spare, and the current core with 76.9 ps (Microarchitecture note, synthesis section).
+With the margin of 8 % that synthesis now keeps by default (``SYNTH_AIM=0.92``) the same RTL meets the ideal clock with 2.7 ps to spare, and the current core with 92.9 ps.
+Without the margin the current core misses by 75.8 ps, on the same products and sums (Microarchitecture note, synthesis section).
 The rows above were measured without that margin, which is ``make synth-unit UNIT=gmd_ldl_core SYNTH_AIM=`` today.
 
 Verification
