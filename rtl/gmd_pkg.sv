@@ -34,7 +34,7 @@ package gmd_pkg;
   localparam int unsigned P_W = 38;  // Gram entries, signed, P_FRAC fraction bits
   localparam int unsigned P_FRAC = 30;
   localparam int unsigned FLOOR_W = 32;  // regularization floor, U2.30
-  localparam int unsigned ILL_SHIFT_W = 3;
+  localparam int unsigned ILL_SHIFT_W = 4;
   localparam int unsigned SC_PERIOD = 8;  // cycles per subcarrier in preprocessing
 
   // INVERTER MATRIX FORMAT

@@ -17,6 +17,7 @@ module gmd_inv_front
     output mexp_t b_x,
     output cupper_t d_upper,
     output mexp_t d_x,
+    output logic [NUM_STREAMS-1:0][P_W-1:0] p_diag,  // real parts, unsigned
     output pre_tag_t tag
 );
 
@@ -192,6 +193,15 @@ module gmd_inv_front
   always_ff @(posedge clk) begin
     if (norm_done) a_lambda <= lambda_at(tag.lambda, a_x);
     if (start) tag <= tag_in_q;
+  end
+
+  // P DIAGONAL
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
+        p_diag[k] <= p_q[upper_index(k, k, NUM_STREAMS)][P_W-1:0];
+      end
+    end
   end
 
   assign launch = launch_q;

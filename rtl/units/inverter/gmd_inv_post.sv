@@ -1,4 +1,4 @@
-// Bias, SINR and V-BLAST order from the diagonal of P^-1, a few streams per cycle.
+// Bias, SINR, V-BLAST order and weak-stream flag from the diagonals of P and P^-1.
 module gmd_inv_post
   import gmd_pkg::*;
 #(
@@ -10,6 +10,7 @@ module gmd_inv_post
     input  logic                                         in_valid,        // SPACING cycles apart
     input  logic    [ NUM_STREAMS-1:0][  INV_MANT_W-1:0] in_diag_mant,    // signed
     input  logic    [ NUM_STREAMS-1:0][   INV_EXP_W-1:0] in_diag_exp,     // signed
+    input  logic    [ NUM_STREAMS-1:0][         P_W-1:0] in_diag_p,       // P_kk, unsigned
     input  logic    [         P_W-1:0]                   in_lambda,
     input  logic    [STREAM_CNT_W-1:0]                   in_num_streams,
     input  logic    [ ILL_SHIFT_W-1:0]                   in_ill_shift,
@@ -18,7 +19,7 @@ module gmd_inv_post
     output ufloat_t [ NUM_STREAMS-1:0]                   out_bias,
     output ufloat_t [ NUM_STREAMS-1:0]                   out_sinr,
     output logic    [ NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
-    output logic                                         out_ill,         // some 1 + SINR <= 2^in_ill_shift
+    output logic                                         out_ill,         // noise enhancement >= 2^s
     output logic    [       TAG_W-1:0]                   out_tag
 );
 
@@ -36,6 +37,9 @@ module gmd_inv_post
   localparam int unsigned KEY_W = 1 + KEY_EXP_W + KEY_MANT_W;
   localparam int unsigned LEN_W = 7;
   localparam int unsigned T_SHIFT = 12;  // 52 fraction bits of lambda m, less T_FRAC
+  localparam int unsigned LIMIT_W = INV_EXP_W + 2;
+  localparam int unsigned WEAK_BASE = 53;  // P_kk m 2^(x - 52) is the noise enhancement
+  localparam int unsigned T_WEAK = 3;  // weak-stream compare of a lane
   localparam int unsigned T_RECIP = 5;  // reciprocal input stage of a lane
   localparam int unsigned T_RECIP_W = T_RECIP + 1;
   localparam int unsigned SHIFT_COPIES = 2;
@@ -81,16 +85,17 @@ module gmd_inv_post
   // HELD INPUTS
   logic [NUM_STREAMS-1:0][  INV_MANT_W-1:0] mant_hold;
   logic [NUM_STREAMS-1:0][   INV_EXP_W-1:0] exp_hold;
+  logic [NUM_STREAMS-1:0][         P_W-1:0] diag_hold;
   logic [         P_W-1:0]                  lambda_hold;
   logic [STREAM_CNT_W-1:0]                  count_hold;
   logic [STREAM_CNT_W-1:0]                  count_out;
   logic [ ILL_SHIFT_W-1:0]                  shift_hold;
-  logic [ ILL_SHIFT_W-1:0]                  shift_out;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       mant_hold   <= in_diag_mant;
       exp_hold    <= in_diag_exp;
+      diag_hold   <= in_diag_p;
       lambda_hold <= in_lambda;
       count_hold  <= in_num_streams;
       shift_hold  <= in_ill_shift;
@@ -98,16 +103,15 @@ module gmd_inv_post
   end
 
   gmd_ldl_delay #(
-      .W    (STREAM_CNT_W + ILL_SHIFT_W),
+      .W    (STREAM_CNT_W),
       .DEPTH(T_PACK - 1)
   ) u_count_delay (
       .clk     (clk),
-      .in_data ({count_hold, shift_hold}),
-      .out_data({count_out, shift_out})
+      .in_data (count_hold),
+      .out_data(count_out)
   );
 
   // WEAK STREAMS
-  // t >= 2^-ILL_SHIFT exactly when the bit length of the saturated t reaches T_FRAC + 1 - ILL_SHIFT.
   logic [NUM_STREAMS-1:0] weak_stream;
 
   assign out_ill = |weak_stream;
@@ -170,19 +174,25 @@ module gmd_inv_post
 
   // LANES
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic signed [INV_MANT_W-1:0] lane_mant;
-    logic signed [ INV_EXP_W-1:0] lane_exp;
-    logic        [       P_W-1:0] lane_lambda;
+    logic signed [ INV_MANT_W-1:0] lane_mant;
+    logic signed [  INV_EXP_W-1:0] lane_exp;
+    logic        [        P_W-1:0] lane_lambda;
+    logic        [        P_W-1:0] lane_diag;
+    logic        [ILL_SHIFT_W-1:0] lane_shift;
 
     always_comb begin
       lane_mant   = in_diag_mant[l];
       lane_exp    = in_diag_exp[l];
       lane_lambda = in_lambda;
+      lane_diag   = in_diag_p[l];
+      lane_shift  = in_ill_shift;
       for (int s = 1; s < int'(SLOTS); s++) begin
         if (slot[s] && s * LANES + l < NUM_STREAMS) begin
           lane_mant   = mant_hold[s*LANES+l];
           lane_exp    = exp_hold[s*LANES+l];
           lane_lambda = lambda_hold;
+          lane_diag   = diag_hold[s*LANES+l];
+          lane_shift  = shift_hold;
         end
       end
     end
@@ -210,6 +220,43 @@ module gmd_inv_post
       exp_p      <= exp_q;
       positive_p <= positive_q;
     end
+
+    // WEAK-STREAM COMPARE
+    // The stream counts when bitlen(P_kk m) reaches limit = 53 + s - x, that is when the
+    // product has a bit at limit - 1 or above, or when the limit is 0 or less, even for a zero
+    // product. The mask of those bits is decoded while the product forms.
+    logic signed [ PROD_W-1:0] diag_product;
+    logic signed [LIMIT_W-1:0] limit_q;
+    logic        [ PROD_W-1:0] reach_mask;
+    logic                      reach_all;
+    logic                      weak_fix;
+    logic                      weak_p;
+
+    gmd_ldl_mul #(
+        .A_W(INV_MANT_W),
+        .B_W(P_W + 1)
+    ) u_mul_diag (
+        .clk    (clk),
+        .a      (lane_mant),
+        .b      ($signed({1'b0, lane_diag})),
+        .product(diag_product)
+    );
+
+    always_ff @(posedge clk) begin
+      limit_q   <= LIMIT_W'(WEAK_BASE) + LIMIT_W'(lane_shift) - LIMIT_W'(lane_exp);
+      reach_all <= limit_q <= 0;
+      for (int b = 0; b < int'(PROD_W); b++) reach_mask[b] <= LIMIT_W'(b + 1) >= limit_q;
+      weak_fix <= positive_p && (reach_all || |(PROD_W'(diag_product) & reach_mask));
+    end
+
+    gmd_ldl_delay #(
+        .W    (1),
+        .DEPTH(T_PACK - T_WEAK)
+    ) u_weak_delay (
+        .clk     (clk),
+        .in_data (weak_fix),
+        .out_data(weak_p)
+    );
 
     // FIXED-POINT T
     logic        [ PROD_W-1:0] product_q;
@@ -358,7 +405,6 @@ module gmd_inv_post
         .out_data(bias_mant)
     );
 
-    logic                      weak_now;
     logic        [X_W+Y_W-1:0] ratio_u;
     logic                      ratio_top;
     logic signed [  LEN_W+1:0] sinr_exp;
@@ -375,7 +421,6 @@ module gmd_inv_post
         {2'b0, t_len_p}
     ) + (ratio_top ? '0 : -(LEN_W + 2)'(1));
     assign bias_exp = (LEN_W + 2)'(T_FRAC) - $signed({2'b0, w_len_p});
-    assign weak_now = t_len_p + LEN_W'(shift_out) > LEN_W'(T_FRAC);
 
     always_comb begin
       if (sinr_exp > (LEN_W + 2)'(31)) sinr_value = UF_MAX;
@@ -399,7 +444,7 @@ module gmd_inv_post
       if (K < NUM_STREAMS) begin : g_used
         always_ff @(posedge clk) begin
           if (slot[T_PACK+s]) begin
-            weak_stream[K] <= K < int'(count_out) && weak_now;
+            weak_stream[K] <= K < int'(count_out) && weak_p;
             if (K >= int'(count_out) || t_large_p) begin
               out_sinr[K] <= '0;
               out_bias[K] <= '0;

@@ -13,6 +13,7 @@ module gmd_inv_single
     input  cupper_t                                                        a_upper,
     input  mexp_t                                                          a_x,
     input  logic            [ INV_MANT_W-1:0]                              a_lambda,
+    input  logic            [NUM_STREAMS-1:0][        P_W-1:0]             p_diag,
     input  pre_tag_t                                                       tag,
     // LDL^H core
            gmd_ldl_if.sched                                                ldl,
@@ -30,6 +31,7 @@ module gmd_inv_single
     output logic                                                           post_valid,
     output logic            [NUM_STREAMS-1:0][ INV_MANT_W-1:0]             post_diag_mant,
     output logic            [NUM_STREAMS-1:0][  INV_EXP_W-1:0]             post_diag_exp,
+    output logic            [NUM_STREAMS-1:0][        P_W-1:0]             post_diag_p,
     output pre_tag_t                                                       post_tag,
     output logic                                                           post_ill,
     // state word strobe, one cycle before the write
@@ -97,6 +99,18 @@ module gmd_inv_single
     if (shift) begin
       tags[0] <= tag;
       for (int unsigned k = 1; k < STAGES; k++) tags[k] <= tags[k-1];
+    end
+  end
+
+  // P's diagonal is read only by the post-processing, so its pipe ends at that stage.
+  localparam int unsigned DIAG_STAGES = T_POST / PERIOD + 1;
+
+  logic [NUM_STREAMS-1:0][P_W-1:0] p_diags[DIAG_STAGES];
+
+  always_ff @(posedge clk) begin
+    if (shift) begin
+      p_diags[0] <= p_diag;
+      for (int unsigned k = 1; k < DIAG_STAGES; k++) p_diags[k] <= p_diags[k-1];
     end
   end
 
@@ -209,6 +223,7 @@ module gmd_inv_single
 
   assign post_valid = due(phase, live, T_POST);
   assign post_tag = tags[T_POST/PERIOD];
+  assign post_diag_p = p_diags[T_POST/PERIOD];
   assign post_ill = ill[T_POST/PERIOD];
 
   // WORD STROBES

@@ -62,15 +62,16 @@ module gmd_inverter
   end
 
   // INPUT CONVERSION
-  logic                      launch;
-  cupper_t                   a_upper;
-  mexp_t                     a_x;
-  logic     [INV_MANT_W-1:0] a_lambda;
-  cmat_t                     b_mat;
-  mexp_t                     b_x;
-  cupper_t                   d_upper;
-  mexp_t                     d_x;
-  pre_tag_t                  tag;
+  logic                                launch;
+  cupper_t                             a_upper;
+  mexp_t                               a_x;
+  logic     [ INV_MANT_W-1:0]          a_lambda;
+  cmat_t                               b_mat;
+  mexp_t                               b_x;
+  cupper_t                             d_upper;
+  mexp_t                               d_x;
+  logic     [NUM_STREAMS-1:0][P_W-1:0] p_diag;
+  pre_tag_t                            tag;
 
   gmd_inv_front #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -87,6 +88,7 @@ module gmd_inverter
       .b_x     (b_x),
       .d_upper (d_upper),
       .d_x     (d_x),
+      .p_diag  (p_diag),
       .tag     (tag)
   );
 
@@ -128,6 +130,7 @@ module gmd_inverter
   logic                                       post_valid;
   logic     [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant;
   logic     [NUM_STREAMS-1:0][ INV_EXP_W-1:0] post_diag_exp;
+  logic     [NUM_STREAMS-1:0][       P_W-1:0] post_diag_p;
   pre_tag_t                                   post_tag;
   logic                                       post_ill;
   logic                                       wr_en;
@@ -153,6 +156,7 @@ module gmd_inverter
         .b_x           (b_x),
         .d_upper       (d_upper),
         .d_x           (d_x),
+        .p_diag        (p_diag),
         .tag           (tag),
         .ldl           (ldl.sched),
         .h_rd_en       (h_rd_en),
@@ -167,6 +171,7 @@ module gmd_inverter
         .post_valid    (post_valid),
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
+        .post_diag_p   (post_diag_p),
         .post_tag      (post_tag),
         .post_ill      (post_ill),
         .wr_en         (wr_en),
@@ -188,6 +193,7 @@ module gmd_inverter
         .a_upper       (a_upper),
         .a_x           (a_x),
         .a_lambda      (a_lambda),
+        .p_diag        (p_diag),
         .tag           (tag),
         .ldl           (ldl.sched),
         .h_rd_en       (h_rd_en),
@@ -201,6 +207,7 @@ module gmd_inverter
         .post_valid    (post_valid),
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
+        .post_diag_p   (post_diag_p),
         .post_tag      (post_tag),
         .post_ill      (post_ill),
         .wr_en         (wr_en),
@@ -260,6 +267,7 @@ module gmd_inverter
       .in_valid      (post_valid),
       .in_diag_mant  (post_diag_mant),
       .in_diag_exp   (post_diag_exp),
+      .in_diag_p     (post_diag_p),
       .in_lambda     (post_tag.lambda),
       .in_num_streams(post_tag.num_streams),
       .in_ill_shift  (post_tag.ill_shift),
