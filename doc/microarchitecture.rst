@@ -330,7 +330,7 @@ The large build maps its arrays as follows.
      - up to 32 x 1,280
      - 28 ``fakeregfile_32x46``
    * - Cholesky ring of P (``u_ring``)
-     - 64 x 653
+     - 64 x 654
      - 11 ``fakeregfile_64x64``
    * - SIC array sideband (``u_side_ram``)
      - 32 x 268

@@ -210,7 +210,7 @@ The row is then G_kj = mantissa x 2^(g_exp - 15), with the 2^e of the block expo
 Post-processing inputs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``gmd_inv_post`` receives for stream k the real part of [P^-1]_kk with its matrix exponent, together with ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift``.
+``gmd_inv_post`` receives for stream k the real part of [P^-1]_kk with its matrix exponent and Q_k, the real part of P_kk as ``gram`` carried it (38 bits, 30 fraction bits, lambda included), together with ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift``.
 It works on two streams per cycle, so one subcarrier keeps it busy for 4 of the 8 cycles of a period, and it answers ``POST_LATENCY`` = 24 cycles after its input.
 Its inputs must be at least 4 cycles apart, which the schedule meets with one input per period.
 
@@ -226,6 +226,12 @@ Its inputs must be at least 4 cycles apart, which the schedule meets with one in
    * - 4 to 7
      - Re E^-1_(k-4)(k-4), core response exponent
      - none
+   * - Q_k of every stream
+     - Re P_kk, from A's diagonal for streams 0 to 3 and D's for 4 to 7
+     - Re P_kk
+
+The front end copies P's diagonal when the subcarrier starts, and it travels to the post-processing input in a per-subcarrier pipe that shifts with the schedule's tags once per period.
+The pipe ends at the post-processing input, so it has 21 stages of 8 x 38 bits in the large build and 8 stages of 4 x 38 bits with four streams or fewer.
 
 State words
 ~~~~~~~~~~~
@@ -242,7 +248,7 @@ Ill-conditioning flag
 The inverter's flag covers rules 1 and 2 of the Interface section's "Ill-conditioning flag", with the same values in both modes:
 
 * ``rsp_ill`` of a core response (an unpadded pivot clamped, step 2 of the LDL^H core's factorization), for the A request and, with more than four streams, the E request,
-* ``out_ill`` of the post-processing, set when a used stream's registered T_k = floor(L m_k 2^(x_k - 12)) reaches 2^(40 - ``tag.ill_shift``), with m_k and x_k the post-processing inputs of the table above.
+* ``out_ill`` of the post-processing, set when a used stream k has m_k > 0 and bitlen(Q_k m_k) + x_k >= 53 + ``tag.ill_shift``, with Q_k, m_k and x_k the post-processing inputs of the table above.
 
 A core flag is recorded in the subcarrier's stage of the schedule when its response arrives at L_ldl and T_E_req + L_ldl, and travels with the post-processing input as part of its tag.
 ``out_ill`` is registered with the bias, SINR and order when the post-processing answers, and that register stays in place for both state words and for ``order``.
@@ -431,7 +437,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
 * P times the P^-1 that G gives back through the folded rows, when they are square,
 * the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
 * the stored SINR within 1 % of 1 / (lambda [P^-1]_kk) - 1,
-* the ill flag against float64 lambda [P^-1]_kk 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
+* the ill flag against the float64 noise enhancement P_kk [P^-1]_kk over 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
 
 .. list-table::
    :header-rows: 1
@@ -443,7 +449,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
      - i.i.d. and rho 0.7 channels at 10, 20 and 35 dB, subcarriers peaking at 1, 0.2 and 0.01 of full scale, one subcarrier every 8 cycles
      - 0.004 dB for G, 0.11 dB for the unbiased estimates
    * - ``stream_counts``
-     - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of streams + 3 mod 8
+     - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of 7 x streams + 3 mod 16
      - 0.001 dB
    * - ``rank_deficient``
      - two equal columns with the noise at the floor, every subcarrier flagged
@@ -490,8 +496,11 @@ The order of a DRSD subcarrier leaves the inverter 199 to 206 cycles after its P
 The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
 The words of the first DRSD packet then carry the next packet's factors.
 The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
-``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path and the input registers) meets 2.78 ns by an estimate of the layout with 66 ps to spare and misses the ideal-clock timing by 18.9 ps in the LDL^H core's elimination, a known miss.
-The unit takes 0.21 mm2 with 200,000 registers, most of them in the two multiply units.
+``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path, the input registers and the noise-enhancement flag, ``SYNTH_THREADS=2``) meets 2.78 ns by an estimate of the layout with 213 ps to spare and the ideal-clock timing with 13.0 ps, on a product of multiply unit 0.
+Before the flag was changed the same target missed the ideal clock by 18.9 ps in the LDL^H core's elimination, which the change does not touch, and its worst endpoint now has 19.6 ps.
+We take this as a change of area recovery and not as a repair, so the elimination remains a known risk.
+The unit takes 0.22 mm2 (218,582 um2) with 207,407 registers, most of them in the two multiply units.
+Against the run before the change the unit has 7,369 more registers and 3,891 um2 more area, most of it the pipe of P's diagonal (6,384 bits), and no path of the new flag logic is among the ten worst endpoints.
 Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.
 The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations.
 Coverage, formal proofs and layout of the unit were not run.

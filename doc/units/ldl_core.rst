@@ -109,7 +109,7 @@ Step j, for j = 0 to 3 in order, works on S^(j):
 Entries of S^(j+1) outside rows and columns j+1 to 3 are not used again.
 The diagonal of every S^(j) stays real, since the imaginary parts of a_ii are zero.
 ``rsp_ill`` is set when any stream was flagged in step 2, and padded pivots are never flagged or clamped (the guard at 1 only keeps a broken padded input finite).
-The core has no threshold of its own, because the subcarrier's flag compares 1 + SINR with 2^ILL_SHIFT in the post-processing.
+The core has no threshold of its own, because the subcarrier's flag compares the noise enhancement with 2^ILL_SHIFT in the post-processing.
 
 In exact arithmetic S^(j) is the Schur complement after j eliminations times Gamma_j = g_j 2^gamma_j, so the true pivot is d_j = p_j / Gamma_j.
 Lambda_j is lambda at the same scale, and the comparison in steps 2 and 3 is the comparison of d_j with lambda.
@@ -276,7 +276,7 @@ Post-processing
 
 ``gmd_inv_post`` takes at most one subcarrier every 4 cycles and answers exactly 24 cycles later (``POST_LATENCY`` in ``gmd_ldl_pkg``) with its tag.
 Its outputs are valid in the cycle of ``out_valid``, and the inverter registers them there.
-Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m_k 2^(x_k - 22), and lambda = L 2^-30 with L the 38-bit ``in_lambda``.
+Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m_k 2^(x_k - 22), and P_kk = Q_k 2^-30 and lambda = L 2^-30 with Q_k and L the 38-bit ``in_diag_p`` and ``in_lambda``.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +290,9 @@ Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m
    * - ``in_diag_mant``, ``in_diag_exp``
      - ``NUM_STREAMS`` x 24, ``NUM_STREAMS`` x 8
      - m_k and x_k, signed
+   * - ``in_diag_p``
+     - ``NUM_STREAMS`` x 38
+     - Q_k, unsigned, 30 fraction bits
    * - ``in_lambda``
      - 38
      - L, unsigned, 30 fraction bits
@@ -297,7 +300,7 @@ Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m
      - 4
      - streams in use, 1 to ``NUM_STREAMS``
    * - ``in_ill_shift``
-     - 3
+     - 4
      - s, the packet's ``ILL_SHIFT``
    * - ``in_tag``
      - ``TAG_W``
@@ -310,7 +313,7 @@ Stream k has the mantissa m_k and exponent x_k of Re [P^-1]_kk, so [P^-1]_kk = m
      - V-BLAST order, entry 0 first
    * - ``out_ill``
      - 1
-     - a used stream has T >= 2^(40 - s)
+     - a used stream's noise enhancement reaches 2^s
 
 Bias and SINR
 ~~~~~~~~~~~~~
@@ -332,9 +335,14 @@ The SINR is thus (1 - t_k) / t_k and the bias 1 / (1 - t_k), each truncated.
 Weak streams
 ~~~~~~~~~~~~
 
-``out_ill`` is the OR over the used streams of T >= 2^(40 - s), which is rule 1 of the ill-conditioning flag (Interface, "Ill-conditioning flag").
-A lane keeps T saturated at 2^40 in its t register at lane stage 4 and registers the bit length of that register at stage 5.
-When a stream's ``bias`` and ``sinr`` are written, its flag register is written too, with bitlen(T) + s > 40 for a used stream and zero for an unused one.
+The noise enhancement of stream k is P_kk [P^-1]_kk = Q_k m_k 2^(x_k - 52).
+``out_ill`` is the OR over the used streams of m_k > 0 and bitlen(Q_k m_k) + x_k >= 53 + s, which is rule 1 of the ill-conditioning flag (Interface, "Ill-conditioning flag").
+
+* A lane multiplies m_k by Q_k in two stages, in the same way as it multiplies m_k by L.
+* Meanwhile it registers the limit 53 + s - x_k at lane stage 1 and, at stage 2, a mask of the product bits at position limit - 1 and above, together with a bit for a limit of 0 or less.
+* At stage 3 it registers the stream's flag, set when m_k > 0 and either the limit is 0 or less or the product has a bit under the mask. A zero product therefore counts only when the limit is 0 or less, as the bit-length rule says.
+* When a stream's ``bias`` and ``sinr`` are written, its flag register is written too, with the delayed flag for a used stream and zero for an unused one.
+
 ``out_ill`` is the OR of the flag registers.
 
 Order
@@ -476,11 +484,11 @@ The unit tests (``dv/unit/ldl_core`` and ``dv/unit/inv_post``) compare every out
      - 3,200 inputs at 31 and 26 bits, one per cycle, with both range ends and every seed-interval edge
      - within 2 LSB of the exact reciprocal
    * - ``channel_diagonals`` (post-processing)
-     - diag(P^-1) at 10 to 35 dB, 1 to S used streams, random ``ILL_SHIFT``, one every 4 cycles, at S = 8, 4 and 2
-     - SINR and bias within 2^-12 of float64, order against a float sort, ``out_ill`` against float64 t_k 2^s where no t_k 2^s is within 0.1 % of 1
+     - diag(P) and diag(P^-1) at 10 to 35 dB, 1 to S used streams, random ``ILL_SHIFT`` from 0 to 15, one every 4 cycles, at S = 8, 4 and 2
+     - SINR and bias within 2^-12 of float64, order against a float sort, ``out_ill`` against the float64 noise enhancement over 2^s where none is within 0.1 % of 1, at least 20 inputs flagged and 20 not
    * - ``special_values`` (post-processing)
-     - ties, non-positive diagonals, t at or above 1, lambda of 0, extreme exponents, random ``ILL_SHIFT``, random spacings of 4 to 9 cycles
+     - ties, non-positive diagonals, t at or above 1, lambda of 0, P diagonals of 0, 1 and 2^38 - 1, extreme exponents, random ``ILL_SHIFT`` from 0 to 15, random spacings of 4 to 9 cycles
      - none
    * - ``threshold_edges`` (post-processing)
-     - one used stream with T = 2^(40 - s) or one less, every s, odd lambda, a large t on an unused stream
+     - one used stream whose Q_k is the smallest with Q_k m_k 2^(x_k - 52) >= 2^s, or one less, every s from 0 to 15, the other used streams below the threshold, a large product on an unused stream
      - ``out_ill`` set exactly on the inputs at the threshold

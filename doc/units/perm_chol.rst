@@ -41,7 +41,7 @@ Operation
 Ring
 ~~~~
 
-Every ``gram.valid`` writes the A block (the real parts of the four diagonal entries and the six entries above it), ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift`` to address {``tag.bank``, ``tag.sc[4:0]``} of a ``gmd_ram_1r1w`` of ``CHOL_RING`` = 64 words of 653 bits, and an order reads the ring at its own bank and subcarrier index.
+Every ``gram.valid`` writes the A block (the real parts of the four diagonal entries and the six entries above it), ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift`` to address {``tag.bank``, ``tag.sc[4:0]``} of a ``gmd_ram_1r1w`` of ``CHOL_RING`` = 64 words of 654 bits, and an order reads the ring at its own bank and subcarrier index.
 MMSE subcarriers are written too, so the ring needs no mode.
 An ``order.valid`` reads the word at ``order.sc[4:0]``, and the order's ``sc`` travels with the result.
 
@@ -54,6 +54,8 @@ Four register stages follow the order:
 2. the largest diagonal entry over the used streams (P_max) and the layer order of each rotation
 3. lambda_D = max(lambda, P_max >> 16) and the raise lambda_D - lambda
 4. the raised diagonal of the used streams, the floor flag (lambda_D > lambda x 2^ILL_SHIFT) and the normalized input of ``gmd_recip``
+
+The floor flag shifts lambda left by ``ILL_SHIFT`` in a 54-bit word (``THRESH_W``, 38 bits plus 16), so the comparison is exact for every shift up to 15.
 
 The raised A block is then held for the order's four rotations.
 Rotation r leaves the hold register 2r cycles after it is loaded, permuted into P_r at 48 fraction bits, with the entry conjugated where the layer order runs against P's upper triangle.
@@ -272,10 +274,12 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
      - P = G + (lambda / 2) I with G of rank n - 1 at 2 to 4 streams and the floor below lambda, so every order clamps a pivot to lambda_D and flags the subcarrier
    * - ``zero_channel``
      - lambda = 0 with P = 0 at 1 to 4 streams, and with the row and column of one used stream zero, so pivots of zero pass unclamped and a four-stream zero factor stores r_exp = -32
+   * - ``floor_threshold_edges``
+     - a diagonal P whose largest entry puts lambda_D exactly at lambda x 2^s or one LSB above it, for every s from 0 to 15, and the model's flag checked to be set exactly on the cases above
    * - ``reset_in_traffic``
      - a reset with eight orders in flight, none of which may come out, then a Gram packet and an order in the first cycle after the reset
 
-All eight pass in both builds bit for bit, and the checker's assertions hold throughout.
+All nine pass in both builds bit for bit, and the checker's assertions hold throughout.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
 Synthesis
