@@ -117,7 +117,7 @@ def random_packet(rng, pkt_id, rx_total, stream_total, num_sc=None, h_kind="rand
     noise_kind = noise_kind or rng.choice(["random", "equal", "floor", "spread"])
     floor = rng.choice([REG_FLOOR_RESET, 0, rng.getrandbits(32), rng.getrandbits(20)])
     return Packet(pkt_id, num_rx, num_streams, random_noise(rng, rx_total, noise_kind),
-                  random_h(rng, num_sc, rx_total, stream_total, h_kind), floor, rng.randint(0, 7))
+                  random_h(rng, num_sc, rx_total, stream_total, h_kind), floor, rng.randint(0, 15))
 
 
 def beats_of(packet, stream_total, width_lanes):

@@ -23,6 +23,8 @@ from gmd_model.formats import ufloat_pack  # noqa: E402
 LATENCY = 24  # input to result, from the post-processing section of the specification
 SPACING = 4  # fewest cycles between inputs
 UF_W = 22
+P_W = 38
+P_FRAC = 30
 
 
 def unpack_ufloat(word, count):
@@ -89,15 +91,16 @@ class Bench:
     async def send(self, items, gap=SPACING):
         """Items gap cycles apart, or a gap drawn per item from a list."""
         dut = self.dut
-        for n, (mants, exps, lam, count, shift) in enumerate(items):
+        for n, (mants, exps, lam, count, shift, diag) in enumerate(items):
             dut.in_valid.value = 1
             dut.in_diag_mant.value = sum((m & 0xFFFFFF) << (24 * k) for k, m in enumerate(mants))
             dut.in_diag_exp.value = sum((x & 0xFF) << (8 * k) for k, x in enumerate(exps))
+            dut.in_diag_p.value = sum(q << (P_W * k) for k, q in enumerate(diag))
             dut.in_lambda.value = lam
             dut.in_num_streams.value = count
             dut.in_ill_shift.value = shift
             dut.in_tag.value = n & 0xFF
-            self.sent.append((mants, exps, lam, count, shift))
+            self.sent.append((mants, exps, lam, count, shift, diag))
             await RisingEdge(dut.clk)
             dut.in_valid.value = 0
             for _ in range((gap[n % len(gap)] if isinstance(gap, list) else gap) - 1):
@@ -110,8 +113,9 @@ class Bench:
         for n, (start, end) in enumerate(zip(self.input_cycles, self.output_cycles)):
             assert end - start == LATENCY, f"item {n}: answered after {end - start} cycles"
         for n, (item, got) in enumerate(zip(self.sent, self.received)):
-            mants, exps, lam, count, shift = item
-            want = model.post(np.array([mants]), np.array([exps]), np.array([lam]), count, shift)
+            mants, exps, lam, count, shift, diag = item
+            want = model.post(np.array([mants]), np.array([exps]), np.array([lam]), count, shift,
+                              np.array([diag]))
             assert got[3] == n & 0xFF, f"item {n}: tag"
             assert got[4] == want["ill"][0], f"item {n}: ill {got[4]} != {want['ill'][0]}"
             assert [ufloat_pack(*f) for f in got[0]] == list(want["bias"][0]), f"item {n}: bias"
@@ -136,13 +140,14 @@ def channel_items(rng, streams, count):
         p[used:, used:] = np.eye(streams - used)
         diag = np.real(np.diag(np.linalg.inv(p)))
         mants, exps = diag_fields(diag, rng)
-        items.append((mants, exps, int(round(lam * 2 ** 30)), used, int(rng.integers(0, 8))))
+        p_diag = [int(round(v * 2**P_FRAC)) for v in np.real(np.diag(p))]
+        items.append((mants, exps, int(round(lam * 2**P_FRAC)), used, int(rng.integers(0, 16)), p_diag))
     return items
 
 
 @cocotb.test(**WATCHDOG)
 async def channel_diagonals(dut):
-    """diag(P^-1) of i.i.d. and rho 0.7 channels at 10 to 35 dB, back to back at the fastest spacing."""
+    """diag(P) and diag(P^-1) of i.i.d. and rho 0.7 channels at 10 to 35 dB, back to back at the fastest spacing."""
     streams = int(dut.NUM_STREAMS.value)
     rng = np.random.default_rng(21)
     bench = Bench(dut, streams)
@@ -152,10 +157,10 @@ async def channel_diagonals(dut):
     bench.check()
     worst = 0.0
     flagged = 0
-    for (mants, exps, lam, count, shift), (bias, sinr, order, _, ill) in zip(items, bench.received):
-        ratios = [lam * 2.0 ** -30 * mants[k] * 2.0 ** (exps[k] - 22) * 2.0 ** shift for k in range(count)]
+    for (mants, exps, lam, count, shift, diag), (bias, sinr, order, _, ill) in zip(items, bench.received):
+        ratios = [diag[k] * 2.0**-P_FRAC * mants[k] * 2.0 ** (exps[k] - 22) * 2.0**-shift for k in range(count)]
         if all(abs(r - 1) > 1e-3 for r in ratios):
-            assert ill == int(max(ratios) >= 1), f"ill {ill} with 1 + SINR over 2^ILL_SHIFT of {ratios}"
+            assert ill == int(max(ratios) >= 1), f"ill {ill} with noise enhancement over 2^ILL_SHIFT of {ratios}"
             flagged += ill
         for k in range(count):
             t = lam * 2.0 ** -30 * mants[k] * 2.0 ** (exps[k] - 22)
@@ -165,13 +170,13 @@ async def channel_diagonals(dut):
         values = [mants[k] * 2.0 ** exps[k] for k in range(count)]
         assert order[:count] == sorted(range(count), key=lambda k: (values[k], k))
         assert order[count:] == list(range(count, streams))
-    assert flagged >= 20, f"only {flagged} inputs flagged"
+    assert 20 <= flagged <= len(items) - 20, f"{flagged} of {len(items)} inputs flagged"
     dut._log.info("worst SINR relative error %.3g, %d of %d inputs flagged", worst, flagged, len(items))
 
 
 @cocotb.test(**WATCHDOG)
 async def special_values(dut):
-    """Ties, non-positive diagonals, t at or above one, tiny t and extreme exponents."""
+    """Ties, non-positive diagonals, t at or above one, tiny t, extreme exponents and P diagonals."""
     streams = int(dut.NUM_STREAMS.value)
     rnd = random.Random(22)
     items = []
@@ -187,7 +192,9 @@ async def special_values(dut):
                 mants.append(rnd.randrange(1, 1 << 23))
             exps.append(rnd.choice((-128, 127, rnd.randrange(-128, 128), rnd.randrange(-10, 40))))
         lam = rnd.choice((0, 1, (1 << 38) - 1, rnd.getrandbits(38), 1 << 30))
-        items.append((mants, exps, lam, rnd.randrange(0, streams + 1), rnd.randrange(8)))
+        diag = [rnd.choice((0, 1, (1 << P_W) - 1, 1 << P_FRAC, rnd.getrandbits(P_W), rnd.getrandbits(rnd.randrange(1, 39))))
+                for _ in range(streams)]
+        items.append((mants, exps, lam, rnd.randrange(0, streams + 1), rnd.randrange(16), diag))
     bench = Bench(dut, streams)
     await bench.start()
     await bench.send(items, gap=[rnd.randrange(SPACING, 10) for _ in items])
@@ -196,30 +203,35 @@ async def special_values(dut):
 
 @cocotb.test(**WATCHDOG)
 async def threshold_edges(dut):
-    """One stream with t exactly at 2^-ILL_SHIFT or one LSB of T below it, for every ILL_SHIFT."""
+    """One stream with P_kk m 2^(x - 52) exactly at 2^ILL_SHIFT or one LSB of P_kk below it, for every ILL_SHIFT."""
     streams = int(dut.NUM_STREAMS.value)
     rnd = random.Random(23)
     items = []
-    for n in range(256):
-        shift = n % 8
-        lam = rnd.getrandbits(rnd.randrange(20, 39)) | 1
-        exp = 30 - shift - lam.bit_length() + rnd.randrange(1, 3)
-        # smallest mantissa with floor(lam m 2^(exp - 12)) >= 2^(40 - shift)
-        need = 1 << (40 - shift + 12 - exp)
-        edge = -(-need // lam)
+    for n in range(512):
+        shift = n % 16
+        below = (n // 16) % 2
+        mant = rnd.randrange(1, 1 << 23)
+        top = rnd.randrange(mant.bit_length(), mant.bit_length() + 37)
+        edge = -(-(1 << top) // mant)  # smallest P_kk with P_kk m >= 2^top
+        exp = 52 + shift - top
         count = rnd.randrange(1, streams + 1)
-        mants = [rnd.randrange(1, 1 << 10) for _ in range(streams)]
-        exps = [exp] * streams
-        mants[rnd.randrange(count)] = edge - (n // 8) % 2
+        mants, diag = [], []
+        for _ in range(streams):
+            other = rnd.randrange(-(1 << 10), 1 << 10)
+            mants.append(other)
+            diag.append(rnd.randrange(min(((1 << top) - 1) // max(other, 1), (1 << P_W) - 1) + 1))
         if count < streams:
-            mants[rnd.randrange(count, streams)] = (1 << 23) - 1  # unused, never flags
-        items.append((mants, exps, lam, count, shift))
+            unused = rnd.randrange(count, streams)
+            mants[unused], diag[unused] = (1 << 23) - 1, (1 << P_W) - 1  # never flags
+        used = rnd.randrange(count)
+        mants[used], diag[used] = mant, edge - below
+        items.append((mants, [exp] * streams, rnd.getrandbits(38), count, shift, diag))
     bench = Bench(dut, streams)
     await bench.start()
     await bench.send(items)
     bench.check()
     flags = [got[4] for got in bench.received]
-    assert flags == [1 - (n // 8) % 2 for n in range(len(items))], "flag off at the threshold"
+    assert flags == [1 - (n // 16) % 2 for n in range(len(items))], "flag off at the threshold"
 
 
 SOURCES = [

@@ -28,7 +28,7 @@ from gmd_model.packet import REG_FLOOR_RESET, preprocess  # noqa: E402
 
 # pre_tag_t fields, most significant first
 TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
-              ("ill_shift", 3), ("drsd", 1)]
+              ("ill_shift", 4), ("drsd", 1)]
 ILL_SHIFT = 2
 SINR_LOSS_DB = 0.3
 SINR_FIELD_TOLERANCE = 0.01
@@ -96,7 +96,7 @@ class Subcarrier:
 
 
 def float_ill(p_float, lam, num_streams, ill_shift):
-    """Ill-conditioned verdict from float64 1 + SINR_k = 1 / (lambda [P^-1]_kk) and the LDL^H pivots
+    """Ill-conditioned verdict from the float64 noise enhancement P_kk [P^-1]_kk and the LDL^H pivots
     of A and of E, None when too close to call."""
     size = p_float.shape[0]
     blocks = [(0, min(4, size))] if size <= 4 else [(0, 4), (4, size)]
@@ -111,7 +111,8 @@ def float_ill(p_float, lam, num_streams, ill_shift):
             if start + j < num_streams:
                 pivots.append(m[j, j].real)
             m[j + 1:, j + 1:] -= np.outer(m[j + 1:, j], m[j, j + 1:]) / m[j, j]
-    ratio = lam * np.real(np.diag(np.linalg.inv(p_float)))[:num_streams].max() * 2.0 ** ill_shift
+    enhancement = np.real(np.diag(p_float)) * np.real(np.diag(np.linalg.inv(p_float)))
+    ratio = enhancement[:num_streams].max() * 2.0**-ill_shift
     if min(pivots) < 0.9 * lam or ratio > 1.1:
         return 1
     if min(pivots) > 1.1 * lam and ratio < 0.9:
@@ -535,7 +536,7 @@ async def stream_counts(dut):
     await bench.start()
     rng = random.Random(5)
     packets = [(f"streams {count}", dict(num_streams=count, num_sc=5, snr_db=30, rho=0.5,
-                                         ill_shift=(count + 3) % 8))
+                                         ill_shift=(7 * count + 3) % 16))
                for count in range(1, bench.build.num_streams + 1)]
     packets.append(("fewer antennas", dict(num_streams=max(1, bench.build.num_streams // 2), num_sc=4,
                                            snr_db=20, num_rx=max(1, bench.build.num_rx // 2))))

@@ -93,7 +93,7 @@ async def register_map(dut):
 
     # writable bits
     for name, bits in (("DESC0", 0xFFFF03FF), ("DESC1", 0x00FFFFFF), ("DESC2", 0x0FFF07FF),
-                       ("REG_FLOOR", 0xFFFFFFFF), ("CONFIG", 0x7), ("IRQ_ENABLE", 0xFF)):
+                       ("REG_FLOOR", 0xFFFFFFFF), ("CONFIG", 0xF), ("IRQ_ENABLE", 0xFF)):
         await env.write(name, 0xFFFFFFFF)
         assert await env.read(name) == bits, name
         await env.write(name, 0)
@@ -384,7 +384,7 @@ async def bank_overlap(dut):
     assert env.bank_log[1] == [BANK_FREE, BANK_FILLING, BANK_READY, BANK_DRAINING, BANK_FREE]
     # packet 3 filled bank 0 while packet 2 was draining bank 1
     assert (BANK_FILLING, BANK_DRAINING) in env.bank_pairs
-    assert env.started[0][2] == REGS["REG_FLOOR_RESET"] and env.started[0][3] == 2
+    assert env.started[0][2] == REGS["REG_FLOOR_RESET"] and env.started[0][3] == REGS["CONFIG_RESET"]
 
 
 @cocotb.test(**WATCHDOG)
@@ -393,15 +393,15 @@ async def floor_and_shift_copied_at_start(dut):
     env.allow_start = False
     await env.push(Packet(1, num_sc=2, num_sym=1))
     await env.write("REG_FLOOR", 0xCAFE0001)
-    await env.write("CONFIG", 5)
+    await env.write("CONFIG", 11)
     env.allow_start = True
     await env.wait_for(lambda: len(env.started) == 1)
     await env.write("REG_FLOOR", 7)
-    await env.write("CONFIG", 1)
+    await env.write("CONFIG", 6)
     await env.push(Packet(2, num_sc=2, num_sym=1))
     await collect(env, 2)
-    assert env.started[0][2:] == (0xCAFE0001, 5)
-    assert env.started[1][2:] == (7, 1)
+    assert env.started[0][2:] == (0xCAFE0001, 11)
+    assert env.started[1][2:] == (7, 6)
 
 
 # ABORTS

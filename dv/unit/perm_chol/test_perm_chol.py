@@ -43,7 +43,7 @@ SOURCES = [
 
 # pre_tag_t fields, most significant first
 TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
-              ("ill_shift", 3), ("drsd", 1)]
+              ("ill_shift", 4), ("drsd", 1)]
 LAYERS = 4
 SC_PERIOD = 8
 ROT_PERIOD = 2
@@ -155,7 +155,7 @@ def mixed_subcarriers(rng, count, size, rx_total, order_of=None):
         amp = rng.choice([0.3, 0.05, 0.9])
         h, noise = random_channels(rng, 4, n, num_rx, size, rx_total, snr, rho, amp)
         floor = rng.choice([REG_FLOOR_RESET, 0, 1 << 20])
-        result += channel_subcarriers(h, noise, n, num_rx, floor=floor, ill_shift=rng.randint(0, 7),
+        result += channel_subcarriers(h, noise, n, num_rx, floor=floor, ill_shift=rng.randint(0, 15),
                                       order_of=order_of, rng=rng)
     for entry in result:
         entry.order_ill = rng.randint(0, 1) if rng.random() < 0.2 else 0
@@ -468,7 +468,7 @@ def zero_floor_cases(rng, size):
 
             # Driven on the Gram tag, because the channel ingest never sends lambda below 2^-28.
             tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": 0, "num_streams": n,
-                   "ill_shift": rng.randint(0, 7), "drsd": 1}
+                   "ill_shift": rng.randint(0, 15), "drsd": 1}
             cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
@@ -487,6 +487,41 @@ async def zero_floor(dut):
     assert all(entry.expected["lambda_inv"] == drsd.UFLOAT_MAX for entry in entries)
 
 
+def floor_edge_cases(rng, size):
+    """Diagonal P whose DRSD floor lands on lambda x 2^ILL_SHIFT or one LSB above, at every ILL_SHIFT."""
+    cases = []
+    for shift in range(16):
+        for above in (0, 1):
+            n = rng.randint(1, LAYERS)
+            lam = rng.randint(1, (1 << (20 - shift)) - 1)
+            target = (lam << shift) + above
+            p = np.zeros((size, size, 2), dtype=np.int64)
+            for i in range(n):
+                p[i, i, 0] = rng.randint(lam, target << drsd.DRSD_FLOOR_SHIFT)
+            top = rng.randrange(n)
+            p[top, top, 0] = (target << drsd.DRSD_FLOOR_SHIFT) + rng.getrandbits(drsd.DRSD_FLOOR_SHIFT)
+            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
+                   "ill_shift": shift, "drsd": 1}
+            cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
+    return cases
+
+
+@cocotb.test(**WATCHDOG)
+async def floor_threshold_edges(dut):
+    """The DRSD floor exactly at lambda x 2^ILL_SHIFT or one LSB above it, for ILL_SHIFT 0 to 15."""
+    rng = random.Random(39)
+    bench = Bench(dut)
+    await bench.start()
+    entries = floor_edge_cases(rng, bench.size)
+    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
+    await bench.run(when + 12 + LATENCY + 20)
+    bench.check("floor threshold edges")
+    for entry in entries:
+        lam, shift = entry.tag["lambda"], entry.tag["ill_shift"]
+        above = entry.expected["lambda_d"] - (lam << shift)
+        assert above in (0, 1) and entry.expected["ill"] == above, f"ILL_SHIFT {shift}: case off its edge"
+
+
 def clamped_cases(rng, size):
     """P = G + (lambda / 2) I with G of rank n - 1, so one pivot of every rotation falls below lambda_D."""
     cases = []
@@ -503,7 +538,7 @@ def clamped_cases(rng, size):
                 for j in range(i + 1, n):
                     p[i, j] = [int(round(g[i, j].real)), int(round(g[i, j].imag))]
             tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
-                   "ill_shift": rng.randint(0, 7), "drsd": 1}
+                   "ill_shift": rng.randint(0, 15), "drsd": 1}
             cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
@@ -540,7 +575,7 @@ def zero_channel_cases(rng, size):
                 p[zero_stream, :] = 0
                 p[:, zero_stream] = 0
             tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": 0, "num_streams": n,
-                   "ill_shift": rng.randint(0, 7), "drsd": 1}
+                   "ill_shift": rng.randint(0, 15), "drsd": 1}
             cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
