@@ -76,7 +76,7 @@ module gmd_apb_regs
   localparam logic [APB_DATA_W-1:0] DESC1_BITS = 32'h00FF_FFFF;
   localparam logic [APB_DATA_W-1:0] DESC2_BITS = 32'h0FFF_07FF;
   localparam logic [APB_DATA_W-1:0] FLOOR_RESET = 32'h0000_0400;
-  localparam logic [ILL_SHIFT_W-1:0] ILL_SHIFT_RESET = 4'd13;
+  localparam logic [ILL_SHIFT_W-1:0] ILL_SHIFT_RESET = 4'd10;
 
   logic                  access;
   logic                  write_access;
