@@ -177,7 +177,7 @@ A code review of the DRSD units looked for the places where their LLRs leave flo
    * - DR-24
      - low
      - With lambda = 0 and P = 0 the Cholesky unit, the model and the specification stored three different r_exp.
-     - An all-zero factor stores r_exp = -32 in all three. Ingest raises every noise variance to its floor, so a zero channel with ``REG_FLOOR`` at 0 gives e = 15 and lambda = 4, and the subcarrier is flagged with all LLRs zero.
+     - An all-zero factor stores r_exp = -32 in all three. Ingest raises every noise variance to its floor, so a zero channel with ``REG_FLOOR`` at 0 gives e = 15 and lambda = 4, so P = lambda I, whose noise enhancement is 1, and the subcarrier is unflagged with all LLRs zero.
      - Cholesky unit test ``zero_channel``, top-level ``zero_subcarriers`` in both modes and builds
 
 Conditioning rule review

@@ -235,7 +235,7 @@ In exact arithmetic no pivot falls below its floor, and rule 2 only catches roun
 
 The comparisons are bit-true:
 
-* Rule 1 takes Q_k, the integer P_kk as the inverter receives it (38 bits with 30 fraction bits, lambda included), and m_k 2^(x_k - 22), the inverter's Re [P^-1]_kk with its 24-bit mantissa and matrix exponent. Stream k counts when m_k > 0 and bitlen(Q_k m_k) + x_k >= 53 + s, which is Q_k m_k 2^(x_k - 52) >= 2^s exactly. A stream with m_k <= 0 does not count under rule 1.
+* Rule 1 takes Q_k, the integer P_kk as the inverter receives it (38 bits with 30 fraction bits, lambda included), and m_k 2^(x_k - 22), the inverter's Re [P^-1]_kk with its 24-bit mantissa and matrix exponent. Stream k counts when m_k > 0 and bitlen(Q_k m_k) + x_k >= 53 + s. For Q_k > 0 this is Q_k m_k 2^(x_k - 52) >= 2^s exactly. A stream with m_k <= 0 does not count under rule 1, and one with Q_k = 0 (a zero column with lambda = 0) counts when x_k >= 53 + s.
 * Rule 2 compares the raw pivot with its floor at the working scale of the unit that forms it (step 2 of the LDL^H core's factorization, and the permuted Cholesky unit).
 * Rule 3 compares lambda_D with lambda x 2^s, both unsigned with 30 fraction bits.
 

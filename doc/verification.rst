@@ -122,7 +122,7 @@ Top-level tests
      - records bit-exact, no LLR of the wrong sign against float64 DRSD on an unflagged subcarrier where the float magnitude is above 2, at least 10,000 such bits
    * - ``zero_subcarriers``
      - ``REG_FLOOR`` at 0, every noise variance at 0 and every third subcarrier with an all-zero H, MMSE at every stream count of the build and at 2 streams, DRSD at 4 and 2 streams
-     - records bit-exact, every zero subcarrier flagged with all LLRs zero, completions and ``ILL_COUNT``, no assertion
+     - records bit-exact, no zero subcarrier flagged (P = lambda I has a noise enhancement of 1) and all their LLRs zero, completions and ``ILL_COUNT``, no assertion
 
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
