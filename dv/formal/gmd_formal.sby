@@ -3,26 +3,25 @@ seq_kind seq kind
 seq_cover seq cover
 assembler_kind assembler kind
 assembler_cover assembler cover
-banks_bmc banks bmc
+banks_kind banks kind
 banks_cover banks cover
 
 [options]
 kind: mode prove
-bmc: mode bmc
 cover: mode cover
 seq: depth 12
 assembler: depth 16
 banks: depth 66
+banks_kind: depth 12
 
 [engines]
 kind: smtbmc yices
-bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 seq: read_slang --top gmd_formal_seq gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 assembler: read_slang --top gmd_formal_assembler gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-banks: read_slang --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+banks: read_slang --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 seq: prep -top gmd_formal_seq
 assembler: prep -top gmd_formal_assembler
 banks: prep -top gmd_formal_banks
