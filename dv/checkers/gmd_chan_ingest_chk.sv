@@ -4,7 +4,9 @@ module gmd_chan_ingest_chk
 #(
     parameter int unsigned NUM_RX = 8,
     parameter int unsigned NUM_STREAMS = 8,
+    parameter int unsigned MAX_SUBCARRIERS = 1024,
     localparam int unsigned ROW_W = $clog2(NUM_RX),
+    localparam int unsigned SC_IDX_W = $clog2(MAX_SUBCARRIERS),
     localparam int unsigned AXIS_W = CPLX_W * ((NUM_RX > NUM_STREAMS) ? NUM_RX : NUM_STREAMS)
 ) (
     input logic                  clk,
@@ -23,7 +25,31 @@ module gmd_chan_ingest_chk
     input pre_tag_t              row_tag,
     input logic                  sc_issue,
     input logic     [       1:0] slot_busy,
-    input logic     [       1:0] slot_ready
+    input logic     [       1:0] slot_ready,
+
+    // PACKET AND SLOT STATE
+    input logic                    pkt_discard,
+    input logic                    pkt_bank,
+    input logic [STREAM_CNT_W-1:0] pkt_num_rx,
+    input logic [    SC_CNT_W-1:0] pkt_num_sc,
+    input logic [       ROW_W-1:0] row_count,
+    input logic [    SC_IDX_W-1:0] sc_count,
+    input logic                    noise_pending,
+    input logic                    whiten_busy,
+    input logic                    whiten_done,
+    input logic                    rd_slot,
+    input logic                    wr_slot,
+    input logic [             1:0] slot_bank,
+    input logic                    a_valid,
+    input logic                    a_slot,
+    input logic                    b_valid,
+    input logic                    b_slot,
+    input logic                    c1_valid,
+    input logic                    c1_slot,
+    input logic                    c2_valid,
+    input logic                    c2_slot,
+    input logic                    c3_valid,
+    input logic                    c3_slot
 );
 
   logic first_row;
@@ -67,9 +93,46 @@ module gmd_chan_ingest_chk
   ready_implies_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_ready & ~slot_busy) == '0);
 
+  // The write slot follows the read slot by the finished slots, and the slot under fill holds
+  // the packet's bank. The newer slot belongs to the packet in progress whenever the older does.
+  logic filling;
+
+  assign filling = pkt_active && !pkt_discard && row_count != '0;
+
+  slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_busy[rd_slot] || !slot_busy[!rd_slot]) &&
+                   wr_slot == (rd_slot ^ (^slot_busy) ^ filling) &&
+                   (!slot_busy[!rd_slot] || slot_bank[rd_slot] != pkt_bank || slot_bank[!rd_slot] == pkt_bank));
+  slot_under_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filling |-> slot_busy[wr_slot] && !slot_ready[wr_slot] && slot_bank[wr_slot] == pkt_bank);
+  stages_in_busy_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) (!a_valid || slot_busy[a_slot]) &&
+                   (!b_valid || slot_busy[b_slot]) &&
+                   (!c1_valid || (slot_busy[c1_slot] && !slot_ready[c1_slot])) &&
+                   (!c2_valid || (slot_busy[c2_slot] && !slot_ready[c2_slot])) &&
+                   (!c3_valid || (slot_busy[c3_slot] && !slot_ready[c3_slot])));
+
+  // PACKET STATE
+  counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_active ? (STREAM_CNT_W'(row_count) < pkt_num_rx &&
+                   pkt_num_rx <= STREAM_CNT_W'(NUM_RX) && SC_CNT_W'(sc_count) < pkt_num_sc &&
+                   pkt_num_sc <= SC_CNT_W'(MAX_SUBCARRIERS)) : row_count == '0);
+  no_noise_during_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_active |-> !noise_pending && !noise_ready && !whiten_busy && !whiten_done);
+  noise_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (!noise_ready || noise_pending) &&
+                   (!(whiten_busy || whiten_done) || (noise_pending && !noise_ready)));
+
 endmodule
 
 bind gmd_chan_ingest gmd_chan_ingest_chk #(
     .NUM_RX(NUM_RX),
-    .NUM_STREAMS(NUM_STREAMS)
-) u_chan_ingest_chk (.*);
+    .NUM_STREAMS(NUM_STREAMS),
+    .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
+) u_chan_ingest_chk (
+    .*,
+    .whiten_busy(u_whiten.busy),
+    .slot_bank  ({slot_meta[1].bank, slot_meta[0].bank})
+);

@@ -2,7 +2,11 @@
 module gmd_job_ctrl_chk
   import gmd_pkg::*;
   import gmd_job_pkg::*;
-(
+#(
+    parameter int unsigned NUM_RX = 8,
+    parameter int unsigned NUM_STREAMS = 8,
+    parameter int unsigned MAX_SUBCARRIERS = 1024
+) (
     input logic clk,
     input logic rst_n,
 
@@ -53,7 +57,26 @@ module gmd_job_ctrl_chk
     input logic                sc_issue,
     input logic                sc_issue_bank,
     input logic                cmpl_rec,
-    input logic [PKT_ID_W-1:0] cmpl_rec_id
+    input logic [PKT_ID_W-1:0] cmpl_rec_id,
+    input logic                det_head_bank,
+    input logic                det_head_drain,
+    input desc_t               det_head_desc,
+
+    // QUEUE AND BANK STATE
+    input logic [   ENTRY_W-1:0]              desc_rd_ptr,
+    input logic [   ENTRY_W-1:0]              desc_wr_ptr,
+    input logic [   ENTRY_W-1:0]              order_rd_ptr,
+    input logic [   ENTRY_W-1:0]              order_take_ptr,
+    input logic [   ENTRY_W-1:0]              order_wr_ptr,
+    input logic [   LEVEL_W-1:0]              order_waiting,
+    input logic [CMPL_DEPTH-1:0]              entry_started,
+    input logic [CMPL_DEPTH-1:0]              entry_not_taken,
+    input logic [CMPL_DEPTH-1:0]              entry_bank,
+    input logic [CMPL_DEPTH-1:0]              entry_drain,
+    input logic [CMPL_DEPTH-1:0]              entry_aborted,
+    input logic [     BANKS-1:0]              bank_discard,
+    input logic [     BANKS-1:0][ENTRY_W-1:0] bank_entry,
+    input logic [   ENTRY_W-1:0]              input_entry
 );
 
   default clocking @(posedge clk);
@@ -146,6 +169,81 @@ module gmd_job_ctrl_chk
   input_bank_filling :
   assert property (input_active |-> bank_state[input_bank] == BANK_FILLING);
 
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_flags
+    ready_bank_not_discarded :
+    assert property (bank_state[b] == BANK_READY |-> !bank_discard[b]);
+  end
+
+  // QUEUE POINTERS
+  desc_pointers :
+  assert property (desc_wr_ptr == desc_rd_ptr + ENTRY_W'(desc_level));
+  order_pointers :
+  assert property (order_waiting <= started && order_wr_ptr == order_rd_ptr + ENTRY_W'(started) &&
+                   order_take_ptr == order_rd_ptr + ENTRY_W'(started - order_waiting));
+
+  // BANK OWNERSHIP
+  // A started packet that detection has not taken and that is not a drain owns its bank.
+  logic [CMPL_DEPTH-1:0] entry_waiting;
+
+  assign entry_waiting = entry_started & entry_not_taken;
+
+  for (genvar i = 0; i < CMPL_DEPTH; i++) begin : g_entry
+    waiting_entry_owns_bank :
+    assert property (entry_waiting[i] && !entry_drain[i] |-> !entry_aborted[i] &&
+                     bank_state[entry_bank[i]] inside {BANK_FILLING, BANK_READY} &&
+                     bank_entry[entry_bank[i]] == ENTRY_W'(i) && !bank_discard[entry_bank[i]] &&
+                     !bank_squash[entry_bank[i]]);
+    waiting_drain_is_aborted :
+    assert property (entry_waiting[i] |-> entry_drain[i] == entry_aborted[i]);
+  end
+
+  input_entry_linked :
+  assert property (input_active |-> bank_entry[input_bank] == input_entry && (entry_aborted[input_entry] ||
+                   (entry_waiting[input_entry] && entry_bank[input_entry] == input_bank &&
+                   !entry_drain[input_entry])));
+
+  // DRAIN WINDOWS
+  // A bank's window runs from the take of a packet that is not a drain to the bank's release.
+  logic [BANKS-1:0] drain_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_open <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (det_bank_release && det_release_bank == 1'(b)) drain_open[b] <= 1'b0;
+        if (det_head_take && !det_head_drain && det_head_bank == 1'(b)) drain_open[b] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_window
+    drain_window_is_draining :
+    assert property (drain_open[b] |-> bank_state[b] == BANK_DRAINING);
+  end
+
+  ready_head_not_draining :
+  assert property (det_head_valid && det_head_ready && !det_head_drain |-> !drain_open[det_head_bank]);
+
+  // Descriptor rules of the build, written here apart from the RTL's check
+  function automatic logic desc_legal(input desc_t desc);
+    logic legal;
+    legal = desc.num_streams != '0 && desc.num_streams <= STREAM_CNT_W'(NUM_STREAMS) &&
+        desc.num_rx >= desc.num_streams && desc.num_rx <= STREAM_CNT_W'(NUM_RX) &&
+        desc.num_sc != '0 && desc.num_sc <= SC_CNT_W'(MAX_SUBCARRIERS) && desc.num_sym != '0;
+    if (desc.mode == MODE_DRSD && desc.num_streams > STREAM_CNT_W'(DRSD_MAX_STREAMS)) legal = 1'b0;
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      if (STREAM_CNT_W'(s) < desc.num_streams) begin
+        if (desc.qam[s] < QAM_4 || desc.qam[s] > QAM_1024) legal = 1'b0;
+        if (desc.mode == MODE_DRSD && desc.qam[s] > QAM_64) legal = 1'b0;
+      end
+    end
+    return legal;
+  endfunction
+
+  head_desc_legal :
+  assert property (det_head_take |-> desc_legal(det_head_desc));
+
   // UNIT INTERFACES
   take_only_when_ready :
   assert property (det_head_take |-> det_head_valid && det_head_ready);
@@ -162,7 +260,11 @@ module gmd_job_ctrl_chk
 
 endmodule
 
-bind gmd_job_ctrl gmd_job_ctrl_chk u_job_ctrl_chk (
+bind gmd_job_ctrl gmd_job_ctrl_chk #(
+    .NUM_RX(NUM_RX),
+    .NUM_STREAMS(NUM_STREAMS),
+    .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
+) u_job_ctrl_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .psel            (psel),
@@ -203,5 +305,29 @@ bind gmd_job_ctrl gmd_job_ctrl_chk u_job_ctrl_chk (
     .sc_issue        (pre_ctrl.sc_issue),
     .sc_issue_bank   (pre_ctrl.sc_issue_bank),
     .cmpl_rec        (cmpl.rec),
-    .cmpl_rec_id     (cmpl.rec_id)
+    .cmpl_rec_id     (cmpl.rec_id),
+    .det_head_bank   (det_ctrl.head_bank),
+    .det_head_drain  (det_ctrl.head_drain),
+    .det_head_desc   (det_ctrl.head_desc),
+    .desc_rd_ptr     (u_desc_queue.rd_ptr),
+    .desc_wr_ptr     (u_desc_queue.wr_ptr),
+    .order_rd_ptr    (u_order.rd_ptr),
+    .order_take_ptr  (u_order.take_ptr),
+    .order_wr_ptr    (u_order.wr_ptr),
+    .order_waiting   (u_order.waiting),
+    .entry_started   (u_order.is_started),
+    .entry_not_taken (u_order.is_waiting),
+    .entry_bank      ({u_order.entries[7].bank, u_order.entries[6].bank, u_order.entries[5].bank,
+                       u_order.entries[4].bank, u_order.entries[3].bank, u_order.entries[2].bank,
+                       u_order.entries[1].bank, u_order.entries[0].bank}),
+    .entry_drain     ({u_order.entries[7].drain, u_order.entries[6].drain, u_order.entries[5].drain,
+                       u_order.entries[4].drain, u_order.entries[3].drain, u_order.entries[2].drain,
+                       u_order.entries[1].drain, u_order.entries[0].drain}),
+    .entry_aborted   ({u_order.entries[7].aborted, u_order.entries[6].aborted,
+                       u_order.entries[5].aborted, u_order.entries[4].aborted,
+                       u_order.entries[3].aborted, u_order.entries[2].aborted,
+                       u_order.entries[1].aborted, u_order.entries[0].aborted}),
+    .bank_discard    (u_banks.discard),
+    .bank_entry      ({u_banks.linked_entry[1], u_banks.linked_entry[0]}),
+    .input_entry     (input_entry)
 );

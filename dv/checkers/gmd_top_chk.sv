@@ -31,7 +31,31 @@ module gmd_top_chk
     input vec_tag_t              drsd_vec_tag,
     input logic                  drsd_rec_valid,
     input logic                  drsd_rec_half,
-    input vec_tag_t              drsd_rec_tag
+    input vec_tag_t              drsd_rec_tag,
+
+    // JOB CONTROL AND INGEST
+    input bank_state_e [BANKS-1:0]      bank_state,
+    input logic        [BANKS-1:0]      bank_squash,
+    input logic        [BANKS-1:0]      bank_input_done,
+    input logic        [BANKS-1:0][4:0] squash_age,
+    input logic                         input_active,
+    input logic                         input_bank,
+    input logic                         pkt_active,
+    input logic                         pkt_bank,
+    input logic                         pkt_discard,
+    input logic                         chan_done,
+    input logic        [      1:0]      slot_busy,
+    input logic        [      1:0]      slot_bank,
+    input logic                         row_valid,
+    input logic                         row_bank,
+    input logic                         noise_pending,
+    input logic        [ PKT_ID_W-1:0]  next_pkt_id,
+    input logic        [STREAM_CNT_W-1:0] next_num_rx,
+    input logic        [STREAM_CNT_W-1:0] next_num_streams,
+    input logic                         next_drsd,
+    input logic        [ SC_CNT_W-1:0]  next_num_sc,
+    input logic                         queue_head_valid,
+    input desc_t                        queue_head
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -323,6 +347,31 @@ module gmd_top_chk
                    && ((user.sym == prev_user.sym && user.sc == prev_user.sc + 1'b1)
                    || (user.sym == prev_user.sym + 1'b1 && user.sc == '0)));
 
+  // INPUT SIDE
+  // Job control's packet in channel input is ingest's, and a squashed bank keeps no ingest
+  // slot and sees rows only from an emission begun before the abort.
+  input_matches_ingest :
+  assert property (@(posedge clk) disable iff (!rst_n) input_active == (pkt_active || chan_done) &&
+                   (!input_active || (pkt_bank == input_bank && pkt_discard == bank_squash[input_bank] &&
+                   bank_state[input_bank] == BANK_FILLING && !bank_input_done[input_bank])));
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    squashed_bank_no_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_busy[s] |-> !bank_squash[slot_bank[s]]);
+  end
+
+  // Ingest keeps the fields of the queue head whose noise beat it took, and that head stays
+  // until the packet starts.
+  noise_of_queue_head :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_pending |-> queue_head_valid &&
+                   next_pkt_id == queue_head.pkt_id && next_num_rx == queue_head.num_rx &&
+                   next_num_streams == queue_head.num_streams &&
+                   next_drsd == (queue_head.mode == MODE_DRSD) && next_num_sc == queue_head.num_sc);
+
+  squashed_rows_within_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && bank_squash[row_bank] |-> squash_age[row_bank] < 5'(2 * SC_PERIOD));
+
 endmodule
 
 bind gmd_top gmd_top_chk u_top_chk (
@@ -338,5 +387,27 @@ bind gmd_top gmd_top_chk u_top_chk (
     .drsd_vec_tag  (drsd_det.tag),
     .drsd_rec_valid(drsd_llr.valid),
     .drsd_rec_half (drsd_llr.half),
-    .drsd_rec_tag  (drsd_llr.tag)
+    .drsd_rec_tag  (drsd_llr.tag),
+    .bank_state     (u_job_ctrl.bank_state),
+    .bank_squash    (u_job_ctrl.bank_squash),
+    .bank_input_done(u_job_ctrl.u_banks.input_done),
+    .squash_age     ({5'(u_job_ctrl.u_banks.squash_age[1]), 5'(u_job_ctrl.u_banks.squash_age[0])}),
+    .input_active   (u_job_ctrl.input_active),
+    .input_bank     (u_job_ctrl.input_bank),
+    .pkt_active     (u_chan_ingest.pkt_active),
+    .pkt_bank       (u_chan_ingest.pkt_bank),
+    .pkt_discard    (u_chan_ingest.pkt_discard),
+    .chan_done      (u_chan_ingest.chan_done),
+    .slot_busy      (u_chan_ingest.slot_busy),
+    .slot_bank      ({u_chan_ingest.slot_meta[1].bank, u_chan_ingest.slot_meta[0].bank}),
+    .row_valid      (u_chan_ingest.row_valid),
+    .row_bank       (u_chan_ingest.row_tag.bank),
+    .noise_pending  (u_chan_ingest.noise_pending),
+    .next_pkt_id    (u_chan_ingest.next_pkt_id),
+    .next_num_rx    (u_chan_ingest.next_num_rx),
+    .next_num_streams(u_chan_ingest.next_num_streams),
+    .next_drsd      (u_chan_ingest.next_drsd),
+    .next_num_sc    (u_chan_ingest.next_num_sc),
+    .queue_head_valid(pre_ctrl.head_valid),
+    .queue_head     (pre_ctrl.head_desc)
 );
