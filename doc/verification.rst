@@ -34,7 +34,7 @@ Levels
      - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation, and the top-level cover points of ``gmd_top_cov.sv``
    * - formal proofs
      - ``dv/formal/``
-     - record order and count, a progress bound and bank ownership at 2 RX and 2 streams (``make formal``)
+     - record order and count, a progress bound and bank ownership at 2 RX and 2 streams, each proved for input sequences of any length by k-induction (``make formal``)
    * - mutants
      - ``dv/mutants/``
      - 37 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row or proved equivalent
@@ -237,7 +237,7 @@ The comment line in the table keeps its number and text.
 Record and bank assertions
 --------------------------
 
-Four bound checkers carry the record and bank properties in every simulation.
+Five bound checkers carry the record and bank properties in every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -260,10 +260,25 @@ Four bound checkers carry the record and bank properties in every simulation.
    * - ``gmd_state_mem_chk``
      - ``write_only_filling``, ``read_only_draining``
      - state words are written only into a filling bank (or a squashed one, whose write the memory drops) and read only from a draining bank
+   * - ``gmd_job_ctrl_chk``
+     - ``drain_window_is_draining``, ``ready_head_not_draining``, ``head_desc_legal``
+     - a bank is draining from the take of a packet in it that is not a drain until its release, a ready head never names a bank in such a window, and every taken descriptor is legal at the build's sizes
+   * - ``gmd_job_ctrl_chk``
+     - ``desc_pointers``, ``order_pointers``, ``waiting_entry_owns_bank``, ``waiting_drain_is_aborted``, ``ready_bank_not_discarded``, ``input_entry_linked``
+     - the helper assertions of the bank proof that concern job control alone
+   * - ``gmd_chan_ingest_chk``
+     - ``counts_in_range``, ``no_noise_during_packet``, ``noise_before_start``, ``slots_in_order``, ``slot_under_fill``, ``stages_in_busy_slots``
+     - the helper assertions of the bank proof that concern ingest alone
+   * - ``gmd_top_chk``
+     - ``input_matches_ingest``, ``noise_of_queue_head``, ``squashed_bank_no_slot``, ``squashed_rows_within_hold``
+     - the helper assertions that relate job control to ingest, with rows of a squashed bank allowed within the squash hold at every size
 
 Under Verilator the assertions of ``gmd_top_chk``, ``gmd_llr_assembler_chk`` and ``gmd_state_mem_chk`` held in ``dv/unit/state_mem``, ``dv/unit/llr_assembler`` and ``dv/unit/det_seq`` at every size, in ``back_to_back``, ``throughput``, ``abort_det_mid_packet`` and ``abort_pre_mid_packet`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_det_mid_packet`` of ``dv/top/test_drsd.py`` in the small build.
 In the large build ``back_to_back`` and ``throughput`` of ``dv/top/test_top.py`` and ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_pre_mid_packet`` of ``dv/top/test_drsd.py`` passed with them too.
 The completion check of ``gmd_job_ctrl_chk`` held in ``dv/unit/job_ctrl`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_after_last_vector``, ``completion_backlog`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` in the small build.
+The assertions of ``gmd_job_ctrl_chk``, ``gmd_chan_ingest_chk`` and ``gmd_top_chk`` that carry the bank proof's helpers and drain windows held under Verilator in ``dv/unit/job_ctrl`` and ``dv/unit/ingest`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_mid_packet`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` in the small build.
+They also held in all 16 tests of ``make test-event``.
+``register_map`` of ``dv/unit/job_ctrl`` and ``reset_mid_traffic`` of ``make test-event`` fail on the reset value of ``CONFIG``, which reads 2 where the register header gives 13, with these checkers and without them, and no checker assertion fired in either.
 ``first_cycle_after_reset`` in ``dv/unit/state_mem`` now reads a draining bank, and the random test frees a drained bank in the cycle after its last read, as job control does.
 Before that change the test's stand-in read a ready bank and freed a bank in the cycle of its last read, which ``read_only_draining`` caught.
 
@@ -313,11 +328,12 @@ Formal proofs
 The proof build has ``MAX_SUBCARRIERS`` = 2, so a packet of two subcarriers wraps the subcarrier count, and a 4-beat output buffer, which gives the sequencer 4 credits.
 The descriptor queue, the detection order and the completion queue keep their 8 entries, because their depth is a package constant.
 Yosys reads the RTL through ``read_slang``, and every proved property is a clocked ``assert property`` of one expression.
+The bank harness is read with ``--no-implicit-memories``, because its helper assertions name the entries of the queues, which the front end cannot reach inside an inferred memory.
 
 We split the control logic at the sequencer's two sides into three harnesses in ``dv/formal``.
 Each harness holds real RTL with its neighbours replaced by stand-ins, and the rules that a stand-in follows are what the neighbouring harness proves.
-There are two gaps in this chain.
-The descriptor and head rules that the sequencer harness assumes come from the bounded bank proof, and that each detection datapath returns one record per vector in order is asserted only in simulation.
+One gap remains in this chain.
+That each detection datapath returns one record per vector in order is asserted only in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +353,7 @@ The descriptor and head rules that the sequencer harness assumes come from the b
    * - ``gmd_formal_banks``
      - ``gmd_job_ctrl`` with its APB registers, queues and banks, ``gmd_chan_ingest`` and ``gmd_state_mem``
      - preprocessing arithmetic (below). Sequencer: starts a packet only on a ready head while idle, reads and releases a bank only between the take of a packet in it and the release, and completes packets in order after their last vector
-     - bounded model check of depth 66 (``banks_bmc``)
+     - k-induction of depth 12, proved (``banks_kind``)
 
 The harnesses prove these properties, with the name of each assertion.
 
@@ -372,8 +388,8 @@ The harnesses prove these properties, with the name of each assertion.
      - ``drain_window_is_draining``, ``ready_head_not_draining``, ``head_desc_legal``
      - a bank between the take of its packet and the release is draining, a ready head never names such a bank, and the head's descriptor is legal
    * - banks
-     - ``write_only_filling``, ``pre_slots_suffice``
-     - state words are written only into a filling bank or a squashed one, whose write the memory drops
+     - ``write_only_filling``, ``read_only_draining``, ``pre_slots_suffice``
+     - state words are written only into a filling bank or a squashed one, whose write the memory drops, and read only from a draining bank, and the stand-in always has a free slot
 
 The requirements' properties follow from these.
 
@@ -399,11 +415,34 @@ The stand-ins cut these parts, for these reasons.
      - zero or free
      - no control decision reads them
 
-The bounded proof of the bank harness covers every input sequence of 66 cycles from reset, with resets free after the first cycle.
-An earlier run to depth 70 also passed, in 7 minutes 38 seconds.
-``banks_cover`` reaches, within that depth, one MMSE and one DRSD packet each filled and drained, both banks used, and an ABORT.PRE, first at step 65.
+All three proofs hold for every input sequence from reset of any length, with resets free after the first cycle.
+``banks_cover`` reaches one MMSE and one DRSD packet each filled and drained, both banks used, and an ABORT.PRE, first at step 65.
 The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, an erasure after an ABORT.DET hit, releases of both banks and all credits in use, and that the assembler proof reaches a tracked record behind three others and a full, stalled buffer.
-The two k-induction harnesses also prove helper assertions (``helper_*``), which tie the registers of the RTL to the harness's reference so that the induction closes.
+The k-induction harnesses also prove helper assertions (``helper_*``), which tie the registers of the RTL to the harness's reference so that the induction closes.
+Those of the bank harness add no assumption, and each is an assertion in its own right.
+
+* ``helper_desc_queue`` and ``helper_desc_legal``: the descriptor queue's write pointer is its read pointer plus its level of at most 8, and every queued descriptor is legal at the proof sizes.
+* ``helper_order``: the detection order's pointers agree with its started and waiting counts, the packets taken and not yet completed are the stand-in's open packet and those whose last vector it has taken, and job control's open-packet flag is the stand-in's.
+* ``helper_entry_legal``: every started entry of the detection order holds a legal descriptor.
+* ``helper_entry_owns_bank``: a waiting entry that is not a drain is not aborted, and its bank is filling or ready, linked to that entry, neither discarded nor squashed, and outside any drain window.
+* ``helper_waiting_drain_aborted``: a waiting entry is aborted exactly when it is a drain.
+* ``helper_bank_flags``: a ready bank is never discarded, a squashed bank is filling, and the squash age stays within its hold of 16 cycles.
+* ``helper_inflight``: each bank's in-flight count equals its subcarriers held by the preprocessing stand-in, on the last row leaving ingest and in the retire register.
+* ``helper_pre_ring``: the stand-in's busy slots run without a hole from its head to its tail, and it writes word 1 only of a held subcarrier.
+* ``helper_input``: job control's packet in channel input is ingest's packet, with the same bank and with ingest discarding exactly when the bank is squashed, and its bank is filling, not yet at the end of its input and linked to its entry, which is aborted or a waiting entry of that bank.
+* ``helper_ingest_idle`` and ``helper_ingest_noise``: during a packet no noise beat, whitening or ready noise is pending and the row and subcarrier counts stay below the packet's sizes, and the fields that ingest took with a noise beat are those of the queue head.
+* ``helper_ingest_slots``: ingest's two slots fill and empty in order, the slot under fill holds the packet's bank, the newer slot holds that bank whenever the older does, and every whitening and exponent stage belongs to a busy slot that is not yet ready.
+* ``helper_squash_ingest``: a squashed bank holds no ingest slot, and a subcarrier of it still in emission had started before the abort.
+* ``helper_position_filling``, ``helper_position_order`` and ``helper_ingest_future``: every subcarrier between an ingest slot and its retire event belongs to a filling bank, of two subcarriers of one bank the younger has the higher index, none is younger than the last subcarrier of a bank that is not squashed, and the next subcarrier that ingest takes is younger than all of its bank's.
+
+Together they make every bank property inductive at a depth of 12.
+The rest of the RTL helpers are bound into every simulation through the checkers above, split between ``gmd_job_ctrl_chk``, ``gmd_chan_ingest_chk`` and ``gmd_top_chk``.
+Formal-only are the helpers that count or order the stand-in's subcarriers (``helper_inflight``, ``helper_pre_ring``, ``helper_ingest_future`` and the two ``helper_position_*``), the parts of ``helper_order`` and ``helper_entry_owns_bank`` that name the stand-in's open packet and drain windows, and the emission part of ``helper_squash_ingest``, which counts on the 2-RX emission timing.
+Simulation checks a looser form of that part at every size, that rows of a squashed bank appear only within its squash hold.
+``helper_desc_legal``, ``helper_entry_legal`` and the age bound of ``helper_bank_flags`` are formal-only too, and ``head_desc_legal`` checks the descriptor rule at every take in simulation.
+Of the bank properties, ``write_only_filling`` and ``read_only_draining`` run in simulation in ``gmd_state_mem_chk``, and ``drain_window_is_draining``, ``ready_head_not_draining`` and ``head_desc_legal`` in ``gmd_job_ctrl_chk``, with drain windows that the checker tracks from the real sequencer's takes and releases.
+``pre_slots_suffice`` concerns the stand-in alone and is formal-only.
+With a one-line fault that frees every draining bank on any release, the induction fails on ``drain_window_is_draining``, and with the squash hold cut to 2 cycles it fails on ``helper_position_filling`` for a subcarrier still in emission.
 A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`` at step 5, and one in the skid shift of ``gmd_llr_assembler`` fails the assembler proof at step 14.
 
 .. list-table::
@@ -414,28 +453,31 @@ A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`
      - wall time
    * - ``seq_kind``
      - proved by k-induction of depth 12
-     - 2 s
+     - 6 s
    * - ``seq_cover``
      - 5 of 5 cover statements reached, by step 10
-     - 1 s
+     - 3 s
    * - ``assembler_kind``
      - proved by k-induction of depth 16
-     - 3 s
+     - 9 s
    * - ``assembler_cover``
      - 3 of 3 cover statements reached, by step 15
-     - 1 s
-   * - ``banks_bmc``
-     - no assertion fails to depth 66
-     - 250 s
+     - 3 s
+   * - ``banks_kind``
+     - proved by k-induction of depth 12
+     - 38 s
    * - ``banks_cover``
      - the scenario above reached at step 65
-     - 38 s
+     - 99 s
 
-The whole ``make formal`` took 4 minutes 59 seconds of wall time on one core, with the event-driven simulation running beside it, and 425 s as a step of the last full CI run.
+The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, with a load average of 17 to 18 on its 8 cores from other users' jobs and nothing else of ours running.
+The whole target took 2 minutes 42 seconds.
+Every task keeps the target's timeout of 540 s (``FORMAL_TIMEOUT``), more than five times the longest of them.
 
-Two other forms were tried and are not in ``make formal``.
+Other forms were tried and are not in ``make formal``.
 A harness of the whole detection side with fixed-latency stand-ins for both datapaths reached only 24 steps of bounded model checking in several minutes, and PDR did not close it in 3 minutes, nor an earlier form of the bank harness with the real sequencer in about 10.
-The bank harness is bounded, because k-induction of it needs invariants over the detection order, the descriptor queue and the ingest pipeline that we have not written.
+PDR (``abc pdr``) on the present bank harness without its helpers reached frame 66 and had proved none of its assertions when it was stopped after 25 minutes on the shared machine.
+The bounded check of that harness to depth 66 with ``abc bmc3``, which the k-induction replaces, took 250 s on a quiet machine, and in a CI run on a loaded one it reached only step 60 in 462 s before the 540 s timeout stopped it.
 
 Coverage
 --------
@@ -642,6 +684,6 @@ The simulated times are equal, so the longer wall time of the second run comes f
 Not yet run
 -----------
 
-* The bank properties are proved to a depth of 66 cycles only, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
+* The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
 * The long runs (``GMD_LONG=1``) are made by hand, so a later change is not checked by them until they are run again.
 * Two top-level tests run on the small build's netlist (``make gate-top``), without checkers, and no test runs on a routed netlist.
