@@ -276,7 +276,7 @@ Five bound checkers carry the record and bank properties in every simulation.
 Under Verilator the assertions of ``gmd_top_chk``, ``gmd_llr_assembler_chk`` and ``gmd_state_mem_chk`` held in ``dv/unit/state_mem``, ``dv/unit/llr_assembler`` and ``dv/unit/det_seq`` at every size, in ``back_to_back``, ``throughput``, ``abort_det_mid_packet`` and ``abort_pre_mid_packet`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_det_mid_packet`` of ``dv/top/test_drsd.py`` in the small build.
 In the large build ``back_to_back`` and ``throughput`` of ``dv/top/test_top.py`` and ``mode_changes``, ``drsd_short_packets`` and ``drsd_abort_pre_mid_packet`` of ``dv/top/test_drsd.py`` passed with them too.
 The completion check of ``gmd_job_ctrl_chk`` held in ``dv/unit/job_ctrl`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_after_last_vector``, ``completion_backlog`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` in the small build.
-The assertions of ``gmd_job_ctrl_chk``, ``gmd_chan_ingest_chk`` and ``gmd_top_chk`` that carry the bank proof's helpers and drain windows held under Verilator in ``dv/unit/job_ctrl`` and ``dv/unit/ingest`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_mid_packet`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` in the small build.
+The assertions of ``gmd_job_ctrl_chk``, ``gmd_chan_ingest_chk`` and ``gmd_top_chk`` that carry the bank proof's helpers and drain windows held under Verilator in ``dv/unit/job_ctrl`` and ``dv/unit/ingest`` at every build and in ``back_to_back``, ``abort_pre_mid_packet``, ``abort_det_mid_packet`` and ``drain_then_other_size`` of ``dv/top/test_top.py`` and in ``mode_changes``, ``drsd_short_packets``, ``drsd_abort_det_mid_packet`` and ``drsd_abort_pre_mid_packet`` of ``dv/top/test_drsd.py`` in the small build.
 They also held in all 16 tests of ``make test-event``.
 ``register_map`` of ``dv/unit/job_ctrl`` and ``reset_mid_traffic`` of ``make test-event`` fail on the reset value of ``CONFIG``, which reads 2 where the register header gives 13, with these checkers and without them, and no checker assertion fired in either.
 ``first_cycle_after_reset`` in ``dv/unit/state_mem`` now reads a draining bank, and the random test frees a drained bank in the cycle after its last read, as job control does.
