@@ -472,6 +472,7 @@ A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`
 
 The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, with a load average of 17 to 18 on its 8 cores from other users' jobs and nothing else of ours running.
 The whole target took 2 minutes 42 seconds.
+A second run, at a load average of 10 to 14, passed in 2 minutes 43 seconds, with 45 s for ``banks_kind`` and 93 s for ``banks_cover`` and the other tasks within a second of the figures above.
 Every task keeps the target's timeout of 540 s (``FORMAL_TIMEOUT``), more than five times the longest of them.
 
 Other forms were tried and are not in ``make formal``.
