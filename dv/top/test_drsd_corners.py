@@ -399,9 +399,10 @@ async def zero_subcarriers(dut):
                       f"subcarriers flagged, {np.count_nonzero(flags[~zero])} of the others, "
                       f"{np.count_nonzero(rtl[:, zero])} nonzero LLRs on zero subcarriers")
 
-        # P = lambda I gives 1 + SINR = 1, every stream's SINR is 0 and every D is equal
-        if not flags[zero].all():
-            failures.append(f"packet {packet.pkt_id}: a zero subcarrier is not flagged")
+        # P = lambda I gives a noise enhancement of 1, pivots at lambda and lambda_D = lambda,
+        # so no rule of the flag holds, while every stream's SINR is 0 and every D is equal
+        if flags[zero].any():
+            failures.append(f"packet {packet.pkt_id}: a zero subcarrier is flagged")
         if np.any(rtl[:, zero]):
             failures.append(f"packet {packet.pkt_id}: nonzero LLR on a zero subcarrier")
     failures += await completion_and_count_problems(env, packet_list)
