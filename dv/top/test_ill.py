@@ -25,6 +25,10 @@ GRID_SNR_DB = 10.0
 # A float64 noise enhancement this close to 2^s, relative, may fall on either side bit-true
 MARGIN = 1e-3
 
+# The sweep puts subcarriers of cond(P) up to 2^20 near the threshold, where the inverse's
+# diagonal is only good to about 2^-20 cond(P), the LDL^H core's own residual bound
+CORE_RESIDUAL = 2.0**-20
+
 # Threshold sweep: column 1 approaches column 0 from 2^0 to 2^-SWEEP_OCTAVES across the packet
 SWEEP_SHIFTS = (ILL_SHIFT_MAX, 9)
 SWEEP_SC = 48
@@ -80,33 +84,46 @@ def sweep_packet(name, pkt_id, build, mode, shift):
 
 
 # FLOAT64 REFERENCE
-def noise_enhancement(packet):
-    """float64 P_kk [P^-1]_kk (sc, streams) of the used streams, on the model's Gram matrices."""
+def gram_matrices(packet):
+    """The model's P of the used streams in float64, (sc, streams, streams)."""
     pre = model_packet.preprocess(packet.descriptor(), packet.link.noise_port,
                                   packet.link.h_port, packet.build, packet.reg_floor,
                                   packet.ill_shift)
     streams = packet.num_streams
     gram = np.asarray(pre.gram, dtype=np.int64)[:, :streams, :streams]
-    p = (gram[..., 0].astype(np.float64) + 1j * gram[..., 1].astype(np.float64)) \
-        / 2.0**formats.P_FRAC
+    p = gram[..., 0].astype(np.float64) + 1j * gram[..., 1].astype(np.float64)
+    return p / 2.0**formats.P_FRAC
+
+
+def noise_enhancement(p):
+    """float64 P_kk [P^-1]_kk (sc, streams)."""
     inverse = np.linalg.inv(p)
     return (np.real(np.diagonal(p, axis1=-2, axis2=-1))
             * np.real(np.diagonal(inverse, axis1=-2, axis2=-1)))
 
 
-def float_flags(packet):
-    """Rule 1 in float64 per subcarrier, and the subcarriers within MARGIN of the threshold."""
-    ratio = noise_enhancement(packet) / 2.0**packet.ill_shift
-    return np.any(ratio >= 1.0, axis=1), np.any(np.abs(ratio - 1.0) < MARGIN, axis=1), ratio
+def float_flags(packet, conditioned=False):
+    """Rule 1 in float64 per subcarrier, and the subcarriers too close to the threshold.
+
+    The margin is MARGIN, or with conditioned set the larger of MARGIN and the core's residual
+    bound times cond(P).
+    """
+    p = gram_matrices(packet)
+    ratio = noise_enhancement(p) / 2.0**packet.ill_shift
+    margin = np.full(packet.num_sc, MARGIN)
+    if conditioned:
+        margin = np.maximum(margin, CORE_RESIDUAL * np.linalg.cond(p))
+    near = np.any(np.abs(ratio - 1.0) < margin[:, None], axis=1)
+    return np.any(ratio >= 1.0, axis=1), near, ratio
 
 
 # CHECKS
-def flag_problems(env, packet, label, expected_count=None):
-    """Record flags against the model, and the model's count against float64 rule 1."""
+def flag_problems(env, packet, label, expected_count=None, conditioned=False):
+    """Record flags against the model, and the model's flags against float64 rule 1."""
     problems = []
     seen = seen_flags(env, packet)
     model = np.asarray(packet.ill, dtype=bool)
-    floated, near, ratio = float_flags(packet)
+    floated, near, ratio = float_flags(packet, conditioned)
     unequal = (floated != model) & ~near
     worst = np.max(ratio, axis=1)
     octaves = np.log2(worst) + packet.ill_shift
@@ -230,7 +247,7 @@ async def ill_threshold_sweep(dut):
             label = f"{name} sweep"
             _, problems = await run_packet(env, packet, label)
             failures += problems
-            failures += flag_problems(env, packet, label)
+            failures += flag_problems(env, packet, label, conditioned=True)
             pkt_id += 1
         assert len(set(counts)) == len(counts), f"{name} sweep: equal counts {counts}"
     env.finish(*failures)
