@@ -125,7 +125,7 @@ Top-level tests
      - records bit-exact, no zero subcarrier flagged and all their LLRs zero, completions and ``ILL_COUNT``, no assertion
    * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_shift_register``
      - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, and writes of 15, 0 and all ones to ``CONFIG``
-     - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold, ``CONFIG`` reading 13 after reset and 4 bits back
+     - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), ``CONFIG`` reading 13 after reset and 4 bits back
 
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
@@ -145,7 +145,9 @@ Known failure
 
 ``one_antenna_corner`` checks a rule that the RTL still breaks, and it is marked with ``expect_error=RuleNotMet``.
 It raises ``RuleNotMet`` only after its records and completions have passed, so any other failure still fails the test, and so does a pass.
-Two confident LLRs per build keep the wrong sign against float64 DRSD on unflagged subcarriers at 4 streams of 16-QAM (others lowered by 8 in the small build and by 16 in the large one, 30 dB), the same kind of subcarrier as the one-antenna known failures of the numerics study.
+Confident LLRs keep the wrong sign against float64 DRSD on unflagged subcarriers at 30 dB, the same kind of subcarrier as the one-antenna known failures of the numerics study.
+The small build has 11 of them in four packets (3 and 4 streams of QPSK and 16-QAM, others lowered by 8 or 16), and the large build 5 in one packet (4 streams of 16-QAM, others lowered by 16).
+The first such subcarrier of each packet has a largest noise enhancement between 2^9.8 and 2^12.8, just below the threshold of 2^13 at the reset value.
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
 
 Accuracy measurement

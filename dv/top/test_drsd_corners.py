@@ -322,7 +322,7 @@ def one_antenna_packets(build):
 
 @cocotb.test(expect_error=RuleNotMet)
 async def one_antenna_corner(dut):
-    """Raises RuleNotMet while 2 confident LLRs per build on unflagged 4-stream 16-QAM subcarriers keep the wrong sign."""
+    """Raises RuleNotMet while 11 confident LLRs (small build) and 5 (large) on unflagged 30 dB subcarriers keep the wrong sign."""
     env = await start(dut, 53)
     build = build_of(env)
     env.set_output_pause(never())
