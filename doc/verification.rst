@@ -123,9 +123,9 @@ Top-level tests
    * - ``zero_subcarriers``
      - ``REG_FLOOR`` at 0, every noise variance at 0 and every third subcarrier with an all-zero H, MMSE at every stream count of the build and at 2 streams, DRSD at 4 and 2 streams
      - records bit-exact, no zero subcarrier flagged and all their LLRs zero, completions and ``ILL_COUNT``, no assertion
-   * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_shift_register``
-     - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, and writes of 15, 0 and all ones to ``CONFIG``
-     - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), ``CONFIG`` reading 13 after reset and 4 bits back
+   * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_flag_equality_low_shift``, ``ill_shift_register``
+     - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, the packets of ``flag_equality`` at ``ILL_SHIFT`` 2, and writes of 15, 0 and all ones to ``CONFIG``
+     - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), equal flags in both modes where lambda_D = lambda and no Cholesky pivot is clamped with 10 to 90 % of those subcarriers flagged, ``CONFIG`` reading 13 after reset and 4 bits back
 
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD

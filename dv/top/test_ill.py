@@ -7,7 +7,8 @@ from top import packets
 from top.env import never
 from top.packets import LARGE, MODE_DRSD, MODE_MMSE, SMALL, gmd_model, make_packet
 from top.test_drsd import DRSD_MAX_STREAMS, budget, column_channel
-from top.test_drsd_corners import read_completions, seen_flags
+from top.test_drsd_corners import (completion_and_count_problems, flag_pairs, read_completions,
+                                   seen_flags)
 from top.test_top import build_of, normal_completion, run_build, start
 
 channels = gmd_model.channels
@@ -34,6 +35,10 @@ SWEEP_SHIFTS = (ILL_SHIFT_MAX, 9)
 SWEEP_SC = 48
 SWEEP_OCTAVES = 10
 SWEEP_SNR_DB = 60.0
+
+# Mode equality on the flag_equality channels, at a threshold that flags part of the grid
+EQUALITY_SHIFT = 2
+EQUALITY_MIN_SHARE = 0.1
 
 MMSE_QAM = [5, 1, 3, 4, 2, 5, 3, 1]
 DRSD_QAM = [2, 3, 1, 3]
@@ -250,6 +255,59 @@ async def ill_threshold_sweep(dut):
             failures += flag_problems(env, packet, label, conditioned=True)
             pkt_id += 1
         assert len(set(counts)) == len(counts), f"{name} sweep: equal counts {counts}"
+    env.finish(*failures)
+
+
+# MODE EQUALITY
+def equal_flag_region(packet):
+    """Subcarriers of a DRSD packet where lambda_D = lambda and no Cholesky pivot was clamped."""
+    pre = model_packet.preprocess(packet.descriptor(), packet.link.noise_port,
+                                  packet.link.h_port, packet.build, packet.reg_floor,
+                                  packet.ill_shift)
+    return np.array([int(chol["lambda_d"]) == int(lam) and not chol["clamped"]
+                     for chol, lam in zip(pre.chol, pre.ingest["lambda"])], dtype=bool)
+
+
+@cocotb.test()
+async def ill_flag_equality_low_shift(dut):
+    env = await start(dut, 65)
+    build = build_of(env)
+    env.set_output_pause(never())
+    env.scoreboard.keep = True
+    pairs = flag_pairs(build)
+    for _, linear, dimension in pairs:
+        for packet in (linear, dimension):
+            packet.ill_shift = EQUALITY_SHIFT
+            packets.run_model(packet)
+
+    # ILL_SHIFT is taken when a packet starts, so it is written before any push
+    await env.write("CONFIG", ILL_SHIFT=EQUALITY_SHIFT)
+    packet_list = [packet for _, linear, dimension in pairs for packet in (linear, dimension)]
+    for packet in packet_list:
+        await env.submit(packet)
+    await env.wait_records(budget(packet_list))
+
+    compared = flagged = 0
+    failures = []
+    for label, linear, dimension in pairs:
+        region = equal_flag_region(dimension)
+        mmse_flags = seen_flags(env, linear)
+        drsd_flags = seen_flags(env, dimension)
+        unequal = region & (mmse_flags != drsd_flags)
+        compared += int(np.count_nonzero(region))
+        flagged += int(np.count_nonzero(region & mmse_flags))
+        if unequal.any():
+            sc = int(np.flatnonzero(unequal)[0])
+            failures.append(f"{label}: {np.count_nonzero(unequal)} subcarriers with unequal "
+                            f"flags, first {sc} MMSE {int(mmse_flags[sc])} DRSD "
+                            f"{int(drsd_flags[sc])}")
+    env.log.info(f"RESULT: flag equality at ILL_SHIFT {EQUALITY_SHIFT}: {compared} subcarriers "
+                 f"compared, {flagged} of them flagged, {len(failures)} points with unequal "
+                 "flags")
+    if not EQUALITY_MIN_SHARE * compared <= flagged <= (1 - EQUALITY_MIN_SHARE) * compared:
+        failures.append(f"{flagged} of {compared} compared subcarriers flagged, so equality "
+                        "says little")
+    failures += await completion_and_count_problems(env, packet_list)
     env.finish(*failures)
 
 
