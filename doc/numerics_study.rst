@@ -234,12 +234,25 @@ Notes
 Ill-conditioning threshold
 --------------------------
 
-The reset value of ``ILL_SHIFT`` was chosen on the bit-true model with ``dv/model/test_ill_flag.py`` (``make test``), and ``python3 dv/model/ill_study.py`` prints the same counts for every ``ILL_SHIFT`` from 0 to 7.
-Both run preprocessing only, so they count the flag that the records carry.
-We take the smallest value that flags every subcarrier of the corner channels below, and the test fails if the reset value is not that value.
-The test also compares the flags of the grid with float64 1 / (lambda [P^-1]_kk) on the model's Gram matrix, and they agree on every subcarrier where that is not within 0.1 % of 2^ILL_SHIFT.
+The first rule of the ill-conditioning flag marks a subcarrier when the noise enhancement P_kk [P^-1]_kk of a used stream reaches 2^ILL_SHIFT (Interface, "Ill-conditioning flag").
+We chose the reset value of ``ILL_SHIFT`` on the bit-true model.
+``python3 dv/model/ill_study.py`` prints the flagged subcarriers at every value from 0 to 15, and ``dv/model/test_ill_flag.py`` (``make test``) asserts the figures of this section.
+Both run preprocessing only, so they count the flag that the records carry, with all three rules of its mode.
 
-Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as named, sent once with the noise beat at zero (ingest raises it to its floor) and once at 60 dB.
+The value must flag every subcarrier of the corner channels below and no subcarrier of the i.i.d. accuracy grid at 10 dB, and it must flag at most 1 % of the subcarriers of the i.i.d. grid at 35 dB in each shape.
+Values 4 to 15 meet the first two conditions and values 10 to 15 meet all three.
+We take 10, the smallest of them, for two reasons:
+
+* It lies furthest below the corners, whose smallest noise enhancement is 2^15.9. The noise enhancement of dependent columns falls with the SNR, so a low value keeps such channels flagged further down.
+* In DRSD mode it is the only value of the six at which the one-antenna channels of the DRSD section carry no confident wrong sign on an unflagged subcarrier (table at the end of this section).
+
+The test fails if the reset value is outside the values that meet the three conditions.
+
+Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as named, sent once with the noise beat at zero (ingest raises it to its floor) and once at 60 dB, in each mode the shape allows.
+Rank S/2 is H = A B with A of S/2 columns and B of S/2 rows.
+The 8x8 channels run in the large build, the 4x4 channels in the small build and 4 streams on 8 antennas in the large build.
+Each cell gives the noise at the floor first.
+The last column is the smallest float64 noise enhancement of a subcarrier, taken over its streams' largest.
 
 .. list-table::
    :header-rows: 1
@@ -247,223 +260,517 @@ Each corner is 32 subcarriers of an i.i.d. channel with the columns changed as n
    * - channel
      - antennas x streams
      - mode
-     - ILL_SHIFT 1
-     - ILL_SHIFT 2 (reset)
-     - ILL_SHIFT 3
+     - flagged at every ILL_SHIFT from 0 to 15
+     - smallest noise enhancement (log2)
    * - h1 = h0
      - 8x8
      - MMSE
-     - 20, 24
      - 32, 32
-     - 32, 32
+     - 17.2, 17.0
    * - h1 = h0
      - 4x4
      - MMSE
-     - 20, 14
      - 32, 32
-     - 32, 32
+     - 15.9, 16.4
    * - h1 = h0
      - 4x4
      - DRSD
      - 32, 32
-     - 32, 32
-     - 32, 32
+     - 15.9, 16.4
    * - h4 to h7 equal to h0 to h3
      - 8x8
      - MMSE
      - 32, 32
+     - 18.1, 18.3
+   * - h3 = h0 + h1 - h2
+     - 4x4
+     - MMSE
      - 32, 32
-     - 32, 32
+     - 17.0, 16.9
    * - h3 = h0 + h1 - h2
      - 4x4
      - DRSD
      - 32, 32
-     - 32, 32
-     - 32, 32
-   * - h3 = h0 + h1 - h2, measured only
+     - 17.0, 16.9
+   * - h3 = h0 + h1 - h2
      - 8x4
      - MMSE
-     - 1, 2
-     - 19, 20
      - 32, 32
-   * - h3 = h0 + h1 - h2, measured only
+     - 17.3, 17.5
+   * - h3 = h0 + h1 - h2
+     - 8x4
+     - DRSD
+     - 32, 32
+     - 17.3, 17.5
+   * - rank S/2
+     - 8x8
+     - MMSE
+     - 32, 32
+     - 18.0, 17.9
+   * - rank S/2
      - 4x4
      - MMSE
-     - 1, 1
-     - 18, 20
      - 32, 32
+     - 17.1, 17.1
+   * - rank S/2
+     - 4x4
+     - DRSD
+     - 32, 32
+     - 17.1, 17.1
+   * - rank S/2
+     - 8x4
+     - MMSE
+     - 32, 32
+     - 16.9, 17.2
+   * - rank S/2
+     - 8x4
+     - DRSD
+     - 32, 32
+     - 16.9, 17.2
 
-Two equal columns drive 1 + SINR of both streams toward 2 from below as sigma^2 goes to zero, and the rounding of the inverse leaves 8 to 18 of 32 above 2, so ``ILL_SHIFT`` 1 misses them.
-A dependency spread evenly over four streams drives 1 + SINR of each toward 4 from below, which puts it on the threshold of ``ILL_SHIFT`` 2, and an MMSE packet flags only 18 to 20 of its 32 subcarriers.
-In DRSD mode the DRSD floor flags this channel on every subcarrier.
-``ILL_SHIFT`` 3 would flag it in MMSE mode too, at the cost of a third more flagged subcarriers on the accuracy grid below.
-
-The grid is the accuracy grid's kind of channel (Method above) at 8x8 in the large build and at 4x4 in the small build, 250 subcarriers per point on seeds of its own, in MMSE mode.
+The grid is the accuracy grid's kind of channel (Method above) at 8x8, 4x4 and 4 streams on 8 antennas, 300 subcarriers per point on seeds of its own, in MMSE mode.
+At 10 dB no value of 4 and above flags a subcarrier of the i.i.d. grid, and no value of 5 and above one of the rho 0.7 grid.
 
 .. list-table::
    :header-rows: 1
 
-   * - streams
+   * - antennas x streams
      - channel
      - SNR (dB)
-     - ILL_SHIFT 1
-     - ILL_SHIFT 2 (reset)
-     - ILL_SHIFT 3
+     - ILL_SHIFT 8
+     - ILL_SHIFT 9
+     - ILL_SHIFT 10 (reset)
+     - ILL_SHIFT 11
+     - ILL_SHIFT 12
+     - ILL_SHIFT 13
+     - largest noise enhancement (log2)
    * - 8x8
-     - iid
+     - i.i.d.
      - 10
-     - 49
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.9
    * - 8x8
-     - iid
+     - i.i.d.
      - 15
-     - 6
-     - 183
-     - 249
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.1
    * - 8x8
-     - iid
+     - i.i.d.
      - 20
-     - 1
-     - 75
-     - 180
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.5
    * - 8x8
-     - iid
+     - i.i.d.
      - 25
      - 0
-     - 22
-     - 80
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.8
    * - 8x8
-     - iid
+     - i.i.d.
      - 30
+     - 5
      - 0
-     - 11
-     - 28
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.6
    * - 8x8
-     - iid
+     - i.i.d.
      - 35
-     - 0
+     - 14
+     - 5
      - 1
-     - 8
+     - 0
+     - 0
+     - 0
+     - 10.4
    * - 8x8
      - rho 0.7
      - 10
-     - 244
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.3
    * - 8x8
      - rho 0.7
      - 15
-     - 87
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.5
    * - 8x8
      - rho 0.7
      - 20
-     - 12
-     - 236
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.7
    * - 8x8
      - rho 0.7
      - 25
      - 2
-     - 126
-     - 236
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.7
    * - 8x8
      - rho 0.7
      - 30
+     - 46
+     - 3
      - 0
-     - 39
-     - 139
+     - 0
+     - 0
+     - 0
+     - 9.9
    * - 8x8
      - rho 0.7
      - 35
-     - 0
-     - 6
-     - 49
-   * - 4x4
-     - iid
-     - 10
-     - 57
-     - 225
-     - 250
-   * - 4x4
-     - iid
-     - 15
-     - 21
-     - 111
-     - 210
-   * - 4x4
-     - iid
-     - 20
-     - 3
-     - 49
-     - 96
-   * - 4x4
-     - iid
-     - 25
-     - 3
-     - 15
-     - 34
-   * - 4x4
-     - iid
-     - 30
-     - 0
-     - 5
-     - 12
-   * - 4x4
-     - iid
-     - 35
-     - 0
+     - 114
+     - 40
+     - 9
      - 1
+     - 0
+     - 0
+     - 11.6
+   * - 4x4
+     - i.i.d.
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3.1
+   * - 4x4
+     - i.i.d.
+     - 15
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.4
+   * - 4x4
+     - i.i.d.
+     - 20
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.5
+   * - 4x4
+     - i.i.d.
+     - 25
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 7.1
+   * - 4x4
+     - i.i.d.
+     - 30
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.7
+   * - 4x4
+     - i.i.d.
+     - 35
      - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 9.3
    * - 4x4
      - rho 0.7
      - 10
-     - 208
-     - 250
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.4
    * - 4x4
      - rho 0.7
      - 15
-     - 80
-     - 238
-     - 250
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5.6
    * - 4x4
      - rho 0.7
      - 20
-     - 16
-     - 155
-     - 235
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 7.5
    * - 4x4
      - rho 0.7
      - 25
-     - 5
-     - 71
-     - 159
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 8.8
    * - 4x4
      - rho 0.7
      - 30
-     - 3
-     - 16
-     - 53
+     - 19
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 9.4
    * - 4x4
      - rho 0.7
      - 35
+     - 37
+     - 16
      - 3
-     - 7
+     - 0
+     - 0
+     - 0
+     - 10.3
+   * - 8x4
+     - i.i.d.
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.3
+   * - 8x4
+     - i.i.d.
+     - 15
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.6
+   * - 8x4
+     - i.i.d.
      - 20
-   * - all 24 points
-     -
-     -
-     - 800 of 6,000
-     - 2,592 of 6,000
-     - 3,540 of 6,000
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.5
+   * - 8x4
+     - i.i.d.
+     - 25
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.0
+   * - 8x4
+     - i.i.d.
+     - 30
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2.9
+   * - 8x4
+     - i.i.d.
+     - 35
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3.2
+   * - 8x4
+     - rho 0.7
+     - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.9
+   * - 8x4
+     - rho 0.7
+     - 15
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 4.9
+   * - 8x4
+     - rho 0.7
+     - 20
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.7
+   * - 8x4
+     - rho 0.7
+     - 25
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.0
+   * - 8x4
+     - rho 0.7
+     - 30
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.0
+   * - 8x4
+     - rho 0.7
+     - 35
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 6.0
 
-The flag marks a stream at or below 4.8 dB of unbiased SINR at the reset value.
-At 35 dB it marks 1 to 7 of 250 subcarriers.
-At 10 to 20 dB many streams of these loads are that weak, because the SNR is per antenna and shared by all streams, and most subcarriers are flagged whatever the value.
-No value flags both corners above and few subcarriers of the low-SNR points, and we keep the corners.
+At the reset value the i.i.d. grid at 35 dB has 1 of 300 subcarriers flagged at 8x8 (0.3 %) and none at 4x4 or at 4 streams on 8 antennas.
+The rho 0.7 grid at 35 dB has 9 of 300 flagged at 8x8 (3.0 %), 3 of 300 at 4x4 (1.0 %) and none at 4 streams on 8 antennas, and it has none at 30 dB and below.
+The noise enhancement of a channel of full rank grows with the SNR toward its value without regularization, so the largest values of the grid are at 35 dB.
+
+The test compares the bit-true first rule with float64 P_kk [P^-1]_kk on the model's Gram matrix at every value from 0 to 15, on every subcarrier of the corners and the grid.
+On the grid the bit-true Q_k m_k 2^(x_k - 52) is within 1.1 % of float64, because [P^-1]_kk keeps 24 bits under the exponent of its matrix.
+We therefore leave out a verdict when no stream is more than 1/64 (1.6 %) above 2^s and one is within 1/64 of it.
+Of the 186,112 verdicts, 532 fall in that margin (1 at the reset value and none above it), and the other 185,580 agree.
+On the 8x8 corners the bit-true inverse can be far from float64 where a pivot is clamped, but both put every subcarrier above 2^15.
+
+The 4x4 and 4-on-8 grid channels sent as DRSD packets are flagged exactly as the MMSE packets at every value, on all 3,600 subcarriers of each shape, because the DRSD floor does not bind there and no Cholesky pivot is clamped.
+The DRSD corners are flagged like the MMSE corners where lambda_D equals lambda, and on every subcarrier where the floor binds.
+
+The DRSD section's one-antenna grid (36 points) and its five corner channels carry the confident wrong signs on unflagged subcarriers below, counted as in that section (``cd dv/model && python3 -m gmd_model.drsd_study ill``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ILL_SHIFT
+     - one-antenna grid flagged
+     - grid wrong signs, unflagged
+     - grid points with any
+     - corners flagged
+     - corner wrong signs, unflagged
+   * - 9
+     - 846 of 1152
+     - 0
+     - 0
+     - 153 of 160
+     - 0
+   * - 10
+     - 667 of 1152
+     - 0
+     - 0
+     - 138 of 160
+     - 0
+   * - 11
+     - 502 of 1152
+     - 3
+     - 1
+     - 123 of 160
+     - 0
+   * - 12
+     - 348 of 1152
+     - 23
+     - 2
+     - 104 of 160
+     - 0
+   * - 13
+     - 232 of 1152
+     - 37
+     - 5
+     - 89 of 160
+     - 9
+   * - 14
+     - 100 of 1152
+     - 201
+     - 8
+     - 67 of 160
+     - 103
+   * - 15
+     - 18 of 1152
+     - 391
+     - 9
+     - 64 of 160
+     - 138
 
 DRSD
 ----
@@ -515,7 +822,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 4,800
-     - 28 of 240
+     - 0 of 240
    * - i.i.d.
      - QPSK
      - 3
@@ -524,7 +831,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.99 %
      - 99.99 %
      - 7,200
-     - 37 of 240
+     - 0 of 240
    * - i.i.d.
      - QPSK
      - 4
@@ -533,7 +840,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.98 %
      - 99.98 %
      - 9,600
-     - 37 of 240
+     - 0 of 240
    * - rho 0.7
      - QPSK
      - 2
@@ -542,7 +849,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 4,800
-     - 57 of 240
+     - 0 of 240
    * - rho 0.7
      - QPSK
      - 3
@@ -551,7 +858,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.75 %
      - 99.75 %
      - 7,200
-     - 79 of 240
+     - 1 of 240
    * - rho 0.7
      - QPSK
      - 4
@@ -560,7 +867,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.36 %
      - 99.36 %
      - 9,600
-     - 79 of 240
+     - 1 of 240
    * - i.i.d.
      - 16-QAM
      - 2
@@ -569,7 +876,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 9,600
-     - 29 of 240
+     - 0 of 240
    * - i.i.d.
      - 16-QAM
      - 3
@@ -578,7 +885,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.56 %
      - 99.56 %
      - 14,400
-     - 35 of 240
+     - 0 of 240
    * - i.i.d.
      - 16-QAM
      - 4
@@ -587,7 +894,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.05 %
      - 99.06 %
      - 19,200
-     - 38 of 240
+     - 0 of 240
    * - rho 0.7
      - 16-QAM
      - 2
@@ -596,7 +903,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 100.00 %
      - 100.00 %
      - 9,600
-     - 59 of 240
+     - 1 of 240
    * - rho 0.7
      - 16-QAM
      - 3
@@ -605,7 +912,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 97.90 %
      - 97.90 %
      - 14,400
-     - 70 of 240
+     - 2 of 240
    * - rho 0.7
      - 16-QAM
      - 4
@@ -614,7 +921,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 94.59 %
      - 94.59 %
      - 19,200
-     - 79 of 240
+     - 0 of 240
    * - i.i.d.
      - 64-QAM
      - 2
@@ -623,7 +930,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 99.59 %
      - 99.59 %
      - 14,400
-     - 24 of 240
+     - 0 of 240
    * - i.i.d.
      - 64-QAM
      - 3
@@ -632,7 +939,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 98.37 %
      - 98.38 %
      - 21,600
-     - 32 of 240
+     - 0 of 240
    * - i.i.d.
      - 64-QAM
      - 4
@@ -641,7 +948,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 95.80 %
      - 95.80 %
      - 28,800
-     - 42 of 240
+     - 0 of 240
    * - rho 0.7
      - 64-QAM
      - 2
@@ -650,7 +957,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 98.22 %
      - 98.22 %
      - 14,400
-     - 58 of 240
+     - 0 of 240
    * - rho 0.7
      - 64-QAM
      - 3
@@ -659,7 +966,7 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 94.39 %
      - 94.39 %
      - 21,600
-     - 71 of 240
+     - 0 of 240
    * - rho 0.7
      - 64-QAM
      - 4
@@ -668,11 +975,11 @@ The 64-QAM cut set has no target, and its worst point agrees on 99.94 %.
      - 91.88 %
      - 91.88 %
      - 28,800
-     - 83 of 240
+     - 3 of 240
 
 The bit-true model and float64 DRSD differ from max-log by nearly the same amount, so the gap to max-log comes from the SIC and the cut set and not from the word lengths.
 lambda_D stayed equal to lambda on every subcarrier of these points.
-A subcarrier is counted as flagged when the inverter's A block flags it, a rotation clamps a pivot or the floor binds by more than 2^ILL_SHIFT, and the flagged subcarriers are included in the agreement figures.
+A subcarrier is counted as flagged when the inverter's A block flags it (a noise enhancement of 2^ILL_SHIFT or a clamped pivot), a rotation clamps a pivot or lambda_D exceeds lambda x 2^ILL_SHIFT, and the flagged subcarriers are included in the agreement figures.
 
 Formats
 ~~~~~~~
@@ -775,7 +1082,7 @@ No format changes a sign at these points, and the stored factor is the only one 
 Stored factor
 ~~~~~~~~~~~~~
 
-We chose the layout of the stored factor on the two unflagged one-antenna channels of the corner table below.
+We chose the layout of the stored factor on the two milder one-antenna channels of the corner table below.
 Each option rounds float64 R to mantissas of the given width, signs included, under one exponent per rotation or per row, and takes 1 / r_ii exactly from the rounded r_ii, with the detection formats of the DRSD section.
 Each entry gives the sign agreement with float64 DRSD and the confident wrong signs on unflagged subcarriers (``python3 -m gmd_model.drsd_study options``).
 
@@ -787,17 +1094,18 @@ Each entry gives the sign agreement with float64 DRSD and the confident wrong si
      - one antenna, others 1/16, 35 dB
    * - 16 bits, one exponent per rotation
      - 99.87 %, 4 wrong
-     - 98.54 %, 45 wrong
+     - 98.54 %, 0 wrong
    * - 16 bits, one exponent per row
      - 99.87 %, 4 wrong
-     - 98.60 %, 43 wrong
+     - 98.60 %, 0 wrong
    * - 18 bits, one exponent per rotation
      - 100.00 %, 0 wrong
-     - 99.87 %, 4 wrong
+     - 99.87 %, 0 wrong
    * - 20 bits, one exponent per rotation
      - 100.00 %, 0 wrong
      - 100.00 %, 0 wrong
 
+The flag marks 31 of the 32 subcarriers of the 1/16 channel, so its wrong signs are not counted, and its agreement carries the comparison.
 One exponent per row gains nothing over one per rotation at 16 bits, because the errors that flip signs are those of the large entries of row 0, which set both exponents.
 Only wider mantissas help, and at 20 bits every sign follows float64 DRSD.
 The state words hold 20-bit mantissas only without the reciprocals of r_ii, so the front end forms those again.
@@ -833,23 +1141,17 @@ A wrong sign is one against float64 max-log on lambda with a magnitude above 2.
      - 100.00 %
      - 4 of 4
      - 0
-   * - 14 to 17
+   * - 14 to 20
      - 0 of 160
      - 0 of 160
      - 100.00 %
      - 4 of 4
      - 0
-   * - 18 to 20
-     - 0 of 160
-     - 0 of 160
-     - 100.00 %
-     - 0 of 4
-     - 0
 
-At 18 and above the DR-16 channel is not flagged, and its LLRs are zero or of the right sign, where the 16-bit stored factor of earlier revisions gave 12 wrong signs.
-At 16 its subcarrier is flagged (lambda_D is 16 lambda).
+The noise enhancement of the DR-16 channel is far above 2^ILL_SHIFT, so its subcarriers are flagged at every value.
+Its LLRs are zero or of the right sign at every value, where the 16-bit stored factor of earlier revisions gave 12 wrong signs.
 From 13 down the floor starts to raise lambda on ordinary 35 dB subcarriers.
-We keep the value 16 of the DRSD section, inside the range 14 to 17 where the floor raises no lambda on these subcarriers and still flags DR-16.
+Since the floor no longer decides the flag of DR-16, every value from 14 to 20 serves, and we keep the value 16 of the DRSD section.
 
 Corner channels
 ~~~~~~~~~~~~~~~
@@ -868,19 +1170,19 @@ Wrong signs are counted on unflagged subcarriers against float64 DRSD, where its
      - confident bits on unflagged subcarriers
      - wrong signs
    * - one antenna, others 1/64, 30 dB
-     - 31 of 32
+     - 32 of 32
      - 95.02 %
-     - 83
-     - 2
+     - 0
+     - 0
    * - one antenna, others 1/8, 30 dB
-     - 0 of 32
+     - 11 of 32
      - 100.00 %
-     - 3072
+     - 2016
      - 0
    * - one antenna, others 1/16, 35 dB
-     - 0 of 32
+     - 31 of 32
      - 100.00 %
-     - 3072
+     - 96
      - 0
    * - duplicated columns, noise at zero
      - 32 of 32
@@ -893,13 +1195,11 @@ Wrong signs are counted on unflagged subcarriers against float64 DRSD, where its
      - 0
      - 0
 
-The ill-conditioned corners are flagged on every subcarrier, and their agreement is lowest on flagged LLRs.
-The two milder one-antenna channels are not flagged and have no confident wrong sign.
-The first one-antenna channel has 2 on its only unflagged subcarrier, where float64 gives 1 + SINR = 1.45 on one stream, so the post-detection SINR part of the ill-conditioning flag marks it.
-The inverter does not apply that part yet, and ``test_corner_has_no_confident_wrong_sign_unflagged`` keeps this channel as a known failure until it does.
+The ill-conditioned corners and the first one-antenna channel are flagged on every subcarrier, and their agreement is lowest on flagged LLRs.
+The two milder one-antenna channels are flagged on 11 and 31 of 32 subcarriers, and none of the five has a confident wrong sign on an unflagged subcarrier.
 
 The one-antenna grid runs the same channels (antenna 0 of 8 raised 8 times, the others divided by 8, 16 or 64) at 30 and 35 dB with 2 to 4 streams of QPSK or 16-QAM (``python3 -m gmd_model.drsd_study grid``).
-The last two columns split the wrong signs: those on subcarriers where float64 gives some stream 1 + SINR at or below 2^ILL_SHIFT (reset value), and those on subcarriers where the bit-true V-BLAST order differs from float64's.
+The last two columns split the wrong signs into those on subcarriers where float64 gives some stream 1 + SINR at or below 4 and those on subcarriers where the bit-true V-BLAST order differs from float64's.
 
 .. list-table::
    :header-rows: 1
@@ -938,66 +1238,6 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 30
      - 3
      - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1152
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 30
-     - 3
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 2304
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 30
-     - 4
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1536
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 30
-     - 4
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 3072
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 35
-     - 2
-     - QPSK
-     - 3 of 32
-     - 100.00 %
-     - 696
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 35
-     - 2
-     - 16-QAM
-     - 3 of 32
-     - 100.00 %
-     - 1392
-     - 0
-     - 0
-     - 0
-   * - 1/8
-     - 35
-     - 3
-     - QPSK
      - 2 of 32
      - 100.00 %
      - 1080
@@ -1005,7 +1245,7 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
      - 0
    * - 1/8
-     - 35
+     - 30
      - 3
      - 16-QAM
      - 2 of 32
@@ -1015,9 +1255,39 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
      - 0
    * - 1/8
-     - 35
+     - 30
      - 4
      - QPSK
+     - 11 of 32
+     - 100.00 %
+     - 1008
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 30
+     - 4
+     - 16-QAM
+     - 11 of 32
+     - 100.00 %
+     - 2016
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 2
+     - QPSK
+     - 0 of 32
+     - 100.00 %
+     - 768
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 2
+     - 16-QAM
      - 0 of 32
      - 100.00 %
      - 1536
@@ -1026,216 +1296,66 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
    * - 1/8
      - 35
-     - 4
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 3072
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 2
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 768
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 2
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 1536
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
      - 3
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1152
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 3
-     - 16-QAM
-     - 0 of 32
-     - 99.91 %
-     - 2304
-     - 2
-     - 0
-     - 0
-   * - 1/16
-     - 30
-     - 4
      - QPSK
      - 4 of 32
      - 100.00 %
-     - 1344
+     - 1008
      - 0
      - 0
      - 0
-   * - 1/16
-     - 30
-     - 4
-     - 16-QAM
-     - 4 of 32
-     - 99.28 %
-     - 2686
-     - 18
-     - 0
-     - 15
-   * - 1/16
+   * - 1/8
      - 35
-     - 2
-     - QPSK
-     - 3 of 32
-     - 100.00 %
-     - 696
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 35
-     - 2
+     - 3
      - 16-QAM
      - 3 of 32
      - 100.00 %
-     - 1392
+     - 2088
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 4
+     - QPSK
+     - 12 of 32
+     - 100.00 %
+     - 960
+     - 0
+     - 0
+     - 0
+   * - 1/8
+     - 35
+     - 4
+     - 16-QAM
+     - 12 of 32
+     - 100.00 %
+     - 1920
      - 0
      - 0
      - 0
    * - 1/16
-     - 35
-     - 3
+     - 30
+     - 2
      - QPSK
-     - 2 of 32
+     - 7 of 32
      - 100.00 %
-     - 1080
+     - 600
      - 0
      - 0
      - 0
    * - 1/16
-     - 35
-     - 3
+     - 30
+     - 2
      - 16-QAM
-     - 2 of 32
+     - 7 of 32
      - 100.00 %
-     - 2160
+     - 1200
      - 0
      - 0
      - 0
    * - 1/16
-     - 35
-     - 4
-     - QPSK
-     - 0 of 32
-     - 100.00 %
-     - 1536
-     - 0
-     - 0
-     - 0
-   * - 1/16
-     - 35
-     - 4
-     - 16-QAM
-     - 0 of 32
-     - 100.00 %
-     - 3072
-     - 0
-     - 0
-     - 0
-   * - 1/64
      - 30
-     - 2
-     - QPSK
-     - 16 of 32
-     - 100.00 %
-     - 384
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 2
-     - 16-QAM
-     - 16 of 32
-     - 100.00 %
-     - 768
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 3
-     - QPSK
-     - 28 of 32
-     - 99.83 %
-     - 144
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 3
-     - 16-QAM
-     - 28 of 32
-     - 99.31 %
-     - 281
-     - 2
-     - 2
-     - 0
-   * - 1/64
-     - 30
-     - 4
-     - QPSK
-     - 31 of 32
-     - 99.09 %
-     - 48
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 30
-     - 4
-     - 16-QAM
-     - 31 of 32
-     - 95.02 %
-     - 83
-     - 2
-     - 2
-     - 0
-   * - 1/64
-     - 35
-     - 2
-     - QPSK
-     - 6 of 32
-     - 100.00 %
-     - 624
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 35
-     - 2
-     - 16-QAM
-     - 6 of 32
-     - 100.00 %
-     - 1248
-     - 0
-     - 0
-     - 0
-   * - 1/64
-     - 35
      - 3
      - QPSK
      - 22 of 32
@@ -1244,42 +1364,221 @@ The last two columns split the wrong signs: those on subcarriers where float64 g
      - 0
      - 0
      - 0
-   * - 1/64
+   * - 1/16
+     - 30
+     - 3
+     - 16-QAM
+     - 23 of 32
+     - 99.91 %
+     - 648
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 4
+     - QPSK
+     - 31 of 32
+     - 100.00 %
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 30
+     - 4
+     - 16-QAM
+     - 31 of 32
+     - 99.28 %
+     - 96
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 2
+     - QPSK
+     - 8 of 32
+     - 100.00 %
+     - 576
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 2
+     - 16-QAM
+     - 8 of 32
+     - 100.00 %
+     - 1152
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 3
+     - QPSK
+     - 24 of 32
+     - 100.00 %
+     - 288
+     - 0
+     - 0
+     - 0
+   * - 1/16
      - 35
      - 3
      - 16-QAM
-     - 21 of 32
-     - 97.92 %
-     - 792
-     - 20
-     - 20
+     - 24 of 32
+     - 100.00 %
+     - 576
      - 0
-   * - 1/64
+     - 0
+     - 0
+   * - 1/16
      - 35
      - 4
      - QPSK
-     - 30 of 32
-     - 99.35 %
+     - 31 of 32
+     - 100.00 %
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 1/16
+     - 35
+     - 4
+     - 16-QAM
+     - 31 of 32
+     - 100.00 %
+     - 96
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 2
+     - QPSK
+     - 26 of 32
+     - 100.00 %
+     - 144
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 2
+     - 16-QAM
+     - 27 of 32
+     - 100.00 %
+     - 240
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 3
+     - QPSK
+     - 31 of 32
+     - 99.83 %
+     - 36
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 3
+     - 16-QAM
+     - 31 of 32
+     - 99.31 %
+     - 72
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 4
+     - QPSK
+     - 32 of 32
+     - 99.09 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 30
+     - 4
+     - 16-QAM
+     - 32 of 32
+     - 95.02 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 2
+     - QPSK
+     - 28 of 32
+     - 100.00 %
      - 96
      - 0
      - 0
      - 0
    * - 1/64
      - 35
+     - 2
+     - 16-QAM
+     - 28 of 32
+     - 100.00 %
+     - 192
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 3
+     - QPSK
+     - 32 of 32
+     - 100.00 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 3
+     - 16-QAM
+     - 32 of 32
+     - 97.92 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
+     - 4
+     - QPSK
+     - 32 of 32
+     - 99.35 %
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1/64
+     - 35
      - 4
      - 16-QAM
-     - 30 of 32
+     - 32 of 32
      - 94.01 %
-     - 190
-     - 5
-     - 5
+     - 0
+     - 0
+     - 0
      - 0
 
-28 of the 36 points meet both targets, among them every point at 1/8 and all but two at 1/16.
-At 1/64 all wrong signs lie on subcarriers of low SINR, and the agreement below 99.5 % at five points comes from flagged subcarriers, where the weak streams have an SINR near 0 dB and the LLRs are small.
-At 1/16 and 30 dB, 2 wrong signs remain with 3 streams and 18 with 4, 15 of them on one subcarrier whose bit-true order differs from float64's.
-These subcarriers have condition numbers near 3 x 10^4.
-``test_one_antenna_grid_has_no_confident_wrong_sign_unflagged`` and ``test_one_antenna_grid_agreement`` keep these 8 points as known failures.
+No point has a confident wrong sign on an unflagged subcarrier, and 29 of the 36 points also meet the agreement target, among them every point at 1/8 and all but one at 1/16.
+At 1/64 the agreement below 99.5 % at six points comes from flagged subcarriers, where the weak streams have an SINR near 0 dB and the LLRs are small.
+At 1/16 and 30 dB the point with 4 streams of 16-QAM agrees on 99.28 %, and its confident wrong signs lie on flagged subcarriers, most of them on one whose bit-true order differs from float64's.
+``test_one_antenna_grid_agreement`` keeps these 7 points as known failures.
 
 Slicing and BER
 ~~~~~~~~~~~~~~~
