@@ -140,8 +140,8 @@ Top-level tests
      - a packet whose vectors are held, then seven packets aborted by ABORT.DET while queued, then one more packet
      - ``STARTED`` reaches 8 and the last packet waits in the descriptor queue until the order drains, erasure records for the drained packets
 
-Known failure
-~~~~~~~~~~~~~
+Known failures
+~~~~~~~~~~~~~~
 
 ``one_antenna_corner`` checks a rule that the RTL still breaks, and it is marked with ``expect_error=RuleNotMet``.
 It raises ``RuleNotMet`` only after its records and completions have passed, so any other failure still fails the test, and so does a pass.
@@ -149,6 +149,9 @@ Confident LLRs keep the wrong sign against float64 DRSD on unflagged subcarriers
 The small build has 11 of them in four packets (3 and 4 streams of QPSK and 16-QAM, others lowered by 8 or 16), and the large build 5 in one packet (4 streams of 16-QAM, others lowered by 16).
 The first such subcarrier of each packet has a largest noise enhancement between 2^9.8 and 2^12.8, just below the threshold of 2^13 at the reset value.
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
+
+``test_model_ill_shift_reset_matches_the_register_map`` in ``dv/top/test_env.py`` is marked ``xfail(strict=True)``, because the model's reset value of ``ILL_SHIFT`` (10, as in the numerics study) differs from the register map's (13).
+The top-level testbench therefore takes the register map's value for every packet whose test does not write ``CONFIG``.
 
 Accuracy measurement
 --------------------

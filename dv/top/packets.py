@@ -13,11 +13,15 @@ from gmd_model import channels, constellation, descriptor, drsd, formats  # noqa
 from gmd_model import ingest, theory  # noqa: E402
 from gmd_model import packet as model_packet  # noqa: E402
 
+from top import regs  # noqa: E402
 from top.scoreboard import Record  # noqa: E402
 
 LLR_SCALE_ONE = 1 << formats.LLR_SCALE_FRAC
 REG_FLOOR_RESET = model_packet.REG_FLOOR_RESET
-ILL_SHIFT_RESET = formats.ILL_SHIFT_RESET
+# Packets take the register map's ILL_SHIFT unless their test writes CONFIG, because that is
+# what the block copies at a packet's start
+REGISTER_MAP = regs.load()
+ILL_SHIFT_RESET = REGISTER_MAP.field("CONFIG", "ILL_SHIFT").get(REGISTER_MAP.reg("CONFIG").reset)
 MODE_MMSE = formats.MODE_MMSE
 MODE_DRSD = formats.MODE_DRSD
 

@@ -180,8 +180,6 @@ async def reset_config(env):
     header = env.map.reg("CONFIG").reset
     assert config == ILL_SHIFT_RESET, f"CONFIG reads {config:#x} after reset"
     assert header == ILL_SHIFT_RESET, f"the register header's CONFIG reset is {header:#x}"
-    assert packets.ILL_SHIFT_RESET == ILL_SHIFT_RESET, (
-        f"the model's ILL_SHIFT reset is {packets.ILL_SHIFT_RESET}")
 
 
 async def corner_then_grid(dut, mode, seed, first_id):
