@@ -27,7 +27,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -122,7 +122,10 @@ Top-level tests
      - records bit-exact, no LLR of the wrong sign against float64 DRSD on an unflagged subcarrier where the float magnitude is above 2, at least 10,000 such bits
    * - ``zero_subcarriers``
      - ``REG_FLOOR`` at 0, every noise variance at 0 and every third subcarrier with an all-zero H, MMSE at every stream count of the build and at 2 streams, DRSD at 4 and 2 streams
-     - records bit-exact, no zero subcarrier flagged (P = lambda I has a noise enhancement of 1) and all their LLRs zero, completions and ``ILL_COUNT``, no assertion
+     - records bit-exact, no zero subcarrier flagged and all their LLRs zero, completions and ``ILL_COUNT``, no assertion
+   * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_flag_equality_low_shift``, ``ill_shift_register``
+     - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, the packets of ``flag_equality`` at ``ILL_SHIFT`` 2, and writes of 15, 0 and all ones to ``CONFIG``
+     - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), equal flags in both modes where lambda_D = lambda and no Cholesky pivot is clamped with 10 to 90 % of those subcarriers flagged, ``CONFIG`` reading its reset value after reset and 4 bits back
 
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
@@ -137,13 +140,18 @@ Top-level tests
      - a packet whose vectors are held, then seven packets aborted by ABORT.DET while queued, then one more packet
      - ``STARTED`` reaches 8 and the last packet waits in the descriptor queue until the order drains, erasure records for the drained packets
 
-Known failure
-~~~~~~~~~~~~~
+Known failures
+~~~~~~~~~~~~~~
 
 ``one_antenna_corner`` checks a rule that the RTL still breaks, and it is marked with ``expect_error=RuleNotMet``.
 It raises ``RuleNotMet`` only after its records and completions have passed, so any other failure still fails the test, and so does a pass.
-Two confident LLRs per build keep the wrong sign against float64 DRSD on unflagged subcarriers at 4 streams of 16-QAM (others lowered by 8 in the small build and by 16 in the large one, 30 dB), the same kind of subcarrier as the one-antenna known failures of the numerics study.
+Confident LLRs keep the wrong sign against float64 DRSD on unflagged subcarriers at 30 dB, the same kind of subcarrier as the one-antenna known failures of the numerics study.
+The small build has 11 of them in four packets (3 and 4 streams of QPSK and 16-QAM, others lowered by 8 or 16), and the large build 5 in one packet (4 streams of 16-QAM, others lowered by 16).
+The first such subcarrier of each packet has a largest noise enhancement between 2^9.8 and 2^12.8, just below the threshold of 2^13 at the reset value.
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
+
+``test_model_ill_shift_reset_matches_the_register_map`` in ``dv/top/test_env.py`` is marked ``xfail(strict=True)``, because the model's reset value of ``ILL_SHIFT`` (10, as in the numerics study) differs from the register map's (13).
+The top-level testbench therefore takes the register map's value for every packet whose test does not write ``CONFIG``.
 
 Accuracy measurement
 --------------------

@@ -322,7 +322,7 @@ def one_antenna_packets(build):
 
 @cocotb.test(expect_error=RuleNotMet)
 async def one_antenna_corner(dut):
-    """Raises RuleNotMet while 2 confident LLRs per build on unflagged 4-stream 16-QAM subcarriers keep the wrong sign."""
+    """Raises RuleNotMet while 11 confident LLRs (small build) and 5 (large) on unflagged 30 dB subcarriers keep the wrong sign."""
     env = await start(dut, 53)
     build = build_of(env)
     env.set_output_pause(never())
@@ -399,8 +399,8 @@ async def zero_subcarriers(dut):
                       f"subcarriers flagged, {np.count_nonzero(flags[~zero])} of the others, "
                       f"{np.count_nonzero(rtl[:, zero])} nonzero LLRs on zero subcarriers")
 
-        # P = lambda I gives a noise enhancement of 1 and no clamped pivot, every stream's SINR
-        # is 0 and every D is equal, so the subcarrier is unflagged and carries no confidence
+        # P = lambda I gives a noise enhancement of 1, pivots at lambda and lambda_D = lambda,
+        # so no rule of the flag holds, while every stream's SINR is 0 and every D is equal
         if flags[zero].any():
             failures.append(f"packet {packet.pkt_id}: a zero subcarrier is flagged")
         if np.any(rtl[:, zero]):
