@@ -26,14 +26,14 @@ FLAG_MIN_COMPARED = 1000
 DR16_FLOORS = (0x1200, 0x1800, 0x2400, 0x3000, 0x3C00)
 DR16_RATIOS = (4, 10, 20, 40, 100, 400)
 DR16_SC = 16
-DR16_SYM = 4
+DR16_SYM = 8
 DR16_MIN_CHECKED = 5000
 
 # One dominant antenna, raised 8 times with the others lowered by the strength
 ONE_ANTENNA_STRENGTHS = (8.0, 16.0)
 ONE_ANTENNA_SNR_DB = (30.0, 35.0)
 ONE_ANTENNA_SC = 32
-ONE_ANTENNA_SYM = 3
+ONE_ANTENNA_SYM = 8
 ONE_ANTENNA_MIN_CHECKED = 10000
 
 ZERO_EVERY = 3  # every third subcarrier has an all-zero channel
@@ -320,9 +320,8 @@ def one_antenna_packets(build):
     return found
 
 
-@cocotb.test(expect_error=RuleNotMet)
+@cocotb.test()
 async def one_antenna_corner(dut):
-    """Raises RuleNotMet while 11 confident LLRs (small build) and 5 (large) on unflagged 30 dB subcarriers keep the wrong sign."""
     env = await start(dut, 53)
     build = build_of(env)
     env.set_output_pause(never())

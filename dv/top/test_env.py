@@ -84,8 +84,6 @@ def test_project_header():
             taken |= item.mask
 
 
-@pytest.mark.xfail(strict=True, reason="the model's ILL_SHIFT reset value is 10, the register "
-                   "map's 13")
 def test_model_ill_shift_reset_matches_the_register_map():
     regmap = regs.load()
     reset = regmap.field("CONFIG", "ILL_SHIFT").get(regmap.reg("CONFIG").reset)

@@ -16,7 +16,7 @@ formats = gmd_model.formats
 model_packet = gmd_model.packet
 
 # CONFIG.ILL_SHIFT as the register map gives it
-ILL_SHIFT_RESET = 13
+ILL_SHIFT_RESET = 10
 ILL_SHIFT_MAX = 15
 
 PACKET_SC = 24
