@@ -44,6 +44,9 @@ SIM_ARGS = [
     "-Wno-style",
     "-Wno-UNOPTFLAT",
     "--timescale", "1ns/1ps",
+    # The compiler takes many minutes on one long function of the large coverage build, so long
+    # functions are split.
+    "--output-split-cfuncs", "2000",
 ]
 
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
