@@ -1,5 +1,3 @@
-import functools
-
 import pytest
 
 from gmd_model import drsd_order as order
@@ -32,9 +30,12 @@ def grid(failures):
     return points
 
 
-@functools.lru_cache(maxsize=None)
-def point(code, snr_db):
-    result = order.grid_point(code, snr_db, float_rules=("full",), bit_true_rules=("full",))
+def point(code, snr_db, float_rules=(), bit_true_rules=()):
+    """Error counts of one grid point, only for the DRSD detectors a test compares.
+
+    MMSE alone decides how many packets a point takes, so both tests of a point see the same vectors.
+    """
+    result = order.grid_point(code, snr_db, float_rules=float_rules, bit_true_rules=bit_true_rules)
     cap = order.MAX_PACKETS * order.PACKET_SC * order.PACKET_SYM
     assert result["MMSE bit-true"] >= order.MIN_ERRORS or result["vectors"] == cap
     return result
@@ -42,13 +43,13 @@ def point(code, snr_db):
 
 @pytest.mark.parametrize("code, snr_db", grid(BIT_TRUE_FAILURES))
 def test_bit_true_drsd_ber_not_worse_than_mmse(code, snr_db):
-    result = point(code, snr_db)
+    result = point(code, snr_db, bit_true_rules=("full",))
     drsd, mmse = result["DRSD bit-true, full"], result["MMSE bit-true"]
     assert drsd <= mmse, f"DRSD {drsd} bit errors, MMSE {mmse} of {result['bits']} bits"
 
 
 @pytest.mark.parametrize("code, snr_db", grid(FLOAT_FAILURES))
 def test_float_drsd_ber_not_worse_than_mmse(code, snr_db):
-    result = point(code, snr_db)
+    result = point(code, snr_db, float_rules=("full",))
     drsd, mmse = result["DRSD float64, full"], result["MMSE bit-true"]
     assert drsd <= mmse, f"float64 DRSD {drsd} bit errors, MMSE {mmse} of {result['bits']} bits"
