@@ -30,10 +30,18 @@ TOP_SECONDS = 30
 def expected_seconds(item):
     if item.nodeid in SLOW_ITEMS:
         return SLOW_ITEMS[item.nodeid]
-    if "dv/top/" in item.nodeid and ("_large[" in item.nodeid or "_small[" in item.nodeid):
+    if "dv/top/" in item.nodeid and item.name.split("[")[0].endswith(("_large", "_small")):
         return TOP_SECONDS
     return 0
 
 
-def pytest_collection_modifyitems(items):
+def pytest_collection_modifyitems(config, items):
     items.sort(key=expected_seconds, reverse=True)
+
+    # Each parallel worker is first sent two neighbouring items, so the longest ones are paired
+    # with the shortest of the first ones instead of with each other.
+    workers = getattr(config, "workerinput", {}).get("workercount", 0)
+    head = items[:2 * workers]
+    if workers and len(head) == 2 * workers:
+        items[:2 * workers] = [item for pair in zip(head[:workers], reversed(head[workers:]))
+                               for item in pair]
