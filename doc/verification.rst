@@ -568,7 +568,17 @@ Run time
 Every model is built once per configuration under a file lock and reused by later runs while its sources, options and parameters are unchanged.
 The two top-level models are built side by side before pytest starts, and every cocotb test of ``dv/top`` is its own pytest item, so parallel workers share the models.
 The four tests of ``dv/top/test_drsd_corners.py`` are the exception and run as one item per build.
+Run as items of their own they saved little, and the large build then missed two lines and a branch of ``gmd_inv_pkg`` that the four tests reach only in one simulation, so they stay together.
 ``GMD_BUILD_JOBS`` sets the compile jobs of one model (2 by default).
+Models are built with ``--output-split-cfuncs 2000``, because without it the compiler spent more than 14 minutes on a single generated function of the large build's coverage model, and the whole step waited for it.
+
+Parallel workers take one item at a time (``--maxschedchunk=1`` in ``pytest.ini``), longest first.
+``dv/conftest.py`` orders the items by the wall times of the slowest ones in a coverage run, and a top-level simulation that is not in its table yet is placed among the long ones, so that no long item starts near the end of a run.
+The table only orders the items and is refreshed when the slow items change.
+pytest-xdist still sends every worker two neighbouring items at the start, so the conftest pairs the longest of these first items with the shortest, the second longest with the second shortest and so on, because otherwise both ``drsd_accuracy`` items ran one after the other on one worker.
+
+``make ci`` still runs ``make formal`` on its own after the coverage report.
+Beside a test run at 4 workers, on a shared machine at a load average of 11 to 15, ``banks_bmc`` reached step 61 of 66 when its 540 s time-out ended it, so the proofs have no margin to share the machine.
 
 .. list-table::
    :header-rows: 1
@@ -593,9 +603,17 @@ The four tests of ``dv/top/test_drsd_corners.py`` are the exception and run as o
      - 1,861 s
      - built in the same step
      - 582 passed, 17 known failures, coverage passed
+   * - the two commands of ``make test`` with ``GMD_COVERAGE=1``, pytest at ``-n 4``, ``GMD_BUILD_JOBS=2``, before the split functions and the item order
+     - 3,460 s
+     - 1,132 s
+     - 577 passed, 17 known failures, 5 failed on the reset value of ``CONFIG``, coverage figures met
+   * - the same after them, from an empty build folder
+     - 1,146 s
+     - 203 s
+     - 577 passed, 17 known failures, the same 5 failed, coverage figures and missed lines the same
 
-The runs shared the 8-core machine with other work at a load average of 8 to 30, so a dedicated 2-core machine can be faster or slower.
-The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``).
+The runs shared the 8-core machine with other work at a load average of 8 to 30 (5 to 17 for the last two), so a dedicated 2-core machine can be faster or slower.
+The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``, 311 s in the last run of the table).
 Runs with 8 workers have not been timed.
 
 Long runs
