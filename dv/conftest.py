@@ -1,13 +1,47 @@
-from itertools import zip_longest
+# Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine. The
+# parallel workers take items longest first, so that no long item starts near the end of a run.
+SLOW_ITEMS = {
+    "dv/top/test_drsd.py::test_drsd_large[drsd_accuracy]": 399,
+    "dv/top/test_drsd.py::test_drsd_small[drsd_accuracy]": 245,
+    "dv/unit/pre_chain/test_pre_chain.py::test_pre_chain[large-modes_back_to_back]": 203,
+    "dv/unit/pre_chain/test_pre_chain.py::test_pre_chain[small-modes_back_to_back]": 147,
+    "dv/top/test_top.py::test_top_large[accuracy]": 119,
+    "dv/unit/inverter/test_inverter.py::test_inverter[4-4-None]": 112,
+    "dv/unit/inverter/test_inverter.py::test_inverter[2-2-cases2]": 106,
+    "dv/unit/inverter/test_inverter.py::test_inverter[8-8-None]": 91,
+    "dv/top/test_drsd.py::test_drsd_large[drsd_throughput]": 86,
+    "dv/top/test_top.py::test_top_large[throughput]": 83,
+    "dv/top/test_top.py::test_top_small[accuracy]": 82,
+    "dv/unit/perm_chol/test_perm_chol.py::test_perm_chol[4]": 78,
+    "dv/unit/cand_gen/test_cand_gen.py::test_cand_gen": 73,
+    "dv/unit/perm_chol/test_perm_chol.py::test_perm_chol[8]": 66,
+    "dv/unit/ldl_core/test_ldl_core.py::test_ldl_core": 58,
+    "dv/unit/drsd_front/test_drsd_front.py::test_drsd_front[4]": 53,
+    "dv/unit/det_seq/test_det_seq.py::test_det_seq[8]": 49,
+    "dv/unit/drsd_front/test_drsd_front.py::test_drsd_front[8]": 46,
+    "dv/unit/demapper/test_demapper.py::test_demapper[8]": 45,
+    "dv/unit/demapper/test_demapper.py::test_demapper[4]": 43,
+}
+
+# A top-level simulation that is not in the table yet starts among the long ones.
+TOP_SECONDS = 30
 
 
-def pytest_collection_modifyitems(items):
-    """Top-level simulations first, large and small builds in turn.
+def expected_seconds(item):
+    if item.nodeid in SLOW_ITEMS:
+        return SLOW_ITEMS[item.nodeid]
+    if "dv/top/" in item.nodeid and item.name.split("[")[0].endswith(("_large", "_small")):
+        return TOP_SECONDS
+    return 0
 
-    Parallel workers then start on different models instead of waiting on one build's lock.
-    """
-    large = [item for item in items if "/top/" in item.nodeid and "_large[" in item.nodeid]
-    small = [item for item in items if "/top/" in item.nodeid and "_small[" in item.nodeid]
-    chosen = {id(item) for item in large + small}
-    paired = [item for pair in zip_longest(large, small) for item in pair if item is not None]
-    items[:] = paired + [item for item in items if id(item) not in chosen]
+
+def pytest_collection_modifyitems(config, items):
+    items.sort(key=expected_seconds, reverse=True)
+
+    # Each parallel worker is first sent two neighbouring items, so the longest ones are paired
+    # with the shortest of the first ones instead of with each other.
+    workers = getattr(config, "workerinput", {}).get("workercount", 0)
+    head = items[:2 * workers]
+    if workers and len(head) == 2 * workers:
+        items[:2 * workers] = [item for pair in zip(head[:workers], reversed(head[workers:]))
+                               for item in pair]
