@@ -386,13 +386,13 @@ Areas include the macros.
      - 0
      - 18,718.2
    * - ``gmd_inverter``
-     - fa98f8a
-     - 9.7
-     - 2,580
-     - 1,352,969
-     - 200,055
+     - 434b84b
+     - 8.3
+     - 2,554
+     - 1,374,017
+     - 207,424
      - 100
-     - 214,228.2
+     - 218,078.2
    * - ``gmd_state_mem``
      - 3cc5f9c
      - 1,493.5
@@ -474,28 +474,28 @@ Areas include the macros.
      - 0
      - 7,311.8
    * - ``make synth`` (``gmd_top``)
-     - b02d056
-     - 941.3
-     - 1,639
-     - 2,981,271
-     - 435,080
+     - 434b84b
+     - 895.3
+     - 1,648
+     - 3,015,267
+     - 442,483
      - 216
-     - 663,003.8
+     - 667,893.6
 
 Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
 Commit fa98f8a moves the rounding increment of the LDL^H core's elimination into a stage of its own and changes no other unit.
-We measured the inverter and the whole large build again on b02d056, the inverter again on fa98f8a, and kept the other rows, whose RTL is the same in these commits.
-The ``make synth`` row was not run again on fa98f8a.
+Commit 434b84b adds the noise-enhancement rule of the ill-conditioning flag, with the pipe of P's diagonal in the inverter and a 4-bit ``ILL_SHIFT`` in the units that carry it, and is the RTL of release 1.0.
+We measured the inverter and the whole large build again on 434b84b and kept the other rows. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
 Every unit meets both timings when synthesized alone.
-The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a (Timing of single units).
+The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).
 
 The ``make synth`` row is the whole large build with the DRSD units.
-Its latest estimated path runs from the rotation phase register ``seq_q`` of the DRSD front end to the first stage of its sideband (``side_q``), and its ideal-clock timing meets with 941.3 ps to spare, where the build before the DRSD units missed by 815.7 ps on the state memory address.
+Its latest estimated path runs from the rotation phase register ``seq_q`` of the DRSD front end to the first stage of its sideband (``side_q``), and its ideal-clock timing meets with 895.3 ps to spare (941.3 ps on b02d056), where the build before the DRSD units missed by 815.7 ps on the state memory address.
 That address and the block delay pointers of the inverter are registered once per macro column (``ADDR_COPIES`` of ``gmd_ram_1p``, ``RADDR_COPIES`` of ``gmd_ram_1r1w``, and a staged write copy per column), and synthesis keeps such equal registers apart.
 The macros take 237,088 um2 of the top's area, 220,151 um2 of it in the state memory.
-The run took 30 minutes and peaked at 8.8 GB of memory, with other jobs sharing the machine's 8 cores.
+The run on 434b84b took 28 minutes and peaked at 9.1 GB of memory (9,062 MB by the tool's count), with other jobs sharing the machine's 8 cores.
 
 Timing of single units
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -640,6 +640,16 @@ The rows of 3cc5f9c, b02d056 and flag-merged sources ran with ``SYNTH_THREADS=2`
      - -120.8
      - 2,777
      - 213,848.4
+   * - ``make synth-unit UNIT=gmd_inverter``
+     - 434b84b
+     - 8.3
+     - 2,554
+     - 218,078.2
+   * - ``make synth-unit UNIT=gmd_inverter SYNTH_AIM=``
+     - 434b84b
+     - -193.9
+     - 2,715
+     - 216,561.2
 
 The demapper meets both timings with and without the margin.
 Its worst ideal-clock path is the SINR gain product, and the area grew by 13 % with the changes, most of it in the registers of the partial products.
@@ -680,6 +690,11 @@ They are the products of ``u_solve`` (down to -120.8 ps, a quarter product of ``
 As in the earlier runs of the core, nearly all of them are products and adders of more than 40 bits, and the worst path of the core alone runs through a chain of 35 full adders.
 The estimate meets 2.78 ns in both runs, with 98 ps to spare for the core and 3 ps for the inverter.
 Closing these misses takes narrower partial products and one more stage per multiply (LDL^H core section), or changes to units outside the core, and we have not made them.
+
+On 434b84b, with the noise-enhancement flag, the inverter meets the ideal clock with 8.3 ps to spare with the margin, worst on a partial product of ``u_mul_ratio`` in ``gmd_inv_post``, and 2.78 ns by the estimate with 226 ps.
+Without the margin it misses by 193.9 ps on 1,000 endpoints, 674 of them in the LDL^H core (worst a quarter product of ``v_03`` in ``u_solve``), 278 in the block multiplier, 24 in the front end and 24 in ``gmd_inv_post``, where the flag's product of P_kk and the inverse's diagonal (``u_mul_diag``) misses by 172.8 ps.
+The estimate meets 2.78 ns with 65 ps to spare.
+This was the last attempt at the unit's timing alone without the margin, and the misses stay.
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
 In ``make synth`` of b02d056 there are 224 of them, as on 3cc5f9c, and the widest (2,600 pins, 2,598 on 3cc5f9c) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
