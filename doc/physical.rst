@@ -1,7 +1,7 @@
 Physical design
 ===============
 
-We lay out the block unit by unit on ASAP7 with the stock OpenROAD flow, because the whole large build (2,981,271 cells after ``make synth``) is past what one layout can take.
+We lay out the block unit by unit on ASAP7 with the stock OpenROAD flow, because the whole large build (3,015,267 cells after ``make synth`` of commit 434b84b) is past what one layout can take.
 ``make pnr`` runs each block of ``PNR_BLOCKS`` in turn and then prints the sign-off table below.
 It runs outside the per-landing CI.
 The tool commands behind it are in ``tools/`` (``tools/README.rst``).
@@ -79,7 +79,7 @@ All 13 pass, and each gave the same cells after synthesis and the same figures a
 That layout was from commit 745cd6b for ``gmd_drsd_front``, ``gmd_perm_chol`` and ``gmd_demapper``, and from commit 2a40248 for the other ten.
 Each run was limited to 10 GB of address space, and the detailed route of ``gmd_state_mem`` stopped at once under that limit, because the router reserves 14.2 GB of address space for the routing grid of its 507,000 um2 core, about 18 GB in all.
 We took that run on from its own global route under a 22 GB limit, through the detailed route, the final report and the equivalence check, and the router then used at most 3.8 GB of memory.
-``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and it passes.
+``gmd_ldl_core`` was laid out alone for the first time from commit 4deed7b, and again from commit adad71b, whose LDL^H core rounds the elimination's result in a stage of its own and is the core of release 1.0 (commit 434b84b has the same core, file for file). Both pass.
 ``gmd_linear_det`` was laid out again from commit 4deed7b, because it shares ``gmd_lindet_round`` with the demapper, which gained the parameter ``GUARD_REG``.
 Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
 ``gmd_inverter.small`` was laid out again from commit 745cd6b and failed, as described below the table, and its row comes from commit 3f82c8e, which adds the inverter's input registers (Block Hermitian inverter, "Input registers") to the RTL of commit 9517fdc.
@@ -255,16 +255,16 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,483.2
      - 14.9
    * - ``gmd_ldl_core``
-     - 4deed7b
-     - 335,279
-     - 439,776
+     - adad71b
+     - 336,545
+     - 441,739
      - 0
-     - 57,619.2
-     - 53.1
-     - 110.5
-     - 57.7
-     - 1,299.8
-     - 8.9
+     - 57,823.5
+     - 53.0
+     - 276.9
+     - 60.5
+     - 1,282.0
+     - 13.1
    * - ``gmd_inverter.small``
      - 3f82c8e
      - 811,347
@@ -293,11 +293,10 @@ Detailed routing of this block stopped twice when the router reached the address
 The equivalence check left the routed netlist undecided within a budget of 30 minutes on 3 threads, and a second run with 4 threads and a budget of 80 minutes, now the default of ``make pnr``, proved it equal to the RTL in 16 minutes, at a peak of 16.6 GB.
 The earlier layout from commit 2a40248 passed with 14.4 ps of setup and 2.6 ps of hold slack.
 
-``gmd_ldl_core`` of commit 4deed7b passes alone.
-Its synthesis step in ``make pnr``, without the margin, missed the ideal clock by 135.3 ps on the products of ``u_solve``, while the layout estimate of synthesis met the clock with 60 ps to spare.
-After layout the latest path at the slow corner runs inside the product ``u_mul_gamma`` of the first elimination step, from ``partial[13]`` to ``product[55]``, with 110.5 ps to spare.
-The least hold slack, 8.9 ps at the fast corner, is on a path from the row register ``g_step[2].u_row.u`` into an operand register of ``u_solve.u_v13``.
-With two threads the flow took 10 minutes, at up to 5.3 GB of memory, and the equivalence proof another 14 minutes.
+``gmd_ldl_core`` of commit adad71b passes alone, with 276.9 ps of setup slack at the slow corner and 13.1 ps of hold slack at the fast one.
+Its synthesis step in ``make pnr`` runs without the margin, and the layout estimate of synthesis met the clock with 264 ps to spare.
+With three threads the flow took 17 minutes on a shared machine, at up to 5.3 GB of memory, and the equivalence proof passed after it.
+The core of commit 4deed7b had passed with 110.5 ps of setup slack, on the product ``u_mul_gamma`` of the first elimination step, and 8.9 ps of hold slack.
 
 Laid out from commit 745cd6b, ``gmd_inverter.small`` missed setup at the slow corner and hold at the fast corner.
 Every net is routed, the router reports no DRC violation, and the equivalence check proved the routed netlist equal to its RTL.
