@@ -115,10 +115,10 @@ Top-level tests
      - 2 to 4 streams on i.i.d. and rho 0.7 channels at 10, 20 and 30 dB, 64 subcarriers each, and a dependent column, a duplicated column and one antenna at full scale at 40 dB, each sent as an MMSE packet and as a DRSD packet
      - records bit-exact, equal flags in both modes on every subcarrier where the model's lambda_D equals lambda (at least 1,000 of them), ``ILL_COUNT`` equal to the flagged subcarriers of the records
    * - ``dr16_family_sweep``
-     - the DR-16 channel with \|\|delta\|\|^2 at 4 to 400 lambda and ``REG_FLOOR`` at 0x1200 to 0x3C00, so that lambda_D lies between lambda and about 4 lambda, 16 subcarriers and 4 symbols per point
+     - the DR-16 channel with \|\|delta\|\|^2 at 4 to 400 lambda and ``REG_FLOOR`` at 0x1200 to 0x3C00, so that lambda_D lies between lambda and about 4 lambda, 16 subcarriers and 8 symbols per point
      - records bit-exact, no LLR of the wrong sign against float64 DRSD or exhaustive max-log where the float magnitude is above 2, the floor is active and the subcarrier is not flagged, at least 5,000 such bits per reference
    * - ``one_antenna_corner``
-     - antenna 0 raised 8 times and the others lowered by 8 or 16 at 30 and 35 dB, and one antenna at full scale against 10^-3, 2 to 4 streams of QPSK and 16-QAM
+     - antenna 0 raised 8 times and the others lowered by 8 or 16 at 30 and 35 dB, and one antenna at full scale against 10^-3, 2 to 4 streams of QPSK and 16-QAM, 32 subcarriers and 8 symbols per packet
      - records bit-exact, no LLR of the wrong sign against float64 DRSD on an unflagged subcarrier where the float magnitude is above 2, at least 10,000 such bits
    * - ``zero_subcarriers``
      - ``REG_FLOOR`` at 0, every noise variance at 0 and every third subcarrier with an all-zero H, MMSE at every stream count of the build and at 2 streams, DRSD at 4 and 2 streams
@@ -143,15 +143,12 @@ Top-level tests
 Known failures
 ~~~~~~~~~~~~~~
 
-``one_antenna_corner`` checks a rule that the RTL still breaks, and it is marked with ``expect_error=RuleNotMet``.
-It raises ``RuleNotMet`` only after its records and completions have passed, so any other failure still fails the test, and so does a pass.
-Confident LLRs keep the wrong sign against float64 DRSD on unflagged subcarriers at 30 dB, the same kind of subcarrier as the one-antenna known failures of the numerics study.
-The small build has 11 of them in four packets (3 and 4 streams of QPSK and 16-QAM, others lowered by 8 or 16), and the large build 5 in one packet (4 streams of 16-QAM, others lowered by 16).
-The first such subcarrier of each packet has a largest noise enhancement between 2^9.8 and 2^12.8, just below the threshold of 2^13 at the reset value.
+No top-level test of the flags or the DRSD corners is a known failure.
+``one_antenna_corner`` was one while the first rule of the flag compared 1 + SINR with 2^ILL_SHIFT, and later at a reset ``ILL_SHIFT`` of 13, when confident LLRs kept the wrong sign on unflagged subcarriers whose largest noise enhancement lay between 2^9.8 and 2^12.8.
+At the reset value of 10 these subcarriers are flagged, and the test sends 8 symbols per packet so that at least 10,000 confident unflagged bits are still checked (11,874 in the small build and 29,342 in the large one), none of the wrong sign.
+``dr16_family_sweep`` sends 8 symbols per point for the same reason (7,168 bits per reference in each build).
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
-
-``test_model_ill_shift_reset_matches_the_register_map`` in ``dv/top/test_env.py`` is marked ``xfail(strict=True)``, because the model's reset value of ``ILL_SHIFT`` (10, as in the numerics study) differs from the register map's (13).
-The top-level testbench therefore takes the register map's value for every packet whose test does not write ``CONFIG``.
+The BER points below are the only known failures of the top-level tests.
 
 Accuracy measurement
 --------------------
