@@ -153,7 +153,7 @@ A code review of the DRSD units looked for the places where their LLRs leave flo
      - high
      - One antenna 8 times stronger and the others 8 or 16 times weaker at 30 and 35 dB, 4 streams of 16-QAM: one exponent per rotation over 16-bit mantissas kept a few bits on the weak layers, and 7 and 40 of 3,072 confident LLRs had the wrong sign on unflagged subcarriers.
      - The stored factor keeps 20-bit mantissas under one exponent per rotation and no stored 1 / r_ii, which the front end forms from r_ii with four Newton-Raphson reciprocals, and the forward substitution works at 22 fraction bits. A per-row exponent was studied and gains nothing, because the errors sit in the large row 0 (numerics study, stored factor).
-     - model ``test_one_antenna_grid_has_no_confident_wrong_sign_unflagged`` and ``test_one_antenna_grid_agreement`` (36 points, 8 listed known failures), ``test_corner_has_no_confident_wrong_sign_unflagged``, unit tests ``dv/unit/perm_chol`` and ``dv/unit/drsd_front``, top-level ``one_antenna_corner`` (listed known failure, 2 confident wrong signs per build)
+     - model ``test_one_antenna_grid_has_no_confident_wrong_sign_unflagged`` (36 points, all pass at the reset ``ILL_SHIFT``) and ``test_one_antenna_grid_agreement`` (36 points, 7 listed known failures), ``test_corner_has_no_confident_wrong_sign_unflagged``, unit tests ``dv/unit/perm_chol`` and ``dv/unit/drsd_front``, top-level ``one_antenna_corner`` (no confident wrong sign on an unflagged subcarrier in either build)
    * - DR-20
      - medium
      - Every rotation took the hard layers in the V-BLAST order of the full channel, and DRSD made more bit errors than MMSE at low SNR on rho 0.7 4x4 channels.

@@ -52,7 +52,19 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 - Two-bank channel-state memory, so the next packet's preprocessing overlaps the current packet's detection.
 - Linear detector with bias removal and per-stream SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
 - DRSD: a DRSD floor on the noise term, a permuted Cholesky factor per soft-stream rotation, matched filter and forward substitution, the 16 nearest 64-QAM points plus counter-hypotheses, 18 SIC lanes and per-bit partition minima, one vector every 4 cycles.
-- Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags.
+- Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags on a stream's noise enhancement, a clamped pivot or a binding DRSD floor.
+
+## Release 1.0
+
+Release 1.0 is cut from commit 434b84b, and every figure below that names no other commit was measured on its RTL. Later commits of the release change tests, scripts and documents only. The `ID` register reads 0x474D0100 (block 0x474D, version 1.0).
+
+It contains:
+
+- the MMSE path of both builds, with the next packet's preprocessing overlapping the current packet's detection in the other bank,
+- DRSD with its permuted Cholesky unit, candidate generator, SIC lanes and minimum tracker,
+- aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests.
+
+Since the previous closure the flag's first rule measures a stream's noise enhancement with a 4-bit `ILL_SHIFT` that resets to 10, and the LDL^H core's elimination rounds in a stage of its own, so the inverter meets the clock alone with the default synthesis margin. The bank proof is unbounded. What the release does not meet is under "Known issues".
 
 ## Layout
 
@@ -82,7 +94,7 @@ The last full run of `.ci/run` took 46 minutes on 8 cores that other jobs were s
 | `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 444 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
-| `make synth` | synthesis of the whole large build at the same corner | not in CI (30 minutes and 8.8 GB with `SYNTH_THREADS=2`) |
+| `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
 | `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table | not in CI |
 | `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it | not in CI |
 | `make gate-top` | one MMSE and one DRSD top-level test under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
@@ -110,44 +122,65 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 100.000 % (99.991 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
 | DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.97 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
-| one dominant antenna (raised 8 times, the others lowered 8, 16 or 64 times), 30 and 35 dB, 2 to 4 streams of QPSK and 16-QAM, bit-true model against float64 DRSD | 28 of 36 points meet both rules (at least 99.5 % sign agreement, no confident wrong sign on an unflagged subcarrier) | every point | `make test`, `dv/model/test_drsd_wordlength.py` |
-| the same kind of channel on the RTL, both builds, confident wrong signs on unflagged subcarriers | 2 of 12,501 checked LLRs (small), 2 of 20,007 (large) | none | `make test`, `dv/top/test_drsd_corners.py` `one_antenna_corner` |
-| DR-16 channel family with the DRSD floor active and the subcarrier unflagged, confident wrong signs against float64 DRSD and exhaustive max-log | 0 of 12,616 and 0 of 13,304 checked LLRs, both builds | none | `make test`, `dv/top/test_drsd_corners.py` `dr16_family_sweep` |
+| one dominant antenna (raised 8 times, the others lowered 8, 16 or 64 times), 30 and 35 dB, 2 to 4 streams of QPSK and 16-QAM, bit-true model against float64 DRSD | 29 of 36 points meet both rules (at least 99.5 % sign agreement, no confident wrong sign on an unflagged subcarrier) | every point | `make test`, `dv/model/test_drsd_wordlength.py` |
+| the same kind of channel on the RTL, both builds, confident wrong signs on unflagged subcarriers | 0 of 11,874 checked LLRs (small), 0 of 29,342 (large) | none | `make test`, `dv/top/test_drsd_corners.py` `one_antenna_corner` |
+| DR-16 channel family with the DRSD floor active and the subcarrier unflagged, confident wrong signs against float64 DRSD and exhaustive max-log | 0 of 7,168 and 0 of 7,168 checked LLRs in each build | none | `make test`, `dv/top/test_drsd_corners.py` `dr16_family_sweep` |
 | MMSE and DRSD packets of the same channels, subcarriers where the floor does not bind and the flags differ | 0 of 1,204 (small), 0 of 1,185 (large) | none | `make test`, `dv/top/test_drsd_corners.py` `flag_equality` |
+| ill-conditioning flag at the reset `ILL_SHIFT` (10), bit-true model: corner channels (duplicated columns, half the columns duplicated, a column combining three others, rank S/2, noise at its floor and at 60 dB, 8x8, 4x4 and 4 streams on 8 antennas, MMSE and DRSD) | every subcarrier flagged | every subcarrier | `make test`, `dv/model/test_ill_flag.py` |
+| the same on the i.i.d. accuracy grid at 10 dB, 300 subcarriers each at 8x8, 4x4 and 4 streams on 8 antennas | none flagged | none | same |
+| the same at 35 dB | 1 of 300 (8x8), 0 (4x4), 0 (4 on 8) | at most 1 % | same |
+| the same on the rho 0.7 grid at 35 dB (30 dB and below: none) | 9 of 300 (8x8), 3 of 300 (4x4), 0 (4 on 8) | stated | same |
+| flag verdicts of the bit-true rule against float64 P_kk [P^-1]_kk, every `ILL_SHIFT` from 0 to 15, corners and grid | 0 of 186,112 differ outside 1/64 of the threshold | none | same |
+| the flag on the RTL at the reset value, each mode and build: a corner packet and a 10 dB i.i.d. packet, records, `STATUS.ILL` and `CMPL0.ILL_COUNT` | 24 of 24 and 0 of 24 subcarriers flagged, as the model and float64 | as the model | `make test`, `dv/top/test_ill.py` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | RTL line and branch coverage, unit and top-level tests, both builds | 3,316 of 3,447 lines (96.2 %) and 3,778 of 3,875 branches (97.5 %) | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
-| no bank written while it is read, at 2 RX and 2 streams | proved to a depth of 66 cycles, which covers an MMSE and a DRSD packet with a bank swap and an abort | proved | `make formal` |
+| no bank written while it is read, at 2 RX and 2 streams | proved by k-induction (depth 12) for input sequences of any length, and a cover trace reaches an MMSE and a DRSD packet with a bank swap and an abort | proved | `make formal` |
 | deliberate one-line RTL faults (mutants) | 30 of 30 test rows killed, 6 rows proved equivalent, 1 waived | every row, at most 2 waived | `make mutants` |
-| estimated clock period of the large build after synthesis, slow corner | 1,639 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
-| worst setup slack with an ideal clock and unbuffered wires, large build | 941.3 ps | 0 | `make synth` |
-| units synthesized alone that meet the ideal clock and the layout estimate, large build | 13 of 14. `gmd_inverter` misses the ideal clock by 18.9 ps (known issues) | all | `make synth-unit` |
+| estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
+| worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
+| units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
+| the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
 | blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 | all | `make pnr` |
 | least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16 | all | `make pnr` |
-| handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 3f82c8e | known | `make gate-reset` |
-| one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 3f82c8e | both pass | `make gate-top` |
+| handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
+| one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 
 The numerics study (`doc/numerics_study.rst`), the synthesis section of `doc/microarchitecture.rst`, the layout results of `doc/physical.rst` and the verification section (`doc/verification.rst`) have the full tables.
 
 ## Known issues
 
+Each item says whether it is a missed target (a figure of the requirements not met), a limitation (a restriction the specification states), or a weakness found by a probe or by reasoning.
+None of them loses, duplicates or misplaces a record, mixes the state of two packets, or hangs the block.
+
+Missed targets:
+
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
+- On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
+- `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
+INVERTER_SMALL_PNR_ITEM
+
+Limitations:
+
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
-- On the one-antenna grid of the numerics study 8 of 36 points miss a target (listed known failures of `dv/model/test_drsd_wordlength.py`). With the others lowered 16 times at 30 dB, 3 and 4 streams of 16-QAM keep 2 and 18 confident wrong signs on unflagged subcarriers, 15 of the 18 on one subcarrier whose fixed-point V-BLAST order differs from float64's. With the others lowered 64 times, sign agreement falls to 94.0 to 99.35 % at five points, all of it on flagged subcarriers. On the RTL, `one_antenna_corner` keeps 2 confident wrong signs per build on unflagged 4-stream 16-QAM subcarriers (a listed known failure).
-- At the reset value of `ILL_SHIFT` (2) the flag marks every subcarrier of the duplicated-column channels and, in DRSD mode, of a column that is a combination of three others, but an MMSE packet of that last channel is flagged on only 18 to 20 of 32 subcarriers, because 1 + SINR of each stream tends to 4 from below. The flag means a stream at or below an SINR of 2^ILL_SHIFT - 1, so at 10 to 20 dB most subcarriers of the accuracy grid's 8x8 channels are flagged (counts in the numerics study). No value of `ILL_SHIFT` flags the corners and only a few grid subcarriers.
-- The bank properties are proved only to a depth of 66 cycles, and the formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
-- The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
-- Synthesized alone with the default margin (`SYNTH_AIM=0.92`, `tools/README.rst`), `gmd_inverter` misses the ideal clock by 18.9 ps since its input registers were added (`make synth-unit`). Both failing endpoints are in the LDL^H core's elimination, which the change did not touch, from the shift count `u_ldl.g_step[1].g_elim.u_elim.g_trail[2].g_norm[1].count` through the shifter and rounding into `s_out[639]`. The unit meets the layout estimate (2,714 ps), and the other units meet both timings. After layout the small build's inverter, which holds the full-size core, meets the slow corner with 47.0 ps to spare, and the core laid out alone with 110.5 ps (`make pnr`). This is the second round of timing work on the inverter alone, and the ideal-clock miss is left as it is. A 10 % margin moves the miss to the block multiplier (-117.2 ps), and without a margin the inverter misses by 231.1 ps and `gmd_ldl_core` by 135.3 ps. The large build has 224 nets with 16 or more register pins, left to layout buffering (`make synth`). The widest (2,600 pins) is a constant tie net into registers that hold constants, which synthesis keeps, so no register copies were added for it. `make pnr` synthesizes without the margin unless `SYNTH_AIM` is given on its command line, and the LDL^H core laid out alone from such a netlist meets the slow corner with 110.5 ps to spare.
-- `gmd_inverter.small` passes layout with 47.0 ps of setup slack at the slow corner, the least of all blocks, in the input conversion of the inverter (`make pnr`). Its detailed routing needs about 13.6 GB with 2 threads, and it stopped twice at an address-space limit of 14 and 20 GiB (the latter with 4 threads), so the run was resumed from its global route. Its equivalence proof was undecided within the 30-minute budget of that run and passed in 16 minutes with the 80-minute budget that `make pnr` now gives and 4 threads, at a peak of 16.6 GB (`doc/physical.rst`).
-- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). `doc/physical.rst` gives the RTL commit of every row: the small inverter and the LDL^H core come from the current RTL of their units, and the other blocks from RTL that has not changed since.
+- The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
+- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). `doc/physical.rst` gives the RTL commit of every row.
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
-- `make gate-top` needs about 15 GB of memory for the small build's netlist (14.6 GB peak while it compiles), so it passes only on a machine with that much to spare, and under a 12 GB cap on a shared machine it stopped. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
+- `make gate-top` needs about 15 GB of memory for the small build's netlist (14.4 GB peak while it compiles), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
-- The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
-- The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
-- The long top-level runs (`GMD_LONG=1 python3 -m pytest -n 2 dv/top`) are not part of CI and are made by hand. On RTL `3f82c8e` (the inverter's input registers) all of `dv/top` passed with them in both builds, 101 of 101 pytest items in 1,528 s, with the same results as on `4deed7b` before it. A second run at `GMD_SEED=7` passed 104 of 104 items, the new collection self-tests included, in 1,192 s. The verification section has the figures.
+- The long top-level runs (`GMD_LONG=1`) and the layouts, gate-level runs and full synthesis are made by hand outside CI. LONG_RUN_SENTENCE
+
+Weaknesses found by probes or by reasoning:
+
+- The first rule of the ill-conditioning flag measures a stream's noise enhancement P_kk [P^-1]_kk. At the reset `ILL_SHIFT` (10) two equal columns are flagged once lambda is more than 33 dB below their energy, and the rho 0.7 8x8 grid at 35 dB is flagged on 3 % of its subcarriers (numerics study, ill-conditioning threshold). P's diagonal stays below 2^4 plus lambda, so the DRSD floor stays below 2^-12 and the third rule (the DRSD floor above lambda x 2^ILL_SHIFT) never fires at the reset values of `ILL_SHIFT` and `REG_FLOOR`, only with a lower `ILL_SHIFT` or a `REG_FLOOR` below about 2^-22. The DR-16 channels that the floor protects are flagged by the first rule instead, and with the floor active and no flag they keep every confident sign (`dr16_family_sweep`).
+- The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. Both subcarriers are flagged.
+- The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
+- The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero. It never takes the wrong sign.
+- The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
+- `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
+- The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones.
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
