@@ -672,8 +672,9 @@ Long runs
 It is not part of ``make test`` or CI.
 ``GMD_SEED`` sets the seed of the random flop start values and of cocotb (1 by default), while the stimulus keeps its named seeds.
 
-We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers and twice after them, at seeds 1 and 7.
-Every item passed, with the listed known failures (``one_antenna_corner`` and three BER points per build) failing as expected.
+We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers, twice after them, at seeds 1 and 7, and once on the RTL of release 1.0.
+Every item passed, with the listed known failures (``one_antenna_corner`` until release 1.0, and three BER points per build) failing as expected.
+The run on the release RTL was made without ``-s``, so its RESULT lines were not kept.
 
 .. list-table::
    :header-rows: 1
@@ -698,6 +699,11 @@ Every item passed, with the listed known failures (``one_antenna_corner`` and th
      - reused
      - 1,192 s
      - 10 to 16
+   * - ``434b84b`` (release 1.0, tests of ``c4d3ea8``)
+     - 116 of 116 passed
+     - inside the run
+     - 1,434 s
+     - 10 to 17
 
 The 101 items are 84 simulations and the 17 tests of ``dv/top/test_env.py``.
 Every RESULT line of the three runs is the same, 293 in each, the simulated times included.
