@@ -703,7 +703,7 @@ The run on the release RTL was made without ``-s``, so its RESULT lines were not
      - 116 of 116 passed
      - inside the run
      - 1,434 s
-     - 10 to 17
+     - not recorded, beside a CI run and a layout
 
 The 101 items are 84 simulations and the 17 tests of ``dv/top/test_env.py``.
 Every RESULT line of the three runs is the same, 293 in each, the simulated times included.
