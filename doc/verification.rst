@@ -521,16 +521,16 @@ Results
      - result
      - target
    * - RTL lines, large and small builds, unit and top-level tests merged
-     - 3,316 of 3,447 (96.2 %)
+     - 3,338 of 3,469 (96.2 %)
      - 90 %
    * - RTL branches, the same
-     - 3,778 of 3,875 (97.5 %)
+     - 3,806 of 3,903 (97.5 %)
      - 90 %
    * - functional points of the checkers (123 in ``gmd_top_cov.sv``)
      - 136 of 136 hit
      - all
 
-These figures come from the test run of a full ``.ci/run`` (``make test`` with ``GMD_COVERAGE=1``, then ``make coverage-report``), on the RTL of commit 3f82c8e, in which every test passed apart from the listed known failures, 143 coverage files in all.
+These figures come from the test run of a full ``.ci/run`` (``make test`` with ``GMD_COVERAGE=1``, then ``make coverage-report``), on the RTL of release 1.0 (commit 434b84b, tests of commit c4d3ea8), in which every test passed apart from the listed known failures, 153 coverage files in all.
 No RTL line or branch is excluded besides the macro models.
 The lines left uncovered are of these kinds, and all of them count as misses:
 
@@ -659,10 +659,14 @@ Beside a test run at 4 workers, on a shared machine at a load average of 11 to 1
      - 1,146 s
      - 203 s
      - 577 passed, 17 known failures, the same 5 failed, coverage figures and missed lines the same
+   * - ``make test`` with ``GMD_COVERAGE=1`` as a step of the full ``.ci/run`` of release 1.0 (tests of ``c4d3ea8``), 8 workers, beside a layout and a long top-level run
+     - 1,183 s
+     - built in the same step
+     - 602 passed, 15 known failures, coverage passed
 
 The runs shared the 8-core machine with other work at a load average of 8 to 30 (5 to 17 for the last two), so a dedicated 2-core machine can be faster or slower.
 The longest single item is ``drsd_accuracy`` of the large build (158 s in ``make test``, 311 s in the last run of the table).
-Runs with 8 workers have not been timed.
+The last row is the only run with 8 workers, as ``make ci`` takes them, and its pytest part took 876 s.
 
 Long runs
 ~~~~~~~~~
