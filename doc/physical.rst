@@ -354,6 +354,40 @@ We kept the clock and the pass marks and changed the RTL instead.
 Every input bit that the inverter uses, other than the clock and the reset, now drives a single register pin, so the hold buffers on an input net delay only that register, and the rotations are written from registered per-rotation enables.
 The tag delay line is repaired with the 35 ps hold margin of the block's own file.
 
+Release 1.0 (commit 434b84b) adds the noise-enhancement flag to the inverter, with a pipe of P's diagonal, and the split rounding of the LDL^H elimination.
+We laid ``gmd_inverter.small`` out from it twice, and both layouts miss setup at the slow corner on the reset input.
+Synthesis gave 831,156 cells, and the layout estimate met 2.78 ns with 201 ps to spare.
+Every net is routed, the router reports no DRC violation, and the equivalence check proved the routed netlist equal to its RTL in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layout
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - equivalence
+   * - first, as ``make pnr`` runs the other blocks
+     - -21.5
+     - 53.6
+     - 1,093.5
+     - 16.6
+     - proved
+   * - second, hold repair keeping 60 ps of setup slack aside (``HOLD_REPAIR_SETUP_MARGIN`` in the block's file)
+     - -6.3
+     - 55.5
+     - 1,107.5
+     - 15.6
+     - proved
+
+In both the failing path runs from ``rst_n``, with its 700 ps input delay, through a chain of hold buffers into ``u_front.valid_q``, and no register-to-register path misses.
+Hold repair pads the reset net because its minimum input delay is 50 ps while the clock reaches the registers several hundred picoseconds after the clock pin at the fast corner, the same cause as the rotation input of commit 745cd6b above.
+The second layout's repair found 36,378 hold misses and inserted 73,252 buffers, and keeping setup slack aside during that repair did not keep it after routing.
+The flow took 40 minutes with three threads, at up to 11.9 GB of memory.
+The cure that worked for the data inputs, a single register behind each input pin, would apply to ``rst_n`` too, at the cost of a cycle of reset latency inside the unit, and we have not made it.
+The table above keeps the passing layout of commit 3f82c8e, whose RTL precedes these two changes.
+
 Hold repair costs area in the blocks with many short register-to-register paths.
 In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.
 These are the instances that hold repair named in the routed netlist of ``make pnr``, at their slow-corner Liberty areas.

@@ -62,7 +62,7 @@ It contains:
 
 - the MMSE path of both builds, with the next packet's preprocessing overlapping the current packet's detection in the other bank,
 - DRSD with its permuted Cholesky unit, candidate generator, SIC lanes and minimum tracker,
-- aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests.
+- aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests, except that the small build's inverter laid out from the release RTL misses setup by 6.3 ps on its reset input (known issues).
 
 Since the previous closure the flag's first rule measures a stream's noise enhancement with a 4-bit `ILL_SHIFT` that resets to 10, and the LDL^H core's elimination rounds in a stage of its own, so the inverter meets the clock alone with the default synthesis margin. The bank proof is unbounded. What the release does not meet is under "Known issues".
 
@@ -82,16 +82,16 @@ Since the previous closure the flag's first rule measures a stream's noise enhan
 The test command is `bash .ci/run`.
 It installs the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
 `make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, with `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
-The last full run of `.ci/run` took 46 minutes on 8 cores that other jobs were sharing, and the table gives each step's wall time as `make ci` printed it.
+The last full run of `.ci/run`, on a clean clone of commit c4d3ea8 with an empty HOME, took 31 minutes on 8 cores that a layout and a long top-level run were sharing, and the table gives each step's wall time as `make ci` printed it.
 
 | target | what it runs | last full run |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds | 17 s |
-| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared | 1,861 s (with coverage) |
+| `make lint` | Verilator `-Wall` and slang on the large and small builds | 29 s |
+| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,183 s (with coverage) |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
-| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 2 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound and bank ownership | 425 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 444 s |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 3 s (judging the test run's files) |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound and bank ownership | 161 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 498 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
@@ -134,7 +134,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the flag on the RTL at the reset value, each mode and build: a corner packet and a 10 dB i.i.d. packet, records, `STATUS.ILL` and `CMPL0.ILL_COUNT` | 24 of 24 and 0 of 24 subcarriers flagged, as the model and float64 | as the model | `make test`, `dv/top/test_ill.py` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
-| RTL line and branch coverage, unit and top-level tests, both builds | 3,316 of 3,447 lines (96.2 %) and 3,778 of 3,875 branches (97.5 %) | 90 % and 90 % | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 3,338 of 3,469 lines (96.2 %) and 3,806 of 3,903 branches (97.5 %) | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams | proved by k-induction (depth 12) for input sequences of any length, and a cover trace reaches an MMSE and a DRSD packet with a bank swap and an abort | proved | `make formal` |
@@ -143,9 +143,9 @@ Targets are the requirements' figures. Each result names the make target that me
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
-| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 | all | `make pnr` |
-| least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small`), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
-| routed netlists proved equal to their RTL, macros at their pins | 16 of 16 | all | `make pnr` |
+| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passes and `gmd_inverter.small` misses setup at the slow corner by 6.3 ps at best (known issues) | all | `make pnr` |
+| least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
+| routed netlists proved equal to their RTL, macros at their pins | 16 of 16, and the release layouts of `gmd_ldl_core` and `gmd_inverter.small` (both layouts) | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 
@@ -161,7 +161,7 @@ Missed targets:
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
-INVERTER_SMALL_PNR_ITEM
+- `gmd_inverter.small` laid out from the release RTL misses setup at the slow corner, by 21.5 ps and, with hold repair keeping 60 ps of setup slack aside, by 6.3 ps (`make pnr`). Every net is routed with no DRC violation, hold is met, and both failing paths run from `rst_n`, through the hold buffers that repair put on the reset net for its 50 ps minimum input delay, into `u_front.valid_q`. This was the second attempt on this layout. A register behind the reset pin, as the data inputs already have, would take the padding off the path and has not been made (layout results of the specification). The passing layout of the unit's RTL before the flag and the elimination changes (commit 3f82c8e) stays in the sign-off table.
 
 Limitations:
 
