@@ -404,7 +404,7 @@ It checks that ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``pready``, ``pslv
 The netlist passes.
 A copy of the testbench with ``rst_n`` never asserted fails on unknown ``tready``, ``tvalid`` and ``irq``, which shows that the check sees unknown values.
 
-The netlist passed again after the inverter's input registers were merged (60 s, 2.7 GB of resident memory).
+The netlist passed again after the inverter's input registers were merged (60 s, 2.7 GB of resident memory), and again on the RTL of release 1.0 (commit 434b84b, 2,055,881 cells).
 
 ``make gate-top`` runs one MMSE and one DRSD top-level test on the same netlist under cocotb (verification section).
-The small build's netlist needs more memory than this machine had to spare under cocotb, so those tests have not run on it.
+On the netlist of release 1.0 both passed, with every record bit-exact, after a build that peaked at 14.4 GB of resident memory, in 158 s in all.
