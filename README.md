@@ -177,7 +177,7 @@ Limitations:
 Weaknesses found by probes or by reasoning:
 
 - The first rule of the ill-conditioning flag measures a stream's noise enhancement P_kk [P^-1]_kk. At the reset `ILL_SHIFT` (10) two equal columns are flagged once lambda is more than 33 dB below their energy, and the rho 0.7 8x8 grid at 35 dB is flagged on 3 % of its subcarriers (numerics study, ill-conditioning threshold). P's diagonal stays below 2^4 plus lambda, so the DRSD floor stays below 2^-12 and the third rule (the DRSD floor above lambda x 2^ILL_SHIFT) never fires at the reset values of `ILL_SHIFT` and `REG_FLOOR`, only with a lower `ILL_SHIFT` or a `REG_FLOOR` below about 2^-22. The DR-16 channels that the floor protects are flagged by the first rule instead, and with the floor active and no flag they keep every confident sign (`dr16_family_sweep`).
-- The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. Both subcarriers are flagged.
+- The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. The flag on both agrees with float64's.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero. It never takes the wrong sign.
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
