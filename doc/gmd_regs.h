@@ -7,6 +7,7 @@
 #define GMD_ID                      0x000u
 #define GMD_BUILD                   0x004u
 #define GMD_LEVELS                  0x008u
+#define GMD_CHAINS                  0x00Cu
 #define GMD_DESC0                   0x010u
 #define GMD_DESC1                   0x014u
 #define GMD_DESC2                   0x018u
@@ -17,13 +18,14 @@
 #define GMD_REG_FLOOR               0x030u
 #define GMD_CONFIG                  0x034u
 #define GMD_ABORT                   0x038u
+#define GMD_RELEASE                 0x03Cu
 #define GMD_CMPL0                   0x040u
 #define GMD_CMPL1                   0x044u
 #define GMD_CMPL2                   0x048u
 #define GMD_CMPL_POP                0x04Cu
 
 /* RESET VALUES */
-#define GMD_ID_RESET                0x474D0100u
+#define GMD_ID_RESET                0x474D0101u
 #define GMD_REG_FLOOR_RESET         0x00000400u
 #define GMD_CONFIG_RESET            0x0000000Au
 
@@ -56,12 +58,23 @@
 #define GMD_LEVELS_BANK1_MASK       0x000C0000u
 #define GMD_LEVELS_SQUASH_SHIFT     20u
 #define GMD_LEVELS_SQUASH_MASK      0x00300000u
+#define GMD_LEVELS_RETAINED_SHIFT   24u
+#define GMD_LEVELS_RETAINED_MASK    0x03000000u
 
 /* Bank states in LEVELS */
 #define GMD_BANK_FREE               0u
 #define GMD_BANK_FILLING            1u
 #define GMD_BANK_READY              2u
 #define GMD_BANK_DRAINING           3u
+
+/* CHAINS, chain slot c = 0 or 1 in bits 16c + 12 : 16c */
+#define GMD_CHAINS_NAME_SHIFT(c)      (16u * (c))
+#define GMD_CHAINS_NAME_MASK(c)       (0xFFu << (16u * (c)))
+#define GMD_CHAINS_OPEN_MASK(c)       (0x100u << (16u * (c)))
+#define GMD_CHAINS_RELEASED_MASK(c)   (0x200u << (16u * (c)))
+#define GMD_CHAINS_END_MASK(c)        (0x400u << (16u * (c)))
+#define GMD_CHAINS_BANK_MASK(c)       (0x800u << (16u * (c)))
+#define GMD_CHAINS_STARTED_MASK(c)    (0x1000u << (16u * (c)))
 
 /* DESC0 */
 #define GMD_DESC0_PKT_ID_SHIFT      0u
@@ -70,6 +83,12 @@
 #define GMD_DESC0_MODE_MASK         0x00000100u
 #define GMD_DESC0_COUNTER_HYP_SHIFT 9u
 #define GMD_DESC0_COUNTER_HYP_MASK  0x00000200u
+#define GMD_DESC0_KEEP_SHIFT        10u
+#define GMD_DESC0_KEEP_MASK         0x00000400u
+#define GMD_DESC0_PRIOR_SHIFT       11u
+#define GMD_DESC0_PRIOR_MASK        0x00000800u
+#define GMD_DESC0_REPASS_SHIFT      12u
+#define GMD_DESC0_REPASS_MASK       0x00001000u
 #define GMD_DESC0_STREAMS_SHIFT     16u
 #define GMD_DESC0_STREAMS_MASK      0x000F0000u
 #define GMD_DESC0_ANTENNAS_SHIFT    20u
@@ -83,6 +102,8 @@
 /* DESC1, stream s in bits 3s + 2 : 3s */
 #define GMD_DESC1_QAM_SHIFT(s)      (3u * (s))
 #define GMD_DESC1_QAM_MASK(s)       (0x7u << (3u * (s)))
+#define GMD_DESC1_SOURCE_ID_SHIFT   24u
+#define GMD_DESC1_SOURCE_ID_MASK    0xFF000000u
 
 #define GMD_QAM_NONE                0u
 #define GMD_QAM_4                   1u
@@ -106,12 +127,19 @@
 #define GMD_STATUS_VEC_FRAME        0x00000020u
 #define GMD_STATUS_ILL              0x00000040u
 #define GMD_STATUS_CMPL_AVAIL       0x00000080u
+#define GMD_STATUS_PRIOR_FRAME      0x00000100u
+#define GMD_STATUS_CHAIN_ERR        0x00000200u
+#define GMD_STATUS_RELEASED         0x00000400u
+#define GMD_STATUS_RELEASE_MISS     0x00000800u
+#define GMD_STATUS_CHAIN_CLOSED     0x00001000u
 
 /* FRAME_ID */
 #define GMD_FRAME_ID_CHAN_ID_SHIFT  0u
 #define GMD_FRAME_ID_CHAN_ID_MASK   0x000000FFu
 #define GMD_FRAME_ID_VEC_ID_SHIFT   8u
 #define GMD_FRAME_ID_VEC_ID_MASK    0x0000FF00u
+#define GMD_FRAME_ID_PRIOR_ID_SHIFT 16u
+#define GMD_FRAME_ID_PRIOR_ID_MASK  0x00FF0000u
 
 /* CONFIG */
 #define GMD_CONFIG_ILL_SHIFT_SHIFT  0u
@@ -126,11 +154,18 @@
 #define GMD_STAGE_PRE               0u
 #define GMD_STAGE_DET               1u
 
+/* RELEASE */
+#define GMD_RELEASE_CHAIN_ID_SHIFT  0u
+#define GMD_RELEASE_CHAIN_ID_MASK   0x000000FFu
+
 /* CMPL0 */
 #define GMD_CMPL0_PKT_ID_SHIFT      0u
 #define GMD_CMPL0_PKT_ID_MASK       0x000000FFu
 #define GMD_CMPL0_OUTCOME_SHIFT     8u
 #define GMD_CMPL0_OUTCOME_MASK      0x00000300u
+#define GMD_CMPL0_RETAINED_MASK     0x00000400u
+#define GMD_CMPL0_REPASS_MASK       0x00000800u
+#define GMD_CMPL0_PRIOR_FRAME_MASK  0x00001000u
 #define GMD_CMPL0_ILL_COUNT_SHIFT   16u
 #define GMD_CMPL0_ILL_COUNT_MASK    0x07FF0000u
 #define GMD_CMPL0_VALID_SHIFT       31u
@@ -138,6 +173,7 @@
 
 #define GMD_OUTCOME_OK              0u
 #define GMD_OUTCOME_ABORTED         1u
+#define GMD_OUTCOME_DRAINED         2u
 
 /* CMPL1 and CMPL2 */
 #define GMD_CMPL1_RECORDS_SHIFT     0u
@@ -148,5 +184,6 @@
 /* LIMITS */
 #define GMD_DESC_DEPTH              8u
 #define GMD_CMPL_DEPTH              8u
+#define GMD_CHAIN_SLOTS             2u
 
 #endif

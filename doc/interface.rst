@@ -104,6 +104,22 @@ Ports
      - in
      - 1
      - last vector of a packet
+   * - ``s_axis_prior_tdata``
+     - in
+     - 320
+     - 40 prior LLR lanes of 8 bits, lane 0 in bits 7:0
+   * - ``s_axis_prior_tkeep``
+     - in
+     - 40
+     - one bit per lane in use, ignored
+   * - ``s_axis_prior_tvalid``, ``s_axis_prior_tready``
+     - in, out
+     - 1
+     - prior stream handshake
+   * - ``s_axis_prior_tlast``
+     - in
+     - 1
+     - last beat of a pass's priors
    * - ``m_axis_llr_tdata``
      - out
      - 320
@@ -133,18 +149,20 @@ Reset
 -----
 
 ``rst_n`` is sampled on the rising edge of ``clk``.
-While it is low, ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``pready``, ``m_axis_llr_tvalid`` and ``irq`` are low, so no port accepts or offers a transfer.
-Reset empties the descriptor queue, the completion queue and the output buffer, frees both banks, clears every status bit and returns every register to its reset value.
+While it is low, ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``s_axis_prior_tready``, ``pready``, ``m_axis_llr_tvalid`` and ``irq`` are low, so no port accepts or offers a transfer.
+Reset empties the descriptor queue, the completion queue and the output buffer, frees both banks, closes every retained chain, clears every status bit and returns every register to its reset value.
 A transfer offered in the first cycle after ``rst_n`` rises is accepted normally.
-Beats that were in flight on either input stream when reset was asserted are not remembered, so the upstream must restart both streams at a packet boundary.
+Beats that were in flight on any input stream when reset was asserted are not remembered, so the upstream must restart every stream at a packet boundary.
 There is one clock domain and one reset.
 
 Packets and streams
 -------------------
 
 Every packet is announced by a descriptor (see the register map) before its beats arrive.
-Descriptors claim packets on both input streams in the order they were pushed.
-Both streams are framed by the descriptor's counts.
+Descriptors claim packets on the input streams in the order they were pushed.
+A packet is one detection pass.
+A first pass has a channel stream and a vector stream, a repass (registers, "Retained chains and repasses") has only a vector stream, and a pass with ``PRIOR`` also has a prior stream.
+Every stream is framed by the descriptor's counts.
 ``tlast`` is expected on a packet's last beat of each stream and is only checked.
 A missing, early or late ``tlast`` sets the framing-error status with the packet ID and changes nothing else, so a fault upstream never makes the block consume another packet's beats.
 A descriptor that is rejected claims no beats, and software must not let the upstream send its packet.
@@ -176,6 +194,29 @@ Vector stream
 A packet's vector stream is ``num_sym`` x ``num_sc`` beats, every subcarrier of a symbol before the next symbol.
 Bits 32k + 31 : 32k of a beat hold y[k], the received sample of antenna k, {Q, I} Q1.15.
 Every beat taken yields exactly one LLR record, in the order the beats were taken.
+
+Prior stream
+~~~~~~~~~~~~
+
+A pass whose descriptor has ``PRIOR`` set takes one prior record per vector from ``s_axis_prior``, in vector order.
+A prior record has exactly the layout of the LLR record of the same vector (below): the same LLR count, lanes, stream order, bit order and beats, one beat for at most 40 LLRs and two beats otherwise.
+Its LLRs are 8-bit two's complement with the sign convention of the LLR records and at the pass's LLR scale, so a decoder's extrinsic LLR quantized like the block's output is fed back as it is.
+A prior of -128 is read as -127.
+Lanes past the record's LLR count and ``s_axis_prior_tkeep`` are ignored.
+A pass without ``PRIOR`` takes no prior beats.
+
+A pass takes ``SYMBOLS`` x ``SUBCARRIERS`` prior records by count, whether it is detected, drained or aborted.
+``tlast`` is expected on the last beat of the pass's last prior record and is only checked, with its own status bit ``PRIOR_FRAME`` and the pass's ID in ``FRAME_ID.PRIOR_ID``.
+The block then realigns the stream at the pass boundary:
+
+* An early ``tlast`` (on a beat before the pass's last one by count, which a record lost upstream gives) sets ``PRIOR_FRAME``, and the pass's remaining vectors take no more prior beats: each is detected as if its priors were zero.
+* A missing ``tlast`` (on the pass's last beat by count, which an extra record upstream gives) sets ``PRIOR_FRAME``, and the block discards prior beats up to and including the next beat with ``tlast`` before the next pass with ``PRIOR`` takes any.
+
+Both cases set the bit once per pass, and the next pass with ``PRIOR`` starts on the beat after the faulty pass's ``tlast``, so it is detected exactly as with a clean stream.
+The pass's completion entry shows the fault in ``CMPL0.PRIOR_FRAME``.
+
+A vector of a pass with ``PRIOR`` is taken only together with its complete prior record.
+A stalled prior stream stalls the vector stream and never a datapath.
 
 LLR records
 ~~~~~~~~~~~
@@ -256,6 +297,10 @@ No standard's bit order is claimed.
 An LLR is positive when bit 0 is the more likely value.
 The block computes the max-log LLR of each bit per axis from the unbiased MMSE estimate, scales it by the stream's post-detection SINR and by the packet's LLR scale (U4.4 from the descriptor), rounds it and saturates it to [-127, 127].
 The unit sections fix every rounding point.
+
+A DRSD pass with ``PRIOR`` returns extrinsic LLRs: the max-log a posteriori LLR of each bit with every bit's prior counted in each hypothesis, less the bit's own prior, saturated to [-127, 127] (DRSD detector, "Priors").
+With every prior zero it returns exactly the records of the same pass without ``PRIOR``.
+MMSE passes with ``PRIOR`` are not built yet, and their descriptors are refused (registers, "Descriptors").
 
 Registers
 ---------

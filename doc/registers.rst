@@ -1,6 +1,7 @@
 Job control sits behind the APB4 slave.
 Software writes a descriptor into staging registers and pushes it into an 8-deep descriptor queue.
 Job control starts the packet at the head of the queue in a free bank, keeps every started packet in an 8-entry detection-order queue until its last LLR record reaches the output buffer, and then writes its outcome into an 8-deep completion queue that software reads and pops.
+A packet pushed with ``KEEP`` keeps its bank after detection, so that later repasses detect the same channel state again with priors (below, "Retained chains and repasses").
 Status bits are sticky and raise ``irq`` through an enable mask.
 
 Every register is 32 bits wide at a word-aligned byte address.
@@ -20,7 +21,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x474D0100
+     - 0x474D0101
      - block ID and version
    * - 0x004
      - ``BUILD``
@@ -32,16 +33,21 @@ Register map
      - RO
      - 0x00000000
      - queue levels and bank states
+   * - 0x00C
+     - ``CHAINS``
+     - RO
+     - 0x00000000
+     - the two chain slots: name, open, released, end queued, bank
    * - 0x010
      - ``DESC0``
      - RW
      - 0x00000000
-     - staging: packet ID, mode, stream and antenna counts, LLR scale
+     - staging: packet ID, mode, pass flags, stream and antenna counts, LLR scale
    * - 0x014
      - ``DESC1``
      - RW
      - 0x00000000
-     - staging: constellation code per stream
+     - staging: constellation code per stream, chain named by a repass
    * - 0x018
      - ``DESC2``
      - RW
@@ -82,6 +88,11 @@ Register map
      - WO
      - none
      - abort one packet in one stage
+   * - 0x03C
+     - ``RELEASE``
+     - WO
+     - none
+     - release one retained chain
    * - 0x040
      - ``CMPL0``
      - RO
@@ -126,7 +137,7 @@ Fields
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - 0
+     - 1
    * - ``BUILD``
      - 3:0
      - ``NUM_RX``
@@ -154,7 +165,7 @@ Fields
    * - ``LEVELS``
      - 17:16
      - ``BANK0``
-     - state of bank 0 (0 free, 1 filling, 2 ready, 3 draining)
+     - state of bank 0 (0 free, 1 filling, 2 ready or retained, 3 draining)
    * - ``LEVELS``
      - 19:18
      - ``BANK1``
@@ -163,6 +174,34 @@ Fields
      - 21:20
      - ``SQUASH``
      - bit b is set while bank b drops its writes after an ABORT.PRE
+   * - ``LEVELS``
+     - 25:24
+     - ``RETAINED``
+     - bit b is set while bank b is retained (``BANK<b>`` then reads 2)
+   * - ``CHAINS``
+     - 16c + 7 : 16c
+     - ``NAME<c>``
+     - name of the chain in slot c, c = 0 or 1 (the ID of its first pass)
+   * - ``CHAINS``
+     - 16c + 8
+     - ``OPEN<c>``
+     - slot c holds an open chain
+   * - ``CHAINS``
+     - 16c + 9
+     - ``RELEASED<c>``
+     - the chain is released (by ``RELEASE``, an abort of its first pass or a drained end) and waits for its bank to be free of readers
+   * - ``CHAINS``
+     - 16c + 10
+     - ``END<c>``
+     - a pass of the chain without ``KEEP`` is queued, so no repass can join it
+   * - ``CHAINS``
+     - 16c + 11
+     - ``BANK<c>``
+     - bank of the chain, valid once its first pass has started
+   * - ``CHAINS``
+     - 16c + 12
+     - ``STARTED<c>``
+     - the chain's first pass has started, so ``BANK<c>`` is valid
    * - ``DESC0``
      - 7:0
      - ``PKT_ID``
@@ -175,6 +214,18 @@ Fields
      - 9
      - ``COUNTER_HYP``
      - DRSD counter-hypotheses enabled
+   * - ``DESC0``
+     - 10
+     - ``KEEP``
+     - after the pass the bank is retained for repasses instead of being freed
+   * - ``DESC0``
+     - 11
+     - ``PRIOR``
+     - the pass takes one prior record per vector from ``s_axis_prior``
+   * - ``DESC0``
+     - 12
+     - ``REPASS``
+     - the pass is a detection-only repass of the chain named ``SOURCE_ID``
    * - ``DESC0``
      - 19:16
      - ``STREAMS``
@@ -191,6 +242,10 @@ Fields
      - 3s + 2 : 3s
      - ``QAM<s>``
      - constellation code of stream s, s = 0 to 7 (0 none, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM, 5 1024-QAM)
+   * - ``DESC1``
+     - 31:24
+     - ``SOURCE_ID``
+     - with ``REPASS``, the name of the chain the pass detects again
    * - ``DESC2``
      - 10:0
      - ``SUBCARRIERS``
@@ -231,6 +286,26 @@ Fields
      - 7
      - ``CMPL_AVAIL``
      - the completion queue is not empty (a level in ``STATUS``, not sticky, not cleared by a write)
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 8
+     - ``PRIOR_FRAME``
+     - ``tlast`` of the prior stream was missing or early
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 9
+     - ``CHAIN_ERR``
+     - a push was refused by a chain rule (``DESC_ERR`` is set too)
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 10
+     - ``RELEASED``
+     - a release acted on a chain
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 11
+     - ``RELEASE_MISS``
+     - a release found no open chain that was not already released
+   * - ``STATUS``, ``IRQ_ENABLE``
+     - 12
+     - ``CHAIN_CLOSED``
+     - a chain closed and its name stopped being outstanding
    * - ``FRAME_ID``
      - 7:0
      - ``CHAN_ID``
@@ -239,6 +314,10 @@ Fields
      - 15:8
      - ``VEC_ID``
      - packet ID of the last vector framing error
+   * - ``FRAME_ID``
+     - 23:16
+     - ``PRIOR_ID``
+     - packet ID of the last prior framing error
    * - ``REG_FLOOR``
      - 31:0
      - ``FLOOR``
@@ -255,6 +334,10 @@ Fields
      - 8
      - ``STAGE``
      - 0 PRE (preprocessing), 1 DET (detection)
+   * - ``RELEASE``
+     - 7:0
+     - ``CHAIN_ID``
+     - name of the chain to release
    * - ``CMPL0``
      - 7:0
      - ``PKT_ID``
@@ -262,7 +345,19 @@ Fields
    * - ``CMPL0``
      - 9:8
      - ``OUTCOME``
-     - 0 OK, 1 ABORTED
+     - 0 OK, 1 ABORTED, 2 DRAINED
+   * - ``CMPL0``
+     - 10
+     - ``RETAINED``
+     - the pass had ``KEEP`` and left its chain open with the bank retained
+   * - ``CMPL0``
+     - 11
+     - ``REPASS``
+     - the pass was a repass
+   * - ``CMPL0``
+     - 12
+     - ``PRIOR_FRAME``
+     - the pass's prior stream had a missing or early ``tlast``
    * - ``CMPL0``
      - 26:16
      - ``ILL_COUNT``
@@ -296,11 +391,11 @@ Writes to RO registers are ignored, and WO registers read as zero.
 
 A write to an RW register updates only the byte lanes whose ``pstrb`` bit is set.
 A write to ``STATUS`` clears only bits that are one in ``pwdata`` within lanes whose ``pstrb`` bit is set.
-``PUSH``, ``ABORT`` and ``CMPL_POP`` act on every write whatever ``pstrb`` holds, and ``ABORT`` takes all of ``pwdata``.
+``PUSH``, ``ABORT``, ``RELEASE`` and ``CMPL_POP`` act on every write whatever ``pstrb`` holds, and ``ABORT`` and ``RELEASE`` take all of ``pwdata``.
 
 Reads return the registers as they are in the access cycle.
 A write to an RW or W1C register takes effect at the end of its access cycle.
-``PUSH``, ``ABORT`` and ``CMPL_POP`` act in the cycle after the access cycle, which is before the next transfer can complete, so software always reads their effect.
+``PUSH``, ``ABORT``, ``RELEASE`` and ``CMPL_POP`` act in the cycle after the access cycle, which is before the next transfer can complete, so software always reads their effect.
 The exception is the answer to an ABORT.DET passed to the detection sequencer, which sets ``ABORTED`` or ``ABORT_MISS`` in the second cycle after the access cycle.
 
 Descriptors
@@ -318,6 +413,24 @@ The descriptor is dropped and ``DESC_ERR`` is set when any of the following hold
 * ``MODE`` is DRSD and ``STREAMS`` is above 4
 * ``MODE`` is DRSD and a stream s below ``STREAMS`` has ``QAM<s>`` above 3 (64-QAM)
 * ``PKT_ID`` equals the ID of an outstanding packet, that is, one in the descriptor queue or one started and not yet completed
+* ``PKT_ID`` equals the name of an open chain
+* ``PRIOR`` is set and ``LLR_SCALE`` is 0
+* ``PRIOR`` is set and the pass is in MMSE mode (``MODE`` 0 for a first pass, an MMSE chain for a repass), which is not built yet
+
+A first pass (``REPASS`` clear) is also dropped when:
+
+* ``KEEP`` is set and two chains are open
+* two chains are open and neither has its end queued (``END``) or is released
+
+A repass (``REPASS`` set) is checked only for ``PKT_ID``, ``SYMBOLS``, ``PRIOR`` and ``LLR_SCALE`` as above, and is also dropped when:
+
+* ``SOURCE_ID`` names no open chain
+* the chain named ``SOURCE_ID`` is released or has its end queued
+
+A repass takes its mode, stream and antenna counts, constellations and subcarrier count from its chain, copied into its queue entry at the push, and ignores those fields of the staging registers.
+Its own descriptor gives its packet ID, symbol count, LLR scale, ``COUNTER_HYP``, ``KEEP`` and ``PRIOR``.
+A drop by one of the chain rules (the rules that name a chain, and the two rules for first passes) sets ``CHAIN_ERR`` as well as ``DESC_ERR``.
+All rules are judged on the state at the start of the cycle in which the push acts, so a chain that closes in that cycle still counts as open.
 
 Codes of streams at or above ``STREAMS`` are ignored, and so is ``COUNTER_HYP`` in MMSE mode.
 A DRSD descriptor with 1 to 4 streams and QPSK, 16-QAM or 64-QAM on every used stream is accepted with ``COUNTER_HYP`` set or clear.
@@ -337,13 +450,16 @@ A packet starts in a cycle in which all of these hold:
 
 The packet takes bank 0 if it is free and bank 1 otherwise.
 Its descriptor leaves the descriptor queue for the detection-order queue together with its bank, and the bank goes from free to filling.
+
+A repass at the head of the descriptor queue starts in any cycle in which the last condition holds, without a bank or a noise beat: it leaves for the detection-order queue with its chain's bank.
+Channel ingest never sees a repass, so the channel stream goes on with the next first pass.
 Ingest receives the bank, ``REG_FLOOR`` and ``ILL_SHIFT`` with the start.
 Because every started packet has a completion entry reserved, the completion queue never overflows, and packets wait to start (stalling the channel stream) while software leaves completions unread.
 
 Banks and detection order
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each bank moves through four states, which ``LEVELS`` shows.
+Each bank moves through five states, which ``LEVELS`` shows.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +478,16 @@ Each bank moves through four states, which ``LEVELS`` shows.
      - the sequencer takes the packet, unless it is a drain
    * - draining
      - free
-     - the sequencer releases the bank after the packet's last state read, or after an ABORT.DET that it hit
+     - the sequencer releases the bank after the pass's last state read, or after an ABORT.DET that it hit, and the pass has no ``KEEP`` or its chain is released
+   * - draining
+     - retained
+     - as above, but the pass has ``KEEP`` and its chain is not released
+   * - retained
+     - draining
+     - the sequencer takes a repass of the chain, unless it is a drain
+   * - retained
+     - free
+     - the chain is released (``RELEASE``, or a drained end)
    * - filling
      - free
      - an ABORT.PRE has squashed the packet (below)
@@ -372,8 +497,47 @@ Each bank moves through four states, which ``LEVELS`` shows.
 
 Detection takes packets strictly in start order, which is push order.
 The packet at the head of the detection-order queue is offered to the sequencer with its descriptor, its bank and a drain flag.
-It is ready to be taken when its bank is ready or when it is a drain.
+It is ready to be taken when its bank is ready (a first pass), retained (a repass) or when it is a drain.
 A drain never reads its bank, and every one of its vectors yields an erasure record.
+
+Retained chains and repasses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Iterative detection and decoding runs the detector again on a packet after the decoder has seen it.
+The channel state of the packet stays in its bank, so a repass costs no preprocessing, and the upstream sends the received vectors again with the decoder's extrinsic LLRs as priors.
+
+A first pass pushed with ``KEEP`` opens a chain in a free chain slot (slot 0 if it is free).
+The chain is named by that pass's ID for its whole life, and its name counts as outstanding while the chain is open, so no packet and no other chain can take it.
+The slot records the chain's shape (mode, stream and antenna counts, constellations, subcarrier count) at the push, and its bank when the first pass starts.
+Each chain counts its queued passes (pushed and not yet taken by the sequencer) and its running passes (taken, not drained, and not yet released by the sequencer).
+
+A repass names the chain in ``SOURCE_ID``.
+It joins the chain at its push, and the chain's end is queued when a pass without ``KEEP`` joins, after which no repass can join.
+Every pass is a packet of its own ID with its own records, completion entry and abort rules.
+
+When the sequencer releases the bank after a pass's last state read (or after an ABORT.DET that it hit), the chain's running count falls by one, and then:
+
+* a pass without ``KEEP`` closes the chain and frees the bank,
+* otherwise, if the chain is released and no other pass of it runs, the chain closes and the bank is freed,
+* otherwise a pass with ``KEEP`` leaves the bank retained.
+
+A chain is released by a ``RELEASE`` write naming it, by an abort that acts on its first pass before the sequencer has taken it (ABORT.PRE, or ABORT.DET of a queued or waiting first pass), and by the sequencer taking a drained pass of the chain that has no ``KEEP``.
+In the cycle the release acts, every queued pass of the chain becomes a drain and leaves the chain, its queued count becomes 0, and ``RELEASED<c>`` is set.
+If no pass of the chain is running, the chain closes in that cycle, and a retained bank goes free in it.
+If one is running, the chain closes and the bank goes free when that pass ends, and an ABORT.DET of the running pass then frees the bank rather than retaining it.
+A first pass that is still filling or waiting follows the abort rules below, and its bank goes free as theirs does.
+A release of a chain that is not open, or is already released, changes nothing but ``RELEASE_MISS``, and every release write sets exactly one of ``RELEASED`` and ``RELEASE_MISS``.
+
+An ABORT.DET that marks a queued repass as a drain does not release its chain: the drain still belongs to the chain, and when the sequencer takes it, a drain without ``KEEP`` releases the chain as above, while one with ``KEEP`` leaves the chain as it was.
+A drain takes its vectors, and with ``PRIOR`` its priors, by count from its own queue entry and returns erasure records.
+
+``CHAIN_CLOSED`` is set in the cycle a chain closes.
+A chain is closed by reset too, which frees both banks.
+
+The head of the descriptor queue waits for a free bank when it is a first pass.
+A chain whose bank is retained holds it until a later descriptor (a repass without ``KEEP``) or a release frees it, so the rules of the descriptor section refuse a first pass that could wait forever: with two chains open, a first pass is accepted only while one of them has its end queued or is released.
+Both conditions are read from the chain slots, not from the history of pushes.
+No bank is written while a pass reads it, and a retained bank is neither written nor read.
 
 Completions
 ~~~~~~~~~~~
@@ -391,13 +555,19 @@ At its last record it writes a completion entry into the completion queue and th
    * - ``PKT_ID``
      - the descriptor's packet ID
    * - ``OUTCOME``
-     - ABORTED if any abort acted on the packet, OK otherwise
+     - ABORTED if any abort acted on the packet, DRAINED if a release of its chain made it a drain and no abort acted on it, OK otherwise
+   * - ``RETAINED``
+     - the pass had ``KEEP`` and its chain was open and not released when the sequencer released the bank after it
+   * - ``REPASS``
+     - the descriptor's ``REPASS``
+   * - ``PRIOR_FRAME``
+     - the pass's prior stream had a missing or early ``tlast``
    * - ``RECORDS``
      - every record of the packet, ``SUBCARRIERS`` x ``SYMBOLS``
    * - ``ERASURES``
      - erasure records among them
    * - ``ILL_COUNT``
-     - subcarriers retired into the bank with the ill-conditioned flag, not counting dropped ones
+     - subcarriers retired into the bank with the ill-conditioned flag, not counting dropped ones (0 for a repass, whose records carry the ``ill`` bits stored by the first pass)
 
 ``ILL_COUNT`` is exact for every packet that detection took as a normal packet.
 For a packet aborted before detection took it, the count stops at its completion and covers only the subcarriers retired by then.
@@ -426,12 +596,20 @@ ABORT.DET acts in two ways.
 
 A packet that is not outstanding, or that has completed, is never hit, so an abort with a stale ID always misses even when a later packet is being processed.
 
+Passes of a chain follow the same rules, with these additions:
+
+* ABORT.PRE of a repass always misses, because a repass has no channel stream.
+* An abort that acts on a chain's first pass before the sequencer takes it releases the chain (section "Retained chains and repasses").
+* ABORT.DET of a queued or waiting repass makes it a drain of its chain without releasing the chain.
+* ABORT.DET of a running pass ends it as any detection, and the bank then follows the pass's ``KEEP`` unless the chain is released.
+* An abort names a packet, never a chain: the chain's name is the first pass's ID, so an abort with that ID acts on the first pass only while the first pass is outstanding.
+
 Status and interrupt
 ~~~~~~~~~~~~~~~~~~~~
 
 ``STATUS`` bits 0 to 6 are set by their events and stay set until software writes one to them.
 ``CMPL_AVAIL`` follows the completion queue.
-``CHAN_FRAME`` and ``VEC_FRAME`` also load the packet ID into their field of ``FRAME_ID``, which keeps the last ID of each stream.
+``CHAN_FRAME``, ``VEC_FRAME`` and ``PRIOR_FRAME`` also load the packet ID into their field of ``FRAME_ID``, which keeps the last ID of each stream.
 ``ILL`` is set by every subcarrier retired with the ill-conditioned flag and not dropped.
 
 ``irq`` is high while any bit of ``STATUS`` is set together with its bit in ``IRQ_ENABLE``.
@@ -453,6 +631,15 @@ To collect completions, enable ``CMPL_AVAIL`` in ``IRQ_ENABLE`` or poll ``CMPL0`
 #. Write ``CMPL_POP``.
 
 To abort a packet, write ``ABORT`` with its ID and stage, read ``STATUS`` and check ``ABORTED`` or ``ABORT_MISS``, and clear the bit that is set.
+
+To detect a packet again with priors:
+
+#. Push the first pass with ``KEEP`` and send its channel and vector streams.
+#. Decode its records and quantize the decoder's extrinsic LLRs at the pass's LLR scale.
+#. Push a repass with ``REPASS``, ``SOURCE_ID`` the first pass's ID, a new ``PKT_ID`` and ``PRIOR``, with ``KEEP`` set if a further repass follows, and send the vectors again with the priors on ``s_axis_prior``.
+#. The last repass has ``KEEP`` clear, and the chain closes after it. To end a chain early, write ``RELEASE`` with its name.
+
+Keep at most one chain open without its end queued while first passes are pushed, so that the deadlock rule never refuses them.
 
 Requests in the same cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -488,14 +675,36 @@ Requests in the same cycle
      - The abort misses, in the cycle the last vector is taken and in the next one (``vec_done``).
    * - ABORT.DET marking a packet and its last subcarrier retiring
      - The bank goes free.
-   * - framing errors on both streams
-     - Both bits are set and both IDs are loaded.
+   * - framing errors on two or three streams
+     - Every bit is set and every ID is loaded.
+   * - push and a release, or a release and an abort
+     - Cannot meet, because all are APB writes and act in different cycles.
+   * - push of a repass and its chain closing
+     - The chain counts as open with its end queued or released, so the repass is dropped with ``CHAIN_ERR``.
+   * - push of a first pass and a chain closing
+     - The closing chain still counts as open, so the first pass is judged with both chains open.
+   * - push of a first pass and a repass without ``KEEP`` starting
+     - The chain's end was queued at that repass's push, so the first pass is judged as before.
+   * - release and the sequencer taking a queued pass of the chain
+     - The pass is taken as a drain.
+   * - release and a repass of the chain starting from the descriptor queue
+     - The repass enters the detection order as a drain.
+   * - release and the sequencer releasing the bank after a pass of the chain
+     - The running count falls and the release acts, so the bank goes free when no other pass runs.
+   * - release and the chain's first pass starting
+     - The first pass starts as a drain, and its bank goes free when its last subcarrier retires.
+   * - release and the chain's first pass retiring its last subcarrier
+     - The bank goes free.
+   * - an ABORT.DET answer and a release of the chain of the hit pass
+     - The release acts, so the bank goes free when the hit pass's bank release comes.
+   * - the sequencer taking a drained end and releasing the bank after the pass before it
+     - Both happen, and the bank goes free.
    * - an ill-conditioned retire and the completion of a packet aborted before detection
      - The retire is counted in ``STATUS.ILL`` but not in the completion entry.
 
 Reset
 ~~~~~
 
-``rst_n`` empties the descriptor, detection-order and completion queues, frees both banks, clears ``STATUS`` and returns every register to the reset value in the map.
+``rst_n`` empties the descriptor, detection-order and completion queues, frees both banks, closes both chain slots, clears ``STATUS`` and returns every register to the reset value in the map.
 The staging registers are cleared too.
 Packets that were outstanding at reset produce no completion.

@@ -12,6 +12,8 @@ package gmd_pkg;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned LLR_LANES = 40;
   localparam int unsigned LLR_BEAT_W = LLR_LANES * LLR_W;
+  localparam int unsigned PRIOR_BEAT_W = LLR_BEAT_W;  // s_axis_prior beats have the LLR layout
+  localparam int unsigned CHAINS = 2;  // retained chains, at most one per bank
 
   // DESCRIPTOR FIELDS
   localparam int unsigned PKT_ID_W = 8;
@@ -87,7 +89,8 @@ package gmd_pkg;
 
   typedef enum logic [1:0] {
     OUTCOME_OK      = 2'd0,
-    OUTCOME_ABORTED = 2'd1
+    OUTCOME_ABORTED = 2'd1,
+    OUTCOME_DRAINED = 2'd2  // a release of its chain made the pass a drain
   } outcome_e;
 
   // Unsigned float: value = mant * 2^(exp - 15), zero when mant is zero
@@ -96,11 +99,15 @@ package gmd_pkg;
     logic [FMANT_W-1:0]       mant;
   } ufloat_t;
 
-  // Descriptor as pushed by software
+  // Descriptor as pushed by software. A repass carries its chain's shape, copied at the push.
   typedef struct packed {
     logic [PKT_ID_W-1:0]                     pkt_id;
     mode_e                                   mode;
     logic                                    counter_hyp;  // DRSD counter-hypotheses
+    logic                                    keep;  // retain the bank after the pass
+    logic                                    prior;  // one prior record per vector
+    logic                                    repass;  // detection-only pass of chain source_id
+    logic [PKT_ID_W-1:0]                     source_id;
     logic [STREAM_CNT_W-1:0]                 num_streams;
     logic [STREAM_CNT_W-1:0]                 num_rx;
     logic [MAX_STREAMS-1:0][QAM_W-1:0]       qam;  // stream 0 in the low bits
@@ -148,8 +155,14 @@ package gmd_pkg;
   } llr_user_t;
   localparam int unsigned TUSER_W = $bits(llr_user_t);
 
+  // Prior record of one vector, in the LLR interfaces' layout: stream s, bit slot j in [s][j]
+  typedef logic [MAX_STREAMS-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] prior_rec_t;
+
   // Completion queue entry
   typedef struct packed {
+    logic                            prior_frame;  // missing or early prior tlast in the pass
+    logic                            repass;
+    logic                            retained;  // KEEP honoured: bank retained after the pass
     logic [SC_CNT_W-1:0]             ill_count;
     logic [SYM_W+SC_CNT_W-1:0]       erasures;
     logic [SYM_W+SC_CNT_W-1:0]       records;

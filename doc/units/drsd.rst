@@ -132,6 +132,22 @@ A bit with an empty partition gets the full-scale LLR toward the partition that 
 This can only happen at 64-QAM with ``COUNTER_HYP`` clear.
 The bits follow the order of the interface section (I axis MSB first, then Q), and the assembler places rotation r's LLRs at stream r's position in the record.
 
+Priors
+~~~~~~
+
+A pass with ``PRIOR`` brings the prior LLR L_A of every bit of the vector (Interface, "Prior stream").
+Max-log detection with priors adds to each hypothesis's distance, in natural units, the prior LLR of every bit that is 1 in the hypothesis, since with L_A = ln(P(0) / P(1)) the term ln P(b) is -L_A for b = 1 up to a constant of the bit.
+The detector therefore adds to each lane's metric the prior terms of the full hypothesis: the soft stream's candidate and the hard layers' decisions.
+The partition minima are taken over these augmented metrics, and the record carries the extrinsic LLR L_D - L_A, so that the decoder does not get its own information back.
+
+* Candidate selection and the hard layers' slicing stay prior-free, so a pass with priors examines exactly the hypotheses of the same pass without them.
+* The priors enter the metric at its scale, lambda_D in natural units, through the reciprocal of the pass's LLR scale.
+* A bit with a missing partition (only 64-QAM with ``COUNTER_HYP`` clear) reports the full-scale extrinsic LLR of the present side's sign, +127 or -127, whatever its prior. Clipping L_D before the subtraction would shrink the output exactly when channel and decoder agree.
+* With every prior zero, the augmented metrics equal D and the records equal those of the same pass without ``PRIOR``, bit for bit.
+
+With an exhaustive hard detector (every hypothesis of the hard layers examined), DRSD with priors equals brute-force max-log with priors on ``||y_n - H_n x||^2 / lambda_D`` plus the prior terms, less the bit's own prior, on every subcarrier whose pivots were not clamped.
+The model checks this in float64 and bit for bit (Arithmetic, "Priors").
+
 Fewer streams
 ~~~~~~~~~~~~~
 
@@ -382,6 +398,24 @@ LLR
 L = sat(rnd((D1 - D0) x m_lambda x ls, 43 - x_lambda)) clamped to [-127, 127], with (m_lambda, x_lambda) the stored 1 / lambda_D and ls the U4.4 scale.
 An empty partition gives the full-scale value of the LLR section.
 
+Priors
+~~~~~~
+
+For a pass with ``PRIOR``, L_A(s, j) is the prior of bit slot j of stream s in the record's order (j < c_s for the I-axis bits from the most significant down, then the Q-axis bits), an 8-bit integer with -128 read as -127.
+A pass without ``PRIOR``, and the vectors of a pass after an early prior ``tlast``, have L_A = 0 everywhere.
+
+* Per pass: R_ls = round(2^22 / ls) for the U4.4 scale ls of 1 to 255, a constant table (``PRIOR`` with ls = 0 is refused at the push). R_ls is 2^18 x 16 / ls, at most 2^22.
+* Per vector: f = lambda_D x R_ls, exact, with lambda_D the stored 38-bit value at 30 fraction bits, so f has 48 fraction bits and at most 60 bits.
+* Per bit: A(s, j) = sat_40(rnd(L_A(s, j) x f, 24)), signed at 24 fraction bits, the format of D. This is L_A / (ls / 16) x lambda_D, the prior in natural units at the metric's scale.
+* Per layer i of the rotation, with s = pi_r(i) and c = c_s, and per axis level index m = 0 to 2^c - 1 with Gray label g = m xor (m >> 1): T_iI(m) is the sum of A(s, k) over the label bits k = 0 to c - 1 (k counted from the most significant) that are 1 in g, and T_iQ(m) the same with A(s, c + k). An unused layer has no table and adds nothing.
+* Each lane adds T_iI(m_iI) + T_iQ(m_iQ) of every used layer to its D, with (m_iI, m_iQ) the level indices (x + 2^c - 1) / 2 of the candidate on the soft layer and of the sliced decisions on the hard layers: D' = D + the sum, exact, 46-bit signed.
+* D'0 and D'1 are the partition minima of D' over the valid candidates, as for D.
+* With both partitions present, L_D = clamp(rnd((D'1 - D'0) x m_lambda x ls, 43 - x_lambda), -256, 256), and the LLR is clamp(L_D - L_A(s, j), -127, 127) with s the soft stream.
+* With one partition empty, the LLR is +127 (only bit-0 candidates) or -127 (only bit-1 candidates), and 0 for a slot past 2c, whatever the prior.
+
+With L_A = 0 every T is zero, D' = D, and clamp(clamp(v, -256, 256), -127, 127) = clamp(v, -127, 127), so the LLR equals the one of the LLR section above.
+The clamp of L_D to 256 keeps the subtraction exact whenever the result lies inside [-127, 127], because |L_A| <= 127.
+
 Slicing
 ~~~~~~~
 
@@ -414,5 +448,15 @@ Formats
      - unsigned, 24 fraction bits
    * - D, D0, D1
      - 40-bit signed, 24 fraction bits, exact
+   * - R_ls
+     - unsigned, at most 23 bits, 18 fraction bits of 16 / ls
+   * - f
+     - unsigned, 48 fraction bits, exact
+   * - A
+     - 40-bit signed, 24 fraction bits, saturated
+   * - D', D'0, D'1
+     - 46-bit signed, 24 fraction bits, exact
+   * - L_D
+     - integer in [-256, 256]
 
 The numerics study gives the measured effect of each format against float64 DRSD.

@@ -27,13 +27,15 @@ interface gmd_det_ctrl_if;
   // FRAMING
   logic                frame_err;
   logic [PKT_ID_W-1:0] frame_err_id;
+  logic                prior_frame_err;  // missing or early tlast on s_axis_prior, once per pass
+  logic [PKT_ID_W-1:0] prior_frame_err_id;
 
   modport ctrl(
       output head_valid, head_desc, head_bank, head_drain, head_ready, abort, abort_id,
       input head_take, bank_release, release_bank, vec_done, abort_hit, abort_miss, frame_err,
-      frame_err_id);
+      frame_err_id, prior_frame_err, prior_frame_err_id);
   modport seq(
       input head_valid, head_desc, head_bank, head_drain, head_ready, abort, abort_id,
       output head_take, bank_release, release_bank, vec_done, abort_hit, abort_miss, frame_err,
-      frame_err_id);
+      frame_err_id, prior_frame_err, prior_frame_err_id);
 endinterface

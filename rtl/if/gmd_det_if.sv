@@ -10,7 +10,8 @@ interface gmd_det_if #(
   logic [NUM_RX-1:0][CPLX_W-1:0] y;
   logic [WORD_W-1:0]             state;
   vec_tag_t                      tag;
+  prior_rec_t                    prior;  // the vector's priors on both halves, zero without PRIOR
 
-  modport src(output valid, half, y, state, tag);
-  modport dst(input valid, half, y, state, tag);
+  modport src(output valid, half, y, state, tag, prior);
+  modport dst(input valid, half, y, state, tag, prior);
 endinterface
