@@ -51,6 +51,7 @@ rtl/units/gmd_demapper.sv
 rtl/units/gmd_det_seq.sv
 rtl/units/gmd_gram_array.sv
 rtl/units/gmd_job_banks.sv
+rtl/units/gmd_job_chains.sv
 rtl/units/gmd_job_ctrl.sv
 rtl/units/gmd_job_desc_queue.sv
 rtl/units/gmd_job_order.sv

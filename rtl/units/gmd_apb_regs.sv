@@ -33,11 +33,14 @@ module gmd_apb_regs
     output logic                abort_stage_det,
     output logic [PKT_ID_W-1:0] abort_id,
     output logic                cmpl_pop_cmd,
+    output logic                release_cmd,
+    output logic [PKT_ID_W-1:0] release_id,
 
     // STATUS EVENTS
-    input logic [STATUS_W-2:0] status_set,     // every bit but CMPL_AVAIL
+    input logic [STATUS_W-1:0] status_set,     // CMPL_AVAIL is ignored
     input logic [PKT_ID_W-1:0] chan_frame_id,
     input logic [PKT_ID_W-1:0] vec_frame_id,
+    input logic [PKT_ID_W-1:0] prior_frame_id,
 
     // READ-ONLY STATE
     input logic        [LEVEL_W-1:0] desc_level,
@@ -45,6 +48,8 @@ module gmd_apb_regs
     input logic        [LEVEL_W-1:0] cmpl_level,
     input bank_state_e [  BANKS-1:0] bank_state,
     input logic        [  BANKS-1:0] bank_squash,
+    input logic        [  BANKS-1:0] bank_retained,
+    input logic   [APB_DATA_W-1:0] chains,
     input cmpl_t                     cmpl_head,
     input logic                      cmpl_valid,
 
@@ -55,6 +60,7 @@ module gmd_apb_regs
   localparam logic [APB_ADDR_W-1:2] ADDR_ID = 10'h000;
   localparam logic [APB_ADDR_W-1:2] ADDR_BUILD = 10'h001;
   localparam logic [APB_ADDR_W-1:2] ADDR_LEVELS = 10'h002;
+  localparam logic [APB_ADDR_W-1:2] ADDR_CHAINS = 10'h003;
   localparam logic [APB_ADDR_W-1:2] ADDR_DESC0 = 10'h004;
   localparam logic [APB_ADDR_W-1:2] ADDR_DESC1 = 10'h005;
   localparam logic [APB_ADDR_W-1:2] ADDR_DESC2 = 10'h006;
@@ -65,18 +71,20 @@ module gmd_apb_regs
   localparam logic [APB_ADDR_W-1:2] ADDR_REG_FLOOR = 10'h00C;
   localparam logic [APB_ADDR_W-1:2] ADDR_CONFIG = 10'h00D;
   localparam logic [APB_ADDR_W-1:2] ADDR_ABORT = 10'h00E;
+  localparam logic [APB_ADDR_W-1:2] ADDR_RELEASE = 10'h00F;
   localparam logic [APB_ADDR_W-1:2] ADDR_CMPL0 = 10'h010;
   localparam logic [APB_ADDR_W-1:2] ADDR_CMPL1 = 10'h011;
   localparam logic [APB_ADDR_W-1:2] ADDR_CMPL2 = 10'h012;
   localparam logic [APB_ADDR_W-1:2] ADDR_CMPL_POP = 10'h013;
 
   // WRITABLE BITS AND RESET VALUES
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h474D_0100;
-  localparam logic [APB_DATA_W-1:0] DESC0_BITS = 32'hFFFF_03FF;
-  localparam logic [APB_DATA_W-1:0] DESC1_BITS = 32'h00FF_FFFF;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h474D_0101;
+  localparam logic [APB_DATA_W-1:0] DESC0_BITS = 32'hFFFF_1FFF;
+  localparam logic [APB_DATA_W-1:0] DESC1_BITS = 32'hFFFF_FFFF;
   localparam logic [APB_DATA_W-1:0] DESC2_BITS = 32'h0FFF_07FF;
   localparam logic [APB_DATA_W-1:0] FLOOR_RESET = 32'h0000_0400;
   localparam logic [ILL_SHIFT_W-1:0] ILL_SHIFT_RESET = 4'd10;
+  localparam logic [STATUS_W-1:0] STICKY_BITS = STATUS_W'('1) & ~(STATUS_W'(1) << ST_CMPL_AVAIL);
 
   logic                  access;
   logic                  write_access;
@@ -87,11 +95,12 @@ module gmd_apb_regs
   logic [APB_DATA_W-1:0] desc0;
   logic [APB_DATA_W-1:0] desc1;
   logic [APB_DATA_W-1:0] desc2;
-  logic [  STATUS_W-2:0] status_sticky;
+  logic [  STATUS_W-1:0] status_sticky;
   logic [  STATUS_W-1:0] status;
   logic [  STATUS_W-1:0] irq_enable;
   logic [  PKT_ID_W-1:0] chan_frame_last;
   logic [  PKT_ID_W-1:0] vec_frame_last;
+  logic [  PKT_ID_W-1:0] prior_frame_last;
 
   // HANDSHAKE
   always_ff @(posedge clk) begin
@@ -111,9 +120,9 @@ module gmd_apb_regs
   // DECODE
   always_comb begin
     unique case (paddr[APB_ADDR_W-1:2])
-      ADDR_ID, ADDR_BUILD, ADDR_LEVELS, ADDR_DESC0, ADDR_DESC1, ADDR_DESC2, ADDR_PUSH,
-      ADDR_STATUS, ADDR_IRQ_ENABLE, ADDR_FRAME_ID, ADDR_REG_FLOOR, ADDR_CONFIG, ADDR_ABORT,
-      ADDR_CMPL0, ADDR_CMPL1, ADDR_CMPL2, ADDR_CMPL_POP:
+      ADDR_ID, ADDR_BUILD, ADDR_LEVELS, ADDR_CHAINS, ADDR_DESC0, ADDR_DESC1, ADDR_DESC2,
+      ADDR_PUSH, ADDR_STATUS, ADDR_IRQ_ENABLE, ADDR_FRAME_ID, ADDR_REG_FLOOR, ADDR_CONFIG,
+      ADDR_ABORT, ADDR_RELEASE, ADDR_CMPL0, ADDR_CMPL1, ADDR_CMPL2, ADDR_CMPL_POP:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -140,7 +149,9 @@ module gmd_apb_regs
         desc2 <= (desc2 & ~(byte_mask & DESC2_BITS)) | (pwdata & byte_mask & DESC2_BITS);
         ADDR_REG_FLOOR: reg_floor <= (reg_floor & ~byte_mask) | (pwdata & byte_mask);
         ADDR_CONFIG: if (pstrb[0]) ill_shift <= pwdata[ILL_SHIFT_W-1:0];
-        ADDR_IRQ_ENABLE: if (pstrb[0]) irq_enable <= pwdata[STATUS_W-1:0];
+        ADDR_IRQ_ENABLE:
+        irq_enable <= (irq_enable & ~byte_mask[STATUS_W-1:0]) |
+            (pwdata[STATUS_W-1:0] & byte_mask[STATUS_W-1:0]);
         default: ;
       endcase
     end
@@ -149,6 +160,10 @@ module gmd_apb_regs
   assign staged_desc.pkt_id = desc0[7:0];
   assign staged_desc.mode = mode_e'(desc0[8]);
   assign staged_desc.counter_hyp = desc0[9];
+  assign staged_desc.keep = desc0[10];
+  assign staged_desc.prior = desc0[11];
+  assign staged_desc.repass = desc0[12];
+  assign staged_desc.source_id = desc1[31:24];
   assign staged_desc.num_streams = desc0[19:16];
   assign staged_desc.num_rx = desc0[23:20];
   assign staged_desc.llr_scale = desc0[31:24];
@@ -162,11 +177,17 @@ module gmd_apb_regs
       push_cmd     <= 1'b0;
       abort_cmd    <= 1'b0;
       cmpl_pop_cmd <= 1'b0;
+      release_cmd  <= 1'b0;
     end else begin
       push_cmd     <= write_access && (paddr[APB_ADDR_W-1:2] == ADDR_PUSH);
       abort_cmd    <= write_access && (paddr[APB_ADDR_W-1:2] == ADDR_ABORT);
       cmpl_pop_cmd <= write_access && (paddr[APB_ADDR_W-1:2] == ADDR_CMPL_POP);
+      release_cmd  <= write_access && (paddr[APB_ADDR_W-1:2] == ADDR_RELEASE);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_access && (paddr[APB_ADDR_W-1:2] == ADDR_RELEASE)) release_id <= pwdata[PKT_ID_W-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -180,22 +201,25 @@ module gmd_apb_regs
   // A set event wins over a same-cycle write of one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status_sticky   <= '0;
-      chan_frame_last <= '0;
-      vec_frame_last  <= '0;
+      status_sticky    <= '0;
+      chan_frame_last  <= '0;
+      vec_frame_last   <= '0;
+      prior_frame_last <= '0;
     end else begin
-      if (write_access && (paddr[APB_ADDR_W-1:2] == ADDR_STATUS) && pstrb[0]) begin
-        status_sticky <= (status_sticky & ~pwdata[STATUS_W-2:0]) | status_set;
+      if (write_access && (paddr[APB_ADDR_W-1:2] == ADDR_STATUS)) begin
+        status_sticky <= ((status_sticky & ~(pwdata[STATUS_W-1:0] & byte_mask[STATUS_W-1:0])) |
+                          status_set) & STICKY_BITS;
       end else begin
-        status_sticky <= status_sticky | status_set;
+        status_sticky <= (status_sticky | status_set) & STICKY_BITS;
       end
       if (status_set[ST_CHAN_FRAME]) chan_frame_last <= chan_frame_id;
       if (status_set[ST_VEC_FRAME]) vec_frame_last <= vec_frame_id;
+      if (status_set[ST_PRIOR_FRAME]) prior_frame_last <= prior_frame_id;
     end
   end
 
   always_comb begin
-    status = {1'b0, status_sticky};
+    status = status_sticky;
     status[ST_CMPL_AVAIL] = cmpl_valid;
   end
   assign irq = |(status & irq_enable);
@@ -217,19 +241,24 @@ module gmd_apb_regs
         read_data[17:16] = bank_state[0];
         read_data[19:18] = bank_state[1];
         read_data[21:20] = bank_squash;
+        read_data[25:24] = bank_retained;
       end
+      ADDR_CHAINS: read_data = chains;
       ADDR_DESC0: read_data = desc0;
       ADDR_DESC1: read_data = desc1;
       ADDR_DESC2: read_data = desc2;
       ADDR_STATUS: read_data[STATUS_W-1:0] = status;
       ADDR_IRQ_ENABLE: read_data[STATUS_W-1:0] = irq_enable;
-      ADDR_FRAME_ID: read_data[15:0] = {vec_frame_last, chan_frame_last};
+      ADDR_FRAME_ID: read_data[23:0] = {prior_frame_last, vec_frame_last, chan_frame_last};
       ADDR_REG_FLOOR: read_data = reg_floor;
       ADDR_CONFIG: read_data[ILL_SHIFT_W-1:0] = ill_shift;
       ADDR_CMPL0: begin
         if (cmpl_valid) begin
           read_data[7:0]   = cmpl_head.pkt_id;
           read_data[9:8]   = cmpl_head.outcome;
+          read_data[10]    = cmpl_head.retained;
+          read_data[11]    = cmpl_head.repass;
+          read_data[12]    = cmpl_head.prior_frame;
           read_data[26:16] = cmpl_head.ill_count;
           read_data[31]    = 1'b1;
         end

@@ -35,6 +35,10 @@ module gmd_job_banks
     input logic take_bank,
     input logic release_valid,
     input logic release_bank,
+    input logic release_retain,  // the pass had KEEP and its chain stays open
+
+    // CHAINS
+    input logic [BANKS-1:0] unretain,  // a closing chain frees its retained bank
 
     // ENTRY LINK
     input  logic               entry_retire,
@@ -43,7 +47,8 @@ module gmd_job_banks
     output logic [ENTRY_W-1:0] ill_entry,
 
     output bank_state_e [BANKS-1:0] state,
-    output logic        [BANKS-1:0] squash
+    output logic        [BANKS-1:0] squash,
+    output logic        [BANKS-1:0] retained  // with state ready
 );
 
   // A subcarrier that ingest emitted just before an ABORT.PRE can still issue some cycles
@@ -74,6 +79,7 @@ module gmd_job_banks
         inflight[b]   <= '0;
         squash_age[b] <= '0;
         linked[b]     <= 1'b0;
+        retained[b]   <= 1'b0;
       end
     end else begin
       for (int b = 0; b < BANKS; b++) begin
@@ -120,11 +126,21 @@ module gmd_job_banks
             end
           end
           BANK_READY: begin
-            if (discard_now) state[b] <= BANK_FREE;
-            else if (take && (take_bank == b[0])) state[b] <= BANK_DRAINING;
+            if (retained[b] && unretain[b]) begin
+              state[b]    <= BANK_FREE;
+              retained[b] <= 1'b0;
+            end else if (discard_now && !retained[b]) begin
+              state[b] <= BANK_FREE;
+            end else if (take && (take_bank == b[0])) begin
+              state[b]    <= BANK_DRAINING;
+              retained[b] <= 1'b0;
+            end
           end
           BANK_DRAINING: begin
-            if (release_valid && (release_bank == b[0])) state[b] <= BANK_FREE;
+            if (release_valid && (release_bank == b[0])) begin
+              state[b]    <= release_retain ? BANK_READY : BANK_FREE;
+              retained[b] <= release_retain;
+            end
           end
         endcase
       end

@@ -1,4 +1,4 @@
-// Descriptor queue with packet ID lookup and ABORT.DET marks.
+// Descriptor queue with packet ID lookup, ABORT.DET marks and chain releases.
 module gmd_job_desc_queue
   import gmd_pkg::*;
   import gmd_job_pkg::*;
@@ -8,9 +8,12 @@ module gmd_job_desc_queue
 
     input  logic                push,
     input  desc_t               push_desc,
+    input  link_t               push_link,
     input  logic                pop,
     output desc_t               head_desc,
-    output logic                head_mark,  // includes a mark made this cycle
+    output link_t               head_link,     // after a release this cycle
+    output logic                head_mark,     // aborted, includes a mark made this cycle
+    output logic                head_drain,    // aborted or released, this cycle included
     output logic                empty,
     output logic                full,
     output logic  [LEVEL_W-1:0] level,
@@ -21,15 +24,23 @@ module gmd_job_desc_queue
     input  logic [PKT_ID_W-1:0] find_id,
     output logic                find_hit,
     output logic                find_marked,
-    input  logic                mark          // mark the slot that find_id hits
+    output link_t               find_link,
+    output logic                find_repass,
+    input  logic                mark,          // mark the slot that find_id hits
+
+    // RELEASE
+    input logic [CHAINS-1:0] release_mark      // queued passes of these chains become drains
 );
 
   logic  [   ENTRY_W-1:0] rd_ptr;
   logic  [   ENTRY_W-1:0] wr_ptr;
   desc_t                  slots      [DESC_DEPTH];
+  link_t                  slot_link  [DESC_DEPTH];
   logic  [DESC_DEPTH-1:0] slot_mark;
+  logic  [DESC_DEPTH-1:0] slot_released;
   logic  [DESC_DEPTH-1:0] slot_valid;
   logic  [DESC_DEPTH-1:0] slot_find;
+  logic  [DESC_DEPTH-1:0] slot_release;
 
   // OCCUPANCY
   always_comb begin
@@ -60,6 +71,24 @@ module gmd_job_desc_queue
     if (push) slots[wr_ptr] <= push_desc;
   end
 
+  // CHAIN LINKS
+  always_comb begin
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      slot_release[i] = slot_valid[i] && slot_link[i].member && release_mark[slot_link[i].slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < DESC_DEPTH; i++) slot_link[i] <= '0;
+    end else begin
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        if (push && (wr_ptr == ENTRY_W'(i))) slot_link[i] <= push_link;
+        else if (slot_release[i]) slot_link[i].member <= 1'b0;
+      end
+    end
+  end
+
   // MARKS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,20 +101,38 @@ module gmd_job_desc_queue
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_released <= '0;
+    end else begin
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        if (push && (wr_ptr == ENTRY_W'(i))) slot_released[i] <= 1'b0;
+        else if (slot_release[i]) slot_released[i] <= 1'b1;
+      end
+    end
+  end
+
   assign head_desc = slots[rd_ptr];
   assign head_mark = slot_mark[rd_ptr] || (mark && slot_find[rd_ptr]);
+  assign head_drain = head_mark || slot_released[rd_ptr] || slot_release[rd_ptr];
+  assign head_link.member = slot_link[rd_ptr].member && !slot_release[rd_ptr];
+  assign head_link.slot = slot_link[rd_ptr].slot;
 
   // LOOKUP
   always_comb begin
     dup_hit = 1'b0;
     find_hit = 1'b0;
     find_marked = 1'b0;
+    find_link = '0;
+    find_repass = 1'b0;
     for (int i = 0; i < DESC_DEPTH; i++) begin
       slot_find[i] = slot_valid[i] && (slots[i].pkt_id == find_id);
       if (slot_valid[i] && (slots[i].pkt_id == dup_id)) dup_hit = 1'b1;
       if (slot_find[i]) begin
         find_hit = 1'b1;
         find_marked = slot_mark[i];
+        find_link = slot_link[i];
+        find_repass = slots[i].repass;
       end
     end
   end

@@ -63,6 +63,8 @@ module gmd_job_ctrl_tb
     input  logic                abort_miss,
     input  logic                vec_frame_err,
     input  logic [PKT_ID_W-1:0] vec_frame_err_id,
+    input  logic                prior_frame_err,
+    input  logic [PKT_ID_W-1:0] prior_frame_err_id,
 
     // ASSEMBLER
     input logic                rec,
@@ -116,6 +118,8 @@ module gmd_job_ctrl_tb
   assign u_det_ctrl.abort_miss    = abort_miss;
   assign u_det_ctrl.frame_err     = vec_frame_err;
   assign u_det_ctrl.frame_err_id  = vec_frame_err_id;
+  assign u_det_ctrl.prior_frame_err = prior_frame_err;
+  assign u_det_ctrl.prior_frame_err_id = prior_frame_err_id;
 
   // ASSEMBLER
   assign u_cmpl.rec               = rec;
