@@ -1,4 +1,4 @@
-// APB, queue and bank invariants of gmd_job_ctrl, bound to every instance.
+// APB, queue, bank and chain invariants of gmd_job_ctrl, bound to every instance.
 module gmd_job_ctrl_chk
   import gmd_pkg::*;
   import gmd_job_pkg::*;
@@ -24,6 +24,7 @@ module gmd_job_ctrl_chk
     input logic [$clog2(CMPL_DEPTH):0] cmpl_level,
     input logic                        cmpl_full,
     input logic                        start,
+    input logic                        start_first,
     input logic                        any_free,
     input logic                        order_retire,
     input logic [        PKT_ID_W-1:0] retire_id,
@@ -42,6 +43,7 @@ module gmd_job_ctrl_chk
     // BANKS
     input bank_state_e [BANKS-1:0] bank_state,
     input logic        [BANKS-1:0] bank_squash,
+    input logic        [BANKS-1:0] bank_retained,
 
     // UNIT INTERFACES
     input logic                det_head_valid,
@@ -74,9 +76,28 @@ module gmd_job_ctrl_chk
     input logic [CMPL_DEPTH-1:0]              entry_bank,
     input logic [CMPL_DEPTH-1:0]              entry_drain,
     input logic [CMPL_DEPTH-1:0]              entry_aborted,
+    input logic [CMPL_DEPTH-1:0]              entry_repass,
+    input link_t [CMPL_DEPTH-1:0]             entry_link,
+    input logic [DESC_DEPTH-1:0]              desc_valid,
+    input link_t [DESC_DEPTH-1:0]             desc_link,
     input logic [     BANKS-1:0]              bank_discard,
     input logic [     BANKS-1:0][ENTRY_W-1:0] bank_entry,
-    input logic [   ENTRY_W-1:0]              input_entry
+    input logic [   ENTRY_W-1:0]              input_entry,
+
+    // CHAINS
+    input logic [CHAINS-1:0]                chain_open,
+    input logic [CHAINS-1:0]                chain_released,
+    input logic [CHAINS-1:0]                chain_end,
+    input logic [CHAINS-1:0]                chain_started,
+    input logic [CHAINS-1:0]                chain_bank,
+    input logic [CHAINS-1:0][PKT_ID_W-1:0]  chain_name,
+    input logic [CHAINS-1:0][QUEUED_W-1:0]  chain_queued,
+    input logic [CHAINS-1:0][RUNNING_W-1:0] chain_running,
+    input logic [CHAINS-1:0][RUNNING_W-1:0] chain_running_next,
+    input logic [CHAINS-1:0]                chain_joined,
+    input logic [CHAINS-1:0]                chain_taken,
+    input logic [CHAINS-1:0]                chain_bank_hit,
+    input logic [CHAINS-1:0]                chain_close
 );
 
   default clocking @(posedge clk);
@@ -109,7 +130,7 @@ module gmd_job_ctrl_chk
   no_completion_overflow :
   assert property (cmpl_full |-> !order_retire);
   start_needs_free_bank :
-  assert property (start |-> any_free);
+  assert property (start_first |-> any_free);
   record_has_packet :
   assert property (cmpl_rec |-> started != '0);
   record_of_oldest_packet :
@@ -156,12 +177,19 @@ module gmd_job_ctrl_chk
         bank_state[b]
     ) == BANK_READY);
     ready_entered_from_filling :
-    assert property (bank_state[b] != BANK_READY ##1 bank_state[b] == BANK_READY |-> $past(
+    assert property (bank_state[b] != BANK_READY ##1 bank_state[b] == BANK_READY && !bank_retained[b]
+                     |-> $past(
         bank_state[b]
     ) == BANK_FILLING);
-    draining_leaves_to_free :
-    assert property (
-        bank_state[b] == BANK_DRAINING |=> bank_state[b] inside {BANK_DRAINING, BANK_FREE});
+    retained_entered_from_draining :
+    assert property (!bank_retained[b] ##1 bank_retained[b] |-> $past(
+        bank_state[b]
+    ) == BANK_DRAINING);
+    draining_leaves_to_free_or_retained :
+    assert property (bank_state[b] == BANK_DRAINING |=> bank_state[b] == BANK_DRAINING ||
+                     bank_state[b] == BANK_FREE || bank_retained[b]);
+    retained_only_ready :
+    assert property (bank_retained[b] |-> bank_state[b] == BANK_READY);
     squash_only_while_filling :
     assert property (bank_squash[b] |-> bank_state[b] == BANK_FILLING);
   end
@@ -189,16 +217,21 @@ module gmd_job_ctrl_chk
 
   for (genvar i = 0; i < CMPL_DEPTH; i++) begin : g_entry
     waiting_entry_owns_bank :
-    assert property (entry_waiting[i] && !entry_drain[i] |-> !entry_aborted[i] &&
+    assert property (entry_waiting[i] && !entry_drain[i] && !entry_repass[i] |-> !entry_aborted[i] &&
                      bank_state[entry_bank[i]] inside {BANK_FILLING, BANK_READY} &&
                      bank_entry[entry_bank[i]] == ENTRY_W'(i) && !bank_discard[entry_bank[i]] &&
                      !bank_squash[entry_bank[i]]);
-    waiting_drain_is_aborted :
-    assert property (entry_waiting[i] |-> entry_drain[i] == entry_aborted[i]);
+    waiting_aborted_is_drain :
+    assert property (entry_waiting[i] && entry_aborted[i] |-> entry_drain[i]);
+    released_drain_left_chain :
+    assert property (entry_waiting[i] && entry_drain[i] && !entry_aborted[i] |-> !entry_link[i].member);
+    waiting_repass_of_open_chain :
+    assert property (entry_waiting[i] && entry_repass[i] && entry_link[i].member |->
+                     chain_open[entry_link[i].slot] && !chain_released[entry_link[i].slot]);
   end
 
   input_entry_linked :
-  assert property (input_active |-> bank_entry[input_bank] == input_entry && (entry_aborted[input_entry] ||
+  assert property (input_active |-> bank_entry[input_bank] == input_entry && (entry_drain[input_entry] ||
                    (entry_waiting[input_entry] && entry_bank[input_entry] == input_bank &&
                    !entry_drain[input_entry])));
 
@@ -220,6 +253,16 @@ module gmd_job_ctrl_chk
   for (genvar b = 0; b < BANKS; b++) begin : g_window
     drain_window_is_draining :
     assert property (drain_open[b] |-> bank_state[b] == BANK_DRAINING);
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_access
+    // Writes reach only a filling bank, reads only a draining one.
+    no_write_while_read :
+    assert property ((sc_issue && sc_issue_bank == 1'(b)) || (bank_retire && bank_retire_bank == 1'(b))
+                     |-> !drain_open[b]);
+    retained_bank_idle :
+    assert property (bank_retained[b] |-> !drain_open[b] && !(sc_issue && sc_issue_bank == 1'(b)) &&
+                     !(bank_retire && bank_retire_bank == 1'(b)));
   end
 
   ready_head_not_draining :
@@ -258,6 +301,71 @@ module gmd_job_ctrl_chk
   no_unasked_answer :
   assert property (det_abort_hit || det_abort_miss |-> $past(det_abort));
 
+  // CHAINS
+  // Queued passes of a chain, counted in the descriptor queue and among started packets that
+  // detection has not taken.
+  function automatic logic [QUEUED_W-1:0] members(input logic [SLOT_W-1:0] slot,
+                                                  input logic [DESC_DEPTH-1:0] queued_valid,
+                                                  input link_t [DESC_DEPTH-1:0] queued_link,
+                                                  input logic [CMPL_DEPTH-1:0] order_valid,
+                                                  input link_t [CMPL_DEPTH-1:0] order_link);
+    logic [QUEUED_W-1:0] total;
+    total = '0;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if (queued_valid[i] && queued_link[i].member && queued_link[i].slot == slot) total += 1'b1;
+    end
+    for (int i = 0; i < CMPL_DEPTH; i++) begin
+      if (order_valid[i] && order_link[i].member && order_link[i].slot == slot) total += 1'b1;
+    end
+    return total;
+  endfunction
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_chain
+    queued_count_matches :
+    assert property (chain_queued[c] == members(1'(c), desc_valid, desc_link, entry_waiting, entry_link));
+    no_member_of_closed_slot :
+    assert property (!chain_open[c] |-> chain_queued[c] == '0 && chain_running[c] == '0);
+    queued_no_underflow :
+    assert property (chain_taken[c] |-> chain_queued[c] != '0);
+    queued_no_overflow :
+    assert property (chain_joined[c] && chain_open[c] |-> chain_queued[c] < QUEUED_W'(DESC_DEPTH + CMPL_DEPTH));
+    running_no_underflow :
+    assert property (chain_bank_hit[c] |-> chain_running[c] != '0);
+    one_pass_reads :
+    assert property (chain_running[c] <= RUNNING_W'(1));
+    running_bank_draining :
+    assert property (chain_open[c] && chain_running[c] != '0 |-> chain_started[c] &&
+                     bank_state[chain_bank[c]] == BANK_DRAINING);
+    idle_chain_bank :
+    assert property (chain_open[c] && chain_started[c] && chain_running[c] == '0 |->
+                     !chain_released[c] && (bank_retained[chain_bank[c]] ||
+                     bank_state[chain_bank[c]] inside {BANK_FILLING, BANK_READY}));
+    released_chain_runs :
+    assert property (chain_open[c] && chain_released[c] |-> chain_running[c] != '0);
+    released_idle_chain_closes :
+    assert property (chain_open[c] && chain_released[c] && chain_running_next[c] == '0 |=> !chain_open[c]);
+    released_chain_has_no_queue :
+    assert property (chain_open[c] && chain_released[c] |-> chain_queued[c] == '0);
+    end_takes_no_repass :
+    assert property (chain_open[c] && (chain_end[c] || chain_released[c]) |-> !chain_joined[c]);
+    close_only_open :
+    assert property (chain_close[c] |-> chain_open[c]);
+  end
+
+  one_chain_per_bank :
+  assert property (!(chain_open[0] && chain_open[1] && chain_started[0] && chain_started[1] &&
+                     chain_bank[0] == chain_bank[1]));
+  chain_names_differ :
+  assert property (chain_open[0] && chain_open[1] |-> chain_name[0] != chain_name[1]);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_retained
+    retained_bank_has_chain :
+    assert property (bank_retained[b] |-> (chain_open[0] && chain_started[0] && chain_bank[0] == 1'(b) &&
+                                           chain_running[0] == '0) ||
+                                          (chain_open[1] && chain_started[1] && chain_bank[1] == 1'(b) &&
+                                           chain_running[1] == '0));
+  end
+
 endmodule
 
 bind gmd_job_ctrl gmd_job_ctrl_chk #(
@@ -278,6 +386,7 @@ bind gmd_job_ctrl gmd_job_ctrl_chk #(
     .cmpl_level      (cmpl_level),
     .cmpl_full       (cmpl_full),
     .start           (start),
+    .start_first     (start_first),
     .any_free        (any_free),
     .order_retire    (order_retire),
     .retire_id       (retire_id),
@@ -292,6 +401,7 @@ bind gmd_job_ctrl gmd_job_ctrl_chk #(
     .input_bank      (input_bank),
     .bank_state      (bank_state),
     .bank_squash     (bank_squash),
+    .bank_retained   (bank_retained),
     .det_head_valid  (det_ctrl.head_valid),
     .det_head_ready  (det_ctrl.head_ready),
     .det_head_take   (det_ctrl.head_take),
@@ -327,7 +437,32 @@ bind gmd_job_ctrl gmd_job_ctrl_chk #(
                        u_order.entries[5].aborted, u_order.entries[4].aborted,
                        u_order.entries[3].aborted, u_order.entries[2].aborted,
                        u_order.entries[1].aborted, u_order.entries[0].aborted}),
+    .entry_repass    ({u_order.entries[7].desc.repass, u_order.entries[6].desc.repass,
+                       u_order.entries[5].desc.repass, u_order.entries[4].desc.repass,
+                       u_order.entries[3].desc.repass, u_order.entries[2].desc.repass,
+                       u_order.entries[1].desc.repass, u_order.entries[0].desc.repass}),
+    .entry_link      ({u_order.entries[7].link, u_order.entries[6].link, u_order.entries[5].link,
+                       u_order.entries[4].link, u_order.entries[3].link, u_order.entries[2].link,
+                       u_order.entries[1].link, u_order.entries[0].link}),
+    .desc_valid      (u_desc_queue.slot_valid),
+    .desc_link       ({u_desc_queue.slot_link[7], u_desc_queue.slot_link[6],
+                       u_desc_queue.slot_link[5], u_desc_queue.slot_link[4],
+                       u_desc_queue.slot_link[3], u_desc_queue.slot_link[2],
+                       u_desc_queue.slot_link[1], u_desc_queue.slot_link[0]}),
     .bank_discard    (u_banks.discard),
     .bank_entry      ({u_banks.linked_entry[1], u_banks.linked_entry[0]}),
-    .input_entry     (input_entry)
+    .input_entry     (input_entry),
+    .chain_open      ({u_chains.slots[1].open, u_chains.slots[0].open}),
+    .chain_released  ({u_chains.slots[1].released, u_chains.slots[0].released}),
+    .chain_end       ({u_chains.slots[1].end_queued, u_chains.slots[0].end_queued}),
+    .chain_started   ({u_chains.slots[1].started, u_chains.slots[0].started}),
+    .chain_bank      ({u_chains.slots[1].bank, u_chains.slots[0].bank}),
+    .chain_name      ({u_chains.slots[1].name, u_chains.slots[0].name}),
+    .chain_queued    ({u_chains.slots[1].queued, u_chains.slots[0].queued}),
+    .chain_running   ({u_chains.slots[1].running, u_chains.slots[0].running}),
+    .chain_running_next(u_chains.running_next),
+    .chain_joined    (u_chains.joined),
+    .chain_taken     (u_chains.taken),
+    .chain_bank_hit  (u_chains.bank_hit),
+    .chain_close     (u_chains.close)
 );
