@@ -38,6 +38,7 @@ module gmd_job_ctrl_chk
     input logic abort_acted,
     input logic abort_missed,
     input logic input_active,
+    input logic input_retired,
     input logic input_bank,
 
     // BANKS
@@ -231,7 +232,8 @@ module gmd_job_ctrl_chk
   end
 
   input_entry_linked :
-  assert property (input_active |-> bank_entry[input_bank] == input_entry && (entry_drain[input_entry] ||
+  assert property (input_active && !input_retired |-> bank_entry[input_bank] == input_entry &&
+                   (entry_drain[input_entry] ||
                    (entry_waiting[input_entry] && entry_bank[input_entry] == input_bank &&
                    !entry_drain[input_entry])));
 
@@ -398,6 +400,7 @@ bind gmd_job_ctrl gmd_job_ctrl_chk #(
     .abort_acted     (abort_acted),
     .abort_missed    (abort_missed),
     .input_active    (input_active),
+    .input_retired   (input_retired),
     .input_bank      (input_bank),
     .bank_state      (bank_state),
     .bank_squash     (bank_squash),

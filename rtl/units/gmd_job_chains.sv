@@ -198,6 +198,7 @@ module gmd_job_chains
             slots[c].released    <= 1'b0;
             slots[c].end_queued  <= 1'b0;
             slots[c].started     <= 1'b0;
+            slots[c].bank        <= 1'b0;
             slots[c].name        <= push_desc.pkt_id;
             slots[c].mode        <= push_desc.mode;
             slots[c].num_streams <= push_desc.num_streams;

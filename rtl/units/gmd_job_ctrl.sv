@@ -139,6 +139,7 @@ module gmd_job_ctrl
 
   // Packet in channel input
   logic                           input_active;
+  logic                           input_retired;
   logic                           input_bank;
   logic        [     ENTRY_W-1:0] input_entry;
   logic        [    PKT_ID_W-1:0] input_id;
@@ -338,6 +339,17 @@ module gmd_job_ctrl
     end
   end
 
+  // A drain can complete while its channel stream still arrives, and an ABORT.PRE must then miss.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_retired <= 1'b0;
+    end else if (start_first) begin
+      input_retired <= 1'b0;
+    end else if (input_active && order_retire && (retire_entry == input_entry)) begin
+      input_retired <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start_first) begin
       input_bank  <= free_bank;
@@ -473,8 +485,8 @@ module gmd_job_ctrl
   // ABORT
   // An abort is matched once, in the cycle after its APB write. ABORT.DET for a packet
   // that detection has not taken is handled here, later ones go to the sequencer.
-  assign pre_hit = abort_cmd && !abort_stage_det && input_active && (input_id == abort_id) &&
-      !pre_ctrl.chan_done && !pre_aborted;
+  assign pre_hit = abort_cmd && !abort_stage_det && input_active && !input_retired &&
+      (input_id == abort_id) && !pre_ctrl.chan_done && !pre_aborted;
   assign desc_mark = abort_cmd && abort_stage_det && desc_find_hit && !desc_find_marked;
   assign mark_drain = abort_cmd && abort_stage_det && waiting_hit && !find_aborted;
   assign det_forward = abort_cmd && abort_stage_det && taken_hit && !find_aborted && det_open &&

@@ -9,6 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 
+from unit.job_ctrl.jc_model import JobModel, unpack_staging
+
 REPO = Path(__file__).resolve().parents[3]
 
 # Register addresses and fields come from the C header, so the tests also check it.
@@ -32,10 +34,18 @@ def desc_fields(value):
         "qam": (value >> 31) & 0xFFFFFF,
         "num_rx": (value >> 55) & 0xF,
         "num_streams": (value >> 59) & 0xF,
-        "counter_hyp": (value >> 63) & 1,
-        "mode": (value >> 64) & 1,
-        "pkt_id": (value >> 65) & 0xFF,
+        "source_id": (value >> 63) & 0xFF,
+        "repass": (value >> 71) & 1,
+        "prior": (value >> 72) & 1,
+        "keep": (value >> 73) & 1,
+        "counter_hyp": (value >> 74) & 1,
+        "mode": (value >> 75) & 1,
+        "pkt_id": (value >> 76) & 0xFF,
     }
+
+
+# Writable bits of the staging registers
+STAGING_BITS = {"DESC0": 0xFFFF1FFF, "DESC1": 0xFFFFFFFF, "DESC2": 0x0FFF07FF}
 
 
 class Packet:
@@ -50,15 +60,44 @@ class Packet:
         self.mode = 0
         self.counter_hyp = 0
         self.llr_scale = 0x10
+        self.keep = 0
+        self.prior = 0
+        self.repass = 0
+        self.source_id = 0
 
     def regs(self):
-        desc0 = (self.pkt_id | (self.mode << 8) | (self.counter_hyp << 9) | (self.streams << 16)
+        desc0 = (self.pkt_id | (self.mode << 8) | (self.counter_hyp << 9) | (self.keep << 10)
+                 | (self.prior << 11) | (self.repass << 12) | (self.streams << 16)
                  | (self.antennas << 20) | (self.llr_scale << 24))
-        desc1 = 0
+        desc1 = self.source_id << 24
         for s, code in enumerate(self.qam):
             desc1 |= code << (3 * s)
         desc2 = self.num_sc | (self.num_sym << 16)
         return desc0, desc1, desc2
+
+
+def first_pass(pkt_id, num_sc=3, num_sym=2, keep=1, **shape):
+    """A DRSD first pass, with KEEP unless told otherwise."""
+    packet = Packet(pkt_id, num_sc=num_sc, num_sym=num_sym, **shape)
+    packet.mode = 1
+    packet.keep = keep
+    return packet
+
+
+def repass_of(chain, pkt_id, num_sym=2, keep=0, prior=1, scramble=True):
+    """A repass of the chain whose first pass is `chain`. With scramble the staged shape fields hold
+    values that would be illegal for a first pass, which the repass must ignore."""
+    packet = Packet(pkt_id, num_sc=chain.num_sc, num_sym=num_sym, streams=chain.streams,
+                    antennas=chain.antennas, qam=list(chain.qam))
+    packet.mode = chain.mode
+    if scramble:
+        packet.streams, packet.antennas, packet.qam, packet.mode = 0, 15, [7] * 8, 0
+        packet.staged_sc = 0
+    packet.repass = 1
+    packet.source_id = chain.pkt_id
+    packet.keep = keep
+    packet.prior = prior
+    return packet
 
 
 class Env:
@@ -79,8 +118,19 @@ class Env:
         self.hold_records = False
         self.hold_chan_done = False
         self.abort_tail = 3  # cycles from ABORT.PRE to ingest's last discarded channel beat
+        self.release_delay = 2  # cycles from a pass's last vector to its bank release
+        self.manual_release = False  # bank releases wait in held_releases for the test to drive
+        self.held_releases = []
         self.packets = {}  # pkt_id -> Packet of pushed descriptors
+        self.model = JobModel(self.build())
+        self.staging = {"DESC0": 0, "DESC1": 0, "DESC2": 0}
+        self.command = None  # APB command that acts in the next cycle
+        self.model_errors = []
         self.reset_models()
+
+    def build(self):
+        args = cocotb.plusargs
+        return int(args["NUM_RX"]), int(args["NUM_STREAMS"]), int(args["MAX_SUBCARRIERS"])
 
     # MODEL STATE
     def reset_models(self):
@@ -105,13 +155,17 @@ class Env:
         self.bank_log = {0: [BANK_FREE], 1: [BANK_FREE]}
         self.bank_pairs = set()
         self.abort_hit_for = set()
+        self.take_with_release = False
+        self.prior_frame_at = None  # cycle in which the sequencer reports a prior framing error
+        self.repass_starts = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         for name in ("noise_ready", "chan_done", "sc_issue", "sc_issue_bank", "chan_frame_err",
                      "chan_frame_err_id", "retire", "retire_bank", "retire_last", "retire_ill",
                      "retire_dropped", "head_take", "bank_release", "release_bank", "vec_done",
-                     "abort_hit", "abort_miss", "vec_frame_err", "vec_frame_err_id", "rec",
+                     "abort_hit", "abort_miss", "vec_frame_err", "vec_frame_err_id",
+                     "prior_frame_err", "prior_frame_err_id", "rec",
                      "rec_id", "rec_erasure", "rec_last"):
             getattr(self.dut, name).value = 0
         self.dut.rst_n.value = 0
@@ -134,11 +188,16 @@ class Env:
 
     async def push(self, packet):
         desc0, desc1, desc2 = packet.regs()
+        if hasattr(packet, "staged_sc"):
+            desc2 = packet.staged_sc | (packet.num_sym << 16)
         await self.write("DESC0", desc0)
         await self.write("DESC1", desc1)
         await self.write("DESC2", desc2)
         self.packets[packet.pkt_id] = packet
         await self.write("PUSH", 1)
+
+    async def release(self, name):
+        await self.write("RELEASE", name)
 
     async def status(self):
         return await self.read("STATUS")
@@ -159,6 +218,9 @@ class Env:
         return {
             "pkt_id": cmpl0 & 0xFF,
             "outcome": (cmpl0 >> 8) & 3,
+            "retained": (cmpl0 >> 10) & 1,
+            "repass": (cmpl0 >> 11) & 1,
+            "prior_frame": (cmpl0 >> 12) & 1,
             "ill": (cmpl0 >> 16) & 0x7FF,
             "records": records,
             "erasures": erasures,
@@ -174,6 +236,9 @@ class Env:
             "bank1": (value >> 18) & 3,
             "squash": (value >> 20) & 3,
         }
+
+    async def retained(self):
+        return (await self.read("LEVELS") >> 24) & 3
 
     async def wait_for(self, condition, limit=5000):
         for _ in range(limit):
@@ -198,16 +263,133 @@ class Env:
             await ReadOnly()
             if not int(dut.rst_n.value):
                 self.reset_models()
+                self.model.reset()
+                self.staging = {"DESC0": 0, "DESC1": 0, "DESC2": 0}
+                self.command = None
                 drives = self._idle_drives()
                 continue
+            try:
+                self._step_model(drives)
+            except AssertionError as error:
+                # Kept for the test to raise, because the clock loop must keep running.
+                self.model_errors.append(f"cycle {self.cycle}: {error}")
             drives = self._observe_and_plan(drives)
+
+    # JOB CONTROL MODEL
+    def _step_model(self, driven):
+        """Apply this cycle's events to the model, every rule judged on the state at its start."""
+        dut = self.dut
+        model = self.model
+        due = model.start_due()
+        cmpl_before = len(model.cmpl)
+
+        # APB access in this cycle: writes to W1C and staging registers act at its end
+        command, self.command = self.command, None
+        if int(dut.psel.value) and int(dut.penable.value) and int(dut.pready.value) and \
+                int(dut.pwrite.value):
+            address = int(dut.paddr.value) & ~3
+            data = int(dut.pwdata.value)
+            mask = 0
+            for lane in range(4):
+                if (int(dut.pstrb.value) >> lane) & 1:
+                    mask |= 0xFF << (8 * lane)
+            name = next((key for key, value in REGS.items() if value == address and key in (
+                "DESC0", "DESC1", "DESC2", "STATUS", "PUSH", "RELEASE", "ABORT", "CMPL_POP")), None)
+            if name in STAGING_BITS:
+                bits = mask & STAGING_BITS[name]
+                self.staging[name] = (self.staging[name] & ~bits) | (data & bits)
+            elif name == "STATUS":
+                model.status &= ~(data & mask)
+            elif name is not None:
+                self.command = (name, data)
+
+        if driven.get("vec_done"):
+            model.vec_done = True
+        if driven.get("abort_hit") or driven.get("abort_miss"):
+            model.answer(bool(driven.get("abort_hit")))
+
+        # commands from the previous cycle's access
+        judged = None
+        forwarded = False
+        if command is not None:
+            name, data = command
+            if name == "PUSH":
+                judged = model.judge(unpack_staging(self.staging["DESC0"], self.staging["DESC1"],
+                                                    self.staging["DESC2"]))
+            elif name == "RELEASE":
+                model.release(data & 0xFF)
+            elif name == "ABORT":
+                forwarded = model.abort(data & 0xFF, bool((data >> 8) & 1),
+                                        bool(driven.get("chan_done")))
+        assert int(dut.det_abort.value) == int(forwarded), "ABORT.DET forwarding differs"
+        pre_hit = command is not None and command[0] == "ABORT" and model.pre_hit
+        model.pre_hit = False
+        assert int(dut.pre_abort.value) == int(pre_hit), "ABORT.PRE differs"
+
+        # ingest never sees a repass
+        if model.desc:
+            assert int(dut.pre_head_valid.value) == int(not model.desc[0].repass), \
+                f"ingest head valid {int(dut.pre_head_valid.value)} with {model.desc[0]} at the head"
+        else:
+            assert not int(dut.pre_head_valid.value), "ingest head valid with an empty queue"
+        if driven.get("head_take") and driven.get("bank_release"):
+            self.take_with_release = True
+
+        # packet start
+        if int(dut.pre_start.value):
+            desc = desc_fields(int(dut.pre_head_desc.value))
+            assert not due, "first pass started while a repass is due"
+            model.start(desc["pkt_id"], int(dut.pre_start_bank.value))
+        elif due:
+            self.repass_starts.append(model.desc[0].pkt_id)
+            model.start()
+        if driven.get("chan_done"):
+            model.input = None
+
+        # detection
+        if driven.get("head_take"):
+            model.take(desc_fields(int(dut.det_head_desc.value))["pkt_id"],
+                       int(dut.det_head_drain.value), int(dut.det_head_bank.value))
+        if driven.get("prior_frame_err"):
+            model.last_taken.prior_frame = True
+            model.status |= 1 << 8
+        if driven.get("bank_release"):
+            model.bank_release(driven["release_bank"])
+        if driven.get("rec") and driven.get("rec_last"):
+            pkt_id = driven["rec_id"]
+            model.complete(pkt_id, self.erasures.get(pkt_id, 0), self.ill_counts.get(pkt_id, 0))
+        model.close_idle()
+
+        # push, then pop
+        if judged is not None:
+            illegal, chain_err, new = judged
+            if chain_err:
+                model.status |= 1 << 9
+            if illegal:
+                model.status |= 1 << 0
+            elif len(model.desc) == 8:
+                model.status |= 1 << 1
+            else:
+                model.accept(new)
+        if command is not None and command[0] == "CMPL_POP" and cmpl_before:
+            model.cmpl.pop(0)
+
+    def _bank_release(self, cycle, bank):
+        if self.manual_release:
+            self.held_releases.append(bank)
+        else:
+            self.release_at = (cycle, bank)
+
+    def check_model(self):
+        if self.model_errors:
+            raise AssertionError("; ".join(self.model_errors))
 
     def _idle_drives(self):
         drives = {name: 0 for name in ("chan_done", "sc_issue", "retire", "retire_last",
                                        "retire_ill", "retire_dropped", "head_take",
                                        "bank_release", "vec_done", "abort_hit", "abort_miss",
                                        "rec", "rec_last", "rec_erasure", "chan_frame_err",
-                                       "vec_frame_err")}
+                                       "vec_frame_err", "prior_frame_err")}
         drives["noise_ready"] = 0
         return drives
 
@@ -320,8 +502,12 @@ class Env:
                 seq["aborted"] = True
                 self.abort_hit_for.add(abort_id)
                 if not seq["drain"]:
-                    self.release_at = (nxt + 1, seq["bank"])
+                    self._bank_release(nxt + 1, seq["bank"])
         seq = self.seq
+        if seq is not None and self.prior_frame_at is not None and self.prior_frame_at <= nxt:
+            plan["prior_frame_err"] = 1
+            plan["prior_frame_err_id"] = seq["pkt_id"]
+            self.prior_frame_at = None
         if seq is not None and self.allow_vectors and seq["next_at"] <= nxt:
             index = seq["taken"]
             last = index == seq["total"] - 1
@@ -334,7 +520,7 @@ class Env:
                 self.seq = None
                 self.scheduled.setdefault(nxt + 1, {})["vec_done"] = 1
                 if not seq["erase"]:
-                    self.release_at = (nxt + 2, seq["bank"])
+                    self._bank_release(nxt + self.release_delay, seq["bank"])
         elif (seq is None and not self.take_pending and self.allow_take
               and int(dut.det_head_valid.value) and int(dut.det_head_ready.value)
               and not driven.get("head_take")):

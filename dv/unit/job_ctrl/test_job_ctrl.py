@@ -10,7 +10,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from common.watchdog import WATCHDOG
 from common.runner import run
 from gmd_model.descriptor import Build, Descriptor, descriptor_error
-from unit.job_ctrl.jc_env import BANK_DRAINING, BANK_FILLING, BANK_FREE, BANK_READY, REGS, Env, Packet
+from unit.job_ctrl.jc_env import (BANK_DRAINING, BANK_FILLING, BANK_FREE, BANK_READY, REGS, Env, Packet,
+                                  first_pass, repass_of)
+from unit.job_ctrl.jc_model import MODEL_STATUS
 
 OK, ABORTED = REGS["OUTCOME_OK"], REGS["OUTCOME_ABORTED"]
 ST_DESC_ERR = REGS["STATUS_DESC_ERR"]
@@ -85,15 +87,16 @@ async def register_map(dut):
     num_rx, num_streams, max_sc = build()
     assert await env.read("ID") == REGS["ID_RESET"]
     assert await env.read("BUILD") == num_rx | (num_streams << 4) | (max_sc << 16)
-    resets = {"LEVELS": 0, "DESC0": 0, "DESC1": 0, "DESC2": 0, "STATUS": 0, "IRQ_ENABLE": 0,
-              "FRAME_ID": 0, "REG_FLOOR": REGS["REG_FLOOR_RESET"], "CONFIG": REGS["CONFIG_RESET"],
-              "CMPL0": 0, "CMPL1": 0, "CMPL2": 0, "PUSH": 0, "ABORT": 0, "CMPL_POP": 0}
+    resets = {"LEVELS": 0, "CHAINS": 0, "DESC0": 0, "DESC1": 0, "DESC2": 0, "STATUS": 0,
+              "IRQ_ENABLE": 0, "FRAME_ID": 0, "REG_FLOOR": REGS["REG_FLOOR_RESET"],
+              "CONFIG": REGS["CONFIG_RESET"], "CMPL0": 0, "CMPL1": 0, "CMPL2": 0, "PUSH": 0,
+              "ABORT": 0, "RELEASE": 0, "CMPL_POP": 0}
     for name, value in resets.items():
         assert await env.read(name) == value, name
 
     # writable bits
-    for name, bits in (("DESC0", 0xFFFF03FF), ("DESC1", 0x00FFFFFF), ("DESC2", 0x0FFF07FF),
-                       ("REG_FLOOR", 0xFFFFFFFF), ("CONFIG", 0xF), ("IRQ_ENABLE", 0xFF)):
+    for name, bits in (("DESC0", 0xFFFF1FFF), ("DESC1", 0xFFFFFFFF), ("DESC2", 0x0FFF07FF),
+                       ("REG_FLOOR", 0xFFFFFFFF), ("CONFIG", 0xF), ("IRQ_ENABLE", 0x1FFF)):
         await env.write(name, 0xFFFFFFFF)
         assert await env.read(name) == bits, name
         await env.write(name, 0)
@@ -109,11 +112,13 @@ async def register_map(dut):
     # read-only registers ignore writes without an error
     await env.write("ID", 0)
     await env.write("LEVELS", 0xFFFFFFFF)
+    await env.write("CHAINS", 0xFFFFFFFF)
     assert await env.read("ID") == REGS["ID_RESET"]
     assert await env.read("LEVELS") == 0
+    assert await env.read("CHAINS") == 0
 
     # unmapped addresses
-    for address in (0x00C, 0x02C, 0x03C, 0x050, 0x100, 0xFFC):
+    for address in (0x02C, 0x050, 0x100, 0xFFC):
         assert await env.apb.read(address, error_expected=True) == 0
         await env.apb.write(address, 0xFFFFFFFF, error_expected=True)
     assert await env.read("LEVELS") == 0
@@ -803,6 +808,626 @@ async def random_traffic(dut):
     assert set(entry["pkt_id"] for entry in got if entry["outcome"] == ABORTED) == aborted
 
 
+# CHAINS AND REPASSES
+DRAINED = REGS["OUTCOME_DRAINED"]
+ST_PRIOR_FRAME = REGS["STATUS_PRIOR_FRAME"]
+ST_CHAIN_ERR = REGS["STATUS_CHAIN_ERR"]
+ST_RELEASED = REGS["STATUS_RELEASED"]
+ST_RELEASE_MISS = REGS["STATUS_RELEASE_MISS"]
+ST_CHAIN_CLOSED = REGS["STATUS_CHAIN_CLOSED"]
+CHAIN_BITS = ST_CHAIN_ERR | ST_RELEASED | ST_RELEASE_MISS | ST_CHAIN_CLOSED | ST_PRIOR_FRAME
+
+
+async def quiet(env, cycles=6):
+    await env.apb.wait()
+    await env.clocks(cycles)
+
+
+async def check_model(env, completions=True):
+    """Compare registers and the completion queue with the job-control model at a quiet point."""
+    await quiet(env)
+    env.check_model()
+    model = env.model
+    assert await env.read("CHAINS") == model.chains_reg(), \
+        f"CHAINS 0x{await env.read('CHAINS'):08x}, model 0x{model.chains_reg():08x}"
+    status = await env.status() & MODEL_STATUS
+    assert status == model.status & MODEL_STATUS, f"STATUS 0x{status:04x}, model 0x{model.status:04x}"
+    retained = await env.retained()
+    assert retained == model.retained[0] | model.retained[1] << 1, (retained, model.retained)
+    levels = await env.levels()
+    for b in range(2):
+        if model.retained[b]:
+            assert levels[f"bank{b}"] == BANK_READY, levels
+    assert levels["desc"] == len(model.desc) and levels["started"] == len(model.order), \
+        (levels, model.desc, model.order)
+    if completions:
+        while model.cmpl:
+            expected = model.cmpl[0]
+            entry = await env.pop_completion()
+            assert entry is not None, f"completion {expected} missing"
+            await quiet(env, 2)
+            compare_completion(entry, expected)
+        assert await env.pop_completion() is None
+        env.check_model()
+
+
+def compare_completion(entry, expected):
+    got = {key: entry[key] for key in expected if key != "ill"}
+    want = {key: expected[key] for key in expected if key != "ill"}
+    assert got == want, f"completion {entry}, model {expected}"
+    if want["outcome"] == OK:
+        assert entry["ill"] == expected["ill"], (entry, expected)
+
+
+async def clear_all(env):
+    await env.write("STATUS", 0x1FFF)
+    await quiet(env, 2)
+
+
+async def settle(env, count, limit=4000):
+    """Wait until `count` completions have been written in all."""
+    await env.wait_for(lambda: len(env.model.completions) >= count, limit=limit)
+    await quiet(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def chain_basic(dut):
+    env = await new_env(dut)
+    a = first_pass(0x10, num_sc=4, num_sym=2, ill={1, 2})
+    await env.push(a)
+    await settle(env, 1)
+    await check_model(env)
+    assert env.model.retained[0]
+    assert (await env.read("CHAINS")) & 0x1FFF == 0x1110  # open, started, bank 0
+
+    # two repasses with their own symbol counts, the second ends the chain
+    await env.push(repass_of(a, 0x11, num_sym=5, keep=1))
+    await settle(env, 2)
+    await check_model(env)
+    await env.push(repass_of(a, 0x12, num_sym=1, keep=0))
+    await settle(env, 3)
+    assert env.repass_starts == [0x11, 0x12]
+    assert env.model.closed == [0x10]
+    assert [t[0] for t in env.taken] == [0x10, 0x11, 0x12]
+    assert await env.status() & ST_CHAIN_CLOSED
+    await check_model(env)
+    levels = await env.levels()
+    assert (levels["bank0"], levels["bank1"]) == (BANK_FREE, BANK_FREE)
+    assert [entry["repass"] for entry in env.model.completions] == [0, 1, 1]
+    assert [entry["retained"] for entry in env.model.completions] == [1, 1, 0]
+
+    # the channel stream goes on with the next first pass, which takes the freed bank
+    await env.push(Packet(0x13, num_sc=2, num_sym=1))
+    await settle(env, 4)
+    assert env.started[-1][:2] == (0x13, 0)
+    await check_model(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def release_with_repass_queued(dut):
+    # A's bank is retained, B holds the other bank, A' is queued and C waits for a bank
+    env = await new_env(dut)
+    a = first_pass(0x20)
+    await env.push(a)
+    await settle(env, 1)
+    env.allow_take = False
+    await env.push(Packet(0x21, num_sc=3, num_sym=2))
+    await env.push(repass_of(a, 0x22))
+    await env.push(Packet(0x23, num_sc=3, num_sym=1))
+    await env.wait_for(lambda: env.bank_log[1][-1] == BANK_READY)
+    await quiet(env, 20)
+    assert [entry[0] for entry in env.started] == [0x20, 0x21]
+    await check_model(env)
+
+    await env.release(0x20)
+    await quiet(env)
+    status = await env.status()
+    assert status & (ST_RELEASED | ST_CHAIN_CLOSED) == ST_RELEASED | ST_CHAIN_CLOSED
+    await env.wait_for(lambda: len(env.started) == 3)
+    assert env.started[2][:2] == (0x23, 0), "C did not get A's bank"
+    env.allow_take = True
+    await settle(env, 4)
+    await check_model(env)
+    assert env.taken[1:] == [(0x21, 0, 1), (0x22, 1, env.taken[2][2]), (0x23, 0, 0)]
+    assert env.model.completions[2]["outcome"] == DRAINED
+
+    # a second release of the closed chain misses
+    await env.release(0x20)
+    await check_model(env)
+    assert await env.status() & ST_RELEASE_MISS
+
+
+@cocotb.test(**WATCHDOG)
+async def abort_pre_of_first_pass(dut):
+    env = await new_env(dut)
+    env.issue_gap = 4
+    env.allow_take = False
+    a = first_pass(0x30, num_sc=min(20, build()[2]), num_sym=2)
+    await env.push(a)
+    await env.push(repass_of(a, 0x31, keep=1))
+    await env.wait_for(lambda: env.ingest is not None and env.ingest["next_sc"] >= 4)
+    await abort_and_check(env, 0x30, PRE, hit=True)
+    await quiet(env)
+    assert env.pre_aborts == [0x30]
+    assert env.model.closed == [0x30]
+
+    # ABORT.PRE of a repass always misses, and the chain's name is free again once A completes
+    await abort_and_check(env, 0x31, PRE, hit=False)
+    env.allow_take = True
+    await settle(env, 2)
+    await check_model(env)
+    assert [entry["outcome"] for entry in env.model.completions] == [ABORTED, DRAINED]
+    await env.wait_for(lambda: env.bank_log[0][-1] == BANK_FREE)
+    assert BANK_READY not in env.bank_log[0]
+    await env.push(first_pass(0x30, keep=0))
+    await settle(env, 3)
+    await check_model(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def abort_det_of_repasses(dut):
+    env = await new_env(dut)
+    env.vector_gap = 3
+    a = first_pass(0x40, num_sc=4, num_sym=3)
+    await env.push(a)
+    await settle(env, 1)
+
+    # A' is hit while it runs and A'' with KEEP waits: the bank is retained for A''
+    await env.push(repass_of(a, 0x41, num_sym=8, keep=1))
+    await env.push(repass_of(a, 0x42, num_sym=2, keep=1))
+    await env.wait_for(lambda: env.seq is not None and env.seq["pkt_id"] == 0x41
+                       and env.seq["taken"] > 4)
+    await abort_and_check(env, 0x41, DET, hit=True)
+    await settle(env, 3)
+    await check_model(env)
+    got = env.model.completions
+    assert [(entry["outcome"], entry["retained"]) for entry in got[1:]] == [(ABORTED, 1), (OK, 1)]
+    assert env.taken[2] == (0x42, 0, 0)
+
+    # a queued repass with KEEP marked by ABORT.DET drains and leaves the chain as it was
+    env.allow_take = False
+    await env.push(repass_of(a, 0x43, keep=1))
+    await env.push(repass_of(a, 0x44, keep=0))
+    await quiet(env)
+    await abort_and_check(env, 0x43, DET, hit=True)
+    await check_model(env)
+    assert (await env.read("CHAINS")) & 0x700 == 0x500  # open, end queued, not released
+    env.allow_take = True
+    await settle(env, 5)
+    await check_model(env)
+    assert [entry["outcome"] for entry in env.model.completions[3:]] == [ABORTED, OK]
+    assert env.model.closed == [0x40]
+
+
+@cocotb.test(**WATCHDOG)
+async def drained_end_releases_chain(dut):
+    env = await new_env(dut)
+    a = first_pass(0x48, num_sc=3, num_sym=2)
+    await env.push(a)
+    await settle(env, 1)
+
+    # the end is aborted while queued, so its take as a drain releases the chain
+    env.allow_take = False
+    await env.push(repass_of(a, 0x49, keep=0))
+    await quiet(env)
+    await abort_and_check(env, 0x49, DET, hit=True)
+    await check_model(env)
+    env.allow_take = True
+    await settle(env, 2)
+    await check_model(env)
+    assert env.model.closed == [0x48]
+    levels = await env.levels()
+    assert levels["bank0"] == BANK_FREE
+
+    # the drained end is taken in the cycle the pass before it releases the bank
+    b = first_pass(0x4A, num_sc=3, num_sym=2)
+    await env.push(b)
+    await settle(env, 3)
+    env.vector_gap = 3
+    env.release_delay = 1
+    env.allow_take = False
+    await env.push(repass_of(b, 0x4B, num_sym=4, keep=1))
+    await env.push(repass_of(b, 0x4C, keep=0))
+    await quiet(env)
+    await abort_and_check(env, 0x4C, DET, hit=True)
+    env.allow_take = True
+    await settle(env, 5)
+    assert env.take_with_release, "the take and the bank release did not meet"
+    await check_model(env)
+    assert env.model.closed == [0x48, 0x4A]
+    levels = await env.levels()
+    assert (levels["bank0"], levels["bank1"]) == (BANK_FREE, BANK_FREE)
+
+
+@cocotb.test(**WATCHDOG)
+async def release_while_read_then_abort(dut):
+    env = await new_env(dut)
+    env.vector_gap = 4
+    a = first_pass(0x50, num_sc=4, num_sym=2)
+    await env.push(a)
+    await settle(env, 1)
+    await env.push(repass_of(a, 0x51, num_sym=20, keep=1))
+    await env.wait_for(lambda: env.seq is not None and env.seq["pkt_id"] == 0x51
+                       and env.seq["taken"] > 2)
+
+    # the chain stays open and released while A' reads its bank
+    await env.release(0x50)
+    await quiet(env, 2)
+    chains = await env.read("CHAINS")
+    assert chains & 0x300 == 0x300, hex(chains)
+    await abort_and_check(env, 0x51, DET, hit=True)
+    await settle(env, 2)
+    await check_model(env)
+    assert env.model.completions[1]["outcome"] == ABORTED
+    assert env.model.completions[1]["retained"] == 0
+    levels = await env.levels()
+    assert (levels["bank0"], await env.retained()) == (BANK_FREE, 0)
+
+    # a new packet gets the freed bank
+    await env.push(Packet(0x52, num_sc=2, num_sym=1))
+    await settle(env, 3)
+    assert env.started[-1][:2] == (0x52, 0)
+    await check_model(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def chain_refusals(dut):
+    env = await new_env(dut)
+    num_rx, num_streams, max_sc = build()
+    a = first_pass(0x60)
+    await env.push(a)
+    await settle(env, 1)
+
+    async def refused(packet, chain_err):
+        await env.push(packet)
+        await quiet(env, 2)
+        want = ST_DESC_ERR | (ST_CHAIN_ERR if chain_err else 0)
+        status = await env.status()
+        assert status & (ST_DESC_ERR | ST_CHAIN_ERR | ST_OVERFLOW) == want, \
+            f"STATUS 0x{status:04x} for {packet.pkt_id:#x}, expected 0x{want:04x}"
+        await check_model(env)
+        await clear_all(env)
+
+    # reuse of the retained first pass's ID, for a first pass and for a repass
+    await refused(first_pass(0x60, keep=0), True)
+    await refused(repass_of(a, 0x60), True)
+
+    # repass naming no chain, then a repass with no symbols
+    stray = repass_of(a, 0x61)
+    stray.source_id = 0x7F
+    await refused(stray, True)
+    await refused(repass_of(a, 0x61, num_sym=0), False)
+
+    # priors: LLR scale 0, an MMSE first pass, a repass of an MMSE chain
+    p = repass_of(a, 0x62)
+    p.llr_scale = 0
+    await refused(p, False)
+    p = Packet(0x63, num_sc=2, num_sym=1)
+    p.prior = 1
+    await refused(p, False)
+    m = Packet(0x64, num_sc=2, num_sym=1)
+    m.keep = 1
+    await env.push(m)
+    await settle(env, 2)
+    await refused(repass_of(m, 0x65, prior=1), False)
+    await env.push(repass_of(m, 0x65, prior=0, keep=0))
+    await settle(env, 3)
+    await check_model(env)
+
+    # repass after the end is queued, then of the closed chain
+    env.allow_take = False
+    await env.push(repass_of(a, 0x66, keep=0))
+    await quiet(env)
+    await refused(repass_of(a, 0x67), True)
+    env.allow_take = True
+    await settle(env, 4)
+    await refused(repass_of(a, 0x67), True)
+    assert env.model.closed == [0x64, 0x60]
+
+    # a repass of a released chain whose pass still runs
+    b = first_pass(0x68, num_sc=4, num_sym=2)
+    await env.push(b)
+    await settle(env, 5)
+    env.vector_gap = 4
+    await env.push(repass_of(b, 0x69, num_sym=20, keep=1))
+    await env.wait_for(lambda: env.seq is not None and env.seq["pkt_id"] == 0x69)
+    await env.release(0x68)
+    await refused(repass_of(b, 0x6A), True)
+    await settle(env, 6)
+    await check_model(env)
+    assert env.model.completions[-1]["outcome"] == OK and env.model.completions[-1]["retained"] == 0
+
+
+@cocotb.test(**WATCHDOG)
+async def two_chains_open(dut):
+    env = await new_env(dut)
+    a = first_pass(0x70)
+    b = first_pass(0x71)
+    await env.push(a)
+    await env.push(b)
+    await settle(env, 2)
+    await check_model(env)
+    chains = await env.read("CHAINS")
+    assert (chains & 0xFFFF, chains >> 16) == (0x1170, 0x1971), hex(chains)
+
+    # neither chain has its end queued: every first pass is refused
+    for keep in (1, 0):
+        await env.push(first_pass(0x72, keep=keep))
+        await quiet(env, 2)
+        assert await env.status() & (ST_DESC_ERR | ST_CHAIN_ERR) == ST_DESC_ERR | ST_CHAIN_ERR
+        await clear_all(env)
+    await check_model(env)
+
+    # with B's end queued a first pass without KEEP is accepted, one with KEEP is not
+    env.allow_take = False
+    await env.push(repass_of(b, 0x73, keep=0))
+    await env.push(first_pass(0x74, keep=1))
+    await quiet(env, 2)
+    assert await env.status() & ST_CHAIN_ERR
+    await clear_all(env)
+    await env.push(first_pass(0x74, keep=0))
+    await quiet(env, 2)
+    assert await env.status() & (ST_DESC_ERR | ST_CHAIN_ERR) == 0
+    await check_model(env)
+    env.allow_take = True
+    await settle(env, 4)
+    await check_model(env)
+    assert env.started[-1][:2] == (0x74, 1)
+
+    # the free slot 1 takes the next chain
+    c = first_pass(0x75)
+    await env.push(c)
+    await settle(env, 5)
+    await check_model(env)
+    assert (await env.read("CHAINS")) >> 16 & 0x1FFF == 0x1975
+    await env.release(0x70)
+    await env.release(0x75)
+    await check_model(env)
+    assert await env.read("CHAINS") & 0x01000100 == 0
+
+
+@cocotb.test(**WATCHDOG)
+async def release_against_take(dut):
+    env = await new_env(dut)
+    a = first_pass(0x80)
+    await env.push(a)
+    await settle(env, 1)
+    env.allow_take = False
+    await env.push(repass_of(a, 0x81, keep=1))
+    await env.wait_for(lambda: int(dut.det_head_valid.value) and int(dut.det_head_ready.value))
+
+    # the sequencer takes the ready repass in the cycle the release acts
+    env.at_setup(REGS["RELEASE"], 2, {"head_take": 1})
+    await env.release(0x80)
+    await env.clocks(3)
+    assert env.taken[-1][:2] == (0x81, 1)
+    env.allow_take = True
+    await settle(env, 2)
+    await check_model(env)
+    assert env.model.completions[1]["outcome"] == DRAINED
+    assert (await env.levels())["bank0"] == BANK_FREE
+
+
+@cocotb.test(**WATCHDOG)
+async def release_against_starts(dut):
+    env = await new_env(dut)
+    a = first_pass(0x90)
+    await env.push(a)
+    await settle(env, 1)
+
+    # a repass leaves the descriptor queue in the cycle the release acts: it drains
+    env.allow_start = False
+    await env.push(Packet(0x91, num_sc=2, num_sym=1))
+    await env.push(repass_of(a, 0x92, keep=1))
+    await quiet(env)
+    env.at_setup(REGS["RELEASE"], 1, {"noise_ready": 1})
+    await env.release(0x90)
+    await env.clocks(3)
+    assert env.repass_starts == [0x92]
+    env.allow_start = True
+    await settle(env, 3)
+    await check_model(env)
+    assert env.model.completions[2]["outcome"] == DRAINED
+
+    # a first pass starts in the cycle its chain is released: it drains and its bank never readies
+    env.allow_start = False
+    await env.push(first_pass(0x93, num_sc=4, num_sym=1))
+    await quiet(env)
+    env.at_setup(REGS["RELEASE"], 2, {"noise_ready": 1})
+    await env.release(0x93)
+    await env.clocks(3)
+    assert env.started[-1][0] == 0x93
+    bank = env.started[-1][1]
+    log_length = len(env.bank_log[bank]) - 1
+    env.allow_start = True
+    await settle(env, 4)
+    await env.wait_for(lambda: env.bank_log[bank][-1] == BANK_FREE)
+    assert env.bank_log[bank][log_length:] == [BANK_FILLING, BANK_FREE]
+    await check_model(env)
+    assert env.model.completions[3]["outcome"] == DRAINED
+
+
+@cocotb.test(**WATCHDOG)
+async def release_against_bank_release(dut):
+    env = await new_env(dut)
+    a = first_pass(0xA0)
+    await env.push(a)
+    await settle(env, 1)
+    env.manual_release = True
+    await env.push(repass_of(a, 0xA1, keep=1))
+    await env.wait_for(lambda: env.held_releases)
+    bank = env.held_releases.pop()
+
+    # the bank release after A' meets the release of its chain: the bank goes free
+    env.at_setup(REGS["RELEASE"], 2, {"bank_release": 1, "release_bank": bank})
+    await env.release(0xA0)
+    await settle(env, 2)
+    await check_model(env)
+    assert env.model.completions[1]["retained"] == 0
+    assert (await env.levels())[f"bank{bank}"] == BANK_FREE
+
+    # a repass pushed as its chain's end releases the bank is refused
+    b = first_pass(0xA2)
+    env.manual_release = False
+    await env.push(b)
+    await settle(env, 3)
+    env.manual_release = True
+    await env.push(repass_of(b, 0xA3, keep=0))
+    await env.wait_for(lambda: env.held_releases)
+    bank = env.held_releases.pop()
+    p = repass_of(b, 0xA4)
+    desc0, desc1, desc2 = p.regs()
+    await env.write("DESC0", desc0)
+    await env.write("DESC1", desc1)
+    await env.write("DESC2", desc2)
+    env.packets[0xA4] = p
+    env.at_setup(REGS["PUSH"], 2, {"bank_release": 1, "release_bank": bank})
+    await env.write("PUSH", 1)
+    await quiet(env, 2)
+    assert await env.status() & (ST_CHAIN_ERR | ST_CHAIN_CLOSED) == ST_CHAIN_ERR | ST_CHAIN_CLOSED
+    await settle(env, 4)
+    await check_model(env)
+
+    # a first pass with KEEP pushed while one of two chains closes is judged with both open
+    env.manual_release = False
+    c, d = first_pass(0xA5), first_pass(0xA6)
+    await env.push(c)
+    await env.push(d)
+    await settle(env, 6)
+    env.manual_release = True
+    await env.push(repass_of(c, 0xA7, keep=0))
+    await env.wait_for(lambda: env.held_releases)
+    bank = env.held_releases.pop()
+    p = first_pass(0xA8)
+    desc0, desc1, desc2 = p.regs()
+    await env.write("DESC0", desc0)
+    await env.write("DESC1", desc1)
+    await env.write("DESC2", desc2)
+    env.packets[0xA8] = p
+    env.at_setup(REGS["PUSH"], 2, {"bank_release": 1, "release_bank": bank})
+    await env.write("PUSH", 1)
+    await quiet(env, 2)
+    assert await env.status() & ST_CHAIN_ERR
+    await settle(env, 7)
+    await check_model(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_frame_error(dut):
+    env = await new_env(dut)
+    env.vector_gap = 3
+    a = first_pass(0xB0, num_sc=3, num_sym=3)
+    await env.push(a)
+    await settle(env, 1)
+    env.prior_frame_at = 0
+    await env.push(repass_of(a, 0xB1, num_sym=4, keep=1))
+    await env.push(repass_of(a, 0xB2, keep=0))
+    await settle(env, 3)
+    await check_model(env)
+    assert [entry["prior_frame"] for entry in env.model.completions] == [0, 1, 0]
+    assert (await env.read("FRAME_ID") >> 16) & 0xFF == 0xB1
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_with_chains_open(dut):
+    env = await new_env(dut)
+    a, b = first_pass(0xC0), first_pass(0xC1)
+    await env.push(a)
+    await env.push(b)
+    await settle(env, 2)
+    env.allow_take = False
+    await env.push(repass_of(a, 0xC2, keep=1))
+    await quiet(env)
+    await env.apb.wait()
+    dut.rst_n.value = 0
+    await env.clocks(3)
+    dut.rst_n.value = 1
+    await env.clocks(1)
+    env.allow_take = True
+    assert await env.read("CHAINS") == 0
+    assert await env.read("LEVELS") == 0
+    assert await env.status() == 0
+
+    # the chains are gone: a repass is refused, the names are free
+    await env.push(repass_of(a, 0xC3))
+    await quiet(env, 2)
+    assert await env.status() & (ST_DESC_ERR | ST_CHAIN_ERR) == ST_DESC_ERR | ST_CHAIN_ERR
+    await clear_all(env)
+    await env.push(first_pass(0xC0, keep=0))
+    await env.push(first_pass(0xC1))
+    await settle(env, 2)
+    await check_model(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def random_chains(dut):
+    rng = random.Random(11)
+    env = await new_env(dut)
+    next_id = 0
+    firsts = {}
+    popped = 0
+
+    async def pop_one():
+        nonlocal popped
+        entry = await env.pop_completion()
+        if entry is not None:
+            await quiet(env, 1)
+            compare_completion(entry, env.model.completions[popped])
+            popped += 1
+        return entry
+
+    kinds = {"push": 0, "release": 0, "abort": 0}
+    for _ in range(120):
+        env.vector_gap = rng.choice([1, 2, 3])
+        env.allow_take = rng.random() < 0.8
+        roll = rng.random()
+        model = env.model
+        open_slots = [s for s in model.slots if s.open and not s.released and not s.end]
+        stray = rng.random() < 0.1  # a repass of any earlier first pass, mostly refused
+        if roll < 0.35 or not firsts or (roll < 0.75 and not open_slots and not stray):
+            packet = first_pass(next_id, num_sc=rng.randint(1, 5), num_sym=rng.randint(1, 3),
+                                keep=int(rng.random() < 0.6))
+            firsts[next_id] = packet
+        elif roll < 0.75:
+            name = rng.choice(list(firsts) if stray else [s.name for s in open_slots])
+            packet = repass_of(firsts[name], next_id, num_sym=rng.randint(1, 4),
+                               keep=int(rng.random() < 0.6), prior=rng.randint(0, 1))
+        else:
+            packet = None
+        if packet is not None and len(model.desc) < 8:
+            next_id = (next_id + 1) % 256
+            await env.push(packet)
+            kinds["push"] += 1
+        elif roll < 0.87 and (open_slots or firsts):
+            await env.release(rng.choice([s.name for s in open_slots] or list(firsts)))
+            kinds["release"] += 1
+        elif model.order or model.desc:
+            target = rng.choice([p.pkt_id for p in model.order + model.desc])
+            await env.abort(target, rng.random() < 0.7)
+            kinds["abort"] += 1
+        await pop_one()
+        await env.clocks(rng.randint(0, 40))
+        env.check_model()
+    env.allow_take = True
+    for name in [s.name for s in env.model.slots if s.open and not s.released]:
+        await env.release(name)
+    for _ in range(2000):
+        if not env.model.order and not env.model.desc:
+            break
+        if await pop_one() is None:
+            await env.clocks(10)
+    await quiet(env, 20)
+    while await pop_one() is not None:
+        pass
+    await check_model(env)
+    dut._log.info(f"random chains: {popped} completions, {kinds}, chains closed {env.model.closed}")
+    assert popped == len(env.model.completions) > 40, popped
+    assert min(kinds.values()) > 5, kinds
+    outcomes = {entry["outcome"] for entry in env.model.completions}
+    assert outcomes == {OK, ABORTED, DRAINED}, outcomes
+    assert len(env.model.closed) > 5, env.model.closed
+
+
 BUILDS = {"small": (4, 4, 256), "large": (8, 8, 1024), "proof": (2, 2, 16)}
 
 
@@ -814,7 +1439,7 @@ def test_job_ctrl(build):
          "rtl/if/gmd_det_ctrl_if.sv", "rtl/if/gmd_cmpl_if.sv", "rtl/lib/gmd_fifo.sv",
          "rtl/units/gmd_job_pkg.sv", "rtl/units/gmd_apb_regs.sv",
          "rtl/units/gmd_job_desc_queue.sv", "rtl/units/gmd_job_order.sv",
-         "rtl/units/gmd_job_banks.sv", "rtl/units/gmd_job_ctrl.sv",
+         "rtl/units/gmd_job_banks.sv", "rtl/units/gmd_job_chains.sv", "rtl/units/gmd_job_ctrl.sv",
          "dv/checkers/gmd_fifo_chk.sv", "dv/checkers/gmd_job_ctrl_chk.sv",
          "dv/unit/job_ctrl/gmd_job_ctrl_tb.sv"],
         "test_job_ctrl", Path(__file__).parent,
