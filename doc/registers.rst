@@ -297,11 +297,11 @@ Fields
    * - ``STATUS``, ``IRQ_ENABLE``
      - 10
      - ``RELEASED``
-     - a release acted on a chain
+     - a ``RELEASE`` write acted on a chain (releases by aborts and drained ends set only ``CHAIN_CLOSED`` when the chain closes)
    * - ``STATUS``, ``IRQ_ENABLE``
      - 11
      - ``RELEASE_MISS``
-     - a release found no open chain that was not already released
+     - a ``RELEASE`` write found no open chain that was not already released
    * - ``STATUS``, ``IRQ_ENABLE``
      - 12
      - ``CHAIN_CLOSED``
@@ -429,7 +429,7 @@ A repass (``REPASS`` set) is checked only for ``PKT_ID``, ``SYMBOLS``, ``PRIOR``
 
 A repass takes its mode, stream and antenna counts, constellations and subcarrier count from its chain, copied into its queue entry at the push, and ignores those fields of the staging registers.
 Its own descriptor gives its packet ID, symbol count, LLR scale, ``COUNTER_HYP``, ``KEEP`` and ``PRIOR``.
-A drop by one of the chain rules (the rules that name a chain, and the two rules for first passes) sets ``CHAIN_ERR`` as well as ``DESC_ERR``.
+A drop by one of the chain rules (the rules that name a chain, ``PKT_ID`` equal to an open chain's name among them, and the two rules for first passes) sets ``CHAIN_ERR`` as well as ``DESC_ERR``, also when another rule drops the descriptor too.
 All rules are judged on the state at the start of the cycle in which the push acts, so a chain that closes in that cycle still counts as open.
 
 Codes of streams at or above ``STREAMS`` are ignored, and so is ``COUNTER_HYP`` in MMSE mode.
@@ -532,6 +532,7 @@ An ABORT.DET that marks a queued repass as a drain does not release its chain: t
 A drain takes its vectors, and with ``PRIOR`` its priors, by count from its own queue entry and returns erasure records.
 
 ``CHAIN_CLOSED`` is set in the cycle a chain closes.
+A closed slot reads ``OPEN``, ``RELEASED``, ``END`` and ``STARTED`` as zero and keeps ``NAME`` and ``BANK`` of its last chain, and a chain that opens reads ``BANK`` as zero until its first pass starts.
 A chain is closed by reset too, which frees both banks.
 
 The head of the descriptor queue waits for a free bank when it is a first pass.
