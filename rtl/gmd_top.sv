@@ -34,6 +34,13 @@ module gmd_top
     output logic                    s_axis_vec_tready,
     input  logic                    s_axis_vec_tlast,
 
+    // PRIOR STREAM
+    input  logic [PRIOR_BEAT_W-1:0] s_axis_prior_tdata,
+    input  logic [LLR_LANES-1:0]    s_axis_prior_tkeep,
+    input  logic                    s_axis_prior_tvalid,
+    output logic                    s_axis_prior_tready,
+    input  logic                    s_axis_prior_tlast,
+
     // LLR STREAM
     output logic [LLR_BEAT_W-1:0]   m_axis_llr_tdata,
     output logic [LLR_LANES-1:0]    m_axis_llr_tkeep,
@@ -82,6 +89,7 @@ module gmd_top
 
   logic chan_tready;
   logic vec_tready;
+  logic prior_tready;
   logic llr_tvalid;
   logic ctrl_pready;
   logic ctrl_irq;
@@ -186,6 +194,10 @@ module gmd_top
       .s_axis_vec_tvalid(s_axis_vec_tvalid),
       .s_axis_vec_tready(vec_tready),
       .s_axis_vec_tlast(s_axis_vec_tlast),
+      .s_axis_prior_tdata(s_axis_prior_tdata),
+      .s_axis_prior_tvalid(s_axis_prior_tvalid),
+      .s_axis_prior_tready(prior_tready),
+      .s_axis_prior_tlast(s_axis_prior_tlast),
       .ctrl(det_ctrl),
       .rd(state_rd),
       .det(det),
@@ -259,12 +271,19 @@ module gmd_top
       .m_axis_llr_tlast(m_axis_llr_tlast)
   );
 
+  // The prior lanes past a record's LLR count are ignored, and so is their keep.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_prior_tkeep;
+  assign unused_prior_tkeep = ^s_axis_prior_tkeep;
+  // verilator lint_on UNUSEDSIGNAL
+
   // RESET GATING
   // The handshake outputs follow rst_n directly, so nothing is offered or accepted in the first reset cycle.
-  assign s_axis_chan_tready = chan_tready && rst_n;
-  assign s_axis_vec_tready  = vec_tready && rst_n;
-  assign m_axis_llr_tvalid  = llr_tvalid && rst_n;
-  assign pready             = ctrl_pready && rst_n;
-  assign irq                = ctrl_irq && rst_n;
+  assign s_axis_chan_tready  = chan_tready && rst_n;
+  assign s_axis_vec_tready   = vec_tready && rst_n;
+  assign s_axis_prior_tready = prior_tready && rst_n;
+  assign m_axis_llr_tvalid   = llr_tvalid && rst_n;
+  assign pready              = ctrl_pready && rst_n;
+  assign irq                 = ctrl_irq && rst_n;
 
 endmodule

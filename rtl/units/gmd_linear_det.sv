@@ -30,6 +30,12 @@ module gmd_linear_det
 
   localparam int unsigned IQ_FRAC = IQ_W - 1;
 
+  // MMSE passes with priors are refused at the push, so the priors are not read yet.
+  // verilator lint_off UNUSEDSIGNAL
+  prior_rec_t unused_prior;
+  assign unused_prior = det.prior;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Scale from the integer products to the Q5.19 and Q4.14 grids
   localparam int signed G_SHIFT_OFFSET = S_FRAC - 2 * IQ_FRAC;
   localparam int signed BIAS_SHIFT_OFFSET = EST_FRAC - S_FRAC - (FMANT_W - 1);
