@@ -48,6 +48,7 @@ rtl/units/gmd_chan_whiten.sv
 rtl/units/gmd_demap_axis.sv
 rtl/units/gmd_demap_stream.sv
 rtl/units/gmd_demapper.sv
+rtl/units/gmd_det_prior.sv
 rtl/units/gmd_det_seq.sv
 rtl/units/gmd_gram_array.sv
 rtl/units/gmd_job_banks.sv

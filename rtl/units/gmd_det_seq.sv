@@ -1,4 +1,4 @@
-// Detection sequencer: vector counting, state reads, path choice, credits and ABORT.DET.
+// Detection sequencer: vector counting, priors, state reads, path choice, credits and ABORT.DET.
 module gmd_det_seq
   import gmd_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
@@ -18,6 +18,10 @@ module gmd_det_seq
     input  logic                            s_axis_vec_tvalid,
     output logic                            s_axis_vec_tready,
     input  logic                            s_axis_vec_tlast,
+    input  logic [        PRIOR_BEAT_W-1:0] s_axis_prior_tdata,
+    input  logic                            s_axis_prior_tvalid,
+    output logic                            s_axis_prior_tready,
+    input  logic                            s_axis_prior_tlast,
            gmd_det_ctrl_if.seq              ctrl,
            gmd_state_rd_if.seq              rd,
            gmd_det_if.src                   det,
@@ -31,8 +35,12 @@ module gmd_det_seq
   localparam int unsigned PATHS = 3;
   localparam int unsigned Y_W = NUM_RX * CPLX_W;
   localparam int unsigned HOLD_W = $clog2(VEC_PERIOD);
+  localparam int unsigned REC_BEATS = (NUM_STREAMS * MAX_SYM_BITS > LLR_LANES) ? 2 : 1;
+  localparam int unsigned PAIR_W = 6;  // LLR pairs before a stream in the record, up to 35
 
   typedef logic [NUM_RX-1:0][CPLX_W-1:0] vec_t;
+  typedef logic [MAX_STREAMS-1:0][PAIR_W-1:0] offsets_t;
+  typedef logic [MAX_STREAMS-1:0][2:0] axis_bits_t;
 
   // Record length from the descriptor as a balanced adder tree, so it fits one cycle.
   function automatic logic [REC_LLR_W-1:0] record_llrs(input logic [MAX_STREAMS-1:0][QAM_W-1:0] qam,
@@ -52,6 +60,58 @@ module gmd_det_seq
     return REC_LLR_W'(quad_llrs[0]) + REC_LLR_W'(quad_llrs[1]);
   endfunction
 
+  function automatic axis_bits_t stream_bits(input logic [MAX_STREAMS-1:0][QAM_W-1:0] qam,
+                                             input logic [STREAM_CNT_W-1:0] num_streams);
+    axis_bits_t bits;
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      bits[s] = (s < num_streams) ? qam_axis_bits(qam[s]) : 3'd0;
+    end
+    return bits;
+  endfunction
+
+  // Where each stream starts in the record, in LLR pairs, as a three-level parallel prefix sum.
+  function automatic offsets_t stream_offsets(input axis_bits_t bits);
+    offsets_t level1;
+    offsets_t level2;
+    offsets_t level4;
+    offsets_t offsets;
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      level1[s] = PAIR_W'(bits[s]) + ((s >= 1) ? PAIR_W'(bits[s-1]) : '0);
+    end
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      level2[s] = level1[s] + ((s >= 2) ? level1[s-2] : '0);
+    end
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      level4[s] = level2[s] + ((s >= 4) ? level2[s-4] : '0);
+    end
+    offsets[0] = '0;
+    for (int s = 1; s < MAX_STREAMS; s++) begin
+      offsets[s] = level4[s-1];
+    end
+    return offsets;
+  endfunction
+
+  // Record lanes to [stream][slot]. Stream s starts at most 5s pairs in, so its selector has
+  // 5s + 1 inputs. Slots past the stream's 2c LLRs are zero, and -128 is passed on as -127.
+  function automatic prior_rec_t unpack_record(
+      input logic [REC_BEATS*LLR_LANES-1:0][LLR_W-1:0] lanes, input offsets_t offsets,
+      input axis_bits_t bits);
+    prior_rec_t rec;
+    rec = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int k = 0; k <= 5 * s; k++) begin
+        if (offsets[s] == PAIR_W'(k)) begin
+          for (int j = 0; j < MAX_SYM_BITS; j++) rec[s][j] = lanes[2*k+j];
+        end
+      end
+      for (int j = 0; j < MAX_SYM_BITS; j++) begin
+        if (j >= 2 * bits[s]) rec[s][j] = '0;
+        else if (rec[s][j] == 8'h80) rec[s][j] = 8'h81;
+      end
+    end
+    return rec;
+  endfunction
+
   // PACKET CONTEXT
   logic active;  // packet started with vectors left
   logic [PKT_ID_W-1:0] pkt_id;
@@ -67,6 +127,10 @@ module gmd_det_seq
   logic [REC_LLR_W-1:0] head_llrs;
   logic [REC_LLR_W-1:0] pkt_llrs;
   logic pkt_two_beats;
+  logic pkt_prior;
+  logic pkt_cut;  // the pass's prior stream ended early, the rest get zero priors
+  axis_bits_t pkt_bits;
+  offsets_t pkt_offsets;
   logic [SC_W-1:0] sc;
   logic [SYM_W-1:0] sym;
   logic sc_end;
@@ -82,14 +146,26 @@ module gmd_det_seq
   logic vec_last;
   path_e take_path;
   logic [HOLD_W-1:0] hold;  // cycles before the next take
+  logic need_prior;
+  logic prior_ready;
 
   // ABORT
   logic abort_match;
   logic abort_release;
   logic abort_bank;
 
+  // PRIOR STREAM
+  logic rec_ready;
+  logic rec_cut;
+  logic rec_zero;
+  logic rec_pop;
+  logic [REC_BEATS-1:0][PRIOR_BEAT_W-1:0] popped;
+  prior_rec_t prior_mid;  // second and third cycle after the take
+  prior_rec_t prior_out;  // fourth and fifth
+
   // ISSUE STAGE
   logic s1_valid;
+  logic s1_prior;
   logic s1_half;
   logic s1_erase;
   logic s1_drsd;
@@ -112,13 +188,17 @@ module gmd_det_seq
   assign path_clear = (take_path == PATH_MMSE || inflight[PATH_MMSE] == '0) &&
       (take_path == PATH_DRSD || inflight[PATH_DRSD] == '0) &&
       (take_path == PATH_ERASE || inflight[PATH_ERASE] == '0);
-  assign s_axis_vec_tready = rst_n && active && hold == '0 && credit_ok && path_clear;
+  assign need_prior = pkt_prior && !pkt_cut;
+  assign prior_ready = !need_prior || rec_ready;
+  assign s_axis_vec_tready = rst_n && active && hold == '0 && credit_ok && path_clear && prior_ready;
   assign take = s_axis_vec_tvalid && s_axis_vec_tready;
+  assign rec_pop = take && need_prior;
 
-  // The antenna count only matters to preprocessing.
+  // The antenna count only matters to preprocessing, and chains only to job control.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_desc;
-  assign unused_desc = ^ctrl.head_desc.num_rx;
+  assign unused_desc = ^{ctrl.head_desc.num_rx, ctrl.head_desc.keep, ctrl.head_desc.repass,
+                         ctrl.head_desc.source_id};
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl.head_take = rst_n && !active && ctrl.head_valid && ctrl.head_ready;
@@ -147,6 +227,9 @@ module gmd_det_seq
       pkt_bank <= ctrl.head_bank;
       pkt_llrs <= head_llrs;
       pkt_two_beats <= head_llrs > REC_LLR_W'(LLR_LANES);
+      pkt_prior <= ctrl.head_desc.prior;
+      pkt_bits <= stream_bits(ctrl.head_desc.qam, ctrl.head_desc.num_streams);
+      pkt_offsets <= stream_offsets(stream_bits(ctrl.head_desc.qam, ctrl.head_desc.num_streams));
       sc <= '0;
       sym <= '0;
       sc_end <= ctrl.head_desc.num_sc == SC_CNT_W'(1);
@@ -163,6 +246,14 @@ module gmd_det_seq
         sc <= sc + 1'b1;
         sc_end <= SC_CNT_W'(sc) + SC_CNT_W'(2) == pkt_num_sc;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctrl.head_take) begin
+      pkt_cut <= 1'b0;
+    end else if (rec_pop && rec_cut) begin
+      pkt_cut <= 1'b1;
     end
   end
 
@@ -229,6 +320,32 @@ module gmd_det_seq
   assign ctrl.bank_release = abort_release || (s1_valid && s1_half && !s1_erase && s1_tag.last);
   assign ctrl.release_bank = abort_release ? abort_bank : s1_bank;
 
+  // PRIOR STREAM
+  gmd_det_prior #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_prior (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axis_prior_tdata (s_axis_prior_tdata),
+      .s_axis_prior_tvalid(s_axis_prior_tvalid),
+      .s_axis_prior_tready(s_axis_prior_tready),
+      .s_axis_prior_tlast (s_axis_prior_tlast),
+      .head_valid         (ctrl.head_valid),
+      .head_prior         (ctrl.head_desc.prior),
+      .head_id            (ctrl.head_desc.pkt_id),
+      .head_num_sc        (ctrl.head_desc.num_sc),
+      .head_num_sym       (ctrl.head_desc.num_sym),
+      .head_two_beats     (head_llrs > REC_LLR_W'(LLR_LANES)),
+      .head_take          (ctrl.head_take),
+      .rec_ready          (rec_ready),
+      .rec_cut            (rec_cut),
+      .rec_zero           (rec_zero),
+      .rec_pop            (rec_pop),
+      .popped             (popped),
+      .frame_err          (ctrl.prior_frame_err),
+      .frame_err_id       (ctrl.prior_frame_err_id)
+  );
+
   // CREDITS AND IN-FLIGHT RECORDS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -262,6 +379,7 @@ module gmd_det_seq
   always_ff @(posedge clk) begin
     if (take) begin
       s1_half <= 1'b0;
+      s1_prior <= rec_pop && !rec_zero;
       s1_erase <= pkt_erase;
       s1_drsd <= take_path == PATH_DRSD;
       s1_bank <= pkt_bank;
@@ -280,6 +398,18 @@ module gmd_det_seq
     end else begin
       s1_half <= 1'b1;
     end
+  end
+
+  // PRIORS
+  // The popped record is unpacked in the cycle after its take and held for two cycles per stage.
+  always_ff @(posedge clk) begin
+    if (s1_valid && !s1_half) begin
+      prior_mid <= s1_prior ? unpack_record(popped, pkt_offsets, pkt_bits) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dl_valid[1] && !dl_half[1]) prior_out <= prior_mid;
   end
 
   // STATE READS
@@ -319,12 +449,14 @@ module gmd_det_seq
   assign det.y = dl_y[STATE_RD_LAT-1];
   assign det.state = rd.rsp_data;
   assign det.tag = dl_tag[STATE_RD_LAT-1];
+  assign det.prior = prior_out;
 
   assign drsd_det.valid = rd.rsp_valid && dl_drsd[STATE_RD_LAT-1];
   assign drsd_det.half = dl_half[STATE_RD_LAT-1];
   assign drsd_det.y = dl_y[STATE_RD_LAT-1];
   assign drsd_det.state = rd.rsp_data;
   assign drsd_det.tag = dl_tag[STATE_RD_LAT-1];
+  assign drsd_det.prior = prior_out;
 
   assign erase.valid = dl_valid[STATE_RD_LAT-1] && dl_erase[STATE_RD_LAT-1];
   assign erase.half = dl_half[STATE_RD_LAT-1];
