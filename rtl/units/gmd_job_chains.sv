@@ -125,8 +125,8 @@ module gmd_job_chains
   end
 
   // RELEASES
-  // A release acts only on an open chain that is not released yet, so every source
-  // below names at most one new release per slot.
+  // A drained end is the last pass of its chain, so its release has no queued pass to mark.
+  // Leaving it out of release_mark also keeps the take out of the head's drain flag.
   always_comb begin
     release_hit  = 1'b0;
     release_slot = '0;
@@ -141,10 +141,11 @@ module gmd_job_chains
 
   always_comb begin
     for (int c = 0; c < CHAINS; c++) begin
-      release_now[c] = slots[c].open && !slots[c].released &&
+      release_mark[c] = slots[c].open && !slots[c].released &&
           ((release_hit && (release_slot == SLOT_W'(c))) ||
-           (abort_release && (abort_slot == SLOT_W'(c))) ||
-           (drained_end && (drained_end_slot == SLOT_W'(c))));
+           (abort_release && (abort_slot == SLOT_W'(c))));
+      release_now[c] = release_mark[c] || (slots[c].open && !slots[c].released &&
+          drained_end && (drained_end_slot == SLOT_W'(c)));
       released_any[c] = slots[c].released || release_now[c];
       bank_hit[c] = release_valid && slots[c].open && slots[c].started &&
           (slots[c].bank == release_bank);
@@ -157,7 +158,6 @@ module gmd_job_chains
     end
   end
 
-  assign release_mark   = release_now;
   assign release_retain = release_keep && |(bank_hit & ~released_any);
 
   // BANKS
