@@ -116,6 +116,7 @@ class Env:
         self.vector_gap = 2
         self.issue_gap = 3
         self.hold_records = False
+        self.hold_retires = False
         self.hold_chan_done = False
         self.abort_tail = 3  # cycles from ABORT.PRE to ingest's last discarded channel beat
         self.release_delay = 2  # cycles from a pass's last vector to its bank release
@@ -156,6 +157,7 @@ class Env:
         self.bank_pairs = set()
         self.abort_hit_for = set()
         self.take_with_release = False
+        self.events = {}  # (kind, pkt_id or bank) -> cycle of starts, takes, releases and retires
         self.prior_frame_at = None  # cycle in which the sequencer reports a prior framing error
         self.repass_starts = []
 
@@ -318,6 +320,7 @@ class Env:
                                                     self.staging["DESC2"]))
             elif name == "RELEASE":
                 model.release(data & 0xFF)
+                self.events[("release", data & 0xFF)] = self.cycle
             elif name == "ABORT":
                 forwarded = model.abort(data & 0xFF, bool((data >> 8) & 1),
                                         bool(driven.get("chan_done")))
@@ -340,21 +343,27 @@ class Env:
             desc = desc_fields(int(dut.pre_head_desc.value))
             assert not due, "first pass started while a repass is due"
             model.start(desc["pkt_id"], int(dut.pre_start_bank.value))
+            self.events[("start", desc["pkt_id"])] = self.cycle
         elif due:
             self.repass_starts.append(model.desc[0].pkt_id)
+            self.events[("start", model.desc[0].pkt_id)] = self.cycle
             model.start()
         if driven.get("chan_done"):
             model.input = None
 
         # detection
         if driven.get("head_take"):
-            model.take(desc_fields(int(dut.det_head_desc.value))["pkt_id"],
-                       int(dut.det_head_drain.value), int(dut.det_head_bank.value))
+            pkt_id = desc_fields(int(dut.det_head_desc.value))["pkt_id"]
+            self.events[("take", pkt_id)] = self.cycle
+            model.take(pkt_id, int(dut.det_head_drain.value), int(dut.det_head_bank.value))
         if driven.get("prior_frame_err"):
             model.last_taken.prior_frame = True
             model.status |= 1 << 8
         if driven.get("bank_release"):
+            self.events[("bank_release", driven["release_bank"])] = self.cycle
             model.bank_release(driven["release_bank"])
+        if driven.get("retire") and driven.get("retire_last"):
+            self.events[("last_retire", driven["retire_bank"])] = self.cycle
         if driven.get("rec") and driven.get("rec_last"):
             pkt_id = driven["rec_id"]
             model.complete(pkt_id, self.erasures.get(pkt_id, 0), self.ill_counts.get(pkt_id, 0))
@@ -467,7 +476,7 @@ class Env:
             self.issued.append((nxt, bank, pkt_id, sc))
 
         # State memory: drop writes of a squashed bank
-        if self.retires and self.retires[0][0] <= nxt:
+        if self.retires and self.retires[0][0] <= nxt and not self.hold_retires:
             _, bank, pkt_id, sc = self.retires.popleft()
             dropped = bool((squash >> bank) & 1) or (
                 int(dut.pre_abort.value) and self.started and self.started[-1][1] == bank)

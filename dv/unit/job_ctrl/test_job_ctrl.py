@@ -1201,6 +1201,7 @@ async def release_against_take(dut):
     await env.release(0x80)
     await env.clocks(3)
     assert env.taken[-1][:2] == (0x81, 1)
+    assert env.events[("take", 0x81)] == env.events[("release", 0x80)]
     env.allow_take = True
     await settle(env, 2)
     await check_model(env)
@@ -1224,6 +1225,7 @@ async def release_against_starts(dut):
     await env.release(0x90)
     await env.clocks(3)
     assert env.repass_starts == [0x92]
+    assert env.events[("start", 0x92)] == env.events[("release", 0x90)]
     env.allow_start = True
     await settle(env, 3)
     await check_model(env)
@@ -1237,6 +1239,7 @@ async def release_against_starts(dut):
     await env.release(0x93)
     await env.clocks(3)
     assert env.started[-1][0] == 0x93
+    assert env.events[("start", 0x93)] == env.events[("release", 0x93)]
     bank = env.started[-1][1]
     log_length = len(env.bank_log[bank]) - 1
     env.allow_start = True
@@ -1262,6 +1265,7 @@ async def release_against_bank_release(dut):
     env.at_setup(REGS["RELEASE"], 2, {"bank_release": 1, "release_bank": bank})
     await env.release(0xA0)
     await settle(env, 2)
+    assert env.events[("bank_release", bank)] == env.events[("release", 0xA0)]
     await check_model(env)
     assert env.model.completions[1]["retained"] == 0
     assert (await env.levels())[f"bank{bank}"] == BANK_FREE
@@ -1310,6 +1314,23 @@ async def release_against_bank_release(dut):
     assert await env.status() & ST_CHAIN_ERR
     await settle(env, 7)
     await check_model(env)
+
+    # a first pass is released as its single subcarrier retires: the bank goes free, never ready
+    env.manual_release = False
+    env.hold_retires = True
+    e = first_pass(0xA9, num_sc=1, num_sym=2)
+    await env.push(e)
+    await env.wait_for(lambda: env.retires and env.retires[0][2] == 0xA9
+                       and env.retires[0][0] < env.cycle)
+    bank = env.retires[0][1]
+    log_length = len(env.bank_log[bank]) - 1
+    env.at_setup(REGS["RELEASE"], 1, {"_hold_retires": False})
+    await env.release(0xA9)
+    await settle(env, 8)
+    assert env.events[("last_retire", bank)] == env.events[("release", 0xA9)]
+    assert env.bank_log[bank][log_length:] == [BANK_FILLING, BANK_FREE]
+    await check_model(env)
+    assert env.model.completions[-1]["outcome"] == DRAINED
 
 
 @cocotb.test(**WATCHDOG)
