@@ -236,7 +236,7 @@ module gmd_job_ctrl
       end
     end
 
-    // Priors: the MMSE path takes none yet
+    // The MMSE path takes no priors yet
     prior_illegal = staged_desc.prior && ((staged_desc.llr_scale == '0) ||
         (staged_desc.repass ? prior_mmse : (staged_desc.mode == MODE_MMSE)));
 
@@ -462,9 +462,8 @@ module gmd_job_ctrl
   assign bank.state = bank_state;
   assign bank.squash = bank_squash;
 
-  // The drain of a pass without KEEP ends its chain when the sequencer takes it. A release in
-  // the same cycle drains the pass too, so only drains made by aborts are looked at here, which
-  // keeps the release out of its own condition.
+  // Taking the drain of a pass without KEEP releases its chain. Only drains made by aborts count,
+  // because a pass drained by a release has already left its chain.
   assign drained_end = det_ctrl.head_take && order_head_aborted_drain && order_head_link_kept.member &&
       !order_head_desc.keep;
 
