@@ -316,6 +316,7 @@ class Env:
         if command is not None:
             name, data = command
             if name == "PUSH":
+                self.events[("push", self.staging["DESC0"] & 0xFF)] = self.cycle
                 judged = model.judge(unpack_staging(self.staging["DESC0"], self.staging["DESC1"],
                                                     self.staging["DESC2"]))
             elif name == "RELEASE":

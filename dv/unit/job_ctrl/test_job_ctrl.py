@@ -1251,6 +1251,39 @@ async def release_against_starts(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def push_against_repass_start(dut):
+    env = await new_env(dut)
+    a = first_pass(0xD0)
+    await env.push(a)
+    await settle(env, 1)
+
+    # X waits for its noise beat, A's end and B's first pass queue behind it
+    env.allow_start = False
+    await env.push(Packet(0xD1, num_sc=2, num_sym=1))
+    await env.push(repass_of(a, 0xD2, keep=0))
+    await env.push(first_pass(0xD3))
+    await quiet(env)
+    assert await env.status() & (ST_DESC_ERR | ST_CHAIN_ERR) == 0
+
+    # C is pushed in the cycle A's end starts: A's end was queued at its push, so C is accepted
+    c = first_pass(0xD4, keep=0)
+    desc0, desc1, desc2 = c.regs()
+    await env.write("DESC0", desc0)
+    await env.write("DESC1", desc1)
+    await env.write("DESC2", desc2)
+    env.packets[0xD4] = c
+    env.at_setup(REGS["PUSH"], 1, {"noise_ready": 1})
+    await env.write("PUSH", 1)
+    await quiet(env, 2)
+    assert env.events[("start", 0xD2)] == env.events[("push", 0xD4)]
+    assert await env.status() & (ST_DESC_ERR | ST_CHAIN_ERR) == 0
+    env.allow_start = True
+    await settle(env, 5)
+    await check_model(env)
+    assert env.model.closed == [0xD0]
+
+
+@cocotb.test(**WATCHDOG)
 async def release_against_bank_release(dut):
     env = await new_env(dut)
     a = first_pass(0xA0)
