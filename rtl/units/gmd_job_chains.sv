@@ -21,15 +21,15 @@ module gmd_job_chains
     output logic       [CHAINS-1:0] slot_bank,
 
     // DETECTION
-    input  logic  take,
-    input  logic  take_drain,
-    input  link_t take_link,
-    input  logic  drained_end,  // a drain without KEEP of a chain is taken
-    input  logic  [SLOT_W-1:0] drained_end_slot,
-    input  logic  release_valid,
-    input  logic  release_bank,
-    input  logic  release_keep,   // KEEP of the pass that ran in release_bank
-    output logic  release_retain,
+    input  logic              take,
+    input  logic              take_drain,
+    input  link_t             take_link,
+    input  logic              drained_end,       // a drain without KEEP of a chain is taken
+    input  logic [SLOT_W-1:0] drained_end_slot,
+    input  logic              release_valid,
+    input  logic              release_bank,
+    input  logic              release_keep,      // KEEP of the pass that ran in release_bank
+    output logic              release_retain,
 
     // RELEASES
     input  logic                release_cmd,
