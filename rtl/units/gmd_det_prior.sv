@@ -57,6 +57,7 @@ module gmd_det_prior
   logic rd_slot;
   logic [1:0] full;  // closed records waiting
 
+  logic closing;
   logic open_pass;
   logic space;
   logic beat_take;
@@ -77,11 +78,13 @@ module gmd_det_prior
   assign early = data_take && s_axis_prior_tlast && !pass_end;
   assign missing = pass_end && !s_axis_prior_tlast;
   assign entry_end = rec_end || early;
+  assign closing = pass_end || early;
 
   // PASS OPEN AND CLOSE
-  // The head entry is opened before its head_take when the pass before it has all its records,
-  // so back-to-back passes with priors keep their rate. It stays the head until head_take.
-  assign open_pass = !open && !on_head && head_valid && head_prior;
+  // The head entry is opened as soon as the active pass has all its records, also in the cycle of
+  // the active pass's last beat, so that back-to-back passes with priors keep their rate. An entry
+  // opened ahead stays the head until head_take, and nothing further opens before that.
+  assign open_pass = !on_head && (!open || closing) && head_valid && head_prior;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,7 +95,7 @@ module gmd_det_prior
       on_head <= !head_take;
     end else begin
       if (head_take) on_head <= 1'b0;
-      if (pass_end || early) open <= 1'b0;
+      if (closing) open <= 1'b0;
     end
   end
 
