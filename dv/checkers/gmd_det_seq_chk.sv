@@ -1,4 +1,4 @@
-// Handshake, ordering and flow-control invariants of gmd_det_seq, bound to every instance.
+// Handshake, ordering, flow-control and prior invariants of gmd_det_seq, bound to every instance.
 module gmd_det_seq_chk
   import gmd_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
@@ -38,7 +38,35 @@ module gmd_det_seq_chk
     input logic                              rec_done,
     input path_e                             rec_path,
     input logic [CREDIT_W-1:0]               credits,
-    input logic [         2:0][CREDIT_W-1:0] inflight
+    input logic [         2:0][CREDIT_W-1:0] inflight,
+
+    // PRIORS
+    input logic [PRIOR_BEAT_W-1:0]               prior_tdata,
+    input logic                                  prior_tvalid,
+    input logic                                  prior_tready,
+    input logic                                  prior_tlast,
+    input logic                                  need_prior,
+    input logic                                  rec_ready,
+    input logic                                  rec_pop,
+    input logic                                  two_beats,
+    input logic [MAX_STREAMS-1:0][QAM_W-1:0]     pkt_qam,
+    input logic [STREAM_CNT_W-1:0]               pkt_streams,
+    input logic                                  pass_open,
+    input logic                                  open_pass,
+    input logic                                  on_head,
+    input logic                                  discard,
+    input logic                                  data_take,
+    input logic                                  beat,
+    input logic                                  early,
+    input logic                                  rec_end,
+    input logic                                  pass_end,
+    input logic [1:0]                            full,
+    input logic                                  wr_slot,
+    input logic                                  rd_slot,
+    input logic [SC_CNT_W-1:0]                   head_num_sc,
+    input logic [SYM_W-1:0]                      head_num_sym,
+    input logic                                  head_two_beats,
+    input prior_rec_t                            det_prior
 );
 
   localparam int unsigned TAKE_TO_OUTPUT = 4;
@@ -148,7 +176,165 @@ module gmd_det_seq_chk
   record_has_vector :
   assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> inflight[rec_path] != '0);
 
+  // PRIOR HANDSHAKE
+  prior_tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !prior_tready);
+
+  prior_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_tvalid && !prior_tready |=> prior_tvalid
+      && $stable(prior_tdata) && $stable(prior_tlast));
+
+  // PAIRING
+  take_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n) take && need_prior |-> rec_ready);
+
+  pop_only_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> take && need_prior);
+
+  // A record is written only into a slot that holds nothing still to be delivered, and the prior
+  // side never waits while it has room, so a slow prior stream can only hold back tready.
+  write_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) data_take && !beat |-> full != 2'd2);
+
+  popped_slot_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_pop && data_take |-> wr_slot != rd_slot);
+
+  ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_open && !discard && (beat || full != 2'd2) |-> prior_tready);
+
+  full_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) full <= 2'd2);
+
+  // Beats taken into records are kept here in order, and every vector of a pass with priors takes
+  // one record's worth, stopping after a tlast. Its expected priors are unpacked by walking the
+  // record's LLRs stream by stream and compared with both halves at the output.
+  localparam int unsigned BEAT_QUEUE = 8;
+  localparam int unsigned BEAT_QUEUE_W = $clog2(BEAT_QUEUE);
+  localparam int unsigned DELAY = TAKE_TO_OUTPUT;
+
+  logic [PRIOR_BEAT_W-1:0] beat_data [BEAT_QUEUE];
+  logic [BEAT_QUEUE-1:0] beat_last;
+  logic [BEAT_QUEUE_W-1:0] beat_head;
+  logic [BEAT_QUEUE_W:0] beat_count;
+  logic [1:0] pop_beats;
+  logic cut_short;
+  prior_rec_t take_expect;
+  prior_rec_t expect_line [DELAY];
+  prior_rec_t expect_out;
+  prior_rec_t expect_half1;
+
+  always_comb begin
+    logic [1:0][PRIOR_BEAT_W-1:0] beats;
+    int n;
+    beats = '0;
+    pop_beats = 2'd1;
+    beats[0] = beat_data[beat_head];
+    cut_short = 1'b0;
+    if (two_beats) begin
+      if (beat_last[beat_head]) begin
+        cut_short = 1'b1;
+      end else begin
+        pop_beats = 2'd2;
+        beats[1] = beat_data[BEAT_QUEUE_W'(beat_head + 1'b1)];
+      end
+    end
+    take_expect = '0;
+    n = 0;
+    if (need_prior && !cut_short) begin
+      for (int s = 0; s < MAX_STREAMS; s++) begin
+        for (int j = 0; j < MAX_SYM_BITS; j++) begin
+          if (s < int'(pkt_streams) && j < 2 * int'(qam_axis_bits(pkt_qam[s]))) begin
+            take_expect[s][j] = beats[n/LLR_LANES][(n%LLR_LANES)*LLR_W+:LLR_W];
+            if (take_expect[s][j] == 8'h80) take_expect[s][j] = 8'h81;
+            n++;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_head  <= '0;
+      beat_count <= '0;
+    end else begin
+      beat_head  <= beat_head + ((take && need_prior) ? BEAT_QUEUE_W'(pop_beats) : '0);
+      beat_count <= beat_count + (BEAT_QUEUE_W + 1)'(data_take) -
+          ((take && need_prior) ? (BEAT_QUEUE_W + 1)'(pop_beats) : '0);
+    end
+    if (data_take) begin
+      beat_data[BEAT_QUEUE_W'(beat_head + beat_count)] <= prior_tdata;
+      beat_last[BEAT_QUEUE_W'(beat_head + beat_count)] <= prior_tlast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_line[0] <= take_expect;
+    for (int i = 1; i < DELAY; i++) expect_line[i] <= expect_line[i-1];
+    expect_half1 <= expect_out;
+  end
+  assign expect_out = expect_line[DELAY-1];
+
+  beats_before_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && need_prior |-> beat_count >= (BEAT_QUEUE_W + 1)'(pop_beats));
+
+  beat_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= (BEAT_QUEUE_W + 1)'(5));
+
+  half0_priors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (det_valid || drsd_valid) && !det_half |-> det_prior == expect_out);
+
+  half1_priors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (det_valid || drsd_valid) && det_half |-> det_prior == expect_half1);
+
+  // PRIOR COUNT PER PASS
+  // The beats of a pass, counted from its opening, end exactly at its count unless a tlast came
+  // first.
+  localparam int unsigned BEAT_COUNT_W = SYM_W + SC_CNT_W + 1;
+  logic [BEAT_COUNT_W-1:0] pass_beats;
+  logic [BEAT_COUNT_W-1:0] pass_expected;
+
+  always_ff @(posedge clk) begin
+    if (open_pass) begin
+      pass_beats <= '0;
+      pass_expected <= BEAT_COUNT_W'(head_num_sc) * BEAT_COUNT_W'(head_num_sym) *
+          (head_two_beats ? BEAT_COUNT_W'(2) : BEAT_COUNT_W'(1));
+    end else if (data_take) begin
+      pass_beats <= pass_beats + 1'b1;
+    end
+  end
+
+  pass_ends_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_end |-> pass_beats + 1'b1 == pass_expected);
+
+  early_before_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early |-> prior_tlast && pass_beats + 1'b1 < pass_expected);
+
+  beats_only_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) data_take |-> pass_open);
+
   // COVER POINTS
+  prior_cut_early :
+  cover property (@(posedge clk) disable iff (!rst_n) early);
+
+  prior_cut_in_record :
+  cover property (@(posedge clk) disable iff (!rst_n) early && !rec_end);
+
+  prior_discard_ends :
+  cover property (@(posedge clk) disable iff (!rst_n) discard && prior_tvalid && prior_tready && prior_tlast);
+
+  prior_opened_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_open && on_head && data_take);
+
+  prior_waits_for_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && active && need_prior && !rec_ready);
+
   abort_hit_seen :
   cover property (@(posedge clk) disable iff (!rst_n) abort_hit);
 
@@ -206,5 +392,31 @@ bind gmd_det_seq gmd_det_seq_chk #(
     .rec_done         (credit.rec_done),
     .rec_path         (credit.rec_path),
     .credits          (credits),
-    .inflight         (inflight)
+    .inflight         (inflight),
+    .prior_tdata      (s_axis_prior_tdata),
+    .prior_tvalid     (s_axis_prior_tvalid),
+    .prior_tready     (s_axis_prior_tready),
+    .prior_tlast      (s_axis_prior_tlast),
+    .need_prior       (need_prior),
+    .rec_ready        (rec_ready),
+    .rec_pop          (rec_pop),
+    .two_beats        (pkt_two_beats),
+    .pkt_qam          (pkt_qam),
+    .pkt_streams      (pkt_streams),
+    .pass_open        (u_prior.open),
+    .open_pass        (u_prior.open_pass),
+    .on_head          (u_prior.on_head),
+    .discard          (u_prior.discard),
+    .data_take        (u_prior.data_take),
+    .beat             (u_prior.beat),
+    .early            (u_prior.early),
+    .rec_end          (u_prior.rec_end),
+    .pass_end         (u_prior.pass_end),
+    .full             (u_prior.full),
+    .wr_slot          (u_prior.wr_slot),
+    .rd_slot          (u_prior.rd_slot),
+    .head_num_sc      (ctrl.head_desc.num_sc),
+    .head_num_sym     (ctrl.head_desc.num_sym),
+    .head_two_beats   (u_prior.head_two_beats),
+    .det_prior        (det.prior)
 );
