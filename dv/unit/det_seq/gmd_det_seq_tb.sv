@@ -10,7 +10,8 @@ module gmd_det_seq_tb
     localparam int unsigned HALF = NUM_STREAMS / 2,
     localparam int unsigned DESC_W = $bits(desc_t),
     localparam int unsigned TAG_W = $bits(vec_tag_t),
-    localparam int unsigned HALF_LLR_W = HALF * MAX_SYM_BITS * LLR_W
+    localparam int unsigned HALF_LLR_W = HALF * MAX_SYM_BITS * LLR_W,
+    localparam int unsigned PRIOR_W = $bits(prior_rec_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,12 @@ module gmd_det_seq_tb
     input  logic              s_axis_vec_tvalid,
     output logic              s_axis_vec_tready,
     input  logic              s_axis_vec_tlast,
+
+    // PRIOR STREAM
+    input  logic [PRIOR_BEAT_W-1:0] s_axis_prior_tdata,
+    input  logic                    s_axis_prior_tvalid,
+    output logic                    s_axis_prior_tready,
+    input  logic                    s_axis_prior_tlast,
 
     // JOB CONTROL STAND-IN
     input  logic                head_valid,
@@ -37,6 +44,8 @@ module gmd_det_seq_tb
     output logic                abort_miss,
     output logic                frame_err,
     output logic [PKT_ID_W-1:0] frame_err_id,
+    output logic                prior_frame_err,
+    output logic [PKT_ID_W-1:0] prior_frame_err_id,
     input  logic [ 2*BANKS-1:0] bank_state,
     input  logic [   BANKS-1:0] bank_squash,
     output logic                retire,
@@ -60,6 +69,7 @@ module gmd_det_seq_tb
     output logic [NUM_RX*CPLX_W-1:0] det_y,
     output logic [       WORD_W-1:0] det_state,
     output logic [        TAG_W-1:0] det_tag,
+    output logic [      PRIOR_W-1:0] det_prior,
     input  logic                     demap_valid,
     input  logic                     demap_half,
     input  logic [   HALF_LLR_W-1:0] demap_llr,
@@ -72,6 +82,7 @@ module gmd_det_seq_tb
     output logic [NUM_RX*CPLX_W-1:0] drsd_det_y,
     output logic [       WORD_W-1:0] drsd_det_state,
     output logic [        TAG_W-1:0] drsd_det_tag,
+    output logic [      PRIOR_W-1:0] drsd_det_prior,
     input  logic                     drsd_valid,
     input  logic                     drsd_half,
     input  logic [   HALF_LLR_W-1:0] drsd_llr,
@@ -129,6 +140,8 @@ module gmd_det_seq_tb
   assign abort_miss = ctrl_if.abort_miss;
   assign frame_err = ctrl_if.frame_err;
   assign frame_err_id = ctrl_if.frame_err_id;
+  assign prior_frame_err = ctrl_if.prior_frame_err;
+  assign prior_frame_err_id = ctrl_if.prior_frame_err_id;
   assign bank_if.state = bank_state;
   assign bank_if.squash = bank_squash;
   assign retire = bank_if.retire;
@@ -152,6 +165,7 @@ module gmd_det_seq_tb
   assign det_y = det_if.y;
   assign det_state = det_if.state;
   assign det_tag = det_if.tag;
+  assign det_prior = det_if.prior;
   assign demap_if.valid = demap_valid;
   assign demap_if.half = demap_half;
   assign demap_if.llr = demap_llr;
@@ -163,6 +177,7 @@ module gmd_det_seq_tb
   assign drsd_det_y = drsd_det_if.y;
   assign drsd_det_state = drsd_det_if.state;
   assign drsd_det_tag = drsd_det_if.tag;
+  assign drsd_det_prior = drsd_det_if.prior;
   assign drsd_if.valid = drsd_valid;
   assign drsd_if.half = drsd_half;
   assign drsd_if.llr = drsd_llr;
@@ -194,18 +209,22 @@ module gmd_det_seq_tb
       .NUM_STREAMS(NUM_STREAMS),
       .MAX_SUBCARRIERS(MAX_SUBCARRIERS)
   ) u_det_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axis_vec_tdata (s_axis_vec_tdata),
-      .s_axis_vec_tvalid(s_axis_vec_tvalid),
-      .s_axis_vec_tready(s_axis_vec_tready),
-      .s_axis_vec_tlast (s_axis_vec_tlast),
-      .ctrl             (ctrl_if),
-      .rd               (rd_if),
-      .det              (det_if),
-      .drsd_det         (drsd_det_if),
-      .erase            (erase_if),
-      .credit           (credit_if)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axis_vec_tdata   (s_axis_vec_tdata),
+      .s_axis_vec_tvalid  (s_axis_vec_tvalid),
+      .s_axis_vec_tready  (s_axis_vec_tready),
+      .s_axis_vec_tlast   (s_axis_vec_tlast),
+      .s_axis_prior_tdata (s_axis_prior_tdata),
+      .s_axis_prior_tvalid(s_axis_prior_tvalid),
+      .s_axis_prior_tready(s_axis_prior_tready),
+      .s_axis_prior_tlast (s_axis_prior_tlast),
+      .ctrl               (ctrl_if),
+      .rd                 (rd_if),
+      .det                (det_if),
+      .drsd_det           (drsd_det_if),
+      .erase              (erase_if),
+      .credit             (credit_if)
   );
 
   gmd_llr_assembler #(

@@ -1,5 +1,5 @@
 """Detection side (sequencer, state memory, LLR assembler) with job control, inverter and
-datapath stand-ins: counting, record order, drains, ABORT.DET, paths, credits and reset."""
+datapath stand-ins: counting, record order, drains, ABORT.DET, paths, credits, priors and reset."""
 
 import random
 from collections import deque
@@ -26,6 +26,7 @@ TAKE_TO_DET = 4
 MMSE, DRSD, ERASE = range(3)  # path_e
 VEC_PERIOD = 4
 DRSD_MAX_STREAMS = 4
+LLR_LANES = 40
 
 
 @dataclass
@@ -40,6 +41,12 @@ class Packet:
     counter_hyp: int = 0
     pre_abort: bool = False  # squashed while filling, becomes a drain
     bad_tlast: int = -1  # vector index carrying a wrong tlast, -1 for none
+    prior: bool = False
+    prior_fault: str = ""  # "early", "early_partial" or "missing"
+    prior_fault_at: int = 0  # record cut by an early tlast
+    prior_extra: int = 1  # records sent past the count with a missing tlast
+    priors: dict = field(default_factory=dict)  # vector index -> expected prior word
+    entry_cycle: dict = field(default_factory=dict)  # vector index -> cycle its entry closed
     bank: int = 0
     drain: bool = False
     ready: bool = False
@@ -61,12 +68,33 @@ class Packet:
                                              num_streams=self.num_streams,
                                              num_rx=self.num_streams, qam=self.qam,
                                              num_sc=self.num_sc, num_sym=self.num_sym,
-                                             llr_scale=self.llr_scale))
+                                             llr_scale=self.llr_scale, prior=int(self.prior)))
 
 
 def signed_llr(byte):
     value = byte - 256 if byte >= 128 else byte
     return max(value, -127)
+
+
+def prior_word(llrs, qam, num_streams):
+    """prior_rec_t of one record: stream s, slot j at bits 8 (10 s + j), -128 read as -127, and
+    zero past each stream's 2c LLRs."""
+    word = 0
+    offset = 0
+    for s in range(num_streams):
+        count = 2 * axis_bits(qam[s])
+        for j in range(count):
+            value = max(llrs[offset + j], -127)
+            word |= (value & 0xFF) << (8 * (s * MAX_SYM_BITS + j))
+        offset += count
+    return word
+
+
+def prior_beats(llrs, rng):
+    """Beats of one prior record in the LLR record's layout, with junk in the unused lanes."""
+    count = record.record_beats(len(llrs))
+    lanes = list(llrs) + [rng.randint(-128, 127) for _ in range(count * LLR_LANES - len(llrs))]
+    return [pack_lanes(lanes[b * LLR_LANES:(b + 1) * LLR_LANES], LLR_W) for b in range(count)]
 
 
 def datapath_lanes(word, y, y_bytes, half, streams_per_half):
@@ -91,7 +119,7 @@ def drsd_lanes(word0, word1, y, y_bytes, half, streams_per_half):
 
 class Env:
     def __init__(self, dut, rng, latency=8, drsd_latency=60, ready="random", valid_rate=0.8,
-                 fill_rate=0.7):
+                 fill_rate=0.7, prior_rate=0.8):
         self.dut = dut
         self.rng = rng
         self.latency = latency
@@ -99,6 +127,7 @@ class Env:
         self.ready_mode = ready
         self.valid_rate = valid_rate
         self.fill_rate = fill_rate
+        self.prior_rate = prior_rate
         self.num_rx = len(dut.det_y) // 32
         self.streams = len(dut.demap_llr) // (MAX_SYM_BITS * 8) * 2
         self.word_w = len(dut.wr_data)
@@ -126,6 +155,13 @@ class Env:
         # vector source
         self.vectors = deque()  # (packet, index, y, tlast)
         self.offer = None
+        # prior source: (tdata, tlast, packet, vector index whose entry the beat closes, fault)
+        self.prior_stream = deque()
+        self.prior_offer = None
+        self.prior_takes = []
+        self.expect_prior_err = {}
+        self.prior_errs = 0
+        self.prior_checked = 0
         # datapath stand-ins
         self.det_expect = deque()
         self.demap_due = deque()
@@ -158,6 +194,44 @@ class Env:
             if index == packet.bad_tlast:
                 tlast ^= 1
             self.vectors.append((packet, index, y, tlast))
+        if packet.prior:
+            self.push_priors(packet)
+
+    def push_priors(self, packet):
+        """The pass's prior beats as the upstream sends them, faults included, and the priors
+        each vector must be detected with."""
+        count = packet.rec_llrs
+        fault = packet.prior_fault
+        records = packet.vectors
+        if fault == "early":
+            records = packet.prior_fault_at + 1
+        elif fault == "early_partial":
+            assert record.record_beats(count) == 2
+            records = packet.prior_fault_at + 1
+        elif fault == "missing":
+            records = packet.vectors + packet.prior_extra
+        beats = []
+        for index in range(records):
+            llrs = [self.rng.randint(-128, 127) for _ in range(count)]
+            if index % 5 == 0:
+                llrs[self.rng.randrange(count)] = -128
+            words = prior_beats(llrs, self.rng)
+            if fault == "early_partial" and index == packet.prior_fault_at:
+                words = words[:1]
+            elif index < packet.vectors:
+                packet.priors[index] = prior_word(llrs, packet.qam, packet.num_streams)
+            owner = index if index < packet.vectors else None
+            for number, word in enumerate(words):
+                beats.append([word, 0, packet if owner is not None else None,
+                              owner if number == len(words) - 1 else None, False])
+        last_by_count = (packet.vectors * record.record_beats(count)) - 1
+        if fault == "missing":
+            beats[last_by_count][4] = True
+        elif fault:
+            beats[-1][4] = True
+        beats[-1][1] = 1
+        for beat in beats:
+            self.prior_stream.append(tuple(beat))
 
     def random_packet(self, pkt_id, max_sc=12, max_sym=3, mode=MMSE):
         if mode == DRSD:
@@ -268,6 +342,12 @@ class Env:
         assert int(dut.vec_done.value) == int(self.cycle in self.expect_vec_done), \
             f"cycle {self.cycle}: vec_done"
         self.expect_vec_done.discard(self.cycle)
+        prior_id = self.expect_prior_err.pop(self.cycle, None)
+        assert int(dut.prior_frame_err.value) == int(prior_id is not None), \
+            f"cycle {self.cycle}: prior_frame_err"
+        if prior_id is not None:
+            assert int(dut.prior_frame_err_id.value) == prior_id
+            self.prior_errs += 1
         frame_id = self.expect_frame_err.pop(self.cycle, None)
         assert int(dut.frame_err.value) == int(frame_id is not None), f"cycle {self.cycle}: frame_err"
         if frame_id is not None:
@@ -289,8 +369,11 @@ class Env:
             tag = int(dut.det_tag.value)
             y = int(dut.det_y.value)
             word = int(dut.det_state.value)
+            prior = int(dut.det_prior.value)
             want = self.det_expect.popleft()
-            assert (half, tag, y, word) == want, f"cycle {self.cycle}: det half {half} differs"
+            assert (half, tag, y, word) == want[:4], f"cycle {self.cycle}: det half {half} differs"
+            assert prior == want[4], f"cycle {self.cycle}: det half {half} priors differ"
+            self.prior_checked += 1
             lanes = datapath_lanes(word, y, self.num_rx * 4, half, self.streams // 2)
             flat = pack_lanes([v for stream in lanes for v in stream], LLR_W)
             self.demap_due.append((self.cycle + self.latency, half, flat, tag))
@@ -311,8 +394,11 @@ class Env:
             tag = int(dut.drsd_det_tag.value)
             y = int(dut.drsd_det_y.value)
             word = int(dut.drsd_det_state.value)
+            prior = int(dut.drsd_det_prior.value)
             want = self.drsd_expect.popleft()
-            assert (half, tag, y, word) == want, f"cycle {self.cycle}: DRSD half {half} differs"
+            assert (half, tag, y, word) == want[:4], f"cycle {self.cycle}: DRSD half {half} differs"
+            assert prior == want[4], f"cycle {self.cycle}: DRSD half {half} priors differ"
+            self.prior_checked += 1
             if half == 0:
                 self.drsd_half0 = (self.cycle, word)
             else:
@@ -344,6 +430,24 @@ class Env:
             dut.s_axis_vec_tdata.value = self.offer[2]
             dut.s_axis_vec_tlast.value = self.offer[3]
 
+    def drive_prior(self):
+        dut = self.dut
+        if self.prior_offer is None and self.prior_stream and self.rng.random() < self.prior_rate:
+            self.prior_offer = self.prior_stream.popleft()
+        dut.s_axis_prior_tvalid.value = int(self.prior_offer is not None)
+        if self.prior_offer is not None:
+            dut.s_axis_prior_tdata.value = self.prior_offer[0]
+            dut.s_axis_prior_tlast.value = self.prior_offer[1]
+
+    def take_prior(self):
+        _, _, packet, index, fault = self.prior_offer
+        self.prior_offer = None
+        self.prior_takes.append(self.cycle)
+        if index is not None:
+            packet.entry_cycle[index] = self.cycle
+        if fault:
+            self.expect_prior_err[self.cycle + 1] = packet.pkt_id
+
     def ready_now(self):
         if self.ready_mode == "always":
             return 1
@@ -362,6 +466,8 @@ class Env:
             self.active = packet
             if not packet.drain:
                 self.bank_state[packet.bank] = DRAINING
+        if self.prior_offer is not None and int(dut.s_axis_prior_tready.value):
+            self.take_prior()
         take = self.offer is not None and int(dut.s_axis_vec_tready.value)
         if take:
             self.take_vector()
@@ -411,6 +517,18 @@ class Env:
             spacing = VEC_PERIOD if self.take_paths[-1] == DRSD else 2
             assert self.cycle - self.takes[-1] >= spacing, \
                 f"cycle {self.cycle}: take {self.cycle - self.takes[-1]} cycles after the last"
+        # a vector of a pass with priors waits for its record, or for the entry an early tlast closed
+        prior = packet.priors.get(index, 0) if packet.prior else 0
+        if packet.prior and index in packet.entry_cycle:
+            assert packet.entry_cycle[index] < self.cycle, \
+                f"cycle {self.cycle}: vector taken with its prior record"
+        elif packet.prior:
+            assert packet.prior_fault in ("early", "early_partial"), \
+                f"cycle {self.cycle}: vector {index} of {packet.pkt_id} taken without its priors"
+            assert index > packet.prior_fault_at or packet.prior_fault == "early_partial"
+            prior = 0
+        if packet.prior_fault == "early_partial" and index >= packet.prior_fault_at:
+            prior = 0
         self.taken_path[path] += 1
         self.record_paths.append(path)
         self.take_paths.append(path)
@@ -433,7 +551,7 @@ class Env:
             words = [packet.states[(sc, half)] for half in (0, 1)]
             halves = []
             for half in (0, 1):
-                self.drsd_expect.append((half, tag, y_low, words[half]))
+                self.drsd_expect.append((half, tag, y_low, words[half], prior))
                 halves += drsd_lanes(words[0], words[1], y_low, self.num_rx * 4, half,
                                      self.streams // 2)
             llrs = []
@@ -446,7 +564,7 @@ class Env:
             halves = []
             for half in (0, 1):
                 word = packet.states[(sc, half)]
-                self.det_expect.append((half, tag, y_low, word))
+                self.det_expect.append((half, tag, y_low, word, prior))
                 halves += datapath_lanes(word, y_low, self.num_rx * 4, half, self.streams // 2)
             llrs = []
             for s in range(packet.num_streams):
@@ -480,6 +598,7 @@ class Env:
         self.drsd_datapath()
         self.job_control()
         self.drive_vector()
+        self.drive_prior()
         self.dut.m_axis_llr_tready.value = self.ready_now()
         await ReadOnly()
         self.on_edge()
@@ -488,18 +607,21 @@ class Env:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("s_axis_vec_tvalid", "s_axis_vec_tlast", "head_valid", "head_ready",
+        for name in ("s_axis_vec_tvalid", "s_axis_vec_tlast", "s_axis_prior_tvalid",
+                     "s_axis_prior_tlast", "head_valid", "head_ready",
                      "head_drain", "head_bank", "abort_det", "wr_valid", "demap_valid",
                      "drsd_valid",
                      "bank_squash", "bank_state", "m_axis_llr_tready"):
             getattr(dut, name).value = 0
         dut.head_desc.value = 0
         dut.s_axis_vec_tdata.value = 0
+        dut.s_axis_prior_tdata.value = 0
         dut.abort_id.value = 0
 
     def idle(self):
         return not (self.vectors or self.offer or self.beats or self.pushed or self.order or
-                    self.active or self.demap_due or self.drsd_due or self.drsd_expect)
+                    self.active or self.demap_due or self.drsd_due or self.drsd_expect or
+                    self.prior_stream or self.prior_offer or self.expect_prior_err)
 
 
 async def start(dut, rng, **kwargs):
@@ -807,6 +929,180 @@ async def reset_in_drsd_traffic(dut):
     assert env.take_paths[0] == MMSE
 
 
+@cocotb.test(**WATCHDOG)
+async def prior_passes_random_gaps(dut):
+    """Passes with and without priors on both paths, gaps on the vector and prior streams and
+    random backpressure: every vector is taken with its own record and carries it on both halves."""
+    env = await start(dut, random.Random(12), valid_rate=0.7, prior_rate=0.5, drsd_latency=40)
+    packets = []
+    for pkt_id in range(24):
+        mode = DRSD if pkt_id % 3 == 1 else MMSE
+        packet = env.random_packet(0x90 + pkt_id, max_sc=10, max_sym=3, mode=mode)
+        packet.prior = pkt_id % 4 != 3
+        packets.append(packet)
+        env.push(packet)
+    await run_until_idle(env, 20000)
+    with_priors = [packet for packet in packets if packet.prior]
+    assert all(len(packet.entry_cycle) == packet.vectors for packet in with_priors)
+    beats = sum(packet.vectors * record.record_beats(packet.rec_llrs) for packet in with_priors)
+    assert len(env.prior_takes) == beats
+    assert env.prior_errs == 0 and env.prior_checked == 2 * len(env.takes)
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_full_rate_mmse(dut):
+    """Back-to-back passes with priors, every stream 1024-QAM, both streams and tready always
+    ready: a take every 2 cycles across pass boundaries, and with two-beat records (8 streams) a
+    prior beat in every cycle from the first take on."""
+    env = await start(dut, random.Random(13), latency=48, ready="always", valid_rate=1.0,
+                      fill_rate=1.0, prior_rate=1.0)
+    qam = pad_qam([5] * env.streams)
+    for pkt_id in range(4):
+        packet = Packet(pkt_id, env.streams, qam, 24, 5, 0x10)
+        packet.prior = True
+        env.push(packet)
+    await run_until_idle(env, 4000)
+    takes = env.takes
+    assert len(takes) == 4 * 24 * 5
+    assert all(b - a == 2 for a, b in zip(takes, takes[1:])), "input stalled"
+    beats = record.record_beats(record.record_llr_count(qam, env.streams))
+    assert len(env.prior_takes) == len(takes) * beats
+    if beats == 2:
+        after = [cycle for cycle in env.prior_takes if cycle > takes[0]]
+        assert all(b - a == 1 for a, b in zip(after, after[1:])), "prior stream stalled"
+    cycles = env.valid_cycles
+    assert cycles[-1] - cycles[0] == 2 * (len(takes) - 1) + beats - 1, "output stalled"
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_full_rate_drsd(dut):
+    """Back-to-back DRSD passes with one-beat prior records at full rate: a take and an output
+    record every VEC_PERIOD cycles."""
+    env = await start(dut, random.Random(14), drsd_latency=200, ready="always", valid_rate=1.0,
+                      fill_rate=1.0, prior_rate=1.0)
+    streams = min(env.streams, DRSD_MAX_STREAMS)
+    qam = pad_qam([3] * streams)
+    for pkt_id in range(4):
+        packet = Packet(pkt_id, streams, qam, 24, 5, 0x10, mode=DRSD, counter_hyp=1)
+        packet.prior = True
+        env.push(packet)
+    await run_until_idle(env, 4000)
+    takes = env.takes
+    assert len(takes) == 4 * 24 * 5 and len(env.prior_takes) == len(takes)
+    assert all(b - a == VEC_PERIOD for a, b in zip(takes, takes[1:])), "input stalled"
+    cycles = env.valid_cycles
+    assert all(b - a == VEC_PERIOD for a, b in zip(cycles, cycles[1:])), "output stalled"
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_drains_and_abort(dut):
+    """Drains and the remainder of a pass hit by ABORT.DET take their priors by count, so the
+    passes after them stay aligned."""
+    env = await start(dut, random.Random(15), latency=12, drsd_latency=50)
+    plan = [(MMSE, ""), (MMSE, "drain"), (DRSD, ""), (DRSD, "abort"), (MMSE, "abort"),
+            (DRSD, "drain"), (MMSE, ""), (DRSD, "")]
+    packets = []
+    for index, (mode, kind) in enumerate(plan):
+        packet = env.random_packet(0xA0 + index, max_sc=8, max_sym=2, mode=mode)
+        packet.num_sc = max(packet.num_sc, 6)
+        packet.prior = True
+        packet.pre_abort = kind == "drain"
+        packets.append((packet, kind))
+        env.push(packet)
+    aborted = set()
+    for _ in range(20000):
+        active = env.active
+        if active is not None and active.pkt_id not in aborted and active.taken >= 3:
+            if any(packet is active and kind == "abort" for packet, kind in packets):
+                env.abort_at[env.cycle + 1] = active.pkt_id
+                aborted.add(active.pkt_id)
+        await env.step()
+        if env.idle() and len(aborted) == 2:
+            break
+    await run_until_idle(env, 100)
+    assert env.hits == 2 and env.drained > 0
+    assert all(len(packet.entry_cycle) == packet.vectors for packet, _ in packets)
+    assert env.prior_errs == 0
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_tlast_faults(dut):
+    """An early prior tlast gives the rest of its pass zero priors, a missing one drops the beats
+    up to the next tlast, each sets prior_frame_err once with the pass's ID, and the following
+    passes with priors are aligned."""
+    env = await start(dut, random.Random(16), drsd_latency=40, prior_rate=0.7)
+    plan = [("", MMSE), ("early", MMSE), ("", DRSD), ("missing", MMSE), ("", MMSE),
+            ("missing", DRSD), ("none", MMSE), ("", DRSD), ("early", DRSD), ("", MMSE)]
+    if env.streams == 8:
+        plan += [("early_partial", MMSE), ("", MMSE)]
+    packets = []
+    for index, (fault, mode) in enumerate(plan):
+        packet = env.random_packet(0xC0 + index, max_sc=8, max_sym=2, mode=mode)
+        packet.num_sc = max(packet.num_sc, 4)
+        packet.prior = fault != "none"
+        if fault in ("early", "early_partial"):
+            packet.prior_fault = fault
+            packet.prior_fault_at = packet.vectors // 2
+        elif fault == "missing":
+            packet.prior_fault = fault
+            packet.prior_extra = 1 + index % 3
+        if fault == "early_partial":
+            packet.num_streams = 8
+            packet.qam = pad_qam([5] * 8)
+        packets.append(packet)
+        env.push(packet)
+    await run_until_idle(env, 20000)
+    faults = [packet for packet in packets if packet.prior_fault]
+    assert env.prior_errs == len(faults)
+    cut = [packet for packet in faults if packet.prior_fault.startswith("early")]
+    assert all(len(packet.entry_cycle) == packet.prior_fault_at + 1 for packet in cut)
+    clean = [packet for packet in packets if packet.prior and not packet.prior_fault.startswith("early")]
+    assert all(len(packet.entry_cycle) == packet.vectors for packet in clean)
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_reset_partial_record(dut):
+    """Reset with part of a prior record taken: tready is low in reset and in the first cycle
+    after it, and the next pass with priors starts on its own first beat."""
+    env = await start(dut, random.Random(17), prior_rate=0.6)
+    qam = pad_qam([5] * env.streams)
+    beats = record.record_beats(record.record_llr_count(qam, env.streams))
+    for pkt_id in range(2):
+        packet = Packet(0xE0 + pkt_id, env.streams, qam, 12, 3, 0x20)
+        packet.prior = True
+        env.push(packet)
+    for _ in range(3000):
+        await env.step()
+        if len(env.takes) >= 3 and len(env.prior_takes) % beats == 1 % beats:
+            break
+    assert len(env.takes) >= 3
+    partial = len(env.prior_takes) % beats == 1
+    dut.rst_n.value = 0
+    env.idle_inputs()
+    dut.s_axis_prior_tvalid.value = 1
+    dut.s_axis_vec_tvalid.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert int(dut.s_axis_prior_tready.value) == 0
+        assert int(dut.s_axis_vec_tready.value) == 0
+    env.reset_state()
+    env.cycle += 3
+
+    # the new pass's first prior beat is offered in the first cycle after reset
+    packet = Packet(0xE8, env.streams, qam, 6, 2, 0x20)
+    packet.prior = True
+    env.push(packet)
+    env.prior_offer = env.prior_stream.popleft()
+    env.prior_rate = 1.0
+    dut.rst_n.value = 1
+    await env.step()
+    assert not env.prior_takes, "prior beat taken before any pass was open"
+    await run_until_idle(env, 2000)
+    assert len(packet.entry_cycle) == packet.vectors
+    assert env.prior_errs == 0
+    assert partial or beats == 1
+
+
 # RAM wrappers and the behavioural models of the macros they tile onto
 LIBRARY = [path for path in rtl_files() if path.parent.name in ("lib", "macros")]
 
@@ -822,6 +1118,7 @@ SOURCES = LIBRARY + [
     "rtl/if/gmd_credit_if.sv",
     "rtl/if/gmd_cmpl_if.sv",
     "rtl/units/gmd_state_mem.sv",
+    "rtl/units/gmd_det_prior.sv",
     "rtl/units/gmd_det_seq.sv",
     "rtl/units/gmd_llr_assembler.sv",
     "dv/checkers/gmd_state_mem_chk.sv",

@@ -20,7 +20,8 @@ TAG_FIELDS = (("rec_llrs", 7), ("llr_scale", 8), ("qam", 24), ("num_streams", 4)
 
 # desc_t fields, low bits first
 DESC_FIELDS = (("llr_scale", 8), ("num_sym", 12), ("num_sc", 11), ("qam", 24), ("num_rx", 4),
-               ("num_streams", 4), ("counter_hyp", 1), ("mode", 1), ("pkt_id", 8))
+               ("num_streams", 4), ("source_id", 8), ("repass", 1), ("prior", 1), ("keep", 1),
+               ("counter_hyp", 1), ("mode", 1), ("pkt_id", 8))
 
 
 def pack_fields(layout, values):
