@@ -209,7 +209,7 @@ A pass takes ``SYMBOLS`` x ``SUBCARRIERS`` prior records by count, whether it is
 ``tlast`` is expected on the last beat of the pass's last prior record and is only checked, with its own status bit ``PRIOR_FRAME`` and the pass's ID in ``FRAME_ID.PRIOR_ID``.
 The block then realigns the stream at the pass boundary:
 
-* An early ``tlast`` (on a beat before the pass's last one by count, which a record lost upstream gives) sets ``PRIOR_FRAME``, and the pass's remaining vectors take no more prior beats: each is detected as if its priors were zero.
+* An early ``tlast`` (on a beat before the pass's last one by count, which a record lost upstream gives) sets ``PRIOR_FRAME``, and the pass's remaining vectors take no more prior beats: each is detected as if its priors were zero. A record that the ``tlast`` beat leaves incomplete (``tlast`` on the first beat of a two-beat record) counts as lost, so its vector is detected with zero priors too.
 * A missing ``tlast`` (on the pass's last beat by count, which an extra record upstream gives) sets ``PRIOR_FRAME``, and the block discards prior beats up to and including the next beat with ``tlast`` before the next pass with ``PRIOR`` takes any.
 
 Both cases set the bit once per pass, and the next pass with ``PRIOR`` starts on the beat after the faulty pass's ``tlast``, so it is detected exactly as with a clean stream.
@@ -217,6 +217,9 @@ The pass's completion entry shows the fault in ``CMPL0.PRIOR_FRAME``.
 
 A vector of a pass with ``PRIOR`` is taken only together with its complete prior record.
 A stalled prior stream stalls the vector stream and never a datapath.
+The block holds at most two prior records ahead of their vectors, and it takes the records of the next pass with ``PRIOR`` in the order of detection as soon as the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side.
+An upstream that sends a pass's whole prior stream before its vectors stalls both streams for good.
+After reset ``s_axis_prior_tready`` stays low until a pass with ``PRIOR`` has reached the head of the detection order, so a prior beat offered in the first cycle after reset waits at least one cycle.
 
 LLR records
 ~~~~~~~~~~~

@@ -1,9 +1,10 @@
 Detection sequencer
 ===================
 
-The detection sequencer ``gmd_det_seq`` takes received vectors from ``s_axis_vec`` and sends each one, with its subcarrier's state and a tag, to the MMSE datapath, to the DRSD datapath or to the erasure path.
+The detection sequencer ``gmd_det_seq`` takes received vectors from ``s_axis_vec`` and sends each one, with its subcarrier's state, a tag and its prior record, to the MMSE datapath, to the DRSD datapath or to the erasure path.
 It works on one packet at a time, the head of job control's detection order, and counts the packet's vectors from the descriptor held in that order entry.
 It never reads a descriptor or any per-packet value from a bank.
+The prior stream is handled by ``gmd_det_prior`` inside it.
 
 Ports
 -----
@@ -26,9 +27,18 @@ Ports
    * - ``s_axis_vec_tlast``
      - input
      - last vector of a packet, only checked
+   * - ``s_axis_prior_tdata``
+     - input, 320
+     - prior record beat, lane n in bits 8n + 7 : 8n
+   * - ``s_axis_prior_tvalid``, ``s_axis_prior_tready``
+     - input, output
+     - prior handshake
+   * - ``s_axis_prior_tlast``
+     - input
+     - last beat of a pass's priors, checked and used to realign
    * - ``ctrl``
      - ``gmd_det_ctrl_if.seq``
-     - detection order head, bank release, ABORT.DET and framing errors
+     - detection order head, bank release, ABORT.DET and framing errors of both streams
    * - ``rd``
      - ``gmd_state_rd_if.seq``
      - state word reads
@@ -46,6 +56,7 @@ Ports
      - output buffer credits and record retirement
 
 ``AXIS_W`` is 32 bits times the larger of ``NUM_RX`` and ``NUM_STREAMS``, and only the low ``NUM_RX`` antennas are passed on.
+``s_axis_prior_tkeep`` stops at the top, because the lanes past a record's LLR count are ignored.
 Parameters are ``NUM_RX``, ``NUM_STREAMS``, ``MAX_SUBCARRIERS`` and ``CREDITS`` (64, the output buffer depth in beats).
 
 Packets
@@ -68,7 +79,8 @@ A vector's path is the erasure path when its packet is a drain or has been hit b
 * a packet is active and has vectors left,
 * no vector was taken in the previous cycle, and none in the previous ``VEC_PERIOD`` - 1 = 3 cycles when the last vector went to the DRSD path,
 * the credit count is at least the record's beats (1 when ``rec_llrs`` is at most 40, else 2),
-* the in-flight record counts of the paths other than the vector's own path are zero.
+* the in-flight record counts of the paths other than the vector's own path are zero,
+* the packet has no ``PRIOR``, or its prior stream was cut short by an early ``tlast`` at a record already taken, or a prior record waits in the buffer.
 
 MMSE and erasure vectors can therefore be taken every 2 cycles and DRSD vectors every 4 cycles, also across back-to-back packets.
 A vector taken in cycle t gets the tag below.
@@ -95,6 +107,7 @@ MMSE and DRSD vectors read the state words of their subcarrier from the packet's
 Half 0 with word 0 comes out in cycle t + 4 and half 1 with word 1 in cycle t + 5, both with the same ``y`` (the low ``NUM_RX`` antennas of ``tdata``) and tag.
 MMSE vectors leave on ``det`` to the linear detector and DRSD vectors on ``drsd_det`` to the DRSD front end.
 The two ports carry the same data, and only ``valid`` tells them apart.
+``prior`` holds the vector's prior record on both halves (next section), and zero for a packet without ``PRIOR``.
 
 Erasure vectors read nothing.
 The erasure port carries half 0 in cycle t + 4 and half 1 in cycle t + 5, with every LLR zero, ``ill`` low and ``tag.erasure`` set.
@@ -102,6 +115,50 @@ The erasure port carries half 0 in cycle t + 4 and half 1 in cycle t + 5, with e
 ``ctrl.bank_release`` is asserted with ``release_bank`` in cycle t + 2 of the packet's last vector, together with its word-1 read.
 A drain never reads its bank and never asserts ``bank_release``.
 DRSD vectors release the bank in the same way as MMSE vectors.
+
+Priors
+------
+
+A packet with ``PRIOR`` takes one prior record per vector, in vector order, whatever its path, so drains and the vectors after an ABORT.DET hit take theirs as well.
+A record has the beats of the vector's LLR record, one beat when ``rec_llrs`` is at most 40 and two otherwise, LLR n in lane n mod 40 of beat n div 40, with the streams in index order and 2c LLRs each.
+
+The prior side follows the detection order on its own, one pass at a time.
+It opens a pass with ``PRIOR`` when all of these hold in a cycle c:
+
+* no pass is open on the prior side, or the open one takes its last beat in c,
+* no pass opened ahead is still waiting for its ``head_take``,
+* ``head_valid`` is high and ``head_desc.prior`` is set.
+
+The opened pass is the head entry, which is either started by ``head_take`` in c or becomes the next packet.
+Its records can therefore be buffered while the vectors of the packet before it are still taken, which keeps back-to-back packets with ``PRIOR`` at full rate.
+Nothing further is opened until that entry's ``head_take``, and a packet without ``PRIOR`` at the head holds the prior side until it is started.
+
+``s_axis_prior_tready`` is high from cycle c + 1 while the pass is open and one of these holds:
+
+* the next beat is the second of a two-beat record,
+* fewer than two whole records wait in the buffer.
+
+It depends only on registers, never on ``tvalid`` or on the vector stream.
+A record whose last beat is taken in cycle c can go with a vector taken in c + 1 or later, and the vector take frees its slot at the end of its cycle.
+Two slots are enough for one beat per cycle with two-beat records at one vector every 2 cycles, and for any one-beat rate.
+With both streams always valid the rates are therefore those of packets without ``PRIOR``: 2 cycles per MMSE or erasure vector and ``VEC_PERIOD`` cycles per DRSD vector, also across packets.
+A slow prior stream only holds ``s_axis_vec_tready`` low, and once a vector is taken nothing on its way to the datapaths waits.
+
+The record taken with a vector in cycle t is unpacked in t + 1 from its slot, which cannot be written again before t + 2, and held in two registers that put it on ``det.prior`` and ``drsd_det.prior`` in t + 4 and t + 5.
+Slot j of stream s is LLR o_s + j of the record, with o_s the sum of 2c over the streams below s, for j below 2c_s.
+The other slots and the streams at or above ``num_streams`` are zero, and -128 is passed on as -127, so the DRSD datapath never sees -128.
+
+Prior framing
+-------------
+
+The prior side counts ``num_sym`` x ``num_sc`` records for the pass it has open, and checks ``tlast`` on each beat it takes.
+
+* Early ``tlast``: a beat taken in cycle c with ``tlast`` that is not the pass's last beat by count closes the pass in c. The buffer entry it ends is marked as the pass's last. When it ends a whole record, the vector of that record gets it. When it is the first beat of a two-beat record, the entry is marked empty and that vector gets zero priors. The vector that takes the marked entry sets the packet's cut flag, and every later vector of the packet takes no entry and gets zero priors.
+* Missing ``tlast``: when the pass's last beat by count is taken in cycle c without ``tlast``, the pass closes normally and from c + 1 every beat is taken and dropped, up to and including the next beat with ``tlast``. A pass can be opened meanwhile, and it takes beats from the beat after that ``tlast``.
+
+In both cases ``ctrl.prior_frame_err`` is asserted in cycle c + 1 with ``prior_frame_err_id`` set to the pass's ID.
+A pass sets it at most once, because it is closed by either fault.
+The pulse comes at the latest in the cycle of the pass's last vector take, so before its ``vec_done``, and it can come for a head entry opened ahead, before that entry's ``head_take``.
 
 Credits and paths
 -----------------
@@ -145,8 +202,11 @@ On a mismatch ``ctrl.frame_err`` is asserted in cycle t + 1 with ``frame_err_id`
 Reset
 -----
 
-While ``rst_n`` is low ``s_axis_vec_tready`` is low.
+While ``rst_n`` is low ``s_axis_vec_tready`` and ``s_axis_prior_tready`` are low.
 Reset drops the active packet, every vector in the pipeline and the counts, and the credit count returns to ``CREDITS``.
+It also empties the prior buffer, drops a partly taken record and ends a discard after a missing ``tlast``.
+No pass is open on the prior side in the first cycle after reset, so a prior beat offered then is not taken in that cycle.
+It is taken from the cycle after a packet with ``PRIOR`` shows at the head of the detection order, which is the first beat of that packet's priors when the upstream restarted at a packet boundary.
 The output buffer and job control must be reset with the sequencer.
 
 Checks
@@ -158,7 +218,12 @@ The bound checker ``gmd_det_seq_chk`` asserts:
 * one output vector four cycles after each take, on exactly one port and on the path of the take, with half 1 in the cycle after half 0,
 * no take in the ``VEC_PERIOD`` - 1 cycles after a DRSD take, and no DRSD half 0 in the ``VEC_PERIOD`` - 1 cycles after another,
 * the word order of the reads and the abort answer,
-* the credit range, at most one path with records in flight, a take only while the other paths are empty, and no ``rec_done`` on a path without a record in flight.
+* the credit range, at most one path with records in flight, a take only while the other paths are empty, and no ``rec_done`` on a path without a record in flight,
+* the prior handshake and ``tready`` low in reset,
+* a take of a vector that needs priors only with a record in the buffer, and pops only with such takes,
+* a record written only into a free slot, never into the slot popped in the same cycle, and ``tready`` high whenever the open pass has room,
+* the priors on both halves at the output equal to the checker's own unpacking of the beats it saw taken, one record's worth per vector needing priors and stopping at a ``tlast``,
+* per pass, the beats taken between its opening and its close equal ``num_sc`` x ``num_sym`` records when it ends by count, and fewer with ``tlast`` when it ends early.
 
 Tests
 -----
@@ -212,4 +277,33 @@ The tests run at 8/8, 4/4 and 2/2.
      - passed
 
 Every test also checks that no vector is taken for one path while another path has records in flight, that no take comes sooner than 2 cycles (4 after a DRSD take) after the last one, and that the beats in flight never exceed ``CREDITS``.
+
+The prior tests drive ``s_axis_prior`` from a Python model of the upstream.
+It builds each record from random LLRs (with -128 in some records and junk in the unused lanes), and its expected ``prior`` word per vector is built by walking the record's LLRs stream by stream.
+Both halves on ``det`` or ``drsd_det`` are compared with it, every vector of a packet with ``PRIOR`` is checked to be taken after the last beat of its record, and every ``prior_frame_err`` is expected in the cycle after its faulty beat with the packet's ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``prior_passes_random_gaps``
+     - 24 MMSE and DRSD packets, 18 of them with ``PRIOR``, random gaps on both input streams and random backpressure
+     - passed
+   * - ``prior_full_rate_mmse``
+     - four back-to-back 5-symbol packets with ``PRIOR``, 1024-QAM on every stream, one take every 2 cycles across the packets, and at 8 streams (two-beat records) a prior beat in every cycle from the first take on
+     - passed
+   * - ``prior_full_rate_drsd``
+     - four back-to-back DRSD packets with ``PRIOR`` and one-beat records, one take and one output record every 4 cycles
+     - passed
+   * - ``prior_drains_and_abort``
+     - drains and packets hit by ABORT.DET on both paths, all with ``PRIOR``, take their records by count and the packets after them stay aligned
+     - passed
+   * - ``prior_tlast_faults``
+     - early ``tlast`` on MMSE and DRSD packets, missing ``tlast`` with 1 to 3 extra records, packets with and without ``PRIOR`` after them, and at 8 streams an early ``tlast`` on the first beat of a two-beat record
+     - passed
+   * - ``prior_reset_partial_record``
+     - reset with part of a prior record taken, ``tready`` low in reset and in the first cycle after it, then a packet with ``PRIOR`` aligned from its first beat
+     - passed
 
