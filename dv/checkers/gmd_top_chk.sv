@@ -9,6 +9,10 @@ module gmd_top_chk
     input logic                  s_axis_chan_tready,
     input logic                  s_axis_vec_tvalid,
     input logic                  s_axis_vec_tready,
+    input logic [PRIOR_BEAT_W-1:0] s_axis_prior_tdata,
+    input logic                  s_axis_prior_tvalid,
+    input logic                  s_axis_prior_tready,
+    input logic                  s_axis_prior_tlast,
     input logic [LLR_BEAT_W-1:0] m_axis_llr_tdata,
     input logic [ LLR_LANES-1:0] m_axis_llr_tkeep,
     input logic [   TUSER_W-1:0] m_axis_llr_tuser,
@@ -19,6 +23,7 @@ module gmd_top_chk
 
     // DETECTION ORDER
     input logic                  det_head_take,
+    input logic                  det_head_valid,
     input desc_t                 det_head_desc,
 
     // DETECTION PORTS
@@ -280,7 +285,32 @@ module gmd_top_chk
   // transfer taken at that edge would be taken by logic in reset.
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready && !s_axis_vec_tready && !pready
-                                             && !m_axis_llr_tvalid && !irq);
+                                             && !m_axis_llr_tvalid && !irq && !s_axis_prior_tready);
+
+  // PRIOR STREAM
+  logic prior_pass_seen;  // a packet with PRIOR has been at the head since reset
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prior_pass_seen <= 1'b0;
+    end else if (det_head_valid && det_head_desc.prior) begin
+      prior_pass_seen <= 1'b1;
+    end
+  end
+
+  // The upstream holds an offered prior beat until it is taken.
+  prior_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axis_prior_tvalid && !s_axis_prior_tready |=> s_axis_prior_tvalid
+                   && $stable(s_axis_prior_tdata) && $stable(s_axis_prior_tlast));
+
+  // No prior beat is taken after reset before a packet with PRIOR reaches the head.
+  prior_needs_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axis_prior_tvalid && s_axis_prior_tready |-> prior_pass_seen);
+
+  prior_taken_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_prior_tvalid && s_axis_prior_tready);
 
   // OUTPUT HANDSHAKE
   llr_held :
@@ -377,6 +407,7 @@ endmodule
 bind gmd_top gmd_top_chk u_top_chk (
     .*,
     .det_head_take (det_ctrl.head_take),
+    .det_head_valid(det_ctrl.head_valid),
     .det_head_desc (det_ctrl.head_desc),
     .mmse_vec_valid(det.valid),
     .mmse_vec_half (det.half),
