@@ -67,6 +67,8 @@ module gmd_det_prior
   logic early;
   logic missing;
   logic entry_end;
+  logic fault;
+  logic fault_held;  // fault of a pass opened ahead, reported after its head_take
 
   // HANDSHAKE
   assign space = beat || full != 2'(SLOTS);
@@ -172,16 +174,22 @@ module gmd_det_prior
   assign popped = slot_data[!rd_slot];
 
   // FRAMING
+  // Job control marks the started packet, so a fault of a pass opened ahead waits for its
+  // head_take. Nothing else opens before then, so one register holds it.
+  assign fault = early || missing;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_err <= 1'b0;
+      frame_err  <= 1'b0;
+      fault_held <= 1'b0;
     end else begin
-      frame_err <= early || missing;
+      frame_err  <= (fault && (!on_head || head_take)) || (fault_held && head_take);
+      fault_held <= (fault && on_head && !head_take) || (fault_held && !head_take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (early || missing) frame_err_id <= pass_id;
+    if (fault || fault_held) frame_err_id <= pass_id;
   end
 
 endmodule
