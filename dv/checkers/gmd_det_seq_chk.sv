@@ -66,7 +66,10 @@ module gmd_det_seq_chk
     input logic [SC_CNT_W-1:0]                   head_num_sc,
     input logic [SYM_W-1:0]                      head_num_sym,
     input logic                                  head_two_beats,
-    input prior_rec_t                            det_prior
+    input prior_rec_t                            det_prior,
+    input logic                                  prior_frame_err,
+    input logic [PKT_ID_W-1:0]                   prior_frame_err_id,
+    input logic [PKT_ID_W-1:0]                   pkt_id
 );
 
   localparam int unsigned TAKE_TO_OUTPUT = 4;
@@ -319,7 +322,15 @@ module gmd_det_seq_chk
   beats_only_while_open :
   assert property (@(posedge clk) disable iff (!rst_n) data_take |-> pass_open);
 
+  // Job control marks the started packet, so the fault names it.
+  prior_err_of_started_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_frame_err |-> prior_frame_err_id == pkt_id);
+
   // COVER POINTS
+  prior_fault_held :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_frame_err && $past(head_take));
+
   prior_cut_early :
   cover property (@(posedge clk) disable iff (!rst_n) early);
 
@@ -418,5 +429,8 @@ bind gmd_det_seq gmd_det_seq_chk #(
     .head_num_sc      (ctrl.head_desc.num_sc),
     .head_num_sym     (ctrl.head_desc.num_sym),
     .head_two_beats   (u_prior.head_two_beats),
-    .det_prior        (det.prior)
+    .det_prior        (det.prior),
+    .prior_frame_err   (ctrl.prior_frame_err),
+    .prior_frame_err_id(ctrl.prior_frame_err_id),
+    .pkt_id            (pkt_id)
 );
