@@ -47,6 +47,7 @@ class Packet:
     prior_extra: int = 1  # records sent past the count with a missing tlast
     priors: dict = field(default_factory=dict)  # vector index -> expected prior word
     entry_cycle: dict = field(default_factory=dict)  # vector index -> cycle its entry closed
+    prior_err_held: bool = False  # fault seen before the packet started
     bank: int = 0
     drain: bool = False
     ready: bool = False
@@ -161,6 +162,7 @@ class Env:
         self.prior_takes = []
         self.expect_prior_err = {}
         self.prior_errs = 0
+        self.prior_errs_held = 0  # faults of packets not started yet
         self.prior_checked = 0
         # datapath stand-ins
         self.det_expect = deque()
@@ -445,8 +447,11 @@ class Env:
         self.prior_takes.append(self.cycle)
         if index is not None:
             packet.entry_cycle[index] = self.cycle
-        if fault:
+        if fault and packet is self.active:
             self.expect_prior_err[self.cycle + 1] = packet.pkt_id
+        elif fault:
+            packet.prior_err_held = True
+            self.prior_errs_held += 1
 
     def ready_now(self):
         if self.ready_mode == "always":
@@ -464,6 +469,8 @@ class Env:
             assert packet.ready
             assert self.active is None, "head_take while a packet is active"
             self.active = packet
+            if packet.prior_err_held:
+                self.expect_prior_err[self.cycle + 1] = packet.pkt_id
             if not packet.drain:
                 self.bank_state[packet.bank] = DRAINING
         if self.prior_offer is not None and int(dut.s_axis_prior_tready.value):
@@ -1028,8 +1035,9 @@ async def prior_drains_and_abort(dut):
 @cocotb.test(**WATCHDOG)
 async def prior_tlast_faults(dut):
     """An early prior tlast gives the rest of its pass zero priors, a missing one drops the beats
-    up to the next tlast, each sets prior_frame_err once with the pass's ID, and the following
-    passes with priors are aligned."""
+    up to the next tlast, each sets prior_frame_err once with the pass's ID (after the packet's
+    head_take when its priors were taken ahead), and the following passes with priors are
+    aligned."""
     env = await start(dut, random.Random(16), drsd_latency=40, prior_rate=0.7)
     plan = [("", MMSE), ("early", MMSE), ("", DRSD), ("missing", MMSE), ("", MMSE),
             ("missing", DRSD), ("none", MMSE), ("", DRSD), ("early", DRSD), ("", MMSE)]
@@ -1051,9 +1059,23 @@ async def prior_tlast_faults(dut):
             packet.qam = pad_qam([5] * 8)
         packets.append(packet)
         env.push(packet)
+
+    # faults taken ahead: short prior streams behind long packets without priors
+    for index, (fault, mode) in enumerate([("early", MMSE), ("missing", DRSD)]):
+        ahead = env.random_packet(0xD0 + 2 * index, max_sc=8, max_sym=2, mode=mode)
+        ahead.num_sc, ahead.num_sym = 12, 3
+        packet = env.random_packet(0xD1 + 2 * index, max_sc=8, max_sym=2, mode=mode)
+        packet.num_sc, packet.num_sym = (4, 1) if fault == "early" else (2, 1)
+        packet.prior = True
+        packet.prior_fault = fault
+        packet.prior_fault_at = 0
+        packets += [ahead, packet]
+        env.push(ahead)
+        env.push(packet)
     await run_until_idle(env, 20000)
     faults = [packet for packet in packets if packet.prior_fault]
     assert env.prior_errs == len(faults)
+    assert 0 < env.prior_errs_held < len(faults), env.prior_errs_held
     cut = [packet for packet in faults if packet.prior_fault.startswith("early")]
     assert all(len(packet.entry_cycle) == packet.prior_fault_at + 1 for packet in cut)
     clean = [packet for packet in packets if packet.prior and not packet.prior_fault.startswith("early")]
