@@ -156,9 +156,10 @@ The prior side counts ``num_sym`` x ``num_sc`` records for the pass it has open,
 * Early ``tlast``: a beat taken in cycle c with ``tlast`` that is not the pass's last beat by count closes the pass in c. The buffer entry it ends is marked as the pass's last. When it ends a whole record, the vector of that record gets it. When it is the first beat of a two-beat record, the entry is marked empty and that vector gets zero priors. The vector that takes the marked entry sets the packet's cut flag, and every later vector of the packet takes no entry and gets zero priors.
 * Missing ``tlast``: when the pass's last beat by count is taken in cycle c without ``tlast``, the pass closes normally and from c + 1 every beat is taken and dropped, up to and including the next beat with ``tlast``. A pass can be opened meanwhile, and it takes beats from the beat after that ``tlast``.
 
-In both cases ``ctrl.prior_frame_err`` is asserted in cycle c + 1 with ``prior_frame_err_id`` set to the pass's ID.
+In both cases ``ctrl.prior_frame_err`` is asserted in cycle c + 1 with ``prior_frame_err_id`` set to the pass's ID, when the pass has been started by ``head_take`` in c or before.
+Job control marks the packet it last handed over, so the fault of a pass opened ahead is held and asserted in the cycle after that pass's ``head_take``.
+Either way the pulse names the active packet, and it comes at the latest in the cycle of the packet's last vector take, so before its ``vec_done``.
 A pass sets it at most once, because it is closed by either fault.
-The pulse comes at the latest in the cycle of the pass's last vector take, so before its ``vec_done``, and it can come for a head entry opened ahead, before that entry's ``head_take``.
 
 Credits and paths
 -----------------
@@ -222,6 +223,7 @@ The bound checker ``gmd_det_seq_chk`` asserts:
 * the prior handshake and ``tready`` low in reset,
 * a take of a vector that needs priors only with a record in the buffer, and pops only with such takes,
 * a record written only into a free slot, never into the slot popped in the same cycle, and ``tready`` high whenever the open pass has room,
+* ``prior_frame_err_id`` equal to the active packet's ID,
 * the priors on both halves at the output equal to the checker's own unpacking of the beats it saw taken, one record's worth per vector needing priors and stopping at a ``tlast``,
 * per pass, the beats taken between its opening and its close equal ``num_sc`` x ``num_sym`` records when it ends by count, and fewer with ``tlast`` when it ends early.
 
@@ -301,7 +303,7 @@ Both halves on ``det`` or ``drsd_det`` are compared with it, every vector of a p
      - drains and packets hit by ABORT.DET on both paths, all with ``PRIOR``, take their records by count and the packets after them stay aligned
      - passed
    * - ``prior_tlast_faults``
-     - early ``tlast`` on MMSE and DRSD packets, missing ``tlast`` with 1 to 3 extra records, packets with and without ``PRIOR`` after them, and at 8 streams an early ``tlast`` on the first beat of a two-beat record
+     - early ``tlast`` on MMSE and DRSD packets, missing ``tlast`` with 1 to 3 extra records, packets with and without ``PRIOR`` after them, at 8 streams an early ``tlast`` on the first beat of a two-beat record, and an early and a missing ``tlast`` taken ahead behind long packets without ``PRIOR``, reported after their ``head_take``
      - passed
    * - ``prior_reset_partial_record``
      - reset with part of a prior record taken, ``tready`` low in reset and in the first cycle after it, then a packet with ``PRIOR`` aligned from its first beat
