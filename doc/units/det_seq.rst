@@ -210,6 +210,30 @@ No pass is open on the prior side in the first cycle after reset, so a prior bea
 It is taken from the cycle after a packet with ``PRIOR`` shows at the head of the detection order, which is the first beat of that packet's priors when the upstream restarted at a packet boundary.
 The output buffer and job control must be reset with the sequencer.
 
+Synthesis
+---------
+
+The prior path adds two record slots of 640 bits and two 640-bit stages of ``prior_rec_t`` to the large build, with the unpacking selector in front of the first stage.
+``make synth-unit UNIT=gmd_det_seq`` gave these figures for the large build at the 2,780 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 25,611
+   * - registers
+     - 4,211
+   * - area
+     - 3,343.2 um2
+   * - worst setup slack, ideal clock
+     - 1,230.4 ps
+   * - period by the synthesis estimate of the layout
+     - 711 ps
+
+The longest path runs from the buffer's read pointer through the unpacking selector into ``prior_mid``.
+
 Checks
 ------
 
