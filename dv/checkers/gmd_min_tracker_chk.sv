@@ -6,6 +6,7 @@ module gmd_min_tracker_chk
     parameter  int unsigned NUM_STREAMS = 8,
     parameter  int unsigned LATENCY     = 9,
     parameter  int unsigned MIN_STAGE   = 3,
+    parameter  int unsigned LLR_STAGE   = 8,
     localparam int unsigned LANES       = NUM_STREAMS / 2,
     localparam int unsigned SLOTS       = 6
 ) (
@@ -19,9 +20,10 @@ module gmd_min_tracker_chk
     input vec_tag_t in_tag,
     input logic [MAX_CANDS-1:0] in_cand_valid,
     input point_t [MAX_CANDS-1:0] in_cand,
-    input metric_t [MAX_CANDS-1:0] in_metric,
+    input aug_metric_t [MAX_CANDS-1:0] in_metric,  // D', which is D without priors
     input logic [SLOTS-1:0] min_found[2],  // MIN_STAGE cycles in
-    input metric_t min_value[SLOTS][2],
+    input aug_metric_t min_value[SLOTS][2],
+    input logic [SLOTS-1:0][LLR_W-1:0] rot_llr,  // LLR_STAGE cycles in
     input logic [1:0] queue_count,
     input logic queue_push,
     input logic queue_pop,
@@ -61,7 +63,7 @@ module gmd_min_tracker_chk
   // Bits of the first candidate with the smallest D
   function automatic logic [SLOTS-1:0] hard_bits(
       input logic [MAX_CANDS-1:0] valid, input point_t [MAX_CANDS-1:0] cand,
-      input metric_t [MAX_CANDS-1:0] metric, input logic [1:0] bits);
+      input aug_metric_t [MAX_CANDS-1:0] metric, input logic [1:0] bits);
     int best;
     best = -1;
     for (int k = 0; k < MAX_CANDS; k++) begin
@@ -70,9 +72,9 @@ module gmd_min_tracker_chk
     return (best < 0) ? '0 : label_bits(cand[best], bits);
   endfunction
 
-  function automatic metric_t global_min(input logic [MAX_CANDS-1:0] valid,
-                                         input metric_t [MAX_CANDS-1:0] metric);
-    metric_t best;
+  function automatic aug_metric_t global_min(input logic [MAX_CANDS-1:0] valid,
+                                             input aug_metric_t [MAX_CANDS-1:0] metric);
+    aug_metric_t best;
     logic    any;
     best = '0;
     any  = 1'b0;
@@ -114,9 +116,11 @@ module gmd_min_tracker_chk
   logic    [        1:0] next_rot;
   logic                  vector_ill;
   logic    [  SLOTS-1:0] in_hard;
-  metric_t               in_best;
+  aug_metric_t           in_best;
   logic    [  SLOTS-1:0] hard_q       [1:MIN_STAGE];
-  metric_t               best_q       [1:MIN_STAGE];
+  aug_metric_t           best_q       [1:MIN_STAGE];
+  logic    [  SLOTS-1:0] found_q      [MIN_STAGE+1:LLR_STAGE][2];
+  logic                  one_side_ok;
   logic                  record_ill;
   logic                  hard_side_ok;
 
@@ -180,6 +184,31 @@ module gmd_min_tracker_chk
       in_valid, MIN_STAGE
   ) |-> hard_side_ok);
 
+  // ONE-SIDED BITS
+  // A bit with candidates on one side only gets the full-scale LLR of that side, whatever its
+  // prior, and a slot with none gets zero.
+  always_ff @(posedge clk) begin
+    found_q[MIN_STAGE+1] <= min_found;
+    for (int stage = MIN_STAGE + 2; stage <= LLR_STAGE; stage++) found_q[stage] <= found_q[stage-1];
+  end
+
+  always_comb begin
+    one_side_ok = 1'b1;
+    for (int j = 0; j < SLOTS; j++) begin
+      case ({found_q[LLR_STAGE][1][j], found_q[LLR_STAGE][0][j]})
+        2'b01: if (rot_llr[j] != LLR_W'(127)) one_side_ok = 1'b0;
+        2'b10: if (rot_llr[j] != LLR_W'(-127)) one_side_ok = 1'b0;
+        2'b00: if (rot_llr[j] != '0) one_side_ok = 1'b0;
+        default: ;
+      endcase
+    end
+  end
+
+  one_sided_full_scale :
+  assert property (since_reset >= COUNT_W'(LLR_STAGE) && $past(
+      in_valid, LLR_STAGE
+  ) |-> one_side_ok);
+
   // RECORD QUEUE
   // Two halves leave per record, so at most one record may wait behind the one leaving.
   queue_never_overflows :
@@ -225,7 +254,8 @@ endmodule
 bind gmd_min_tracker gmd_min_tracker_chk #(
     .NUM_STREAMS(NUM_STREAMS),
     .LATENCY    (LLR_STAGE + 1),
-    .MIN_STAGE  (MIN_STAGE)
+    .MIN_STAGE  (MIN_STAGE),
+    .LLR_STAGE  (LLR_STAGE)
 ) u_min_tracker_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -240,6 +270,7 @@ bind gmd_min_tracker gmd_min_tracker_chk #(
     .in_metric    (metric.metric),
     .min_found    (found),
     .min_value    (part_min),
+    .rot_llr      (rot_llr),
     .queue_count  (queue_count_q),
     .queue_push   (record_push),
     .queue_pop    (record_pop),

@@ -14,6 +14,7 @@ module gmd_sic_array_chk
     input ufloat_t                  in_lambda_inv,
     input logic                     in_ill,
     input vec_tag_t                 in_tag,
+    input slot_prior_t              in_prior,
     input logic     [MAX_CANDS-1:0] in_cand_valid,
     input point_t   [MAX_CANDS-1:0] in_cand,
     input logic                     out_valid,
@@ -23,6 +24,7 @@ module gmd_sic_array_chk
     input ufloat_t                  out_lambda_inv,
     input logic                     out_ill,
     input vec_tag_t                 out_tag,
+    input slot_prior_t              out_prior,
     input logic     [MAX_CANDS-1:0] out_cand_valid,
     input point_t   [MAX_CANDS-1:0] out_cand
 );
@@ -75,6 +77,8 @@ module gmd_sic_array_chk
   ));
   out_tag_delay :
   assert property (out_valid |-> out_tag == $past(in_tag, LATENCY));
+  out_prior_delay :
+  assert property (out_valid |-> out_prior == $past(in_prior, LATENCY));
 
   // CANDIDATES
   candidates_pass :
@@ -98,6 +102,7 @@ bind gmd_sic_array gmd_sic_array_chk #(
     .in_lambda_inv (cand.rot.lambda_inv),
     .in_ill        (cand.rot.ill),
     .in_tag        (cand.tag),
+    .in_prior      (cand.rot.prior[gmd_drsd_pkg::LAYERS-1]),
     .in_cand_valid (cand.cand_valid),
     .in_cand       (cand.cand),
     .out_valid     (metric.valid),
@@ -107,6 +112,7 @@ bind gmd_sic_array gmd_sic_array_chk #(
     .out_lambda_inv(metric.lambda_inv),
     .out_ill       (metric.ill),
     .out_tag       (metric.tag),
+    .out_prior     (metric.prior),
     .out_cand_valid(metric.cand_valid),
     .out_cand      (metric.cand)
 );

@@ -1,4 +1,4 @@
-// SIC lane array to the minimum tracker: the metric D of every candidate of a rotation.
+// SIC lane array to the minimum tracker: the metric D' of every candidate of a rotation.
 interface gmd_metric_if;
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -10,10 +10,11 @@ interface gmd_metric_if;
   ufloat_t                       lambda_inv;
   logic                          ill;
   vec_tag_t                      tag;
+  slot_prior_t                   prior;  // soft stream's L_A, zero without PRIOR
   logic [MAX_CANDS-1:0]          cand_valid;
   point_t [MAX_CANDS-1:0]        cand;
-  metric_t [MAX_CANDS-1:0]       metric;
+  aug_metric_t [MAX_CANDS-1:0]   metric;
 
-  modport src(output valid, rot, last_rot, qam, lambda_inv, ill, tag, cand_valid, cand, metric);
-  modport dst(input valid, rot, last_rot, qam, lambda_inv, ill, tag, cand_valid, cand, metric);
+  modport src(output valid, rot, last_rot, qam, lambda_inv, ill, tag, prior, cand_valid, cand, metric);
+  modport dst(input valid, rot, last_rot, qam, lambda_inv, ill, tag, prior, cand_valid, cand, metric);
 endinterface

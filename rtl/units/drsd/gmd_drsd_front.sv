@@ -25,6 +25,13 @@ module gmd_drsd_front
   localparam int unsigned B_DELAY = ROT_STAGE - B_STAGE - 1;
   localparam int unsigned ROT_LATENCY = LAYERS * 5 - 2;
   localparam int unsigned OUT_STAGE = ROT_STAGE + ROT_LATENCY;
+  localparam int unsigned PRIOR_READ = OUT_STAGE - 2;  // ring address of the rotation's vector
+  localparam int unsigned SCALE_STAGE = OUT_STAGE - 2;  // R_ls of the rotation's scale
+
+  // Vectors whose priors wait for their rotations; 16 vectors span 64 cycles, more than OUT_STAGE
+  localparam int unsigned PRIOR_DEPTH = 16;
+  localparam int unsigned PRIOR_ADDR_W = $clog2(PRIOR_DEPTH);
+  localparam int unsigned LAMBDA_HALF = P_W / 2;
 
   localparam int signed R_SHIFT_OFFSET = DET_FRAC - (R_MANT_W - 1);
   localparam int signed SUB_SHIFT_OFFSET = SUB_FRAC - (R_MANT_W - 1);
@@ -45,6 +52,7 @@ module gmd_drsd_front
     ufloat_t                    lambda_inv;
     logic                       ill;
     vec_tag_t                   tag;
+    logic [PRIOR_ADDR_W-1:0]    prior_slot;
   } vec_t;
 
   typedef struct packed {
@@ -60,6 +68,7 @@ module gmd_drsd_front
     ufloat_t                      lambda_inv;
     logic                         ill;
     vec_tag_t                     tag;
+    logic [PRIOR_ADDR_W-1:0]      prior_slot;
   } side_t;
 
   // Factor entry mant x 2^(r_exp + offset), rounded half up
@@ -134,6 +143,16 @@ module gmd_drsd_front
   coef_cplx_t [OFF_PAIRS-1:0]                      rot_rho;
   logic    [    LAYERS-1:0][MU_W-1:0]              rot_mu;
 
+  slot_prior_t [ROTATIONS-1:0]                     prior_in;
+  slot_prior_t [ROTATIONS-1:0]                     prior_vec;
+  slot_prior_t [ROTATIONS-1:0]                     prior_ring     [PRIOR_DEPTH];
+  logic    [PRIOR_ADDR_W-1:0]                      prior_waddr;
+  slot_prior_t [LAYERS-1:0]                        rot_prior;
+  logic    [R_LS_W-1:0]                            r_ls_q;
+  logic    [LAMBDA_HALF+R_LS_W-1:0]                scale_lo_q;
+  logic    [LAMBDA_HALF+R_LS_W-1:0]                scale_hi_q;
+  logic    [F_W-1:0]                               rot_scale;
+
   // STATE WORDS
   always_ff @(posedge clk) begin
     if (det.valid && !det.half) word0_q <= det.state;
@@ -150,7 +169,27 @@ module gmd_drsd_front
       vec_q.lambda_inv <= full_state[LAMBDA_INV_LSB+:UFLOAT_W];
       vec_q.ill        <= full_state[ILL_BIT];
       vec_q.tag        <= det.tag;
+      vec_q.prior_slot <= prior_waddr;
     end
+  end
+
+  // PRIOR RING
+  // The vector's priors wait in a ring by vector rather than by cycle, which keeps the ring at
+  // 3,072 bits of flops. Only streams 0 to 3 and slots 0 to 5 can reach a DRSD record.
+  always_comb begin
+    for (int k = 0; k < ROTATIONS; k++) begin
+      for (int j = 0; j < PRIOR_SLOTS; j++) prior_in[k][j] = det.prior[k][j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prior_waddr <= '0;
+    else if (det.valid && det.half) prior_waddr <= prior_waddr + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (det.valid && det.half) prior_ring[prior_waddr] <= prior_in;
+    prior_vec <= prior_ring[side_q[PRIOR_READ].prior_slot];
   end
 
   // MATCHED FILTER
@@ -208,6 +247,7 @@ module gmd_drsd_front
     entry.lambda_inv = vec_q.lambda_inv;
     entry.ill        = vec_q.ill;
     entry.tag        = vec_q.tag;
+    entry.prior_slot = vec_q.prior_slot;
     for (int i = 0; i < LAYERS; i++) begin
       entry.layer_used[i] = {2'b00, entry_state.perm[i]} < vec_q.tag.num_streams;
       entry.layer_qam[i]  = entry.layer_used[i] ? vec_q.tag.qam[entry_state.perm[i]] : '0;
@@ -323,6 +363,22 @@ module gmd_drsd_front
       .out_mu      (rot_mu)
   );
 
+  // PRIORS IN LAYER ORDER
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LAYERS; i++) begin
+      rot_prior[i] <= side_q[OUT_STAGE-1].layer_used[i] ? prior_vec[side_q[OUT_STAGE-1].perm[i]] : '0;
+    end
+  end
+
+  // PRIOR SCALE
+  // f = lambda_D R_ls, with the 38 x 23 product split into two halves of lambda_D.
+  always_ff @(posedge clk) begin
+    r_ls_q     <= R_LS_TABLE[side_q[SCALE_STAGE-1].tag.llr_scale];
+    scale_lo_q <= side_q[SCALE_STAGE].lambda[LAMBDA_HALF-1:0] * r_ls_q;
+    scale_hi_q <= side_q[SCALE_STAGE].lambda[P_W-1:LAMBDA_HALF] * r_ls_q;
+    rot_scale  <= F_W'(scale_lo_q) + (F_W'(scale_hi_q) << LAMBDA_HALF);
+  end
+
   // OUTPUT
   assign rot.valid             = valid_q[OUT_STAGE];
   assign rot.tag               = side_q[OUT_STAGE].tag;
@@ -337,5 +393,7 @@ module gmd_drsd_front
   assign rot.rot.mu            = rot_mu;
   assign rot.rot.lambda_inv    = side_q[OUT_STAGE].lambda_inv;
   assign rot.rot.ill           = side_q[OUT_STAGE].ill;
+  assign rot.rot.prior         = rot_prior;
+  assign rot.rot.prior_scale   = rot_scale;
 
 endmodule

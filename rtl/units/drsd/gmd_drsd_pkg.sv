@@ -47,6 +47,15 @@ package gmd_drsd_pkg;
   localparam int unsigned K_FRAC = 18;
   localparam int unsigned Q_FRAC = 36;
 
+  // PRIOR FORMATS
+  localparam int unsigned PRIOR_SLOTS = 6;  // 2c bits of a 64-QAM stream
+  localparam int unsigned PRIOR_AXIS_BITS = 3;
+  localparam int unsigned R_LS_W = 23;  // round(2^22 / ls)
+  localparam int unsigned F_W = P_W + R_LS_W - 1;  // f = lambda_D R_ls, below 2^60
+  localparam int unsigned A_W = 40;
+  localparam int unsigned A_SHIFT = 24;
+  localparam int unsigned DP_W = 46;  // D plus the prior terms
+
   // Scale constants by bits per axis, index 0 unused
   localparam logic [17:0] K_MOD[4] = '{18'd0, 18'd185364, 18'd82897, 18'd40450};
   localparam logic [35:0] Q_MOD[4] = '{36'd0, 36'd34359738368, 36'd6871947674, 36'd1636178018};
@@ -55,6 +64,8 @@ package gmd_drsd_pkg;
   typedef logic signed [Z_W-1:0] z_comp_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [D_W-1:0] metric_t;
+  typedef logic signed [DP_W-1:0] aug_metric_t;
+  typedef logic [PRIOR_SLOTS-1:0][LLR_W-1:0] slot_prior_t;  // record order, I bits MSB first, then Q
 
   typedef struct packed {
     z_comp_t im;
@@ -100,6 +111,8 @@ package gmd_drsd_pkg;
 
   // One rotation leaving the front end
   typedef struct packed {
+    slot_prior_t [LAYERS-1:0]            prior;  // L_A of the layer's stream, zero on unused layers
+    logic [F_W-1:0]                      prior_scale;  // f, 48 fraction bits
     logic [1:0]                          rot;
     logic                                last_rot;
     logic [LAYERS-1:0]                   layer_used;
@@ -112,6 +125,16 @@ package gmd_drsd_pkg;
     ufloat_t                             lambda_inv;
     logic                                ill;
   } rot_t;
+
+  // round(2^22 / ls) for every U4.4 scale, 0 at ls = 0
+  function automatic logic [255:0][R_LS_W-1:0] r_ls_table();
+    logic [255:0][R_LS_W-1:0] table_out;
+    table_out[0] = '0;
+    for (int ls = 1; ls < 256; ls++) table_out[ls] = R_LS_W'(((1 << 23) + ls) / (2 * ls));
+    return table_out;
+  endfunction
+
+  localparam logic [255:0][R_LS_W-1:0] R_LS_TABLE = r_ls_table();
 
   // INDEX HELPERS
   function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);

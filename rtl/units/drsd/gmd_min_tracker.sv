@@ -18,12 +18,13 @@ module gmd_min_tracker
   localparam int unsigned LLR_STAGE = MIN_STAGE + 5;
   localparam int unsigned WEIGHT_W = FMANT_W + LLR_SCALE_W;
   localparam int unsigned WEIGHT_HALF = WEIGHT_W / 2;
-  localparam int unsigned DIFF_W = D_W + 1;
+  localparam int unsigned DIFF_W = DP_W + 1;
   localparam int unsigned PART_W = DIFF_W + WEIGHT_HALF + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + WEIGHT_W;
   localparam int unsigned SHIFT_W = 7;
   localparam int unsigned SHIFT_BASE = 42;  // rnd by 43 - x, less one guard bit
-  localparam int unsigned GUARD_W = LLR_W + 2;
+  localparam int unsigned GUARD_W = LLR_W + 2;  // L_D to +-256
+  localparam int unsigned BIAS_W = LLR_W + 2;  // 1 - 2 L_A
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_COUNT_W = 2;
   localparam logic signed [LLR_W-1:0] LLR_MAX = LLR_W'((1 << (LLR_W - 1)) - 1);
@@ -31,6 +32,7 @@ module gmd_min_tracker
 
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [GUARD_W-1:0] guard_t;
+  typedef logic signed [BIAS_W-1:0] bias_t;
   typedef llr_t [SLOTS-1:0] rot_llr_t;
   typedef logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] half_t;
 
@@ -90,7 +92,8 @@ module gmd_min_tracker
   side_t side_q[1:LLR_STAGE];
   logic [MAX_CANDS-1:0] cand_valid_q;
   point_t [MAX_CANDS-1:0] cand_q;
-  metric_t [MAX_CANDS-1:0] metric_q;
+  aug_metric_t [MAX_CANDS-1:0] metric_q;
+  slot_prior_t prior_q;
   logic [QAM_W-1:0] qam_q;
   ufloat_t lambda_inv_q;
 
@@ -98,7 +101,7 @@ module gmd_min_tracker
   logic [SLOTS-1:0] cand_bits[MAX_CANDS];
   logic [MAX_CANDS-1:0] member[SLOTS][2];
   logic [SLOTS-1:0] found[2];
-  metric_t part_min[SLOTS][2];
+  aug_metric_t part_min[SLOTS][2];
 
   logic [WEIGHT_W-1:0] weight_q[2:MIN_STAGE+1];
   logic [SHIFT_W-1:0] shift_q[2:MIN_STAGE+3];
@@ -108,6 +111,7 @@ module gmd_min_tracker
   logic signed [PART_W-1:0] part_hi[SLOTS];
   logic signed [PRODUCT_W-1:0] product[SLOTS];
   guard_t guarded[SLOTS];
+  bias_t [SLOTS-1:0] bias_q[2:LLR_STAGE-1];
   rot_llr_t rot_llr;
 
   rot_llr_t rec_llr[ROTATIONS];
@@ -143,6 +147,7 @@ module gmd_min_tracker
     cand_valid_q       <= metric.cand_valid;
     cand_q             <= metric.cand;
     metric_q           <= metric.metric;
+    prior_q            <= metric.prior;
     qam_q              <= metric.qam;
     lambda_inv_q       <= metric.lambda_inv;
     for (int stage = 2; stage <= LLR_STAGE; stage++) side_q[stage] <= side_q[stage-1];
@@ -185,6 +190,16 @@ module gmd_min_tracker
     for (int stage = 3; stage <= MIN_STAGE + 3; stage++) shift_q[stage] <= shift_q[stage-1];
   end
 
+  // PRIOR BIAS
+  // Subtracting L_A from the rounded L_D is folded into the rounding: floor((q + 1) / 2) - L_A
+  // equals floor((q + 1 - 2 L_A) / 2), so the last stage keeps its single add.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < SLOTS; j++) begin
+      bias_q[2][j] <= bias_t'(1) - (bias_t'($signed(prior_q[j])) <<< 1);
+    end
+    for (int stage = 3; stage <= LLR_STAGE - 1; stage++) bias_q[stage] <= bias_q[stage-1];
+  end
+
   // DIFFERENCE
   always_ff @(posedge clk) begin
     for (int j = 0; j < SLOTS; j++) begin
@@ -220,17 +235,18 @@ module gmd_min_tracker
     end
   end
 
-  // ROUNDING AND SATURATION
+  // ROUNDING, PRIOR AND SATURATION
+  // The guard keeps L_D clamped to +-256 before L_A is taken off, as the arithmetic defines it.
   always_ff @(posedge clk) begin
     for (int j = 0; j < SLOTS; j++) begin
-      logic        [      1:0] sides;
-      logic signed [GUARD_W:0] rounded;
+      logic        [        1:0] sides;
+      logic signed [GUARD_W+1:0] rounded;
       sides   = {found_q[LLR_STAGE-1][1][j], found_q[LLR_STAGE-1][0][j]};
-      rounded = ((GUARD_W + 1)'(guarded[j]) + (GUARD_W + 1)'(1)) >>> 1;
+      rounded = ((GUARD_W + 2)'(guarded[j]) + (GUARD_W + 2)'($signed(bias_q[LLR_STAGE-1][j]))) >>> 1;
       case (sides)
         2'b11: begin
-          if (rounded > (GUARD_W + 1)'(LLR_MAX)) rot_llr[j] <= LLR_MAX;
-          else if (rounded < -(GUARD_W + 1)'(LLR_MAX)) rot_llr[j] <= -LLR_MAX;
+          if (rounded > (GUARD_W + 2)'(LLR_MAX)) rot_llr[j] <= LLR_MAX;
+          else if (rounded < -(GUARD_W + 2)'(LLR_MAX)) rot_llr[j] <= -LLR_MAX;
           else rot_llr[j] <= llr_t'(rounded);
         end
         2'b01:   rot_llr[j] <= LLR_MAX;

@@ -4,9 +4,9 @@ module gmd_min_tracker_tree
 (
     input  logic                    clk,
     input  logic    [MAX_CANDS-1:0] in_member,  // input cycle
-    input  metric_t [MAX_CANDS-1:0] in_metric,
+    input  aug_metric_t [MAX_CANDS-1:0] in_metric,
     output logic                    out_found,  // 2 cycles later
-    output metric_t                 out_min
+    output aug_metric_t             out_min
 );
 
   localparam int unsigned WIDTH_1 = (MAX_CANDS + 1) / 2;
@@ -16,7 +16,7 @@ module gmd_min_tracker_tree
 
   typedef struct packed {
     logic    found;
-    metric_t value;
+    aug_metric_t value;
   } node_t;
 
   function automatic node_t pick(input node_t a, input node_t b);

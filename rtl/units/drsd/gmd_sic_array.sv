@@ -23,6 +23,7 @@ module gmd_sic_array
     ufloat_t                lambda_inv;
     logic                   ill;
     vec_tag_t               tag;
+    slot_prior_t            prior;
     logic [MAX_CANDS-1:0]   cand_valid;
     point_t [MAX_CANDS-1:0] cand;
   } side_t;
@@ -37,9 +38,10 @@ module gmd_sic_array
   logic                           soft_used;
   mult_table_t  [     LAYERS-1:0] g_table;
   mu_table_t    [     LAYERS-1:0] mu_table;
+  prior_table_t [     LAYERS-1:0] prior_table;
   cmult_table_t [  OFF_PAIRS-1:0] rho_table;
   slicer_t      [     LAYERS-2:0] slicer;
-  metric_t      [      LANES-1:0] lane_metric;
+  aug_metric_t  [      LANES-1:0] lane_metric;
 
   // VALID PIPELINE
   always_ff @(posedge clk) begin
@@ -58,6 +60,7 @@ module gmd_sic_array
     side_in.lambda_inv = cand.rot.lambda_inv;
     side_in.ill        = cand.rot.ill;
     side_in.tag        = cand.tag;
+    side_in.prior      = cand.rot.prior[LAYERS-1];
     side_in.cand_valid = cand.cand_valid;
     side_in.cand       = cand.cand;
   end
@@ -94,7 +97,8 @@ module gmd_sic_array
       .out_g        (g_table),
       .out_mu       (mu_table),
       .out_rho      (rho_table),
-      .out_slicer   (slicer)
+      .out_slicer   (slicer),
+      .out_prior    (prior_table)
   );
 
   // LANES
@@ -106,6 +110,7 @@ module gmd_sic_array
         .in_soft_used(soft_used),
         .in_g        (g_table),
         .in_mu       (mu_table),
+        .in_prior    (prior_table),
         .in_rho      (rho_table),
         .in_slicer   (slicer),
         .out_metric  (lane_metric[l])
@@ -119,6 +124,7 @@ module gmd_sic_array
   assign metric.lambda_inv = side_out.lambda_inv;
   assign metric.ill        = side_out.ill;
   assign metric.tag        = side_out.tag;
+  assign metric.prior      = side_out.prior;
   assign metric.cand_valid = side_out.cand_valid;
   assign metric.cand       = side_out.cand;
   assign metric.metric     = lane_metric;

@@ -9,9 +9,10 @@ module gmd_sic_lane
     input  logic                         in_soft_used,  // cycle SOFT_CYCLE
     input  mult_table_t  [   LAYERS-1:0] in_g,          // layer i in layer_cycle(i)
     input  mu_table_t    [   LAYERS-1:0] in_mu,         // layer i in layer_cycle(i) + 3
+    input  prior_table_t [   LAYERS-1:0] in_prior,      // layer i in layer_cycle(i) + 3
     input  cmult_table_t [OFF_PAIRS-1:0] in_rho,        // pair (k, i) in layer_cycle(i)
     input  slicer_t      [   LAYERS-2:0] in_slicer,     // layer i in layer_cycle(i) - 1
-    output metric_t                      out_metric     // cycle SIC_LATENCY
+    output aug_metric_t                  out_metric     // cycle SIC_LATENCY
 );
 
   point_t               cand_q   [1:2];
@@ -20,9 +21,9 @@ module gmd_sic_lane
   t_cplx_t [       2:0] part_3;
   t_cplx_t [       1:0] part_2;
   t_cplx_t [       0:0] part_1;
-  metric_t              d_3;
-  metric_t              d_2;
-  metric_t              d_1;
+  aug_metric_t          d_3;
+  aug_metric_t          d_2;
+  aug_metric_t          d_1;
 
   point_t               x_2;
   point_t               x_1;
@@ -57,6 +58,7 @@ module gmd_sic_lane
       .in_part (z_part),
       .in_g    (in_g[3]),
       .in_mu   (in_mu[3]),
+      .in_prior(in_prior[3]),
       .in_rho  ({in_rho[pair_index(2, 3)], in_rho[pair_index(1, 3)], in_rho[pair_index(0, 3)]}),
       .in_d    ('0),
       .out_part(part_3),
@@ -80,6 +82,7 @@ module gmd_sic_lane
       .in_part (part_2_q),
       .in_g    (in_g[2]),
       .in_mu   (in_mu[2]),
+      .in_prior(in_prior[2]),
       .in_rho  ({in_rho[pair_index(1, 2)], in_rho[pair_index(0, 2)]}),
       .in_d    (d_3),
       .out_part(part_2),
@@ -103,6 +106,7 @@ module gmd_sic_lane
       .in_part (part_1_q),
       .in_g    (in_g[1]),
       .in_mu   (in_mu[1]),
+      .in_prior(in_prior[1]),
       .in_rho  (in_rho[pair_index(0, 1)]),
       .in_d    (d_2),
       .out_part(part_1),
@@ -128,6 +132,7 @@ module gmd_sic_lane
       .in_part (part_0_q),
       .in_g    (in_g[0]),
       .in_mu   (in_mu[0]),
+      .in_prior(in_prior[0]),
       .in_rho  ('0),
       .in_d    (d_1),
       .out_part(),

@@ -12,13 +12,14 @@ module gmd_sic_layer
     input  t_cplx_t      [  LAYER:0] in_part,   // t of this layer on top, partial sums below
     input  mult_table_t              in_g,
     input  mu_table_t                in_mu,     // 3 cycles after the inputs
+    input  prior_table_t             in_prior,  // 3 cycles after the inputs
     // Layer 0 has no layer below it, so its rho input is left unused.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmult_table_t [BELOW-1:0] in_rho,    // rho of layer k with this one
     /* verilator lint_on UNUSEDSIGNAL */
-    input  metric_t                  in_d,      // running D, 3 cycles after the inputs
+    input  aug_metric_t              in_d,      // running D', 3 cycles after the inputs
     output t_cplx_t      [BELOW-1:0] out_part,  // 2 cycles after the inputs
-    output metric_t                  out_d      // 6 cycles after the inputs
+    output aug_metric_t              out_d      // 6 cycles after the inputs
 );
 
   localparam int unsigned SQ_ROUND = 1 << (SQ_SHIFT - 1);
@@ -49,7 +50,8 @@ module gmd_sic_layer
   square_t                    square_im;
   logic        [    SQ_W-1:0] square_sum;
   metric_t                    term;
-  metric_t                    d_q        [4:5];
+  logic signed [PRIOR_PAIR_W-1:0] prior_pair;
+  aug_metric_t                d_q        [4:5];
 
   // PRODUCTS
   always_ff @(posedge clk) begin
@@ -118,16 +120,24 @@ module gmd_sic_layer
     d_q[4] <= in_d;
   end
 
+  // PRIOR PAIR
+  // The level's prior terms of both axes, selected and summed in one stage like mu (x_I^2 + x_Q^2).
+  // A zero level, as on an unused layer, selects nothing.
+  always_ff @(posedge clk) begin
+    prior_pair <= PRIOR_PAIR_W'(level_prior(in_prior.re, x_q[3].i))
+                  + PRIOR_PAIR_W'(level_prior(in_prior.im, x_q[3].q));
+  end
+
   // TERM
   always_ff @(posedge clk) begin
     term      <= metric_t'(square_sum >> SQ_SHIFT) - metric_t'(mu_sum);
     used_q[5] <= used_q[4];
-    d_q[5]    <= d_q[4];
+    d_q[5]    <= d_q[4] + DP_W'(prior_pair);
   end
 
   // RUNNING D
   always_ff @(posedge clk) begin
-    out_d <= used_q[5] ? d_q[5] + term : d_q[5];
+    out_d <= used_q[5] ? d_q[5] + DP_W'(term) : d_q[5];
   end
 
 endmodule

@@ -21,6 +21,9 @@ package gmd_sic_pkg;
   localparam int unsigned MU_SUM_W = MU_MULT_W + 1;
   localparam int unsigned SQ_W = 2 * E_W;  // e_I^2 + e_Q^2 with the rounding constant
   localparam int unsigned SQ_SHIFT = 2 * DET_FRAC - D_FRAC;
+  localparam int unsigned PRIOR_ENTRY_W = A_W + 2;  // up to three A per axis
+  localparam int unsigned PRIOR_PAIR_W = PRIOR_ENTRY_W + 1;
+  localparam int unsigned PRIOR_BUILD = 5;  // cycles from L_A and f to a prior table
 
   typedef logic signed [MULT_W-1:0] mult_t;
   typedef logic signed [T_W-1:0] t_comp_t;
@@ -40,6 +43,15 @@ package gmd_sic_pkg;
     t_comp_t im;
     t_comp_t re;
   } t_cplx_t;
+
+  // Prior term of every odd level of one axis, entry level[3:1] like the product tables
+  typedef logic signed [PRIOR_ENTRY_W-1:0] prior_entry_t;
+  typedef prior_entry_t [ODD_LEVELS-1:0] prior_axis_t;
+
+  typedef struct packed {
+    prior_axis_t im;
+    prior_axis_t re;
+  } prior_table_t;
 
   // Slicer setup of one hard layer
   typedef struct packed {
@@ -65,6 +77,11 @@ package gmd_sic_pkg;
     if (level == '0) return '0;
     index = level[LEVEL_W-1] ? ~level[2:1] : level[2:1];
     return table_in[index];
+  endfunction
+
+  function automatic prior_entry_t level_prior(input prior_axis_t table_in, input level_t level);
+    if (level == '0) return '0;
+    return table_in[level[3:1]];
   endfunction
 
   function automatic mult_table_t odd_multiples(input coef_t value);
