@@ -31,6 +31,10 @@ class Descriptor:
     llr_scale: int = 16
     mode: int = 0
     counter_hyp: int = 0
+    keep: int = 0
+    prior: int = 0
+    repass: int = 0
+    source_id: int = 0
 
     def __post_init__(self):
         self.qam = list(self.qam) + [0] * (8 - len(self.qam))
@@ -38,8 +42,9 @@ class Descriptor:
     def words(self):
         """DESC0, DESC1 and DESC2 as software writes them."""
         desc0 = (self.pkt_id & 0xFF) | (self.mode & 1) << 8 | (self.counter_hyp & 1) << 9 \
+            | (self.keep & 1) << 10 | (self.prior & 1) << 11 | (self.repass & 1) << 12 \
             | (self.num_streams & 0xF) << 16 | (self.num_rx & 0xF) << 20 | (self.llr_scale & 0xFF) << 24
-        desc1 = 0
+        desc1 = (self.source_id & 0xFF) << 24
         for stream, code in enumerate(self.qam[:8]):
             desc1 |= (code & 7) << (3 * stream)
         desc2 = (self.num_sc & 0x7FF) | (self.num_sym & 0xFFF) << 16
@@ -48,7 +53,8 @@ class Descriptor:
     @classmethod
     def from_words(cls, desc0, desc1, desc2):
         return cls(pkt_id=desc0 & 0xFF, mode=(desc0 >> 8) & 1, counter_hyp=(desc0 >> 9) & 1,
-                   num_streams=(desc0 >> 16) & 0xF, num_rx=(desc0 >> 20) & 0xF,
+                   keep=(desc0 >> 10) & 1, prior=(desc0 >> 11) & 1, repass=(desc0 >> 12) & 1,
+                   source_id=(desc1 >> 24) & 0xFF, num_streams=(desc0 >> 16) & 0xF, num_rx=(desc0 >> 20) & 0xF,
                    llr_scale=(desc0 >> 24) & 0xFF, qam=[(desc1 >> (3 * s)) & 7 for s in range(8)],
                    num_sc=desc2 & 0x7FF, num_sym=(desc2 >> 16) & 0xFFF)
 
@@ -57,7 +63,15 @@ class Descriptor:
 
 
 def descriptor_error(desc, build, outstanding_ids=()):
-    """True when a push of desc is dropped with DESC_ERR."""
+    """True when a push of desc is dropped with DESC_ERR, chain rules aside.
+
+    For a repass, desc.mode must be the chain's mode, and the other fields it takes from the
+    chain are not checked. outstanding_ids may include the names of open chains.
+    """
+    if desc.prior and (desc.llr_scale == 0 or desc.mode != MODE_DRSD):
+        return True
+    if desc.repass:
+        return desc.num_sym == 0 or desc.pkt_id in outstanding_ids
     if desc.num_streams == 0 or desc.num_streams > build.num_streams:
         return True
     if desc.num_rx < desc.num_streams or desc.num_rx > build.num_rx:

@@ -430,7 +430,8 @@ def llr_of(diff, lambda_inv, llr_scale):
     return max(-LLR_MAX, min(LLR_MAX, rnd(diff * mant * llr_scale, 43 - exp)))
 
 
-def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale):
+def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale, priors=None):
+    """LLRs of the soft stream. priors, the soft stream's 2c values of L_A, makes them extrinsic."""
     bits = [point_bits(point, qam_code) for point in cands]
     out = []
     for bit in range(2 * qam_code):
@@ -440,19 +441,125 @@ def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale):
             out.append(LLR_MAX)
         elif not zero:
             out.append(-LLR_MAX)
-        else:
+        elif priors is None:
             out.append(llr_of(min(one) - min(zero), lambda_inv, llr_scale))
+        else:
+            out.append(extrinsic_of(min(one) - min(zero), lambda_inv, llr_scale, priors[bit]))
     return out
 
 
-def detect(state, y, desc_like):
+# PRIORS
+PRIOR_MIN = -128  # read as -LLR_MAX
+R_LS_FRAC = 22
+A_W = 40
+D_PRIOR_W = 46
+L_D_MAX = 256
+MAX_SYM_BITS = 2 * MAX_CODE
+
+
+def prior_value(raw):
+    """L_A of an 8-bit prior, -128 read as -127."""
+    value = int(raw)
+    assert PRIOR_MIN <= value <= LLR_MAX, f"prior {value} is not an 8-bit LLR"
+    return max(value, -LLR_MAX)
+
+
+def scale_reciprocal(llr_scale):
+    """R_ls = round(2^22 / ls) of the U4.4 scale ls."""
+    if not 1 <= int(llr_scale) <= 255:
+        raise ValueError(f"a pass with priors needs an LLR scale of 1 to 255, not {llr_scale}")
+    return ((1 << (R_LS_FRAC + 1)) + int(llr_scale)) // (2 * int(llr_scale))
+
+
+def prior_factor(lambda_d, llr_scale):
+    """f = lambda_D x R_ls, 48 fraction bits."""
+    return int(lambda_d) * scale_reciprocal(llr_scale)
+
+
+def prior_term(prior, factor):
+    """A = sat_40(rnd(L_A x f, 24)), the prior in natural units at the metric's scale."""
+    return sat(rnd(int(prior) * factor, 24), A_W)
+
+
+def stream_priors(priors, qam, num_streams):
+    """Per stream, the 2c values of L_A of a record-layout prior list, -128 read as -127."""
+    out = []
+    first = 0
+    for stream in range(num_streams):
+        count = 2 * int(qam[stream])
+        out.append([prior_value(v) for v in priors[first:first + count]])
+        first += count
+    assert len(priors) == first, f"{len(priors)} priors for a record of {first} LLRs"
+    return out
+
+
+def level_tables(terms, code):
+    """T_I and T_Q of one layer, indexed by level m, from the stream's 2c prior terms A."""
+    tables = []
+    for axis in range(2):
+        table = []
+        for m in range(1 << code):
+            label = m ^ (m >> 1)
+            table.append(sum(terms[axis * code + k] for k in range(code) if (label >> (code - 1 - k)) & 1))
+        tables.append(table)
+    return tables
+
+
+def prior_tables(rot, terms):
+    """Per layer of a rotation, (T_I, T_Q) or None for an unused layer. terms: A per stream."""
+    out = []
+    for i in range(LAYERS):
+        used = rot["layer_used"][i]
+        out.append(level_tables(terms[rot["perm"][i]], rot["layer_qam"][i]) if used else None)
+    return out
+
+
+def prior_metric(metric, x, tables, codes):
+    """D' of one lane from its D and its levels x in layer order."""
+    total = metric
+    for i, table in enumerate(tables):
+        if table is None:
+            continue
+        offset = (1 << codes[i]) - 1
+        total += table[0][(x[i][0] + offset) >> 1] + table[1][(x[i][1] + offset) >> 1]
+    assert -(1 << (D_PRIOR_W - 1)) <= total < 1 << (D_PRIOR_W - 1), "D' outside its format"
+    return total
+
+
+def extrinsic_of(diff, lambda_inv, llr_scale, prior):
+    """clamp(L_D - L_A, -127, 127), with L_D clamped to +-256 from D'1 - D'0."""
+    mant, exp = lambda_inv
+    l_d = max(-L_D_MAX, min(L_D_MAX, rnd(diff * mant * llr_scale, 43 - exp)))
+    return max(-LLR_MAX, min(LLR_MAX, l_d - prior))
+
+
+def detect(state, y, desc_like, priors=None):
+    """LLRs of one vector in record order.
+
+    state: unpack_state() dict, y: (NUM_RX, 2) raw vector, priors: None for a pass without
+    PRIOR, or the vector's prior record as a list of 8-bit integers in record order (the
+    length of the LLR record, -128 read as -127). With priors the LLRs are extrinsic.
+    """
     qam = desc_like.qam
+    num_streams = desc_like.num_streams
     llrs = []
-    for rot, coef in enumerate(front(state, y, qam, desc_like.num_streams)):
+    terms = None
+    if priors is not None:
+        values = stream_priors(priors, qam, num_streams)
+        factor = prior_factor(state["lambda_d"], desc_like.llr_scale)
+        terms = [[prior_term(v, factor) for v in stream] for stream in values]
+    for rot, coef in enumerate(front(state, y, qam, num_streams)):
         code = int(qam[rot])
         cands = candidates(coef["z"][3], coef["g"][3], code, desc_like.counter_hyp)
-        metrics = [lane(coef, point)[0] for point in cands]
-        llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale)
+        lanes = [lane(coef, point) for point in cands]
+        if terms is None:
+            metrics = [metric for metric, _ in lanes]
+            llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale)
+            continue
+        tables = prior_tables(coef, terms)
+        metrics = [prior_metric(metric, x, tables, coef["layer_qam"]) for metric, x in lanes]
+        llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale,
+                              values[rot])
     return llrs
 
 
@@ -510,7 +617,8 @@ def level_bits(levels, code):
     return np.concatenate([(label[..., 0, None] >> shifts) & 1, (label[..., 1, None] >> shifts) & 1], axis=-1)
 
 
-def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale):
+def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale, priors=None):
+    """LLRs (n, 2c) of the soft stream, extrinsic when priors (n, 2c) holds its L_A."""
     largest = np.iinfo(np.int64).max
     out = []
     for bit in range(bits.shape[-1]):
@@ -521,9 +629,55 @@ def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale):
         d1 = np.where(one, metric, largest).min(axis=1)
         d0 = np.where(zero, metric, largest).min(axis=1)
         diff = np.where(has_one & has_zero, d1 - d0, 0)
-        value = np.clip(mul_round(diff, lambda_mant * llr_scale, 43 - lambda_exp, 12), -LLR_MAX, LLR_MAX)
+        value = mul_round(diff, lambda_mant * llr_scale, 43 - lambda_exp, 12)
+        if priors is None:
+            value = np.clip(value, -LLR_MAX, LLR_MAX)
+        else:
+            value = np.clip(np.clip(value, -L_D_MAX, L_D_MAX) - priors[:, bit], -LLR_MAX, LLR_MAX)
         out.append(np.where(~has_one, LLR_MAX, np.where(~has_zero, -LLR_MAX, value)))
     return np.stack(out, axis=-1)
+
+
+def batch_prior_terms(priors, lambda_d, qam, num_streams, llr_scale):
+    """A (n, streams, 2c_max) of a batch and L_A in the same layout, from record-layout priors (n, bits)."""
+    priors = np.maximum(np.asarray(priors, dtype=np.int64), -LLR_MAX)
+    count = priors.shape[0]
+    assert np.all(priors <= LLR_MAX)
+    sizes = [2 * int(qam[s]) for s in range(num_streams)]
+    assert priors.shape[1] == sum(sizes), f"{priors.shape[1]} priors for a record of {sum(sizes)} LLRs"
+    values = np.zeros((count, LAYERS, MAX_SYM_BITS), dtype=np.int64)
+    first = 0
+    for stream, size in enumerate(sizes):
+        values[:, stream, :size] = priors[:, first:first + size]
+        first += size
+
+    # rnd(L_A x f, 24) with f split at bit 24, because L_A x f can pass 63 bits
+    factor = [prior_factor(int(v), llr_scale) for v in lambda_d]
+    high = np.array([f >> 24 for f in factor], dtype=np.int64)[:, None, None]
+    low = np.array([f & ((1 << 24) - 1) for f in factor], dtype=np.int64)[:, None, None]
+    terms = values * high + ((values * low + (1 << 23)) >> 24)
+    return saturate(terms, A_W), values
+
+
+def batch_prior_sum(terms, perm, codes, x, used):
+    """Sum over the used layers of T_I + T_Q at the lanes' levels x (n, C, LAYERS, 2)."""
+    count = x.shape[0]
+    rows = np.arange(count)
+    total = np.zeros(x.shape[:2], dtype=np.int64)
+    for i in range(LAYERS):
+        stream_terms = terms[rows, perm[:, i]]
+        code = codes[:, i]
+        for c in range(1, MAX_CODE + 1):
+            chosen = (code == c) & used[:, i]
+            if not chosen.any():
+                continue
+            index = (x[chosen, :, i] + (1 << c) - 1) >> 1
+            label = index ^ (index >> 1)
+            for k in range(c):
+                bit = (label >> (c - 1 - k)) & 1
+                total[chosen] += (bit[..., 0] * stream_terms[chosen, None, k]
+                                  + bit[..., 1] * stream_terms[chosen, None, c + k])
+    return total
 
 
 def state_tables(states, qam, num_streams, num_rx):
@@ -539,7 +693,7 @@ def state_tables(states, qam, num_streams, num_rx):
             coefs = [coefficients(state, rot, qam, num_streams) for rot in range(num_streams)]
             rows.append({
                 "hw": state["hw_mant"], "hw_exp": state["hw_exp"], "e": state["e"],
-                "lambda_inv": state["lambda_inv"],
+                "lambda_d": state["lambda_d"], "lambda_inv": state["lambda_inv"],
                 "perm": [c["perm"] for c in coefs], "r": [c["r"] for c in coefs],
                 "r_sub": [c["r_sub"] for c in coefs], "r_inv": [c["r_inv"] for c in coefs],
                 "g": [c["g"] for c in coefs],
@@ -551,16 +705,20 @@ def state_tables(states, qam, num_streams, num_rx):
     return {name: table[index] for name, table in tables.items()}
 
 
-def detect_batch(states, y, desc_like):
+def detect_batch(states, y, desc_like, priors=None):
     """LLRs (n, bits) of n vectors, states[n] being unpack_state() dicts or (word0, word1) pairs.
 
-    y: int64 (n, NUM_RX, 2) raw vectors. Bit for bit the same as detect().
+    y: int64 (n, NUM_RX, 2) raw vectors. priors: None for a pass without PRIOR, or int64
+    (n, bits) prior records in record order (-128 read as -127), which makes the LLRs
+    extrinsic. Bit for bit the same as detect().
     """
     num_streams = desc_like.num_streams
     qam = [int(code) for code in desc_like.qam]
     y = np.asarray(y, dtype=np.int64)
     tab = state_tables(states, qam, num_streams, y.shape[1])
     count = y.shape[0]
+    if priors is not None:
+        terms, values = batch_prior_terms(priors, tab["lambda_d"], qam, num_streams, desc_like.llr_scale)
 
     # matched filter
     hw = tab["hw"]
@@ -626,9 +784,16 @@ def detect_batch(states, y, desc_like):
             metric += (shift_round(err_re * err_re + err_im * err_im, 12)
                        - tab["mu"][:, rot, i][:, None] * (x[:, :, i, 0] ** 2 + x[:, :, i, 1] ** 2))
 
+        # prior terms
+        soft = None
+        if priors is not None:
+            used = tab["perm"][:, rot] < num_streams
+            metric = metric + batch_prior_sum(terms, tab["perm"][:, rot], tab["codes"][:, rot], x, used)
+            soft = values[:, rot, :2 * code]
+
         # minimum tracker
         llrs.append(partition_llrs(metric, level_bits(cands, code), valid, tab["lambda_inv"][:, 0],
-                                   tab["lambda_inv"][:, 1], desc_like.llr_scale))
+                                   tab["lambda_inv"][:, 1], desc_like.llr_scale, soft))
     return np.concatenate(llrs, axis=-1)
 
 

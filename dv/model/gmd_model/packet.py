@@ -88,28 +88,52 @@ def estimates(words, y_port, build):
     return est, sinr, ill
 
 
-def drsd_llrs(desc, words, y_port, build):
-    """DRSD LLRs (sym, sc, bits) of every vector and the ill flags of the subcarriers."""
+def drsd_llrs(desc, words, y_port, build, priors=None):
+    """DRSD LLRs (sym, sc, bits) of every vector and the ill flags of the subcarriers.
+
+    priors: None for a pass without PRIOR, or int64 (sym, sc, bits) prior records in record
+    order, 8-bit with -128 read as -127, which makes the LLRs extrinsic.
+    """
     states = [drsd.unpack_state(*pair, build.num_rx) for pair in words]
     y = np.zeros(np.shape(y_port)[:2] + (build.num_rx, 2), dtype=np.int64)
     y[:, :, :np.shape(y_port)[2]] = y_port
     num_sym, num_sc = y.shape[:2]
+    flat_priors = None if priors is None else np.asarray(priors, dtype=np.int64).reshape(num_sym * num_sc, -1)
     flat = drsd.detect_batch([states[sc] for _ in range(num_sym) for sc in range(num_sc)],
-                             y.reshape(num_sym * num_sc, build.num_rx, 2), desc)
+                             y.reshape(num_sym * num_sc, build.num_rx, 2), desc, flat_priors)
     ill = np.array([entry["ill"] for entry in states], dtype=np.int64)
     return flat.reshape(num_sym, num_sc, -1), ill
 
 
-def detect(desc, words, y_port, build, erase_from=None):
+def pass_priors(desc, priors, taken=None):
+    """Prior records (sym, sc, bits) that detection uses, or None for a pass without them.
+
+    Vectors at position taken and later (in stream order) get zero priors, as after an early
+    tlast on the prior stream.
+    """
+    if priors is None:
+        return None
+    if desc.mode != MODE_DRSD:
+        raise ValueError("an MMSE pass with priors is refused at the push")
+    out = np.array(priors, dtype=np.int64).reshape(desc.num_sym * desc.num_sc, desc.rec_llrs())
+    if taken is not None:
+        out[taken:] = 0
+    return out.reshape(desc.num_sym, desc.num_sc, -1)
+
+
+def detect(desc, words, y_port, build, erase_from=None, priors=None, priors_taken=None):
     """LLR records of a packet's vectors, each a list of beats.
 
     y_port: int64 (num_sym, num_sc, num_rx, 2). Vectors at position erase_from and later
     (counted in stream order) yield erasure records, so erase_from = 0 models a drain.
+    priors: int64 (num_sym, num_sc, bits) prior records of a DRSD pass with PRIOR, and
+    priors_taken the number of vectors that got theirs before an early prior tlast.
     """
     total = desc.num_sym * desc.num_sc
     erase_from = total if erase_from is None else erase_from
+    priors = pass_priors(desc, priors, priors_taken)
     if erase_from > 0 and desc.mode == MODE_DRSD:
-        llrs, ill = drsd_llrs(desc, words, y_port, build)
+        llrs, ill = drsd_llrs(desc, words, y_port, build, priors)
     elif erase_from > 0:
         est, sinr, ill = estimates(words, y_port, build)
         llrs = [demapper.demap_stream(est[..., s, :], sinr[None, :, s, 0], sinr[None, :, s, 1],
@@ -135,15 +159,16 @@ def completion(desc, records, ill_count, aborted):
 
 
 def run_packet(desc, noise_port, h_port, y_port, build, floor=REG_FLOOR_RESET,
-               ill_shift=ILL_SHIFT_RESET, erase_from=None):
+               ill_shift=ILL_SHIFT_RESET, erase_from=None, priors=None, priors_taken=None):
     """Stored state, records and completion entry of one packet.
 
     erase_from is the number of vectors detected normally before an ABORT.DET hit (None
     without an abort, 0 for a drain). The completion's ill_count is exact unless the packet
-    is a drain, for which it is None because it depends on when the abort came.
+    is a drain, for which it is None because it depends on when the abort came. priors and
+    priors_taken are those of detect().
     """
     pre = preprocess(desc, noise_port, h_port, build, floor, ill_shift)
-    records = detect(desc, pre.words, y_port, build, erase_from)
+    records = detect(desc, pre.words, y_port, build, erase_from, priors, priors_taken)
     aborted = erase_from is not None
     ill_count = int(pre.ill.sum()) if erase_from != 0 else None
     return pre, records, completion(desc, records, ill_count, aborted)
