@@ -828,10 +828,11 @@ def float_factor(p, perm, num_streams, lam_d):
     return r, clamped, flagged
 
 
-def grid_minima(target, matrix, point_sets, penalty):
+def grid_minima(target, matrix, point_sets, penalty, biases=None):
     """Per point of every coordinate, min over the others of ||target - matrix x||^2 - penalty ||x||^2.
 
-    target: (n, m) complex, matrix: (m, N), point_sets: N arrays of complex points.
+    target: (n, m) complex, matrix: (m, N), point_sets: N arrays of complex points. biases, one
+    (n, points) array per coordinate, adds each vector's own term of every point to the metric.
     """
     count = target.shape[0]
     first = point_sets[0]
@@ -847,6 +848,13 @@ def grid_minima(target, matrix, point_sets, penalty):
     rest_power = np.sum(np.abs(rest_value) ** 2, axis=1) - penalty * rest_energy
     rest_re = np.ascontiguousarray(rest_value.real.T)
     rest_im = np.ascontiguousarray(rest_value.imag.T)
+    first_bias = np.zeros((count, len(first)))
+    rest_bias = 0.0
+    if biases is not None:
+        first_bias = biases[0]
+        if shape:
+            index = np.meshgrid(*(np.arange(size) for size in shape), indexing="ij")
+            rest_bias = sum(bias[:, grid.ravel()] for bias, grid in zip(biases[1:], index))
     minima = [np.full((count, len(points)), np.inf) for points in point_sets]
     for a, point in enumerate(first):
         shifted = target - point * matrix[:, 0]
@@ -855,6 +863,8 @@ def grid_minima(target, matrix, point_sets, penalty):
                     for k in range(rest_re.shape[0]))
         metric = (np.sum(np.abs(shifted) ** 2, axis=1)[:, None] - 2.0 * cross + rest_power
                   - penalty * abs(point) ** 2)
+        if biases is not None:
+            metric = metric + rest_bias + first_bias[:, a, None]
         minima[0][:, a] = metric.min(axis=1)
         grid = metric.reshape((count,) + shape)
         for s in range(1, len(point_sets)):
@@ -868,8 +878,22 @@ def normalized_points(code):
     return k_mod(code) * np.array([complex(a, b) for a, b in all_points(code)])
 
 
-def float_llrs(metric, bits, valid, scale):
-    """(D1 - D0) / scale per bit, +-inf for an empty partition."""
+def point_bit_table(code):
+    """Bits (points, 2c) of every point in the order of all_points()."""
+    return np.array([point_bits(point, code) for point in all_points(code)], dtype=np.float64)
+
+
+def split_priors(priors, qam, num_streams, count):
+    """Per stream, float priors (count, 2c) from (count, bits) in record order."""
+    priors = np.asarray(priors, dtype=np.float64).reshape(count, -1)
+    sizes = [2 * int(qam[s]) for s in range(num_streams)]
+    assert priors.shape[1] == sum(sizes), f"{priors.shape[1]} priors for a record of {sum(sizes)} LLRs"
+    edges = np.cumsum([0] + sizes)
+    return [priors[:, edges[s]:edges[s + 1]] for s in range(num_streams)]
+
+
+def float_llrs(metric, bits, valid, scale, priors=None):
+    """(D1 - D0) / scale per bit, less priors (n, 2c) when given, +-inf for an empty partition."""
     out = []
     for bit in range(bits.shape[-1]):
         one = valid & (bits[..., bit] == 1)
@@ -877,18 +901,22 @@ def float_llrs(metric, bits, valid, scale):
         d1 = np.where(one, metric, np.inf).min(axis=1)
         d0 = np.where(zero, metric, np.inf).min(axis=1)
         value = np.where(one.any(axis=1) & zero.any(axis=1), (d1 - d0) / scale, 0.0)
+        if priors is not None:
+            value = value - priors[:, bit]
         value = np.where(~one.any(axis=1), np.inf, np.where(~zero.any(axis=1), -np.inf, value))
         out.append(value)
     return np.stack(out, axis=-1)
 
 
 def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
-                 details=False, full_set=False, rotation_orders=None):
+                 details=False, full_set=False, rotation_orders=None, priors=None):
     """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
 
     slicing="biased" slices t_i / r_ii instead of the unbiased estimate. full_set=True takes all M
     points as candidates at 64-QAM too, and exhaustive=True also replaces the SIC by a search over
     all hard hypotheses. rotation_orders, one order per soft stream, replaces order in that rotation.
+    priors (..., bits), in record order and natural units (L_A / (ls / 16)), makes the LLRs
+    extrinsic. They change neither the candidates nor the hard decisions.
     """
     from .constellation import k_mod
     h_n = np.asarray(h_n, dtype=np.complex128)
@@ -904,6 +932,7 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
     b = np.zeros((count, LAYERS), dtype=np.complex128)
     b[:, :num_streams] = y @ np.conj(h_n)
 
+    stream_priors = None if priors is None else split_priors(priors, qam, num_streams, count)
     llrs = []
     info = {"clamped": False, "flagged": False}
     for rot in range(num_streams):
@@ -924,7 +953,10 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
             layers = list(range(LAYERS - 1, low - 1, -1))
             sets = [normalized_points(qam[perm[i]]) for i in layers]
             columns = r[np.ix_(layers, layers)]
-            metric = grid_minima(z[:, layers], columns, sets, lam_d)[0]
+            biases = None
+            if priors is not None:
+                biases = [lam_d * stream_priors[perm[i]] @ point_bit_table(qam[perm[i]]).T for i in layers]
+            metric = grid_minima(z[:, layers], columns, sets, lam_d, biases)[0]
             cands = np.broadcast_to(np.array(all_points(code)), (count, len(sets[0]), 2))
             valid = np.ones(metric.shape, dtype=bool)
         else:
@@ -940,6 +972,7 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
             width = cands.shape[1]
             x = np.zeros((count, width, LAYERS), dtype=np.complex128)
             x[:, :, 3] = scale[3] * (cands[..., 0] + 1j * cands[..., 1])
+            levels_of = {3: np.asarray(cands, dtype=np.int64)}
             for i in range(2, low - 1, -1):
                 t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
                 diag = r[i, i].real
@@ -951,24 +984,42 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
                     steps_re += t.real >= unbiased * scale[i] * v
                     steps_im += t.imag >= unbiased * scale[i] * v
                 x[:, :, i] = scale[i] * (2 * steps_re - (levels - 1) + 1j * (2 * steps_im - (levels - 1)))
+                levels_of[i] = np.stack([2 * steps_re - (levels - 1), 2 * steps_im - (levels - 1)],
+                                        axis=-1).astype(np.int64)
             metric = np.zeros((count, width))
             for i in range(low, LAYERS):
                 t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
                 metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
-        llrs.append(float_llrs(metric, level_bits(np.asarray(cands, dtype=np.int64), code), valid, lam_d))
+
+            # prior terms of the whole hypothesis
+            if priors is not None:
+                for i in range(low, LAYERS):
+                    bits = level_bits(levels_of[i], qam[perm[i]])
+                    metric = metric + lam_d * np.einsum("ncb,nb->nc", bits, stream_priors[perm[i]])
+        soft = None if priors is None else stream_priors[rot]
+        llrs.append(float_llrs(metric, level_bits(np.asarray(cands, dtype=np.int64), code), valid, lam_d, soft))
     out = np.concatenate(llrs, axis=-1).reshape(lead + (-1,))
     return (out, info) if details else out
 
 
-def maxlog_exhaustive(h_n, y_n, lam, qam):
-    """Brute-force max-log LLRs (..., bits) over all transmit vectors, natural log."""
+def maxlog_exhaustive(h_n, y_n, lam, qam, priors=None):
+    """Brute-force max-log LLRs (..., bits) over all transmit vectors, natural log.
+
+    priors (..., bits), in record order and natural units, are added to every hypothesis for its
+    bits that are 1, and the LLRs are then extrinsic (less each bit's own prior).
+    """
     h_n = np.asarray(h_n, dtype=np.complex128)
     num_streams = h_n.shape[1]
     y = np.asarray(y_n, dtype=np.complex128)
     lead = y.shape[:-1]
     y = y.reshape(-1, y.shape[-1])
     sets = [normalized_points(int(qam[s])) for s in range(num_streams)]
-    minima = grid_minima(y, h_n, sets, 0.0)
+    stream_priors = None
+    biases = None
+    if priors is not None:
+        stream_priors = split_priors(priors, qam, num_streams, y.shape[0])
+        biases = [lam * stream_priors[s] @ point_bit_table(int(qam[s])).T for s in range(num_streams)]
+    minima = grid_minima(y, h_n, sets, 0.0, biases)
     llrs = []
     for s in range(num_streams):
         code = int(qam[s])
@@ -976,5 +1027,6 @@ def maxlog_exhaustive(h_n, y_n, lam, qam):
         for bit in range(2 * code):
             one = np.where(bits[:, bit] == 1, minima[s], np.inf).min(axis=1)
             zero = np.where(bits[:, bit] == 0, minima[s], np.inf).min(axis=1)
-            llrs.append((one - zero) / lam)
+            own = 0.0 if priors is None else stream_priors[s][:, bit]
+            llrs.append((one - zero) / lam - own)
     return np.stack(llrs, axis=-1).reshape(lead + (-1,))
