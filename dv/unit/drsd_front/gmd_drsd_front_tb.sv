@@ -13,6 +13,7 @@ module gmd_drsd_front_tb
     input  logic     [NUM_RX-1:0][CPLX_W-1:0] det_y,
     input  logic     [WORD_W-1:0]             det_state,
     input  vec_tag_t                          det_tag,
+    input  prior_rec_t                        det_prior,
     output logic                              rot_valid,
     output rot_t                              rot_rot,
     output vec_tag_t                          rot_tag
@@ -30,6 +31,7 @@ module gmd_drsd_front_tb
   assign det_bus.y     = det_y;
   assign det_bus.state = det_state;
   assign det_bus.tag   = det_tag;
+  assign det_bus.prior = det_prior;
 
   gmd_drsd_front #(
       .NUM_RX(NUM_RX)

@@ -11,6 +11,9 @@ QAM_W = 3
 UFLOAT_W = 22
 LEVEL_W = 4
 MAX_CANDS = 18
+LLR_W = 8
+PRIOR_SLOTS = 6
+F_W = 60
 
 # rot_t fields, low bits first: (name, element width, count, signed, complex)
 ROT_FIELDS = (("ill", 1, 1, False, False), ("lambda_inv", UFLOAT_W, 1, False, False),
@@ -18,16 +21,22 @@ ROT_FIELDS = (("ill", 1, 1, False, False), ("lambda_inv", UFLOAT_W, 1, False, Fa
               ("s", COEF_W, LAYERS, True, False), ("g", COEF_W, LAYERS, True, False),
               ("z", Z_W, LAYERS, True, True), ("layer_qam", QAM_W, LAYERS, False, False),
               ("layer_used", 1, LAYERS, False, False), ("last_rot", 1, 1, False, False),
-              ("rot", 2, 1, False, False))
+              ("rot", 2, 1, False, False), ("prior_scale", F_W, 1, False, False),
+              ("prior", LLR_W, LAYERS * PRIOR_SLOTS, True, False))
 ROT_W = sum(width * count * (2 if cplx else 1) for _, width, count, _, cplx in ROT_FIELDS)
 
 
 def pack_rot(fields):
-    """rot_t from a dict of lists (scalars for single fields, (re, im) for complex ones)."""
+    """rot_t from a dict of lists (scalars for single fields, (re, im) for complex ones).
+
+    prior (layer-major, slot 0 first) and prior_scale are zero when left out.
+    """
     word = 0
     low = 0
     for name, width, count, _, cplx in ROT_FIELDS:
-        values = fields[name] if count > 1 else [fields[name]]
+        default = [0] * count if count > 1 else 0
+        value = fields.get(name, default) if name in ("prior", "prior_scale") else fields[name]
+        values = value if count > 1 else [value]
         if name == "lambda_inv":
             values = [ufloat_pack(*fields[name])]
         for value in values:

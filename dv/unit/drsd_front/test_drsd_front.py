@@ -17,9 +17,13 @@ if str(MODEL) not in sys.path:
 
 from gmd_model import channels, drsd, packet  # noqa: E402
 from gmd_model.descriptor import LARGE, SMALL, Descriptor  # noqa: E402
-from gmd_model.formats import CPLX_W, IQ_W, MODE_DRSD, pack_complex, pack_lanes  # noqa: E402
-from unit.drsd_front.rot_fields import pack_rot, unpack_rot  # noqa: E402
+from gmd_model.formats import CPLX_W, IQ_W, LLR_W, MODE_DRSD, pack_complex, pack_lanes  # noqa: E402
+from unit.drsd_front.rot_fields import PRIOR_SLOTS, pack_rot, unpack_rot  # noqa: E402
 from unit.llr_assembler.tags import TAG_FIELDS, pack_fields  # noqa: E402
+
+PRIOR_REC_STREAMS = 8
+PRIOR_REC_SLOTS = 10
+TAG_SCALE_LSB = 7
 
 # Half 0 of a vector to rotation 0 on the output; rotation r follows r cycles later.
 LATENCY = 35
@@ -103,11 +107,23 @@ def random_y(rng, num_rx, extreme=False):
     return [(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in range(num_rx)]
 
 
-def expected_rotations(words, y, num_rx, num_streams, qam):
+def prior_scale(lambda_d, tag):
+    """f of the vector; a scale of 0, which no pass with PRIOR has, gives 0."""
+    llr_scale = (tag >> TAG_SCALE_LSB) & 0xFF
+    return drsd.prior_factor(lambda_d, llr_scale) if llr_scale else 0
+
+
+def expected_rotations(words, y, num_rx, num_streams, qam, tag, prior):
     state = drsd.unpack_state(words[0], words[1], num_rx)
+    scale = prior_scale(state["lambda_d"], tag)
     out = []
     for rot, entry in enumerate(drsd.front(state, y, qam, num_streams)):
+        layer_prior = []
+        for i in range(drsd.LAYERS):
+            row = prior[entry["perm"][i]][:PRIOR_SLOTS] if entry["layer_used"][i] else [0] * PRIOR_SLOTS
+            layer_prior += row
         out.append(pack_rot({
+            "prior": layer_prior, "prior_scale": scale,
             "ill": state["ill"], "lambda_inv": state["lambda_inv"], "mu": entry["mu"],
             "rho": entry["rho"], "s": entry["s"], "g": entry["g"], "z": entry["z"],
             "layer_qam": entry["layer_qam"], "layer_used": [int(u) for u in entry["layer_used"]],
@@ -137,6 +153,7 @@ class Bench:
     def idle(self):
         self.dut.det_valid.value = 0
         self.dut.det_half.value = 0
+        self.dut.det_prior.value = 0
 
     async def step(self):
         await FallingEdge(self.dut.clk)
@@ -161,12 +178,16 @@ class Bench:
         self.saturated += any(abs(part) >= Z_MAX for pair in z for part in pair)
         self.checked += 1
 
-    async def vector(self, words, y, num_streams, qam, tag):
-        """Drive one vector; the caller keeps at least 4 cycles between half-0 cycles."""
+    async def vector(self, words, y, num_streams, qam, tag, prior=None):
+        """Drive one vector; the caller keeps at least 4 cycles between half-0 cycles.
+
+        prior: the prior record as 8 streams of 10 slots, zero when left out.
+        """
         assert self.cycle - self.last_half0 >= 4
         self.last_half0 = self.cycle
         y_word = pack_lanes([pack_complex(r, i, IQ_W) for r, i in y], CPLX_W)
-        for rot, want in enumerate(expected_rotations(words, y, self.num_rx, num_streams, qam)):
+        prior = prior or [[0] * PRIOR_REC_SLOTS for _ in range(PRIOR_REC_STREAMS)]
+        for rot, want in enumerate(expected_rotations(words, y, self.num_rx, num_streams, qam, tag, prior)):
             self.expected.append({"cycle": self.cycle + LATENCY + rot, "rot": want, "tag": tag})
         for half in range(2):
             self.dut.det_valid.value = 1
@@ -174,6 +195,7 @@ class Bench:
             self.dut.det_y.value = y_word
             self.dut.det_state.value = words[half]
             self.dut.det_tag.value = tag
+            self.dut.det_prior.value = pack_lanes([v for row in prior for v in row], LLR_W)
             await self.step()
         self.idle()
 
@@ -293,6 +315,55 @@ async def reset_in_traffic(dut):
         await random_traffic(bench, rng, 3, gap_chance=0.0, extreme_chance=0.0)
         await bench.drain()
     assert bench.checked > 0
+
+
+def random_prior(rng):
+    """A prior record with every slot filled, including those no DRSD record uses."""
+    style = rng.choice(["uniform", "rails", "small"])
+    record = []
+    for _ in range(PRIOR_REC_STREAMS):
+        if style == "rails":
+            record.append([rng.choice([-127, 127, 0]) for _ in range(PRIOR_REC_SLOTS)])
+        elif style == "small":
+            record.append([rng.randint(-3, 3) for _ in range(PRIOR_REC_SLOTS)])
+        else:
+            record.append([rng.randint(-127, 127) for _ in range(PRIOR_REC_SLOTS)])
+    return record
+
+
+@cocotb.test(**WATCHDOG)
+async def priors_in_layer_order(dut):
+    """Random prior records with channels and random fields, gaps between vectors and scales 1 to 255.
+
+    Each rotation must carry its own vector's priors in layer order, zero on unused layers, and
+    f = lambda_D R_ls.
+    """
+    rng = random.Random(29)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    total = 0
+    for index, num_streams in enumerate([4, 3, 2, 1, 4]):
+        qam = random_qam(rng, num_streams)
+        vectors = channel_vectors(f"drsd front prior {index}", bench.num_rx, num_streams, qam, 8, 25.0, 0.0)
+        for words, y in vectors:
+            tag = random_tag(rng, num_streams, qam)
+            await bench.vector(words, y, num_streams, qam, tag, random_prior(rng))
+            await bench.gap(rng.choice([2, 2, 2, 3, 9]))
+            total += num_streams
+    for _ in range(150):
+        num_streams = rng.randint(1, 4)
+        qam = random_qam(rng, num_streams)
+        words = random_fields_state(rng, bench.num_rx, num_streams, rng.random() < 0.3)
+        tag = random_tag(rng, num_streams, qam)
+        if rng.random() < 0.5:
+            scale = rng.choice([1, 16, 255])
+            tag = (tag & ~(0xFF << TAG_SCALE_LSB)) | (scale << TAG_SCALE_LSB)
+        await bench.vector(words, random_y(rng, bench.num_rx), num_streams, qam, tag, random_prior(rng))
+        await bench.gap(2)
+        total += num_streams
+    await bench.drain()
+    assert bench.checked == total
 
 
 @pytest.mark.parametrize("num_rx", [8, 4])

@@ -15,9 +15,10 @@ module gmd_min_tracker_tb
     input  ufloat_t                                               metric_lambda_inv,
     input  logic                                                  metric_ill,
     input  vec_tag_t                                              metric_tag,
+    input  slot_prior_t                                           metric_prior,
     input  logic     [MAX_CANDS-1:0]                              metric_cand_valid,
     input  point_t   [MAX_CANDS-1:0]                              metric_cand,
-    input  metric_t  [MAX_CANDS-1:0]                              metric_metric,
+    input  aug_metric_t [MAX_CANDS-1:0]                           metric_metric,
     output logic                                                  llr_valid,
     output logic                                                  llr_half,
     output logic     [    LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
@@ -35,6 +36,7 @@ module gmd_min_tracker_tb
   assign metric_bus.lambda_inv = metric_lambda_inv;
   assign metric_bus.ill        = metric_ill;
   assign metric_bus.tag        = metric_tag;
+  assign metric_bus.prior      = metric_prior;
   assign metric_bus.cand_valid = metric_cand_valid;
   assign metric_bus.cand       = metric_cand;
   assign metric_bus.metric     = metric_metric;

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 from common.runner import run
 from common.watchdog import WATCHDOG
 from unit.llr_assembler.tags import MAX_SYM_BITS, TAG_FIELDS, pack_fields
-from unit.sic.rot_bus import D_W, MAX_CANDS, cand_words
+from unit.sic.rot_bus import D_W, DP_W, MAX_CANDS, cand_words
 
 from gmd_model import drsd  # noqa: E402  (path set up by rot_bus)
 from gmd_model.formats import LLR_MAX, LLR_W, pack_lanes, ufloat_pack, unpack_lanes  # noqa: E402
@@ -98,7 +98,7 @@ class Vector:
             llrs = drsd.rotation_llrs(None, cands, metrics, code, self.lambda_inv, self.llr_scale)
             self.rotations.append(dict(code=code, cands=cands, metrics=metrics, llrs=llrs,
                                        cand_valid=cand_valid, cand_word=cand_word,
-                                       metric_word=pack_lanes(metrics + junk, D_W)))
+                                       metric_word=pack_lanes(metrics + junk, DP_W)))
 
     def halves(self, lanes):
         streams = []
@@ -155,6 +155,7 @@ class Bench:
 
     def idle(self):
         self.dut.metric_valid.value = 0
+        self.dut.metric_prior.value = 0
 
     async def step(self):
         await FallingEdge(self.dut.clk)

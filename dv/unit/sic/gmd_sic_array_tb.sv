@@ -17,9 +17,10 @@ module gmd_sic_array_tb
     output ufloat_t                  metric_lambda_inv,
     output logic                     metric_ill,
     output vec_tag_t                 metric_tag,
+    output slot_prior_t              metric_prior,
     output logic     [MAX_CANDS-1:0] metric_cand_valid,
     output point_t   [MAX_CANDS-1:0] metric_cand,
-    output metric_t  [MAX_CANDS-1:0] metric_metric
+    output aug_metric_t [MAX_CANDS-1:0] metric_metric
 );
 
   gmd_cand_if cand_bus ();
@@ -45,6 +46,7 @@ module gmd_sic_array_tb
   assign metric_lambda_inv = metric_bus.lambda_inv;
   assign metric_ill        = metric_bus.ill;
   assign metric_tag        = metric_bus.tag;
+  assign metric_prior      = metric_bus.prior;
   assign metric_cand_valid = metric_bus.cand_valid;
   assign metric_cand       = metric_bus.cand;
   assign metric_metric     = metric_bus.metric;

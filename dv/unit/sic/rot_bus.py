@@ -14,13 +14,28 @@ MAX_CANDS = 18
 LEVEL_W = 4
 POINT_W = 2 * LEVEL_W
 D_W = 40
+DP_W = 46  # D' on the metric bus
 MU_W = 32
 QAM_W = 3
 UFLOAT_W = 22
+LLR_W = 8
+PRIOR_SLOTS = 6
+F_W = 60
 
 
-def rot_word(rot, index, last_rot, lambda_inv, ill):
-    """rot_t pattern of one rotation dict in the model's naming, ill in bit 0."""
+def slot_word(values):
+    """slot_prior_t of up to 6 priors in record order, slot 0 in the low bits."""
+    values = list(values) + [0] * (PRIOR_SLOTS - len(values))
+    return pack_lanes(values, LLR_W)
+
+
+def rot_word(rot, index, last_rot, lambda_inv, ill, prior=None, prior_scale=0):
+    """rot_t pattern of one rotation dict in the model's naming, ill in bit 0.
+
+    prior: per layer, the layer's stream's priors in record order (zero without PRIOR), and
+    prior_scale: f.
+    """
+    prior = prior or [[]] * drsd.LAYERS
     fields = [
         (ill, 1),
         (ufloat_pack(*lambda_inv), UFLOAT_W),
@@ -35,6 +50,9 @@ def rot_word(rot, index, last_rot, lambda_inv, ill):
         (sum(int(bool(used)) << i for i, used in enumerate(rot["layer_used"])), drsd.LAYERS),
         (last_rot, 1),
         (index, 2),
+        (prior_scale, F_W),
+        (pack_lanes([slot_word(layer) for layer in prior], PRIOR_SLOTS * LLR_W),
+         drsd.LAYERS * PRIOR_SLOTS * LLR_W),
     ]
     word = 0
     low = 0

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge
 from common.runner import lib_files, run
 from common.watchdog import WATCHDOG
 from unit.llr_assembler.tags import TAG_FIELDS, pack_fields
-from unit.sic.rot_bus import D_W, MAX_CANDS, MU_W, cand_words, rot_word
+from unit.sic.rot_bus import D_W, DP_W, F_W, MAX_CANDS, MU_W, PRIOR_SLOTS, cand_words, rot_word, slot_word
 
 from gmd_model import channels, drsd, packet  # noqa: E402  (path set up by rot_bus)
 from gmd_model.descriptor import LARGE, Descriptor  # noqa: E402
@@ -51,9 +51,13 @@ def random_points(rng, count=MAX_CANDS):
 
 
 class Rotation:
-    """One rotation on the candidate bus and the model's metric of every candidate."""
+    """One rotation on the candidate bus and the model's metric of every candidate.
 
-    def __init__(self, rng, rot, index, last_rot, lambda_inv, ill, tag, cands):
+    prior, per layer in layer order, holds the layer's stream's priors in record order (slots
+    past 2c may hold junk), and prior_scale is f. The expected metrics are then D'.
+    """
+
+    def __init__(self, rng, rot, index, last_rot, lambda_inv, ill, tag, cands, prior=None, prior_scale=0):
         self.rot = rot
         self.index = index
         self.last_rot = int(last_rot)
@@ -62,13 +66,26 @@ class Rotation:
         self.tag = tag
         self.cands = list(cands)
         assert 1 <= len(self.cands) <= MAX_CANDS
-        self.word = rot_word(rot, index, last_rot, lambda_inv, ill)
+        self.word = rot_word(rot, index, last_rot, lambda_inv, ill, prior, prior_scale)
+        self.prior_word = slot_word(prior[drsd.LAYERS - 1]) if prior else 0
         self.cand_valid, self.cand_word = cand_words(self.cands, random_points(rng))
         self.metrics = []
         self.saturated = 0
+        self.a_saturated = 0
+        tables = None
+        if prior:
+            tables = []
+            for i in range(drsd.LAYERS):
+                code = rot["layer_qam"][i]
+                terms = [drsd.prior_term(value, prior_scale) for value in prior[i][:2 * code]]
+                self.a_saturated += sum(1 for value in prior[i][:2 * code]
+                                        if drsd.rnd(value * prior_scale, 24) != drsd.prior_term(value, prior_scale))
+                tables.append(drsd.level_tables(terms, code) if rot["layer_used"][i] else None)
         for point in self.cands:
             metric, levels = drsd.lane(rot, point)
             assert -(1 << (D_W - 1)) <= metric < 1 << (D_W - 1), f"D {metric} outside 40 bits"
+            if tables is not None:
+                metric = drsd.prior_metric(metric, levels, tables, rot["layer_qam"])
             self.metrics.append(metric)
             self.saturated += error_saturates(rot, levels)
 
@@ -229,9 +246,10 @@ class Bench:
         assert int(dut.metric_lambda_inv.value) == ufloat_pack(*item.lambda_inv), where
         assert int(dut.metric_ill.value) == item.ill, where
         assert int(dut.metric_tag.value) == item.tag, where
+        assert int(dut.metric_prior.value) == item.prior_word, where
         assert int(dut.metric_cand_valid.value) == item.cand_valid, where
         assert int(dut.metric_cand.value) == item.cand_word, where
-        got = unpack_lanes(int(dut.metric_metric.value), D_W, MAX_CANDS)
+        got = unpack_lanes(int(dut.metric_metric.value), DP_W, MAX_CANDS)
         bad = [(k, point, got[k], want) for k, (point, want) in enumerate(zip(item.cands, item.metrics))
                if got[k] != want]
         assert not bad, f"{where}: (slot, point, got, expected) {bad[:4]} of {len(bad)}"
@@ -239,6 +257,8 @@ class Bench:
         self.candidates += len(item.cands)
         self.seen["saturated"] += item.saturated
         self.seen["negative"] += sum(1 for value in item.metrics if value < 0)
+        self.seen["a_saturated"] += item.a_saturated
+        self.seen["wide"] += sum(1 for value in item.metrics if not -(1 << (D_W - 1)) <= value < 1 << (D_W - 1))
 
     async def rotation(self, item):
         dut = self.dut
@@ -337,6 +357,131 @@ async def reset_in_traffic(dut):
     await bench.vectors(vectors)
     await bench.drain()
     assert bench.checked == checked + sum(len(vector) for vector in vectors)
+
+
+# PRIOR STIMULUS
+def prior_values(rng, style, bits, count):
+    """2c priors of a stream in record order, then junk in the slots past 2c."""
+    magnitude = lambda: rng.randint(64, 127) if rng.random() < 0.7 else 127
+    if style == "agree":
+        values = [magnitude() * (1 - 2 * bit) for bit in bits]
+    elif style == "disagree":
+        values = [-magnitude() * (1 - 2 * bit) for bit in bits]
+    elif style == "rails":
+        values = [rng.choice([-127, 127]) for _ in range(count)]
+    elif style == "zero":
+        values = [0] * count
+    else:
+        values = [rng.randint(-127, 127) for _ in range(count)]
+    return values + [rng.randint(-128, 127) for _ in range(PRIOR_SLOTS - count)]
+
+
+def prior_front_vectors(rng, name, num_streams, qam, counter_hyp, styles, num_sc=4, snr_db=20.0, rho=0.0):
+    """Model front-end rotations of a random packet with a prior record per vector.
+
+    'agree' and 'disagree' priors follow or oppose the bits of each stream's best candidate in
+    its own rotation.
+    """
+    link = channels.make_link(name, 4, num_streams, qam, num_sc, 2, snr_db, rho=rho)
+    desc = Descriptor(pkt_id=1, num_streams=num_streams, num_rx=4, qam=list(link.qam),
+                      num_sc=num_sc, num_sym=2, mode=1, counter_hyp=counter_hyp)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, LARGE)
+    vectors = []
+    for sym in range(2):
+        for sc in range(num_sc):
+            state = drsd.unpack_state(*pre.words[sc], LARGE.num_rx)
+            y = np.zeros((LARGE.num_rx, 2), dtype=np.int64)
+            y[:4] = link.y_port[sym, sc]
+            tag_values = {field: rng.getrandbits(width) for field, width in TAG_FIELDS}
+            scale = rng.choice([1, 16, 255, rng.randint(1, 255)])
+            tag_values.update(num_streams=num_streams, qam=list(qam) + [0] * (8 - len(qam)),
+                              counter_hyp=counter_hyp, erasure=0, llr_scale=scale)
+            tag = pack_fields(TAG_FIELDS, tag_values)
+            rots = drsd.front(state, y, desc.qam, num_streams)
+            cand_sets = [drsd.candidates(rot["z"][3], rot["g"][3], rot["layer_qam"][3], counter_hyp)
+                         for rot in rots]
+            style = rng.choice(styles)
+            record = []
+            for stream, rot in enumerate(rots):
+                best = min(cand_sets[stream], key=lambda point: drsd.lane(rot, point)[0])
+                bits = drsd.point_bits(best, qam[stream])
+                record.append(prior_values(rng, style, bits, 2 * qam[stream]))
+            factor = drsd.prior_factor(state["lambda_d"], scale)
+            vector = []
+            for index, rot in enumerate(rots):
+                prior = [record[rot["perm"][i]] if rot["layer_used"][i] else [0] * PRIOR_SLOTS
+                         for i in range(drsd.LAYERS)]
+                vector.append(Rotation(rng, rot, index, index == num_streams - 1, state["lambda_inv"],
+                                       state["ill"], tag, cand_sets[index], prior, factor))
+                if style == "zero":
+                    plain = [drsd.lane(rot, point)[0] for point in cand_sets[index]]
+                    assert vector[-1].metrics == plain, "zero priors changed the model's metrics"
+            vectors.append(vector)
+    return vectors
+
+
+def prior_limit_vectors(rng, count):
+    """Coefficients at their limits with f up to 2^60 - 1 and priors at +-127, so A saturates."""
+    vectors = []
+    for _ in range(count):
+        num_streams = rng.randint(1, 4)
+        qam = [rng.randint(1, 3) for _ in range(num_streams)]
+        tag = random_tag(rng, num_streams, qam, rng.getrandbits(1))
+        lambda_inv = (rng.randint(1 << 15, (1 << 16) - 1), rng.randint(-32, 31))
+        factor = rng.choice([(1 << F_W) - 1, rng.randint(1 << 56, (1 << F_W) - 1), rng.randint(0, 1 << 40), 0])
+        vector = []
+        for index in range(num_streams):
+            rot = random_rotation(rng, rng.choice(["rail", "large", "uniform", "small"]))
+            cands = random_cands(rng, rot["layer_qam"][3])
+            prior = [prior_values(rng, rng.choice(["rails", "random"]), [], 2 * rot["layer_qam"][i])
+                     for i in range(drsd.LAYERS)]
+            vector.append(Rotation(rng, rot, index, index == num_streams - 1, lambda_inv, rng.getrandbits(1),
+                                   tag, cands, prior, factor))
+        vectors.append(vector)
+    return vectors
+
+
+async def run_prior_channels(dut, seed, styles, gap_chance):
+    rng = random.Random(seed)
+    bench = Bench(dut)
+    await bench.start()
+    total = 0
+    for case_index, case in enumerate(channel_mix(rng)):
+        vectors = prior_front_vectors(rng, f"sic prior {seed} {case_index}", styles=styles, **case)
+        total += sum(len(vector) for vector in vectors)
+        await bench.vectors(vectors, rng, gap_chance)
+    await bench.drain()
+    assert bench.checked == total
+    dut._log.info("%d rotations, %d candidates checked, %s", bench.checked, bench.candidates, dict(bench.seen))
+    return bench
+
+
+@cocotb.test(**WATCHDOG)
+async def priors_random_and_decisive(dut):
+    """Front-end rotations with random priors and large priors agreeing or disagreeing with the decisions."""
+    bench = await run_prior_channels(dut, 35, ["random", "agree", "disagree", "rails"], 0.0)
+    assert bench.seen["negative"] > 0, bench.seen
+
+
+@cocotb.test(**WATCHDOG)
+async def zero_priors_equal_none(dut):
+    """Zero priors with f from real lambda_D and scales leave every metric at D, with idle gaps."""
+    await run_prior_channels(dut, 36, ["zero"], 0.3)
+
+
+@cocotb.test(**WATCHDOG)
+async def priors_at_rails(dut):
+    """f up to 2^60 - 1 and priors at +-127 saturate A, with coefficients at their limits."""
+    rng = random.Random(37)
+    bench = Bench(dut)
+    await bench.start()
+    vectors = prior_limit_vectors(rng, 150)
+    await bench.vectors(vectors, rng, 0.1)
+    await bench.drain()
+    assert bench.checked == sum(len(vector) for vector in vectors)
+    dut._log.info("prior limits: %s over %d candidates", dict(bench.seen), bench.candidates)
+    assert bench.seen["a_saturated"] > 100, bench.seen
+    assert bench.seen["wide"] > 100, bench.seen
 
 
 def test_sic():
