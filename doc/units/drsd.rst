@@ -325,6 +325,11 @@ The front end ``gmd_drsd_front`` forms the matched filter and then one rotation 
 The candidate generator ``gmd_cand_gen`` adds the rotation's candidates, the SIC array ``gmd_sic_array`` computes D for each candidate in 18 lanes, and the minimum tracker ``gmd_min_tracker`` forms the soft stream's LLRs and assembles the record, which it sends to the LLR assembler as two halves like the demapper.
 A DRSD packet never overtakes and is never overtaken by another packet's records, because the sequencer starts a packet of another path only when the records in flight have retired.
 
+The priors take the same path.
+The front end keeps each vector's prior record in a ring and hands every rotation the priors of its layers' streams in layer order with f.
+The candidate generator passes them on, the SIC array forms A and the prior tables and adds the prior terms to each lane's metric, and the minimum tracker takes L_A of the soft stream off L_D.
+Priors add no cycle to any unit, so the latency from the sequencer's DRSD port to the LLR assembler is the same with and without ``PRIOR``.
+
 Arithmetic
 ----------
 

@@ -44,6 +44,26 @@ The slicing scale s_i takes six stages (lambda_D m_i, shift, rounding, u_i, u_i 
 mu needs lambda_D Q_c only for 16-QAM and 64-QAM, so two constant multipliers serve all layers, and QPSK is a shift.
 ``layer_qam`` is the tag's code of the layer's stream and 0 on unused layers, whose coefficients are therefore 0.
 
+Priors
+~~~~~~
+
+Every rotation carries the priors that the SIC lanes and the minimum tracker need (DRSD section, Arithmetic, "Priors"):
+
+* ``prior``: for each layer i, the 8-bit priors of slots 0 to 5 of stream pi_r(i) in record order, and zeros on an unused layer,
+* ``prior_scale``: f = lambda_D x R_ls, 60 bits unsigned with 48 fraction bits.
+
+The front end does not interpret the priors.
+Slots past 2c pass through unchanged and the SIC coefficient unit ignores them, and a prior of -128 must not reach it, because the sequencer reads it as -127.
+A pass without ``PRIOR`` brings zeros, so ``prior`` is zero while ``prior_scale`` still holds f of the vector.
+
+The priors of a vector are written in the half 1 cycle into a ring of 16 entries of 192 bits (streams 0 to 3, slots 0 to 5), addressed by a vector counter.
+The rotation carries its 4-bit ring address through the pipeline and reads the ring two stages before the output, and the layer order is applied in the last stage.
+A ring indexed by vector rather than by cycle stays in flops at 3,072 bits. An entry is written again 16 vectors later, at least 64 cycles after its write, and its last read (rotation 3) comes 34 cycles after the write.
+
+R_ls = round(2^22 / ls) comes from a 256-entry constant table in ``gmd_drsd_pkg`` (``R_LS_TABLE``), three stages before the output.
+The table holds 0 for ls = 0, which only a pass without ``PRIOR`` can have, so f is then 0.
+The 38 x 23 product is split at bit 19 of lambda_D into two products in one stage, and their sum is the output register.
+
 Latency
 ~~~~~~~
 
@@ -72,8 +92,12 @@ Rotation r of a vector whose half 0 is on ``det`` in cycle t appears on ``rot`` 
      - substitution input, layer i gives z_i 5i + 3 cycles later
    * - t + 29 + r
      - slicing scale starts
+   * - t + 32 + r
+     - R_ls of the tag's scale
+   * - t + 33 + r
+     - ring read, lambda_D R_ls in two halves
    * - t + 35 + r
-     - z_3 and all coefficients on ``rot``
+     - z_3, all coefficients, the priors in layer order and f on ``rot``
 
 Ports
 ~~~~~
@@ -92,19 +116,19 @@ Ports
      - synchronous reset, active low, clears the valid and sequencing pipelines
    * - ``det``
      - ``gmd_det_if.dst``
-     - the sequencer's DRSD port, ``WORD_W`` = ``state_word_w(NUM_RX)``
+     - the sequencer's DRSD port, ``WORD_W`` = ``state_word_w(NUM_RX)``, with the vector's prior record on both halves
    * - ``rot``
      - ``gmd_rot_if.src``
      - one rotation per valid cycle with its ``rot_t`` and the vector's tag
 
 The only parameter is ``NUM_RX`` (8 or 4).
-The input contract is: half 1 directly after half 0, at most one half 0 in any 4 cycles, 1 to 4 streams, and no erasure vectors.
+The input contract is: half 1 directly after half 0, at most one half 0 in any 4 cycles, 1 to 4 streams, no erasure vectors, and no prior of -128 in a bit of the record.
 ``gmd_drsd_front_chk`` asserts this contract and, on the output, that rotation 0 follows half 0 by exactly ``DET_FRONT_LATENCY`` cycles with its tag, that the rotations of a vector are consecutive from 0, that ``rot`` stays below the stream count and that ``last_rot`` marks rotation N - 1.
 
 Candidate generator
 -------------------
 
-``gmd_cand_gen`` takes z_3, g_3 and the soft layer's code from each rotation and passes the rotation and tag on unchanged 8 cycles later, with the candidates packed from index 0 and marked by ``cand_valid``.
+``gmd_cand_gen`` takes z_3, g_3 and the soft layer's code from each rotation and passes the rotation and tag on unchanged 8 cycles later, priors and f included, with the candidates packed from index 0 and marked by ``cand_valid``.
 QPSK and 16-QAM give every point in point index order n = 2^c i_I + i_Q.
 The rest of this section is about 64-QAM.
 
@@ -222,6 +246,8 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
      - full-scale rows and samples at e = 15, b on both rails of its 30 bits
    * - ``reset_in_traffic``
      - reset with rotations in flight, vectors from the first cycle after reset
+   * - ``priors_in_layer_order``
+     - prior records with every slot of all 8 streams filled (uniform, at +-127 and 0, small), on 40 channel vectors with gaps of 2 to 9 cycles and 150 random-field vectors, LLR scales 1, 16, 255 and random
    * - ``dv/unit/cand_gen`` ``random_rotations``
      - 4,000 rotations of random z_3 and g_3 (g_3 = 0 included), all three constellations, ``counter_hyp`` set and clear
    * - ``sweep_64qam``
@@ -232,6 +258,8 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
      - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), each of which must fire its own assertion
 
 The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
+The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
+The other front end tests drive zero priors.
 No formal proof, coverage measurement or gate-level simulation has been run on these units.
 
 Synthesis

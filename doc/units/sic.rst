@@ -2,7 +2,8 @@ SIC lane array and minimum tracker
 ==================================
 
 The DRSD back end turns each rotation of the candidate generator into the soft stream's LLRs.
-The SIC lane array ``gmd_sic_array`` computes the metric D of every candidate of a rotation, one rotation per cycle, and the minimum tracker ``gmd_min_tracker`` forms the partition minima, the LLRs and the record halves of the vector.
+The SIC lane array ``gmd_sic_array`` computes the metric D' of every candidate of a rotation, one rotation per cycle, and the minimum tracker ``gmd_min_tracker`` forms the partition minima, the LLRs and the record halves of the vector.
+D' is D plus the prior terms of the candidate and of the hard decisions (DRSD section, Arithmetic, "Priors"), and equals D when every prior is zero.
 Both are pipelines without a stall, and both follow the DRSD detector section (SIC lanes, LLR, Arithmetic) bit for bit.
 
 SIC lane array
@@ -28,7 +29,7 @@ Ports
      - one rotation and its candidates, valid candidates packed from slot 0
    * - ``metric``
      - ``gmd_metric_if.src``
-     - D of every candidate slot, with the rotation's index, flags, soft constellation, 1 / lambda_D, tag and candidates
+     - D' of every candidate slot (46 bits), with the rotation's index, flags, soft constellation, 1 / lambda_D, tag, the soft stream's priors and the candidates
 
 The unit has no parameters.
 
@@ -44,8 +45,11 @@ Every block does the same work on its layer i:
 2. e_i = sat_24(t_i - g_i x_i) and the partial sums of the layers below, less rho_ki x_i
 3. the squares e_iI^2 and e_iQ^2
 4. their sum with the rounding constant 2^11, and mu_i (x_iI^2 + x_iQ^2)
-5. the term rnd(e_iI^2 + e_iQ^2, 12) - mu_i (x_iI^2 + x_iQ^2)
-6. the running D, plus the term when the layer is used
+5. the term rnd(e_iI^2 + e_iQ^2, 12) - mu_i (x_iI^2 + x_iQ^2), and the running D' plus the prior pair of step 4
+6. the running D', plus the term when the layer is used
+
+In step 4 the block also selects the prior terms T_iI and T_iQ of its two levels and adds them (the prior pair), in the same way as the mu entries.
+A zero level selects nothing, so an unused layer adds no prior term.
 
 Layer 3 takes the candidate as x_3 and z_3 as t_3, with z_0 to z_2 as its partial sums.
 The partial sum of layer i - 1 leaves block i as t_(i-1) two cycles after the block's inputs, and the slicer turns it into x_(i-1) in one more cycle, so the layers start 3 cycles apart.
@@ -61,6 +65,18 @@ For mu_i it builds the multiples by 1, 9, 25 and 49, and a lane adds the entries
 The thresholds -6 s_i to 6 s_i and the enable mask of the layer's constellation are formed the same way.
 Each table is built in the cycle before the step that uses it, from a delayed copy of the coefficient, so the lanes carry no coefficients of their own.
 The mu table of a layer comes 3 cycles after its other tables, so a lane holds the 8-bit level until step 4 rather than a 39-bit product.
+
+The prior table of a layer arrives with its mu table and holds, per axis, the sum of A over the label bits that are 1 for each of the eight odd levels.
+It is built in five stages from the layer's priors and f, which wait in the unit until then:
+
+1. L_A x f for the 2c bits, split into two products by the low and the high 30 bits of f,
+2. their sum with the rounding constant 2^23, shifted right by 24,
+3. A, saturated to 40 bits,
+4. the pair sums A_0 + A_1 and A_0 + A_2 of each axis, and A_1 + A_2 at 64-QAM only,
+5. the entries by level.
+
+Bit k counts from the axis's MSB, and the bits past c are taken as zero, so the entries of the levels 1, 3, 5, 7, -7, -5, -3 and -1 are A_0 + A_1, A_0 + (A_1 + A_2), A_0 + A_2, A_0, 0, A_2, A_1 + A_2 and A_1 for every constellation (A_1 + A_2 being zero below 64-QAM).
+f waits in a chain that passes from each layer to the one below it, 3 cycles later.
 A lane keeps 4 x 2 general squarers, and every other product is a table selection.
 
 Timing
@@ -86,14 +102,17 @@ Timing
    * - 8, then 9 to 14
      - x_1, then layer 1
    * - 11, then 12 to 17
-     - x_0, then layer 0, whose running D goes to ``metric``
+     - x_0, then layer 0, whose running D' goes to ``metric``
+   * - 1 to 5, 4 to 8, 7 to 11, 10 to 14
+     - prior tables of layers 3, 2, 1 and 0, each ready in the cycle of its mu table
 
 A rotation presented in cycle t leaves in cycle t + ``SIC_LATENCY`` = t + 17.
 Every multiply, table selection, complex add and accumulation has its own register stage.
-The sideband (rotation index, ``last_rot``, soft constellation, 1 / lambda_D, ``ill``, tag, ``cand_valid`` and the candidates, 268 bits) waits in a ring of 32 words on ``gmd_ram_1r1w`` because 17 stages of it pass the 4,096-bit flop limit.
+The sideband (rotation index, ``last_rot``, soft constellation, 1 / lambda_D, ``ill``, tag, the soft stream's six priors, ``cand_valid`` and the candidates, 316 bits) waits in a ring of 32 words on ``gmd_ram_1r1w`` because 17 stages of it pass the 4,096-bit flop limit.
 The ring is written in every cycle, and its read address trails the write address by 16.
 
 The metric of an invalid slot is computed from whatever the slot holds and is not defined.
+Priors do not change the latency.
 
 Minimum tracker
 ---------------
@@ -127,7 +146,7 @@ Partitions
 
 The soft stream has c bits per axis (``metric.qam`` of 1 to 3, any other code gives c = 0).
 Bit slot j of a candidate is bit c - 1 - j of the Gray label of its I level for j < c, and bit 2c - 1 - j of the label of its Q level for c <= j < 2c, with the level index (a + 2^c - 1) / 2.
-For each of the 6 slots and each bit value, a tree (``gmd_min_tracker_tree``) takes the minimum of D over the valid candidates on that side, and reports whether the side has any.
+For each of the 6 slots and each bit value, a tree (``gmd_min_tracker_tree``) takes the minimum of D' over the valid candidates on that side, and reports whether the side has any.
 The 12 trees take 18 to 3 in their first stage and 3 to 1 in the second.
 Slots at or above 2c have both sides empty.
 
@@ -143,20 +162,23 @@ LLR
      - input registers
    * - 2 and 3
      - partition trees, and w = m_lambda x ls in cycle 2
+   * - 2
+     - b = 1 - 2 L_A for every slot, from ``metric.prior``
    * - 4
-     - D1 - D0, 41 bits
+     - D'1 - D'0, 47 bits
    * - 5
-     - (D1 - D0) times the low and the high 12 bits of w
+     - (D'1 - D'0) times the low and the high 12 bits of w
    * - 6
-     - sum of the two partial products, 65 bits
+     - sum of the two partial products, 71 bits
    * - 7
-     - arithmetic shift right by 42 - x_lambda, saturated to 10 bits
+     - arithmetic shift right by 42 - x_lambda, saturated to 10 bits (q)
    * - 8
-     - (q + 1) >> 1, clamped to [-127, 127], or the empty-partition value
+     - (q + b) >> 1, clamped to [-127, 127], or the empty-partition value
 
 The shift in cycle 7 stops one bit short of 43 - x_lambda, and cycle 8 adds the rounding half, which gives rnd(v, 43 - x_lambda) exactly.
-Holding the shifted value to 10 bits keeps every result above 127 in magnitude above it, so the clamp is exact.
-With only bit-0 candidates the LLR is +127, with only bit-1 candidates -127, and with no candidate on either side (a slot past 2c) 0.
+Because q is held to 10 bits, (q + 1) >> 1 is L_D clamped to [-256, 256].
+floor((q + 1) / 2) - L_A equals floor((q + 1 - 2 L_A) / 2), so the subtraction of the prior is folded into the rounding add, and without priors b = 1 and the stage is the same as before.
+With only bit-0 candidates the LLR is +127, with only bit-1 candidates -127, and with no candidate on either side (a slot past 2c) 0, whatever the prior.
 
 Record
 ~~~~~~
@@ -198,12 +220,13 @@ Checkers
 * rotations starting at 0 and counting up to ``last_rot``, with rotation 3 always the last,
 * valid candidates packed from slot 0, and at least one,
 * ``metric.valid`` exactly 17 cycles after ``cand.valid`` and in no other cycle, with an empty pipeline for 17 cycles after reset,
-* the rotation index, flags, soft constellation, 1 / lambda_D, ``ill``, tag, ``cand_valid`` and candidates equal to the input 17 cycles earlier.
+* the rotation index, flags, soft constellation, 1 / lambda_D, ``ill``, tag, soft stream's priors, ``cand_valid`` and candidates equal to the input 17 cycles earlier.
 
 ``gmd_min_tracker_chk`` is bound to every ``gmd_min_tracker`` and asserts:
 
 * the same rotation order and candidate packing on ``metric``,
-* for every bit of a rotation with both partitions non-empty, the tree minimum on the hard decision's side (the side of the first candidate with the smallest D) equal to the global minimum over the rotation's candidates, computed by the checker from the input,
+* for every bit of a rotation with both partitions non-empty, the tree minimum on the hard decision's side (the side of the first candidate with the smallest D') equal to the global minimum of D' over the rotation's candidates, computed by the checker from the input,
+* for every bit with candidates on one side only, the LLR +127 or -127 of that side whatever the prior, and 0 for a slot with none,
 * no push into a full record queue,
 * half 0 exactly 9 cycles after a last rotation that finds the queue empty, with that rotation's tag and the OR of the vector's ``ill`` bits,
 * no half without a queued or arriving record, half 1 right after half 0 with the same tag and ``ill``,
@@ -212,7 +235,7 @@ Checkers
 Verification
 ------------
 
-The unit tests compare every output bit with the reference model: ``gmd_model.drsd.lane`` for each candidate's D and ``gmd_model.drsd.rotation_llrs`` for each rotation's LLRs.
+The unit tests compare every output bit with the reference model: ``gmd_model.drsd.lane`` for each candidate's D, ``drsd.prior_term``, ``drsd.level_tables`` and ``drsd.prior_metric`` for D', and ``gmd_model.drsd.rotation_llrs`` for each rotation's LLRs, with the soft stream's priors when there are any.
 Each output is also checked at its cycle.
 
 ``dv/unit/sic/test_sic.py`` drives ``gmd_sic_array``:
@@ -230,6 +253,12 @@ Each output is also checked at its cycle.
      - 150 vectors of random coefficients at the rails, large, uniform and small in their formats, mu up to rnd((2^38 - 1) Q_c, 42), random used-layer masks and candidate sets, and t_2 placed exactly on a threshold in 30 % of rotations
    * - ``reset_in_traffic``
      - a reset with rotations in flight, none of which may come out, then rotations from the first cycle after it
+   * - ``priors_random_and_decisive``
+     - the traffic of ``front_end_full_rate`` with a prior record per vector, random, at +-127, or large (64 to 127) and agreeing with or opposing the bits of each stream's best candidate, junk in the slots past 2c, f from lambda_D and scales 1, 16, 255 and random
+   * - ``zero_priors_equal_none``
+     - the same with zero priors and idle gaps, where the model's D' must equal D
+   * - ``priors_at_rails``
+     - 150 vectors of ``format_limits`` coefficients with f up to 2^60 - 1 and priors at +-127 or random, so that A saturates (more than 100 times) and D' leaves the 40 bits of D (more than 100 times)
 
 ``dv/unit/min_tracker/test_min_tracker.py`` drives ``gmd_min_tracker`` at ``NUM_STREAMS`` = 8 and 4 (``LANES`` 4 and 2):
 
@@ -248,6 +277,14 @@ Each output is also checked at its cycle.
      - metrics at the rails and uniform, which saturates the LLRs
    * - ``reset_in_traffic``
      - resets with rotations in flight, with half 1 pending and between vectors, then a vector from the first cycle after each reset
+   * - ``priors_random_and_decisive``
+     - 400 vectors with the soft stream's priors random, at +-127, small, or large and agreeing with or opposing the best candidate's bits, junk priors in the slots past 2c, scales 1, 16, 255 and random
+   * - ``zero_priors_equal_none``
+     - zero priors with gaps and a record every 2 cycles, where the model's LLRs must equal those without priors
+   * - ``empty_partitions_with_agreeing_priors``
+     - 64-QAM with ``counter_hyp`` clear on corner estimates with large agreeing priors or priors at +-127
+   * - ``priors_with_wide_metrics``
+     - D' uniform over 46 bits and at its rails, near and tied, with priors at the rails, random, agreeing and opposing
 
 All tests pass in both builds, and the checkers' assertions hold throughout.
 The tests require every LLR case to occur (empty partition, saturated, zero, inside the range and tied minima) and e to saturate on some but not all candidates.

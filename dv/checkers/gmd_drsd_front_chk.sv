@@ -9,6 +9,7 @@ module gmd_drsd_front_chk
     input logic     in_valid,
     input logic     in_half,
     input vec_tag_t in_tag,
+    input prior_rec_t in_prior,
     input logic     out_valid,
     input logic [1:0] out_rot,
     input logic     out_last,
@@ -16,6 +17,20 @@ module gmd_drsd_front_chk
 );
 
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
+  localparam logic [LLR_W-1:0] LLR_MIN_CODE = {1'b1, {(LLR_W - 1) {1'b0}}};
+
+  // A prior of -128 in a bit the record uses, which the sequencer must have read as -127
+  function automatic logic any_min_prior(input prior_rec_t prior, input vec_tag_t tag);
+    for (int s = 0; s < gmd_drsd_pkg::ROTATIONS; s++) begin
+      for (int j = 0; j < gmd_drsd_pkg::PRIOR_SLOTS; j++) begin
+        if (s < int'(tag.num_streams) && j < 2 * int'(qam_axis_bits(tag.qam[s]))
+            && prior[s][j] == LLR_MIN_CODE) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   logic [COUNT_W-1:0] since_reset;
   logic               in_start;
@@ -40,6 +55,8 @@ module gmd_drsd_front_chk
   assert property (in_valid |-> in_tag.num_streams inside {[1 : 4]});
   in_no_erasure :
   assert property (in_valid |-> !in_tag.erasure);
+  in_prior_no_min_code :
+  assert property (in_valid |-> !any_min_prior(in_prior, in_tag));
 
   // ROTATION ORDER
   out_rot_in_range :
@@ -78,6 +95,7 @@ bind gmd_drsd_front gmd_drsd_front_chk u_drsd_front_chk (
     .in_valid (det.valid),
     .in_half  (det.half),
     .in_tag   (det.tag),
+    .in_prior (det.prior),
     .out_valid(rot.valid),
     .out_rot  (rot.rot.rot),
     .out_last (rot.rot.last_rot),

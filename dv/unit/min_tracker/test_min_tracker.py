@@ -18,6 +18,9 @@ from gmd_model.formats import LLR_MAX, LLR_W, pack_lanes, ufloat_pack, unpack_la
 LATENCY = 9  # last rotation in to half 0 out
 D_MIN = -(1 << (D_W - 1))
 D_MAX = (1 << (D_W - 1)) - 1
+DP_MIN = -(1 << (DP_W - 1))
+DP_MAX = (1 << (DP_W - 1)) - 1
+PRIOR_SLOTS = 6
 Z_MAX = (1 << (drsd.Z_W - 1)) - 1
 ROTATIONS = 4
 
@@ -58,6 +61,9 @@ def llr_unit(lambda_inv, llr_scale):
 
 
 def metric_set(rng, count, lambda_inv, llr_scale, style):
+    if style == "wide":
+        return [rng.choice([DP_MIN, DP_MAX, DP_MIN + 1, DP_MAX - 1, rng.randint(DP_MIN, DP_MAX)])
+                for _ in range(count)]
     if style == "full":
         return [rng.randint(D_MIN, D_MAX) for _ in range(count)]
     if style == "rails":
@@ -70,13 +76,33 @@ def metric_set(rng, count, lambda_inv, llr_scale, style):
     return [base + rng.randint(0, min(reach, D_MAX // 2)) for _ in range(count)]
 
 
+def prior_values(rng, style, bits):
+    """L_A of a soft stream in record order: random, at the rails, zero, or large and agreeing
+    with or opposing the bits of the best candidate."""
+    magnitude = lambda: rng.randint(64, 127) if rng.random() < 0.7 else 127
+    if style == "agree":
+        return [magnitude() * (1 - 2 * bit) for bit in bits]
+    if style == "disagree":
+        return [-magnitude() * (1 - 2 * bit) for bit in bits]
+    if style == "rails":
+        return [rng.choice([-127, 127]) for _ in bits]
+    if style == "zero":
+        return [0] * len(bits)
+    if style == "small":
+        return [rng.randint(-4, 4) for _ in bits]
+    return [rng.randint(-127, 127) for _ in bits]
+
+
 class Vector:
     def __init__(self, rng, num_streams=None, codes=None, counter_hyp=None, cand_style=None,
-                 metric_style=None):
+                 metric_style=None, prior_style=None):
         self.num_streams = num_streams or rng.randint(1, ROTATIONS)
         self.codes = codes or [rng.randint(1, 3) for _ in range(self.num_streams)]
         self.counter_hyp = rng.getrandbits(1) if counter_hyp is None else counter_hyp
         self.llr_scale = rng.choice([16, 16, 1, 255, 0, rng.randint(0, 255)])
+        if prior_style is not None:
+            # A pass with PRIOR never has a scale of 0.
+            self.llr_scale = rng.choice([16, 1, 255, rng.randint(1, 255)])
         self.lambda_inv = (rng.randint(1 << 15, (1 << 16) - 1),
                            rng.choice([rng.randint(-32, 31), rng.randint(-8, 8)]))
         self.ill = rng.getrandbits(1)
@@ -95,10 +121,22 @@ class Vector:
             cand_valid, cand_word = cand_words(cands, random_points(rng))
             # Slots past the valid candidates carry junk that must not count.
             junk = [rng.randint(D_MIN, D_MAX) for _ in range(MAX_CANDS - len(cands))]
-            llrs = drsd.rotation_llrs(None, cands, metrics, code, self.lambda_inv, self.llr_scale)
-            self.rotations.append(dict(code=code, cands=cands, metrics=metrics, llrs=llrs,
-                                       cand_valid=cand_valid, cand_word=cand_word,
-                                       metric_word=pack_lanes(metrics + junk, DP_W)))
+            plain = drsd.rotation_llrs(None, cands, metrics, code, self.lambda_inv, self.llr_scale)
+            llrs = plain
+            priors = []
+            if prior_style is not None:
+                best = min(range(len(cands)), key=lambda k: metrics[k])
+                style = rng.choice(prior_style)
+                priors = prior_values(rng, style, drsd.point_bits(cands[best], code))
+                llrs = drsd.rotation_llrs(None, cands, metrics, code, self.lambda_inv, self.llr_scale, priors)
+                if style == "zero":
+                    assert llrs == plain, "zero priors changed the model's LLRs"
+            # Slots past 2c carry junk priors that must not count.
+            prior_word = pack_lanes(priors + [rng.randint(-128, 127) for _ in range(PRIOR_SLOTS - len(priors))],
+                                    LLR_W) if prior_style is not None else 0
+            self.rotations.append(dict(code=code, cands=cands, metrics=metrics, llrs=llrs, plain=plain,
+                                       priors=priors, cand_valid=cand_valid, cand_word=cand_word,
+                                       prior_word=prior_word, metric_word=pack_lanes(metrics + junk, DP_W)))
 
     def halves(self, lanes):
         streams = []
@@ -119,6 +157,12 @@ class Vector:
             for bit, value in enumerate(rot["llrs"]):
                 zero = [m for row, m in zip(bits, rot["metrics"]) if row[bit] == 0]
                 one = [m for row, m in zip(bits, rot["metrics"]) if row[bit] == 1]
+                if rot["priors"] and rot["priors"][bit]:
+                    seen["prior_empty" if not zero or not one else "prior_inner"] += 1
+                    if value != rot["plain"][bit]:
+                        seen["extrinsic_moved"] += 1
+                    if zero and one and abs(rot["plain"][bit]) == LLR_MAX and abs(value) < LLR_MAX:
+                        seen["clamp_256"] += 1
                 if not zero or not one:
                     seen["empty"] += 1
                 elif abs(value) == LLR_MAX:
@@ -201,6 +245,7 @@ class Bench:
             dut.metric_cand_valid.value = rot["cand_valid"]
             dut.metric_cand.value = rot["cand_word"]
             dut.metric_metric.value = rot["metric_word"]
+            dut.metric_prior.value = rot["prior_word"]
             if last:
                 # A record that finds the previous one still leaving waits for it.
                 words = vec.halves(self.lanes)
@@ -305,6 +350,67 @@ async def reset_in_traffic(dut):
             await bench.vector(Vector(rng))
         await bench.drain()
         assert bench.checked == checked + 6
+
+
+@cocotb.test(**WATCHDOG)
+async def priors_random_and_decisive(dut):
+    """Random, rail, agreeing and disagreeing priors on every metric style, scales 1 to 255."""
+    rng = random.Random(46)
+    bench = Bench(dut)
+    await bench.start()
+    for _ in range(400):
+        await bench.vector(Vector(rng, prior_style=["random", "rails", "agree", "disagree", "small"]), period=4)
+    await bench.drain()
+    assert bench.checked == 800
+    dut._log.info("LLR cases: %s", dict(bench.seen))
+    assert all(bench.seen[kind] > 20 for kind in ("saturated", "zero", "inner", "extrinsic_moved", "clamp_256")), \
+        bench.seen
+
+
+@cocotb.test(**WATCHDOG)
+async def zero_priors_equal_none(dut):
+    """Zero priors give the LLRs of the same rotation without priors, with gaps and dense records."""
+    rng = random.Random(47)
+    bench = Bench(dut)
+    await bench.start()
+    for _ in range(200):
+        await bench.vector(Vector(rng, prior_style=["zero"]), rng, gap_chance=0.3)
+    for _ in range(100):
+        await bench.vector(Vector(rng, num_streams=rng.randint(1, 2), prior_style=["zero"]), period=2)
+    await bench.drain()
+    assert bench.checked == 600
+
+
+@cocotb.test(**WATCHDOG)
+async def empty_partitions_with_agreeing_priors(dut):
+    """64-QAM without counter-hypotheses on corner estimates and large agreeing priors: bits with one
+    side only stay at +-127."""
+    rng = random.Random(48)
+    bench = Bench(dut)
+    await bench.start()
+    for _ in range(120):
+        num_streams = rng.randint(1, 4)
+        vec = Vector(rng, num_streams=num_streams, codes=[3] * num_streams, counter_hyp=0,
+                     cand_style=rng.choice(["corner", "corner", "model"]), prior_style=["agree", "rails"])
+        await bench.vector(vec, period=4)
+    await bench.drain()
+    dut._log.info("LLR cases: %s", dict(bench.seen))
+    assert bench.seen["prior_empty"] > 200, bench.seen
+
+
+@cocotb.test(**WATCHDOG)
+async def priors_with_wide_metrics(dut):
+    """D' over its whole 46-bit range and at its rails, with priors at the rails and at random."""
+    rng = random.Random(49)
+    bench = Bench(dut)
+    await bench.start()
+    for metric_style in ("wide", "near", "ties"):
+        for _ in range(80):
+            vec = Vector(rng, metric_style=metric_style, prior_style=["rails", "random", "agree", "disagree"])
+            await bench.vector(vec, period=4)
+    await bench.drain()
+    dut._log.info("LLR cases: %s", dict(bench.seen))
+    assert bench.seen["saturated"] > 50 and bench.seen["tie"] > 20, bench.seen
 
 
 @pytest.mark.parametrize("num_streams", [8, 4])

@@ -98,6 +98,7 @@ module gmd_sic_coef
 
     slot_prior_t                                prior_held;
     logic        [QAM_W-1:0]                    qam_held;
+    logic                                       used_held;
     logic        [  1:0]                        axis_bits;
     logic signed [LLR_W-1:0]                    prior_axis  [2][PRIOR_AXIS_BITS];
     logic        [  1:0]                        bits_q      [1:3];
@@ -115,29 +116,35 @@ module gmd_sic_coef
       assign layer_scale[i] = in_rot.prior_scale;
       assign prior_held     = in_rot.prior[i];
       assign qam_held       = in_rot.layer_qam[i];
+      assign used_held      = in_rot.layer_used[i];
     end else begin : g_prior_wait
       logic        [F_W-1:0]   scale_q[1:LAYER_STEP];
       slot_prior_t             prior_q[1:PRIOR_HELD];
       logic        [QAM_W-1:0] qam_q  [1:PRIOR_HELD];
+      logic                    used_q [1:PRIOR_HELD];
 
       always_ff @(posedge clk) begin
         scale_q[1] <= layer_scale[i+1];
         prior_q[1] <= in_rot.prior[i];
         qam_q[1]   <= in_rot.layer_qam[i];
+        used_q[1]  <= in_rot.layer_used[i];
         for (int stage = 2; stage <= LAYER_STEP; stage++) scale_q[stage] <= scale_q[stage-1];
         for (int stage = 2; stage <= PRIOR_HELD; stage++) begin
           prior_q[stage] <= prior_q[stage-1];
           qam_q[stage]   <= qam_q[stage-1];
+          used_q[stage]  <= used_q[stage-1];
         end
       end
 
       assign layer_scale[i] = scale_q[LAYER_STEP];
       assign prior_held     = prior_q[PRIOR_HELD];
       assign qam_held       = qam_q[PRIOR_HELD];
+      assign used_held      = used_q[PRIOR_HELD];
     end
 
-    // Bits 0 to c - 1 of each axis, MSB first, zero past c
-    assign axis_bits = (qam_held >= QAM_W'(1) && qam_held <= QAM_W'(3)) ? qam_held[1:0] : 2'd0;
+    // Bits 0 to c - 1 of each axis, MSB first, zero past c. An unused layer gets an empty
+    // table, because the soft layer selects with the candidate even when it is unused.
+    assign axis_bits = (used_held && qam_held >= QAM_W'(1) && qam_held <= QAM_W'(3)) ? qam_held[1:0] : 2'd0;
 
     always_comb begin
       for (int k = 0; k < PRIOR_AXIS_BITS; k++) begin
