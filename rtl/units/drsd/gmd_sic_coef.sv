@@ -197,7 +197,8 @@ module gmd_sic_coef
 
     // TABLE BY LEVEL
     // Gray labels of the levels 1, 3, 5, 7, -7, -5, -3, -1 are 110, 111, 101, 100, 000, 001,
-    // 011, 010 at 64-QAM, and with the bits past c zero the same entries serve 16-QAM and QPSK.
+    // 011, 010 at 64-QAM. With the bits past c zero and A1 + A2 kept to 64-QAM, the same
+    // entries serve 16-QAM and QPSK.
     always_ff @(posedge clk) begin
       prior_axis_t axis_table[2];
       for (int a = 0; a < 2; a++) begin
