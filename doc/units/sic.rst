@@ -77,6 +77,7 @@ It is built in five stages from the layer's priors and f, which wait in the unit
 
 Bit k counts from the axis's MSB, and the bits past c are taken as zero, so the entries of the levels 1, 3, 5, 7, -7, -5, -3 and -1 are A_0 + A_1, A_0 + (A_1 + A_2), A_0 + A_2, A_0, 0, A_2, A_1 + A_2 and A_1 for every constellation (A_1 + A_2 being zero below 64-QAM).
 f waits in a chain that passes from each layer to the one below it, 3 cycles later.
+An unused layer gets an empty table, because the soft layer selects with its candidate whether it is used or not.
 A lane keeps 4 x 2 general squarers, and every other product is a table selection.
 
 Timing
@@ -288,6 +289,7 @@ Each output is also checked at its cycle.
 
 All tests pass in both builds, and the checkers' assertions hold throughout.
 The tests require every LLR case to occur (empty partition, saturated, zero, inside the range and tied minima) and e to saturate on some but not all candidates.
+With priors they also require LLRs that the prior moves, bits whose LLR saturates without the prior but not with it (the clamp of L_D at 256), one-sided bits with a nonzero prior, A at its rails and D' beyond 40 bits.
 Coverage, formal proofs and a gate-level simulation have not been run, and the two units have not been simulated together with the front end and the candidate generator in a unit test.
 
 Synthesis
