@@ -307,26 +307,28 @@ Synthesis
      - ``gmd_sic_array``
      - ``gmd_min_tracker``
    * - area
-     - 73,445 um2, 29 % of it in registers
-     - 7,302 um2, 25 % of it in registers
+     - 88,198 um2, 29 % of it in registers
+     - 8,372 um2, 25 % of it in registers
    * - cells
-     - 535,947
-     - 53,993
+     - 643,003
+     - 61,771
    * - registers
-     - 73,373
-     - 6,213
+     - 87,383
+     - 7,161
    * - RAM macros
-     - 6 ``fakeregfile_32x46`` for the sideband ring
+     - 7 ``fakeregfile_32x46`` for the sideband ring
      - none
    * - worst setup slack, ideal clock
-     - +1,643.0 ps
-     - +1,255.8 ps
+     - +931.2 ps
+     - +1,300.4 ps
    * - period reached by the layout estimate
-     - 910 ps
-     - 1,253 ps
+     - 1,063 ps
+     - 1,396 ps
 
-In the lane array, the run's rough count puts 85 % of the gates in the 72 layer blocks, with the 144 squarers at about 28 % and the table selections at about 15 %.
-The latest path of the array's estimate runs from the sideband RAM's read register to the ``metric.cand`` port, and in the tracker it is the sum of the two partial products.
+Before the priors the array measured 73,445 um2, 535,947 cells, 73,373 registers, 6 macros, +1,643.0 ps and 910 ps, and the tracker 7,302 um2, 53,993 cells, 6,213 registers, +1,255.8 ps and 1,253 ps.
+The priors add 14,010 registers to the array. By the widths in the RTL, about 8,600 of them are the stages of the four prior tables, about 4,400 the prior pairs and the wider running D' of the 72 layer blocks, and about 1,500 the waits of L_A and f.
+The array's worst slack is now on the products L_A x f of layer 3, whose priors come straight from the ``cand`` port and its 700 ps input delay, and the latest path of its estimate still runs from the sideband RAM's read register to the ``metric`` port.
+In the tracker the latest path of the estimate runs from the input register of the soft constellation into the first stage of a partition tree.
 Both units have far more slack than they need, but the rule of one stage per multiply and per add sets their depth.
 An earlier version of the tracker, with three tree stages, measured 64,049 cells, 10,754 registers and 9,151 um2 by the same target.
 Hold timing, layout and an equivalence check have not been run.
