@@ -266,7 +266,7 @@ Synthesis
 ---------
 
 Both units were synthesized with ``make synth-unit`` in the large build (``NUM_RX`` = 8) at the ASAP7 slow corner against 2.78 ns.
-The front end's second row is the unit with the reciprocals of r_ii and the finer substitution grid, synthesized by the same script with two threads.
+The front end's second row is the unit with the reciprocals of r_ii and the finer substitution grid, and the third row adds the prior ring, f and the priors in layer order. Both were synthesized by the same script with two threads.
 The slack is the worst setup slack with an ideal clock and unbuffered wires, and the period is the synthesis estimate with layout effects.
 
 .. list-table::
@@ -290,6 +290,12 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 44,891
      - 1,230.7
      - 1,256
+   * - ``gmd_drsd_front``, with priors
+     - 40,010.6
+     - 284,753
+     - 49,833
+     - 1,142.3
+     - 1,377
    * - ``gmd_cand_gen``
      - 11,355.6
      - 83,825
@@ -301,4 +307,6 @@ Registers take 34.5 % of the front end's area and 30.2 % of the candidate genera
 In the front end they include the carry of each rotation's factor and lambda_D to the coefficient stages at the end of the substitution.
 The four reciprocal units and the wider substitution add 11,701 um2 (45 %) to the front end.
 Its latest path of the estimate runs from the carried factor through a product conj(r'_ji) z'_j of the substitution.
+The priors add 4,942 registers to the front end: the ring with its read register (3,264), lambda_D and ``perm`` carried to the last stages, f and the layer-order priors.
+Their worst path is still the rotation select at the entry of the side pipeline.
 The small build has not been synthesized.
