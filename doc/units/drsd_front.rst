@@ -303,10 +303,10 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 1,168.5
      - 993
 
-Registers take 34.5 % of the front end's area and 30.2 % of the candidate generator's.
+Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's.
 In the front end they include the carry of each rotation's factor and lambda_D to the coefficient stages at the end of the substitution.
 The four reciprocal units and the wider substitution add 11,701 um2 (45 %) to the front end.
 Its latest path of the estimate runs from the carried factor through a product conj(r'_ji) z'_j of the substitution.
 The priors add 4,942 registers to the front end: the ring with its read register (3,264), lambda_D and ``perm`` carried to the last stages, f and the layer-order priors.
-Their worst path is still the rotation select at the entry of the side pipeline.
+The worst slack is still on the rotation select at the entry of the side pipeline.
 The small build has not been synthesized.
