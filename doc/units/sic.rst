@@ -292,6 +292,7 @@ The tests require every LLR case to occur (empty partition, saturated, zero, ins
 With priors they also require LLRs that the prior moves, bits whose LLR saturates without the prior but not with it (the clamp of L_D at 256), one-sided bits with a nonzero prior, A at its rails and D' beyond 40 bits.
 ``dv/unit/drsd_chain/test_drsd_chain.py`` runs the front end, the candidate generator, the SIC array and the minimum tracker together with all four checkers bound (``packets_with_priors``).
 It takes 9 preprocessed packets of 1 to 4 streams with 12 subcarriers and 2 symbols each, one without ``PRIOR`` and the others with priors from ``gmd_model.priors`` (random, agreeing with or opposing the transmitted bits, at +-127, or zero), and compares every record half with ``drsd.detect`` of the same vector and priors.
+Half 0 of every record must leave 68 + N cycles after half 0 of its vector (35 + N - 1 in the front end, 8, 17 and 9), with or without priors.
 The priors move 1,677 of the 3,264 LLRs, and the test requires more than 500.
 Coverage, formal proofs and a gate-level simulation have not been run.
 

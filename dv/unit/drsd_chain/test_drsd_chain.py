@@ -17,6 +17,8 @@ from gmd_model.formats import CPLX_W, IQ_W, LLR_MAX, LLR_W, MODE_DRSD, pack_comp
 
 NUM_RX = 8
 LANES = 4
+# Half 0 in to half 0 out: front end 35 + N - 1, candidate generator 8, SIC array 17, tracker 9
+CHAIN_LATENCY = 68
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
@@ -61,6 +63,7 @@ class Vector:
         self.y = y
         self.tag = tag
         self.prior = prior
+        self.num_streams = desc.num_streams
         state = drsd.unpack_state(words[0], words[1], NUM_RX)
         self.ill = int(state["ill"])
         self.llrs = drsd.detect(state, np.asarray(y, dtype=np.int64), desc,
@@ -150,8 +153,9 @@ class Bench:
         if not int(dut.llr_valid.value):
             return
         assert self.expected, f"cycle {self.cycle}: a record half nobody sent"
-        vec, half = self.expected.popleft()
+        vec, half, due = self.expected.popleft()
         where = f"cycle {self.cycle} half {half}"
+        assert self.cycle == due, f"{where}: expected in cycle {due}"
         assert int(dut.llr_half.value) == half, where
         assert int(dut.llr_tag.value) == vec.tag, where
         assert int(dut.llr_ill.value) == vec.ill, where
@@ -167,6 +171,7 @@ class Bench:
     async def vector(self, vec, gap):
         dut = self.dut
         y_word = pack_lanes([pack_complex(re, im, IQ_W) for re, im in vec.y], CPLX_W)
+        start = self.cycle
         for half in range(2):
             dut.det_valid.value = 1
             dut.det_half.value = half
@@ -174,7 +179,7 @@ class Bench:
             dut.det_state.value = vec.words[half]
             dut.det_tag.value = vec.tag
             dut.det_prior.value = vec.prior_word
-            self.expected.append((vec, half))
+            self.expected.append((vec, half, start + CHAIN_LATENCY + vec.num_streams + half))
             await self.step()
         self.idle()
         for _ in range(gap):
@@ -202,7 +207,8 @@ CASES = [
 async def packets_with_priors(dut):
     """Preprocessed packets of 1 to 4 streams through all four units, with random, agreeing,
     disagreeing, saturated and zero priors and without PRIOR, one vector every 4 cycles and with gaps.
-    Every record must equal drsd.detect with the same priors."""
+    Every record must equal drsd.detect with the same priors, 68 + N cycles after its half 0. No
+    stream count drops by 3 between neighbours, so no record waits in the tracker's queue."""
     rng = random.Random(51)
     bench = Bench(dut)
     await bench.start()
