@@ -65,6 +65,7 @@ For mu_i it builds the multiples by 1, 9, 25 and 49, and a lane adds the entries
 The thresholds -6 s_i to 6 s_i and the enable mask of the layer's constellation are formed the same way.
 Each table is built in the cycle before the step that uses it, from a delayed copy of the coefficient, so the lanes carry no coefficients of their own.
 The mu table of a layer comes 3 cycles after its other tables, so a lane holds the 8-bit level until step 4 rather than a 39-bit product.
+A lane keeps 4 x 2 general squarers, and every other product is a table selection.
 
 The prior table of a layer arrives with its mu table and holds, per axis, the sum of A over the label bits that are 1 for each of the eight odd levels.
 It is built in five stages from the layer's priors and f, which wait in the unit until then:
@@ -78,7 +79,6 @@ It is built in five stages from the layer's priors and f, which wait in the unit
 Bit k counts from the axis's MSB, and the bits past c are taken as zero, so the entries of the levels 1, 3, 5, 7, -7, -5, -3 and -1 are A_0 + A_1, A_0 + (A_1 + A_2), A_0 + A_2, A_0, 0, A_2, A_1 + A_2 and A_1 for every constellation (A_1 + A_2 being zero below 64-QAM).
 f waits in a chain that passes from each layer to the one below it, 3 cycles later.
 An unused layer gets an empty table, because the soft layer selects with its candidate whether it is used or not.
-A lane keeps 4 x 2 general squarers, and every other product is a table selection.
 
 Timing
 ~~~~~~
