@@ -302,8 +302,15 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 11,696
      - 1,168.5
      - 993
+   * - ``gmd_cand_gen``, carrying the priors and f
+     - 12,190.0
+     - 89,376
+     - 13,712
+     - 1,205.9
+     - 1,107
 
-Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's.
+Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's (32.9 % with priors).
+The candidate generator's logic is the same with priors, and its 2,016 more registers are the 252 bits of priors and f in each of its 8 stages.
 In the front end they include the carry of each rotation's factor and lambda_D to the coefficient stages at the end of the substitution.
 The four reciprocal units and the wider substitution add 11,701 um2 (45 %) to the front end.
 Its latest path of the estimate runs from the carried factor through a product conj(r'_ji) z'_j of the substitution.
