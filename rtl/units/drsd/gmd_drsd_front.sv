@@ -28,7 +28,7 @@ module gmd_drsd_front
   localparam int unsigned PRIOR_READ = OUT_STAGE - 2;  // ring address of the rotation's vector
   localparam int unsigned SCALE_STAGE = OUT_STAGE - 2;  // R_ls of the rotation's scale
 
-  // Vectors whose priors wait for their rotations; 16 vectors span 64 cycles, more than OUT_STAGE
+  // 16 vectors span at least 64 cycles, more than a rotation spends in the pipeline.
   localparam int unsigned PRIOR_DEPTH = 16;
   localparam int unsigned PRIOR_ADDR_W = $clog2(PRIOR_DEPTH);
   localparam int unsigned LAMBDA_HALF = P_W / 2;
