@@ -402,7 +402,8 @@ def slice_axis(t, scale, code):
     return 2 * steps - (count - 1)
 
 
-def lane(rot, point):
+def lane(rot, point, hard=None):
+    """D and the levels of one lane. hard, levels per layer, replaces the slicing of the hard layers."""
     x = [(0, 0)] * LAYERS
     x[3] = tuple(point)
     metric = 0
@@ -415,7 +416,9 @@ def lane(rot, point):
             x_re, x_im = x[j]
             t_re -= rho_re * x_re - rho_im * x_im
             t_im -= rho_re * x_im + rho_im * x_re
-        if i < 3:
+        if i < 3 and hard is not None:
+            x[i] = tuple(hard[i])
+        elif i < 3:
             code = rot["layer_qam"][i]
             x[i] = (slice_axis(t_re, rot["s"][i], code), slice_axis(t_im, rot["s"][i], code))
         err_re = sat(t_re - rot["g"][i] * x[i][0], E_W)

@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import channels, constellation, drsd, ingest, packet
+from . import channels, constellation, drsd, ingest, packet, priors
 from .descriptor import SMALL, Descriptor
 from .formats import ILL_SHIFT_RESET, IQ_FRAC, LLR_MAX, P_FRAC
 
@@ -98,6 +98,46 @@ def run_point(channel, snr_db, streams, code, num_sc=40, num_sym=5, exhaustive_s
             count["exh_bits"] += exact.size
             count["exh_agree"] += int(same_sign(fixed[:, sc], exact).sum())
             count["drsd_exh_agree"] += int(same_sign(modelled, exact).sum())
+    return count
+
+
+# PRIORS
+PRIOR_KINDS = ("random", "agreeing", "disagreeing")
+
+
+def pass_priors(link, kind, seed):
+    """8-bit prior records (sym, sc, bits) of one of PRIOR_KINDS for a link."""
+    bits = priors.transmitted_bits(link)
+    if kind == "random":
+        return priors.random_priors(seed, bits.shape)
+    if kind == "agreeing":
+        return priors.agreeing_priors(bits, seed)
+    if kind == "disagreeing":
+        return priors.disagreeing_priors(bits, seed)
+    raise ValueError(kind)
+
+
+def prior_point(channel, snr_db, streams, code, kind, num_sc=40, num_sym=5, exhaustive_sc=0):
+    """Bit-true DRSD with priors against float64 DRSD with the same priors on one packet."""
+    name = f"drsd priors {channel} {snr_db} dB {streams} {code} {kind}"
+    link, desc = make_packet(name, streams, code, num_sc, num_sym, snr_db, CHANNELS[channel])
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
+    records = pass_priors(link, kind, name)
+    fixed, ill = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL, records)
+    natural = priors.natural(records, desc.llr_scale)
+    count = {"bits": 0, "agree": 0, "exh_bits": 0, "exh_agree": 0, "ill": int(ill.sum()), "subcarriers": num_sc,
+             "saturated": int(np.sum(np.abs(fixed) == LLR_MAX))}
+    for sc in range(num_sc):
+        h_n, y_n, lam, lam_d = float_inputs(link, pre, sc)
+        modelled = quantized(drsd.float_detect(h_n, y_n, lam_d, desc.qam, desc.counter_hyp,
+                                               drsd.float_order(h_n, lam), priors=natural[:, sc]),
+                             desc.llr_scale)
+        count["bits"] += modelled.size
+        count["agree"] += int(same_sign(fixed[:, sc], modelled).sum())
+        if sc < exhaustive_sc:
+            exact = quantized(drsd.maxlog_exhaustive(h_n, y_n, lam_d, desc.qam, natural[:, sc]), desc.llr_scale)
+            count["exh_bits"] += exact.size
+            count["exh_agree"] += int(same_sign(fixed[:, sc], exact).sum())
     return count
 
 
@@ -483,7 +523,8 @@ def percent(part, whole):
 
 def main():
     import sys
-    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "options", "grid", "ber", "ill"]
+    sections = sys.argv[1:] or ["agreement", "formats", "floor", "corners", "options", "grid", "ber", "ill",
+                                "priors"]
     qam_name = {1: "QPSK", 2: "16-QAM", 3: "64-QAM"}
     if "agreement" in sections:
         rows = []
@@ -598,6 +639,30 @@ def main():
             print(rows[-1], flush=True)
         print(table(["ILL_SHIFT", "one-antenna grid flagged", "grid wrong signs, unflagged", "grid points with any",
                      "corners flagged", "corner wrong signs, unflagged"], rows))
+    if "priors" in sections:
+        rows = []
+        for kind in PRIOR_KINDS:
+            for code in CODES:
+                for channel in CHANNELS:
+                    for streams in STREAMS:
+                        worst = None
+                        totals = dict(bits=0, agree=0, exh_bits=0, exh_agree=0, saturated=0)
+                        for snr_db in SNRS_DB:
+                            limit = 0 if (streams, code) == (4, 3) else 4
+                            result = prior_point(channel, snr_db, streams, code, kind, exhaustive_sc=limit)
+                            for key in totals:
+                                totals[key] += result[key]
+                            rate = result["agree"] / result["bits"]
+                            if worst is None or rate < worst[0]:
+                                worst = (rate, snr_db)
+                            print(kind, channel, snr_db, streams, code, result, flush=True)
+                        rows.append([kind, channel, qam_name[code], streams,
+                                     f"{100 * worst[0]:.2f} % ({worst[1]} dB)",
+                                     percent(totals["agree"], totals["bits"]),
+                                     percent(totals["saturated"], totals["bits"]),
+                                     percent(totals["exh_agree"], totals["exh_bits"]), f"{totals['bits']:,}"])
+        print(table(["priors", "channel", "QAM", "streams", "worst point", "all points", "saturated",
+                     "bit-true vs max-log with priors", "bits"], rows))
     return 0
 
 

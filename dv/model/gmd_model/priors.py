@@ -96,6 +96,7 @@ def stream_slots(priors, qam, num_streams):
         size = 2 * int(qam[stream])
         slots[stream, :size] = priors[first:first + size]
         first += size
+    assert len(priors) == first, f"{len(priors)} priors for a record of {first} LLRs"
     return slots
 
 
