@@ -400,7 +400,11 @@ def test_prior_stream_layout():
 def test_prior_rec_word_is_stream_major():
     record_priors = list(range(-5, 5)) + [-128, 127]  # 64-QAM, 16-QAM, QPSK
     word = priors.prior_rec_word(record_priors, [3, 2, 1], 3)
-    slot = lambda s, j: ((word >> (8 * (10 * s + j))) & 0xFF) - (256 if (word >> (8 * (10 * s + j) + 7)) & 1 else 0)
+
+    def slot(stream, j):
+        value = (word >> (8 * (10 * stream + j))) & 0xFF
+        return value - 256 if value >= 128 else value
+
     assert [slot(0, j) for j in range(6)] == record_priors[:6]
     assert [slot(1, j) for j in range(4)] == record_priors[6:10]
     assert [slot(2, j) for j in range(2)] == [-128, 127]

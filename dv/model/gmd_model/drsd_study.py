@@ -126,14 +126,18 @@ def prior_point(channel, snr_db, streams, code, kind, num_sc=40, num_sym=5, exha
     fixed, ill = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL, records)
     natural = priors.natural(records, desc.llr_scale)
     count = {"bits": 0, "agree": 0, "exh_bits": 0, "exh_agree": 0, "ill": int(ill.sum()), "subcarriers": num_sc,
-             "saturated": int(np.sum(np.abs(fixed) == LLR_MAX))}
+             "saturated": int(np.sum(np.abs(fixed) == LLR_MAX)), "open_bits": 0, "open_agree": 0}
     for sc in range(num_sc):
         h_n, y_n, lam, lam_d = float_inputs(link, pre, sc)
         modelled = quantized(drsd.float_detect(h_n, y_n, lam_d, desc.qam, desc.counter_hyp,
                                                drsd.float_order(h_n, lam), priors=natural[:, sc]),
                              desc.llr_scale)
         count["bits"] += modelled.size
-        count["agree"] += int(same_sign(fixed[:, sc], modelled).sum())
+        agree = same_sign(fixed[:, sc], modelled)
+        count["agree"] += int(agree.sum())
+        inside = np.abs(fixed[:, sc]) < LLR_MAX
+        count["open_bits"] += int(inside.sum())
+        count["open_agree"] += int(agree[inside].sum())
         if sc < exhaustive_sc:
             exact = quantized(drsd.maxlog_exhaustive(h_n, y_n, lam_d, desc.qam, natural[:, sc]), desc.llr_scale)
             count["exh_bits"] += exact.size
@@ -644,9 +648,9 @@ def main():
         for kind in PRIOR_KINDS:
             for code in CODES:
                 for channel in CHANNELS:
+                    worst = None
+                    totals = dict(bits=0, agree=0, exh_bits=0, exh_agree=0, saturated=0, open_bits=0, open_agree=0)
                     for streams in STREAMS:
-                        worst = None
-                        totals = dict(bits=0, agree=0, exh_bits=0, exh_agree=0, saturated=0)
                         for snr_db in SNRS_DB:
                             limit = 0 if (streams, code) == (4, 3) else 4
                             result = prior_point(channel, snr_db, streams, code, kind, exhaustive_sc=limit)
@@ -654,14 +658,15 @@ def main():
                                 totals[key] += result[key]
                             rate = result["agree"] / result["bits"]
                             if worst is None or rate < worst[0]:
-                                worst = (rate, snr_db)
+                                worst = (rate, streams, snr_db)
                             print(kind, channel, snr_db, streams, code, result, flush=True)
-                        rows.append([kind, channel, qam_name[code], streams,
-                                     f"{100 * worst[0]:.2f} % ({worst[1]} dB)",
-                                     percent(totals["agree"], totals["bits"]),
-                                     percent(totals["saturated"], totals["bits"]),
-                                     percent(totals["exh_agree"], totals["exh_bits"]), f"{totals['bits']:,}"])
-        print(table(["priors", "channel", "QAM", "streams", "worst point", "all points", "saturated",
+                    rows.append([kind, channel, qam_name[code],
+                                 f"{100 * worst[0]:.2f} % ({worst[1]} streams, {worst[2]} dB)",
+                                 percent(totals["agree"], totals["bits"]),
+                                 percent(totals["saturated"], totals["bits"]),
+                                 percent(totals["open_agree"], totals["open_bits"]),
+                                 percent(totals["exh_agree"], totals["exh_bits"]), f"{totals['bits']:,}"])
+        print(table(["priors", "channel", "QAM", "worst point", "all points", "saturated", "unsaturated",
                      "bit-true vs max-log with priors", "bits"], rows))
     return 0
 
