@@ -2040,3 +2040,213 @@ The result for the design is:
 
 * The requirement's BER target is not met at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, and at the first three of these exhaustive max-log does not meet it either on the vectors above. The other 14 points meet it. Only a SIC in several orders reached 64-QAM 20 dB.
 * The models and the RTL keep the V-BLAST order of the full channel. The per-rotation order stays a study result, because it narrows no failing point and would need four orders on ``gmd_order_if`` instead of one.
+
+
+Priors in DRSD
+~~~~~~~~~~~~~~
+
+With ``PRIOR`` the bit-true model adds the prior tables of the DRSD section to every lane and returns extrinsic LLRs.
+We compare it with float64 DRSD given the same priors in natural units, L_A / (ls / 16), which keeps the candidates and hard decisions of float64 DRSD and subtracts each bit's own prior at the end.
+Sign agreement is counted as in the setup above, on packets of the same size and settings (40 subcarriers, 5 symbols, LLR scale 1.0, ``COUNTER_HYP`` set), with one prior record per vector drawn from ``gmd_model/priors.py``:
+
+* random, uniform 8-bit values from -128 to 127,
+* agreeing, magnitudes from 64 to 127 with the sign of the transmitted bit (positive for 0),
+* disagreeing, the same magnitudes with the opposite sign.
+
+The target is the 99.5 % of the DRSD accuracy grid, where the candidate set holds all M points (QPSK and 16-QAM, 2 to 4 streams, both channels, 10 to 35 dB).
+Every one of its 72 points meets it with each kind of prior.
+The worst point agrees on 99.88 % (disagreeing priors, rho 0.7, two QPSK streams, 10 dB).
+The 64-QAM cut set has no target, and its worst point agrees on 99.81 % (random priors, i.i.d., three streams, 10 dB).
+
+Large priors at this scale saturate many output LLRs, so the table also gives the share of saturated bit-true LLRs and the agreement on the others.
+The last column compares the bit-true LLRs with exhaustive float64 max-log with the same priors on the first 4 subcarriers of each point (none at four streams of 64-QAM).
+
+.. list-table::
+   :header-rows: 1
+
+   * - priors
+     - channel
+     - QAM
+     - worst point
+     - all points
+     - saturated
+     - unsaturated
+     - bit-true vs max-log with priors
+     - bits
+   * - random
+     - iid
+     - QPSK
+     - 100.00 % (2 streams, 10 dB)
+     - 100.00 %
+     - 61.87 %
+     - 100.00 %
+     - 93.06 %
+     - 21,600
+   * - random
+     - rho 0.7
+     - QPSK
+     - 99.94 % (4 streams, 20 dB)
+     - 100.00 %
+     - 56.31 %
+     - 99.99 %
+     - 89.63 %
+     - 21,600
+   * - random
+     - iid
+     - 16-QAM
+     - 99.97 % (4 streams, 10 dB)
+     - 100.00 %
+     - 45.41 %
+     - 100.00 %
+     - 81.94 %
+     - 43,200
+   * - random
+     - rho 0.7
+     - 16-QAM
+     - 99.94 % (2 streams, 10 dB)
+     - 100.00 %
+     - 36.64 %
+     - 99.99 %
+     - 77.45 %
+     - 43,200
+   * - random
+     - iid
+     - 64-QAM
+     - 99.81 % (3 streams, 10 dB)
+     - 99.98 %
+     - 43.49 %
+     - 99.96 %
+     - 78.33 %
+     - 64,800
+   * - random
+     - rho 0.7
+     - 64-QAM
+     - 99.94 % (3 streams, 25 dB)
+     - 99.99 %
+     - 40.24 %
+     - 99.98 %
+     - 70.47 %
+     - 64,800
+   * - agreeing
+     - iid
+     - QPSK
+     - 100.00 % (2 streams, 10 dB)
+     - 100.00 %
+     - 73.96 %
+     - 100.00 %
+     - 99.49 %
+     - 21,600
+   * - agreeing
+     - rho 0.7
+     - QPSK
+     - 99.94 % (4 streams, 10 dB)
+     - 100.00 %
+     - 72.03 %
+     - 99.98 %
+     - 99.07 %
+     - 21,600
+   * - agreeing
+     - iid
+     - 16-QAM
+     - 100.00 % (2 streams, 10 dB)
+     - 100.00 %
+     - 68.92 %
+     - 100.00 %
+     - 96.55 %
+     - 43,200
+   * - agreeing
+     - rho 0.7
+     - 16-QAM
+     - 100.00 % (2 streams, 10 dB)
+     - 100.00 %
+     - 67.11 %
+     - 100.00 %
+     - 92.73 %
+     - 43,200
+   * - agreeing
+     - iid
+     - 64-QAM
+     - 99.90 % (4 streams, 15 dB)
+     - 99.99 %
+     - 68.65 %
+     - 99.98 %
+     - 92.44 %
+     - 64,800
+   * - agreeing
+     - rho 0.7
+     - 64-QAM
+     - 99.94 % (4 streams, 25 dB)
+     - 99.99 %
+     - 68.51 %
+     - 99.96 %
+     - 89.67 %
+     - 64,800
+   * - disagreeing
+     - iid
+     - QPSK
+     - 100.00 % (2 streams, 10 dB)
+     - 100.00 %
+     - 60.63 %
+     - 100.00 %
+     - 85.88 %
+     - 21,600
+   * - disagreeing
+     - rho 0.7
+     - QPSK
+     - 99.88 % (2 streams, 10 dB)
+     - 100.00 %
+     - 55.05 %
+     - 99.99 %
+     - 82.78 %
+     - 21,600
+   * - disagreeing
+     - iid
+     - 16-QAM
+     - 99.96 % (3 streams, 15 dB)
+     - 100.00 %
+     - 45.63 %
+     - 99.99 %
+     - 76.46 %
+     - 43,200
+   * - disagreeing
+     - rho 0.7
+     - 16-QAM
+     - 99.97 % (4 streams, 15 dB)
+     - 100.00 %
+     - 39.79 %
+     - 100.00 %
+     - 72.34 %
+     - 43,200
+   * - disagreeing
+     - iid
+     - 64-QAM
+     - 99.92 % (2 streams, 35 dB)
+     - 99.98 %
+     - 52.79 %
+     - 99.96 %
+     - 69.42 %
+     - 64,800
+   * - disagreeing
+     - rho 0.7
+     - 64-QAM
+     - 99.94 % (3 streams, 20 dB)
+     - 99.99 %
+     - 52.94 %
+     - 99.98 %
+     - 63.36 %
+     - 64,800
+
+The gap to max-log with priors is the cost of the prior-free hard layers.
+A strong prior that contradicts the channel makes max-log choose hard-layer hypotheses that the SIC never examines, because the slicing ignores the priors.
+With disagreeing priors on rho 0.7 channels the bit-true LLRs keep the sign of max-log with priors on only 63 % of the 64-QAM bits and 72 % of the 16-QAM bits.
+Agreeing priors keep 89.7 % to 99.5 %.
+The figures follow from the algorithm and not from the word lengths, since float64 DRSD agrees with the bit-true model on at least 99.81 % of the bits at every point.
+
+The table comes from ``cd dv/model && python3 -m gmd_model.drsd_study priors`` (about 90 s).
+``make test`` (``dv/model/test_drsd_prior.py``) asserts the 99.5 % target at each of the 72 points with each kind of prior and also checks the following:
+
+* With every prior zero, the bit-true records and the float64 LLRs equal those without priors exactly.
+* With an exhaustive hard detector, float64 DRSD with priors equals brute-force max-log with priors to float64 rounding on 1 to 4 streams of every DRSD constellation.
+* Bit for bit, the per-layer tables and the partition minima over candidates and exhaustive hard layers equal max-log with priors over every hypothesis of the rotation, with each bit's prior term summed directly on the block's integers.
+* A 64-QAM soft stream near (+5, 0) with large agreeing priors (DR-23) reports -127 for its first I bit, with and without ``COUNTER_HYP``.
+* The prior terms A saturate at the 40-bit rails when lambda_D fills its field and the LLR scale is 1.
