@@ -214,6 +214,8 @@ def test_scale_reciprocal_table():
     for ls in range(1, 256):
         assert drsd.scale_reciprocal(ls) == int(Fraction(1 << 22, ls) + Fraction(1, 2))
     assert drsd.scale_reciprocal(1) == 1 << 22 and drsd.scale_reciprocal(16) == 1 << 18
+    table = drsd.scale_reciprocal_table()
+    assert len(table) == 256 and table[0] == 0 and table[255] == 16448 and max(table).bit_length() == 23
     with pytest.raises(ValueError):
         drsd.scale_reciprocal(0)
 

@@ -457,7 +457,7 @@ R_LS_FRAC = 22
 A_W = 40
 D_PRIOR_W = 46
 L_D_MAX = 256
-MAX_SYM_BITS = 2 * MAX_CODE
+STREAM_BITS = 2 * MAX_CODE  # bits of a DRSD stream at most
 
 
 def prior_value(raw):
@@ -472,6 +472,11 @@ def scale_reciprocal(llr_scale):
     if not 1 <= int(llr_scale) <= 255:
         raise ValueError(f"a pass with priors needs an LLR scale of 1 to 255, not {llr_scale}")
     return ((1 << (R_LS_FRAC + 1)) + int(llr_scale)) // (2 * int(llr_scale))
+
+
+def scale_reciprocal_table():
+    """R_ls for ls = 0 to 255, with 0 in the entry of ls = 0, which a pass with priors never uses."""
+    return [0] + [scale_reciprocal(ls) for ls in range(1, 256)]
 
 
 def prior_factor(lambda_d, llr_scale):
@@ -648,7 +653,7 @@ def batch_prior_terms(priors, lambda_d, qam, num_streams, llr_scale):
     assert np.all(priors <= LLR_MAX)
     sizes = [2 * int(qam[s]) for s in range(num_streams)]
     assert priors.shape[1] == sum(sizes), f"{priors.shape[1]} priors for a record of {sum(sizes)} LLRs"
-    values = np.zeros((count, LAYERS, MAX_SYM_BITS), dtype=np.int64)
+    values = np.zeros((count, LAYERS, STREAM_BITS), dtype=np.int64)
     first = 0
     for stream, size in enumerate(sizes):
         values[:, stream, :size] = priors[:, first:first + size]
