@@ -57,6 +57,7 @@ module gmd_det_prior
   logic rd_slot;
   logic [1:0] full;  // closed records waiting
 
+  logic closing;
   logic open_pass;
   logic space;
   logic beat_take;
@@ -66,6 +67,8 @@ module gmd_det_prior
   logic early;
   logic missing;
   logic entry_end;
+  logic fault;
+  logic fault_held;  // fault of a pass opened ahead, reported after its head_take
 
   // HANDSHAKE
   assign space = beat || full != 2'(SLOTS);
@@ -77,11 +80,13 @@ module gmd_det_prior
   assign early = data_take && s_axis_prior_tlast && !pass_end;
   assign missing = pass_end && !s_axis_prior_tlast;
   assign entry_end = rec_end || early;
+  assign closing = pass_end || early;
 
   // PASS OPEN AND CLOSE
-  // The head entry is opened before its head_take when the pass before it has all its records,
-  // so back-to-back passes with priors keep their rate. It stays the head until head_take.
-  assign open_pass = !open && !on_head && head_valid && head_prior;
+  // The head entry is opened as soon as the active pass has all its records, also in the cycle of
+  // the active pass's last beat, so that back-to-back passes with priors keep their rate. An entry
+  // opened ahead stays the head until head_take, and nothing further opens before that.
+  assign open_pass = !on_head && (!open || closing) && head_valid && head_prior;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,7 +97,7 @@ module gmd_det_prior
       on_head <= !head_take;
     end else begin
       if (head_take) on_head <= 1'b0;
-      if (pass_end || early) open <= 1'b0;
+      if (closing) open <= 1'b0;
     end
   end
 
@@ -169,16 +174,22 @@ module gmd_det_prior
   assign popped = slot_data[!rd_slot];
 
   // FRAMING
+  // Job control marks the started packet, so a fault of a pass opened ahead waits for its
+  // head_take. Nothing else opens before then, so one register holds it.
+  assign fault = early || missing;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_err <= 1'b0;
+      frame_err  <= 1'b0;
+      fault_held <= 1'b0;
     end else begin
-      frame_err <= early || missing;
+      frame_err  <= (fault && (!on_head || head_take)) || (fault_held && head_take);
+      fault_held <= (fault && on_head && !head_take) || (fault_held && !head_take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (early || missing) frame_err_id <= pass_id;
+    if (fault || fault_held) frame_err_id <= pass_id;
   end
 
 endmodule
