@@ -19,8 +19,9 @@ ILL_SHIFT = 2
 BANK_FREE, BANK_FILLING, BANK_READY, BANK_DRAINING = range(4)
 
 # desc_t fields, most significant first
-DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("num_streams", 4), ("num_rx", 4),
-               ("qam", 24), ("num_sc", 11), ("num_sym", 12), ("llr_scale", 8)]
+DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("keep", 1), ("prior", 1), ("repass", 1),
+               ("source_id", 8), ("num_streams", 4), ("num_rx", 4), ("qam", 24), ("num_sc", 11),
+               ("num_sym", 12), ("llr_scale", 8)]
 
 
 def pack_desc(desc):
