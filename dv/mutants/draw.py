@@ -48,6 +48,7 @@ TESTS = [
     ("rtl/units/inverter/gmd_cmat_", "dv/unit/inverter"),
     ("rtl/units/gmd_state_mem", "dv/unit/state_mem"),
     ("rtl/units/gmd_det_seq", "dv/unit/det_seq"),
+    ("rtl/units/gmd_det_prior", "dv/unit/det_seq"),
     ("rtl/units/gmd_llr_", "dv/unit/llr_assembler"),
     ("rtl/units/gmd_linear_det", "dv/unit/linear_det"),
     ("rtl/units/gmd_lindet_", "dv/unit/linear_det"),
