@@ -255,6 +255,19 @@ module gmd_formal_assembler
 
 
   // REACHED EVENTS
+  // Repasses and drains reach the assembler as ordinary records of their own packet IDs, so
+  // the cover only needs a drain's last erasure record followed by a DRSD record.
+  logic drsd_behind_track;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (start && mark)) drsd_behind_track <= 1'b0;
+    else if (start && any_marked && port == PATH_DRSD) drsd_behind_track <= 1'b1;
+  end
+
+  drain_end_then_drsd :
+  cover property (@(posedge clk) rst_n && rec_out && track_out_pending && out_ahead == '0 &&
+                  track_port == PATH_ERASE && track_tag.last && drsd_behind_track);
+
   tracked_behind_three :
   cover property (@(posedge clk) rst_n && rec_out && track_out_pending && out_ahead == '0 &&
                   ahead_at_mark == COUNT_W'(DEPTH - 1));
