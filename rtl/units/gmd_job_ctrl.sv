@@ -139,6 +139,7 @@ module gmd_job_ctrl
 
   // Packet in channel input
   logic                           input_active;
+  logic                           input_retired;
   logic                           input_bank;
   logic        [     ENTRY_W-1:0] input_entry;
   logic        [    PKT_ID_W-1:0] input_id;
@@ -235,7 +236,7 @@ module gmd_job_ctrl
       end
     end
 
-    // Priors: the MMSE path takes none yet
+    // The MMSE path takes no priors yet
     prior_illegal = staged_desc.prior && ((staged_desc.llr_scale == '0) ||
         (staged_desc.repass ? prior_mmse : (staged_desc.mode == MODE_MMSE)));
 
@@ -335,6 +336,17 @@ module gmd_job_ctrl
       input_active <= 1'b1;
     end else if (pre_ctrl.chan_done) begin
       input_active <= 1'b0;
+    end
+  end
+
+  // A drain can complete while its channel stream still arrives, and an ABORT.PRE must then miss.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_retired <= 1'b0;
+    end else if (start_first) begin
+      input_retired <= 1'b0;
+    end else if (input_active && order_retire && (retire_entry == input_entry)) begin
+      input_retired <= 1'b1;
     end
   end
 
@@ -450,9 +462,8 @@ module gmd_job_ctrl
   assign bank.state = bank_state;
   assign bank.squash = bank_squash;
 
-  // The drain of a pass without KEEP ends its chain when the sequencer takes it. A release in
-  // the same cycle drains the pass too, so only drains made by aborts are looked at here, which
-  // keeps the release out of its own condition.
+  // Taking the drain of a pass without KEEP releases its chain. Only drains made by aborts count,
+  // because a pass drained by a release has already left its chain.
   assign drained_end = det_ctrl.head_take && order_head_aborted_drain && order_head_link_kept.member &&
       !order_head_desc.keep;
 
@@ -473,8 +484,8 @@ module gmd_job_ctrl
   // ABORT
   // An abort is matched once, in the cycle after its APB write. ABORT.DET for a packet
   // that detection has not taken is handled here, later ones go to the sequencer.
-  assign pre_hit = abort_cmd && !abort_stage_det && input_active && (input_id == abort_id) &&
-      !pre_ctrl.chan_done && !pre_aborted;
+  assign pre_hit = abort_cmd && !abort_stage_det && input_active && !input_retired &&
+      (input_id == abort_id) && !pre_ctrl.chan_done && !pre_aborted;
   assign desc_mark = abort_cmd && abort_stage_det && desc_find_hit && !desc_find_marked;
   assign mark_drain = abort_cmd && abort_stage_det && waiting_hit && !find_aborted;
   assign det_forward = abort_cmd && abort_stage_det && taken_hit && !find_aborted && det_open &&

@@ -430,7 +430,8 @@ def llr_of(diff, lambda_inv, llr_scale):
     return max(-LLR_MAX, min(LLR_MAX, rnd(diff * mant * llr_scale, 43 - exp)))
 
 
-def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale):
+def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale, priors=None):
+    """LLRs of the soft stream. priors, the soft stream's 2c values of L_A, makes them extrinsic."""
     bits = [point_bits(point, qam_code) for point in cands]
     out = []
     for bit in range(2 * qam_code):
@@ -440,19 +441,125 @@ def rotation_llrs(rot, cands, metrics, qam_code, lambda_inv, llr_scale):
             out.append(LLR_MAX)
         elif not zero:
             out.append(-LLR_MAX)
-        else:
+        elif priors is None:
             out.append(llr_of(min(one) - min(zero), lambda_inv, llr_scale))
+        else:
+            out.append(extrinsic_of(min(one) - min(zero), lambda_inv, llr_scale, priors[bit]))
     return out
 
 
-def detect(state, y, desc_like):
+# PRIORS
+PRIOR_MIN = -128  # read as -LLR_MAX
+R_LS_FRAC = 22
+A_W = 40
+D_PRIOR_W = 46
+L_D_MAX = 256
+MAX_SYM_BITS = 2 * MAX_CODE
+
+
+def prior_value(raw):
+    """L_A of an 8-bit prior, -128 read as -127."""
+    value = int(raw)
+    assert PRIOR_MIN <= value <= LLR_MAX, f"prior {value} is not an 8-bit LLR"
+    return max(value, -LLR_MAX)
+
+
+def scale_reciprocal(llr_scale):
+    """R_ls = round(2^22 / ls) of the U4.4 scale ls."""
+    if not 1 <= int(llr_scale) <= 255:
+        raise ValueError(f"a pass with priors needs an LLR scale of 1 to 255, not {llr_scale}")
+    return ((1 << (R_LS_FRAC + 1)) + int(llr_scale)) // (2 * int(llr_scale))
+
+
+def prior_factor(lambda_d, llr_scale):
+    """f = lambda_D x R_ls, 48 fraction bits."""
+    return int(lambda_d) * scale_reciprocal(llr_scale)
+
+
+def prior_term(prior, factor):
+    """A = sat_40(rnd(L_A x f, 24)), the prior in natural units at the metric's scale."""
+    return sat(rnd(int(prior) * factor, 24), A_W)
+
+
+def stream_priors(priors, qam, num_streams):
+    """Per stream, the 2c values of L_A of a record-layout prior list, -128 read as -127."""
+    out = []
+    first = 0
+    for stream in range(num_streams):
+        count = 2 * int(qam[stream])
+        out.append([prior_value(v) for v in priors[first:first + count]])
+        first += count
+    assert len(priors) == first, f"{len(priors)} priors for a record of {first} LLRs"
+    return out
+
+
+def level_tables(terms, code):
+    """T_I and T_Q of one layer, indexed by level m, from the stream's 2c prior terms A."""
+    tables = []
+    for axis in range(2):
+        table = []
+        for m in range(1 << code):
+            label = m ^ (m >> 1)
+            table.append(sum(terms[axis * code + k] for k in range(code) if (label >> (code - 1 - k)) & 1))
+        tables.append(table)
+    return tables
+
+
+def prior_tables(rot, terms):
+    """Per layer of a rotation, (T_I, T_Q) or None for an unused layer. terms: A per stream."""
+    out = []
+    for i in range(LAYERS):
+        used = rot["layer_used"][i]
+        out.append(level_tables(terms[rot["perm"][i]], rot["layer_qam"][i]) if used else None)
+    return out
+
+
+def prior_metric(metric, x, tables, codes):
+    """D' of one lane from its D and its levels x in layer order."""
+    total = metric
+    for i, table in enumerate(tables):
+        if table is None:
+            continue
+        offset = (1 << codes[i]) - 1
+        total += table[0][(x[i][0] + offset) >> 1] + table[1][(x[i][1] + offset) >> 1]
+    assert -(1 << (D_PRIOR_W - 1)) <= total < 1 << (D_PRIOR_W - 1), "D' outside its format"
+    return total
+
+
+def extrinsic_of(diff, lambda_inv, llr_scale, prior):
+    """clamp(L_D - L_A, -127, 127), with L_D clamped to +-256 from D'1 - D'0."""
+    mant, exp = lambda_inv
+    l_d = max(-L_D_MAX, min(L_D_MAX, rnd(diff * mant * llr_scale, 43 - exp)))
+    return max(-LLR_MAX, min(LLR_MAX, l_d - prior))
+
+
+def detect(state, y, desc_like, priors=None):
+    """LLRs of one vector in record order.
+
+    state: unpack_state() dict, y: (NUM_RX, 2) raw vector, priors: None for a pass without
+    PRIOR, or the vector's prior record as a list of 8-bit integers in record order (the
+    length of the LLR record, -128 read as -127). With priors the LLRs are extrinsic.
+    """
     qam = desc_like.qam
+    num_streams = desc_like.num_streams
     llrs = []
-    for rot, coef in enumerate(front(state, y, qam, desc_like.num_streams)):
+    terms = None
+    if priors is not None:
+        values = stream_priors(priors, qam, num_streams)
+        factor = prior_factor(state["lambda_d"], desc_like.llr_scale)
+        terms = [[prior_term(v, factor) for v in stream] for stream in values]
+    for rot, coef in enumerate(front(state, y, qam, num_streams)):
         code = int(qam[rot])
         cands = candidates(coef["z"][3], coef["g"][3], code, desc_like.counter_hyp)
-        metrics = [lane(coef, point)[0] for point in cands]
-        llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale)
+        lanes = [lane(coef, point) for point in cands]
+        if terms is None:
+            metrics = [metric for metric, _ in lanes]
+            llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale)
+            continue
+        tables = prior_tables(coef, terms)
+        metrics = [prior_metric(metric, x, tables, coef["layer_qam"]) for metric, x in lanes]
+        llrs += rotation_llrs(coef, cands, metrics, code, state["lambda_inv"], desc_like.llr_scale,
+                              values[rot])
     return llrs
 
 
@@ -510,7 +617,8 @@ def level_bits(levels, code):
     return np.concatenate([(label[..., 0, None] >> shifts) & 1, (label[..., 1, None] >> shifts) & 1], axis=-1)
 
 
-def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale):
+def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale, priors=None):
+    """LLRs (n, 2c) of the soft stream, extrinsic when priors (n, 2c) holds its L_A."""
     largest = np.iinfo(np.int64).max
     out = []
     for bit in range(bits.shape[-1]):
@@ -521,9 +629,55 @@ def partition_llrs(metric, bits, valid, lambda_mant, lambda_exp, llr_scale):
         d1 = np.where(one, metric, largest).min(axis=1)
         d0 = np.where(zero, metric, largest).min(axis=1)
         diff = np.where(has_one & has_zero, d1 - d0, 0)
-        value = np.clip(mul_round(diff, lambda_mant * llr_scale, 43 - lambda_exp, 12), -LLR_MAX, LLR_MAX)
+        value = mul_round(diff, lambda_mant * llr_scale, 43 - lambda_exp, 12)
+        if priors is None:
+            value = np.clip(value, -LLR_MAX, LLR_MAX)
+        else:
+            value = np.clip(np.clip(value, -L_D_MAX, L_D_MAX) - priors[:, bit], -LLR_MAX, LLR_MAX)
         out.append(np.where(~has_one, LLR_MAX, np.where(~has_zero, -LLR_MAX, value)))
     return np.stack(out, axis=-1)
+
+
+def batch_prior_terms(priors, lambda_d, qam, num_streams, llr_scale):
+    """A (n, streams, 2c_max) of a batch and L_A in the same layout, from record-layout priors (n, bits)."""
+    priors = np.maximum(np.asarray(priors, dtype=np.int64), -LLR_MAX)
+    count = priors.shape[0]
+    assert np.all(priors <= LLR_MAX)
+    sizes = [2 * int(qam[s]) for s in range(num_streams)]
+    assert priors.shape[1] == sum(sizes), f"{priors.shape[1]} priors for a record of {sum(sizes)} LLRs"
+    values = np.zeros((count, LAYERS, MAX_SYM_BITS), dtype=np.int64)
+    first = 0
+    for stream, size in enumerate(sizes):
+        values[:, stream, :size] = priors[:, first:first + size]
+        first += size
+
+    # rnd(L_A x f, 24) with f split at bit 24, because L_A x f can pass 63 bits
+    factor = [prior_factor(int(v), llr_scale) for v in lambda_d]
+    high = np.array([f >> 24 for f in factor], dtype=np.int64)[:, None, None]
+    low = np.array([f & ((1 << 24) - 1) for f in factor], dtype=np.int64)[:, None, None]
+    terms = values * high + ((values * low + (1 << 23)) >> 24)
+    return saturate(terms, A_W), values
+
+
+def batch_prior_sum(terms, perm, codes, x, used):
+    """Sum over the used layers of T_I + T_Q at the lanes' levels x (n, C, LAYERS, 2)."""
+    count = x.shape[0]
+    rows = np.arange(count)
+    total = np.zeros(x.shape[:2], dtype=np.int64)
+    for i in range(LAYERS):
+        stream_terms = terms[rows, perm[:, i]]
+        code = codes[:, i]
+        for c in range(1, MAX_CODE + 1):
+            chosen = (code == c) & used[:, i]
+            if not chosen.any():
+                continue
+            index = (x[chosen, :, i] + (1 << c) - 1) >> 1
+            label = index ^ (index >> 1)
+            for k in range(c):
+                bit = (label >> (c - 1 - k)) & 1
+                total[chosen] += (bit[..., 0] * stream_terms[chosen, None, k]
+                                  + bit[..., 1] * stream_terms[chosen, None, c + k])
+    return total
 
 
 def state_tables(states, qam, num_streams, num_rx):
@@ -539,7 +693,7 @@ def state_tables(states, qam, num_streams, num_rx):
             coefs = [coefficients(state, rot, qam, num_streams) for rot in range(num_streams)]
             rows.append({
                 "hw": state["hw_mant"], "hw_exp": state["hw_exp"], "e": state["e"],
-                "lambda_inv": state["lambda_inv"],
+                "lambda_d": state["lambda_d"], "lambda_inv": state["lambda_inv"],
                 "perm": [c["perm"] for c in coefs], "r": [c["r"] for c in coefs],
                 "r_sub": [c["r_sub"] for c in coefs], "r_inv": [c["r_inv"] for c in coefs],
                 "g": [c["g"] for c in coefs],
@@ -551,16 +705,20 @@ def state_tables(states, qam, num_streams, num_rx):
     return {name: table[index] for name, table in tables.items()}
 
 
-def detect_batch(states, y, desc_like):
+def detect_batch(states, y, desc_like, priors=None):
     """LLRs (n, bits) of n vectors, states[n] being unpack_state() dicts or (word0, word1) pairs.
 
-    y: int64 (n, NUM_RX, 2) raw vectors. Bit for bit the same as detect().
+    y: int64 (n, NUM_RX, 2) raw vectors. priors: None for a pass without PRIOR, or int64
+    (n, bits) prior records in record order (-128 read as -127), which makes the LLRs
+    extrinsic. Bit for bit the same as detect().
     """
     num_streams = desc_like.num_streams
     qam = [int(code) for code in desc_like.qam]
     y = np.asarray(y, dtype=np.int64)
     tab = state_tables(states, qam, num_streams, y.shape[1])
     count = y.shape[0]
+    if priors is not None:
+        terms, values = batch_prior_terms(priors, tab["lambda_d"], qam, num_streams, desc_like.llr_scale)
 
     # matched filter
     hw = tab["hw"]
@@ -626,9 +784,16 @@ def detect_batch(states, y, desc_like):
             metric += (shift_round(err_re * err_re + err_im * err_im, 12)
                        - tab["mu"][:, rot, i][:, None] * (x[:, :, i, 0] ** 2 + x[:, :, i, 1] ** 2))
 
+        # prior terms
+        soft = None
+        if priors is not None:
+            used = tab["perm"][:, rot] < num_streams
+            metric = metric + batch_prior_sum(terms, tab["perm"][:, rot], tab["codes"][:, rot], x, used)
+            soft = values[:, rot, :2 * code]
+
         # minimum tracker
         llrs.append(partition_llrs(metric, level_bits(cands, code), valid, tab["lambda_inv"][:, 0],
-                                   tab["lambda_inv"][:, 1], desc_like.llr_scale))
+                                   tab["lambda_inv"][:, 1], desc_like.llr_scale, soft))
     return np.concatenate(llrs, axis=-1)
 
 
@@ -663,10 +828,11 @@ def float_factor(p, perm, num_streams, lam_d):
     return r, clamped, flagged
 
 
-def grid_minima(target, matrix, point_sets, penalty):
+def grid_minima(target, matrix, point_sets, penalty, biases=None):
     """Per point of every coordinate, min over the others of ||target - matrix x||^2 - penalty ||x||^2.
 
-    target: (n, m) complex, matrix: (m, N), point_sets: N arrays of complex points.
+    target: (n, m) complex, matrix: (m, N), point_sets: N arrays of complex points. biases, one
+    (n, points) array per coordinate, adds each vector's own term of every point to the metric.
     """
     count = target.shape[0]
     first = point_sets[0]
@@ -682,6 +848,13 @@ def grid_minima(target, matrix, point_sets, penalty):
     rest_power = np.sum(np.abs(rest_value) ** 2, axis=1) - penalty * rest_energy
     rest_re = np.ascontiguousarray(rest_value.real.T)
     rest_im = np.ascontiguousarray(rest_value.imag.T)
+    first_bias = np.zeros((count, len(first)))
+    rest_bias = 0.0
+    if biases is not None:
+        first_bias = biases[0]
+        if shape:
+            index = np.meshgrid(*(np.arange(size) for size in shape), indexing="ij")
+            rest_bias = sum(bias[:, grid.ravel()] for bias, grid in zip(biases[1:], index))
     minima = [np.full((count, len(points)), np.inf) for points in point_sets]
     for a, point in enumerate(first):
         shifted = target - point * matrix[:, 0]
@@ -690,6 +863,8 @@ def grid_minima(target, matrix, point_sets, penalty):
                     for k in range(rest_re.shape[0]))
         metric = (np.sum(np.abs(shifted) ** 2, axis=1)[:, None] - 2.0 * cross + rest_power
                   - penalty * abs(point) ** 2)
+        if biases is not None:
+            metric = metric + rest_bias + first_bias[:, a, None]
         minima[0][:, a] = metric.min(axis=1)
         grid = metric.reshape((count,) + shape)
         for s in range(1, len(point_sets)):
@@ -703,8 +878,22 @@ def normalized_points(code):
     return k_mod(code) * np.array([complex(a, b) for a, b in all_points(code)])
 
 
-def float_llrs(metric, bits, valid, scale):
-    """(D1 - D0) / scale per bit, +-inf for an empty partition."""
+def point_bit_table(code):
+    """Bits (points, 2c) of every point in the order of all_points()."""
+    return np.array([point_bits(point, code) for point in all_points(code)], dtype=np.float64)
+
+
+def split_priors(priors, qam, num_streams, count):
+    """Per stream, float priors (count, 2c) from (count, bits) in record order."""
+    priors = np.asarray(priors, dtype=np.float64).reshape(count, -1)
+    sizes = [2 * int(qam[s]) for s in range(num_streams)]
+    assert priors.shape[1] == sum(sizes), f"{priors.shape[1]} priors for a record of {sum(sizes)} LLRs"
+    edges = np.cumsum([0] + sizes)
+    return [priors[:, edges[s]:edges[s + 1]] for s in range(num_streams)]
+
+
+def float_llrs(metric, bits, valid, scale, priors=None):
+    """(D1 - D0) / scale per bit, less priors (n, 2c) when given, +-inf for an empty partition."""
     out = []
     for bit in range(bits.shape[-1]):
         one = valid & (bits[..., bit] == 1)
@@ -712,18 +901,22 @@ def float_llrs(metric, bits, valid, scale):
         d1 = np.where(one, metric, np.inf).min(axis=1)
         d0 = np.where(zero, metric, np.inf).min(axis=1)
         value = np.where(one.any(axis=1) & zero.any(axis=1), (d1 - d0) / scale, 0.0)
+        if priors is not None:
+            value = value - priors[:, bit]
         value = np.where(~one.any(axis=1), np.inf, np.where(~zero.any(axis=1), -np.inf, value))
         out.append(value)
     return np.stack(out, axis=-1)
 
 
 def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
-                 details=False, full_set=False, rotation_orders=None):
+                 details=False, full_set=False, rotation_orders=None, priors=None):
     """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
 
     slicing="biased" slices t_i / r_ii instead of the unbiased estimate. full_set=True takes all M
     points as candidates at 64-QAM too, and exhaustive=True also replaces the SIC by a search over
     all hard hypotheses. rotation_orders, one order per soft stream, replaces order in that rotation.
+    priors (..., bits), in record order and natural units (L_A / (ls / 16)), makes the LLRs
+    extrinsic. They change neither the candidates nor the hard decisions.
     """
     from .constellation import k_mod
     h_n = np.asarray(h_n, dtype=np.complex128)
@@ -739,6 +932,7 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
     b = np.zeros((count, LAYERS), dtype=np.complex128)
     b[:, :num_streams] = y @ np.conj(h_n)
 
+    stream_priors = None if priors is None else split_priors(priors, qam, num_streams, count)
     llrs = []
     info = {"clamped": False, "flagged": False}
     for rot in range(num_streams):
@@ -759,7 +953,10 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
             layers = list(range(LAYERS - 1, low - 1, -1))
             sets = [normalized_points(qam[perm[i]]) for i in layers]
             columns = r[np.ix_(layers, layers)]
-            metric = grid_minima(z[:, layers], columns, sets, lam_d)[0]
+            biases = None
+            if priors is not None:
+                biases = [lam_d * stream_priors[perm[i]] @ point_bit_table(qam[perm[i]]).T for i in layers]
+            metric = grid_minima(z[:, layers], columns, sets, lam_d, biases)[0]
             cands = np.broadcast_to(np.array(all_points(code)), (count, len(sets[0]), 2))
             valid = np.ones(metric.shape, dtype=bool)
         else:
@@ -775,6 +972,7 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
             width = cands.shape[1]
             x = np.zeros((count, width, LAYERS), dtype=np.complex128)
             x[:, :, 3] = scale[3] * (cands[..., 0] + 1j * cands[..., 1])
+            levels_of = {3: np.asarray(cands, dtype=np.int64)}
             for i in range(2, low - 1, -1):
                 t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
                 diag = r[i, i].real
@@ -786,24 +984,42 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
                     steps_re += t.real >= unbiased * scale[i] * v
                     steps_im += t.imag >= unbiased * scale[i] * v
                 x[:, :, i] = scale[i] * (2 * steps_re - (levels - 1) + 1j * (2 * steps_im - (levels - 1)))
+                levels_of[i] = np.stack([2 * steps_re - (levels - 1), 2 * steps_im - (levels - 1)],
+                                        axis=-1).astype(np.int64)
             metric = np.zeros((count, width))
             for i in range(low, LAYERS):
                 t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
                 metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
-        llrs.append(float_llrs(metric, level_bits(np.asarray(cands, dtype=np.int64), code), valid, lam_d))
+
+            # prior terms of the whole hypothesis
+            if priors is not None:
+                for i in range(low, LAYERS):
+                    bits = level_bits(levels_of[i], qam[perm[i]])
+                    metric = metric + lam_d * np.einsum("ncb,nb->nc", bits, stream_priors[perm[i]])
+        soft = None if priors is None else stream_priors[rot]
+        llrs.append(float_llrs(metric, level_bits(np.asarray(cands, dtype=np.int64), code), valid, lam_d, soft))
     out = np.concatenate(llrs, axis=-1).reshape(lead + (-1,))
     return (out, info) if details else out
 
 
-def maxlog_exhaustive(h_n, y_n, lam, qam):
-    """Brute-force max-log LLRs (..., bits) over all transmit vectors, natural log."""
+def maxlog_exhaustive(h_n, y_n, lam, qam, priors=None):
+    """Brute-force max-log LLRs (..., bits) over all transmit vectors, natural log.
+
+    priors (..., bits), in record order and natural units, are added to every hypothesis for its
+    bits that are 1, and the LLRs are then extrinsic (less each bit's own prior).
+    """
     h_n = np.asarray(h_n, dtype=np.complex128)
     num_streams = h_n.shape[1]
     y = np.asarray(y_n, dtype=np.complex128)
     lead = y.shape[:-1]
     y = y.reshape(-1, y.shape[-1])
     sets = [normalized_points(int(qam[s])) for s in range(num_streams)]
-    minima = grid_minima(y, h_n, sets, 0.0)
+    stream_priors = None
+    biases = None
+    if priors is not None:
+        stream_priors = split_priors(priors, qam, num_streams, y.shape[0])
+        biases = [lam * stream_priors[s] @ point_bit_table(int(qam[s])).T for s in range(num_streams)]
+    minima = grid_minima(y, h_n, sets, 0.0, biases)
     llrs = []
     for s in range(num_streams):
         code = int(qam[s])
@@ -811,5 +1027,6 @@ def maxlog_exhaustive(h_n, y_n, lam, qam):
         for bit in range(2 * code):
             one = np.where(bits[:, bit] == 1, minima[s], np.inf).min(axis=1)
             zero = np.where(bits[:, bit] == 0, minima[s], np.inf).min(axis=1)
-            llrs.append((one - zero) / lam)
+            own = 0.0 if priors is None else stream_priors[s][:, bit]
+            llrs.append((one - zero) / lam - own)
     return np.stack(llrs, axis=-1).reshape(lead + (-1,))
