@@ -1,7 +1,7 @@
 [tasks]
-seq_kind seq kind
+seq_kind seq kind yices
 seq_cover seq cover
-assembler_kind assembler kind
+assembler_kind assembler kind yices
 assembler_cover assembler cover
 banks_kind banks kind
 banks_cover banks cover
@@ -15,13 +15,14 @@ banks: depth 66
 banks_kind: depth 12
 
 [engines]
-kind: smtbmc yices
+yices: smtbmc yices
+banks_kind: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-seq: read_slang --top gmd_formal_seq gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-assembler: read_slang --top gmd_formal_assembler gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-banks: read_slang --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+seq: read_slang --top gmd_formal_seq gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+assembler: read_slang --top gmd_formal_assembler gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+banks: read_slang --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 seq: prep -top gmd_formal_seq
 assembler: prep -top gmd_formal_assembler
 banks: prep -top gmd_formal_banks
@@ -57,10 +58,12 @@ opt_clean -purge
 ../../rtl/units/gmd_rsqrt.sv
 ../../rtl/units/gmd_rsqrt_seed.sv
 ../../rtl/units/gmd_job_banks.sv
+../../rtl/units/gmd_job_chains.sv
 ../../rtl/units/gmd_job_ctrl.sv
 ../../rtl/units/gmd_job_desc_queue.sv
 ../../rtl/units/gmd_job_order.sv
 ../../rtl/units/gmd_state_mem.sv
+../../rtl/units/gmd_det_prior.sv
 ../../rtl/units/gmd_det_seq.sv
 ../../rtl/units/gmd_llr_assembler.sv
 gmd_formal_pkg.sv

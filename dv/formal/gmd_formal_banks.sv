@@ -38,6 +38,7 @@ module gmd_formal_banks
     input logic seq_frame_err,
     input logic seq_record,
     input logic seq_record_last,
+    input logic seq_prior_frame_err,
 
     // STAND-IN CHOICES
     input logic pre_go,
@@ -134,6 +135,8 @@ module gmd_formal_banks
   assign det_ctrl.abort_miss = seq_abort_miss;
   assign det_ctrl.frame_err = seq_frame_err;
   assign det_ctrl.frame_err_id = '0;
+  assign det_ctrl.prior_frame_err = seq_prior_frame_err;
+  assign det_ctrl.prior_frame_err_id = '0;
   assign state_rd.req = seq_read;
   assign state_rd.bank = seq_read_bank;
   assign state_rd.sc = '0;
@@ -182,6 +185,7 @@ module gmd_formal_banks
     assume (!seq_release || drain_open[seq_release_bank]);
     assume (!seq_read || drain_open[seq_read_bank]);
     assume (!(seq_record && seq_record_last) || unretired != '0);
+    assume (!seq_prior_frame_err || seq_active);
   end
 
   // DESCRIPTORS
@@ -211,6 +215,46 @@ module gmd_formal_banks
   read_only_draining :
   assert property (@(posedge clk) !rst_n || !state_rd.req ||
                    bank.state[state_rd.bank] == BANK_DRAINING);
+
+  // CHAINS
+  logic [CHAINS-1:0]               chain_open;
+  logic [CHAINS-1:0]               chain_released;
+  logic [CHAINS-1:0]               chain_end;
+  logic [CHAINS-1:0]               chain_started;
+  logic [CHAINS-1:0]               chain_bank;
+  logic [CHAINS-1:0][PKT_ID_W-1:0] chain_name;
+  logic [CHAINS-1:0][LEVEL_W:0]    chain_queued;
+  logic [CHAINS-1:0][LEVEL_W-1:0]  chain_running;
+  logic [BANKS-1:0]                bank_retained;
+  logic [BANKS-1:0]                drain_keep;  // KEEP of the pass in the drain window
+
+  desc_t [CHAINS-1:0] chain_shape;  // the chain's shape as a descriptor of one symbol
+
+  always_comb begin
+    for (int c = 0; c < CHAINS; c++) begin
+      chain_shape[c] = '0;
+      chain_shape[c].mode = u_job_ctrl.u_chains.slots[c].mode;
+      chain_shape[c].num_streams = u_job_ctrl.u_chains.slots[c].num_streams;
+      chain_shape[c].num_rx = u_job_ctrl.u_chains.slots[c].num_rx;
+      chain_shape[c].qam = u_job_ctrl.u_chains.slots[c].qam;
+      chain_shape[c].num_sc = u_job_ctrl.u_chains.slots[c].num_sc;
+      chain_shape[c].num_sym = SYM_W'(1);
+      chain_open[c]     = u_job_ctrl.u_chains.slots[c].open;
+      chain_released[c] = u_job_ctrl.u_chains.slots[c].released;
+      chain_end[c]      = u_job_ctrl.u_chains.slots[c].end_queued;
+      chain_started[c]  = u_job_ctrl.u_chains.slots[c].started;
+      chain_bank[c]     = u_job_ctrl.u_chains.slots[c].bank;
+      chain_name[c]     = u_job_ctrl.u_chains.slots[c].name;
+      chain_queued[c]   = (LEVEL_W + 1)'(u_job_ctrl.u_chains.slots[c].queued);
+      chain_running[c]  = LEVEL_W'(u_job_ctrl.u_chains.slots[c].running);
+    end
+  end
+
+  assign bank_retained = u_job_ctrl.u_banks.retained;
+
+  always_ff @(posedge clk) begin
+    if (seq_take && !det_ctrl.head_drain) drain_keep[det_ctrl.head_bank] <= det_ctrl.head_desc.keep;
+  end
 
   // HELPER INVARIANTS
   // These tie the queues, the bank states, the ingest slots and the stand-in's subcarriers
@@ -288,20 +332,55 @@ module gmd_formal_banks
     assert property (@(posedge clk) !rst_n || !entry_started[i] ||
                      desc_legal(u_job_ctrl.u_order.entries[i].desc, NUM_RX, NUM_STREAMS, MAX_SUBCARRIERS));
 
-    // A waiting packet that is not a drain owns its bank.
+    // A waiting first pass that is not a drain owns its bank.
     helper_entry_owns_bank :
     assert property (@(posedge clk) !rst_n || !entry_waiting[i] || u_job_ctrl.u_order.entries[i].drain ||
+                     u_job_ctrl.u_order.entries[i].desc.repass ||
                      (!u_job_ctrl.u_order.entries[i].aborted &&
                      (bank.state[u_job_ctrl.u_order.entries[i].bank] == BANK_FILLING ||
                      bank.state[u_job_ctrl.u_order.entries[i].bank] == BANK_READY) &&
+                     !bank_retained[u_job_ctrl.u_order.entries[i].bank] &&
                      u_job_ctrl.u_banks.linked_entry[u_job_ctrl.u_order.entries[i].bank] == ENTRY_W'(i) &&
                      !u_job_ctrl.u_banks.discard[u_job_ctrl.u_order.entries[i].bank] &&
                      !bank.squash[u_job_ctrl.u_order.entries[i].bank] &&
-                     !drain_open[u_job_ctrl.u_order.entries[i].bank]));
+                     !drain_open[u_job_ctrl.u_order.entries[i].bank] &&
+                     (!chain_open[0] || !chain_started[0] || chain_bank[0] != u_job_ctrl.u_order.entries[i].bank ||
+                     (u_job_ctrl.u_order.entries[i].link.member && u_job_ctrl.u_order.entries[i].link.slot == 1'b0)) &&
+                     (!chain_open[1] || !chain_started[1] || chain_bank[1] != u_job_ctrl.u_order.entries[i].bank ||
+                     (u_job_ctrl.u_order.entries[i].link.member && u_job_ctrl.u_order.entries[i].link.slot == 1'b1))));
 
-    helper_waiting_drain_aborted :
+    // A waiting drain was aborted or turned out of its chain by a release.
+    helper_waiting_drain :
     assert property (@(posedge clk) !rst_n || !entry_waiting[i] ||
-                     u_job_ctrl.u_order.entries[i].drain == u_job_ctrl.u_order.entries[i].aborted);
+                     ((!u_job_ctrl.u_order.entries[i].aborted || u_job_ctrl.u_order.entries[i].drain) &&
+                     !(u_job_ctrl.u_order.entries[i].aborted && !u_job_ctrl.u_order.entries[i].desc.repass &&
+                     u_job_ctrl.u_order.entries[i].link.member) &&
+                     (u_job_ctrl.u_order.entries[i].link.member ? (u_job_ctrl.u_order.entries[i].desc.repass ||
+                     u_job_ctrl.u_order.entries[i].desc.keep) : (u_job_ctrl.u_order.entries[i].drain ||
+                     !(u_job_ctrl.u_order.entries[i].desc.repass || u_job_ctrl.u_order.entries[i].desc.keep))) &&
+                     (!u_job_ctrl.u_order.entries[i].drain || u_job_ctrl.u_order.entries[i].aborted ||
+                     (!u_job_ctrl.u_order.entries[i].link.member &&
+                     (u_job_ctrl.u_order.entries[i].desc.repass || u_job_ctrl.u_order.entries[i].desc.keep)))));
+
+    // A waiting pass of a chain: the chain is open and not released, a first pass started it
+    // in its own bank, and a repass follows the chain's bank.
+    helper_waiting_member :
+    assert property (@(posedge clk) !rst_n || !entry_waiting[i] || !u_job_ctrl.u_order.entries[i].link.member ||
+                     (chain_open[u_job_ctrl.u_order.entries[i].link.slot] &&
+                     !chain_released[u_job_ctrl.u_order.entries[i].link.slot] &&
+                     chain_started[u_job_ctrl.u_order.entries[i].link.slot] &&
+                     (u_job_ctrl.u_order.entries[i].desc.repass || u_job_ctrl.u_order.entries[i].desc.keep) &&
+                     (u_job_ctrl.u_order.entries[i].drain || u_job_ctrl.u_order.entries[i].bank ==
+                     chain_bank[u_job_ctrl.u_order.entries[i].link.slot])));
+
+    // A waiting repass that is not a drain finds its chain's bank retained, still filling or
+    // ready for the first pass, or draining for an earlier pass.
+    helper_waiting_repass :
+    assert property (@(posedge clk) !rst_n || !entry_waiting[i] || u_job_ctrl.u_order.entries[i].drain ||
+                     !u_job_ctrl.u_order.entries[i].desc.repass ||
+                     (u_job_ctrl.u_order.entries[i].link.member && !u_job_ctrl.u_order.entries[i].aborted &&
+                     bank.state[u_job_ctrl.u_order.entries[i].bank] != BANK_FREE &&
+                     !bank.squash[u_job_ctrl.u_order.entries[i].bank]));
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -328,6 +407,17 @@ module gmd_formal_banks
   end
 
   // Input side
+  // A drain can complete before ingest has taken its last channel beat, and a repass can
+  // then take its entry in the detection order.
+  logic input_retired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_job_ctrl.start_first) input_retired <= 1'b0;
+    else if (u_job_ctrl.input_active && cmpl.rec && cmpl.rec_last &&
+             u_job_ctrl.u_order.rd_ptr == u_job_ctrl.input_entry)
+      input_retired <= 1'b1;
+  end
+
   helper_input :
   assert property (@(posedge clk) !rst_n || (u_job_ctrl.input_active == (u_chan_ingest.pkt_active ||
                    u_chan_ingest.chan_done) && (!u_job_ctrl.input_active ||
@@ -336,10 +426,11 @@ module gmd_formal_banks
                    u_job_ctrl.u_banks.linked_entry[u_job_ctrl.input_bank] == u_job_ctrl.input_entry &&
                    u_chan_ingest.pkt_discard == bank.squash[u_job_ctrl.input_bank] &&
                    !u_job_ctrl.u_banks.input_done[u_job_ctrl.input_bank] &&
+                   (input_retired || (entry_started[u_job_ctrl.input_entry] &&
                    (u_job_ctrl.u_order.entries[u_job_ctrl.input_entry].aborted ||
+                   u_job_ctrl.u_order.entries[u_job_ctrl.input_entry].drain ||
                    (entry_waiting[u_job_ctrl.input_entry] &&
-                   u_job_ctrl.u_order.entries[u_job_ctrl.input_entry].bank == u_job_ctrl.input_bank &&
-                   !u_job_ctrl.u_order.entries[u_job_ctrl.input_entry].drain))))));
+                   u_job_ctrl.u_order.entries[u_job_ctrl.input_entry].bank == u_job_ctrl.input_bank))))))));
 
   helper_ingest_idle :
   assert property (@(posedge clk) !rst_n || (!u_chan_ingest.pkt_active ? u_chan_ingest.row_count == '0 :
@@ -420,6 +511,283 @@ module gmd_formal_banks
     end
   end
 
+  // CHAIN RULES
+  // Passes counted from the queues. A pass belongs to the chain its link names until a
+  // release of the chain turns it into a drain. The end of a chain is in the detection order
+  // when a pass of it without KEEP waits there or runs.
+  logic [CHAINS-1:0][LEVEL_W:0]   queued_passes;
+  logic [CHAINS-1:0]              end_in_order;
+
+  always_comb begin
+    for (int c = 0; c < CHAINS; c++) begin
+      queued_passes[c] = '0;
+      end_in_order[c] = chain_started[c] && drain_open[chain_bank[c]] &&
+          !drain_keep[chain_bank[c]];
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        if (u_job_ctrl.u_desc_queue.slot_valid[i] && u_job_ctrl.u_desc_queue.slot_link[i].member &&
+            u_job_ctrl.u_desc_queue.slot_link[i].slot == 1'(c))
+          queued_passes[c] = queued_passes[c] + 1'b1;
+      end
+      for (int i = 0; i < CMPL_DEPTH; i++) begin
+        if (entry_waiting[i] && u_job_ctrl.u_order.entries[i].link.member &&
+            u_job_ctrl.u_order.entries[i].link.slot == 1'(c)) begin
+          queued_passes[c] = queued_passes[c] + 1'b1;
+          if (!u_job_ctrl.u_order.entries[i].desc.keep) end_in_order[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_retained
+    retained_not_written :
+    assert property (@(posedge clk) !rst_n || !state_wr.valid || state_wr.bank != 1'(b) ||
+                     !bank_retained[b]);
+
+    retained_not_read :
+    assert property (@(posedge clk) !rst_n || !state_rd.req || state_rd.bank != 1'(b) ||
+                     !bank_retained[b]);
+
+    // A closed chain holds no bank.
+    retained_has_chain :
+    assert property (@(posedge clk) !rst_n || !bank_retained[b] ||
+                     (chain_open[0] && chain_started[0] && !chain_released[0] &&
+                     chain_bank[0] == 1'(b)) || (chain_open[1] && chain_started[1] &&
+                     !chain_released[1] && chain_bank[1] == 1'(b)));
+  end
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_chain
+    // A free bank has no chain.
+    chain_bank_held :
+    assert property (@(posedge clk) !rst_n || !(chain_open[c] && chain_started[c]) ||
+                     bank.state[chain_bank[c]] != BANK_FREE);
+
+    released_chain_running :
+    assert property (@(posedge clk) !rst_n || !(chain_open[c] && chain_released[c]) ||
+                     chain_running[c] != '0);
+
+    chain_queued_exact :
+    assert property (@(posedge clk) !rst_n || chain_queued[c] == queued_passes[c]);
+
+    chain_running_exact :
+    assert property (@(posedge clk) !rst_n || chain_running[c] == LEVEL_W'(chain_open[c] &&
+                     chain_started[c] && drain_open[chain_bank[c]]));
+
+    closed_chain_empty :
+    assert property (@(posedge clk) !rst_n || chain_open[c] || (chain_queued[c] == '0 &&
+                     chain_running[c] == '0));
+  end
+
+  // Chain helpers
+  // For a first pass in descriptor slot i, a chain blocks it when the chain is open and not
+  // released, its first pass is ahead of slot i and no pass without KEEP of it is ahead.
+  logic [CHAINS-1:0][DESC_DEPTH-1:0] chain_blocks;
+  logic [CHAINS-1:0][LEVEL_W-1:0]    first_in_queue;  // first passes of the chain still queued
+  logic [CHAINS-1:0]                 end_waiting;  // a pass without KEEP is queued or waits
+
+  always_comb begin
+    for (int c = 0; c < CHAINS; c++) begin
+      first_in_queue[c] = '0;
+      end_waiting[c] = 1'b0;
+      for (int i = 0; i < CMPL_DEPTH; i++) begin
+        if (entry_waiting[i] && u_job_ctrl.u_order.entries[i].link.member &&
+            u_job_ctrl.u_order.entries[i].link.slot == 1'(c) && !u_job_ctrl.u_order.entries[i].desc.keep)
+          end_waiting[c] = 1'b1;
+      end
+      for (int j = 0; j < DESC_DEPTH; j++) begin
+        if (u_job_ctrl.u_desc_queue.slot_valid[j] && u_job_ctrl.u_desc_queue.slot_link[j].member &&
+            u_job_ctrl.u_desc_queue.slot_link[j].slot == 1'(c)) begin
+          if (!u_job_ctrl.u_desc_queue.slots[j].repass) first_in_queue[c] = first_in_queue[c] + 1'b1;
+          if (!u_job_ctrl.u_desc_queue.slots[j].keep) end_waiting[c] = 1'b1;
+        end
+      end
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        logic first_ahead;
+        logic end_ahead;
+        first_ahead = chain_started[c];
+        end_ahead = end_in_order[c];
+        for (int j = 0; j < DESC_DEPTH; j++) begin
+          if (u_job_ctrl.u_desc_queue.slot_valid[j] && u_job_ctrl.u_desc_queue.slot_link[j].member &&
+              u_job_ctrl.u_desc_queue.slot_link[j].slot == 1'(c) &&
+              ENTRY_W'(ENTRY_W'(j) - u_job_ctrl.u_desc_queue.rd_ptr) <
+              ENTRY_W'(ENTRY_W'(i) - u_job_ctrl.u_desc_queue.rd_ptr)) begin
+            if (!u_job_ctrl.u_desc_queue.slots[j].repass) first_ahead = 1'b1;
+            if (!u_job_ctrl.u_desc_queue.slots[j].keep) end_ahead = 1'b1;
+          end
+        end
+        chain_blocks[c][i] = chain_open[c] && !chain_released[c] && first_ahead && !end_ahead;
+      end
+    end
+  end
+
+  // A pass without KEEP is the last pass of its chain, and the first pass leads it.
+  logic [CHAINS-1:0] end_not_last;
+  logic [CHAINS-1:0] first_not_leading;
+
+  always_comb begin
+    for (int c = 0; c < CHAINS; c++) begin
+      logic seen_end;
+      logic seen_first;
+      seen_end = chain_started[c] && drain_open[chain_bank[c]] && !drain_keep[chain_bank[c]];
+      seen_first = chain_started[c];
+      end_not_last[c] = 1'b0;
+      first_not_leading[c] = 1'b0;
+      for (int k = 0; k < CMPL_DEPTH; k++) begin
+        int unsigned i;
+        i = (int'(u_job_ctrl.u_order.take_ptr) + k) % CMPL_DEPTH;
+        if (entry_waiting[i] && u_job_ctrl.u_order.entries[i].link.member &&
+            u_job_ctrl.u_order.entries[i].link.slot == 1'(c)) begin
+          if (seen_end) end_not_last[c] = 1'b1;
+          if (!seen_first) first_not_leading[c] = 1'b1;
+          if (!u_job_ctrl.u_order.entries[i].desc.keep) seen_end = 1'b1;
+        end
+      end
+      for (int k = 0; k < DESC_DEPTH; k++) begin
+        int unsigned j;
+        j = (int'(u_job_ctrl.u_desc_queue.rd_ptr) + k) % DESC_DEPTH;
+        if (u_job_ctrl.u_desc_queue.slot_valid[j] && u_job_ctrl.u_desc_queue.slot_link[j].member &&
+            u_job_ctrl.u_desc_queue.slot_link[j].slot == 1'(c)) begin
+          if (seen_end) end_not_last[c] = 1'b1;
+          if (u_job_ctrl.u_desc_queue.slots[j].repass != seen_first) first_not_leading[c] = 1'b1;
+          seen_first = 1'b1;
+          if (!u_job_ctrl.u_desc_queue.slots[j].keep) seen_end = 1'b1;
+        end
+      end
+    end
+  end
+
+  helper_run_keep :
+  assert property (@(posedge clk) !rst_n || ((!drain_open[0] || drain_keep[0] == u_job_ctrl.run_keep[0]) &&
+                   (!drain_open[1] || drain_keep[1] == u_job_ctrl.run_keep[1])));
+
+  helper_end_last :
+  assert property (@(posedge clk) !rst_n || end_not_last == '0);
+
+  helper_first_leads :
+  assert property (@(posedge clk) !rst_n || first_not_leading == '0);
+
+  // Outstanding packet IDs are unique, and one that names an open chain is its first pass.
+  localparam int unsigned HELD = DESC_DEPTH + CMPL_DEPTH;
+
+  logic [HELD-1:0]               held_valid;
+  logic [HELD-1:0][PKT_ID_W-1:0] held_id;
+  logic [HELD-1:0]               held_first_of;  // a first pass linked to its chain
+  logic [HELD-1:0]               held_slot;
+  logic                          ids_clash;
+  logic                          name_clash;
+
+  always_comb begin
+    for (int j = 0; j < DESC_DEPTH; j++) begin
+      held_valid[j] = u_job_ctrl.u_desc_queue.slot_valid[j];
+      held_id[j] = u_job_ctrl.u_desc_queue.slots[j].pkt_id;
+      held_first_of[j] = u_job_ctrl.u_desc_queue.slot_link[j].member &&
+          !u_job_ctrl.u_desc_queue.slots[j].repass;
+      held_slot[j] = u_job_ctrl.u_desc_queue.slot_link[j].slot;
+    end
+    for (int i = 0; i < CMPL_DEPTH; i++) begin
+      held_valid[DESC_DEPTH+i] = entry_started[i];
+      held_id[DESC_DEPTH+i] = u_job_ctrl.u_order.entries[i].desc.pkt_id;
+      held_first_of[DESC_DEPTH+i] = u_job_ctrl.u_order.entries[i].link.member &&
+          !u_job_ctrl.u_order.entries[i].desc.repass;
+      held_slot[DESC_DEPTH+i] = u_job_ctrl.u_order.entries[i].link.slot;
+    end
+    ids_clash = 1'b0;
+    name_clash = 1'b0;
+    for (int p = 0; p < HELD; p++) begin
+      for (int q = p + 1; q < HELD; q++)
+        if (held_valid[p] && held_valid[q] && held_id[p] == held_id[q]) ids_clash = 1'b1;
+      for (int c = 0; c < CHAINS; c++)
+        if (held_valid[p] && chain_open[c] && held_id[p] == chain_name[c] &&
+            !(held_first_of[p] && held_slot[p] == 1'(c)))
+          name_clash = 1'b1;
+    end
+  end
+
+  helper_ids_unique :
+  assert property (@(posedge clk) !rst_n || (!ids_clash && !name_clash));
+
+  for (genvar i = 0; i < DESC_DEPTH; i++) begin : g_desc_chain
+    helper_first_pass_way_out :
+    assert property (@(posedge clk) !rst_n || !u_job_ctrl.u_desc_queue.slot_valid[i] ||
+                     u_job_ctrl.u_desc_queue.slots[i].repass ||
+                     !(chain_blocks[0][i] && chain_blocks[1][i]));
+
+    // A queued pass of a chain stays linked to it until a release drains it.
+    helper_queued_link :
+    assert property (@(posedge clk) !rst_n || !u_job_ctrl.u_desc_queue.slot_valid[i] ||
+                     (!(u_job_ctrl.u_desc_queue.slot_released[i] &&
+                     u_job_ctrl.u_desc_queue.slot_link[i].member) &&
+                     !(u_job_ctrl.u_desc_queue.slot_mark[i] && !u_job_ctrl.u_desc_queue.slots[i].repass &&
+                     u_job_ctrl.u_desc_queue.slot_link[i].member) &&
+                     (u_job_ctrl.u_desc_queue.slot_released[i] ||
+                     u_job_ctrl.u_desc_queue.slot_link[i].member) ==
+                     (u_job_ctrl.u_desc_queue.slots[i].repass || u_job_ctrl.u_desc_queue.slots[i].keep)));
+
+    helper_queued_member :
+    assert property (@(posedge clk) !rst_n || !u_job_ctrl.u_desc_queue.slot_valid[i] ||
+                     !u_job_ctrl.u_desc_queue.slot_link[i].member ||
+                     (chain_open[u_job_ctrl.u_desc_queue.slot_link[i].slot] &&
+                     !chain_released[u_job_ctrl.u_desc_queue.slot_link[i].slot] &&
+                     (u_job_ctrl.u_desc_queue.slots[i].repass || u_job_ctrl.u_desc_queue.slots[i].keep) &&
+                     (u_job_ctrl.u_desc_queue.slots[i].repass ||
+                     !chain_started[u_job_ctrl.u_desc_queue.slot_link[i].slot])));
+  end
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_chain_helper
+    helper_chain_shape :
+    assert property (@(posedge clk) !rst_n || !chain_open[c] || desc_legal(chain_shape[c], NUM_RX,
+                     NUM_STREAMS, MAX_SUBCARRIERS));
+
+    // Until its first pass is taken, the chain's bank is linked to that pass.
+    helper_chain_first_bank :
+    assert property (@(posedge clk) !rst_n || !chain_open[c] || !chain_started[c] ||
+                     bank.state[chain_bank[c]] == BANK_DRAINING || bank_retained[chain_bank[c]] ||
+                     ((bank.state[chain_bank[c]] != BANK_FILLING || u_job_ctrl.u_banks.linked[chain_bank[c]]) &&
+                     entry_waiting[u_job_ctrl.u_banks.linked_entry[chain_bank[c]]] &&
+                     u_job_ctrl.u_order.entries[u_job_ctrl.u_banks.linked_entry[chain_bank[c]]].link.member &&
+                     u_job_ctrl.u_order.entries[u_job_ctrl.u_banks.linked_entry[chain_bank[c]]].link.slot == 1'(c) &&
+                     !u_job_ctrl.u_order.entries[u_job_ctrl.u_banks.linked_entry[chain_bank[c]]].desc.repass));
+
+    helper_chain_closed :
+    assert property (@(posedge clk) !rst_n || chain_open[c] || (!chain_released[c] &&
+                     !chain_end[c] && !chain_started[c]));
+
+    // The one first pass of an open chain is either still queued or has started it.
+    helper_chain_first :
+    assert property (@(posedge clk) !rst_n ||
+                     first_in_queue[c] == LEVEL_W'(chain_open[c] && !chain_started[c]));
+
+    helper_chain_end :
+    assert property (@(posedge clk) !rst_n || !chain_open[c] ||
+                     ((!(end_waiting[c] || end_in_order[c]) || chain_end[c]) &&
+                     (!chain_end[c] || end_waiting[c] || end_in_order[c] || chain_released[c])));
+
+    helper_chain_bank :
+    assert property (@(posedge clk) !rst_n || !chain_open[c] || !chain_started[c] ||
+                     (chain_running[c] <= LEVEL_W'(1) && !bank.squash[chain_bank[c]] &&
+                     !u_job_ctrl.u_banks.discard[chain_bank[c]] &&
+                     (!bank_retained[chain_bank[c]] || (bank.state[chain_bank[c]] == BANK_READY &&
+                     !chain_released[c] && !drain_open[chain_bank[c]] &&
+                     !u_job_ctrl.u_banks.discard[chain_bank[c]]))));
+  end
+
+  one_chain_per_bank :
+  assert property (@(posedge clk) !rst_n || !(chain_open[0] && chain_open[1] && chain_started[0] &&
+                   chain_started[1] && chain_bank[0] == chain_bank[1]));
+
+  // A first pass at the head of the descriptor queue waits for a bank. Some bank must be
+  // one that the passes already in the detection order will free, which is what the refusal
+  // rule for first passes buys. A chain is stuck when only software can free its bank.
+  logic [CHAINS-1:0] chain_stuck;
+
+  always_comb begin
+    for (int c = 0; c < CHAINS; c++)
+      chain_stuck[c] = chain_open[c] && chain_started[c] && !chain_released[c] && !end_in_order[c];
+  end
+
+  first_pass_head_not_stuck :
+  assert property (@(posedge clk) !rst_n || u_job_ctrl.desc_empty ||
+                   u_job_ctrl.desc_head.repass || !(&chain_stuck));
+
   // REACHED EVENTS
   logic [BANKS-1:0] bank_drsd;  // mode of the packet that filled the bank
   logic [BANKS-1:0] seen_release;
@@ -451,5 +819,36 @@ module gmd_formal_banks
   both_modes_both_banks_and_abort :
   cover property (@(posedge clk) rst_n && seen_mmse && seen_drsd && (&seen_release) &&
                   seen_abort_pre);
+
+  // Chain events, each on its own so that the solver reaches them at their own depth.
+  logic release_slot;
+
+  assign release_slot = u_job_ctrl.u_chains.release_slot;
+
+  abort_pre_after_completion :
+  cover property (@(posedge clk) rst_n && pre_ctrl.abort && input_retired);
+
+  chain_opened :
+  cover property (@(posedge clk) rst_n && chain_open[0] && chain_open[1]);
+
+  repass_on_retained_bank :
+  cover property (@(posedge clk) rst_n && seq_take && !det_ctrl.head_drain &&
+                  det_ctrl.head_desc.repass);
+
+  release_with_queued_pass :
+  cover property (@(posedge clk) rst_n && u_job_ctrl.u_chains.release_hit &&
+                  chain_queued[release_slot] != '0);
+
+  release_with_running_pass :
+  cover property (@(posedge clk) rst_n && u_job_ctrl.u_chains.release_hit &&
+                  chain_running[release_slot] != '0);
+
+  drained_end_taken :
+  cover property (@(posedge clk) rst_n && seq_take && det_ctrl.head_drain &&
+                  u_job_ctrl.u_order.head_link.member && !det_ctrl.head_desc.keep);
+
+  refused_with_two_chains :
+  cover property (@(posedge clk) rst_n && u_job_ctrl.push_cmd && u_job_ctrl.u_chains.chain_err &&
+                  chain_open[0] && chain_open[1]);
 
 endmodule

@@ -2,6 +2,7 @@
 module gmd_formal_seq
   import gmd_pkg::*;
   import gmd_formal_pkg::*;
+  import gmd_drsd_pkg::VEC_PERIOD;
 #(
     parameter int unsigned NUM_RX = 2,
     parameter int unsigned NUM_STREAMS = 2,
@@ -29,7 +30,12 @@ module gmd_formal_seq
     // VECTOR STREAM
     input logic [AXIS_W-1:0] s_axis_vec_tdata,
     input logic              s_axis_vec_tvalid,
-    input logic              s_axis_vec_tlast
+    input logic              s_axis_vec_tlast,
+
+    // PRIOR STREAM
+    input logic [PRIOR_BEAT_W-1:0] s_axis_prior_tdata,
+    input logic                    s_axis_prior_tvalid,
+    input logic                    s_axis_prior_tlast
 );
 
   localparam int unsigned WORD_W = state_word_w(NUM_RX);
@@ -37,6 +43,7 @@ module gmd_formal_seq
   localparam int unsigned TAKE_TO_OUTPUT = 4;
   localparam int unsigned PATHS = 3;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned HOLD_REF_W = $clog2(VEC_PERIOD);
 
   // UNIT INTERFACES
   gmd_bank_if bank ();
@@ -55,6 +62,7 @@ module gmd_formal_seq
   gmd_credit_if credit ();
 
   logic vec_tready;
+  logic prior_tready;
 
   assign det_ctrl.head_valid = head_valid;
   assign det_ctrl.head_desc  = head_desc;
@@ -103,6 +111,10 @@ module gmd_formal_seq
       .s_axis_vec_tvalid(s_axis_vec_tvalid),
       .s_axis_vec_tready(vec_tready),
       .s_axis_vec_tlast(s_axis_vec_tlast),
+      .s_axis_prior_tdata(s_axis_prior_tdata),
+      .s_axis_prior_tvalid(s_axis_prior_tvalid),
+      .s_axis_prior_tready(prior_tready),
+      .s_axis_prior_tlast(s_axis_prior_tlast),
       .ctrl(det_ctrl),
       .rd(state_rd),
       .det(det),
@@ -130,6 +142,7 @@ module gmd_formal_seq
   logic                ref_last;
   logic                ref_hit;
   logic                ref_hit_q;
+  logic                ref_prior;
   path_e               ref_path;
 
   assign vec_take    = s_axis_vec_tvalid && vec_tready && rst_n;
@@ -144,6 +157,7 @@ module gmd_formal_seq
     if (!rst_n) begin
       ref_active <= 1'b0;
       ref_erase  <= 1'b0;
+      ref_prior  <= 1'b0;
       ref_drsd   <= 1'b0;
       ref_hit_q  <= 1'b0;
     end else begin
@@ -155,6 +169,7 @@ module gmd_formal_seq
         ref_num_sym <= head_desc.num_sym;
         ref_erase <= head_drain;
         ref_drsd <= head_desc.mode == MODE_DRSD;
+        ref_prior <= head_desc.prior;
         ref_bank <= head_bank;
         ref_two <= rec_llr_count(head_desc.qam, head_desc.num_streams) > REC_LLR_W'(LLR_LANES);
         ref_sc <= '0;
@@ -256,15 +271,28 @@ module gmd_formal_seq
   end
 
   // ASSUMPTIONS
-  // Job control offers only legal descriptors and never a ready head whose bank is still
-  // draining. The buffer reports only records that it was sent, each of one beat at 2
+  // Job control offers only legal descriptors, keeps its head until the take and never offers
+  // a ready head whose bank is still draining. The buffer reports only records that it was sent, each of one beat at 2
   // streams, and returns a beat only after its record.
   logic init = 1'b1;
 
   always_ff @(posedge clk) init <= 1'b0;
 
+  // The head stays until it is taken, as the bank proof shows of job control.
+  logic  head_held;
+  desc_t head_desc_q;
+  logic  head_bank_q;
+
+  always_ff @(posedge clk) begin
+    head_held <= rst_n && head_valid && !det_ctrl.head_take;
+    head_desc_q <= head_desc;
+    head_bank_q <= head_bank;
+  end
+
   always_comb begin
     if (init) assume (!rst_n);
+    assume (!(rst_n && head_held) || (head_valid && head_desc == head_desc_q &&
+            head_bank == head_bank_q));
     assume (desc_legal(head_desc, NUM_RX, NUM_STREAMS, MAX_SUBCARRIERS));
     assume (!(head_valid && head_ready && !head_drain && drain_open[head_bank]));
     assume (!rec_done || (rec_path == PATH_MMSE && owed[PATH_MMSE] != '0) ||
@@ -337,6 +365,61 @@ module gmd_formal_seq
                    drain_open[det_ctrl.release_bank]);
 
 
+  // PRIOR STREAM
+  // The prior stream may only hold back a vector that the reference would take without
+  // priors. A stream that was valid in the cycle before, with no fault since its last tlast,
+  // holds back no vector after the first of a pass.
+  logic [HOLD_REF_W-1:0] ref_hold;
+  logic                  ref_ready_base;
+  logic                  prior_valid_q;
+  logic                  prior_clean;  // no prior fault since the last tlast taken
+  logic                  prior_clean_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_hold <= '0;
+    end else if (vec_take) begin
+      ref_hold <= (ref_path == PATH_DRSD) ? HOLD_REF_W'(VEC_PERIOD - 1) : HOLD_REF_W'(1);
+    end else if (ref_hold != '0) begin
+      ref_hold <= ref_hold - 1'b1;
+    end
+  end
+
+  assign ref_ready_base = rst_n && ref_active && ref_hold == '0 && beats < COUNT_W'(CREDITS) &&
+      (ref_path == PATH_MMSE || owed[PATH_MMSE] == '0) &&
+      (ref_path == PATH_DRSD || owed[PATH_DRSD] == '0) &&
+      (ref_path == PATH_ERASE || owed[PATH_ERASE] == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prior_valid_q <= 1'b0;
+      prior_clean <= 1'b1;
+      prior_clean_q <= 1'b1;
+    end else begin
+      prior_valid_q <= s_axis_prior_tvalid;
+      prior_clean_q <= prior_clean;
+      if (det_ctrl.prior_frame_err) prior_clean <= 1'b0;
+      else if (s_axis_prior_tvalid && prior_tready && s_axis_prior_tlast) prior_clean <= 1'b1;
+    end
+  end
+
+  prior_stalls_only_vectors :
+  assert property (@(posedge clk) !vec_tready || ref_ready_base);
+
+  rate_without_prior :
+  assert property (@(posedge clk) !rst_n || ref_prior || vec_tready == ref_ready_base);
+
+  rate_with_prior :
+  assert property (@(posedge clk) !(ref_ready_base && ref_prior && prior_valid_q && prior_clean_q &&
+                   !det_ctrl.prior_frame_err && !(ref_sc == '0 && ref_sym == '0)) || vec_tready);
+
+  prior_fault_names_pass :
+  assert property (@(posedge clk) !rst_n || !det_ctrl.prior_frame_err ||
+                   (ref_active && det_ctrl.prior_frame_err_id == ref_pkt_id));
+
+  no_prior_beat_in_reset :
+  assert property (@(posedge clk) rst_n || !prior_tready);
+
   // REACHED EVENTS
   logic [BANKS-1:0] released;
   logic             hit_seen;  // the started packet was hit by ABORT.DET
@@ -367,6 +450,13 @@ module gmd_formal_seq
 
   credits_used_up :
   cover property (@(posedge clk) rst_n && beats == COUNT_W'(CREDITS));
+
+  prior_drsd_at_rate :
+  cover property (@(posedge clk) vec_take && ref_prior && ref_path == PATH_DRSD && ref_sc != '0 &&
+                  prior_valid_q);
+
+  prior_fault_reported :
+  cover property (@(posedge clk) rst_n && det_ctrl.prior_frame_err);
 
   // INDUCTION HELPERS
   // These tie the sequencer's registers to the reference, so that k-induction closes. Each is
@@ -443,6 +533,159 @@ module gmd_formal_seq
   assert property (@(posedge clk) !rst_n || ((!ref_active || ref_erase ||
                    drain_open[ref_bank]) && (!u_det_seq.s1_valid || u_det_seq.s1_erase ||
                    drain_open[u_det_seq.s1_bank])));
+
+  // Prior side: an active pass that still needs records and has none buffered is the pass
+  // open on the prior stream, and a discard under a started pass follows a reported fault.
+  helper_prior_buffer :
+  assert property (@(posedge clk) !rst_n || (u_det_seq.u_prior.full <= 2'd2 &&
+                   u_det_seq.u_prior.wr_slot == (u_det_seq.u_prior.rd_slot ^ u_det_seq.u_prior.full[0]) &&
+                   (!u_det_seq.u_prior.open || (!u_det_seq.u_prior.beat &&
+                   !u_det_seq.u_prior.pass_two_beats)) &&
+                   (!ref_active || u_det_seq.pkt_prior == ref_prior)));
+
+  helper_prior_open :
+  assert property (@(posedge clk) !rst_n ||
+                   !(ref_active && ref_prior && !u_det_seq.pkt_cut && u_det_seq.u_prior.full == '0) ||
+                   (u_det_seq.u_prior.open && !u_det_seq.u_prior.on_head &&
+                   u_det_seq.u_prior.pass_id == ref_pkt_id));
+
+  // The prior side's position in the active pass leads the vector count by the records
+  // buffered. Once the active pass is closed on the prior side, its remaining records are all
+  // buffered, possibly with records of the pass opened ahead behind them.
+  typedef struct packed {
+    logic [SC_W-1:0]  sc;
+    logic [SYM_W-1:0] sym;
+    logic             done;
+  } position_t;
+
+  function automatic position_t advance(input position_t at, input logic [SC_CNT_W-1:0] num_sc,
+                                        input logic [SYM_W-1:0] num_sym);
+    position_t next;
+    next = at;
+    if (SC_CNT_W'(at.sc) + 1'b1 == num_sc) begin
+      next.sc = '0;
+      next.sym = at.sym + 1'b1;
+      if ((SYM_W + 1)'(at.sym) + 1'b1 == (SYM_W + 1)'(num_sym)) next.done = 1'b1;
+    end else begin
+      next.sc = at.sc + 1'b1;
+    end
+    return next;
+  endfunction
+
+  logic [1:0] ghost_ahead;  // buffered records of the pass opened ahead
+  position_t  vec_at;
+  position_t vec_ahead1;
+  position_t vec_ahead2;
+  position_t prior_expect;
+
+  always_comb begin
+    vec_at = '{sc: ref_sc, sym: ref_sym, done: 1'b0};
+    vec_ahead1 = advance(vec_at, ref_num_sc, ref_num_sym);
+    vec_ahead2 = vec_ahead1.done ? vec_ahead1 : advance(vec_ahead1, ref_num_sc, ref_num_sym);
+    unique case (u_det_seq.u_prior.full - ghost_ahead)
+      2'd0: prior_expect = vec_at;
+      2'd1: prior_expect = vec_ahead1;
+      default: prior_expect = vec_ahead2;
+    endcase
+  end
+
+  // The prior side's own counters, and a pass opened ahead has at most two records taken.
+  position_t ahead_at0;
+  position_t ahead_at1;
+  position_t ahead_at2;
+
+  always_comb begin
+    ahead_at0 = '0;
+    ahead_at1 = advance(ahead_at0, u_det_seq.u_prior.pass_num_sc, u_det_seq.u_prior.pass_num_sym);
+    ahead_at2 = advance(ahead_at1, u_det_seq.u_prior.pass_num_sc, u_det_seq.u_prior.pass_num_sym);
+  end
+
+  // Records of the pass opened ahead sit behind those of the active pass in the buffer.
+  logic [1:0] ahead_position;  // records taken by the open pass opened ahead
+  logic [1:0] active_records;
+  logic       active_needs;  // the active pass still takes records
+  logic       active_last_cut;  // the newest buffered record of the active pass is cut
+  logic       older_cut;  // a cut record with a record of the same pass behind it
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || det_ctrl.head_take) ghost_ahead <= '0;
+    else if (u_det_seq.u_prior.entry_end && u_det_seq.u_prior.on_head) ghost_ahead <= ghost_ahead + 1'b1;
+  end
+
+  always_comb begin
+    ahead_position = 2'd3;
+    if (u_det_seq.u_prior.sc == ahead_at0.sc && u_det_seq.u_prior.sym == ahead_at0.sym)
+      ahead_position = 2'd0;
+    else if (!ahead_at1.done && u_det_seq.u_prior.sc == ahead_at1.sc &&
+             u_det_seq.u_prior.sym == ahead_at1.sym)
+      ahead_position = 2'd1;
+    else if (!ahead_at2.done && u_det_seq.u_prior.sc == ahead_at2.sc &&
+             u_det_seq.u_prior.sym == ahead_at2.sym)
+      ahead_position = 2'd2;
+    active_needs = ref_active && ref_prior && !u_det_seq.pkt_cut;
+    active_records = u_det_seq.u_prior.full - ghost_ahead;
+    active_last_cut = active_records != '0 &&
+        u_det_seq.u_prior.slot_cut[u_det_seq.u_prior.rd_slot ^ (active_records == 2'd2)];
+    // With two records buffered, the older one is cut only as the last of its pass.
+    older_cut = u_det_seq.u_prior.full == 2'd2 && u_det_seq.u_prior.slot_cut[u_det_seq.u_prior.rd_slot] &&
+        (active_records == 2'd2 || ghost_ahead == 2'd2);
+  end
+
+  helper_prior_ghost :
+  assert property (@(posedge clk) !rst_n || (ghost_ahead <= u_det_seq.u_prior.full && !older_cut &&
+                   (u_det_seq.u_prior.on_head || ghost_ahead == '0) &&
+                   (!(u_det_seq.u_prior.on_head && u_det_seq.u_prior.open) ||
+                   (ghost_ahead == ahead_position &&
+                   !(ghost_ahead != '0 && u_det_seq.u_prior.slot_cut[!u_det_seq.u_prior.wr_slot]) &&
+                   !(ghost_ahead == 2'd2 && u_det_seq.u_prior.slot_cut[u_det_seq.u_prior.wr_slot]))) &&
+                   (!(u_det_seq.u_prior.on_head && !u_det_seq.u_prior.open) ||
+                   ((ghost_ahead == 2'd1 && (ahead_at1.done !=
+                   u_det_seq.u_prior.slot_cut[!u_det_seq.u_prior.wr_slot])) ||
+                   (ghost_ahead == 2'd2 && !ahead_at1.done && (ahead_at2.done !=
+                   u_det_seq.u_prior.slot_cut[!u_det_seq.u_prior.wr_slot]))))));
+
+  helper_prior_position :
+  assert property (@(posedge clk) !rst_n || (!active_needs ? active_records == '0 :
+                   ((u_det_seq.u_prior.open && !u_det_seq.u_prior.on_head) ?
+                   (!active_last_cut && !prior_expect.done && u_det_seq.u_prior.sc == prior_expect.sc &&
+                   u_det_seq.u_prior.sym == prior_expect.sym &&
+                   u_det_seq.u_prior.pass_num_sc == ref_num_sc &&
+                   u_det_seq.u_prior.pass_num_sym == ref_num_sym) :
+                   (active_last_cut ? ((active_records == 2'd1 && !vec_ahead1.done) ||
+                   (active_records == 2'd2 && !vec_ahead2.done)) :
+                   ((active_records == 2'd1 && vec_ahead1.done) ||
+                   (active_records == 2'd2 && !vec_ahead1.done && vec_ahead2.done))))));
+
+  helper_prior_counters :
+  assert property (@(posedge clk) !rst_n || !u_det_seq.u_prior.open ||
+                   (u_det_seq.u_prior.pass_num_sc != '0 &&
+                   u_det_seq.u_prior.pass_num_sc <= SC_CNT_W'(MAX_SUBCARRIERS) &&
+                   u_det_seq.u_prior.pass_num_sym != '0 &&
+                   SC_CNT_W'(u_det_seq.u_prior.sc) < u_det_seq.u_prior.pass_num_sc &&
+                   u_det_seq.u_prior.sym < u_det_seq.u_prior.pass_num_sym &&
+                   u_det_seq.u_prior.sc_end == (SC_CNT_W'(u_det_seq.u_prior.sc) + 1'b1 ==
+                   u_det_seq.u_prior.pass_num_sc) &&
+                   u_det_seq.u_prior.sym_end == ((SYM_W + 1)'(u_det_seq.u_prior.sym) + 1'b1 ==
+                   (SYM_W + 1)'(u_det_seq.u_prior.pass_num_sym))));
+
+  helper_prior_ahead_shape :
+  assert property (@(posedge clk) !rst_n || !u_det_seq.u_prior.on_head ||
+                   (u_det_seq.u_prior.pass_num_sc == head_desc_q.num_sc &&
+                   u_det_seq.u_prior.pass_num_sym == head_desc_q.num_sym));
+
+  helper_prior_discard :
+  assert property (@(posedge clk) !rst_n || !u_det_seq.u_prior.discard || !prior_clean ||
+                   u_det_seq.u_prior.fault_held || det_ctrl.prior_frame_err);
+
+  helper_prior_ahead :
+  assert property (@(posedge clk) !rst_n || ((!u_det_seq.u_prior.on_head || (head_held &&
+                   head_desc_q.prior && u_det_seq.u_prior.pass_id == head_desc_q.pkt_id)) &&
+                   (!u_det_seq.u_prior.fault_held || u_det_seq.u_prior.on_head) &&
+                   (!u_det_seq.u_prior.open || u_det_seq.u_prior.on_head ||
+                   (ref_active && ref_prior && u_det_seq.u_prior.pass_id == ref_pkt_id && !u_det_seq.pkt_cut &&
+                   !(u_det_seq.u_prior.full != '0 && u_det_seq.u_prior.slot_cut[u_det_seq.u_prior.rd_slot]) &&
+                   !(u_det_seq.u_prior.full == 2'd2 &&
+                   u_det_seq.u_prior.slot_cut[!u_det_seq.u_prior.rd_slot])))));
 
   helper_abort_release :
   assert property (@(posedge clk) !rst_n || ((!det_ctrl.abort_hit && !u_det_seq.abort_release) ||
