@@ -60,7 +60,37 @@ module gmd_top_cov
 
     // DRSD CANDIDATES
     input logic                                     cand_valid,
-    input logic [gmd_drsd_pkg::MAX_CANDS-1:0]       cand_mask
+    input logic [gmd_drsd_pkg::MAX_CANDS-1:0]       cand_mask,
+
+    // CHAINS
+    input logic                order_alloc,
+    input desc_t               alloc_desc,
+    input desc_t               head_desc,
+    input logic                chain_err,
+    input logic                name_hit,
+    input logic                source_found,
+    input logic                source_released,
+    input logic                source_end,
+    input logic                both_open,
+    input logic                way_out,
+    input logic                release_hit,
+    input logic                release_miss,
+    input logic                release_running,
+    input logic                release_queued,
+    input logic                abort_release,
+    input logic                drained_end,
+    input logic [BANKS-1:0]    unretain,
+    input logic                cmpl_push,
+    input cmpl_t               cmpl_entry,
+
+    // PRIOR STREAM
+    input logic                vec_take,
+    input logic                need_prior,
+    input logic                two_beats,
+    input logic                prior_early,
+    input logic                prior_missing,
+    input logic                drsd_det_valid,
+    input prior_rec_t          drsd_det_prior
 );
 
   localparam logic [LLR_W-1:0] LLR_TOP = LLR_W'(127);
@@ -269,6 +299,72 @@ module gmd_top_cov
     if (rst_n && cand_valid) cand_cov.sample($countones(cand_mask));
   end
 
+
+  // CHAINS
+  repass_start :
+  cover property (@(posedge clk) disable iff (!rst_n) order_alloc && alloc_desc.repass);
+  retained_take :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  head_take && !head_drain && head_desc.repass);
+  release_idle_chain :
+  cover property (@(posedge clk) disable iff (!rst_n) release_hit && !release_running);
+  release_running_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) release_hit && release_running);
+  release_queued_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) release_hit && release_queued);
+  release_by_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_release);
+  release_by_drained_end :
+  cover property (@(posedge clk) disable iff (!rst_n) drained_end);
+  release_missed :
+  cover property (@(posedge clk) disable iff (!rst_n) release_miss);
+  retained_bank_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) |unretain);
+  completion_drained :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmpl_push && cmpl_entry.outcome == OUTCOME_DRAINED);
+  completion_retained :
+  cover property (@(posedge clk) disable iff (!rst_n) cmpl_push && cmpl_entry.retained);
+
+  // CHAIN REFUSALS
+  refuse_open_name :
+  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && chain_err && name_hit);
+  refuse_repass_no_chain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && chain_err && staged_desc.repass && !source_found);
+  refuse_repass_released :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && chain_err && staged_desc.repass && source_found && source_released);
+  refuse_repass_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && chain_err && staged_desc.repass && source_found && source_end);
+  refuse_keep_two_chains :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && chain_err && !staged_desc.repass && staged_desc.keep && both_open);
+  refuse_first_two_chains :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && chain_err && !staged_desc.repass && both_open && !way_out);
+  refuse_prior_mmse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && staged_desc.prior && !staged_desc.repass &&
+                  staged_desc.mode == MODE_MMSE);
+  refuse_prior_scale_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  push_cmd && staged_desc.prior && staged_desc.llr_scale == '0);
+
+
+  // PRIOR STREAM
+  prior_one_beat_record :
+  cover property (@(posedge clk) disable iff (!rst_n) vec_take && need_prior && !two_beats);
+  prior_two_beat_record :
+  cover property (@(posedge clk) disable iff (!rst_n) vec_take && need_prior && two_beats);
+  prior_early_tlast :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_early);
+  prior_missing_tlast :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_missing);
+  drsd_nonzero_prior :
+  cover property (@(posedge clk) disable iff (!rst_n) drsd_det_valid && drsd_det_prior != '0);
+
 endmodule
 
 bind gmd_top gmd_top_cov #(
@@ -319,5 +415,70 @@ bind gmd_top gmd_top_cov #(
     .drsd_ill         (drsd_llr.ill),
     .drsd_llr         (drsd_llr.llr),
     .cand_valid       (drsd_cand.valid),
-    .cand_mask        (drsd_cand.cand_valid)
+    .cand_mask        (drsd_cand.cand_valid),
+    .order_alloc      (u_job_ctrl.u_order.alloc),
+    .alloc_desc       (u_job_ctrl.u_order.alloc_desc),
+    .head_desc        (det_ctrl.head_desc),
+    .chain_err        (u_job_ctrl.u_chains.chain_err),
+    .name_hit         (u_job_ctrl.u_chains.name_hit),
+    .source_found     (u_job_ctrl.u_chains.source_found),
+    .source_released  (u_job_ctrl.u_chains.slots[u_job_ctrl.u_chains.source_slot].released),
+    .source_end       (u_job_ctrl.u_chains.slots[u_job_ctrl.u_chains.source_slot].end_queued),
+    .both_open        (u_job_ctrl.u_chains.both_open),
+    .way_out          (u_job_ctrl.u_chains.way_out),
+    .release_hit      (u_job_ctrl.u_chains.release_hit),
+    .release_miss     (u_job_ctrl.u_chains.release_miss),
+    .release_running  (u_job_ctrl.u_chains.slots[u_job_ctrl.u_chains.release_slot].running != '0),
+    .release_queued   (u_job_ctrl.u_chains.slots[u_job_ctrl.u_chains.release_slot].queued != '0),
+    .abort_release    (u_job_ctrl.u_chains.abort_release),
+    .drained_end      (u_job_ctrl.drained_end),
+    .unretain         (u_job_ctrl.u_chains.unretain),
+    .cmpl_push        (u_job_ctrl.order_retire),
+    .cmpl_entry       (u_job_ctrl.cmpl_entry),
+    .vec_take         (u_det_seq.take),
+    .need_prior       (u_det_seq.need_prior),
+    .two_beats        (u_det_seq.pkt_two_beats),
+    .prior_early      (u_det_seq.u_prior.early),
+    .prior_missing    (u_det_seq.u_prior.missing),
+    .drsd_det_valid   (drsd_det.valid),
+    .drsd_det_prior   (drsd_det.prior)
+);
+
+// Empty bit partitions of DRSD records with a prior, bound to the minimum tracker.
+module gmd_min_tracker_cov #(
+    parameter int unsigned SLOTS = 6,
+    parameter int unsigned BIAS_W = 10
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               valid,
+    input logic [SLOTS-1:0]                   found_one,
+    input logic [SLOTS-1:0]                   found_zero,
+    input logic [SLOTS-1:0][BIAS_W-1:0]       bias
+);
+
+  // The bias is 1 - 2 L_A, so any other value than 1 is a non-zero prior.
+  logic empty_with_prior;
+
+  always_comb begin
+    empty_with_prior = 1'b0;
+    for (int j = 0; j < SLOTS; j++)
+      if ((found_one[j] != found_zero[j]) && bias[j] != BIAS_W'(1)) empty_with_prior = 1'b1;
+  end
+
+  empty_partition_with_prior :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && empty_with_prior);
+
+endmodule
+
+bind gmd_min_tracker gmd_min_tracker_cov #(
+    .SLOTS (SLOTS),
+    .BIAS_W(BIAS_W)
+) u_min_tracker_cov (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid     (valid_q[LLR_STAGE-1]),
+    .found_one (found_q[LLR_STAGE-1][1]),
+    .found_zero(found_q[LLR_STAGE-1][0]),
+    .bias      (bias_q[LLR_STAGE-1])
 );
