@@ -8,7 +8,8 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from top import regs
-from top.scoreboard import Scoreboard
+from top.packets import Build
+from top.scoreboard import ChainModel, Scoreboard
 
 CLOCK_PS = 2778
 
@@ -107,13 +108,24 @@ class TopEnv:
                                    dut.rst_n, reset_active_level=False)
         self.llr = LlrSink(AxiStreamBus.from_prefix(dut, "m_axis_llr"), dut.clk, dut.rst_n,
                            reset_active_level=False)
-        for port in (self.chan, self.vec, self.llr):
-            port.log.setLevel(logging.WARNING)
+        # The prior port idles with tvalid low, so tests without priors never see it
+        self.prior = None
+        if hasattr(dut, "s_axis_prior_tdata"):
+            self.prior = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_prior"), dut.clk,
+                                         dut.rst_n, reset_active_level=False)
+        for port in (self.chan, self.vec, self.llr, self.prior):
+            if port is not None:
+                port.log.setLevel(logging.WARNING)
 
         self.scoreboard = Scoreboard(log=self.log)
         self.cycle = 0
         self.vectors_taken = 0
         self.chan_taken = 0
+        self.priors_taken = 0
+
+        # Chain rules are predicted only for tests that switch them on with check_chains()
+        self.chains = None
+        self.model_errors = []
         self.trace = None  # per-cycle handshake trace while measuring
         self.pending = {}
         self.completed = []  # completion entries read so far
@@ -141,6 +153,9 @@ class TopEnv:
             llr = bool(dut.m_axis_llr_tvalid.value) and bool(dut.m_axis_llr_tready.value)
             self.vectors_taken += vec
             self.chan_taken += chan
+            if self.prior is not None:
+                self.priors_taken += (bool(dut.s_axis_prior_tvalid.value)
+                                      and bool(dut.s_axis_prior_tready.value))
             if self.trace is not None and (vec or chan or llr):
                 self.trace.append((self.cycle, vec, chan, llr,
                                    llr and bool(dut.m_axis_llr_tlast.value)))
@@ -161,10 +176,13 @@ class TopEnv:
         return await self.regs.fields("STATUS")
 
     async def clear_status(self, *names):
+        names = names or tuple(self.map.reg("STATUS").fields)
         word = 0
-        for name in names or self.map.reg("STATUS").fields:
+        for name in names:
             word |= self.map.field("STATUS", name).mask
         await self.write("STATUS", word)
+        if self.chains is not None:
+            self.chains.clear(names)
 
     async def levels(self):
         return await self.regs.fields("LEVELS")
@@ -175,26 +193,53 @@ class TopEnv:
             await self.write(register, word)
 
     async def push(self, desc, wait_room=True):
-        """Stage and push a descriptor, and return the STATUS bits it raised."""
+        """Stage and push a descriptor, and return the STATUS bits it raised.
+
+        With chain checks on, the chain model predicts the push, and a difference is kept
+        for finish().
+        """
         depth = self.map.const("DESC_DEPTH")
         while wait_room and (await self.levels())["DESC_LEVEL"] >= depth:
             await ClockCycles(self.dut.clk, 32)
         await self.stage_descriptor(desc)
+        predicted = self.chains.push(desc) if self.chains is not None else None
         await self.write("PUSH", 1)
         status = await self.status()
-        raised = [name for name in ("DESC_ERR", "OVERFLOW") if status[name]]
+        raised = [name for name in ("DESC_ERR", "OVERFLOW", "CHAIN_ERR") if status[name]]
+        if predicted is not None and predicted != raised:
+            self.model_error(f"push of {desc.pkt_id} raised {raised}, chain model {predicted}")
         if raised:
             await self.clear_status(*raised)
         return raised
 
+    async def release(self, chain_id):
+        """Write RELEASE and return the answer, 'RELEASED' or 'RELEASE_MISS', clearing it."""
+        predicted = self.chains.release(chain_id) if self.chains is not None else None
+        await self.write("RELEASE", CHAIN_ID=chain_id)
+        status = await self.status()
+        answers = [name for name in ("RELEASED", "RELEASE_MISS") if status[name]]
+        assert len(answers) == 1, f"release of {chain_id} raised {answers}"
+        if predicted is not None and predicted != answers[0]:
+            self.model_error(f"release of {chain_id}: {answers[0]}, chain model {predicted}")
+        await self.clear_status(*answers)
+        return answers[0]
+
+    async def chain_slots(self):
+        return await self.regs.fields("CHAINS")
+
     async def abort(self, pkt_id, stage):
         """Write ABORT and return the answer, 'ABORTED' or 'ABORT_MISS', clearing it."""
         stage_code = self.map.const(f"STAGE_{stage}")
+        predicted = None
+        if self.chains is not None:
+            predicted = self.chains.abort(pkt_id, stage, self.chan_taken, self.vectors_taken)
         await self.write("ABORT", PKT_ID=pkt_id, STAGE=stage_code)
         await ClockCycles(self.dut.clk, 2)
         status = await self.status()
         answers = [name for name in ("ABORTED", "ABORT_MISS") if status[name]]
         assert len(answers) == 1, f"abort of {pkt_id} raised {answers}"
+        if predicted is not None and predicted != answers[0]:
+            self.model_error(f"abort {stage} of {pkt_id}: {answers[0]}, chain model {predicted}")
         await self.clear_status(*answers)
         return answers[0]
 
@@ -222,6 +267,82 @@ class TopEnv:
             await self.completions()
             await ClockCycles(self.dut.clk, period)
 
+    # CHAIN MODEL
+    def check_chains(self):
+        """Predict pushes, aborts, releases, completions and chain state from here on.
+
+        Calling it again, as after a reset, starts from an empty block.
+        """
+        if self.chains is not None:
+            self.scoreboard.listeners.remove(self.chains.record)
+        build = Build(self.num_rx, self.num_streams, self.max_subcarriers)
+        self.chains = ChainModel(build, self.map.const("DESC_DEPTH"), self.map.const("CHAIN_SLOTS"))
+        self.scoreboard.listeners.append(self.chains.record)
+
+    def model_error(self, text):
+        self.log.error(text)
+        self.model_errors.append(text)
+
+    def note_pass(self, packet):
+        """Give the chain model what it cannot see at the push: the pass's flags and counts."""
+        item = self.chains.outstanding(packet.pkt_id)
+        if item is not None:
+            item.prior_frame = packet.prior_framing_error
+            if packet.completion is not None:
+                item.ill_count = packet.completion.ill_count
+
+    def completion_problems(self):
+        """Completions read so far against the chain model's, in order, then forgotten.
+
+        An erasure count the model leaves open comes from the records that arrived.
+        """
+        problems = []
+        expected = list(self.chains.completions)
+        got = self.completed
+        if len(got) != len(expected):
+            problems.append(f"{len(got)} completions read, chain model has {len(expected)}: "
+                            f"{[e['PKT_ID'] for e in got]} against "
+                            f"{[e['PKT_ID'] for e in expected]}")
+        for seen, want in zip(got, expected):
+            tally = self.scoreboard.tally.get(want["PKT_ID"])
+            for name, value in want.items():
+                if value is None and name == "ERASURES" and tally is not None:
+                    value = tally.erasures
+                if value is not None and seen.get(name) != value:
+                    problems.append(f"completion of {want['PKT_ID']}: {name} {seen.get(name)}, "
+                                    f"expected {value}")
+        self.chains.completions.clear()
+        self.completed = []
+        return problems
+
+    async def state_problems(self):
+        """CHAINS, LEVELS, the sticky STATUS bits and FRAME_ID.PRIOR_ID against the model.
+
+        Call it only with the streams idle and every record in, because the model's banks
+        move by the records and channel beats it has seen.
+        """
+        model = self.chains
+        model.channel_taken(self.chan_taken)
+        problems = []
+        chains = await self.chain_slots()
+        for name, value in model.chains_word().items():
+            if chains[name] != value:
+                problems.append(f"CHAINS.{name} {chains[name]}, expected {value}")
+        levels = await self.levels()
+        for name, value in model.levels().items():
+            if levels[name] != value:
+                problems.append(f"LEVELS.{name} {levels[name]}, expected {value}")
+        status = await self.status()
+        for name in model.STICKY:
+            if status[name] != (name in model.status):
+                problems.append(f"STATUS.{name} {status[name]}, expected {int(name in model.status)}")
+        if "PRIOR_FRAME" in model.status:
+            frame_id = await self.regs.fields("FRAME_ID")
+            if frame_id["PRIOR_ID"] != model.prior_id:
+                problems.append(f"FRAME_ID.PRIOR_ID {frame_id['PRIOR_ID']}, "
+                                f"expected {model.prior_id}")
+        return problems
+
     # STREAMS
     def send_beats(self, source, beats, tlasts):
         """Queue beats on a source, cutting a frame after every beat with tlast.
@@ -238,20 +359,31 @@ class TopEnv:
                 pending.clear()
 
     async def submit(self, packet, expect_refusal=None, chan_fault=None, vec_fault=None):
-        """Push a packet's descriptor, queue its beats and its expected records."""
-        raised = await self.push(packet.descriptor())
+        """Push a packet's descriptor, queue its beats and its expected records.
+
+        expect_refusal names the one STATUS bit expected, or lists them.
+        """
+        raised = await self.push(packet.staged())
         if expect_refusal is not None:
-            assert raised == [expect_refusal], (
-                f"packet {packet.pkt_id}: expected {expect_refusal}, status raised {raised}")
+            wanted = [expect_refusal] if isinstance(expect_refusal, str) else list(expect_refusal)
+            assert raised == wanted, (
+                f"packet {packet.pkt_id}: expected {wanted}, status raised {raised}")
             return
         if raised:
             raise DescriptorRefused(f"packet {packet.pkt_id} refused: {raised}")
+        if self.chains is not None:
+            self.note_pass(packet)
         self.queue_beats(packet, chan_fault, vec_fault)
 
-    def queue_beats(self, packet, chan_fault=None, vec_fault=None):
-        self.send_beats(self.chan, *packet.chan_stream(chan_fault))
+    def queue_beats(self, packet, chan_fault=None, vec_fault=None, records=None):
+        """Queue the streams a pass takes: channel for a first pass, vectors, and priors."""
+        if not packet.repass:
+            self.send_beats(self.chan, *packet.chan_stream(chan_fault))
         self.send_beats(self.vec, *packet.vec_stream(vec_fault))
-        self.scoreboard.expect(packet.records)
+        if packet.prior:
+            assert self.prior is not None, "the top has no s_axis_prior port"
+            self.send_beats(self.prior, *packet.prior_stream())
+        self.scoreboard.expect(packet.records if records is None else records)
 
     async def wait_records(self, timeout_cycles, stall_cycles=10000):
         """Wait until every expected record has arrived.
@@ -277,9 +409,11 @@ class TopEnv:
     def set_output_pause(self, generator):
         self.llr.set_pause_generator(generator)
 
-    def set_input_gaps(self, chan=None, vec=None):
+    def set_input_gaps(self, chan=None, vec=None, prior=None):
         self.chan.set_pause_generator(chan)
         self.vec.set_pause_generator(vec)
+        if self.prior is not None:
+            self.prior.set_pause_generator(prior)
 
     def problems(self):
         """Scoreboard faults, beats left unsent and any vector without exactly one record."""
@@ -292,6 +426,7 @@ class TopEnv:
             found.append("beats left unsent after a missing tlast")
         if board.received != self.vectors_taken:
             found.append(f"{self.vectors_taken} vectors taken, {board.received} records")
+        found += self.model_errors
         return found
 
     def finish(self, *extra):

@@ -1,3 +1,5 @@
+import dataclasses
+import inspect
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -47,6 +49,14 @@ class Packet:
     words: list = None  # state words per subcarrier, from the model
     completion: object = None  # completion entry, from the model
     exponents: np.ndarray = None  # block exponent e per subcarrier, from the model
+    keep: bool = False
+    prior: bool = False
+    repass: bool = False
+    source_id: int = 0
+    first_pass: object = None  # for a repass, the chain's first pass, whose bank it reads
+    priors: np.ndarray = None  # (sym, sc, llrs) sent on s_axis_prior, 8-bit
+    prior_fault: str = None
+    staged_shape: object = None  # shape fields a repass writes to the staging registers
 
     @property
     def num_rx(self):
@@ -77,11 +87,34 @@ class Packet:
     def ill_count(self):
         return int(np.count_nonzero(self.ill)) if self.ill is not None else 0
 
+    @property
+    def llr_count(self):
+        return gmd_model.record.record_llr_count(self.qam, self.num_streams)
+
+    @property
+    def chain_name(self):
+        """Name of the chain the pass belongs to, or None outside a chain."""
+        if self.repass:
+            return self.source_id
+        return self.pkt_id if self.keep else None
+
     def descriptor(self):
-        return descriptor.Descriptor(
+        """The descriptor as the model runs it, with the pass flags as extra attributes."""
+        desc = descriptor.Descriptor(
             pkt_id=self.pkt_id, num_streams=self.num_streams, num_rx=self.num_rx, qam=self.qam,
             num_sc=self.num_sc, num_sym=self.num_sym, llr_scale=self.llr_scale, mode=self.mode,
             counter_hyp=self.counter_hyp)
+        desc.keep, desc.prior, desc.repass = int(self.keep), int(self.prior), int(self.repass)
+        desc.source_id = self.source_id
+        return desc
+
+    def staged(self):
+        """The descriptor as software writes it, which for a repass may carry another shape."""
+        desc = self.descriptor()
+        if self.repass and self.staged_shape is not None:
+            for name, value in self.staged_shape.items():
+                setattr(desc, name, value)
+        return desc
 
     # PORT BEATS
     def junk(self, lanes_used, lanes, width, salt):
@@ -130,6 +163,58 @@ class Packet:
     def vec_stream(self, fault=None):
         return self.framed(self.vec_beats(), fault)
 
+    def prior_beats(self, priors=None):
+        """One beat per prior record in the LLR record layout, junk in the lanes past the count."""
+        priors = self.priors if priors is None else priors
+        beats = []
+        lanes = formats.LLR_LANES
+        for index, values in enumerate(np.reshape(priors, (-1, self.llr_count))):
+            for start in range(0, self.llr_count, lanes):
+                chunk = [int(v) for v in values[start:start + lanes]]
+                word = formats.pack_lanes(chunk, formats.LLR_W)
+                beats.append(word | self.junk(len(chunk), lanes, formats.LLR_W, 1 << 21 | index))
+        return beats
+
+    def prior_stream(self, fault=None):
+        """(beats, tlasts) of the pass's prior records with a framing fault.
+
+        "drop" loses the middle record and "add" repeats the last one, each with tlast on the
+        last beat sent. "missing" and "early" move tlast on an intact stream.
+        """
+        fault = self.prior_fault if fault is None else fault
+        records = list(np.reshape(self.priors, (-1, self.llr_count)))
+        if fault == "drop":
+            del records[len(records) // 2]
+        elif fault == "add":
+            records.append(records[-1])
+        beats = self.prior_beats(np.array(records, dtype=np.int64))
+        return self.framed(beats, fault if fault in ("missing", "early") else None)
+
+    def effective_priors(self):
+        """Priors each vector is detected with, after the realignment of a framing fault.
+
+        Every record of a pass with priors fits one beat (DRSD, at most 24 LLRs), so a
+        record lost upstream shifts the later ones by one vector, and the vector whose
+        record never comes is detected with zero priors.
+        """
+        if not self.prior:
+            return np.zeros((self.num_sym, self.num_sc, self.llr_count), dtype=np.int64)
+        records = np.reshape(np.clip(self.priors, -formats.LLR_MAX, formats.LLR_MAX),
+                             (-1, self.llr_count)).astype(np.int64)
+        vectors = self.vectors
+        if self.prior_fault == "drop":
+            middle = vectors // 2
+            kept = np.concatenate([records[:middle], records[middle + 1:]])
+            records = np.concatenate([kept, np.zeros((1, self.llr_count), dtype=np.int64)])
+        elif self.prior_fault == "early":
+            records = records.copy()
+            records[-1:] = 0
+        return records.reshape(self.num_sym, self.num_sc, self.llr_count)
+
+    @property
+    def prior_framing_error(self):
+        return bool(self.prior and self.prior_fault)
+
     # EXPECTATIONS
     def set_erasable(self):
         for record in self.records:
@@ -164,17 +249,80 @@ def record_of(beats):
                   last=bool(user["last"]))
 
 
+def run_with_priors(desc, first, y_port, priors):
+    """The model's run of one pass on its first pass's channel, with priors when nonzero.
+
+    A pass whose priors are all zero is detected exactly as without them, so the model's
+    plain run predicts it. Otherwise the model must take the priors itself.
+    """
+    arguments = (desc, first.link.noise_port, first.link.h_port, y_port, first.build)
+    options = {"floor": first.reg_floor, "ill_shift": first.ill_shift}
+    if priors is None or not np.any(priors):
+        return model_packet.run_packet(*arguments, **options)
+    if "priors" not in inspect.signature(model_packet.run_packet).parameters:
+        raise NotImplementedError("the reference model does not detect with priors")
+    return model_packet.run_packet(*arguments, **options, priors=np.asarray(priors))
+
+
 def run_model(packet):
-    """Bit-true state, records and completion of a packet from the reference model."""
-    pre, beats, completion = model_packet.run_packet(
-        packet.descriptor(), packet.link.noise_port, packet.link.h_port, packet.link.y_port,
-        packet.build, floor=packet.reg_floor, ill_shift=packet.ill_shift)
+    """Bit-true state, records and completion of a packet from the reference model.
+
+    A repass runs on its first pass's channel and settings, with its own vectors.
+    """
+    first = packet.first_pass if packet.repass else packet
+    priors = packet.effective_priors() if packet.prior else None
+    pre, beats, completion = run_with_priors(packet.descriptor(), first, packet.link.y_port,
+                                             priors)
+    if packet.repass:
+        completion.ill_count = 0
     packet.ill = np.asarray(pre.ill, dtype=bool)
     packet.words = pre.words
     packet.records = [record_of(record) for record in beats]
     packet.completion = completion
     packet.exponents = np.asarray(pre.ingest["e"], dtype=np.int64)
     return packet
+
+
+def zero_priors(packet):
+    return np.zeros((packet.num_sym, packet.num_sc, packet.llr_count), dtype=np.int64)
+
+
+def make_repass(first, pkt_id, keep=False, prior=False, priors=None, num_sym=None,
+                llr_scale=None, counter_hyp=None, vector_seed=None, model=True, prior_fault=None):
+    """A repass of first's chain: its vectors again (or fewer symbols, or new noise).
+
+    vector_seed adds a small random offset to every received sample, as a new reception of
+    the same channel would. priors default to zero when prior is set.
+    """
+    link = first.link
+    num_sym = num_sym or link.num_sym
+    if num_sym != link.num_sym or vector_seed is not None:
+        if num_sym > link.num_sym:
+            raise ValueError("a repass takes at most its first pass's symbols")
+        y_port = np.array(link.y_port[:num_sym])
+        if vector_seed is not None:
+            rng = np.random.default_rng(vector_seed)
+            y_port = np.clip(y_port + rng.integers(-96, 97, size=y_port.shape),
+                             -(1 << (formats.IQ_W - 1)), (1 << (formats.IQ_W - 1)) - 1)
+        link = dataclasses.replace(link, x=link.x[:num_sym], y=link.y[:num_sym], y_port=y_port,
+                                   bits=[bits[:num_sym] for bits in link.bits])
+    packet = Packet(pkt_id, link, first.build,
+                    llr_scale=first.llr_scale if llr_scale is None else llr_scale,
+                    reg_floor=first.reg_floor, ill_shift=first.ill_shift, mode=first.mode,
+                    counter_hyp=first.counter_hyp if counter_hyp is None else counter_hyp,
+                    keep=keep, prior=prior, repass=True, source_id=first.pkt_id,
+                    first_pass=first, prior_fault=prior_fault)
+    if prior:
+        packet.priors = zero_priors(packet) if priors is None else np.asarray(priors)
+    return run_model(packet) if model else packet
+
+
+def with_priors(packet, priors, prior_fault=None, model=True):
+    """The packet as a pass with PRIOR and the given priors (sym, sc, llrs)."""
+    packet.prior = True
+    packet.priors = np.asarray(priors, dtype=np.int64)
+    packet.prior_fault = prior_fault
+    return run_model(packet) if model else packet
 
 
 def model_estimates(packet):
@@ -186,13 +334,14 @@ def model_estimates(packet):
 def make_packet(name, pkt_id, build, num_rx=None, num_streams=None, qam=3, num_sc=16, num_sym=2,
                 snr_db=25.0, rho=0.0, peak=0.9, spread_db=0.0, sc_gain=None, llr_scale=None,
                 reg_floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT_RESET, model=True,
-                mode=MODE_MMSE, counter_hyp=0):
+                mode=MODE_MMSE, counter_hyp=0, keep=False):
     """A random packet on a seed named by name, with its expected records when model is set."""
     link = channels.make_link(name, num_rx or build.num_rx, num_streams or build.num_streams,
                               qam, num_sc, num_sym, snr_db, rho=rho, peak=peak,
                               spread_db=spread_db, sc_gain=sc_gain)
     packet = Packet(pkt_id, link, build, llr_scale=llr_scale or LLR_SCALE_ONE,
-                    reg_floor=reg_floor, ill_shift=ill_shift, mode=mode, counter_hyp=counter_hyp)
+                    reg_floor=reg_floor, ill_shift=ill_shift, mode=mode, counter_hyp=counter_hyp,
+                    keep=keep)
     return run_model(packet) if model else packet
 
 

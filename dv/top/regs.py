@@ -14,8 +14,10 @@ COMMENT = re.compile(r"/\*.*?\*/")
 INT_SUFFIX = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]+\b")
 EXPRESSION = re.compile(r"[\s0-9a-fA-FxX()+\-*<>&|~]*")
 
-# The function-like field macros take a stream index
+# The function-like field macros take a stream or chain slot index. Indices whose field falls
+# outside the 32-bit register are dropped, so CHAINS gets slots 0 and 1 only.
 INDEX_RANGE = range(8)
+REGISTER_BITS = 32
 
 
 @dataclass
@@ -104,6 +106,8 @@ class RegisterMap:
             shift_macro = functions.get(base + "_SHIFT")
             for index in INDEX_RANGE:
                 mask = evaluate(body, (parameter, index))
+                if mask >> REGISTER_BITS:
+                    continue
                 shift = evaluate(shift_macro[1], (shift_macro[0], index)) if shift_macro else None
                 self._add_field(f"{base}{index}", mask, shift)
 
@@ -173,10 +177,16 @@ class RegisterMap:
 
 
 def descriptor_words(regmap, desc):
-    """DESC0 to DESC2 of a descriptor, packed by the header's fields."""
+    """DESC0 to DESC2 of a descriptor, packed by the header's fields.
+
+    The pass flags and SOURCE_ID are read as zero when the descriptor does not carry them.
+    """
+    flags = {name.upper(): int(getattr(desc, name, 0)) for name in ("keep", "prior", "repass")}
     desc0 = regmap.pack("DESC0", PKT_ID=desc.pkt_id, MODE=desc.mode, COUNTER_HYP=desc.counter_hyp,
-                        STREAMS=desc.num_streams, ANTENNAS=desc.num_rx, LLR_SCALE=desc.llr_scale)
-    desc1 = regmap.pack("DESC1", **{f"QAM{s}": code for s, code in enumerate(desc.qam)})
+                        STREAMS=desc.num_streams, ANTENNAS=desc.num_rx, LLR_SCALE=desc.llr_scale,
+                        **flags)
+    desc1 = regmap.pack("DESC1", SOURCE_ID=int(getattr(desc, "source_id", 0)),
+                        **{f"QAM{s}": code for s, code in enumerate(desc.qam)})
     desc2 = regmap.pack("DESC2", SUBCARRIERS=desc.num_sc, SYMBOLS=desc.num_sym)
     return desc0, desc1, desc2
 

@@ -67,16 +67,32 @@ def test_inconsistent_header_is_refused():
 
 def test_project_header():
     regmap = regs.load()
-    expected = {"ID": 0x000, "DESC0": 0x010, "PUSH": 0x01C, "STATUS": 0x020, "ABORT": 0x038,
-                "CMPL0": 0x040, "CMPL_POP": 0x04C}
+    expected = {"ID": 0x000, "CHAINS": 0x00C, "DESC0": 0x010, "PUSH": 0x01C, "STATUS": 0x020,
+                "ABORT": 0x038, "RELEASE": 0x03C, "CMPL0": 0x040, "CMPL_POP": 0x04C}
     for name, address in expected.items():
         assert regmap.reg(name).address == address
-    assert regmap.reg("ID").reset == 0x474D0100
+    assert regmap.reg("ID").reset == 0x474D0101
     assert regmap.field("DESC1", "QAM7").shift == 21
     assert regmap.field("CMPL0", "VALID").shift == 31
     assert regmap.field("STATUS", "CMPL_AVAIL").shift == 7
     assert regmap.field("IRQ_ENABLE", "ILL").shift == 6
     assert regmap.const("STAGE_DET") == 1
+
+    # Chains, releases and the prior stream
+    shifts = {("DESC0", "KEEP"): 10, ("DESC0", "PRIOR"): 11, ("DESC0", "REPASS"): 12,
+              ("DESC1", "SOURCE_ID"): 24, ("LEVELS", "RETAINED"): 24, ("FRAME_ID", "PRIOR_ID"): 16,
+              ("CMPL0", "RETAINED"): 10, ("CMPL0", "REPASS"): 11, ("CMPL0", "PRIOR_FRAME"): 12,
+              ("RELEASE", "CHAIN_ID"): 0, ("STATUS", "PRIOR_FRAME"): 8, ("STATUS", "CHAIN_ERR"): 9,
+              ("STATUS", "RELEASED"): 10, ("STATUS", "RELEASE_MISS"): 11,
+              ("IRQ_ENABLE", "CHAIN_CLOSED"): 12}
+    for (register, name), shift in shifts.items():
+        assert regmap.field(register, name).shift == shift, f"{register}.{name}"
+    assert regmap.field("DESC1", "SOURCE_ID").width == 8
+    assert regmap.const("OUTCOME_DRAINED") == 2 and regmap.const("CHAIN_SLOTS") == 2
+    chains = regmap.reg("CHAINS").fields
+    assert sorted(chains) == sorted(f"{name}{slot}" for slot in (0, 1) for name in
+                                    ("NAME", "OPEN", "RELEASED", "END", "BANK", "STARTED"))
+    assert chains["NAME1"].shift == 16 and chains["STARTED1"].shift == 28
     for register in regmap.registers.values():
         taken = 0
         for item in register.fields.values():
@@ -218,6 +234,12 @@ def test_header_packs_descriptors_like_the_model():
     words = regs.descriptor_words(regmap, desc)
     assert words == desc.words()
 
+    # Pass flags and the chain name sit beside the model's fields
+    desc.keep, desc.prior, desc.repass, desc.source_id = 1, 0, 1, 0x3C
+    flagged = regs.descriptor_words(regmap, desc)
+    assert flagged[0] == words[0] | 1 << 10 | 1 << 12
+    assert flagged[1] == words[1] | 0x3C << 24 and flagged[2] == words[2]
+
 
 # PACKET BUILDER
 
@@ -327,6 +349,202 @@ def test_noise_free_link():
     expected = h[None, :, 0, 0] * link.x[..., 0]
     assert np.allclose(link.y_quantized()[..., 0], expected, atol=2.0**-15)
     assert np.allclose(link.y, np.einsum("crs,ncs->ncr", h, link.x))
+
+
+# PRIOR STREAM
+def test_prior_records_follow_the_llr_layout():
+    from top import packets
+
+    drsd = packets.make_packet("prior-layout", 10, packets.SMALL, num_streams=3, qam=[3, 1, 2],
+                               num_sc=4, num_sym=2, mode=packets.MODE_DRSD, model=False)
+    priors = np.arange(2 * 4 * 12).reshape(2, 4, 12) % 255 - 127
+    priors[1, 3, 0] = -128
+    packets.with_priors(drsd, priors, model=False)
+    beats, tlasts = drsd.prior_stream()
+    assert len(beats) == 8 and tlasts == [False] * 7 + [True]
+    for index, beat in enumerate(beats):
+        sym, sc = divmod(index, 4)
+        lanes = gmd_model.formats.unpack_lanes(beat, 8, 12)
+        assert lanes == [int(v) for v in priors[sym, sc]]
+        assert beat >> 96 == 0
+    drsd.junk_seed = 3
+    assert all(b & ((1 << 96) - 1) == c for b, c in zip(drsd.prior_beats(), beats))
+    assert any(b >> 96 for b in drsd.prior_beats())
+
+    # -128 is read as -127
+    assert drsd.effective_priors()[1, 3, 0] == -127
+
+
+def test_prior_faults_and_realignment():
+    from top import packets
+
+    packet = packets.make_packet("prior-faults", 11, packets.SMALL, num_streams=2, qam=[1, 1],
+                                 num_sc=3, num_sym=2, mode=packets.MODE_DRSD, model=False)
+    priors = np.arange(1, 25).reshape(2, 3, 4)
+    packets.with_priors(packet, priors, prior_fault="drop", model=False)
+    beats, tlasts = packet.prior_stream()
+    assert len(beats) == 5 and tlasts[-1] and not any(tlasts[:-1])
+    seen = packet.effective_priors().reshape(6, 4)
+    flat = priors.reshape(6, 4)
+    assert (seen[:3] == flat[:3]).all() and (seen[3:5] == flat[4:]).all() and not seen[5].any()
+    assert packet.prior_framing_error
+
+    packet.prior_fault = "add"
+    beats, tlasts = packet.prior_stream()
+    assert len(beats) == 7 and tlasts == [False] * 6 + [True]
+    assert (packet.effective_priors() == priors).all()
+
+    packet.prior_fault = None
+    assert not packet.prior_framing_error
+    assert packet.prior_stream()[1] == [False] * 5 + [True]
+
+
+def test_repass_runs_on_the_first_pass_channel():
+    from top import packets
+
+    first = packets.make_packet("repass-model", 12, packets.SMALL, qam=[2, 3, 1, 4], num_sc=5,
+                                num_sym=3, keep=True)
+    again = packets.make_repass(first, 13)
+    assert again.repass and again.source_id == 12 and again.descriptor().repass == 1
+    assert [r.llrs for r in again.records] == [r.llrs for r in first.records]
+    assert [r.ill for r in again.records] == [r.ill for r in first.records]
+    assert all(r.pkt_id == 13 for r in again.records) and again.completion.ill_count == 0
+    shorter = packets.make_repass(first, 14, num_sym=1, vector_seed=4, keep=True)
+    assert len(shorter.records) == 5 and shorter.chain_name == 12
+    assert [r.llrs for r in shorter.records] != [r.llrs for r in first.records[:5]]
+
+    # A repass stages junk in the shape fields when asked, which the block must ignore
+    shorter.staged_shape = {"num_streams": 0, "num_sc": 0}
+    assert shorter.staged().num_streams == 0 and shorter.descriptor().num_streams == 4
+
+    # Zero priors predict exactly the records without them
+    drsd = packets.make_packet("repass-drsd", 20, packets.SMALL, num_streams=3, qam=[3, 2, 1],
+                               num_sc=4, num_sym=2, mode=packets.MODE_DRSD, keep=True)
+    zero = packets.make_repass(drsd, 21, prior=True)
+    assert [r.llrs for r in zero.records] == [r.llrs for r in drsd.records]
+
+
+# CHAIN MODEL
+def chain_model():
+    from top.packets import SMALL
+    from top.scoreboard import ChainModel
+
+    return ChainModel(SMALL)
+
+
+def desc(pkt_id, keep=0, prior=0, repass=0, source_id=0, num_sc=4, num_sym=1, mode=0, qam=2,
+         num_streams=2, llr_scale=16):
+    made = gmd_model.descriptor.Descriptor(pkt_id=pkt_id, num_streams=num_streams, num_rx=4,
+                                           qam=[qam] * num_streams, num_sc=num_sc,
+                                           num_sym=num_sym, llr_scale=llr_scale, mode=mode)
+    made.keep, made.prior, made.repass, made.source_id = keep, prior, repass, source_id
+    return made
+
+
+def records_of(model, pkt_id, vectors):
+    for index in range(vectors):
+        model.record(Record(pkt_id, 0, index, (), first=index == 0, last=index == vectors - 1))
+
+
+def outcomes(model):
+    return [(e["PKT_ID"], e["OUTCOME"], e["RETAINED"], e["REPASS"], e["ERASURES"])
+            for e in model.completions]
+
+
+def test_chain_model_release_with_a_repass_queued():
+    model = chain_model()
+    assert model.push(desc(1, keep=1)) == []
+    model.channel_taken(1 + 4 * 4)
+    records_of(model, 1, 4)
+    assert model.levels()["RETAINED"] == 1 and model.levels()["BANK0"] == 2
+    assert model.push(desc(2, repass=1, source_id=1)) == []
+    assert model.push(desc(3, keep=1)) == []
+    assert model.push(desc(4, num_sc=2)) == []  # bank 1 is taken by 3, so 4 waits
+    assert model.chains_word()["END0"] == 1 and model.chains_word()["BANK1"] == 1
+    assert model.release(1) == "RELEASED"
+    assert "CHAIN_CLOSED" in model.status and model.chains_word()["OPEN0"] == 0
+    assert model.levels()["BANK0"] == 1  # freed by the release and taken by 4
+    records_of(model, 2, 4)
+    assert outcomes(model)[-1] == (2, 2, 0, 1, 4)
+    assert model.release(1) == "RELEASE_MISS"
+
+
+def test_chain_model_abort_pre_of_the_first_pass():
+    model = chain_model()
+    model.push(desc(1, keep=1, num_sc=8))
+    model.push(desc(2, repass=1, source_id=1))
+    assert model.abort(1, "PRE", chan_taken=5, vectors_taken=0) == "ABORTED"
+    assert model.chains_word()["OPEN0"] == 0 and "CHAIN_CLOSED" in model.status
+    model.channel_taken(1 + 8 * 4)
+    assert model.levels()["BANK0"] == 0
+    records_of(model, 1, 8)
+    records_of(model, 2, 8)
+    assert outcomes(model) == [(1, 1, 0, 0, 8), (2, 2, 0, 1, 8)]
+
+
+def test_chain_model_abort_det_of_a_queued_repass():
+    model = chain_model()
+    model.push(desc(1, keep=1))
+    model.channel_taken(17)
+    records_of(model, 1, 4)
+    model.push(desc(2, repass=1, source_id=1, keep=1))
+    model.push(desc(3, repass=1, source_id=1, keep=1))
+    assert model.abort(2, "DET", chan_taken=17, vectors_taken=4) == "ABORTED"
+    records_of(model, 2, 4)
+    records_of(model, 3, 4)
+    assert outcomes(model)[1:] == [(2, 1, 0, 1, 4), (3, 0, 1, 1, 0)]
+    assert model.chains_word()["OPEN0"] == 1 and model.levels()["RETAINED"] == 1
+
+    # A drained end releases the chain when the sequencer takes it
+    model.push(desc(4, repass=1, source_id=1))
+    assert model.abort(4, "DET", chan_taken=17, vectors_taken=12) == "ABORTED"
+    records_of(model, 4, 4)
+    assert model.chains_word()["OPEN0"] == 0 and model.levels()["BANK0"] == 0
+
+
+def test_chain_model_release_while_a_pass_reads():
+    model = chain_model()
+    model.push(desc(1, keep=1))
+    model.channel_taken(17)
+    records_of(model, 1, 4)
+    model.push(desc(2, repass=1, source_id=1, keep=1, num_sym=2))
+    model.record(Record(2, 0, 0, (), first=True))
+    assert model.release(1) == "RELEASED"
+    assert model.chains_word() == {"OPEN0": 1, "NAME0": 1, "RELEASED0": 1, "END0": 0,
+                                   "STARTED0": 1, "BANK0": 0, "OPEN1": 0}
+    assert model.abort(2, "DET", chan_taken=17, vectors_taken=6) == "ABORTED"
+    records_of(model, 2, 8)
+    assert model.levels()["BANK0"] == 0 and model.chains_word()["OPEN0"] == 0
+    assert outcomes(model)[-1] == (2, 1, 0, 1, None)
+    assert model.push(desc(5)) == [] and model.levels()["BANK0"] == 1
+
+
+def test_chain_model_refusals():
+    model = chain_model()
+    model.push(desc(1, keep=1))
+    model.channel_taken(17)
+    records_of(model, 1, 4)
+    assert model.push(desc(1)) == ["DESC_ERR", "CHAIN_ERR"]  # name of an open chain
+    assert model.push(desc(9, repass=1, source_id=7)) == ["DESC_ERR", "CHAIN_ERR"]
+    assert model.push(desc(9, repass=1, source_id=1, prior=1)) == ["DESC_ERR"]  # MMSE chain
+    assert model.push(desc(9, prior=1, mode=1, llr_scale=0)) == ["DESC_ERR"]
+    assert model.push(desc(2, repass=1, source_id=1)) == []
+    assert model.push(desc(3, repass=1, source_id=1)) == ["DESC_ERR", "CHAIN_ERR"]  # end queued
+    records_of(model, 2, 4)
+    assert model.push(desc(3, repass=1, source_id=1)) == ["DESC_ERR", "CHAIN_ERR"]  # closed
+
+    # Two chains open: KEEP refused, and a first pass refused until one ends or is released
+    model.push(desc(4, keep=1))
+    model.push(desc(5, keep=1))
+    assert model.push(desc(6, keep=1)) == ["DESC_ERR", "CHAIN_ERR"]
+    assert model.push(desc(6)) == ["DESC_ERR", "CHAIN_ERR"]
+    assert model.push(desc(6, repass=1, source_id=4)) == []
+    assert model.push(desc(7)) == []  # chain 4 has its end queued
+
+    # A release of a chain that no pass reads closes it at once
+    assert model.release(5) == "RELEASED" and model.chains_word()["OPEN1"] == 0
+    assert model.push(desc(8, keep=1)) == []
+    assert model.push(desc(9, keep=1)) == ["DESC_ERR", "CHAIN_ERR"]
 
 
 # PYTEST ITEMS
