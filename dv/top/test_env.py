@@ -374,6 +374,11 @@ def test_prior_records_follow_the_llr_layout():
     # -128 is read as -127
     assert drsd.effective_priors()[1, 3, 0] == -127
 
+    # The model's own packer agrees beat for beat
+    model_beats = gmd_model.priors.prior_stream(priors.reshape(8, 12))
+    assert [beat for beat, _, _ in model_beats] == beats
+    assert [bool(last) for _, _, last in model_beats] == tlasts
+
 
 def test_prior_faults_and_realignment():
     from top import packets
@@ -422,6 +427,16 @@ def test_repass_runs_on_the_first_pass_channel():
                                num_sc=4, num_sym=2, mode=packets.MODE_DRSD, keep=True)
     zero = packets.make_repass(drsd, 21, prior=True)
     assert [r.llrs for r in zero.records] == [r.llrs for r in drsd.records]
+
+    # Priors that agree with the sent bits move the LLRs their way
+    bits = gmd_model.priors.transmitted_bits(drsd.link)
+    agree = packets.make_repass(drsd, 22, prior=True,
+                                priors=gmd_model.priors.agreeing_priors(bits, 5))
+    assert [r.llrs for r in agree.records] != [r.llrs for r in drsd.records]
+    dropped = packets.make_repass(drsd, 23, prior=True, prior_fault="drop",
+                                  priors=gmd_model.priors.agreeing_priors(bits, 5))
+    assert [r.llrs for r in dropped.records[:4]] == [r.llrs for r in agree.records[:4]]
+    assert [r.llrs for r in dropped.records[-1:]] == [r.llrs for r in zero.records[-1:]]
 
 
 # CHAIN MODEL
