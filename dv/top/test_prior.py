@@ -18,8 +18,8 @@ drsd = gmd_model.drsd
 priors = gmd_model.priors
 formats = gmd_model.formats
 
-# Mean |L_A| in natural units of the decoder-like priors of the accuracy grid
-RELIABILITIES = (0.5, 1.0, 2.0, 4.0)
+# Mean |L_A| in natural units of the decoder-like priors, taken by symbol in turn
+RELIABILITIES = (0.5, 1.0, 2.0, 8.0)
 
 # Bit-exact chains: (qam, COUNTER_HYP, LLR scale of the first pass)
 EXACT_CHAINS = (
@@ -40,9 +40,13 @@ EXACT_SCALES = (1, 16, 255)
 # PRIORS
 def decoder_priors(packet, seed, mean):
     """Consistent Gaussian LLRs of the sent bits (variance twice the mean), quantized at the
-    pass's LLR scale as a decoder's extrinsic output would be fed back."""
+    pass's LLR scale as a decoder's extrinsic output would be fed back.
+
+    mean is one value or one per symbol.
+    """
     bits = priors.transmitted_bits(packet.link)
     rng = priors.generator(seed)
+    mean = np.resize(np.asarray(mean, dtype=np.float64), packet.num_sym)[:, None, None]
     natural = mean * (1 - 2 * bits) + np.sqrt(2.0 * mean) * rng.standard_normal(bits.shape)
     return priors.quantize_extrinsic(natural, packet.llr_scale)
 
@@ -154,6 +158,7 @@ class Handshakes:
         self.cycle = 0
         self.vec, self.prior, self.ends = [], [], []
         self.vec_held = 0
+        self.vec_starved = 0  # held while the prior stream offers nothing
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
@@ -163,11 +168,13 @@ class Handshakes:
             self.cycle += 1
             vec_valid = int(dut.s_axis_vec_tvalid.value)
             vec_ready = int(dut.s_axis_vec_tready.value)
+            prior_valid = int(dut.s_axis_prior_tvalid.value)
             if vec_valid and vec_ready:
                 self.vec.append(self.cycle)
             elif vec_valid:
                 self.vec_held += 1
-            if int(dut.s_axis_prior_tvalid.value) and int(dut.s_axis_prior_tready.value):
+                self.vec_starved += not prior_valid
+            if prior_valid and int(dut.s_axis_prior_tready.value):
                 self.prior.append(self.cycle)
             if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tready.value) \
                     and int(dut.m_axis_llr_tlast.value):
@@ -297,7 +304,7 @@ async def prior_bit_exact(dut):
         sent += chain
     await env.wait_records(budget(sent, slowdown=2))
 
-    # Large priors must move the records away from those of the same pass without priors
+    # Priors must reach the records
     failures = []
     moved = {kind: 0 for kind in chains[0][1]}
     for chain, kinds in chains:
@@ -306,14 +313,15 @@ async def prior_bit_exact(dut):
                                 counter_hyp=repass.counter_hyp, model=False)
             plain.link = repass.link
             packets.run_model(plain)
-            if [r.llrs for r in plain.records] != [r.llrs for r in repass.records]:
-                moved[kind] += 1
-            elif kind != "decoder":
-                failures.append(f"{kind} priors of pass {repass.pkt_id} change no record")
+            moved[kind] += [r.llrs for r in plain.records] != [r.llrs for r in repass.records]
     dut._log.info(f"RESULT: DRSD passes with priors bit-exact: {len(sent)} passes, "
                   f"{sum(p.vectors for p in sent)} records, {len(chains)} chains; repasses "
                   "whose records differ from the same pass without priors: "
                   + ", ".join(f"{kind} {count} of {len(chains)}" for kind, count in moved.items()))
+
+    # A lone QPSK stream is separable, so its extrinsic LLRs need not move at all
+    failures += [f"no pass with {kind} priors differs from the same pass without them"
+                 for kind, count in moved.items() if not count]
     failures += await chain_problems(env)
     env.finish(*failures)
 
@@ -374,28 +382,33 @@ async def prior_accuracy(dut):
         packet = drsd_packet(f"drsd-accuracy-{code}-{streams}-{rho}-{snr}", 100 + index, build,
                              streams=streams, qam=code, num_sc=ACCURACY_SC,
                              num_sym=ACCURACY_SYM, snr_db=float(snr), rho=rho, model=False)
-        mean = RELIABILITIES[index % len(RELIABILITIES)]
-        packet.reliability = mean
         packet_list.append(with_priors(packet, decoder_priors(packet, f"prior-accuracy-{index}",
-                                                              mean)))
+                                                              RELIABILITIES)))
     for packet in packet_list:
         await send(env, packet)
     await env.wait_records(budget(packet_list))
 
     failures = []
     worst = 100.0
+    by_mean = np.zeros((len(RELIABILITIES), 2), dtype=np.int64)
     for (code, streams, rho, snr), packet in zip(graded, packet_list):
-        agree, total = packets.sign_agreement(arrival(env, packet), float_prior_llrs(packet),
-                                              packet.llr_scale)
+        seen, reference = arrival(env, packet), float_prior_llrs(packet)
+        agree, total = packets.sign_agreement(seen, reference, packet.llr_scale)
+        for sym in range(packet.num_sym):
+            by_mean[sym % len(RELIABILITIES)] += packets.sign_agreement(
+                seen[sym], reference[sym], packet.llr_scale)
         share = 100.0 * agree / total
         worst = min(worst, share)
         channel = "iid" if rho == 0 else f"rho {rho}"
         name = gmd_model.constellation.QAM_NAMES[code]
         dut._log.info(f"RESULT: DRSD with priors, {name} {streams}x{packet.num_rx} {channel} "
-                      f"{snr} dB, prior mean |L| {packet.reliability}: extrinsic LLR signs agree "
-                      f"with float64 DRSD with priors on {share:.3f}% of {total} bits")
+                      f"{snr} dB: extrinsic LLR signs agree with float64 DRSD with priors on "
+                      f"{share:.3f}% of {total} bits")
         if share < ACCURACY_TARGET:
             failures.append(f"{name} {streams} streams {channel} {snr} dB: {share:.3f}%")
+    dut._log.info("RESULT: DRSD with priors, sign agreement by prior mean |L_A| over the grid: "
+                  + ", ".join(f"{mean}: {100.0 * agree / total:.3f}%"
+                              for mean, (agree, total) in zip(RELIABILITIES, by_mean)))
     dut._log.info(f"RESULT: DRSD with priors, sign agreement with float64, worst of "
                   f"{len(graded)} QPSK and 16-QAM points: {worst:.3f}%")
     failures += await chain_problems(env)
@@ -450,7 +463,7 @@ async def prior_throughput(dut):
                        for step in range(2)]
     rng = random.Random(155)
     env.set_output_pause(long_holds(rng, 0.3, 300))
-    env.set_input_gaps(prior=random_gaps(rng, 0.5))
+    env.set_input_gaps(prior=long_holds(rng, 0.3, 200, period=1000))
     watch = Handshakes(dut)
     for packet in chain:
         await send(env, packet)
@@ -459,12 +472,12 @@ async def prior_throughput(dut):
     early = watch.early_vectors()
     dut._log.info(f"RESULT: DRSD with priors under output backpressure and prior gaps: "
                   f"{watch.interval():.3f} cycles per vector over {len(watch.vec)} vectors, "
-                  f"{watch.vec_held} cycles with a vector held back, {len(early)} vectors "
-                  "taken before their priors")
+                  f"{watch.vec_held} cycles with a vector held back, {watch.vec_starved} of them "
+                  f"with no prior beat offered, {len(early)} vectors taken before their priors")
     if early:
         failures.append(f"under gaps, vectors {early[:5]} taken before their prior records")
-    if not watch.vec_held:
-        failures.append("the vector stream never stalled under prior gaps")
+    if not watch.vec_starved:
+        failures.append("the vector stream never stalled while the prior stream was idle")
     failures += await chain_problems(env)
     env.finish(*failures)
 
