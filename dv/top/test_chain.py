@@ -1,0 +1,474 @@
+import random
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from common.runner import cocotb_tests
+from top.env import random_gaps
+from top.packets import (LARGE, MODE_DRSD, SMALL, erasure_records, gmd_model, make_packet,
+                         make_repass, with_priors, zero_priors)
+from top.test_top import build_of, hold_after, run_build, start
+
+priors = gmd_model.priors
+
+WATCHDOG = {"timeout_time": 2, "timeout_unit": "ms"}
+SETTLE_CYCLES = 1500  # a first pass's last subcarrier retires well within this after its last beat
+DRSD_CYCLES_PER_VECTOR = 4
+
+# Shapes that both builds take
+MMSE_QAM = [5, 3, 1, 4]
+DRSD_QAM = [3, 2, 1]
+
+
+# HELPERS
+async def begin(dut, seed):
+    env = await start(dut, seed)
+    env.check_chains()
+    return env
+
+
+def budget(packet_list):
+    """Cycles for a list of passes: preprocessing of first passes, detection and margin."""
+    cycles = 0
+    for packet in packet_list:
+        if not packet.repass:
+            cycles += 8 * packet.num_sc * max(1, packet.num_rx // 4)
+        cycles += DRSD_CYCLES_PER_VECTOR * 2 * packet.vectors + 400
+    return 3 * cycles + 20000
+
+
+def drsd_packet(name, pkt_id, build, keep=False, num_sc=16, num_sym=2, snr_db=18.0, **options):
+    return make_packet(name, pkt_id, build, num_streams=3, qam=DRSD_QAM, num_sc=num_sc,
+                       num_sym=num_sym, snr_db=snr_db, rho=0.5, mode=MODE_DRSD, counter_hyp=1,
+                       keep=keep, **options)
+
+
+def mmse_packet(name, pkt_id, build, keep=False, num_sc=16, num_sym=2, **options):
+    return make_packet(name, pkt_id, build, num_streams=4, qam=MMSE_QAM, num_sc=num_sc,
+                       num_sym=num_sym, snr_db=24.0, keep=keep, **options)
+
+
+def agreeing(packet, seed):
+    return priors.agreeing_priors(priors.transmitted_bits(packet.link), seed)
+
+
+def drained(packet):
+    """Expect erasure records only, as for a pass that a release or an abort drains."""
+    packet.records = erasure_records(packet)
+    return packet
+
+
+async def settle(env, cycles=SETTLE_CYCLES):
+    await ClockCycles(env.dut.clk, cycles)
+
+
+async def state_check(env, when):
+    problems = await env.state_problems()
+    assert not problems, f"{when}: " + " | ".join(problems)
+
+
+async def finish(env, packet_list):
+    """Wait for every record, read every completion, then compare all with the chain model."""
+    await env.wait_records(budget(packet_list))
+    for _ in range(200):
+        await env.completions()
+        if len(env.completed) >= len(env.chains.completions) and not env.chains.passes:
+            break
+        await ClockCycles(env.dut.clk, 50)
+    problems = env.completion_problems()
+    problems += await env.state_problems()
+    env.finish(*problems)
+
+
+async def retained_first_pass(env, packet):
+    await env.submit(packet)
+    await env.wait_records(budget([packet]))
+
+
+# DR-19 SEQUENCES
+@cocotb.test(**WATCHDOG)
+async def release_with_repass_queued(dut):
+    env = await begin(dut, 41)
+    build = build_of(env)
+    first = mmse_packet("dr19a-first", 10, build, keep=True)
+    other = mmse_packet("dr19a-other", 11, build, num_sc=24)
+    repass = drained(make_repass(first, 12))
+    waiting = mmse_packet("dr19a-waiting", 13, build, num_sc=8, num_sym=3)
+    await retained_first_pass(env, first)
+
+    # Bank 1 ready with its vectors held, the repass queued behind it, a first pass waiting
+    env.vec.pause = True
+    for packet in (other, repass, waiting):
+        await env.submit(packet)
+    await settle(env)
+    await state_check(env, "before the release")
+
+    assert await env.release(first.pkt_id) == "RELEASED"
+    await settle(env)
+    await state_check(env, "after the release")
+    env.vec.pause = False
+    await finish(env, [first, other, repass, waiting])
+
+
+@cocotb.test(**WATCHDOG)
+async def abort_pre_with_repass_queued(dut):
+    env = await begin(dut, 42)
+    build = build_of(env)
+    num_sc = 64
+    first = drained(mmse_packet("dr19b-first", 20, build, keep=True, num_sc=num_sc, model=False))
+    repass = drained(make_repass(first, 21, model=False))
+    after = mmse_packet("dr19b-after", 22, build, num_sc=8)
+
+    await env.submit(first)
+    await hold_after(env, env.chan, "chan_taken", 1 + (num_sc // 2) * first.num_rx)
+    await env.submit(repass)
+    await ClockCycles(dut.clk, 20)
+    assert await env.abort(first.pkt_id, "PRE") == "ABORTED"
+    await state_check(env, "after ABORT.PRE of the first pass")
+
+    env.chan.pause = False
+    await env.submit(after)
+    await finish(env, [first, repass, after])
+
+
+@cocotb.test(**WATCHDOG)
+async def abort_det_of_queued_repass(dut):
+    env = await begin(dut, 43)
+    build = build_of(env)
+    first = mmse_packet("dr19c-first", 30, build, keep=True)
+    other = mmse_packet("dr19c-other", 31, build)
+    victim = drained(make_repass(first, 32, keep=True))
+    waiting = make_repass(first, 33, keep=True, vector_seed=3)
+    end = make_repass(first, 34, num_sym=1)
+    await retained_first_pass(env, first)
+
+    env.vec.pause = True
+    for packet in (other, victim, waiting):
+        await env.submit(packet)
+    await settle(env)
+    assert await env.abort(victim.pkt_id, "DET") == "ABORTED"
+    await state_check(env, "after ABORT.DET of the queued repass")
+    env.vec.pause = False
+    await env.wait_records(budget([other, victim, waiting]))
+    await settle(env, 100)
+    await state_check(env, "with the chain retained after the drain")
+
+    await env.submit(end)
+    await finish(env, [first, other, victim, waiting, end])
+
+
+@cocotb.test(**WATCHDOG)
+async def release_during_pass_then_abort(dut):
+    env = await begin(dut, 44)
+    build = build_of(env)
+    first = mmse_packet("dr19d-first", 40, build, keep=True)
+    reading = make_repass(first, 41, keep=True, num_sym=2, vector_seed=5)
+    reading.set_erasable()
+    other = mmse_packet("dr19d-other", 42, build, num_sc=8)
+    waiting = mmse_packet("dr19d-waiting", 43, build, num_sc=12)
+    await retained_first_pass(env, first)
+
+    # The repass reads bank 0, bank 1 holds another packet and a third waits for a bank
+    await env.submit(reading)
+    await hold_after(env, env.vec, "vectors_taken", first.vectors + reading.vectors // 2)
+    for packet in (other, waiting):
+        await env.submit(packet)
+    await settle(env)
+    assert await env.release(first.pkt_id) == "RELEASED"
+    await state_check(env, "after the release during the repass")
+
+    assert await env.abort(reading.pkt_id, "DET") == "ABORTED"
+    env.vec.pause = False
+    await finish(env, [first, reading, other, waiting])
+    erased = env.scoreboard.tally[reading.pkt_id].erasures
+    assert 0 < erased < reading.vectors, f"{erased} erasures after a mid-pass ABORT.DET"
+
+
+# DR-20 REFUSALS
+@cocotb.test(**WATCHDOG)
+async def chain_refusals(dut):
+    env = await begin(dut, 45)
+    build = build_of(env)
+    first = mmse_packet("dr20-first", 50, build, keep=True)
+    await retained_first_pass(env, first)
+
+    # The name of a retained chain is taken, by a first pass or by a repass
+    same_name = mmse_packet("dr20-same", first.pkt_id, build, model=False)
+    await env.submit(same_name, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    named_repass = make_repass(first, first.pkt_id, model=False)
+    await env.submit(named_repass, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    nowhere = make_repass(first, 51, model=False)
+    nowhere.source_id = 0x77
+    await env.submit(nowhere, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+
+    # Nothing joins after the end is queued
+    end = make_repass(first, 52)
+    await env.submit(end)
+    late = make_repass(first, 53, model=False)
+    await env.submit(late, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    await env.wait_records(budget([end]))
+    await settle(env, 100)
+    await state_check(env, "after the end of the chain")
+
+    # A closed chain takes no repass, and its name is free again
+    await env.submit(make_repass(first, 53, model=False), expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    reuse = mmse_packet("dr20-reuse", first.pkt_id, build, num_sc=8)
+    await env.submit(reuse)
+    await finish(env, [first, end, reuse])
+
+
+# PRIOR FRAMING
+@cocotb.test(**WATCHDOG)
+async def prior_record_dropped_and_added(dut):
+    env = await begin(dut, 46)
+    build = build_of(env)
+    env.set_input_gaps(vec=random_gaps(random.Random(146), 0.2),
+                       prior=random_gaps(random.Random(246), 0.3))
+    first = drsd_packet("dr22-first", 60, build, keep=True)
+    lost = make_repass(first, 61, keep=True, prior=True, priors=agreeing(first, 1),
+                       prior_fault="drop")
+    clean = make_repass(first, 62, keep=True, prior=True, priors=agreeing(first, 2))
+    extra = make_repass(first, 63, keep=True, prior=True,
+                        priors=priors.random_priors(3, clean.priors.shape), prior_fault="add")
+    last = make_repass(first, 64, prior=True, priors=priors.random_priors(4, clean.priors.shape))
+
+    for packet in (first, lost, clean):
+        await env.submit(packet)
+    await env.wait_records(budget([first, lost, clean]))
+    await settle(env, 100)
+    await state_check(env, "after a lost prior record")
+    await env.clear_status("PRIOR_FRAME")
+
+    for packet in (extra, last):
+        await env.submit(packet)
+    await env.wait_records(budget([extra, last]))
+    await settle(env, 100)
+    await state_check(env, "after an extra prior record")
+    await finish(env, [first, lost, clean, extra, last])
+
+
+# REPASSES
+@cocotb.test(**WATCHDOG)
+async def drsd_repass_three_streams(dut):
+    env = await begin(dut, 47)
+    build = build_of(env)
+    env.set_input_gaps(prior=random_gaps(random.Random(147), 0.25))
+    env.scoreboard.keep = True
+    first = drsd_packet("drsd-repass-first", 70, build, keep=True, num_sc=24)
+    informed = make_repass(first, 71, keep=True, prior=True, priors=agreeing(first, 7))
+    plain = make_repass(first, 72, keep=True)
+    noisy = make_repass(first, 73, prior=True, vector_seed=9, llr_scale=40,
+                        priors=priors.random_priors(8, informed.priors.shape))
+
+    for packet in (first, informed, plain, noisy):
+        await env.submit(packet)
+    await finish(env, [first, informed, plain, noisy])
+    assert np.array_equal(env.scoreboard.kept_llrs(plain.pkt_id),
+                          env.scoreboard.kept_llrs(first.pkt_id)), "plain repass differs"
+
+
+@cocotb.test(**WATCHDOG)
+async def mmse_repass(dut):
+    env = await begin(dut, 48)
+    build = build_of(env)
+    env.scoreboard.keep = True
+    first = mmse_packet("mmse-repass-first", 80, build, keep=True, num_sc=20, num_sym=3)
+    again = make_repass(first, 81, keep=True)
+    await env.submit(first)
+    await env.submit(again)
+
+    # Priors are refused on an MMSE chain and on an MMSE first pass, without a chain rule
+    refused = make_repass(first, 82, keep=True, prior=True, model=False)
+    await env.submit(refused, expect_refusal="DESC_ERR")
+    mmse_prior = mmse_packet("mmse-prior", 83, build, model=False)
+    with_priors(mmse_prior, zero_priors(mmse_prior), model=False)
+    await env.submit(mmse_prior, expect_refusal="DESC_ERR")
+    unscaled = drsd_packet("drsd-prior-unscaled", 84, build, model=False)
+    with_priors(unscaled, zero_priors(unscaled), model=False)
+    unscaled.llr_scale = 0
+    await env.submit(unscaled, expect_refusal="DESC_ERR")
+
+    # The end stages another shape, which a repass ignores
+    end = make_repass(first, 85, num_sym=2, llr_scale=0x30)
+    end.staged_shape = {"num_streams": 0, "num_rx": 0, "num_sc": 0, "mode": MODE_DRSD}
+    await env.submit(end)
+    await finish(env, [first, again, end])
+    assert np.array_equal(env.scoreboard.kept_llrs(again.pkt_id),
+                          env.scoreboard.kept_llrs(first.pkt_id)), "MMSE repass differs"
+
+
+@cocotb.test(**WATCHDOG)
+async def abort_det_repass_while_other_bank_fills(dut):
+    env = await begin(dut, 49)
+    build = build_of(env)
+    first = mmse_packet("abort-repass-first", 90, build, keep=True)
+    victim = make_repass(first, 91, keep=True, num_sym=2, vector_seed=11)
+    victim.set_erasable()
+    num_sc = 128
+    filling = mmse_packet("abort-repass-filling", 92, build, num_sc=num_sc, num_sym=1)
+    end = make_repass(first, 93)
+    await retained_first_pass(env, first)
+
+    await env.submit(victim)
+    await env.submit(filling)
+    holds = [cocotb.start_soon(hold_after(env, env.vec, "vectors_taken",
+                                          first.vectors + victim.vectors // 2)),
+             cocotb.start_soon(hold_after(env, env.chan, "chan_taken",
+                                          first.num_sc * first.num_rx + 2
+                                          + (num_sc // 2) * filling.num_rx))]
+    for hold in holds:
+        await hold
+    await ClockCycles(dut.clk, 20)
+    levels = await env.levels()
+    assert (levels["BANK0"], levels["BANK1"]) == (3, 1), f"not draining and filling: {levels}"
+    assert await env.abort(victim.pkt_id, "DET") == "ABORTED"
+    env.chan.pause = False
+    env.vec.pause = False
+    await env.wait_records(budget([victim, filling]))
+    await settle(env, 100)
+    await state_check(env, "after the aborted repass")
+
+    await env.submit(end)
+    await finish(env, [first, victim, filling, end])
+
+
+# RESET
+async def offer_on_every_port(env, packet):
+    """Release reset with a transfer offered on every port, the prior stream included.
+
+    The sources send the remaining beats and leave the first ones alone until they are
+    taken, which on the prior stream is only once the pass runs.
+    """
+    dut = env.dut
+    streams = {"s_axis_chan": (env.chan, *packet.chan_stream()),
+               "s_axis_vec": (env.vec, *packet.vec_stream()),
+               "s_axis_prior": (env.prior, *packet.prior_stream())}
+    dut.rst_n.value = 1
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = env.map.reg("ID").address
+    dut.pstrb.value = 0
+    for prefix, (source, beats, lasts) in streams.items():
+        getattr(dut, f"{prefix}_tdata").value = beats[0]
+        getattr(dut, f"{prefix}_tlast").value = int(lasts[0])
+        getattr(dut, f"{prefix}_tvalid").value = 1
+        env.send_beats(source, beats[1:], lasts[1:])
+    dut.m_axis_llr_tready.value = 1
+
+    # Access phase in the second cycle, which must complete at once
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await ReadOnly()
+    ready = int(dut.pready.value)
+    data = int(dut.prdata.value)
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    return ready, data
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_mid_repass(dut):
+    env = await start(dut, 50, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    first = drsd_packet("reset-first", 100, build, keep=True)
+    reading = make_repass(first, 101, keep=True, prior=True, priors=agreeing(first, 12),
+                          num_sym=2)
+    await env.submit(first)
+    await env.submit(reading)
+    await hold_after(env, env.vec, "vectors_taken", first.vectors + reading.vectors // 2)
+    env.vec.pause = False
+
+    dut.rst_n.value = 0
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        quiet = [name for name in ("s_axis_chan_tready", "s_axis_vec_tready", "s_axis_prior_tready",
+                                   "pready", "m_axis_llr_tvalid", "irq") if int(getattr(dut, name).value)]
+        assert not quiet, f"in reset: {quiet} high"
+    await RisingEdge(dut.clk)
+    for source in (env.chan, env.vec, env.prior):
+        source.clear()
+    env.pending.clear()
+    env.scoreboard.expected.clear()
+    env.scoreboard.received = 0
+    env.vectors_taken = env.chan_taken = 0
+    env.check_chains()
+
+    # The closed chain's name starts a new first pass with priors
+    fresh = with_priors(drsd_packet("reset-fresh", first.pkt_id, build, num_sc=8, model=False),
+                        priors.random_priors(13, (2, 8, 12)))
+    env.scoreboard.expect(fresh.records)
+    ready, ident = await offer_on_every_port(env, fresh)
+    assert ready and ident == env.map.reg("ID").reset, (
+        f"APB read in the first cycle after reset: pready {ready}, ID {ident:#x}")
+    for name, register in env.map.registers.items():
+        if name not in ("PUSH", "ABORT", "RELEASE", "CMPL_POP", "BUILD"):
+            value = await env.read(name)
+            assert value == (register.reset or 0), f"{name} reads {value:#x} after reset"
+    assert await env.push(fresh.staged()) == []
+    env.note_pass(fresh)
+    await finish(env, [fresh])
+
+
+# TWO CHAINS
+@cocotb.test(**WATCHDOG)
+async def two_chains_open(dut):
+    env = await begin(dut, 51)
+    build = build_of(env)
+    first = mmse_packet("two-a", 110, build, keep=True)
+    second = drsd_packet("two-b", 111, build, keep=True)
+    await env.submit(first)
+    await env.submit(second)
+    await env.wait_records(budget([first, second]))
+    await settle(env, 100)
+    await state_check(env, "with two chains retained")
+
+    # Neither chain has its end queued, so no first pass is taken
+    blocked = mmse_packet("two-c", 112, build, num_sc=8)
+    await env.submit(blocked, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    third = mmse_packet("two-d", 113, build, keep=True, model=False)
+    await env.submit(third, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+
+    assert await env.release(first.pkt_id) == "RELEASED"
+    await state_check(env, "after the release")
+    await env.submit(blocked)
+    end = make_repass(second, 114, prior=True, priors=agreeing(second, 14))
+    await env.submit(end)
+    await finish(env, [blocked, end])
+
+
+# LONG CHAIN
+@cocotb.test(**WATCHDOG)
+async def long_chain(dut):
+    env = await begin(dut, 52)
+    build = build_of(env)
+    pause = random.Random(152)
+    env.set_output_pause(random_gaps(pause, 0.2))
+    env.set_input_gaps(chan=random_gaps(pause, 0.1), vec=random_gaps(pause, 0.2),
+                       prior=random_gaps(pause, 0.2))
+    first = drsd_packet("long-first", 120, build, keep=True, num_sc=32, num_sym=2)
+    passes = [first]
+    for index in range(3):
+        passes.append(mmse_packet(f"long-other-{index}", 130 + index, build, num_sc=24 + 8 * index))
+        repass = make_repass(first, 121 + index, keep=index < 2, prior=True, vector_seed=index,
+                             priors=priors.random_priors(20 + index, (2, 32, 12)))
+        passes.append(repass)
+    for packet in passes:
+        await env.submit(packet)
+    await finish(env, passes)
+
+
+# RUNNERS
+@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+def test_chain_large(testcase):
+    run_build(LARGE, "large", testcase, module="top.test_chain")
+
+
+@pytest.mark.parametrize("testcase", cocotb_tests(__file__))
+def test_chain_small(testcase):
+    run_build(SMALL, "small", testcase, module="top.test_chain")
