@@ -571,9 +571,12 @@ class ChainModel:
         shown = [BANK_READY if state == BANK_RETAINED else state for state in self.banks]
         retained = sum(1 << bank for bank, state in enumerate(self.banks)
                        if state == BANK_RETAINED)
+        squash = sum(1 << bank for bank, owner in enumerate(self.bank_owner)
+                     if isinstance(owner, Pass) and owner.squashed
+                     and self.banks[bank] == BANK_FILLING)
         started = sum(item.state in (STARTED, RUNNING) for item in self.passes)
         return {"DESC_LEVEL": self.queue_level(), "STARTED": started, "BANK0": shown[0],
-                "BANK1": shown[1], "SQUASH": 0, "RETAINED": retained}
+                "BANK1": shown[1], "SQUASH": squash, "RETAINED": retained}
 
 
 def field_error(desc, build):

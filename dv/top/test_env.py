@@ -490,8 +490,9 @@ def test_chain_model_abort_pre_of_the_first_pass():
     model.push(desc(2, repass=1, source_id=1))
     assert model.abort(1, "PRE", chan_taken=5, vectors_taken=0) == "ABORTED"
     assert model.chains_word()["OPEN0"] == 0 and "CHAIN_CLOSED" in model.status
+    assert model.levels()["SQUASH"] == 1 and model.levels()["BANK0"] == 1
     model.channel_taken(1 + 8 * 4)
-    assert model.levels()["BANK0"] == 0
+    assert model.levels()["BANK0"] == 0 and model.levels()["SQUASH"] == 0
     records_of(model, 1, 8)
     records_of(model, 2, 8)
     assert outcomes(model) == [(1, 1, 0, 0, 8), (2, 2, 0, 1, 8)]
