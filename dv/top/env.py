@@ -232,6 +232,8 @@ class TopEnv:
         stage_code = self.map.const(f"STAGE_{stage}")
         predicted = None
         if self.chains is not None:
+            self.chains.channel_taken(self.chan_taken)
+            self.chains.advance(self.vectors_taken)
             predicted = self.chains.abort(pkt_id, stage, self.chan_taken, self.vectors_taken)
         await self.write("ABORT", PKT_ID=pkt_id, STAGE=stage_code)
         await ClockCycles(self.dut.clk, 2)
@@ -244,7 +246,11 @@ class TopEnv:
         return answers[0]
 
     async def completion(self):
-        """Pop and return the completion queue head, or None when it is empty."""
+        """Pop and return the completion queue head, or None when it is empty.
+
+        Every entry popped is also kept in completed, in pop order, under the lock, because
+        the poller and a test may read at the same time.
+        """
         async with self.cmpl_lock:
             head = await self.regs.fields("CMPL0")
             if not head["VALID"]:
@@ -252,13 +258,13 @@ class TopEnv:
             head.update(await self.regs.fields("CMPL1"))
             head.update(await self.regs.fields("CMPL2"))
             await self.write("CMPL_POP", 1)
+            self.completed.append(head)
             return head
 
     async def completions(self):
         entries = []
         while (entry := await self.completion()) is not None:
             entries.append(entry)
-        self.completed += entries
         return entries
 
     async def poll_completions(self, period=256):
@@ -323,6 +329,7 @@ class TopEnv:
         """
         model = self.chains
         model.channel_taken(self.chan_taken)
+        model.advance(self.vectors_taken)
         problems = []
         chains = await self.chain_slots()
         for name, value in model.chains_word().items():

@@ -390,11 +390,40 @@ class ChainModel:
             item.state = STARTED
 
     def channel_taken(self, count):
-        """Ingest has taken count channel beats, so every first pass within them has retired."""
-        for item in self.passes:
-            if not item.repass and item.state != QUEUED and not item.retired \
-                    and item.chan_end <= count:
-                self.retire(item)
+        """Ingest has taken count channel beats, so every first pass within them has retired.
+
+        A drained first pass may have completed before its bank goes free, so the banks'
+        owners are looked at, not the outstanding passes.
+        """
+        for owner in list(self.bank_owner):
+            if isinstance(owner, Pass) and not owner.retired and owner.chan_end <= count:
+                self.retire(owner)
+
+    def advance(self, vectors_taken):
+        """Let the sequencer take every pass that it can by now.
+
+        The sequencer takes the head of the detection order once the pass before it has all
+        its vectors and the head is ready: a drain, a repass whose bank is retained, or a
+        first pass whose bank is ready.
+        """
+        for item in list(self.passes):
+            if item.state == RUNNING:
+                if vectors_taken < item.vec_end:
+                    return
+                continue
+            if item.state != STARTED:
+                return
+            if not item.drain:
+                state = self.banks[item.bank] if item.bank is not None else None
+                if item.repass and not (state == BANK_RETAINED
+                                        and self.bank_owner[item.bank] is item.slot):
+                    return
+                if not item.repass and not (state == BANK_READY
+                                            and self.bank_owner[item.bank] is item):
+                    return
+            self.take(item)
+            if vectors_taken < item.vec_end:
+                return
 
     def retire(self, item):
         item.retired = True
