@@ -122,6 +122,7 @@ class TopEnv:
         self.vectors_taken = 0
         self.chan_taken = 0
         self.priors_taken = 0
+        self.priors_sent = 0
 
         # Chain rules are predicted only for tests that switch them on with check_chains()
         self.chains = None
@@ -389,7 +390,9 @@ class TopEnv:
         self.send_beats(self.vec, *packet.vec_stream(vec_fault))
         if packet.prior:
             assert self.prior is not None, "the top has no s_axis_prior port"
-            self.send_beats(self.prior, *packet.prior_stream())
+            beats, tlasts = packet.prior_stream()
+            self.send_beats(self.prior, beats, tlasts)
+            self.priors_sent += len(beats)
         self.scoreboard.expect(packet.records if records is None else records)
 
     async def wait_records(self, timeout_cycles, stall_cycles=10000):
@@ -433,6 +436,8 @@ class TopEnv:
             found.append("beats left unsent after a missing tlast")
         if board.received != self.vectors_taken:
             found.append(f"{self.vectors_taken} vectors taken, {board.received} records")
+        if self.priors_taken != self.priors_sent:
+            found.append(f"{self.priors_sent} prior beats sent, {self.priors_taken} taken")
         found += self.model_errors
         return found
 

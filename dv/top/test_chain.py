@@ -356,6 +356,7 @@ async def offer_on_every_port(env, packet):
         getattr(dut, f"{prefix}_tlast").value = int(lasts[0])
         getattr(dut, f"{prefix}_tvalid").value = 1
         env.send_beats(source, beats[1:], lasts[1:])
+    env.priors_sent += len(streams["s_axis_prior"][1])
     dut.m_axis_llr_tready.value = 1
 
     # Access phase in the second cycle, which must complete at once
@@ -396,7 +397,7 @@ async def reset_mid_repass(dut):
     env.pending.clear()
     env.scoreboard.expected.clear()
     env.scoreboard.received = 0
-    env.vectors_taken = env.chan_taken = 0
+    env.vectors_taken = env.chan_taken = env.priors_taken = env.priors_sent = 0
     env.check_chains()
 
     # The closed chain's name starts a new first pass with priors
