@@ -122,6 +122,7 @@ class TopEnv:
         self.vectors_taken = 0
         self.chan_taken = 0
         self.priors_taken = 0
+        self.priors_sent = 0
 
         # Chain rules are predicted only for tests that switch them on with check_chains()
         self.chains = None
@@ -232,6 +233,8 @@ class TopEnv:
         stage_code = self.map.const(f"STAGE_{stage}")
         predicted = None
         if self.chains is not None:
+            self.chains.channel_taken(self.chan_taken)
+            self.chains.advance(self.vectors_taken)
             predicted = self.chains.abort(pkt_id, stage, self.chan_taken, self.vectors_taken)
         await self.write("ABORT", PKT_ID=pkt_id, STAGE=stage_code)
         await ClockCycles(self.dut.clk, 2)
@@ -244,7 +247,11 @@ class TopEnv:
         return answers[0]
 
     async def completion(self):
-        """Pop and return the completion queue head, or None when it is empty."""
+        """Pop and return the completion queue head, or None when it is empty.
+
+        Every entry popped is also kept in completed, in pop order, under the lock, because
+        the poller and a test may read at the same time.
+        """
         async with self.cmpl_lock:
             head = await self.regs.fields("CMPL0")
             if not head["VALID"]:
@@ -252,13 +259,13 @@ class TopEnv:
             head.update(await self.regs.fields("CMPL1"))
             head.update(await self.regs.fields("CMPL2"))
             await self.write("CMPL_POP", 1)
+            self.completed.append(head)
             return head
 
     async def completions(self):
         entries = []
         while (entry := await self.completion()) is not None:
             entries.append(entry)
-        self.completed += entries
         return entries
 
     async def poll_completions(self, period=256):
@@ -323,6 +330,7 @@ class TopEnv:
         """
         model = self.chains
         model.channel_taken(self.chan_taken)
+        model.advance(self.vectors_taken)
         problems = []
         chains = await self.chain_slots()
         for name, value in model.chains_word().items():
@@ -382,7 +390,9 @@ class TopEnv:
         self.send_beats(self.vec, *packet.vec_stream(vec_fault))
         if packet.prior:
             assert self.prior is not None, "the top has no s_axis_prior port"
-            self.send_beats(self.prior, *packet.prior_stream())
+            beats, tlasts = packet.prior_stream()
+            self.send_beats(self.prior, beats, tlasts)
+            self.priors_sent += len(beats)
         self.scoreboard.expect(packet.records if records is None else records)
 
     async def wait_records(self, timeout_cycles, stall_cycles=10000):
@@ -426,6 +436,8 @@ class TopEnv:
             found.append("beats left unsent after a missing tlast")
         if board.received != self.vectors_taken:
             found.append(f"{self.vectors_taken} vectors taken, {board.received} records")
+        if self.priors_taken != self.priors_sent:
+            found.append(f"{self.priors_sent} prior beats sent, {self.priors_taken} taken")
         found += self.model_errors
         return found
 
