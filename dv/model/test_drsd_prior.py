@@ -214,6 +214,8 @@ def test_scale_reciprocal_table():
     for ls in range(1, 256):
         assert drsd.scale_reciprocal(ls) == int(Fraction(1 << 22, ls) + Fraction(1, 2))
     assert drsd.scale_reciprocal(1) == 1 << 22 and drsd.scale_reciprocal(16) == 1 << 18
+    table = drsd.scale_reciprocal_table()
+    assert len(table) == 256 and table[0] == 0 and table[255] == 16448 and max(table).bit_length() == 23
     with pytest.raises(ValueError):
         drsd.scale_reciprocal(0)
 
@@ -400,7 +402,11 @@ def test_prior_stream_layout():
 def test_prior_rec_word_is_stream_major():
     record_priors = list(range(-5, 5)) + [-128, 127]  # 64-QAM, 16-QAM, QPSK
     word = priors.prior_rec_word(record_priors, [3, 2, 1], 3)
-    slot = lambda s, j: ((word >> (8 * (10 * s + j))) & 0xFF) - (256 if (word >> (8 * (10 * s + j) + 7)) & 1 else 0)
+
+    def slot(stream, j):
+        value = (word >> (8 * (10 * stream + j))) & 0xFF
+        return value - 256 if value >= 128 else value
+
     assert [slot(0, j) for j in range(6)] == record_priors[:6]
     assert [slot(1, j) for j in range(4)] == record_priors[6:10]
     assert [slot(2, j) for j in range(2)] == [-128, 127]
