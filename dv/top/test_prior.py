@@ -77,6 +77,19 @@ async def start_chains(dut, seed):
 
 
 async def send(env, packet):
+    """Submit a pass once the block and the chain model both have room in the queue.
+
+    The block frees a bank at its last state read, some cycles before the chain model sees
+    the last record, so a push into the last free entry is held until the model catches up
+    to avoid a predicted OVERFLOW that the block never raises.
+    """
+    depth = env.map.const("DESC_DEPTH")
+    while True:
+        env.chains.channel_taken(env.chan_taken)
+        env.chains.advance(env.vectors_taken)
+        if env.chains.queue_level() < depth and (await env.levels())["DESC_LEVEL"] < depth:
+            break
+        await ClockCycles(env.dut.clk, 32)
     await env.submit(packet)
 
 
