@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from common.runner import cocotb_tests
 from top import packets
 from top.env import long_holds, never, random_gaps
-from top.packets import (LARGE, MODE_DRSD, SMALL, gmd_model, make_repass, with_priors)
+from top.packets import LARGE, SMALL, gmd_model, make_repass, with_priors
 from top.test_drsd import (ACCURACY_SC, ACCURACY_SYM, ACCURACY_TARGET, DRSD_MAX_STREAMS,
                            DRSD_PERIOD, accuracy_points, arrival, budget, drsd_packet,
                            mmse_packet)
@@ -53,8 +53,6 @@ def decoder_priors(packet, seed, mean):
 
 def prior_values(kind, packet, seed):
     bits = priors.transmitted_bits(packet.link)
-    if kind == "zero":
-        return np.zeros(bits.shape, dtype=np.int64)
     if kind == "random":
         return priors.random_priors(seed, bits.shape)
     if kind == "agreeing":
