@@ -178,12 +178,33 @@ async def release_during_pass_then_abort(dut):
     await settle(env)
     assert await env.release(first.pkt_id) == "RELEASED"
     await state_check(env, "after the release during the repass")
+    assert await env.release(first.pkt_id) == "RELEASE_MISS"
 
     assert await env.abort(reading.pkt_id, "DET") == "ABORTED"
     env.vec.pause = False
     await finish(env, [first, reading, other, waiting])
     erased = env.scoreboard.tally[reading.pkt_id].erasures
     assert 0 < erased < reading.vectors, f"{erased} erasures after a mid-pass ABORT.DET"
+
+
+@cocotb.test(**WATCHDOG)
+async def release_while_first_pass_fills(dut):
+    env = await begin(dut, 53)
+    build = build_of(env)
+    num_sc = 64
+    first = drained(mmse_packet("fills-first", 45, build, keep=True, num_sc=num_sc, model=False))
+    repass = drained(make_repass(first, 46, keep=True, model=False))
+    after = drsd_packet("fills-after", 47, build, num_sc=8)
+
+    await env.submit(first)
+    await hold_after(env, env.chan, "chan_taken", 1 + (num_sc // 2) * first.num_rx)
+    await env.submit(repass)
+    await ClockCycles(dut.clk, 20)
+    assert await env.release(first.pkt_id) == "RELEASED"
+    await state_check(env, "after the release of a filling chain")
+    env.chan.pause = False
+    await env.submit(after)
+    await finish(env, [first, repass, after])
 
 
 # DR-20 REFUSALS
@@ -203,6 +224,11 @@ async def chain_refusals(dut):
     nowhere.source_id = 0x77
     await env.submit(nowhere, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
 
+    # An abort names a packet, so the chain's name misses once its first pass is complete
+    for stage in ("PRE", "DET"):
+        assert await env.abort(first.pkt_id, stage) == "ABORT_MISS"
+    assert await env.release(0x77) == "RELEASE_MISS"
+
     # Nothing joins after the end is queued
     end = make_repass(first, 52)
     await env.submit(end)
@@ -212,8 +238,9 @@ async def chain_refusals(dut):
     await settle(env, 100)
     await state_check(env, "after the end of the chain")
 
-    # A closed chain takes no repass, and its name is free again
+    # A closed chain takes no repass and no release, and its name is free again
     await env.submit(make_repass(first, 53, model=False), expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    assert await env.release(first.pkt_id) == "RELEASE_MISS"
     reuse = mmse_packet("dr20-reuse", first.pkt_id, build, num_sc=8)
     await env.submit(reuse)
     await finish(env, [first, end, reuse])
@@ -323,6 +350,7 @@ async def abort_det_repass_while_other_bank_fills(dut):
     await ClockCycles(dut.clk, 20)
     levels = await env.levels()
     assert (levels["BANK0"], levels["BANK1"]) == (3, 1), f"not draining and filling: {levels}"
+    assert await env.abort(victim.pkt_id, "PRE") == "ABORT_MISS"
     assert await env.abort(victim.pkt_id, "DET") == "ABORTED"
     env.chan.pause = False
     env.vec.pause = False
