@@ -1,5 +1,6 @@
-# Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine. The
-# parallel workers take items longest first, so that no long item starts near the end of a run.
+# Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine, and of the
+# chain tests in a run without coverage at 2 workers. The parallel workers take items longest
+# first, so that no long item starts near the end of a run.
 SLOW_ITEMS = {
     "dv/top/test_drsd.py::test_drsd_large[drsd_accuracy]": 399,
     "dv/top/test_drsd.py::test_drsd_small[drsd_accuracy]": 245,
@@ -21,6 +22,32 @@ SLOW_ITEMS = {
     "dv/unit/drsd_front/test_drsd_front.py::test_drsd_front[8]": 46,
     "dv/unit/demapper/test_demapper.py::test_demapper[8]": 45,
     "dv/unit/demapper/test_demapper.py::test_demapper[4]": 43,
+    "dv/top/test_chain.py::test_chain_large[release_with_repass_queued]": 7,
+    "dv/top/test_chain.py::test_chain_large[long_chain]": 6,
+    "dv/top/test_chain.py::test_chain_large[release_during_pass_then_abort]": 6,
+    "dv/top/test_chain.py::test_chain_large[abort_det_repass_while_other_bank_fills]": 5,
+    "dv/top/test_chain.py::test_chain_small[release_with_repass_queued]": 5,
+    "dv/top/test_chain.py::test_chain_large[two_chains_open]": 5,
+    "dv/top/test_chain.py::test_chain_large[abort_det_of_queued_repass]": 5,
+    "dv/top/test_chain.py::test_chain_large[drsd_repass_three_streams]": 4,
+    "dv/top/test_chain.py::test_chain_large[chain_refusals]": 4,
+    "dv/top/test_chain.py::test_chain_large[prior_record_dropped_and_added]": 4,
+    "dv/top/test_chain.py::test_chain_small[long_chain]": 4,
+    "dv/top/test_chain.py::test_chain_small[abort_det_of_queued_repass]": 4,
+    "dv/top/test_chain.py::test_chain_large[mmse_repass]": 4,
+    "dv/top/test_chain.py::test_chain_small[release_during_pass_then_abort]": 4,
+    "dv/top/test_chain.py::test_chain_small[abort_det_repass_while_other_bank_fills]": 4,
+    "dv/top/test_chain.py::test_chain_large[abort_pre_with_repass_queued]": 3,
+    "dv/top/test_chain.py::test_chain_large[release_while_first_pass_fills]": 3,
+    "dv/top/test_chain.py::test_chain_small[abort_pre_with_repass_queued]": 3,
+    "dv/top/test_chain.py::test_chain_small[release_while_first_pass_fills]": 3,
+    "dv/top/test_chain.py::test_chain_large[reset_mid_repass]": 3,
+    "dv/top/test_chain.py::test_chain_small[prior_record_dropped_and_added]": 3,
+    "dv/top/test_chain.py::test_chain_small[drsd_repass_three_streams]": 3,
+    "dv/top/test_chain.py::test_chain_small[two_chains_open]": 3,
+    "dv/top/test_chain.py::test_chain_small[reset_mid_repass]": 3,
+    "dv/top/test_chain.py::test_chain_small[chain_refusals]": 2,
+    "dv/top/test_chain.py::test_chain_small[mmse_repass]": 2,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
