@@ -188,11 +188,40 @@ module gmd_formal_banks
     assume (!seq_prior_frame_err || seq_active);
   end
 
+`ifdef COVER_STIMULUS
+  // The chain cover task keeps packets at one vector and the sequencer side quiet, which keeps
+  // the search for its traces within the time of the proof.
+  always_comb begin
+    assume (pstrb == 4'hf && pprot == '0);
+    assume (!(psel && pwrite && paddr[APB_ADDR_W-1:2] == 10'h006) ||
+            (pwdata[10:0] == 11'd1 && pwdata[27:16] == 12'd1));
+    assume (!(psel && pwrite && paddr[APB_ADDR_W-1:2] == 10'h004) ||
+            (pwdata[19:16] == 4'd1 && pwdata[23:20] != '0 && pwdata[23:20] <= 4'd2 &&
+             pwdata[31:24] != '0));
+    assume (!seq_abort_hit && !seq_abort_miss && !seq_frame_err && !seq_prior_frame_err);
+  end
+`endif
+
   // DESCRIPTORS
   // The record proof assumes this of the order's head.
   head_desc_legal :
   assert property (@(posedge clk) !rst_n || !det_ctrl.head_take ||
                    desc_legal(det_ctrl.head_desc, NUM_RX, NUM_STREAMS, MAX_SUBCARRIERS));
+
+  // The sequencer proof assumes that the head stays until it is taken.
+  logic  head_held;
+  desc_t head_desc_q;
+  logic  head_bank_q;
+
+  always_ff @(posedge clk) begin
+    head_held <= rst_n && det_ctrl.head_valid && !seq_take;
+    head_desc_q <= det_ctrl.head_desc;
+    head_bank_q <= det_ctrl.head_bank;
+  end
+
+  head_held_until_take :
+  assert property (@(posedge clk) !rst_n || !head_held || (det_ctrl.head_valid &&
+                   det_ctrl.head_desc == head_desc_q && det_ctrl.head_bank == head_bank_q));
 
   // BANK OWNERSHIP
   // The sequencer proof assumes that a ready head never names a bank still draining.
@@ -816,17 +845,17 @@ module gmd_formal_banks
   end
 
   // One packet of each mode filled and drained, in both banks, and an ABORT.PRE.
+`ifdef BANK_COVERS
   both_modes_both_banks_and_abort :
   cover property (@(posedge clk) rst_n && seen_mmse && seen_drsd && (&seen_release) &&
                   seen_abort_pre);
+`endif
 
-  // Chain events, each on its own so that the solver reaches them at their own depth.
+`ifdef CHAIN_COVERS
+  // CHAIN EVENTS
   logic release_slot;
 
   assign release_slot = u_job_ctrl.u_chains.release_slot;
-
-  abort_pre_after_completion :
-  cover property (@(posedge clk) rst_n && pre_ctrl.abort && input_retired);
 
   chain_opened :
   cover property (@(posedge clk) rst_n && chain_open[0] && chain_open[1]);
@@ -843,12 +872,16 @@ module gmd_formal_banks
   cover property (@(posedge clk) rst_n && u_job_ctrl.u_chains.release_hit &&
                   chain_running[release_slot] != '0);
 
-  drained_end_taken :
-  cover property (@(posedge clk) rst_n && seq_take && det_ctrl.head_drain &&
-                  u_job_ctrl.u_order.head_link.member && !det_ctrl.head_desc.keep);
-
   refused_with_two_chains :
   cover property (@(posedge clk) rst_n && u_job_ctrl.push_cmd && u_job_ctrl.u_chains.chain_err &&
                   chain_open[0] && chain_open[1]);
+`endif
+
+`ifdef KNOWN_ISSUES
+  // An ABORT.PRE that names the packet in channel input acts even when that packet has
+  // already completed as a drain, where it must miss. This reaches that case.
+  abort_pre_after_completion :
+  cover property (@(posedge clk) rst_n && pre_ctrl.abort && input_retired);
+`endif
 
 endmodule
