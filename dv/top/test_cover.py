@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles
 
 from common.runner import cocotb_tests
 from top.env import never, random_gaps
-from top.packets import LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, make_packet
+from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, make_packet,
+                         make_repass)
 from top.test_top import (OUTCOME_ABORTED, budget, build_of, completion_problems, hold_after,
                           normal_completion, run_build, start)
 
@@ -172,6 +173,81 @@ async def order_queue_full(dut):
     env.finish(*await completion_problems(env, [normal_completion(head)] + [
         (packet.pkt_id, OUTCOME_ABORTED, packet.vectors, packet.vectors, None)
         for packet in drains] + [normal_completion(last)]))
+
+
+# CHAIN RULES
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def chain_rule_corners(dut):
+    env = await start(dut, 46)
+    env.check_chains()
+    build = build_of(env)
+    first = make_packet("corner-first", 140, build, num_streams=2, qam=3, num_sc=16, num_sym=2,
+                        mode=MODE_DRSD, keep=True)
+    running = make_repass(first, 141, keep=True, num_sym=2, vector_seed=3)
+    await env.submit(first)
+    await env.wait_records(budget([first]))
+
+    # A release with a pass running leaves the chain open and released, and no repass joins it
+    await env.submit(running)
+    await hold_after(env, env.vec, "vectors_taken", first.vectors + running.vectors // 2)
+    # The chain model learns of the take from the vector count, as an abort write does.
+    env.chains.advance(env.vectors_taken)
+    assert await env.release(first.pkt_id) == "RELEASED"
+    late = make_repass(first, 142, model=False)
+    await env.submit(late, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    env.vec.pause = False
+    await env.wait_records(budget([first, running]))
+
+    # Prior rules that name no chain set DESC_ERR alone
+    scale_zero = make_packet("corner-scale", 143, build, num_streams=2, qam=2, num_sc=8,
+                             num_sym=1, mode=MODE_DRSD, model=False)
+    scale_zero.prior, scale_zero.llr_scale = True, 0
+    await env.submit(scale_zero, expect_refusal="DESC_ERR")
+    mmse_prior = make_packet("corner-mmse", 144, build, qam=2, num_sc=8, num_sym=1, model=False)
+    mmse_prior.prior = True
+    await env.submit(mmse_prior, expect_refusal="DESC_ERR")
+
+    for _ in range(100):
+        await env.completions()
+        if len(env.completed) >= len(env.chains.completions) and not env.chains.passes:
+            break
+        await ClockCycles(dut.clk, 50)
+    problems = env.completion_problems()
+    problems += await env.state_problems()
+    env.finish(*problems)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def drained_end_closes_chain(dut):
+    env = await start(dut, 47)
+    env.check_chains()
+    build = build_of(env)
+    first = make_packet("drained-first", 150, build, num_streams=2, qam=2, num_sc=16, num_sym=1,
+                        mode=MODE_DRSD, keep=True)
+    end = make_repass(first, 151, model=False)
+    end.records = erasure_records(end)
+    after = make_packet("drained-after", 152, build, qam=2, num_sc=8, num_sym=1)
+    await env.submit(first)
+    await env.wait_records(budget([first]))
+
+    # The chain's end is aborted while queued, and taking it as a drain releases the chain
+    env.vec.pause = True
+    await env.submit(end)
+    await ClockCycles(dut.clk, 50)
+    assert await env.abort(end.pkt_id, "DET") == "ABORTED"
+    env.vec.pause = False
+    await env.wait_records(budget([first, end]))
+    await env.submit(after)
+    await env.wait_records(budget([first, end, after]))
+
+    for _ in range(100):
+        await env.completions()
+        if len(env.completed) >= len(env.chains.completions) and not env.chains.passes:
+            break
+        await ClockCycles(dut.clk, 50)
+    problems = env.completion_problems()
+    problems += await env.state_problems()
+    env.finish(*problems)
 
 
 # RUNNERS
