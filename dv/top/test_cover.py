@@ -224,21 +224,21 @@ async def drained_end_closes_chain(dut):
     build = build_of(env)
     first = make_packet("drained-first", 150, build, num_streams=2, qam=2, num_sc=16, num_sym=1,
                         mode=MODE_DRSD, keep=True)
+    busy = make_packet("drained-busy", 152, build, qam=2, num_sc=8, num_sym=1)
     end = make_repass(first, 151, model=False)
     end.records = erasure_records(end)
-    after = make_packet("drained-after", 152, build, qam=2, num_sc=8, num_sym=1)
     await env.submit(first)
     await env.wait_records(budget([first]))
 
-    # The chain's end is aborted while queued, and taking it as a drain releases the chain
+    # The sequencer waits on the vectors of another packet, so the chain's end stays queued
+    # when it is aborted, and taking it as a drain releases the chain
     env.vec.pause = True
+    await env.submit(busy)
     await env.submit(end)
-    await ClockCycles(dut.clk, 50)
+    await ClockCycles(dut.clk, 400)
     assert await env.abort(end.pkt_id, "DET") == "ABORTED"
     env.vec.pause = False
-    await env.wait_records(budget([first, end]))
-    await env.submit(after)
-    await env.wait_records(budget([first, end, after]))
+    await env.wait_records(budget([first, busy, end]))
 
     for _ in range(100):
         await env.completions()
