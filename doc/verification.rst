@@ -27,14 +27,14 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
      - concurrent assertions on every handshake, FIFO and invariant, bound into every simulation, and the top-level cover points of ``gmd_top_cov.sv``
    * - formal proofs
      - ``dv/formal/``
-     - record order and count, a progress bound and bank ownership at 2 RX and 2 streams, each proved for input sequences of any length by k-induction (``make formal``)
+     - record order and count, a progress bound with and without priors, bank ownership and the chain rules at 2 RX and 2 streams, each proved for input sequences of any length by k-induction (``make formal``)
    * - mutants
      - ``dv/mutants/``
      - 37 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row or proved equivalent
@@ -329,7 +329,7 @@ At about 10 KB per cell Verilator would need over 20 GB for the small build in a
 Formal proofs
 -------------
 
-``make formal`` proves the record and bank properties at 2 RX and 2 streams with SymbiYosys.
+``make formal`` proves the record, bank and chain properties at 2 RX and 2 streams with SymbiYosys.
 The proof build has ``MAX_SUBCARRIERS`` = 2, so a packet of two subcarriers wraps the subcarrier count, and a 4-beat output buffer, which gives the sequencer 4 credits.
 The descriptor queue, the detection order and the completion queue keep their 8 entries, because their depth is a package constant.
 Yosys reads the RTL through ``read_slang``, and every proved property is a clocked ``assert property`` of one expression.
@@ -348,16 +348,16 @@ That each detection datapath returns one record per vector in order is asserted 
      - stand-ins
      - method and result
    * - ``gmd_formal_seq``
-     - ``gmd_det_seq`` and the read pipeline of ``gmd_state_mem``
-     - job control: any head, legal descriptor and ABORT.DET request, and never a head whose bank is still draining. Output buffer: ``rec_done`` only on a path that owes a record, one beat per record at 2 streams, and a beat returned only after its record
+     - ``gmd_det_seq`` with ``gmd_det_prior`` and the read pipeline of ``gmd_state_mem``
+     - job control: any head, legal descriptor and ABORT.DET request, a head that stays until it is taken, and never a head whose bank is still draining. Prior stream: any beats, gaps and ``tlast``. Output buffer: ``rec_done`` only on a path that owes a record, one beat per record at 2 streams, and a beat returned only after its record
      - k-induction of depth 12, proved (``seq_kind``)
    * - ``gmd_formal_assembler``
      - ``gmd_llr_assembler`` with its output buffer
      - records on the three ports in any order and timing, half 1 in the cycle after half 0, within the credits (at most 4 beats between a record's half 0 and its beat's return)
      - k-induction of depth 16, proved (``assembler_kind``)
    * - ``gmd_formal_banks``
-     - ``gmd_job_ctrl`` with its APB registers, queues and banks, ``gmd_chan_ingest`` and ``gmd_state_mem``
-     - preprocessing arithmetic (below). Sequencer: starts a packet only on a ready head while idle, reads and releases a bank only between the take of a packet in it and the release, and completes packets in order after their last vector
+     - ``gmd_job_ctrl`` with its APB registers, queues, banks and chain slots, ``gmd_chan_ingest`` and ``gmd_state_mem``
+     - preprocessing arithmetic (below). Sequencer: starts a packet only on a ready head while idle (a repass on a retained bank included), reads and releases a bank only between the take of a packet in it and the release, completes packets in order after their last vector, and reports a prior fault only while a packet runs. APB is free, so pushes with any flags, releases and aborts come in any order
      - k-induction of depth 12, proved (``banks_kind``)
 
 The harnesses prove these properties, with the name of each assertion.
@@ -380,6 +380,12 @@ The harnesses prove these properties, with the name of each assertion.
    * - seq
      - ``read_in_drain_window``, ``release_in_drain_window``
      - a bank is read and released only between the take of a packet that is not a drain in that bank and the release
+   * - seq
+     - ``prior_stalls_only_vectors``, ``rate_without_prior``, ``rate_with_prior``
+     - the prior stream only holds back a vector that a reference without priors would take (an active packet, the vector spacing over, a credit and the other paths idle). For a packet without ``PRIOR`` the vector ``tready`` is exactly the reference's. For a packet with ``PRIOR``, every vector after its first is taken at the reference's rate when the prior stream was valid in the cycle before and has had no fault since its last ``tlast``
+   * - seq
+     - ``prior_fault_names_pass``, ``no_prior_beat_in_reset``
+     - ``prior_frame_err`` comes only while a packet runs and names that packet, and no prior beat is taken in reset
    * - assembler
      - ``tracked_record_in_place``, ``other_records_untagged``, ``record_has_input``
      - the k-th record to enter is the k-th record whose last beat leaves ``m_axis_llr``, and no other record leaves with its tag
@@ -395,12 +401,31 @@ The harnesses prove these properties, with the name of each assertion.
    * - banks
      - ``write_only_filling``, ``read_only_draining``, ``pre_slots_suffice``
      - state words are written only into a filling bank or a squashed one, whose write the memory drops, and read only from a draining bank, and the stand-in always has a free slot
+   * - banks
+     - ``retained_not_written``, ``retained_not_read``
+     - a retained bank is neither written nor read
+   * - banks
+     - ``retained_has_chain``, ``chain_bank_held``, ``closed_chain_empty``, ``one_chain_per_bank``
+     - a retained bank belongs to an open chain that is not released, the bank of an open chain whose first pass has started is never free, a closed chain counts no pass, and no two open chains share a bank
+   * - banks
+     - ``chain_queued_exact``, ``chain_running_exact``, ``released_chain_running``
+     - a chain's queued count equals its passes in the descriptor queue and waiting in the detection order, its running count is one exactly while a pass of it is between its take and its bank release, and a released chain with no running pass is closed
+   * - banks
+     - ``first_pass_head_not_stuck``
+     - a first pass at the head of the descriptor queue never finds both banks held by chains that are open, not released and without a pass lacking ``KEEP`` in the detection order, so some bank goes free without software
+   * - banks
+     - ``head_held_until_take``
+     - the head of the detection order stays, with its descriptor and bank, until it is taken
+   * - banks
+     - ``abort_pre_only_outstanding``
+     - an ABORT.PRE never acts on the packet in channel input once that packet has completed, as a drain can before ingest has taken its last channel beat
 
 The requirements' properties follow from these.
 
 * One record per vector, in order: the sequencer sends every taken vector once, in take order, to one path, and takes it only while the other paths owe nothing. Each detection datapath returns one record per vector in order (below). The assembler lets records out one for one in the order they came in and reports each with its path, which is the rule the sequencer harness assumes for its path counts. Records of two paths are therefore never in flight together, and the output order is the take order.
-* No bank written while it is read: reads happen only in a bank's drain window, the drain window is the draining state, and writes land only in filling banks or in squashed banks whose writes are dropped.
-* Progress: with ``tready`` held high from the take, a record leaves within 4 + L + 12 cycles, where L is the time from half 0 entering its datapath to half 0 leaving it. From the latencies of the specification L is 20 cycles for MMSE and 64 plus the stream count for DRSD, when the minimum tracker's record queue is empty.
+* No bank written while it is read: reads happen only in a bank's drain window, the drain window is the draining state, and writes land only in filling banks or in squashed banks whose writes are dropped. A retained bank is outside both, and it always has its chain.
+* No deadlock at the head: the refusal rule for first passes keeps one bank free of stuck chains. This is a safety form. Progress from there also needs the sequencer to take a ready head whenever it is idle, which is how ``gmd_det_seq`` drives ``head_take``, and no property states it.
+* Progress: with ``tready`` held high from the take, a record leaves within 4 + L + 12 cycles, with and without ``PRIOR``, where L is the time from half 0 entering its datapath to half 0 leaving it. From the latencies of the specification L is 20 cycles for MMSE and 64 plus the stream count for DRSD, when the minimum tracker's record queue is empty.
 
 The stand-ins cut these parts, for these reasons.
 
@@ -422,33 +447,50 @@ The stand-ins cut these parts, for these reasons.
 
 All three proofs hold for every input sequence from reset of any length, with resets free after the first cycle.
 ``banks_cover`` reaches one MMSE and one DRSD packet each filled and drained, both banks used, and an ABORT.PRE, first at step 65.
-The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, an erasure after an ABORT.DET hit, releases of both banks and all credits in use, and that the assembler proof reaches a tracked record behind three others and a full, stalled buffer.
+``chains_cover`` runs the same harness with short packets (every descriptor of one subcarrier and one symbol, one stream, all byte lanes written, and no ABORT.DET answer or framing error from the sequencer side).
+It reaches a release with a queued pass at step 8, both chain slots open and a push refused with both open at step 10, a release with a running pass at step 43 and a repass taken on its retained bank at step 44.
+The cover tasks drop every assertion before the search, because the proof tasks check them.
+The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, an erasure after an ABORT.DET hit, releases of both banks, all credits in use, a DRSD take of a packet with ``PRIOR`` after its first vector and a reported prior fault, and that the assembler proof reaches a tracked record behind three others, a full, stalled buffer and a drain's last erasure record followed by a DRSD record.
+
+A drained end, the sequencer taking a drain without ``KEEP`` that still belongs to its chain, has no formal cover.
+The search stalled at step 27 or 28 for several minutes with yices, bitwuzla and boolector, with and without the short packets, so the case is covered in simulation only (``release_by_drained_end``, test ``drained_end_closes_chain``).
 The k-induction harnesses also prove helper assertions (``helper_*``), which tie the registers of the RTL to the harness's reference so that the induction closes.
 Those of the bank harness add no assumption, and each is an assertion in its own right.
 
 * ``helper_desc_queue`` and ``helper_desc_legal``: the descriptor queue's write pointer is its read pointer plus its level of at most 8, and every queued descriptor is legal at the proof sizes.
 * ``helper_order``: the detection order's pointers agree with its started and waiting counts, the packets taken and not yet completed are the stand-in's open packet and those whose last vector it has taken, and job control's open-packet flag is the stand-in's.
 * ``helper_entry_legal``: every started entry of the detection order holds a legal descriptor.
-* ``helper_entry_owns_bank``: a waiting entry that is not a drain is not aborted, and its bank is filling or ready, linked to that entry, neither discarded nor squashed, and outside any drain window.
-* ``helper_waiting_drain_aborted``: a waiting entry is aborted exactly when it is a drain.
+* ``helper_entry_owns_bank``: a waiting first pass that is not a drain is not aborted, and its bank is filling or ready, not retained, linked to that entry, neither discarded nor squashed, outside any drain window and held by no chain but its own.
+* ``helper_waiting_drain``: a waiting entry that is aborted is a drain, a drain that is not aborted was turned out of its chain by a release, and an entry is linked to a chain only if it is a repass or has ``KEEP``.
+* ``helper_waiting_member``, ``helper_waiting_repass``, ``helper_queued_member`` and ``helper_queued_link``: a queued or waiting pass linked to a chain finds it open and not released, a first pass still queued finds it not started, a waiting repass follows the chain's bank, which is not free, and a queued pass stays linked until a release drains it.
+* ``helper_chain_first``, ``helper_chain_first_bank``, ``helper_first_leads`` and ``helper_end_last``: an open chain has exactly one first pass, queued or started, whose entry holds the bank until it is taken, the first pass leads its chain in both queues, and a pass without ``KEEP`` is the last of its chain.
+* ``helper_chain_closed``, ``helper_chain_shape``, ``helper_chain_end`` and ``helper_chain_bank``: a closed slot is neither released, ended nor started, an open slot holds a legal shape, ``END`` is set exactly while a pass without ``KEEP`` is queued, waits or runs (or the chain is released), and the bank of a started chain is neither squashed nor discarded, with at most one running pass, and when retained is ready, unreleased and outside any drain window.
+* ``helper_ids_unique`` and ``helper_first_pass_way_out``: outstanding packet IDs are unique and an ID equal to an open chain's name is that chain's first pass, and every first pass in the descriptor queue, not only the head, has a bank that passes ahead of it will free.
+* ``helper_run_keep``: job control's record of ``KEEP`` for the pass in a bank's drain window is the harness's.
+* ``helper_input_retired``: job control's flag for a packet in channel input that has completed is the harness's.
 * ``helper_bank_flags``: a ready bank is never discarded, a squashed bank is filling, and the squash age stays within its hold of 16 cycles.
 * ``helper_inflight``: each bank's in-flight count equals its subcarriers held by the preprocessing stand-in, on the last row leaving ingest and in the retire register.
 * ``helper_pre_ring``: the stand-in's busy slots run without a hole from its head to its tail, and it writes word 1 only of a held subcarrier.
-* ``helper_input``: job control's packet in channel input is ingest's packet, with the same bank and with ingest discarding exactly when the bank is squashed, and its bank is filling, not yet at the end of its input and linked to its entry, which is aborted or a waiting entry of that bank.
+* ``helper_input``: job control's packet in channel input is ingest's packet, with the same bank and with ingest discarding exactly when the bank is squashed, and its bank is filling, not yet at the end of its input and linked to its entry, which is aborted, a drain or a waiting entry of that bank, or has already completed as a drain.
 * ``helper_ingest_idle`` and ``helper_ingest_noise``: during a packet no noise beat, whitening or ready noise is pending and the row and subcarrier counts stay below the packet's sizes, and the fields that ingest took with a noise beat are those of the queue head.
 * ``helper_ingest_slots``: ingest's two slots fill and empty in order, the slot under fill holds the packet's bank, the newer slot holds that bank whenever the older does, and every whitening and exponent stage belongs to a busy slot that is not yet ready.
 * ``helper_squash_ingest``: a squashed bank holds no ingest slot, and a subcarrier of it still in emission had started before the abort.
 * ``helper_position_filling``, ``helper_position_order`` and ``helper_ingest_future``: every subcarrier between an ingest slot and its retire event belongs to a filling bank, of two subcarriers of one bank the younger has the higher index, none is younger than the last subcarrier of a bank that is not squashed, and the next subcarrier that ingest takes is younger than all of its bank's.
 
 Together they make every bank property inductive at a depth of 12.
+The sequencer harness adds helpers for the prior side: ``helper_prior_buffer`` (two slots, one-beat records, the write slot after the read slot), ``helper_prior_counters`` and ``helper_prior_ahead_shape`` (the prior side's counters against its pass), ``helper_prior_open`` and ``helper_prior_position`` (a pass that still needs records is open on the prior side with its position ahead of the vector count by the records buffered, or has them all buffered), ``helper_prior_ghost`` (records of a pass opened ahead sit behind those of the active pass, and a cut mark only ends a pass), ``helper_prior_ahead`` (a pass opened ahead is the held head, a held fault belongs to it) and ``helper_prior_discard`` (a discard after a missing ``tlast`` follows a reported or held fault).
+They are formal-only.
 The rest of the RTL helpers are bound into every simulation through the checkers above, split between ``gmd_job_ctrl_chk``, ``gmd_chan_ingest_chk`` and ``gmd_top_chk``.
 Formal-only are the helpers that count or order the stand-in's subcarriers (``helper_inflight``, ``helper_pre_ring``, ``helper_ingest_future`` and the two ``helper_position_*``), the parts of ``helper_order`` and ``helper_entry_owns_bank`` that name the stand-in's open packet and drain windows, and the emission part of ``helper_squash_ingest``, which counts on the 2-RX emission timing.
 Simulation checks a looser form of that part at every size, that rows of a squashed bank appear only within its squash hold.
 ``helper_desc_legal``, ``helper_entry_legal`` and the age bound of ``helper_bank_flags`` are formal-only too, and ``head_desc_legal`` checks the descriptor rule at every take in simulation.
 Of the bank properties, ``write_only_filling`` and ``read_only_draining`` run in simulation in ``gmd_state_mem_chk``, and ``drain_window_is_draining``, ``ready_head_not_draining`` and ``head_desc_legal`` in ``gmd_job_ctrl_chk``, with drain windows that the checker tracks from the real sequencer's takes and releases.
 ``pre_slots_suffice`` concerns the stand-in alone and is formal-only.
+The chain properties and chain helpers of the bank harness are formal-only as written here, and ``gmd_job_ctrl_chk`` checks chain invariants of its own in every simulation.
 With a one-line fault that frees every draining bank on any release, the induction fails on ``drain_window_is_draining``, and with the squash hold cut to 2 cycles it fails on ``helper_position_filling`` for a subcarrier still in emission.
 A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`` at step 5, and one in the skid shift of ``gmd_llr_assembler`` fails the assembler proof at step 14.
+These planted faults were run before the chain rules and the prior stream were added, and not again since.
+On the first version of the chain rules the cover search reached, at step 29, an ABORT.PRE acting on a first pass that had already completed as a drain, which ``abort_pre_only_outstanding`` now rules out.
 
 .. list-table::
    :header-rows: 1
@@ -458,29 +500,39 @@ A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`
      - wall time
    * - ``seq_kind``
      - proved by k-induction of depth 12
-     - 6 s
+     - 14 s
    * - ``seq_cover``
-     - 5 of 5 cover statements reached, by step 10
+     - 7 of 7 cover statements reached, by step 10
      - 3 s
    * - ``assembler_kind``
      - proved by k-induction of depth 16
      - 9 s
    * - ``assembler_cover``
-     - 3 of 3 cover statements reached, by step 15
+     - 4 of 4 cover statements reached, by step 15
      - 3 s
    * - ``banks_kind``
-     - proved by k-induction of depth 12
-     - 38 s
+     - proved by k-induction of depth 12 (bitwuzla)
+     - 319 s
    * - ``banks_cover``
      - the scenario above reached at step 65
-     - 99 s
+     - 163 s
+   * - ``chains_cover``
+     - 5 of 5 cover statements reached, by step 44
+     - 60 s
 
-The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, with a load average of 17 to 18 on its 8 cores from other users' jobs and nothing else of ours running.
-The whole target took 2 minutes 42 seconds.
-A second run, at a load average of 10 to 14, passed in 2 minutes 43 seconds, with 45 s for ``banks_kind`` and 93 s for ``banks_cover`` and the other tasks within a second of the figures above.
-Every task keeps the target's timeout of 540 s (``FORMAL_TIMEOUT``), more than five times the longest of them.
+The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, at a load average of 7 to 11 on its 8 cores with one of our simulation runs beside it.
+The whole target took 9 minutes 35 seconds, against 2 minutes 42 seconds before the chain rules, so it no longer stays well under 10 minutes.
+``banks_kind`` is the longest task and keeps less than twice its time within the target's timeout of 540 s (``FORMAL_TIMEOUT``).
+
+Limits
+~~~~~~
+
+* At the proof size every prior record is one beat. Two-beat records are not in the proof, and at the top no accepted pass has them while MMSE passes with ``PRIOR`` are refused.
+* The prior values on ``det.prior`` are not checked in the proof. ``gmd_det_seq_chk`` compares them with its own unpacking of the beats in every simulation.
+* The rule against a deadlock at the head is proved in its safety form, as above.
 
 Other forms were tried and are not in ``make formal``.
+The bank proof closes with bitwuzla. With yices its induction step ran for more than 5 minutes at step 3 without an answer, and at depth 8 the induction fails on the older subcarrier helpers, which need depth 12.
 A harness of the whole detection side with fixed-latency stand-ins for both datapaths reached only 24 steps of bounded model checking in several minutes, and PDR did not close it in 3 minutes, nor an earlier form of the bank harness with the real sequencer in about 10.
 PDR (``abc pdr``) on the present bank harness without its helpers reached frame 66 and had proved none of its assertions when it was stopped after 25 minutes on the shared machine.
 The bounded check of that harness to depth 66 with ``abc bmc3``, which the k-induction replaces, took 250 s on a quiet machine, and in a CI run on a loaded one it reached only step 60 in 462 s before the 540 s timeout stopped it.
@@ -510,6 +562,8 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv`` with their reasons, by f
      - behavioural models of the platform macros, which synthesis replaces by the macros
    * - cover point ``buffer_nearly_full`` of ``gmd_llr_assembler_chk.sv``
      - not reachable. The sequencer's 64 credits cover every beat up to the output handshake, and with the output held the output register and the two-entry skid hold 3 of them, so the buffer RAM never holds more than 61 beats where the point asks for 62. ``output_held_at_limit`` covers the limit instead.
+   * - cover point ``prior_two_beat_record`` of ``gmd_top_cov.sv``
+     - not reachable while MMSE passes with ``PRIOR`` are refused, because a DRSD record holds at most 24 LLRs and so takes one prior beat. The sequencer's unit tests pair two-beat records at the MMSE rate
 
 Results
 ~~~~~~~
@@ -539,6 +593,54 @@ The lines left uncovered are of these kinds, and all of them count as misses:
 * branches of parameters that no build takes, such as the padding of ``gmd_inv_front`` and the conjugate and negated forms of ``gmd_ldl_cdot``,
 * the case items of ``k_of`` in the DRSD front end, which every DRSD test runs but which the simulator records as never taken,
 * the saturation of the normalized whitened value in ingest and a few single branches of the inverter, the minimum tracker and the SIC layers, which no test has reached.
+
+Chain and prior points
+~~~~~~~~~~~~~~~~~~~~~~
+
+``gmd_top_cov.sv`` also samples the chain slots, the prior side of the sequencer and the DRSD datapath.
+Its module ``gmd_min_tracker_cov``, bound into ``gmd_min_tracker``, covers a bit whose partition is empty while its prior is not zero.
+A chain refusal point is hit only when the push sets ``CHAIN_ERR``.
+The counts below are of one run of ``dv/top/test_chain.py``, ``dv/top/test_prior.py`` and ``dv/top/test_cover.py`` on the small build with coverage (``GMD_COVERAGE=1``, pytest ``-n 2``, 25 items passed in 315 s, then ``test_cover.py::drained_end_closes_chain`` again after a change).
+The large build and a full ``make coverage`` were not run for these points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - event
+     - hits
+   * - ``repass_start``, ``retained_take``
+     - a repass enters the detection order, a repass is taken from its retained bank
+     - 77, 72
+   * - ``release_idle_chain``, ``release_running_pass``, ``release_queued_pass``
+     - a release acts with no pass running, with one running, with passes queued
+     - 3, 2, 2
+   * - ``release_by_abort``, ``release_by_drained_end``, ``release_missed``
+     - an abort of a first pass releases its chain, a drained end is taken, a release misses
+     - 1, 1, 3
+   * - ``retained_bank_freed``, ``completion_drained``, ``completion_retained``
+     - a closing chain frees its retained bank, completions with ``DRAINED`` and with ``RETAINED``
+     - 3, 4, 74
+   * - ``refuse_open_name``, ``refuse_repass_no_chain``, ``refuse_repass_released``, ``refuse_repass_end``
+     - a push refused for the name of an open chain, a repass of no open chain, of a released chain, of a chain with its end queued
+     - 2, 2, 1, 1
+   * - ``refuse_keep_two_chains``, ``refuse_first_two_chains``
+     - a first pass refused with two chains open, with ``KEEP`` and without
+     - 1, 2
+   * - ``refuse_prior_mmse``, ``refuse_prior_scale_zero``
+     - ``PRIOR`` on an MMSE first pass, ``PRIOR`` with ``LLR_SCALE`` 0
+     - 3, 3
+   * - ``prior_one_beat_record``, ``prior_two_beat_record``
+     - a vector taken with its one-beat or two-beat prior record
+     - 47,839, excluded
+   * - ``prior_early_tlast``, ``prior_missing_tlast``
+     - an early and a missing ``tlast`` on the prior stream
+     - 1, 1
+   * - ``drsd_nonzero_prior``, ``empty_partition_with_prior``
+     - a DRSD vector with a prior that is not zero, an empty partition with a prior
+     - 95,023, 1,465
+
+The saturation of A(s, j) in the SIC coefficients has no point, because it is not visible at the top and a top-level point would have to reach into the generate blocks of ``gmd_sic_coef``.
 
 Functional points
 ~~~~~~~~~~~~~~~~~
