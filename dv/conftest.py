@@ -37,6 +37,8 @@ SLOW_ITEMS = {
     "dv/top/test_chain.py::test_chain_large[mmse_repass]": 4,
     "dv/top/test_chain.py::test_chain_small[release_during_pass_then_abort]": 4,
     "dv/top/test_chain.py::test_chain_small[abort_det_repass_while_other_bank_fills]": 4,
+    "dv/top/test_chain.py::test_chain_small[prior_tlast_one_beat_early]": 4,
+    "dv/top/test_chain.py::test_chain_large[prior_tlast_one_beat_early]": 3,
     "dv/top/test_chain.py::test_chain_large[abort_pre_with_repass_queued]": 3,
     "dv/top/test_chain.py::test_chain_large[release_while_first_pass_fills]": 3,
     "dv/top/test_chain.py::test_chain_small[abort_pre_with_repass_queued]": 3,

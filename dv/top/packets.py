@@ -57,6 +57,8 @@ class Packet:
     priors: np.ndarray = None  # (sym, sc, llrs) sent on s_axis_prior, 8-bit
     prior_fault: str = None
     staged_shape: object = None  # shape fields a repass writes to the staging registers
+    detected_priors: np.ndarray = None  # priors the vectors get when a fault upstream moved them
+    prior_frame_expected: bool = None  # PRIOR_FRAME of a pass hit by an earlier pass's fault
 
     @property
     def num_rx(self):
@@ -199,6 +201,8 @@ class Packet:
         """
         if not self.prior:
             return np.zeros((self.num_sym, self.num_sc, self.llr_count), dtype=np.int64)
+        if self.detected_priors is not None:
+            return np.clip(self.detected_priors, -formats.LLR_MAX, formats.LLR_MAX)
         records = np.reshape(np.clip(self.priors, -formats.LLR_MAX, formats.LLR_MAX),
                              (-1, self.llr_count)).astype(np.int64)
         vectors = self.vectors
@@ -213,6 +217,8 @@ class Packet:
 
     @property
     def prior_framing_error(self):
+        if self.prior_frame_expected is not None:
+            return self.prior_frame_expected
         return bool(self.prior and self.prior_fault)
 
     # EXPECTATIONS

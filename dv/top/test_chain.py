@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from common.runner import cocotb_tests
 from top.env import random_gaps
 from top.packets import (LARGE, MODE_DRSD, SMALL, erasure_records, gmd_model, make_packet,
-                         make_repass, with_priors, zero_priors)
+                         make_repass, run_model, with_priors, zero_priors)
 from top.test_top import build_of, hold_after, run_build, start
 
 priors = gmd_model.priors
@@ -274,6 +274,32 @@ async def prior_record_dropped_and_added(dut):
     await settle(env, 100)
     await state_check(env, "after an extra prior record")
     await finish(env, [first, lost, clean, extra, last])
+
+
+@cocotb.test(**WATCHDOG)
+async def prior_tlast_one_beat_early(dut):
+    env = await begin(dut, 54)
+    build = build_of(env)
+    first = drsd_packet("early-tlast-first", 140, build, keep=True, num_sc=8)
+    early = make_repass(first, 141, keep=True, prior=True, priors=agreeing(first, 21),
+                        prior_fault="early")
+    shape = early.priors.shape
+    follower = make_repass(first, 142, keep=True, prior=True,
+                           priors=priors.random_priors(22, shape), model=False)
+    clean = make_repass(first, 143, prior=True, priors=priors.random_priors(23, shape))
+
+    # The beat left after the early tlast opens the next pass, whose own last beat by count
+    # then lacks tlast, so the block discards through that tlast and the third pass is aligned
+    count = early.llr_count
+    moved = np.concatenate([np.reshape(early.priors, (-1, count))[-1:],
+                            np.reshape(follower.priors, (-1, count))[:-1]])
+    follower.detected_priors = moved.reshape(shape)
+    follower.prior_frame_expected = True
+    run_model(follower)
+
+    for packet in (first, early, follower, clean):
+        await env.submit(packet)
+    await finish(env, [first, early, follower, clean])
 
 
 # REPASSES
