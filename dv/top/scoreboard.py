@@ -277,6 +277,7 @@ class ChainModel:
         self.build = build
         self.desc_depth = desc_depth
         self.slots = [None] * slots
+        self.closed = [(0, 0)] * slots  # NAME and BANK that a closed slot keeps
         self.passes = []  # pushed and not completed, in push order
         self.banks = [BANK_FREE, BANK_FREE]
         self.bank_owner = [None, None]
@@ -477,7 +478,9 @@ class ChainModel:
             self.bank_owner[item.bank] = slot
 
     def close(self, slot):
-        self.slots[self.slots.index(slot)] = None
+        index = self.slots.index(slot)
+        self.slots[index] = None
+        self.closed[index] = (slot.name, slot.bank if slot.started else 0)
         self.status.add("CHAIN_CLOSED")
         for item in self.passes:
             if item.slot is slot:
@@ -584,16 +587,18 @@ class ChainModel:
         self.settle()
 
     def chains_word(self):
-        """CHAINS fields of the open slots; a closed slot shows only OPEN clear."""
+        """CHAINS fields. A closed slot keeps the name and bank of its last chain."""
         fields = {}
         for index, slot in enumerate(self.slots):
-            fields[f"OPEN{index}"] = int(slot is not None)
             if slot is None:
-                continue
-            fields.update({f"NAME{index}": slot.name, f"RELEASED{index}": int(slot.released),
-                           f"END{index}": int(slot.end), f"STARTED{index}": int(slot.started)})
-            if slot.started:
-                fields[f"BANK{index}"] = slot.bank
+                name, bank = self.closed[index]
+                flags = (0, 0, 0, 0)
+            else:
+                name, bank = slot.name, slot.bank if slot.started else 0
+                flags = (1, int(slot.released), int(slot.end), int(slot.started))
+            fields.update({f"NAME{index}": name, f"BANK{index}": bank})
+            fields.update({f"{field}{index}": flag for field, flag in
+                           zip(("OPEN", "RELEASED", "END", "STARTED"), flags)})
         return fields
 
     def levels(self):

@@ -478,6 +478,7 @@ def test_chain_model_release_with_a_repass_queued():
     assert model.chains_word()["END0"] == 1 and model.chains_word()["BANK1"] == 1
     assert model.release(1) == "RELEASED"
     assert "CHAIN_CLOSED" in model.status and model.chains_word()["OPEN0"] == 0
+    assert model.chains_word()["NAME0"] == 1 and model.chains_word()["END0"] == 0
     assert model.levels()["BANK0"] == 1  # freed by the release and taken by 4
     records_of(model, 2, 4)
     assert outcomes(model)[-1] == (2, 2, 0, 1, 4)
@@ -527,7 +528,8 @@ def test_chain_model_release_while_a_pass_reads():
     model.record(Record(2, 0, 0, (), first=True))
     assert model.release(1) == "RELEASED"
     assert model.chains_word() == {"OPEN0": 1, "NAME0": 1, "RELEASED0": 1, "END0": 0,
-                                   "STARTED0": 1, "BANK0": 0, "OPEN1": 0}
+                                   "STARTED0": 1, "BANK0": 0, "OPEN1": 0, "NAME1": 0,
+                                   "RELEASED1": 0, "END1": 0, "STARTED1": 0, "BANK1": 0}
     assert model.abort(2, "DET", chan_taken=17, vectors_taken=6) == "ABORTED"
     records_of(model, 2, 8)
     assert model.levels()["BANK0"] == 0 and model.chains_word()["OPEN0"] == 0
