@@ -1,5 +1,4 @@
 import dataclasses
-import inspect
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -93,22 +92,12 @@ class Packet:
     def llr_count(self):
         return gmd_model.record.record_llr_count(self.qam, self.num_streams)
 
-    @property
-    def chain_name(self):
-        """Name of the chain the pass belongs to, or None outside a chain."""
-        if self.repass:
-            return self.source_id
-        return self.pkt_id if self.keep else None
-
     def descriptor(self):
-        """The descriptor as the model runs it, with the pass flags as extra attributes."""
-        desc = descriptor.Descriptor(
+        return descriptor.Descriptor(
             pkt_id=self.pkt_id, num_streams=self.num_streams, num_rx=self.num_rx, qam=self.qam,
             num_sc=self.num_sc, num_sym=self.num_sym, llr_scale=self.llr_scale, mode=self.mode,
-            counter_hyp=self.counter_hyp)
-        desc.keep, desc.prior, desc.repass = int(self.keep), int(self.prior), int(self.repass)
-        desc.source_id = self.source_id
-        return desc
+            counter_hyp=self.counter_hyp, keep=int(self.keep), prior=int(self.prior),
+            repass=int(self.repass), source_id=self.source_id)
 
     def staged(self):
         """The descriptor as software writes it, which for a repass may carry another shape."""
@@ -255,21 +244,6 @@ def record_of(beats):
                   last=bool(user["last"]))
 
 
-def run_with_priors(desc, first, y_port, priors):
-    """The model's run of one pass on its first pass's channel, with priors when nonzero.
-
-    A pass whose priors are all zero is detected exactly as without them, so the model's
-    plain run predicts it. Otherwise the model must take the priors itself.
-    """
-    arguments = (desc, first.link.noise_port, first.link.h_port, y_port, first.build)
-    options = {"floor": first.reg_floor, "ill_shift": first.ill_shift}
-    if priors is None or not np.any(priors):
-        return model_packet.run_packet(*arguments, **options)
-    if "priors" not in inspect.signature(model_packet.run_packet).parameters:
-        raise NotImplementedError("the reference model does not detect with priors")
-    return model_packet.run_packet(*arguments, **options, priors=np.asarray(priors))
-
-
 def run_model(packet):
     """Bit-true state, records and completion of a packet from the reference model.
 
@@ -277,8 +251,9 @@ def run_model(packet):
     """
     first = packet.first_pass if packet.repass else packet
     priors = packet.effective_priors() if packet.prior else None
-    pre, beats, completion = run_with_priors(packet.descriptor(), first, packet.link.y_port,
-                                             priors)
+    pre, beats, completion = model_packet.run_packet(
+        packet.descriptor(), first.link.noise_port, first.link.h_port, packet.link.y_port,
+        first.build, floor=first.reg_floor, ill_shift=first.ill_shift, priors=priors)
     if packet.repass:
         completion.ill_count = 0
     packet.ill = np.asarray(pre.ill, dtype=bool)

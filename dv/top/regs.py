@@ -177,15 +177,11 @@ class RegisterMap:
 
 
 def descriptor_words(regmap, desc):
-    """DESC0 to DESC2 of a descriptor, packed by the header's fields.
-
-    The pass flags and SOURCE_ID are read as zero when the descriptor does not carry them.
-    """
-    flags = {name.upper(): int(getattr(desc, name, 0)) for name in ("keep", "prior", "repass")}
+    """DESC0 to DESC2 of a descriptor, packed by the header's fields."""
     desc0 = regmap.pack("DESC0", PKT_ID=desc.pkt_id, MODE=desc.mode, COUNTER_HYP=desc.counter_hyp,
-                        STREAMS=desc.num_streams, ANTENNAS=desc.num_rx, LLR_SCALE=desc.llr_scale,
-                        **flags)
-    desc1 = regmap.pack("DESC1", SOURCE_ID=int(getattr(desc, "source_id", 0)),
+                        KEEP=desc.keep, PRIOR=desc.prior, REPASS=desc.repass,
+                        STREAMS=desc.num_streams, ANTENNAS=desc.num_rx, LLR_SCALE=desc.llr_scale)
+    desc1 = regmap.pack("DESC1", SOURCE_ID=desc.source_id,
                         **{f"QAM{s}": code for s, code in enumerate(desc.qam)})
     desc2 = regmap.pack("DESC2", SUBCARRIERS=desc.num_sc, SYMBOLS=desc.num_sym)
     return desc0, desc1, desc2

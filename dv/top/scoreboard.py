@@ -309,10 +309,8 @@ class ChainModel:
     # PUSH
     def push(self, desc):
         """Predict a push and apply it. Returns the STATUS bits it raises, in table order."""
-        repass = bool(getattr(desc, "repass", 0))
-        keep = bool(getattr(desc, "keep", 0))
-        prior = bool(getattr(desc, "prior", 0))
-        source = int(getattr(desc, "source_id", 0))
+        repass, keep, prior = bool(desc.repass), bool(desc.keep), bool(desc.prior)
+        source = desc.source_id
         illegal, chain_rule = False, False
 
         if self.outstanding(desc.pkt_id) is not None:

@@ -234,11 +234,12 @@ def test_header_packs_descriptors_like_the_model():
     words = regs.descriptor_words(regmap, desc)
     assert words == desc.words()
 
-    # Pass flags and the chain name sit beside the model's fields
+    # Pass flags and the chain name
     desc.keep, desc.prior, desc.repass, desc.source_id = 1, 0, 1, 0x3C
     flagged = regs.descriptor_words(regmap, desc)
     assert flagged[0] == words[0] | 1 << 10 | 1 << 12
     assert flagged[1] == words[1] | 0x3C << 24 and flagged[2] == words[2]
+    assert flagged == desc.words()
 
 
 # PACKET BUILDER
@@ -415,7 +416,7 @@ def test_repass_runs_on_the_first_pass_channel():
     assert [r.ill for r in again.records] == [r.ill for r in first.records]
     assert all(r.pkt_id == 13 for r in again.records) and again.completion.ill_count == 0
     shorter = packets.make_repass(first, 14, num_sym=1, vector_seed=4, keep=True)
-    assert len(shorter.records) == 5 and shorter.chain_name == 12
+    assert len(shorter.records) == 5 and shorter.source_id == 12
     assert [r.llrs for r in shorter.records] != [r.llrs for r in first.records[:5]]
 
     # A repass stages junk in the shape fields when asked, which the block must ignore
