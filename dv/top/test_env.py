@@ -234,11 +234,12 @@ def test_header_packs_descriptors_like_the_model():
     words = regs.descriptor_words(regmap, desc)
     assert words == desc.words()
 
-    # Pass flags and the chain name sit beside the model's fields
+    # Pass flags and the chain name
     desc.keep, desc.prior, desc.repass, desc.source_id = 1, 0, 1, 0x3C
     flagged = regs.descriptor_words(regmap, desc)
     assert flagged[0] == words[0] | 1 << 10 | 1 << 12
     assert flagged[1] == words[1] | 0x3C << 24 and flagged[2] == words[2]
+    assert flagged == desc.words()
 
 
 # PACKET BUILDER
@@ -415,7 +416,7 @@ def test_repass_runs_on_the_first_pass_channel():
     assert [r.ill for r in again.records] == [r.ill for r in first.records]
     assert all(r.pkt_id == 13 for r in again.records) and again.completion.ill_count == 0
     shorter = packets.make_repass(first, 14, num_sym=1, vector_seed=4, keep=True)
-    assert len(shorter.records) == 5 and shorter.chain_name == 12
+    assert len(shorter.records) == 5 and shorter.source_id == 12
     assert [r.llrs for r in shorter.records] != [r.llrs for r in first.records[:5]]
 
     # A repass stages junk in the shape fields when asked, which the block must ignore
@@ -478,6 +479,7 @@ def test_chain_model_release_with_a_repass_queued():
     assert model.chains_word()["END0"] == 1 and model.chains_word()["BANK1"] == 1
     assert model.release(1) == "RELEASED"
     assert "CHAIN_CLOSED" in model.status and model.chains_word()["OPEN0"] == 0
+    assert model.chains_word()["NAME0"] == 1 and model.chains_word()["END0"] == 0
     assert model.levels()["BANK0"] == 1  # freed by the release and taken by 4
     records_of(model, 2, 4)
     assert outcomes(model)[-1] == (2, 2, 0, 1, 4)
@@ -527,7 +529,8 @@ def test_chain_model_release_while_a_pass_reads():
     model.record(Record(2, 0, 0, (), first=True))
     assert model.release(1) == "RELEASED"
     assert model.chains_word() == {"OPEN0": 1, "NAME0": 1, "RELEASED0": 1, "END0": 0,
-                                   "STARTED0": 1, "BANK0": 0, "OPEN1": 0}
+                                   "STARTED0": 1, "BANK0": 0, "OPEN1": 0, "NAME1": 0,
+                                   "RELEASED1": 0, "END1": 0, "STARTED1": 0, "BANK1": 0}
     assert model.abort(2, "DET", chan_taken=17, vectors_taken=6) == "ABORTED"
     records_of(model, 2, 8)
     assert model.levels()["BANK0"] == 0 and model.chains_word()["OPEN0"] == 0
