@@ -6,7 +6,6 @@ assembler_cover assembler cover
 banks_kind banks kind
 banks_cover banks cover
 chains_cover banks cover
-banks_known banks cover
 
 [options]
 kind: mode prove
@@ -16,7 +15,6 @@ assembler: depth 16
 banks: depth 66
 banks_kind: depth 12
 chains_cover: depth 45
-banks_known: depth 32
 
 [engines]
 yices: smtbmc yices
@@ -29,7 +27,6 @@ assembler: read_slang --top gmd_formal_assembler gmd_pkg.sv gmd_job_pkg.sv gmd_d
 banks_kind: read_slang --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 banks_cover: read_slang -D BANK_COVERS --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 chains_cover: read_slang -D COVER_STIMULUS -D CHAIN_COVERS --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-banks_known: read_slang -D KNOWN_ISSUES --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 seq: prep -top gmd_formal_seq
 assembler: prep -top gmd_formal_assembler
 banks: prep -top gmd_formal_banks

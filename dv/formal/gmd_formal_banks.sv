@@ -447,6 +447,15 @@ module gmd_formal_banks
       input_retired <= 1'b1;
   end
 
+  // An abort never acts on a packet that has completed, as a drain can while ingest still
+  // takes its channel stream.
+  abort_pre_only_outstanding :
+  assert property (@(posedge clk) !rst_n || !pre_ctrl.abort || !input_retired);
+
+  helper_input_retired :
+  assert property (@(posedge clk) !rst_n || !u_job_ctrl.input_active ||
+                   u_job_ctrl.input_retired == input_retired);
+
   helper_input :
   assert property (@(posedge clk) !rst_n || (u_job_ctrl.input_active == (u_chan_ingest.pkt_active ||
                    u_chan_ingest.chan_done) && (!u_job_ctrl.input_active ||
@@ -875,13 +884,6 @@ module gmd_formal_banks
   refused_with_two_chains :
   cover property (@(posedge clk) rst_n && u_job_ctrl.push_cmd && u_job_ctrl.u_chains.chain_err &&
                   chain_open[0] && chain_open[1]);
-`endif
-
-`ifdef KNOWN_ISSUES
-  // An ABORT.PRE that names the packet in channel input acts even when that packet has
-  // already completed as a drain, where it must miss. This reaches that case.
-  abort_pre_after_completion :
-  cover property (@(posedge clk) rst_n && pre_ctrl.abort && input_retired);
 `endif
 
 endmodule
