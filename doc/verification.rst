@@ -448,7 +448,7 @@ The stand-ins cut these parts, for these reasons.
 All three proofs hold for every input sequence from reset of any length, with resets free after the first cycle.
 ``banks_cover`` reaches one MMSE and one DRSD packet each filled and drained, both banks used, and an ABORT.PRE, first at step 65.
 ``chains_cover`` runs the same harness with short packets (every descriptor of one subcarrier and one symbol, one stream, all byte lanes written, and no ABORT.DET answer or framing error from the sequencer side).
-It reaches a release with a queued pass at step 8, both chain slots open and a push refused with both open at step 10, a release with a running pass at step 43 and a repass taken on its retained bank at step 44.
+It reaches a release with a queued pass at step 8, both chain slots open at step 10, a first pass refused by a chain rule with both open at step 11, a release with a running pass at step 43 and a repass taken on its retained bank at step 44.
 The cover tasks drop every assertion before the search, because the proof tasks check them.
 The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, an erasure after an ABORT.DET hit, releases of both banks, all credits in use, a DRSD take of a packet with ``PRIOR`` after its first vector and a reported prior fault, and that the assembler proof reaches a tracked record behind three others, a full, stalled buffer and a drain's last erasure record followed by a DRSD record.
 
@@ -518,7 +518,7 @@ On the first version of the chain rules the cover search reached, at step 29, an
      - 163 s
    * - ``chains_cover``
      - 5 of 5 cover statements reached, by step 44
-     - 60 s
+     - 60 s (50 s in a run of its own after a narrower cover of the refused push)
 
 The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, at a load average of 7 to 11 on its 8 cores with one of our simulation runs beside it.
 The whole target took 9 minutes 35 seconds, against 2 minutes 42 seconds before the chain rules, so it no longer stays well under 10 minutes.

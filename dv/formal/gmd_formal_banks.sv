@@ -883,6 +883,7 @@ module gmd_formal_banks
 
   refused_with_two_chains :
   cover property (@(posedge clk) rst_n && u_job_ctrl.push_cmd && u_job_ctrl.u_chains.chain_err &&
+                  !u_job_ctrl.u_chains.name_hit && !u_job_ctrl.staged_desc.repass &&
                   chain_open[0] && chain_open[1]);
 `endif
 
