@@ -1,9 +1,12 @@
 # Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine, and of the
-# chain tests in a run without coverage at 2 workers. The parallel workers take items longest
+# chain and prior tests in a run without coverage at 2 workers. The parallel workers take items longest
 # first, so that no long item starts near the end of a run.
 SLOW_ITEMS = {
     "dv/top/test_drsd.py::test_drsd_large[drsd_accuracy]": 399,
     "dv/top/test_drsd.py::test_drsd_small[drsd_accuracy]": 245,
+    "dv/top/test_prior.py::test_prior_large[prior_accuracy]": 228,
+    "dv/top/test_prior.py::test_prior_small[prior_accuracy]": 188,
+    "dv/top/test_prior.py::test_prior_large[prior_throughput]": 149,
     "dv/unit/pre_chain/test_pre_chain.py::test_pre_chain[large-modes_back_to_back]": 203,
     "dv/unit/pre_chain/test_pre_chain.py::test_pre_chain[small-modes_back_to_back]": 147,
     "dv/top/test_top.py::test_top_large[accuracy]": 119,
@@ -22,6 +25,7 @@ SLOW_ITEMS = {
     "dv/unit/drsd_front/test_drsd_front.py::test_drsd_front[8]": 46,
     "dv/unit/demapper/test_demapper.py::test_demapper[8]": 45,
     "dv/unit/demapper/test_demapper.py::test_demapper[4]": 43,
+    "dv/top/test_prior.py::test_prior_small[prior_throughput]": 34,
     "dv/top/test_chain.py::test_chain_large[release_with_repass_queued]": 7,
     "dv/top/test_chain.py::test_chain_large[long_chain]": 6,
     "dv/top/test_chain.py::test_chain_large[release_during_pass_then_abort]": 6,

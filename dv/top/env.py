@@ -215,7 +215,11 @@ class TopEnv:
 
     async def release(self, chain_id):
         """Write RELEASE and return the answer, 'RELEASED' or 'RELEASE_MISS', clearing it."""
-        predicted = self.chains.release(chain_id) if self.chains is not None else None
+        predicted = None
+        if self.chains is not None:
+            self.chains.channel_taken(self.chan_taken)
+            self.chains.advance(self.vectors_taken)
+            predicted = self.chains.release(chain_id)
         await self.write("RELEASE", CHAIN_ID=chain_id)
         status = await self.status()
         answers = [name for name in ("RELEASED", "RELEASE_MISS") if status[name]]

@@ -190,8 +190,6 @@ async def chain_rule_corners(dut):
     # A release with a pass running leaves the chain open and released, and no repass joins it
     await env.submit(running)
     await hold_after(env, env.vec, "vectors_taken", first.vectors + running.vectors // 2)
-    # The chain model learns of the take from the vector count, as an abort write does.
-    env.chains.advance(env.vectors_taken)
     assert await env.release(first.pkt_id) == "RELEASED"
     late = make_repass(first, 142, model=False)
     await env.submit(late, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
