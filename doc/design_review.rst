@@ -199,3 +199,39 @@ A review of the ill-conditioning flag's first rule, once it measured noise enhan
      - A stream of an i.i.d. N x N channel at high SNR exceeds a noise enhancement T with probability near 1 - (1 - 1/T)^(N-1), which is 5.3 % per stream at N = 8 and T = 128. With a 3-bit ``ILL_SHIFT`` the largest threshold is 128, so at high SNR up to 43 % of the subcarriers of an 8x8 channel (eight streams of 5.3 % each) would still be flagged.
      - ``ILL_SHIFT`` widens to 4 bits with a reset value of 10 from the numerics study, and the specification states the share of subcarriers flagged at that value (numerics study, ill-conditioning threshold).
      - model ``dv/model/test_ill_flag.py`` and top-level ``dv/top/test_ill.py`` (the share flagged at the reset value on i.i.d. and rho 0.7 channels at 8x8, 4x4 and 4 streams on 8 antennas, at 10 and 35 dB, and every subcarrier of the corner channels flagged)
+
+A priori input review
+---------------------
+
+The plan for a priori LLR input (retained chains, repasses, the prior stream and DRSD with priors) was reviewed before its specification was written.
+The budget findings of the same review concern the MMSE path with priors, which is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-26
+     - high
+     - A retained packet A (bank 0) has a repass A' without ``KEEP`` queued, and a new packet C waits at the head for a bank. A release of A frees bank 0 and C fills it, so A' reads C's state or counts its vectors with C's shape and misframes every later packet. ABORT.PRE of A with A' queued and ABORT.DET of A' while A'' (``KEEP``) waits do the same. A release of A while a pass reads it, followed by an abort of that pass, leaves a retained bank that no chain owns, and the next new packet waits for a bank forever.
+     - A chain is named by its first pass's ID. A repass's queue entry carries the chain's shape from the push. Each chain counts its queued and running passes. A release turns every queued pass of the chain into a drain in the same cycle and frees the bank once no pass runs, and an aborted running pass of a released chain frees the bank instead of retaining it. A first pass is refused while two chains are open and neither has its end queued or is released, counted from the chain slots (registers, "Retained chains and repasses").
+     - top-level ``release_with_repass_queued``, ``abort_pre_with_repass_queued``, ``abort_det_of_queued_repass``, ``release_during_pass_then_abort`` and ``two_chains_open`` in both builds, each with every later packet bit-exact under a cycle watchdog; job control unit tests ``release_with_repass_queued``, ``abort_pre_of_first_pass``, ``abort_det_of_repasses``, ``release_while_read_then_abort``, ``two_chains_open`` and the same-cycle tests; ``make formal`` task ``banks_kind`` (chain counts, retained bank ownership, no bank written while read, and the head's way out, with APB free) and ``chains_cover``
+   * - DR-27
+     - high
+     - A retained packet's ID is free once its completion is read. A second packet with ``KEEP`` reuses ID 5, both banks hold chains named 5, and a repass of 5 reads either bank.
+     - The chain's name stays outstanding while the chain is open, so a push that reuses it is refused, and a repass must name an open chain that is not released and has no end queued.
+     - top-level ``chain_refusals`` (reuse of a retained pass's ID, a repass of a closed chain, a repass after the end is queued, each with ``DESC_ERR`` and ``CHAIN_ERR``), job control unit test ``chain_refusals``, ``make formal`` helper ``helper_ids_unique``
+   * - DR-28
+     - medium
+     - With ``tlast`` on every prior record, a record lost upstream shifts every later vector of the pass and of the next pass onto the wrong priors, and every record still ends with ``tlast``, so nothing is reported.
+     - ``tlast`` marks the last beat of a pass's priors and is checked like the vector stream's, with ``PRIOR_FRAME``, ``FRAME_ID.PRIOR_ID`` and ``CMPL0.PRIOR_FRAME``, and the block realigns at the pass boundary (Interface, "Prior stream").
+     - top-level ``prior_record_dropped_and_added`` and ``prior_tlast_one_beat_early`` in both builds (status, ID and completion bit checked, and the next pass bit-exact after a lost or added record), sequencer unit test ``prior_tlast_faults``
+   * - DR-29
+     - medium
+     - 64-QAM soft stream without counter-hypotheses, estimate at (+5, 0): the first I bit is 1 on every candidate, so L_D = -127. Clipping before subtracting the prior gives -27 for L_A = -100 and 0 for L_A = -127, so the extrinsic vanishes exactly when channel and decoder agree.
+     - A bit with a missing partition reports the full-scale extrinsic of the present side's sign whatever its prior, and L_D is held to [-256, 256] before the subtraction on every other bit (DRSD detector, "Priors").
+     - model ``test_dr23_agreeing_priors_keep_the_full_scale_extrinsic`` and ``test_extrinsic_keeps_the_prior_beyond_the_output_range``, minimum tracker unit tests with priors and the checker's ``one_sided_full_scale``, top-level ``prior_empty_partition`` in both builds (every bit with a missing partition reads +-127 under agreeing, disagreeing and saturated priors)

@@ -27,7 +27,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD with priors), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -37,7 +37,7 @@ Levels
      - record order and count, a progress bound with and without priors, bank ownership and the chain rules at 2 RX and 2 streams, each proved for input sequences of any length by k-induction (``make formal``)
    * - mutants
      - ``dv/mutants/``
-     - 37 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row or proved equivalent
+     - 47 deliberate one-line RTL faults, each applied to a copy of ``rtl/`` and run against the unit test named in its row or proved equivalent
 
 Every simulation starts its flops from random values (``--x-initial unique``) and checks assertions.
 Channels, symbols and noise come from generators seeded by readable names, so every run is repeatable.
@@ -127,6 +127,33 @@ Top-level tests
      - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, the packets of ``flag_equality`` at ``ILL_SHIFT`` 2, and writes of 15, 0 and all ones to ``CONFIG``
      - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), equal flags in both modes where lambda_D = lambda and no Cholesky pivot is clamped with 10 to 90 % of those subcarriers flagged, ``CONFIG`` reading its reset value after reset and 4 bits back
 
+   * - ``release_with_repass_queued``, ``abort_pre_with_repass_queued``, ``abort_det_of_queued_repass``, ``release_during_pass_then_abort``
+     - the four failing cases of DR-26: a retained chain with a repass without ``KEEP`` queued and a new packet waiting for a bank, then a release, an ABORT.PRE of the first pass, an ABORT.DET of a queued repass ahead of one with ``KEEP``, or a release while a pass reads followed by an ABORT.DET of that pass and a new packet
+     - every later packet bit-exact under a cycle watchdog, drains as erasure records, completions (``OUTCOME``, ``RETAINED``, ``REPASS``), ``CHAINS``, ``LEVELS`` and ``STATUS`` against the testbench's chain model written from the register section
+   * - ``chain_refusals``, ``two_chains_open``, ``release_while_first_pass_fills``
+     - reuse of a retained pass's ID, a repass of a closed chain, after its end is queued and of another shape, release and abort misses, two chains open with a first pass and a ``KEEP`` pass refused, then a release, and a release while the first pass still fills
+     - ``DESC_ERR`` and ``CHAIN_ERR`` exactly as the rules give, the refused packets claim no beats, recovery after the release
+   * - ``prior_record_dropped_and_added``, ``prior_tlast_one_beat_early``
+     - a DRSD chain whose prior stream loses one record, gains one, or has ``tlast`` one beat early
+     - ``PRIOR_FRAME``, ``FRAME_ID.PRIOR_ID`` and ``CMPL0.PRIOR_FRAME`` of the faulty pass, its records with the priors the interface section gives them, the next pass bit-exact
+   * - ``drsd_repass_three_streams``, ``mmse_repass``, ``abort_det_repass_while_other_bank_fills``, ``reset_mid_repass``, ``long_chain``
+     - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE pass with ``PRIOR``, ABORT.DET of a repass while the other bank fills, reset in the middle of a repass with a transfer offered on every port in the first cycle after it, and a chain of four passes interleaved with other packets
+     - records bit-exact (the MMSE repass equal to its first pass), the ``PRIOR`` push refused, erasures after the abort, nothing after the reset but the new traffic
+   * - ``prior_zero``
+     - DRSD chains whose repasses have every prior at 0, an MMSE pass with ``PRIOR`` (first pass and repass), a ``PRIOR`` pass at LLR scale 0, and an MMSE repass without priors
+     - the repasses' records equal to their first pass's bit for bit, the refused pushes set ``DESC_ERR`` alone
+   * - ``prior_bit_exact``
+     - 10 DRSD chains with 50 passes: 1 to 4 streams of QPSK, 16-QAM, 64-QAM and mixed, ``COUNTER_HYP`` on and off, LLR scales 1, 16 and 255, priors random, large and agreeing, large and disagreeing, saturated at +-127 with -128 on the wire, and decoder-like, random gaps on the output and the prior stream
+     - every record bit-exact against the bit-true model with priors, and the priors changing the records of most chains of each large kind
+   * - ``prior_empty_partition``
+     - 64-QAM with ``COUNTER_HYP`` clear under agreeing, disagreeing and saturated priors
+     - every bit with a missing partition at +-127 toward its present side, by the rule of the DRSD section and not by the model
+   * - ``prior_accuracy``
+     - the 20 QPSK and 16-QAM points of ``drsd_accuracy``, 2,000 vectors each, with priors that are quantized noisy LLRs of the sent bits at mean magnitudes 0.5, 1, 2 and 8
+     - LLR sign agreement with float64 DRSD with the same priors, at least 99.5 % at each point
+   * - ``prior_throughput``
+     - 4 streams of 64-QAM with priors, the prior stream keeping up and a repass between first passes, then output backpressure and holds on the prior stream
+     - 4.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before its prior record
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
      - records bit-exact, completions in order

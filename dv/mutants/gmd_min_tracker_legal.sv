@@ -14,9 +14,10 @@ module gmd_min_tracker_legal
     input ufloat_t                  metric_lambda_inv,
     input logic                     metric_ill,
     input vec_tag_t                 metric_tag,
+    input slot_prior_t              metric_prior,
     input logic     [MAX_CANDS-1:0] metric_cand_valid,
     input point_t   [MAX_CANDS-1:0] metric_cand,
-    input metric_t  [MAX_CANDS-1:0] metric_metric
+    input aug_metric_t [MAX_CANDS-1:0] metric_metric
 );
 
   typedef logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] half_t;
@@ -43,6 +44,7 @@ module gmd_min_tracker_legal
       .metric_lambda_inv(metric_lambda_inv),
       .metric_ill       (metric_ill),
       .metric_tag       (metric_tag),
+      .metric_prior     (metric_prior),
       .metric_cand_valid(metric_cand_valid),
       .metric_cand      (metric_cand),
       .metric_metric    (metric_metric),
@@ -63,6 +65,7 @@ module gmd_min_tracker_legal
       .metric_lambda_inv(metric_lambda_inv),
       .metric_ill       (metric_ill),
       .metric_tag       (metric_tag),
+      .metric_prior     (metric_prior),
       .metric_cand_valid(metric_cand_valid),
       .metric_cand      (metric_cand),
       .metric_metric    (metric_metric),
@@ -132,9 +135,10 @@ module gold
     input  ufloat_t                                               metric_lambda_inv,
     input  logic                                                  metric_ill,
     input  vec_tag_t                                              metric_tag,
+    input  slot_prior_t                                           metric_prior,
     input  logic     [MAX_CANDS-1:0]                              metric_cand_valid,
     input  point_t   [MAX_CANDS-1:0]                              metric_cand,
-    input  metric_t  [MAX_CANDS-1:0]                              metric_metric,
+    input  aug_metric_t [MAX_CANDS-1:0]                           metric_metric,
     output logic                                                  llr_valid,
     output logic                                                  llr_half,
     output logic     [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
@@ -157,9 +161,10 @@ module gate
     input  ufloat_t                                               metric_lambda_inv,
     input  logic                                                  metric_ill,
     input  vec_tag_t                                              metric_tag,
+    input  slot_prior_t                                           metric_prior,
     input  logic     [MAX_CANDS-1:0]                              metric_cand_valid,
     input  point_t   [MAX_CANDS-1:0]                              metric_cand,
-    input  metric_t  [MAX_CANDS-1:0]                              metric_metric,
+    input  aug_metric_t [MAX_CANDS-1:0]                           metric_metric,
     output logic                                                  llr_valid,
     output logic                                                  llr_half,
     output logic     [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
