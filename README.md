@@ -53,6 +53,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 - Linear detector with bias removal and per-stream SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
 - DRSD: a DRSD floor on the noise term, a permuted Cholesky factor per soft-stream rotation, matched filter and forward substitution, the 16 nearest 64-QAM points plus counter-hypotheses, 18 SIC lanes and per-bit partition minima, one vector every 4 cycles.
 - Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags on a stream's noise enhancement, a clamped pivot or a binding DRSD floor.
+- A priori input for iterative detection and decoding on DRSD packets: retained chains of repasses over one channel state, a prior stream `s_axis_prior` with one prior record per vector, and extrinsic LLRs (below).
 
 ## Release 1.0
 
@@ -65,6 +66,16 @@ It contains:
 - aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests, except that the small build's inverter laid out from the release RTL misses setup by 6.3 ps on its reset input (known issues).
 
 Since the previous closure the flag's first rule measures a stream's noise enhancement with a 4-bit `ILL_SHIFT` that resets to 10, and the LDL^H core's elimination rounds in a stage of its own, so the inverter meets the clock alone with the default synthesis margin. The bank proof is unbounded. What the release does not meet is under "Known issues".
+
+## A priori LLR input
+
+After release 1.0 the block takes a priori LLRs for iterative detection and decoding, so that a packet can be detected again after the decoder has seen it.
+The `ID` register reads 0x474D0101.
+
+- A first pass pushed with `KEEP` keeps its bank after detection and opens a retained chain named by its packet ID. A repass (`REPASS` with `SOURCE_ID`) is a detection-only pass of the chain with its own packet ID, symbol count, LLR scale and vectors, and no channel stream. The last repass has `KEEP` clear, or software ends the chain with `RELEASE`. At most two chains are open, one per bank, and a push that could leave the descriptor queue's head waiting forever for a bank is refused (registers, "Retained chains and repasses").
+- A pass with `PRIOR` takes one prior record per vector on `s_axis_prior`, in the layout of its LLR record and at its LLR scale. `tlast` is checked per pass with `STATUS.PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME`, and the stream realigns at the pass boundary (interface, "Prior stream").
+- A DRSD pass with `PRIOR` adds the prior terms of every lane's whole hypothesis to its metric, takes the partition minima over the augmented metrics and returns the extrinsic LLRs L_D - L_A, saturated, with full-scale extrinsics on bits with a missing partition. With every prior at zero its records equal those of the same pass without `PRIOR`, bit for bit.
+- MMSE packets can be retained and detected again without priors, and such a repass equals its first pass bit for bit. The MMSE arithmetic with priors is not built yet, so a push of an MMSE pass with `PRIOR` (a first pass, or a repass of an MMSE chain) is refused with `DESC_ERR`.
 
 ## Layout
 
