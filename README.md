@@ -143,12 +143,19 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same on the rho 0.7 grid at 35 dB (30 dB and below: none) | 9 of 300 (8x8), 3 of 300 (4x4), 0 (4 on 8) | stated | same |
 | flag verdicts of the bit-true rule against float64 P_kk [P^-1]_kk, every `ILL_SHIFT` from 0 to 15, corners and grid | 0 of 186,112 differ outside 1/64 of the threshold | none | same |
 | the flag on the RTL at the reset value, each mode and build: a corner packet and a 10 dB i.i.d. packet, records, `STATUS.ILL` and `CMPL0.ILL_COUNT` | 24 of 24 and 0 of 24 subcarriers flagged, as the model and float64 | as the model | `make test`, `dv/top/test_ill.py` |
+| DRSD detection rate with priors, 4 streams of 64-QAM, the prior stream keeping up, a repass between first passes | 4.000 cycles per vector over 12,288 vectors, no output stall (4.000 over 3,072 in the small build) | 4 | `make test`, `dv/top/test_prior.py` `prior_throughput` |
+| DRSD prior passes against the bit-true model: 10 chains of 50 passes, 1 to 4 streams of QPSK to 64-QAM and mixed, `COUNTER_HYP` on and off, LLR scales 1, 16 and 255, priors random, large and agreeing, large and disagreeing, saturated, decoder-like | 1,600 of 1,600 records bit-exact in each build | all | `make test`, `dv/top/test_prior.py` `prior_bit_exact` |
+| DRSD repasses with every prior at 0, and MMSE repasses without priors, against their first pass | equal bit for bit in both builds | equal | `make test`, `dv/top/test_prior.py` `prior_zero`, `dv/top/test_chain.py` `mmse_repass` |
+| DRSD with priors on the RTL, LLR sign agreement with float64 DRSD with the same priors, worst of 20 QPSK and 16-QAM points at four prior strengths | 99.997 % (large), 99.994 % (small) | at least 99.5 % | `make test`, `dv/top/test_prior.py` `prior_accuracy` |
+| bit-true model with priors against float64 DRSD with priors, worst of the 72 accuracy-grid points with random, agreeing and disagreeing priors (full candidate set) | 99.88 % | at least 99.5 % | `make test`, `dv/model/test_drsd_prior.py` |
+| bits with a missing partition under agreeing, disagreeing and saturated priors (64-QAM, `COUNTER_HYP` clear) | 204 of 204 (large) and 217 of 217 (small) at +-127 toward the present side | all | `make test`, `dv/top/test_prior.py` `prior_empty_partition` |
+| chain sequences of the review (release, ABORT.PRE and ABORT.DET with repasses queued, release while a pass reads and then an abort, two chains open, refusals, prior records lost and added, reset mid-repass) | 14 of 14 tests pass in both builds, every later packet bit-exact | all | `make test`, `dv/top/test_chain.py` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | RTL line and branch coverage, unit and top-level tests, both builds | 3,338 of 3,469 lines (96.2 %) and 3,806 of 3,903 branches (97.5 %) | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 136 of 136 | all | `make coverage` |
-| record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
-| no bank written while it is read, at 2 RX and 2 streams | proved by k-induction (depth 12) for input sequences of any length, and a cover trace reaches an MMSE and a DRSD packet with a bank swap and an abort | proved | `make formal` |
+| record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
+| no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
 | deliberate one-line RTL faults (mutants) | 30 of 30 test rows killed, 6 rows proved equivalent, 1 waived | every row, at most 2 waived | `make mutants` |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
@@ -183,6 +190,11 @@ Limitations:
 - `make gate-top` needs about 15 GB of memory for the small build's netlist (14.4 GB peak while it compiles), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
+- An MMSE pass with `PRIOR` is refused with `DESC_ERR`, because the MMSE arithmetic with priors is not built. The sequencer already pairs two-beat prior records at the MMSE rate (its unit test), but no top-level test can send one, so the cover point `prior_two_beat_record` is left out of `make coverage` with that reason.
+- The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
+- A prior stream whose beat count is right but whose `tlast` is missing leaves the passes after it one pass out of step until a reset, and one whose `tlast` is one beat early shifts the next pass by one beat. Both are reported with `PRIOR_FRAME`. Only a record lost or added upstream is fully realigned at the next pass.
+- DRSD with priors slices its hard layers and picks its candidates without priors, as the specification requires, so with strong priors it departs from exhaustive max-log with priors: against exhaustive float64 max-log with priors the bit-true signs agree on 63.4 % of bits at 64-QAM, rho 0.7, with large disagreeing priors, and on 89.7 % to 99.5 % with agreeing ones. Float64 DRSD with priors agrees with the bit-true model on at least 99.81 % of them, so this is the algorithm and not the word lengths (numerics study, priors in DRSD).
+- The layouts, the equivalence of routed netlists, `make gate-reset`, `make gate-top` and `make synth` of the whole build have not been run on the RTL with chains and priors. The changed units were synthesized alone (`make synth-unit`): `gmd_job_ctrl` +920.3 ps, `gmd_det_seq` +1,230.4 ps, `gmd_drsd_front` +1,142.3 ps, `gmd_cand_gen` +1,205.9 ps, `gmd_sic_array` +931.2 ps and `gmd_min_tracker` +1,300.4 ps of ideal-clock slack, every one meeting the layout estimate.
 - The long top-level runs (`GMD_LONG=1`) and the layouts, gate-level runs and full synthesis are made by hand outside CI. With the tests of commit c4d3ea8 on the release RTL, `GMD_LONG=1 python3 -m pytest -n 2 dv/top` passed all 116 pytest items of both builds in 1,434 s on a shared machine.
 
 Weaknesses found by probes or by reasoning:
@@ -194,4 +206,9 @@ Weaknesses found by probes or by reasoning:
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones.
+- The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top. The model also takes the sequencer to start the next pass once the previous one has all its vectors, which the RTL does but the specification does not state.
+- The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `make formal` now takes about 9.5 minutes, and `banks_kind` proves with bitwuzla in a little over half of its 540 s limit, because yices gave no answer within 5 minutes.
+- DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of the tests are synthetic (quantized noisy LLRs of the sent bits); no decoder is in the loop yet.
+- The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
+- The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
