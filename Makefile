@@ -53,7 +53,7 @@ test-event:
 # FORMAL
 # Each task must end in PASS: a failed, undecided or timed-out proof fails the target.
 FORMAL_TASKS := seq_kind seq_cover assembler_kind assembler_cover banks_kind banks_cover chains_cover
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 1200
 
 formal:
 	@mkdir -p build/formal

@@ -549,7 +549,7 @@ On the first version of the chain rules the cover search reached, at step 29, an
 
 The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, at a load average of 7 to 11 on its 8 cores with one of our simulation runs beside it.
 The whole target took 9 minutes 35 seconds, against 2 minutes 42 seconds before the chain rules, so it no longer stays well under 10 minutes.
-``banks_kind`` is the longest task and keeps less than twice its time within the target's timeout of 540 s (``FORMAL_TIMEOUT``).
+``banks_kind`` is the longest task. It took 378 s in the CI run of the chain rules (``.ci/run`` on a clean clone, the machine otherwise idle), 70 % of the 540 s timeout the target had then, so the timeout per task (``FORMAL_TIMEOUT``) is now 1,200 s.
 
 Limits
 ~~~~~~
