@@ -57,7 +57,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 
 ## Release 1.0
 
-Release 1.0 is cut from commit 434b84b, and every figure below that names no other commit was measured on its RTL. Later commits of the release change tests, scripts and documents only. The `ID` register reads 0x474D0100 (block 0x474D, version 1.0).
+Release 1.0 is cut from commit 434b84b, whose `ID` register reads 0x474D0100 (block 0x474D, version 1.0). The synthesis, layout and gate-level figures below that name no other commit were measured on its RTL. The test, coverage, proof and mutant figures come from the current RTL, which adds the a priori input of the next section and keeps every release figure of the tests.
 
 It contains:
 
@@ -93,16 +93,16 @@ The `ID` register reads 0x474D0101.
 The test command is `bash .ci/run`.
 It installs the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
 `make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, with `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
-The last full run of `.ci/run`, on a clean clone of commit c4d3ea8 with an empty HOME, took 31 minutes on 8 cores that a layout and a long top-level run were sharing, and the table gives each step's wall time as `make ci` printed it.
+The last full run of `.ci/run`, on a clean clone of commit 6cff9cd with an empty HOME, took 36 minutes on 8 cores and otherwise idle, and the table gives each step's wall time as `make ci` printed it. Later commits change documents and raise the proofs' timeout per task.
 
 | target | what it runs | last full run |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds | 29 s |
-| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,183 s (with coverage) |
+| `make lint` | Verilator `-Wall` and slang on the large and small builds | 22 s |
+| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 928 s (with coverage): 942 passed, 15 known failures |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
-| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 3 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound and bank ownership | 161 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 498 s |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 5 s (judging the test run's files) |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules | 604 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 601 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
@@ -152,11 +152,11 @@ Targets are the requirements' figures. Each result names the make target that me
 | chain sequences of the review (release, ABORT.PRE and ABORT.DET with repasses queued, release while a pass reads and then an abort, two chains open, refusals, prior records lost and added, reset mid-repass) | 14 of 14 tests pass in both builds, every later packet bit-exact | all | `make test`, `dv/top/test_chain.py` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
-| RTL line and branch coverage, unit and top-level tests, both builds | 3,338 of 3,469 lines (96.2 %) and 3,806 of 3,903 branches (97.5 %) | 90 % and 90 % | `make coverage` |
-| functional cover points hit | 136 of 136 | all | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 3,734 of 3,874 lines (96.4 %) and 4,271 of 4,377 branches (97.6 %) | 90 % and 90 % | `make coverage` |
+| functional cover points hit | 167 of 167 (one more, `prior_two_beat_record`, left out while MMSE passes take no priors) | all | `make coverage` |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | 30 of 30 test rows killed, 6 rows proved equivalent, 1 waived | every row, at most 2 waived | `make mutants` |
+| deliberate one-line RTL faults (mutants) | 37 of 37 test rows killed, 7 rows proved equivalent, 2 waived | every row, at most 2 waived | `make mutants` |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
