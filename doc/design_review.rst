@@ -234,4 +234,4 @@ The budget findings of the same review concern the MMSE path with priors, which 
      - medium
      - 64-QAM soft stream without counter-hypotheses, estimate at (+5, 0): the first I bit is 1 on every candidate, so L_D = -127. Clipping before subtracting the prior gives -27 for L_A = -100 and 0 for L_A = -127, so the extrinsic vanishes exactly when channel and decoder agree.
      - A bit with a missing partition reports the full-scale extrinsic of the present side's sign whatever its prior, and L_D is held to [-256, 256] before the subtraction on every other bit (DRSD detector, "Priors").
-     - model ``test_dr23_agreeing_priors_keep_the_full_scale_extrinsic`` and ``test_extrinsic_keeps_the_prior_beyond_the_output_range``, minimum tracker unit tests with priors and the checker's ``one_sided_full_scale``, top-level ``prior_empty_partition`` in both builds (every bit with a missing partition reads +-127 under agreeing, disagreeing and saturated priors)
+     - model ``test_agreeing_priors_keep_the_full_scale_extrinsic`` and ``test_extrinsic_keeps_the_prior_beyond_the_output_range``, minimum tracker unit tests with priors and the checker's ``one_sided_full_scale``, top-level ``prior_empty_partition`` in both builds (every bit with a missing partition reads +-127 under agreeing, disagreeing and saturated priors)

@@ -2248,5 +2248,5 @@ The table comes from ``cd dv/model && python3 -m gmd_model.drsd_study priors`` (
 * With every prior zero, the bit-true records and the float64 LLRs equal those without priors exactly.
 * With an exhaustive hard detector, float64 DRSD with priors equals brute-force max-log with priors to float64 rounding on 1 to 4 streams of every DRSD constellation.
 * Bit for bit, the per-layer tables and the partition minima over candidates and exhaustive hard layers equal max-log with priors over every hypothesis of the rotation, with each bit's prior term summed directly on the block's integers.
-* A 64-QAM soft stream near (+5, 0) with large agreeing priors (DR-23) reports -127 for its first I bit, with and without ``COUNTER_HYP``.
+* A 64-QAM soft stream near (+5, 0) with large agreeing priors (DR-29) reports -127 for its first I bit, with and without ``COUNTER_HYP``.
 * The prior terms A saturate at the 40-bit rails when lambda_D fills its field and the LLR scale is 1.

@@ -274,8 +274,8 @@ def test_extrinsic_keeps_the_prior_beyond_the_output_range():
     assert drsd.extrinsic_of(3 * one, lambda_inv, 16, 0) == drsd.llr_of(3 * one, lambda_inv, 16)
 
 
-# DR-23
-def dr23_vector(counter_hyp):
+# DR-29
+def missing_partition_vector(counter_hyp):
     """Two orthogonal streams, 64-QAM at (+5, 0.1) in grid units and QPSK, no noise."""
     desc = Descriptor(pkt_id=7, num_streams=2, num_rx=2, qam=[3, 1], num_sc=1, num_sym=1, mode=1,
                       counter_hyp=counter_hyp, prior=1)
@@ -291,11 +291,11 @@ def dr23_vector(counter_hyp):
 
 
 @pytest.mark.parametrize("counter_hyp", [0, 1])
-def test_dr23_agreeing_priors_keep_the_full_scale_extrinsic(counter_hyp):
+def test_agreeing_priors_keep_the_full_scale_extrinsic(counter_hyp):
     """64-QAM near (+5, 0) with large priors that agree with the point (5, 1): the first I bit is 1 on
     every candidate of the cut set (empty bit-0 partition) or far beyond -127 with counter-hypotheses,
     and its extrinsic LLR must stay -127 rather than drop to L_D - L_A = 0."""
-    desc, pre, y_port = dr23_vector(counter_hyp)
+    desc, pre, y_port = missing_partition_vector(counter_hyp)
     point_bits = drsd.point_bits((5, 1), 3) + drsd.point_bits((1, -1), 1)
     values = np.where(np.array(point_bits) == 0, 127, -128)[None, None]
     plain, _ = packet.drsd_llrs(desc, pre.words, y_port, SMALL)

@@ -87,15 +87,15 @@ async def retained_first_pass(env, packet):
     await env.wait_records(budget([packet]))
 
 
-# DR-19 SEQUENCES
+# DR-26 SEQUENCES
 @cocotb.test(**WATCHDOG)
 async def release_with_repass_queued(dut):
     env = await begin(dut, 41)
     build = build_of(env)
-    first = mmse_packet("dr19a-first", 10, build, keep=True)
-    other = mmse_packet("dr19a-other", 11, build, num_sc=24)
+    first = mmse_packet("dr26a-first", 10, build, keep=True)
+    other = mmse_packet("dr26a-other", 11, build, num_sc=24)
     repass = drained(make_repass(first, 12))
-    waiting = mmse_packet("dr19a-waiting", 13, build, num_sc=8, num_sym=3)
+    waiting = mmse_packet("dr26a-waiting", 13, build, num_sc=8, num_sym=3)
     await retained_first_pass(env, first)
 
     # Bank 1 ready with its vectors held, the repass queued behind it, a first pass waiting
@@ -117,9 +117,9 @@ async def abort_pre_with_repass_queued(dut):
     env = await begin(dut, 42)
     build = build_of(env)
     num_sc = 64
-    first = drained(mmse_packet("dr19b-first", 20, build, keep=True, num_sc=num_sc, model=False))
+    first = drained(mmse_packet("dr26b-first", 20, build, keep=True, num_sc=num_sc, model=False))
     repass = drained(make_repass(first, 21, model=False))
-    after = mmse_packet("dr19b-after", 22, build, num_sc=8)
+    after = mmse_packet("dr26b-after", 22, build, num_sc=8)
 
     await env.submit(first)
     await hold_after(env, env.chan, "chan_taken", 1 + (num_sc // 2) * first.num_rx)
@@ -137,8 +137,8 @@ async def abort_pre_with_repass_queued(dut):
 async def abort_det_of_queued_repass(dut):
     env = await begin(dut, 43)
     build = build_of(env)
-    first = mmse_packet("dr19c-first", 30, build, keep=True)
-    other = mmse_packet("dr19c-other", 31, build)
+    first = mmse_packet("dr26c-first", 30, build, keep=True)
+    other = mmse_packet("dr26c-other", 31, build)
     victim = drained(make_repass(first, 32, keep=True))
     waiting = make_repass(first, 33, keep=True, vector_seed=3)
     end = make_repass(first, 34, num_sym=1)
@@ -163,11 +163,11 @@ async def abort_det_of_queued_repass(dut):
 async def release_during_pass_then_abort(dut):
     env = await begin(dut, 44)
     build = build_of(env)
-    first = mmse_packet("dr19d-first", 40, build, keep=True)
+    first = mmse_packet("dr26d-first", 40, build, keep=True)
     reading = make_repass(first, 41, keep=True, num_sym=2, vector_seed=5)
     reading.set_erasable()
-    other = mmse_packet("dr19d-other", 42, build, num_sc=8)
-    waiting = mmse_packet("dr19d-waiting", 43, build, num_sc=12)
+    other = mmse_packet("dr26d-other", 42, build, num_sc=8)
+    waiting = mmse_packet("dr26d-waiting", 43, build, num_sc=12)
     await retained_first_pass(env, first)
 
     # The repass reads bank 0, bank 1 holds another packet and a third waits for a bank
@@ -207,16 +207,16 @@ async def release_while_first_pass_fills(dut):
     await finish(env, [first, repass, after])
 
 
-# DR-20 REFUSALS
+# DR-27 REFUSALS
 @cocotb.test(**WATCHDOG)
 async def chain_refusals(dut):
     env = await begin(dut, 45)
     build = build_of(env)
-    first = mmse_packet("dr20-first", 50, build, keep=True)
+    first = mmse_packet("dr27-first", 50, build, keep=True)
     await retained_first_pass(env, first)
 
     # The name of a retained chain is taken, by a first pass or by a repass
-    same_name = mmse_packet("dr20-same", first.pkt_id, build, model=False)
+    same_name = mmse_packet("dr27-same", first.pkt_id, build, model=False)
     await env.submit(same_name, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
     named_repass = make_repass(first, first.pkt_id, model=False)
     await env.submit(named_repass, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
@@ -241,7 +241,7 @@ async def chain_refusals(dut):
     # A closed chain takes no repass and no release, and its name is free again
     await env.submit(make_repass(first, 53, model=False), expect_refusal=["DESC_ERR", "CHAIN_ERR"])
     assert await env.release(first.pkt_id) == "RELEASE_MISS"
-    reuse = mmse_packet("dr20-reuse", first.pkt_id, build, num_sc=8)
+    reuse = mmse_packet("dr27-reuse", first.pkt_id, build, num_sc=8)
     await env.submit(reuse)
     await finish(env, [first, end, reuse])
 
@@ -253,7 +253,7 @@ async def prior_record_dropped_and_added(dut):
     build = build_of(env)
     env.set_input_gaps(vec=random_gaps(random.Random(146), 0.2),
                        prior=random_gaps(random.Random(246), 0.3))
-    first = drsd_packet("dr22-first", 60, build, keep=True)
+    first = drsd_packet("dr28-first", 60, build, keep=True)
     lost = make_repass(first, 61, keep=True, prior=True, priors=agreeing(first, 1),
                        prior_fault="drop")
     clean = make_repass(first, 62, keep=True, prior=True, priors=agreeing(first, 2))
