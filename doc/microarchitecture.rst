@@ -11,6 +11,12 @@ Both modes share the ingest, the Gram array and the inverter.
 In DRSD mode the permuted Cholesky unit works beside the inverter and returns the rotations' factors for the inverter to pack, and the detection sequencer sends the packet's vectors to the DRSD chain instead of the linear detector.
 Both detection paths and the erasure path end in the LLR assembler.
 
+A bank can also be retained after detection, so that repasses of the same packet read it again with priors (registers, "Retained chains and repasses").
+Job control keeps the two chain slots beside the banks, and a repass enters the detection order without preprocessing.
+The sequencer's prior side (``gmd_det_prior``) frames the prior stream by count and holds up to two records, and each vector of a pass with ``PRIOR`` leaves the sequencer with its whole prior record.
+In DRSD mode the front end forms the prior scale f per vector and sends each rotation its layers' priors, the SIC array adds the prior terms of every lane's hypothesis to its metric, and the minimum tracker subtracts each bit's own prior.
+The MMSE path receives the priors and does not use them yet.
+
 Units
 -----
 

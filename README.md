@@ -23,8 +23,9 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
                                                         |
  s_axis_vec                         state words         |
  ---->[ detection sequencer ]<--------------------------+
-        credits, paths,  |
-        erasures         +--MMSE vector + state-->[ linear detector ]-->[ max-log demapper ]
+ ---->  credits, paths,  |
+ s_axis_prior            |
+        erasures, priors +--MMSE vector + state-->[ linear detector ]-->[ max-log demapper ]
                |         |                          s = G y, bias          SINR, scale, 8 bits
                |         +--DRSD vector + state-->[ DRSD front end ]                |
                |                                    matched filter, R^H z = b       |
