@@ -193,6 +193,21 @@ class TopEnv:
         for register, word in zip(("DESC0", "DESC1", "DESC2"), words):
             await self.write(register, word)
 
+    async def queue_room(self, depth):
+        """Room in the descriptor queue, in the block and in the chain model.
+
+        The block frees a bank at its last state read, some cycles before the chain model sees
+        the last record, so the model is brought up to the stream positions first and a push
+        into the last free entry waits until both agree, to avoid a predicted OVERFLOW that
+        the block never raises.
+        """
+        if self.chains is not None:
+            self.chains.channel_taken(self.chan_taken)
+            self.chains.advance(self.vectors_taken)
+            if self.chains.queue_level() >= depth:
+                return False
+        return (await self.levels())["DESC_LEVEL"] < depth
+
     async def push(self, desc, wait_room=True):
         """Stage and push a descriptor, and return the STATUS bits it raised.
 
@@ -200,7 +215,7 @@ class TopEnv:
         for finish().
         """
         depth = self.map.const("DESC_DEPTH")
-        while wait_room and (await self.levels())["DESC_LEVEL"] >= depth:
+        while wait_room and not await self.queue_room(depth):
             await ClockCycles(self.dut.clk, 32)
         await self.stage_descriptor(desc)
         predicted = self.chains.push(desc) if self.chains is not None else None

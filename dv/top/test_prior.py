@@ -74,23 +74,6 @@ async def start_chains(dut, seed):
     return env
 
 
-async def send(env, packet):
-    """Submit a pass once the block and the chain model both have room in the queue.
-
-    The block frees a bank at its last state read, some cycles before the chain model sees
-    the last record, so a push into the last free entry is held until the model catches up
-    to avoid a predicted OVERFLOW that the block never raises.
-    """
-    depth = env.map.const("DESC_DEPTH")
-    while True:
-        env.chains.channel_taken(env.chan_taken)
-        env.chains.advance(env.vectors_taken)
-        if env.chains.queue_level() < depth and (await env.levels())["DESC_LEVEL"] < depth:
-            break
-        await ClockCycles(env.dut.clk, 32)
-    await env.submit(packet)
-
-
 async def wait_for_slot(env, limit=2000):
     """Wait until the chain model has a free slot, which is after the block's own close."""
     for _ in range(limit):
@@ -227,7 +210,7 @@ async def prior_zero(dut):
               make_repass(clipped, 5, keep=True, prior=True),
               make_repass(clipped, 6, prior=True)]
     for packet in passes:
-        await send(env, packet)
+        await env.submit(packet)
     await env.wait_records(budget(passes))
     for first, repasses in ((mixed, passes[1:3]), (clipped, passes[4:6])):
         for repass in repasses:
@@ -249,10 +232,10 @@ async def prior_zero(dut):
                 model=False)
     await env.submit(refused_first, expect_refusal="DESC_ERR")
     await wait_for_slot(env)
-    await send(env, linear)
+    await env.submit(linear)
     await env.submit(make_repass(linear, 12, prior=True, model=False), expect_refusal="DESC_ERR")
     again = make_repass(linear, 13)
-    await send(env, again)
+    await env.submit(again)
 
     # A DRSD pass with PRIOR at LLR scale 0
     scale_zero = drsd_packet("prior-zero-scale", 14, build, num_sc=8, num_sym=1, model=False)
@@ -311,7 +294,7 @@ async def prior_bit_exact(dut):
     for chain, _ in chains:
         await wait_for_slot(env)
         for packet in chain:
-            await send(env, packet)
+            await env.submit(packet)
         sent += chain
     await env.wait_records(budget(sent, slowdown=2))
 
@@ -354,7 +337,7 @@ async def prior_empty_partition(dut):
         chain.append(make_repass(first, 31 + step, keep=step < 2, prior=True, priors=values))
         chain[-1].kind = kind
     for packet in chain:
-        await send(env, packet)
+        await env.submit(packet)
     await env.wait_records(budget(chain))
 
     failures = []
@@ -396,7 +379,7 @@ async def prior_accuracy(dut):
         packet_list.append(with_priors(packet, decoder_priors(packet, f"prior-accuracy-{index}",
                                                               RELIABILITIES)))
     for packet in packet_list:
-        await send(env, packet)
+        await env.submit(packet)
     await env.wait_records(budget(packet_list))
 
     failures = []
@@ -449,7 +432,7 @@ async def prior_throughput(dut):
     env.set_output_pause(never())
     watch = Handshakes(dut)
     for packet in packet_list:
-        await send(env, packet)
+        await env.submit(packet)
     await env.wait_records(budget(packet_list))
     watch.stop()
     interval, gaps, early = watch.interval(), watch.output_gaps(), watch.early_vectors()
@@ -477,7 +460,7 @@ async def prior_throughput(dut):
     env.set_input_gaps(prior=long_holds(rng, 0.3, 200, period=1000))
     watch = Handshakes(dut)
     for packet in chain:
-        await send(env, packet)
+        await env.submit(packet)
     await env.wait_records(budget(chain, slowdown=4))
     watch.stop()
     early = watch.early_vectors()
