@@ -94,16 +94,16 @@ The `ID` register reads 0x474D0101.
 The test command is `bash .ci/run`.
 It installs the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
 `make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, with `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
-The last full run of `.ci/run`, on a clean clone of commit 6cff9cd with an empty HOME, took 36 minutes on 8 cores and otherwise idle, and the table gives each step's wall time as `make ci` printed it. Later commits change documents and raise the proofs' timeout per task.
+The last full run of `.ci/run`, on a clean clone of commit 5a4b16b with an empty HOME, took 47 minutes on 8 cores and otherwise idle, and the table gives each step's wall time as `make ci` printed it.
 
 | target | what it runs | last full run |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds | 22 s |
-| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 928 s (with coverage): 942 passed, 15 known failures |
+| `make lint` | Verilator `-Wall` and slang on the large and small builds | 23 s |
+| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,185 s (with coverage): 942 passed, 15 known failures |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
-| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 5 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules | 604 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 601 s |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 6 s (judging the test run's files) |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules | 687 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 913 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
