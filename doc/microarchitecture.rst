@@ -180,7 +180,13 @@ A complex value packs the real part in the low half and the imaginary part in th
    * - unsigned float ``ufloat_t``
      - 16-bit mantissa in [2^15, 2^16) or zero, signed 6-bit exponent, value mant x 2^(exp-15)
    * - stored G
-     - Q1.15 mantissas with a signed 6-bit exponent per row
+     - 12-bit signed mantissas with a signed 6-bit exponent per row
+   * - coupling terms lambda [P^-1]_kj
+     - 10-bit signed mantissas with one 4-bit shift per subcarrier
+   * - soft mean of a stream
+     - Q2.14, in units of the normalized constellation
+   * - soft variance of a stream
+     - U2.14
    * - unbiased estimates
      - Q4.14, in units of the normalized constellation
    * - LLR
@@ -204,9 +210,8 @@ Word h holds the streams h S/2 to (h + 1) S/2 - 1, with S the build's stream cou
 MMSE state
 ~~~~~~~~~~
 
-Each stream k has a block of B = 32 NUM_RX + 50 bits (306 in the large build, 178 in the small one).
+Each stream k has a block of B = 24 NUM_RX + 50 bits (242 in the large build, 146 in the small one).
 The block of the j-th stream of a word starts at bit j B.
-Bits above the last field are zero.
 
 .. list-table::
    :header-rows: 1
@@ -215,19 +220,41 @@ Bits above the last field are zero.
      - bits within the block
      - contents
    * - ``g``
-     - 32 NUM_RX - 1 : 0
-     - row k of G, antenna 0 in the low 32 bits, Q1.15 mantissas
+     - 24 NUM_RX - 1 : 0
+     - row k of G, antenna 0 in the low 24 bits, 12-bit signed mantissas per component
    * - ``g_exp``
-     - 32 NUM_RX + 5 : 32 NUM_RX
-     - signed row exponent, G_kj = mantissa x 2^(g_exp - 15)
+     - 24 NUM_RX + 5 : 24 NUM_RX
+     - signed row exponent, G_kj = mantissa x 2^(g_exp - 11)
    * - ``bias``
-     - 32 NUM_RX + 27 : 32 NUM_RX + 6
+     - 24 NUM_RX + 27 : 24 NUM_RX + 6
      - ``ufloat_t``, beta_k = 1 / mu_k with mu_k = 1 - lambda [P^-1]_kk
-   * - ``sinr``
-     - 32 NUM_RX + 49 : 32 NUM_RX + 28
-     - ``ufloat_t``, SINR_k = 1 / (lambda [P^-1]_kk) - 1, zero when not positive
+   * - ``noise``
+     - 24 NUM_RX + 49 : 24 NUM_RX + 28
+     - ``ufloat_t``, N_k, the filtered noise of stream k in units of the normalized constellation
 
-Word 1 carries two more fields after its S/2 stream blocks, starting at bit S/2 x B (1,224 in the large build, 356 in the small one).
+The coupling terms c_kj = lambda [P^-1]_kj for k < j form the upper triangle of a Hermitian matrix, so stream k takes c_jk as conj(c_kj) for j < k.
+Each word carries a coupling block after its S/2 stream blocks, at bit S/2 x B (968 in the large build, 292 in the small one):
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits from the block start
+     - contents
+   * - ``c_sh``
+     - 3 : 0
+     - unsigned shift of the subcarrier, the same in both words
+   * - pair n of the word's list
+     - 20 n + 23 : 20 n + 4
+     - c_kj as 10-bit signed mantissas, real part in the low 10 bits, value mantissa x 2^(-10 - c_sh)
+
+Word 0 lists the pairs k < j < S/2 and then the pairs with k < ceil(S/4) and j >= S/2.
+Word 1 lists the pairs S/2 <= k < j and then the pairs with ceil(S/4) <= k < S/2 <= j.
+Within each group the pairs run by k and then by j.
+The large build has 6 + 8 pairs in each word, the small build 1 + 2, and a build of two streams holds its one pair in word 0.
+Every stream of a half needs pairs from both words, which is why the linear detector holds word 0 until word 1 arrives.
+
+Word 1 carries two more fields after its coupling block, starting at bit S/2 x B + 4 + 20 n_1 with n_1 the pairs of word 1 (1,252 in the large build, 356 in the small one).
 
 .. list-table::
    :header-rows: 1
@@ -242,9 +269,10 @@ Word 1 carries two more fields after its S/2 stream blocks, starting at bit S/2 
      - 1
      - the subcarrier is ill-conditioned
 
-Streams at or above the packet's stream count carry zero ``g``, ``bias`` and ``sinr``.
-
-The linear detector forms the unbiased estimate x_k = beta_k sum_j G_kj y_j.
+Bits above the last field of a word are zero.
+Streams at or above the packet's stream count carry zero ``g``, ``g_exp``, ``bias`` and ``noise``, and every pair that names one of them is zero.
+The large MMSE state takes 2,529 of the 2,560 bits.
+The inverter section gives c_sh and N_k, and the linear detector section how detection uses them.
 
 Latencies and gap-free packets
 ------------------------------

@@ -14,6 +14,7 @@ rtl/if/gmd_det_ctrl_if.sv
 rtl/if/gmd_state_rd_if.sv
 rtl/if/gmd_det_if.sv
 rtl/if/gmd_est_if.sv
+rtl/if/gmd_soft_if.sv
 rtl/if/gmd_llr_if.sv
 rtl/if/gmd_credit_if.sv
 rtl/if/gmd_cmpl_if.sv

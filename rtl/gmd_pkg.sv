@@ -45,15 +45,26 @@ package gmd_pkg;
   localparam int unsigned INV_EXP_W = 8;  // signed matrix exponent
 
   // STATE FIELD FORMATS
-  localparam int unsigned G_MANT_W = 16;  // Q1.15 per component of G
+  localparam int unsigned G_MANT_W = 12;  // signed mantissa per component of G
+  localparam int unsigned G_FRAC = G_MANT_W - 1;  // G_kj = mantissa x 2^(g_exp - G_FRAC)
   localparam int unsigned G_EXP_W = 6;  // signed row exponent
   localparam int unsigned FMANT_W = 16;  // unsigned float mantissa, [2^15, 2^16) or 0
   localparam int unsigned FEXP_W = 6;  // signed float exponent
   localparam int unsigned UFLOAT_W = FMANT_W + FEXP_W;
+  localparam int unsigned CPL_W = 10;  // coupling term lambda [P^-1]_kj, signed mantissa per component
+  localparam int unsigned CPL_SH_W = 4;  // c = mantissa x 2^(-10 - c_sh)
+  localparam int unsigned CPL_PAIR_W = 2 * CPL_W;
 
   // DETECTION FORMATS
   localparam int unsigned EST_W = 18;  // unbiased estimate, Q4.14 per component
   localparam int unsigned EST_FRAC = 14;
+  localparam int unsigned XBAR_W = 16;  // soft mean, Q2.14 per component
+  localparam int unsigned XBAR_FRAC = 14;
+  localparam int unsigned VAR_W = 16;  // soft variance, U2.14
+  localparam int unsigned VAR_FRAC = 14;
+  localparam int unsigned SOFT_LATENCY = 16;  // half 0 on det to the vector's soft symbols
+  localparam int unsigned LIN_LATENCY = 40;  // linear detector, det to est
+  localparam int unsigned R_LS_W = 23;  // round(2^22 / ls), reciprocal of the LLR scale
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
@@ -178,6 +189,30 @@ package gmd_pkg;
   function automatic int unsigned state_word_w(input int unsigned num_rx);
     return (num_rx > 4) ? 1280 : 1024;
   endfunction
+
+  // MMSE stream block: g, g_exp, bias, noise
+  function automatic int unsigned mmse_block_w(input int unsigned num_rx);
+    return 2 * G_MANT_W * num_rx + G_EXP_W + 2 * UFLOAT_W;
+  endfunction
+
+  // Coupling pairs held by state word 0 and word 1 (Microarchitecture, "State layout")
+  function automatic int unsigned cpl_pairs(input int unsigned num_streams, input int unsigned word);
+    int unsigned half;
+    int unsigned split;
+    half  = num_streams / 2;
+    split = (num_streams + 3) / 4;
+    if (word == 0) return half * (half - 1) / 2 + split * half;
+    return half * (half - 1) / 2 + (half - split) * half;
+  endfunction
+
+  function automatic logic [255:0][R_LS_W-1:0] r_ls_table();
+    logic [255:0][R_LS_W-1:0] table_out;
+    table_out[0] = '0;
+    for (int ls = 1; ls < 256; ls++) table_out[ls] = R_LS_W'(((1 << 23) + ls) / (2 * ls));
+    return table_out;
+  endfunction
+
+  localparam logic [255:0][R_LS_W-1:0] R_LS_TABLE = r_ls_table();
 
   function automatic logic [2:0] qam_axis_bits(input logic [QAM_W-1:0] code);
     return (code >= 3'd1 && code <= 3'd5) ? code : 3'd0;

@@ -202,10 +202,10 @@ With x the larger of the blocks' exponents, each block's mantissas are shifted r
 Over the row's aligned components m', u and p are formed as in the block normalization.
 
 * If every m' is zero, the mantissas and ``g_exp`` are 0.
-* Otherwise, with r = p - 15, the mantissa is round(m' / 2^r), clamped to 32767, when r > 0 and m' x 2^(-r) when r <= 0.
+* Otherwise, with r = p - 11, the mantissa is round(m' / 2^r), clamped to 2047, when r > 0 and m' x 2^(-r) when r <= 0.
 * ``g_exp`` = x + p - 22 + e, clamped to [-32, 31].
 
-The row is then G_kj = mantissa x 2^(g_exp - 15), with the 2^e of the block exponent folded in.
+The row is then G_kj = mantissa x 2^(g_exp - 11), with the 2^e of the block exponent folded in.
 
 Post-processing inputs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -233,13 +233,60 @@ Its inputs must be at least 4 cycles apart, which the schedule meets with one in
 The front end copies P's diagonal when the subcarrier starts, and it travels to the post-processing input in a per-subcarrier pipe that shifts with the schedule's tags once per period.
 The pipe ends at the post-processing input, so it has 21 stages of 8 x 38 bits in the large build and 8 stages of 4 x 38 bits with four streams or fewer.
 
+Coupling terms and filtered noise
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Interference cancellation needs the off-diagonal entries of lambda P^-1 and the filtered noise of each stream beside G.
+With L the integer ``tag.lambda`` (30 fraction bits), an entry [P^-1]_kj with k < j is taken from the matrix that holds it, as a component mantissa m and its matrix exponent x, value m x 2^(x - 22):
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - ``NUM_STREAMS`` > 4
+     - ``NUM_STREAMS`` <= 4
+   * - k < j < 4
+     - entry (k, j) of F
+     - entry (k, j) of the A^-1 response
+   * - 4 <= k < j
+     - entry (k - 4, j - 4) of the E^-1 response
+     - none
+   * - k < 4 <= j
+     - minus the conjugate of entry (j - 4, k) of Y
+     - none
+
+Each component gives the exact product L m, so c_kj = L m x 2^(x - 52).
+Pairs that name a stream at or above ``tag.num_streams`` are zero and take no part in the shift below.
+
+* The level of a nonzero component is bitlen(\|L m\|) + x - 53, so its magnitude lies in [2^level, 2^(level + 1)).
+* With h the largest level over the subcarrier's components, c_sh = min(15, max(0, -h - 2)), and c_sh = 15 when every component is zero.
+* Each stored component is sat_10(round(L m / 2^(42 - x - c_sh))), an exact left shift when the count is negative.
+
+In exact arithmetic \|c_kj\| <= 1/2, so the largest component uses at least half of the mantissa range at c_sh, and saturation is reached only by rounding.
+
+The filtered noise comes from the same stored mantissas.
+With t_k the post-processing's lambda [P^-1]_kk (40 fraction bits, at most 1.0) and w_k = 2^40 - t_k, the exact integer
+
+  n_k = t_k w_k - 2^(60 - 2 c_sh) x (sum over j != k of the squared components of the stored c_kj)
+
+is N_k with 80 fraction bits, since mu_k (1 - mu_k) = N_k + sum over j != k of \|c_kj\|^2.
+N_k is stored as ``ufloat_t``:
+
+* n_k <= 0 and every unused stream give 0,
+* otherwise, with b = bitlen(n_k), the mantissa is round(n_k / 2^(b - 16)) (an exact left shift for b < 16), and the exponent is b - 81. A mantissa that rounds to 2^16 becomes 2^15 with the exponent one higher.
+* An exponent below -32 gives 0, and one above 31 gives the largest value.
+
+The difference is taken here, on wide values, and never at detection, where the variance is a sum of non-negative terms.
+With t_k = 0 (no noise), N_k is 0.
+
 State words
 ~~~~~~~~~~~
 
 The words follow the Microarchitecture note, section "State layout".
-Word h holds streams h S/2 to (h + 1) S/2 - 1, each with its G row, ``g_exp``, and ``bias`` and ``sinr`` from the post-processing.
+Word h holds streams h S/2 to (h + 1) S/2 - 1, each with its G row, ``g_exp``, ``bias`` from the post-processing and ``noise``, and its coupling block.
 Word 1 also carries ``order`` from the post-processing and ``ill`` (below).
-Streams at or above ``tag.num_streams`` carry zero ``g``, ``g_exp``, ``bias`` and ``sinr``.
+Streams at or above ``tag.num_streams`` carry zero ``g``, ``g_exp``, ``bias`` and ``noise``.
+The SINR of the post-processing is no longer stored, because detection forms it per vector.
 ``state_wr.bank``, ``sc`` and ``last_sc`` come from the tag, and ``state_wr.ill`` repeats the ``ill`` bit with word 1.
 
 Ill-conditioning flag

@@ -1,18 +1,22 @@
 Linear detector
 ===============
 
-The linear detector ``gmd_linear_det`` turns each received vector into unbiased MMSE estimates of its streams.
+The linear detector ``gmd_linear_det`` turns each received vector into unbiased MMSE estimates of its streams, with interference cancelled by the soft symbols of the vector's priors, and the SINR of each estimate for this vector.
 A vector arrives as two halves on consecutive cycles, and half h carries state word h, which holds the streams h S/2 to (h + 1) S/2 - 1 (S is ``NUM_STREAMS``).
-Each half is processed on its own, so the unit is a plain pipeline with one half per cycle, a fixed latency and no stall.
+The unit is a plain pipeline with one half per cycle, a fixed latency and no stall.
 
-For every stream k of a half we form
+With the whitened, normalized system, G H = I - lambda P^-1, so for every stream k of a half we form
 
-* the biased estimate s_k = sum_j G_kj y_j over the ``NUM_RX`` antennas,
-* the unbiased estimate x_k = beta_k s_k, in Q4.14 (``EST_W`` = 18, ``EST_FRAC`` = 14),
-* the SINR, which is passed on from the state unchanged.
+* the biased estimate with cancellation z_k = [G y]_k + sum over j != k of c_kj x_bar_j, with c_kj = lambda [P^-1]_kj,
+* the unbiased estimate x_k = beta_k z_k, in Q4.14 (``EST_W`` = 18, ``EST_FRAC`` = 14), with beta_k = 1 / mu_k,
+* the residual variance V_k = N_k + sum over j != k of \|c_kj\|^2 v_j, a sum of non-negative terms,
+* the per-vector SINR mu_k^2 / V_k = 1 / (beta_k^2 V_k), by a Newton-Raphson reciprocal.
 
+x_bar_j and v_j come from ``gmd_soft_sym`` (Soft-symbol unit).
+Stream k's own prior is not used, so its LLRs are extrinsic.
+A pass without priors has x_bar = 0 and v = 1, so V_k = mu_k (1 - mu_k) up to the stored formats and the SINR is 1 / (lambda [P^-1]_kk) - 1.
 The whitening is folded into G, so y is used exactly as received.
-A half uses S/2 x ``NUM_RX`` complex multipliers for G y (32 in the large build) and S real multipliers for the bias (8 in the large build).
+A half uses S/2 x ``NUM_RX`` complex multipliers for G y (32 in the large build), S/2 x (S - 1) complex multipliers for the cancellation (28) and as many real ones for the variance, and S real multipliers for the bias (8).
 
 Ports
 -----
@@ -51,13 +55,17 @@ Arithmetic
 ----------
 
 Lane l of half h is stream k = h S/2 + l, and its fields come from the block at bit l B of the state word, as laid out in the Microarchitecture note, section "State layout".
+The coupling terms of the vector come from the coupling blocks of both words.
 All values below are integers, and a complex value is worked on per component with the real part in the low half.
 We use two helpers:
 
-* round(v) = floor(v + 1/2), so ties go toward plus infinity,
+* round(v) = floor(v + 1/2), so ties go toward plus infinity, and rnd(v, n) = round(v / 2^n), an exact left shift for n <= 0,
 * sat_n(v) clamps v to the two's complement range of n bits, [-2^(n-1), 2^(n-1) - 1].
 
-With m_j the 16-bit signed mantissa of G_kj, y_j the received sample of antenna j, ``g_exp`` the row exponent, and (b_m, b_e) the mantissa and exponent of ``bias``:
+Estimate
+~~~~~~~~
+
+With m_j the 12-bit signed mantissa of G_kj, y_j the received sample of antenna j, ``g_exp`` the row exponent, (b_m, b_e) the mantissa and exponent of ``bias``, c_kj the stored mantissa pair for k < j and its conjugate for k > j, and x_bar_j the Q2.14 soft mean:
 
 .. list-table::
    :header-rows: 1
@@ -67,12 +75,15 @@ With m_j the 16-bit signed mantissa of G_kj, y_j the received sample of antenna 
      - format
    * - complex products and sum
      - A = sum over j < ``NUM_RX`` of m_j y_j, exact
-     - 36 bits per component, 30 fraction bits before the row exponent
+     - 32 bits per component, 26 fraction bits before the row exponent
    * - biased estimate
-     - s = sat_24(round(A x 2^(g_exp - 11)))
+     - s = sat_24(round(A x 2^(g_exp - 7)))
+     - Q5.19
+   * - cancellation
+     - C = sum over j != k, j < S of c_kj x_bar_j, exact, and z = sat_24(s + rnd(C, 5 + c_sh))
      - Q5.19
    * - bias product
-     - P = s x b_m, exact
+     - P = z x b_m, exact
      - 40 bits
    * - unbiased estimate
      - x = sat_18(round(P x 2^(b_e - 20)))
@@ -82,44 +93,48 @@ When the shift count is negative the value is an exact left shift, and saturatio
 A zero bias mantissa gives x = 0, so streams at or above the packet's stream count come out as zero because their state is zero.
 The state's mantissas are used as they are, with no check that ``bias`` is normalized.
 
-Sideband
-~~~~~~~~
+SINR
+~~~~
 
-* ``est.sinr[l]`` is the ``sinr`` field of lane l, bit for bit.
-* ``est.tag`` and ``est.half`` are those of the input half.
-* ``est.ill`` is the ``ill`` bit of state word 1 (bit S/2 B + 3S), and both output halves of a vector carry it. Word 0 has no ``ill`` bit, so the unit takes it from the half 1 input while the half 0 result is still in the pipeline.
-
-Latency
--------
-
-A half presented on ``det`` in cycle t appears on ``est`` in cycle t + 9, whatever the build.
-``est.valid`` follows ``det.valid`` by exactly 9 cycles, and the other outputs are undefined while it is low.
+With (n_m, n_e) the ``noise`` of stream k, v_j the U2.14 soft variance, and T = sum over j != k of ((Re c_kj)^2 + (Im c_kj)^2) v_j, exact:
 
 .. list-table::
    :header-rows: 1
 
-   * - stage
-     - work
-   * - 1
-     - input registers
-   * - 2
-     - real products m_j y_j, four per complex product
-   * - 3
-     - complex products completed and the first level of the antenna sum
-   * - 4
-     - the last two levels of the antenna sum
-   * - 5
-     - row exponent shift with one guard bit
-   * - 6
-     - rounding and saturation to Q5.19
-   * - 7
-     - bias multiply
-   * - 8
-     - bias exponent shift with one guard bit
-   * - 9
-     - rounding and saturation to Q4.14, output registers
+   * - step
+     - value
+   * - residual variance, U2.48
+     - V = min(2^50 - 1, n_m x 2^(n_e + 33) + floor(T x 2^(14 - 2 c_sh)))
+   * - normalization
+     - p = bitlen(V), V_m = floor(V x 2^(16 - p)), in [2^15, 2^16)
+   * - times beta squared
+     - w = b_m^2 V_m, q = bitlen(w)
+   * - reciprocal input
+     - x = floor(w / 2^(q - 30)), 30 bits with the top bit set
+   * - reciprocal
+     - y = recip(x) of ``gmd_recip`` with ``IN_W`` = 30 and ``OUT_W`` = 20 (LDL^H core, "Reciprocals and U"), about 2^49 / x
+   * - SINR
+     - mantissa floor(y / 16), exponent 94 - q - 2 b_e - p
 
-The antenna sum is built for eight inputs in every build, with zeros for missing antennas, so the latency does not change with ``NUM_RX``.
+The exponent follows from beta_k^2 V_k = x 2^(q + 2 b_e + p - 124).
+An exponent above 31 gives the largest ``ufloat_t`` and one below -32 gives zero, as in the post-processing.
+A zero ``bias`` mantissa gives an SINR of zero, and otherwise V = 0 gives the largest ``ufloat_t``.
+n_e is at most -2 in any state the inverter writes, since N_k <= 1/4, so the noise term needs no more than 50 bits.
+
+Sideband
+~~~~~~~~
+
+* ``est.sinr[l]`` is the per-vector SINR of lane l above.
+* ``est.tag`` and ``est.half`` are those of the input half.
+* ``est.ill`` is the ``ill`` bit of state word 1, and both output halves of a vector carry it.
+
+Latency
+-------
+
+A half presented on ``det`` in cycle t appears on ``est`` in cycle t + ``LIN_LATENCY`` (40, in ``gmd_pkg``), whatever the build.
+``est.valid`` follows ``det.valid`` by exactly that many cycles, and the other outputs are undefined while it is low.
+Half 0 cannot finish before word 1 and the soft symbols of every stream are in, and half 1 follows it one cycle later.
+Every multiply and every complex add has its own stage, and the stage table of the implementation is in its notes below.
 
 Observation point
 -----------------

@@ -50,7 +50,6 @@ package gmd_drsd_pkg;
   // PRIOR FORMATS
   localparam int unsigned PRIOR_SLOTS = 6;  // 2c bits of a 64-QAM stream
   localparam int unsigned PRIOR_AXIS_BITS = 3;
-  localparam int unsigned R_LS_W = 23;  // round(2^22 / ls)
   localparam int unsigned F_W = P_W + R_LS_W - 1;  // f = lambda_D R_ls, below 2^60
   localparam int unsigned A_W = 40;
   localparam int unsigned A_SHIFT = 24;
@@ -127,15 +126,6 @@ package gmd_drsd_pkg;
   } rot_t;
 
   // round(2^22 / ls) for every U4.4 scale, 0 at ls = 0
-  function automatic logic [255:0][R_LS_W-1:0] r_ls_table();
-    logic [255:0][R_LS_W-1:0] table_out;
-    table_out[0] = '0;
-    for (int ls = 1; ls < 256; ls++) table_out[ls] = R_LS_W'(((1 << 23) + ls) / (2 * ls));
-    return table_out;
-  endfunction
-
-  localparam logic [255:0][R_LS_W-1:0] R_LS_TABLE = r_ls_table();
-
   // INDEX HELPERS
   function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
     return i * LAYERS - (i * (i + 1)) / 2 + (j - i - 1);
