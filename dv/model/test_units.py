@@ -3,7 +3,7 @@ import pytest
 
 from gmd_model import constellation, demapper, linear_det, state, theory
 from gmd_model.channels import generator
-from gmd_model.formats import ufloat_pack
+from gmd_model.formats import ufloat_pack, ufloat_unpack
 
 
 @pytest.mark.parametrize("code", constellation.QAM_CODES)
@@ -64,27 +64,44 @@ def test_demapper_lanes_and_erasure():
 @pytest.mark.parametrize("num_rx", [8, 4, 2])
 def test_state_words_round_trip(num_rx):
     rng = generator(f"state words {num_rx}")
-    streams = [state.StreamState(g=[tuple(int(v) for v in rng.integers(-32768, 32768, 2))
+    streams = [state.StreamState(g=[tuple(int(v) for v in rng.integers(-2048, 2048, 2))
                                     for _ in range(num_rx)],
                                  g_exp=int(rng.integers(-32, 32)),
-                                 bias=int(rng.integers(0, 1 << 22)), sinr=int(rng.integers(0, 1 << 22)))
+                                 bias=int(rng.integers(0, 1 << 22)), noise=int(rng.integers(0, 1 << 22)))
                for _ in range(num_rx)]
-    entry = state.SubcarrierState(streams=streams, order=list(rng.permutation(num_rx)), ill=1)
+    pairs = [pair for word in state.pair_lists(num_rx) for pair in word]
+    coupling = {pair: tuple(int(v) for v in rng.integers(-512, 512, 2)) for pair in pairs}
+    entry = state.SubcarrierState(streams=streams, order=list(rng.permutation(num_rx)), ill=1,
+                                  c_sh=int(rng.integers(0, 16)), coupling=coupling)
     words = state.pack_words(entry, num_rx, num_rx)
     assert state.unpack_words(words, num_rx, num_rx) == entry
     assert (words[1] >> state.ill_bit(num_rx, num_rx)) & 1 == 1
-    assert state.ill_bit(8, 8) == 1248
+    assert words[1] >> (state.ill_bit(num_rx, num_rx) + 1) == 0
+    assert words[0] >> (state.coupling_base(num_rx, num_rx) + 4 + 20 * len(state.pair_lists(num_rx)[0])) == 0
+
+
+def test_state_layout_positions():
+    assert [len(word) for word in state.pair_lists(8)] == [14, 14]
+    assert [len(word) for word in state.pair_lists(4)] == [3, 3]
+    assert [len(word) for word in state.pair_lists(2)] == [1, 0]
+    assert state.coupling_base(8, 8) == 968 and state.coupling_base(4, 4) == 292
+    assert state.order_base(8, 8) == 1252 and state.order_base(4, 4) == 356
+    assert state.ill_bit(8, 8) + 1 + state.order_base(8, 8) == 2529
+    assert state.pair_lists(8)[0][:7] == [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3), (0, 4)]
+    assert state.pair_lists(8)[1][6:8] == [(2, 4), (2, 5)]
+    every = sorted(pair for word in state.pair_lists(8) for pair in word)
+    assert every == [(k, j) for k in range(8) for j in range(k + 1, 8)]
 
 
 def test_linear_det_matches_float():
     rng = generator("linear det float")
-    g = rng.integers(-32768, 32768, (500, 8, 2))
+    g = rng.integers(-2048, 2048, (500, 8, 2))
     y = rng.integers(-4096, 4096, (500, 8, 2))
-    g_exp = rng.integers(-6, 4, 500)
+    g_exp = rng.integers(-2, 8, 500)
     bias_mant = rng.integers(32768, 65536, 500)
     bias_exp = rng.integers(-1, 2, 500)
     x, _ = linear_det.linear_det(g, g_exp, bias_mant, bias_exp, y)
-    gc = (g[..., 0] + 1j * g[..., 1]) * 2.0 ** (g_exp[:, None] - 15)
+    gc = (g[..., 0] + 1j * g[..., 1]) * 2.0 ** (g_exp[:, None] - 11)
     yc = (y[..., 0] + 1j * y[..., 1]) / 2**15
     exact = (gc * yc).sum(axis=1) * bias_mant * 2.0 ** (bias_exp - 15)
     inside = (np.abs(exact.real) < 7.9) & (np.abs(exact.imag) < 7.9) & (np.abs(exact / (bias_mant * 2.0 ** (bias_exp - 15))) < 15.9)
@@ -95,13 +112,16 @@ def test_linear_det_matches_float():
 
 def test_linear_det_vector_zero_bias_stream():
     entry = state.SubcarrierState(
-        streams=[state.StreamState(g=[(16384, 0)] * 8, g_exp=0, bias=ufloat_pack(32768, 0),
-                                   sinr=ufloat_pack(40000, 3)) for _ in range(4)]
+        streams=[state.StreamState(g=[(1024, 0)] * 8, g_exp=0, bias=ufloat_pack(32768, 0),
+                                   noise=ufloat_pack(32768, -3)) for _ in range(4)]
         + [state.StreamState(g=[(0, 0)] * 8) for _ in range(4)],
         order=list(range(8)), ill=1)
     words = state.pack_words(entry, 8, 8)
     y = np.array([[1024, -512]] * 8)
     est, sinr, ill = linear_det.linear_det_vector(words, y, 8, 8)
-    # sum over 8 antennas of 0.5 x y, bias 1
+    # sum over 8 antennas of 0.5 x y, bias 1, noise 1/8 alone
     assert est[0].tolist() == [2048, -1024]
-    assert np.all(est[4:] == 0) and ill == 1 and sinr[0] == ufloat_pack(40000, 3)
+    assert np.all(est[4:] == 0) and ill == 1
+    # beta^2 V is exactly 1/8, where the reciprocal saturates just below 2^20
+    assert ufloat_unpack(sinr[0]) == ((1 << 16) - 1, 2)
+    assert all(word == 0 for word in sinr[4:])

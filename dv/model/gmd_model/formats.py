@@ -44,16 +44,25 @@ INV_MANT_W = 24
 INV_EXP_W = 8
 
 # STATE FIELD FORMATS
-G_MANT_W = 16
-G_FRAC = 15
+G_MANT_W = 12
+G_FRAC = G_MANT_W - 1
+G_CPLX_W = 2 * G_MANT_W
 G_EXP_W = 6
 FMANT_W = 16
 FEXP_W = 6
 UFLOAT_W = FMANT_W + FEXP_W
+CPL_W = 10  # coupling term mantissa per component
+CPL_FRAC = 10  # before the subcarrier's shift c_sh
+CPL_SH_W = 4
+CPL_PAIR_W = 2 * CPL_W
 
 # DETECTION FORMATS
 EST_W = 18
 EST_FRAC = 14
+XBAR_W = 16
+XBAR_FRAC = 14
+VAR_W = 16
+VAR_FRAC = 14
 
 # ENCODINGS
 MODE_MMSE = 0
@@ -65,7 +74,7 @@ OUTCOME_ABORTED = 1
 def build_widths(num_rx):
     """State word width and MMSE stream block width of a build."""
     word_w = 1280 if num_rx > 4 else 1024
-    block_w = 32 * num_rx + 50
+    block_w = G_CPLX_W * num_rx + G_EXP_W + 2 * UFLOAT_W
     return word_w, block_w
 
 

@@ -1,3 +1,5 @@
+import numpy as np
+
 LATENCY = 13
 SEED_BITS = 10
 
@@ -35,3 +37,21 @@ def recip(x, in_w, out_w):
     y = SEEDS[(x >> (in_w - 7)) - 64]
     y = iterate(x, y, in_w, SEED_BITS, 20, 20)
     return iterate(x, y, in_w, 20, out_w + 4, out_w)
+
+
+# ARRAYS
+
+
+def iterate_array(x, y, in_w, a, b, a_out):
+    e = (x * y + (1 << (in_w + a - 2 - b))) >> (in_w + a - 1 - b)
+    f = (1 << (b + 1)) - e
+    return np.minimum((y * f + (1 << (b + a - a_out - 1))) >> (b + a - a_out), (1 << a_out) - 1)
+
+
+def recip_array(x, in_w, out_w):
+    """recip() of an int64 array, every entry with its top bit set."""
+    x = np.asarray(x, dtype=np.int64)
+    assert np.all(x >> (in_w - 1) == 1), "recip input must have its top bit set"
+    y = np.asarray(SEEDS, dtype=np.int64)[(x >> (in_w - 7)) - 64]
+    y = iterate_array(x, y, in_w, SEED_BITS, 20, 20)
+    return iterate_array(x, y, in_w, 20, out_w + 4, out_w)
