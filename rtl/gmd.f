@@ -62,6 +62,10 @@ rtl/units/gmd_linear_det.sv
 rtl/units/gmd_llr_assembler.sv
 rtl/units/gmd_rsqrt.sv
 rtl/units/gmd_rsqrt_seed.sv
+rtl/units/gmd_soft_sym_tables.sv
+rtl/units/gmd_soft_step.sv
+rtl/units/gmd_soft_axis.sv
+rtl/units/gmd_soft_sym.sv
 rtl/units/gmd_state_mem.sv
 rtl/units/inverter/gmd_cmat_add.sv
 rtl/units/inverter/gmd_cmat_mul.sv
