@@ -184,7 +184,11 @@ module gmd_soft_sym
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int a = 0; a < AXES; a++) begin
-        mean_prod[l][a] <= MEAN_PROD_W'(mu[l][a]) * $signed(MEAN_PROD_W'(K1[axis_done_bits[l][0]]));
+        mean_prod[l][a] <= MEAN_PROD_W'($signed(
+            mu[l][a]
+        )) * $signed(
+            MEAN_PROD_W'(K1[axis_done_bits[l][0]])
+        );
         var_prod[l][a] <= VAR_PROD_W'(sigma2[l][a]) * VAR_PROD_W'(K2[axis_done_bits[l][0]]);
       end
       silent_q[l] <= axis_done_bits[l][0] == 3'd0;
@@ -199,9 +203,8 @@ module gmd_soft_sym
         variance_q[l] <= VAR_ONE;
       end else begin
         for (int a = 0; a < AXES; a++) begin
-          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W'((mean_prod[l][a]
-                                                  + (MEAN_PROD_W'(1) << (MEAN_SHIFT - 1)))
-                                                 >>> MEAN_SHIFT);
+          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W
+              '(($signed(mean_prod[l][a]) + (MEAN_PROD_W'(1) << (MEAN_SHIFT - 1))) >>> MEAN_SHIFT);
         end
         variance_q[l] <= VAR_W'(((VAR_PROD_W + 1)'(var_prod[l][0]) + (VAR_PROD_W + 1)'(var_prod[l][1])
                                  + ((VAR_PROD_W + 1)'(1) << (VAR_SHIFT - 1))) >> VAR_SHIFT);
