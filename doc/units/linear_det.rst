@@ -163,14 +163,106 @@ A test samples them after the rising edge of ``clk`` in any cycle with ``est_val
 Implementation notes
 --------------------
 
-* Both roundings share one two-stage block, ``gmd_lindet_round``. The first stage shifts with one guard bit and clamps shifts that can no longer change the result, and the second adds the half and saturates.
-* Synthesis of the large build at the ASAP7 slow corner meets the 2.78 ns clock by the layout estimate, with about 88,000 cells, 9,900 of them registers.
+* The three roundings (s, rnd(C, 5 + c_sh) and x) share one two-stage block, ``gmd_lindet_round``. The first stage shifts with one guard bit and clamps shifts that can no longer change the result, and the second adds the half and saturates. For rnd(C, 5 + c_sh) the output is wide enough that it never saturates.
+* c_sh is read from word 0. Both words carry the same value in every state the inverter writes.
+* The coupling block of each word is squared as it passes, 14 pairs and 28 squarers of 10 bits in the large build, so |c_kj|^2 is formed once per pair rather than once per lane. Word 0's pairs and magnitudes are held for one cycle, and when word 1 reaches the same stage both are copied into a vector register that lasts the two cycles in which the halves select their lanes' terms from it.
+* The soft symbols appear in cycle t + ``SOFT_LATENCY`` for a half 0 on ``det`` in cycle t, which is the cycle in which half 0 reaches the products. Half 0 therefore takes them from the port and half 1 from a copy held one cycle.
+* A term with j < k uses the stored c_jk and flips the signs of the cross products in the complex add, so conj(c_jk) is never formed and a mantissa of -512 needs no extra bit.
+* The sums over antennas and over the other streams are eight terms wide with zero padding in every build, so the latency does not depend on the build.
+* The noise term clamps its shift at 50, and both it and the shifted T clamp at 2^50 before the sum, which keeps min(2^50 - 1, ...) exact with a 52-bit adder.
+* Besides the multipliers listed above, the SINR uses S real multipliers for b_m^2 and S for b_m^2 V_m, and each of the S reciprocals has two Newton-Raphson steps with two multipliers each.
+
+Stage n is the register that holds a half n cycles after it was on ``det``.
+The columns give what each stage holds on the estimate path, on the SINR path and for the coupling terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - estimate
+     - SINR
+     - coupling terms and soft symbols
+   * - 1
+     - y, G row, row exponent
+     - ``bias``, ``noise``
+     - coupling block of the word
+   * - 2
+     - real products m_j y_j
+     -
+     -
+   * - 3
+     - complex products
+     -
+     -
+   * - 4 to 6
+     - sum levels, A at 6
+     -
+     -
+   * - 7, 8
+     - rounding, s at 8
+     -
+     -
+   * - 12
+     -
+     -
+     - squares of the pair components
+   * - 13
+     -
+     -
+     - \|c\|^2 of each pair
+   * - 14
+     -
+     -
+     - word 0 held, then both words in the vector register when half 1 is at 13
+   * - 16
+     -
+     -
+     - terms of the half's lanes selected
+   * - 17
+     - products c_kj x_bar_j, four real per term
+     - products \|c_kj\|^2 v_j
+     - soft symbols read
+   * - 18 to 21
+     - complex add, then three sum levels, C at 21
+     - three sum levels, T at 20, shifted T and the noise term at 21
+     -
+   * - 22, 23
+     - rounding, rnd(C) at 23
+     - V at 22, p at 23
+     -
+   * - 24
+     - z
+     - V_m and b_m^2
+     -
+   * - 25
+     - P
+     - w
+     -
+   * - 26, 27
+     - rounding, x at 27
+     - reciprocal input x at 26, exponent and limit flags at 27
+     -
+   * - 28 to 39
+     - delay
+     - reciprocal, y at 39
+     -
+   * - 40
+     - ``est_q``
+     - ``est.sinr``
+     -
+
+``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 270 ps to spare by the layout estimate and with 30 ps of worst slack on the ideal clock.
+It has 350,128 cells, 58,057 of them registers, in 51,789 um2.
+The latest path runs from the soft-symbol valid, which selects between the port and the held copy for every term, into the variance products.
+Most registers are delay lines: the sideband and the state fields run for up to 39 stages, s waits 15 stages for the cancellation, and x waits 12 for the SINR.
 
 Verification
 ------------
 
-The unit test ``dv/unit/linear_det/test_linear_det.py`` runs at 8/8, 4/4 and 2/2 and takes its expected values from the reference model.
+The unit test ``dv/unit/linear_det/test_linear_det.py`` runs at 8/8, 4/4 and 2/2 and takes its expected values from the reference model, soft symbols included.
+The priors reach the unit as ``det.prior`` records and pass through ``gmd_soft_sym`` inside it.
 It checks every output half in the cycle the latency fixes, including ``est_q``, ``est_valid_q`` and ``est_half_q``.
+Random records fill every slot of all eight streams, with -128 among the values, and random LLR scales include 0, 1 and 255.
 
 .. list-table::
    :header-rows: 1
@@ -179,16 +271,31 @@ It checks every output half in the cycle the latency fixes, including ``est_q``,
      - what it covers
      - result
    * - ``full_rate``
-     - 400 vectors back to back, random stream counts with zero state above them, 10 % with extreme exponents and samples
+     - 400 vectors back to back with random priors, random stream counts with zero state above them, codes outside 1 to 5 on 5 % of streams, 10 % with extreme exponents and samples
      - pass at all three sizes
    * - ``gaps_and_extremes``
-     - 300 vectors with idle cycles between them, 60 % extreme, saturation of x reached
+     - 300 vectors with idle cycles between them, 60 % extreme, saturation of x and both SINR limits reached
+     - pass at all three sizes
+   * - ``zero_priors_equal_no_priors``
+     - 120 vectors with zero records, estimates equal to those without cancellation and SINRs equal to those of a pass without priors
+     - pass at all three sizes
+   * - ``every_constellation``
+     - all streams on one code, each of 1 to 5 and then 0, 6 and 7, 30 vectors each
+     - pass at all three sizes
+   * - ``strong_priors``
+     - 150 vectors with priors of magnitude 48 to 127 that agree with the decision made without priors or contradict it, and records of +-127, -128 and 0
+     - pass at all three sizes
+   * - ``coupling_shift_ends``
+     - c_sh of 0 and 15 with coupling mantissas of -512, -511, 0 and 511
+     - pass at all three sizes
+   * - ``sinr_limits``
+     - N_k = 0 with zero coupling or full-confidence priors (V = 0, largest SINR), and a zero ``bias`` (zero SINR and x)
      - pass at all three sizes
    * - ``ill_follows_word_one``
      - alternating ``ill`` with the opposite value planted at the same bit of word 0
      - pass at all three sizes
    * - ``reset_under_traffic``
-     - reset with vectors in flight, then two exact vectors
+     - a vector in the first cycle after reset, reset with vectors in flight, then vectors from the first cycle after it
      - pass at all three sizes
 
 Checker
@@ -197,5 +304,5 @@ Checker
 ``gmd_linear_det_chk`` is bound to every instance and asserts:
 
 * half 1 directly after half 0, on both ports,
-* ``est.valid``, ``est.half`` and ``est.tag`` equal to the input 9 cycles earlier, with an empty pipeline for 9 cycles after reset,
+* ``est.valid``, ``est.half`` and ``est.tag`` equal to the input ``LIN_LATENCY`` cycles earlier, with an empty pipeline for that many cycles after reset,
 * the same ``est.ill`` on both halves of a vector.

@@ -7,19 +7,20 @@ module gmd_linear_det_tb
     localparam int unsigned WORD_W = state_word_w(NUM_RX),
     localparam int unsigned LANES = NUM_STREAMS / 2
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                det_valid,
-    input  logic                                det_half,
-    input  logic     [NUM_RX-1:0][  CPLX_W-1:0] det_y,
-    input  logic     [WORD_W-1:0]               det_state,
-    input  vec_tag_t                            det_tag,
-    output logic                                est_valid,
-    output logic                                est_half,
-    output logic     [ LANES-1:0][ 2*EST_W-1:0] est_est,
-    output logic     [ LANES-1:0][UFLOAT_W-1:0] est_sinr,
-    output logic                                est_ill,
-    output vec_tag_t                            est_tag
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  det_valid,
+    input  logic                                  det_half,
+    input  logic       [NUM_RX-1:0][  CPLX_W-1:0] det_y,
+    input  logic       [WORD_W-1:0]               det_state,
+    input  vec_tag_t                              det_tag,
+    input  prior_rec_t                            det_prior,
+    output logic                                  est_valid,
+    output logic                                  est_half,
+    output logic       [ LANES-1:0][ 2*EST_W-1:0] est_est,
+    output logic       [ LANES-1:0][UFLOAT_W-1:0] est_sinr,
+    output logic                                  est_ill,
+    output vec_tag_t                              est_tag
 );
 
   gmd_det_if #(
@@ -34,6 +35,7 @@ module gmd_linear_det_tb
   assign det_bus.y     = det_y;
   assign det_bus.state = det_state;
   assign det_bus.tag   = det_tag;
+  assign det_bus.prior = det_prior;
 
   gmd_linear_det #(
       .NUM_RX     (NUM_RX),

@@ -16,52 +16,85 @@ MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
+from gmd_model import constellation  # noqa: E402
 from gmd_model import linear_det as model  # noqa: E402
 from gmd_model import state as layout  # noqa: E402
-from gmd_model.formats import (CPLX_W, EST_W, IQ_W, UFLOAT_W, pack_complex, pack_lanes,  # noqa: E402
-                               ufloat_pack, unpack_lanes)
+from gmd_model.formats import (CPLX_W, EST_W, IQ_W, LLR_W, MAX_STREAMS, MAX_SYM_BITS, QAM_W,  # noqa: E402
+                               UFLOAT_W, pack_complex, pack_lanes, ufloat_pack, ufloat_unpack,
+                               unpack_lanes)
 
-TAG_W = 76
 LATENCY = model.LATENCY
+UFLOAT_MAX = ufloat_pack(model.MANT_MAX, model.EXP_MAX)
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/if/gmd_det_if.sv",
     "rtl/if/gmd_est_if.sv",
+    "rtl/if/gmd_soft_if.sv",
     "rtl/units/gmd_lindet_round.sv",
+    "rtl/units/inverter/gmd_ldl_delay.sv",
+    "rtl/units/inverter/gmd_ldl_mul.sv",
+    "rtl/units/inverter/gmd_recip_iter.sv",
+    "rtl/units/inverter/gmd_recip.sv",
+    "rtl/units/gmd_soft_sym_tables.sv",
+    "rtl/units/gmd_soft_step.sv",
+    "rtl/units/gmd_soft_axis.sv",
+    "rtl/units/gmd_soft_sym.sv",
     "rtl/units/gmd_linear_det.sv",
     "dv/checkers/gmd_linear_det_chk.sv",
     "dv/unit/linear_det/gmd_linear_det_tb.sv",
 ]
+
+# VEC_TAG_T, low bits first
+TAG_FIELDS = (("rec_llrs", 7), ("llr_scale", 8), ("qam", QAM_W * MAX_STREAMS), ("num_streams", 4),
+              ("counter_hyp", 1), ("erasure", 1), ("last", 1), ("first", 1), ("sc", 10), ("sym", 12),
+              ("pkt_id", 8))
+TAG_W = sum(width for _, width in TAG_FIELDS)
 
 
 def build_size():
     return int(cocotb.plusargs["num_rx"]), int(cocotb.plusargs["num_streams"])
 
 
+def pack_tag(qam, **fields):
+    fields["qam"] = pack_lanes(list(qam) + [0] * (MAX_STREAMS - len(qam)), QAM_W)
+    word = 0
+    low = 0
+    for name, width in TAG_FIELDS:
+        word |= (int(fields.get(name, 0)) & ((1 << width) - 1)) << low
+        low += width
+    return word
+
+
 # STIMULUS
 def random_ufloat(rng, exp_range, zero_chance=0.05):
     if rng.random() < zero_chance:
-        return ufloat_pack(0, rng.randint(-32, 31))
+        return 0
     return ufloat_pack(rng.randint(1 << 15, (1 << 16) - 1), rng.randint(*exp_range))
 
 
-def random_state(rng, num_rx, num_streams, extreme=False):
-    """State of one subcarrier, unused streams zero as the inverter leaves them."""
-    used = rng.randint(1, num_streams)
+def random_state(rng, num_rx, num_streams, used, extreme=False):
+    """State of one subcarrier, with zero state and zero pairs for streams at or above used."""
     streams = []
     for stream in range(num_streams):
         if stream >= used:
-            streams.append(layout.StreamState(g=[(0, 0)] * num_rx, g_exp=0, bias=0, sinr=0))
+            streams.append(layout.StreamState(g=[(0, 0)] * num_rx, g_exp=0, bias=0, noise=0))
             continue
-        top = rng.choice([1 << 15, 1 << 12, 1 << 8]) if not extreme else 1 << 15
+        top = 1 << 11 if extreme else rng.choice([1 << 11, 1 << 9, 1 << 6])
         g = [(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in range(num_rx)]
         g_exp = rng.randint(-32, 31) if extreme else rng.randint(-4, 10)
         bias = random_ufloat(rng, (-32, 31) if extreme else (0, 6))
-        sinr = random_ufloat(rng, (-32, 31))
-        streams.append(layout.StreamState(g=g, g_exp=g_exp, bias=bias, sinr=sinr))
+        noise = random_ufloat(rng, (-32, 31) if extreme else (-24, -2))
+        streams.append(layout.StreamState(g=g, g_exp=g_exp, bias=bias, noise=noise))
+    top = 1 << 9 if extreme else rng.choice([1 << 9, 1 << 7, 1 << 4])
+    coupling = {}
+    for pairs in layout.pair_lists(num_streams):
+        for k, j in pairs:
+            if j < used:
+                coupling[(k, j)] = (rng.randint(-top, top - 1), rng.randint(-top, top - 1))
     order = list(range(num_streams))
     rng.shuffle(order)
-    return layout.SubcarrierState(streams=streams, order=order, ill=rng.randint(0, 1))
+    return layout.SubcarrierState(streams=streams, order=order, ill=rng.randint(0, 1),
+                                  c_sh=rng.randint(0, 15), coupling=coupling)
 
 
 def random_y(rng, num_rx, extreme=False):
@@ -71,9 +104,66 @@ def random_y(rng, num_rx, extreme=False):
     return [(rng.randint(-top, top - 1), rng.randint(-top, top - 1)) for _ in range(num_rx)]
 
 
-def expected_halves(words, y, num_rx, num_streams):
-    est, sinr, ill = model.linear_det_vector(words, np.array(y, dtype=np.int64), num_rx,
-                                             num_streams)
+def random_prior(rng, style=None):
+    """A prior record with every slot filled, including slots the constellations leave unused."""
+    style = style or rng.choice(["uniform", "rails", "small", "zero"])
+    if style == "zero":
+        return [[0] * MAX_SYM_BITS for _ in range(MAX_STREAMS)]
+    if style == "rails":
+        return [[rng.choice([-128, -127, 127, 0]) for _ in range(MAX_SYM_BITS)] for _ in range(MAX_STREAMS)]
+    if style == "small":
+        return [[rng.randint(-3, 3) for _ in range(MAX_SYM_BITS)] for _ in range(MAX_STREAMS)]
+    return [[rng.randint(-128, 127) for _ in range(MAX_SYM_BITS)] for _ in range(MAX_STREAMS)]
+
+
+def random_qam(rng, num_streams, invalid_chance=0.05):
+    codes = []
+    for _ in range(num_streams):
+        codes.append(rng.choice([0, 6, 7]) if rng.random() < invalid_chance else rng.randint(1, 5))
+    return codes
+
+
+def random_tag(rng, qam, used):
+    scale = rng.choice([16, 16, rng.randint(1, 255), 255, 1, 0])
+    return pack_tag(qam, llr_scale=scale, num_streams=used, rec_llrs=rng.getrandbits(7), sc=rng.getrandbits(10),
+                    sym=rng.getrandbits(12), pkt_id=rng.getrandbits(8), first=rng.getrandbits(1),
+                    last=rng.getrandbits(1))
+
+
+def tag_fields(tag):
+    fields = {}
+    low = 0
+    for name, width in TAG_FIELDS:
+        fields[name] = (tag >> low) & ((1 << width) - 1)
+        low += width
+    fields["qam"] = unpack_lanes(fields["qam"], QAM_W, MAX_STREAMS, signed=False)
+    return fields
+
+
+def slanted_prior(words, y, num_rx, num_streams, qam, magnitude, agree):
+    """Priors of the hard decision that the estimate without priors would make, or of its bit inverse."""
+    est, _, _ = model.linear_det_vector(words, np.array(y, dtype=np.int64), num_rx, num_streams)
+    record = [[0] * MAX_SYM_BITS for _ in range(MAX_STREAMS)]
+    for stream in range(num_streams):
+        code = qam[stream]
+        if code not in constellation.QAM_CODES:
+            continue
+        table = constellation.level_bits(code)
+        bits = []
+        for axis in range(2):
+            bits += list(table[constellation.slice_levels(est[stream][axis] / 2**14, code)])
+        for slot, bit in enumerate(bits):
+            sign = 1 if (bit == 0) == agree else -1
+            record[stream][slot] = sign * magnitude
+    return record
+
+
+def expected_halves(words, y, prior, tag, num_rx, num_streams):
+    fields = tag_fields(tag)
+    est, sinr, ill = model.linear_det_vector(
+        words, np.array(y, dtype=np.int64), num_rx, num_streams,
+        prior=np.array(prior[:num_streams], dtype=np.int64), qam=fields["qam"][:num_streams],
+        tag_streams=fields["num_streams"], llr_scale=fields["llr_scale"])
     lanes = num_streams // 2
     halves = []
     for half in range(2):
@@ -85,7 +175,7 @@ def expected_halves(words, y, num_rx, num_streams):
             "sinr": pack_lanes([sinr[k] for k in streams], UFLOAT_W),
             "ill": ill,
         })
-    return halves
+    return halves, est, sinr
 
 
 # HARNESS
@@ -98,6 +188,8 @@ class Bench:
         self.expected = deque()
         self.checked = 0
         self.saturated = 0
+        self.sinr_max = 0
+        self.sinr_zero = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -135,29 +227,50 @@ class Bench:
             got = unpack_lanes(got_est, EST_W, 2 * self.lanes)
             exp = unpack_lanes(want["est"], EST_W, 2 * self.lanes)
             raise AssertionError(f"cycle {self.cycle} half {want['half']}: est {got} != {exp}")
-        assert int(dut.est_sinr.value) == want["sinr"]
+        got_sinr = int(dut.est_sinr.value)
+        if got_sinr != want["sinr"]:
+            got = [ufloat_unpack(v) for v in unpack_lanes(got_sinr, UFLOAT_W, self.lanes, signed=False)]
+            exp = [ufloat_unpack(v) for v in unpack_lanes(want["sinr"], UFLOAT_W, self.lanes, signed=False)]
+            raise AssertionError(f"cycle {self.cycle} half {want['half']}: sinr {got} != {exp}")
         assert int(dut.est_ill.value) == want["ill"]
         assert int(dut.est_tag.value) == want["tag"]
         limit = (1 << (EST_W - 1)) - 1
         self.saturated += sum(abs(v) >= limit for v in unpack_lanes(got_est, EST_W, 2 * self.lanes))
+        sinrs = unpack_lanes(got_sinr, UFLOAT_W, self.lanes, signed=False)
+        self.sinr_max += sum(v == UFLOAT_MAX for v in sinrs)
+        self.sinr_zero += sum(v == 0 for v in sinrs)
         self.checked += 1
 
-    async def vector(self, words, y, tag):
+    async def vector(self, words, y, tag, prior, check_first=True):
+        """Both halves of one vector; check_first=False skips the check of the first cycle."""
         y_word = pack_lanes([pack_complex(r, i, IQ_W) for r, i in y], CPLX_W)
-        for half, want in enumerate(expected_halves(words, y, self.num_rx, self.num_streams)):
+        prior_word = pack_lanes([v for row in prior for v in row], LLR_W)
+        halves, est, sinr = expected_halves(words, y, prior, tag, self.num_rx, self.num_streams)
+        for half, want in enumerate(halves):
             self.dut.det_valid.value = 1
             self.dut.det_half.value = half
             self.dut.det_y.value = y_word
             self.dut.det_state.value = words[half]
             self.dut.det_tag.value = tag
+            self.dut.det_prior.value = prior_word
             self.expected.append(dict(want, cycle=self.cycle + LATENCY, tag=tag))
             await self.step()
         self.idle()
+        return est, sinr
 
     async def drain(self):
         for _ in range(LATENCY + 2):
             await self.step()
         assert not self.expected
+
+
+def random_vector(rng, bench, extreme=False, style=None):
+    used = rng.randint(1, bench.num_streams)
+    qam = random_qam(rng, bench.num_streams)
+    state = random_state(rng, bench.num_rx, bench.num_streams, used, extreme)
+    words = layout.pack_words(state, bench.num_rx, bench.num_streams)
+    y = random_y(rng, bench.num_rx, extreme)
+    return words, y, random_tag(rng, qam, used), random_prior(rng, style)
 
 
 async def traffic(dut, seed, count, gap_chance, extreme_chance):
@@ -166,10 +279,7 @@ async def traffic(dut, seed, count, gap_chance, extreme_chance):
     await bench.start()
     await bench.step()
     for _ in range(count):
-        extreme = rng.random() < extreme_chance
-        state = random_state(rng, bench.num_rx, bench.num_streams, extreme)
-        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
-        await bench.vector(words, random_y(rng, bench.num_rx, extreme), rng.getrandbits(TAG_W))
+        await bench.vector(*random_vector(rng, bench, rng.random() < extreme_chance))
         while rng.random() < gap_chance:
             await bench.step()
     await bench.drain()
@@ -180,7 +290,7 @@ async def traffic(dut, seed, count, gap_chance, extreme_chance):
 # TESTS
 @cocotb.test(**WATCHDOG)
 async def full_rate(dut):
-    """Back-to-back vectors at one per two cycles."""
+    """Back-to-back vectors with random priors at one per two cycles."""
     await traffic(dut, seed=3, count=400, gap_chance=0.0, extreme_chance=0.1)
 
 
@@ -189,6 +299,129 @@ async def gaps_and_extremes(dut):
     """Idle cycles between vectors, exponents and samples at the ends of their ranges."""
     bench = await traffic(dut, seed=5, count=300, gap_chance=0.4, extreme_chance=0.6)
     assert bench.saturated > 0, "no estimate reached saturation"
+    assert bench.sinr_max > 0 and bench.sinr_zero > 0, "no SINR reached its limits"
+
+
+@cocotb.test(**WATCHDOG)
+async def zero_priors_equal_no_priors(dut):
+    """A zero record gives x_bar = 0 and v = 1, so the estimates are those without cancellation."""
+    rng = random.Random(11)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for _ in range(120):
+        words, y, tag, _ = random_vector(rng, bench, rng.random() < 0.2)
+        prior = random_prior(rng, "zero")
+        est, _ = await bench.vector(words, y, tag, prior)
+
+        entry = layout.unpack_words(words, bench.num_rx, bench.num_streams)
+        fields = model.state_arrays(entry, bench.num_streams)
+        plain, _ = model.linear_det(fields["g"], fields["g_exp"], fields["bias"][:, 0], fields["bias"][:, 1],
+                                    np.array(y, dtype=np.int64)[None, :, :])
+        assert np.array_equal(est, plain)
+        _, no_prior_sinr, _ = model.linear_det_vector(words, np.array(y, dtype=np.int64), bench.num_rx,
+                                                      bench.num_streams)
+        _, _, zero_sinr = expected_halves(words, y, prior, tag, bench.num_rx, bench.num_streams)
+        assert zero_sinr == no_prior_sinr
+    await bench.drain()
+    assert bench.checked == 240
+
+
+@cocotb.test(**WATCHDOG)
+async def every_constellation(dut):
+    """Every stream on one code, each code in turn, then the codes outside 1 to 5."""
+    rng = random.Random(13)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for code in [1, 2, 3, 4, 5, 0, 6, 7]:
+        for _ in range(30):
+            used = rng.randint(1, bench.num_streams)
+            state = random_state(rng, bench.num_rx, bench.num_streams, used)
+            words = layout.pack_words(state, bench.num_rx, bench.num_streams)
+            tag = random_tag(rng, [code] * bench.num_streams, used)
+            await bench.vector(words, random_y(rng, bench.num_rx), tag, random_prior(rng))
+    await bench.drain()
+
+
+@cocotb.test(**WATCHDOG)
+async def strong_priors(dut):
+    """Large priors that agree with the decision without priors, that contradict it, and +-127."""
+    rng = random.Random(17)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for index in range(150):
+        used = rng.randint(1, bench.num_streams)
+        qam = random_qam(rng, bench.num_streams, invalid_chance=0.0)
+        state = random_state(rng, bench.num_rx, bench.num_streams, used, extreme=index % 5 == 0)
+        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
+        y = random_y(rng, bench.num_rx)
+        tag = random_tag(rng, qam, used)
+        magnitude = 127 if index % 3 == 0 else rng.randint(48, 126)
+        style = index % 3
+        if style == 2:
+            prior = random_prior(rng, "rails")
+        else:
+            prior = slanted_prior(words, y, bench.num_rx, bench.num_streams, qam, magnitude, agree=style == 0)
+        await bench.vector(words, y, tag, prior)
+    await bench.drain()
+
+
+@cocotb.test(**WATCHDOG)
+async def coupling_shift_ends(dut):
+    """c_sh of 0 and 15 with coupling mantissas at the ends of their range."""
+    rng = random.Random(19)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for index in range(80):
+        used = bench.num_streams if index % 2 else rng.randint(1, bench.num_streams)
+        state = random_state(rng, bench.num_rx, bench.num_streams, used)
+        state.c_sh = 15 if index % 4 >= 2 else 0
+        ends = [-512, 511, -511, 0]
+        for pair in state.coupling:
+            state.coupling[pair] = (rng.choice(ends), rng.choice(ends))
+        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
+        qam = random_qam(rng, bench.num_streams, invalid_chance=0.0)
+        prior = random_prior(rng, rng.choice(["rails", "uniform"]))
+        await bench.vector(words, random_y(rng, bench.num_rx), random_tag(rng, qam, used), prior)
+    await bench.drain()
+
+
+@cocotb.test(**WATCHDOG)
+async def sinr_limits(dut):
+    """N_k = 0 with V = 0 gives the largest SINR, and a zero bias gives zero SINR and estimate."""
+    rng = random.Random(23)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for index in range(60):
+        used = bench.num_streams
+        qam = random_qam(rng, bench.num_streams, invalid_chance=0.0)
+        state = random_state(rng, bench.num_rx, bench.num_streams, used)
+        for entry in state.streams:
+            entry.noise = 0
+        case = index % 3
+        if case == 0:
+            state.coupling = {}
+            prior = random_prior(rng)
+        elif case == 1:
+            # Full-confidence priors at an LLR scale of 1.0 give v = 0 exactly.
+            prior = [[rng.choice([-127, 127]) for _ in range(MAX_SYM_BITS)] for _ in range(MAX_STREAMS)]
+        else:
+            prior = random_prior(rng)
+            zeroed = rng.randrange(used)
+            state.streams[zeroed].bias = ufloat_pack(0, rng.randint(-32, 31))
+        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
+        tag = pack_tag(qam, llr_scale=16, num_streams=used, pkt_id=index)
+        est, sinr = await bench.vector(words, random_y(rng, bench.num_rx), tag, prior)
+        if case < 2:
+            assert all(value == UFLOAT_MAX for value in sinr if value != 0), "V is not zero"
+        else:
+            assert sinr[zeroed] == 0 and not np.any(est[zeroed])
+    await bench.drain()
+    assert bench.sinr_max > 0 and bench.sinr_zero > 0
 
 
 @cocotb.test(**WATCHDOG)
@@ -200,35 +433,34 @@ async def ill_follows_word_one(dut):
     await bench.step()
     position = layout.ill_bit(bench.num_rx, bench.num_streams)
     for index in range(40):
-        state = random_state(rng, bench.num_rx, bench.num_streams)
+        used = rng.randint(1, bench.num_streams)
+        state = random_state(rng, bench.num_rx, bench.num_streams, used)
         state.ill = index % 2
         words = layout.pack_words(state, bench.num_rx, bench.num_streams)
         decoy = words[0] | ((1 - state.ill) << position)
-        await bench.vector([decoy, words[1]], random_y(rng, bench.num_rx), index)
+        qam = random_qam(rng, bench.num_streams)
+        await bench.vector([decoy, words[1]], random_y(rng, bench.num_rx), random_tag(rng, qam, used),
+                           random_prior(rng))
     await bench.drain()
 
 
 @cocotb.test(**WATCHDOG)
 async def reset_under_traffic(dut):
-    """Reset with vectors in flight drops them, and the first vector after reset is exact."""
+    """Reset with vectors in flight drops them, and vectors from the first cycle after reset are exact."""
     rng = random.Random(9)
     bench = Bench(dut)
     await bench.start()
-    await bench.step()
+    await bench.vector(*random_vector(rng, bench))
     for _ in range(3):
-        state = random_state(rng, bench.num_rx, bench.num_streams)
-        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
-        await bench.vector(words, random_y(rng, bench.num_rx), rng.getrandbits(TAG_W))
+        await bench.vector(*random_vector(rng, bench))
     dut.rst_n.value = 0
     bench.expected.clear()
     await bench.step()
     dut.rst_n.value = 1
-    for _ in range(2):
-        state = random_state(rng, bench.num_rx, bench.num_streams)
-        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
-        await bench.vector(words, random_y(rng, bench.num_rx), rng.getrandbits(TAG_W))
+    for _ in range(3):
+        await bench.vector(*random_vector(rng, bench))
     await bench.drain()
-    assert bench.checked == 4
+    assert bench.checked == 6
 
 
 @pytest.mark.parametrize("num_rx, num_streams", [(8, 8), (4, 4), (2, 2)])
