@@ -650,8 +650,6 @@ module gmd_linear_det
   logic [       W_W-1:0] w_value [LANES];
   logic [RECIP_IN_W-1:0] recip_in[LANES];
   logic [  BITLEN_W-1:0] w_len   [LANES];
-  logic [  BITLEN_W-1:0] v_len_w [LANES];
-  logic [  BITLEN_W-1:0] v_len_x [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_w
     // The normalized values sit in the low bits of the shifted ones.
@@ -670,12 +668,10 @@ module gmd_linear_det
     always_ff @(posedge clk) begin
       v_mant[l]  <= V_MANT_W'(v_shifted);
       bias_sq[l] <= bias_v[l].mant * bias_v[l].mant;
-      v_len_w[l] <= v_len[l];
     end
 
     always_ff @(posedge clk) begin
       w_value[l] <= bias_sq[l] * v_mant[l];
-      v_len_x[l] <= v_len_w[l];
     end
 
     assign w_bits = bitlen(64'(w_value[l]));
@@ -695,15 +691,15 @@ module gmd_linear_det
   // SINR EXPONENT AND SPECIAL CASES
   // Flags of stage ST_RECIP_IN + 1, delayed alongside the reciprocal
   typedef struct packed {
-    logic                         zero;  // zero bias mantissa, SINR zero
-    logic infinite;                      // V = 0, largest SINR
+    logic                         zero;     // zero bias mantissa, SINR zero
+    logic                         largest;  // V = 0
     logic signed [SINR_EXP_W-1:0] exp;
   } sinr_side_t;
 
   sinr_side_t [   LANES-1:0] sinr_side;
   sinr_side_t [   LANES-1:0] sinr_side_out;
   logic       [   LANES-1:0] v_zero_x;
-  logic       [BITLEN_W-1:0] v_len_x_d     [LANES];
+  logic       [BITLEN_W-1:0] v_len_x       [LANES];
 
   gmd_ldl_delay #(
       .W    (LANES),
@@ -714,20 +710,28 @@ module gmd_linear_det
       .out_data(v_zero_x)
   );
 
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      sinr_side[l].zero <= (bias_x[l].mant == '0);
-      sinr_side[l].infinite <= v_zero_x[l];
-      sinr_side[l].exp      <= SINR_EXP_W'(SINR_EXP_OFFSET) - SINR_EXP_W'(w_len[l])
-                             - SINR_EXP_W'(2 * $signed(
-          bias_x[l].exp
-      )) - SINR_EXP_W'(v_len_x_d[l]);
-    end
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_v_len
+    gmd_ldl_delay #(
+        .W    (BITLEN_W),
+        .DEPTH(ST_RECIP_IN - (ST_V + 1))
+    ) u_v_len_delay (
+        .clk     (clk),
+        .in_data (v_len[l]),
+        .out_data(v_len_x[l])
+    );
   end
 
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) v_len_x_d[l] <= v_len_x[l];
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_sinr_side
+    logic signed [SINR_EXP_W-1:0] bias_exp_twice;
+
+    assign bias_exp_twice = SINR_EXP_W'($signed(bias_x[l].exp)) <<< 1;
+
+    always_ff @(posedge clk) begin
+      sinr_side[l].zero <= (bias_x[l].mant == '0);
+      sinr_side[l].largest <= v_zero_x[l];
+      sinr_side[l].exp <= SINR_EXP_W'(SINR_EXP_OFFSET) - SINR_EXP_W'(w_len[l]) - bias_exp_twice
+          - SINR_EXP_W'(v_len_x[l]);
+    end
   end
 
   gmd_ldl_delay #(
@@ -881,7 +885,7 @@ module gmd_linear_det
     est_ill_q  <= side_q[LATENCY-1].half ? ill_q[LATENCY-1] : ill_q[LATENCY-2];
     for (int l = 0; l < LANES; l++) begin
       if (sinr_side_out[l].zero) est_sinr_q[l] <= '0;
-      else if (sinr_side_out[l].infinite) est_sinr_q[l] <= UFLOAT_MAX;
+      else if (sinr_side_out[l].largest) est_sinr_q[l] <= UFLOAT_MAX;
       else if (sinr_side_out[l].exp > SINR_EXP_W'(2 ** (FEXP_W - 1) - 1))
         est_sinr_q[l] <= UFLOAT_MAX;
       else if (sinr_side_out[l].exp < -SINR_EXP_W'(2 ** (FEXP_W - 1))) est_sinr_q[l] <= '0;
