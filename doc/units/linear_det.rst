@@ -165,7 +165,7 @@ Implementation notes
 
 * The three roundings (s, rnd(C, 5 + c_sh) and x) share one two-stage block, ``gmd_lindet_round``. The first stage shifts with one guard bit and clamps shifts that can no longer change the result, and the second adds the half and saturates. For rnd(C, 5 + c_sh) the output is wide enough that it never saturates.
 * c_sh is read from word 0. Both words carry the same value in every state the inverter writes.
-* The coupling block of each word is squared as it passes, 14 pairs and 28 squarers of 10 bits in the large build, so |c_kj|^2 is formed once per pair rather than once per lane. Word 0's pairs and magnitudes are held for one cycle, and when word 1 reaches the same stage both are copied into a vector register that lasts the two cycles in which the halves select their lanes' terms from it.
+* The coupling block of each word is squared as it passes, 14 pairs and 28 squarers of 10 bits in the large build, so \|c_kj\|^2 is formed once per pair rather than once per lane. Word 0's pairs and magnitudes are held for one cycle, and when word 1 reaches the same stage both are copied into a vector register that lasts the two cycles in which the halves select their lanes' terms from it.
 * The soft symbols appear in cycle t + ``SOFT_LATENCY`` for a half 0 on ``det`` in cycle t, which is the cycle in which half 0 reaches the products. Half 0 therefore takes them from the port and half 1 from a copy held one cycle.
 * A term with j < k uses the stored c_jk and flips the signs of the cross products in the complex add, so conj(c_jk) is never formed and a mantissa of -512 needs no extra bit.
 * The sums over antennas and over the other streams are eight terms wide with zero padding in every build, so the latency does not depend on the build.
@@ -253,6 +253,7 @@ The columns give what each stage holds on the estimate path, on the SINR path an
 
 ``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 270 ps to spare by the layout estimate and with 30 ps of worst slack on the ideal clock.
 It has 350,128 cells, 58,057 of them registers, in 51,789 um2.
+The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 133,959 cells, 13,876 of them registers, in 18,289 um2, so the linear detector around it takes about 216,000 cells, 44,000 registers and 33,500 um2.
 The latest path runs from the soft-symbol valid, which selects between the port and the held copy for every term, into the variance products.
 Most registers are delay lines: the sideband and the state fields run for up to 39 stages, s waits 15 stages for the cancellation, and x waits 12 for the SINR.
 
@@ -305,4 +306,5 @@ Checker
 
 * half 1 directly after half 0, on both ports,
 * ``est.valid``, ``est.half`` and ``est.tag`` equal to the input ``LIN_LATENCY`` cycles earlier, with an empty pipeline for that many cycles after reset,
+* ``valid`` of the soft-symbol unit exactly ``SOFT_LATENCY`` cycles after each half 0, because half 0 takes the soft symbols from the port and half 1 from the held copy,
 * the same ``est.ill`` on both halves of a vector.

@@ -8,6 +8,7 @@ module gmd_linear_det_chk
     input logic     rst_n,
     input logic     in_valid,
     input logic     in_half,
+    input logic     soft_valid,
     input vec_tag_t in_tag,
     input logic     out_valid,
     input logic     out_half,
@@ -48,6 +49,14 @@ module gmd_linear_det_chk
   out_tag_delay :
   assert property (out_valid |-> out_tag == $past(in_tag, LATENCY));
 
+  // SOFT SYMBOLS
+  // Half 0 takes the soft symbols from the port and half 1 from the copy held one cycle, so they
+  // must arrive exactly SOFT_LATENCY cycles after half 0.
+  soft_valid_delay :
+  assert property (since_reset >= COUNT_W'(SOFT_LATENCY) |-> soft_valid == $past(
+      in_valid && !in_half, SOFT_LATENCY
+  ));
+
   // ILL ON BOTH HALVES
   out_ill_whole_vector :
   assert property (out_valid && out_half |-> out_ill == $past(out_ill));
@@ -55,13 +64,14 @@ module gmd_linear_det_chk
 endmodule
 
 bind gmd_linear_det gmd_linear_det_chk u_linear_det_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (det.valid),
-    .in_half  (det.half),
-    .in_tag   (det.tag),
-    .out_valid(est.valid),
-    .out_half (est.half),
-    .out_ill  (est.ill),
-    .out_tag  (est.tag)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (det.valid),
+    .in_half   (det.half),
+    .soft_valid(symbols.valid),
+    .in_tag    (det.tag),
+    .out_valid (est.valid),
+    .out_half  (est.half),
+    .out_ill   (est.ill),
+    .out_tag   (est.tag)
 );
