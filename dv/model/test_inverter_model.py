@@ -134,7 +134,7 @@ def test_state_tracks_float_mmse(build, streams):
     exact = theory.mmse(link.h_quantized(), link.noise_quantized())
     g = pre.inverter["g"][:, :streams, :build.num_rx]
     g_exp = pre.inverter["g_exp"][:, :streams]
-    g_value = (g[..., 0] + 1j * g[..., 1]) * 2.0 ** (g_exp[..., None] - 15)
+    g_value = (g[..., 0] + 1j * g[..., 1]) * 2.0 ** (g_exp[..., None] - 11)
     # loose: the folded rows are rounded to Q1.15 before P^-1 multiplies them
     scale = np.abs(exact["g"]).max(axis=-1, keepdims=True)
     assert np.all(np.abs(g_value - exact["g"]) <= scale * 2.0**-6)

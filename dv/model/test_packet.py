@@ -4,6 +4,7 @@ import pytest
 from gmd_model import channels, descriptor, record, state, theory
 from gmd_model.descriptor import LARGE, PROOF, SMALL, Descriptor, descriptor_error
 from gmd_model.formats import ILL_SHIFT_RESET, OUTCOME_ABORTED, OUTCOME_OK
+from gmd_model.linear_det import linear_det_vector
 from gmd_model.packet import estimates, preprocess, run_packet
 
 
@@ -40,7 +41,7 @@ def test_unused_streams_are_padded():
     assert np.all(p[:, :5, 5:] == 0) and np.all(p[:, 5:, :5] == 0)
     for words in pre.words:
         entry = state.unpack_words(words, 8, 8)
-        assert all(s.g == [(0, 0)] * 8 and s.g_exp == 0 and s.bias == 0 and s.sinr == 0
+        assert all(s.g == [(0, 0)] * 8 and s.g_exp == 0 and s.bias == 0 and s.noise == 0
                    for s in entry.streams[5:])
         assert all(s.bias != 0 for s in entry.streams[:5])
         assert sorted(entry.order[:5]) == [0, 1, 2, 3, 4] and entry.order[5:] == [5, 6, 7]
@@ -48,7 +49,8 @@ def test_unused_streams_are_padded():
 
 
 def bits_above_fields_are_zero(words, num_rx):
-    return all(pair[1] >> (state.ill_bit(num_rx, num_rx) + 1) == 0 and pair[0] >> (4 * (32 * num_rx + 50)) == 0
+    word0_end = state.coupling_base(num_rx, num_rx) + 4 + 20 * len(state.pair_lists(num_rx)[0])
+    return all(pair[1] >> (state.ill_bit(num_rx, num_rx) + 1) == 0 and pair[0] >> word0_end == 0
                for pair in words)
 
 
@@ -151,7 +153,7 @@ def test_one_antenna_far_above_the_others():
 
 def test_duplicated_columns_report_no_false_confidence():
     """Two 16-QAM streams with identical unit-energy columns, sigma^2 = 1e-6 and a 1e-4 floor: the
-    streams interfere at equal power, so the stored SINR must stay near 0 dB rather than 20 dB."""
+    streams interfere at equal power, so the SINR without priors must stay near 0 dB rather than 20 dB."""
     from gmd_model.formats import ufloat_unpack, ufloat_value
 
     amplitude = round(2 ** 15 / np.sqrt(2))  # unit column energy over two antennas
@@ -165,10 +167,11 @@ def test_duplicated_columns_report_no_false_confidence():
     assert pre.ingest["e"][0] == 0
     assert int(pre.ingest["lambda"][0]) == floor
 
-    entry = state.unpack_words(pre.words[0], PROOF.num_rx, PROOF.num_streams)
-    for stream in entry.streams[:2]:
-        sinr = float(ufloat_value(*ufloat_unpack(stream.sinr)))
-        assert 0.5 < sinr < 2.0, f"stored SINR {10 * np.log10(sinr):.1f} dB for an unresolvable stream"
+    _, sinr_words, _ = linear_det_vector(pre.words[0], np.zeros((PROOF.num_rx, 2), dtype=np.int64),
+                                         PROOF.num_rx, PROOF.num_streams)
+    for word in sinr_words[:2]:
+        sinr = float(ufloat_value(*ufloat_unpack(word)))
+        assert 0.5 < sinr < 2.0, f"SINR {10 * np.log10(sinr):.1f} dB for an unresolvable stream"
 
     # P_kk [P^-1]_kk is (1 + lambda)^2 / ((1 + lambda)^2 - 1), about 5,000 with lambda at the floor
     p = (pre.gram[0, :2, :2, 0] + 1j * pre.gram[0, :2, :2, 1]) / 2.0**30

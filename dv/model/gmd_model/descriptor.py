@@ -68,7 +68,7 @@ def descriptor_error(desc, build, outstanding_ids=()):
     For a repass, desc.mode must be the chain's mode, and the other fields it takes from the
     chain are not checked. outstanding_ids may include the names of open chains.
     """
-    if desc.prior and (desc.llr_scale == 0 or desc.mode != MODE_DRSD):
+    if desc.prior and desc.llr_scale == 0:
         return True
     if desc.repass:
         return desc.num_sym == 0 or desc.pkt_id in outstanding_ids

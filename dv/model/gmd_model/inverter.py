@@ -2,11 +2,11 @@ import numpy as np
 
 from . import blockfloat as bf
 from . import inv_post, ldl, state
-from .formats import G_EXP_W, P_FRAC
+from .formats import CPL_W, FEXP_W, FMANT_W, G_EXP_W, G_MANT_W, P_FRAC, saturate, ufloat_pack
 
 BLOCK = 4
 Q_SHIFT = 7  # Q1.15 to a mantissa with 22 fraction bits
-G_MANT_MAX = 32767
+G_MANT_MAX = (1 << (G_MANT_W - 1)) - 1
 
 
 def lambda_mant(lam, x):
@@ -53,7 +53,7 @@ def core_call(matrix, lam, stream_base, num_streams):
 
 
 def g_rows(blocks, e):
-    """Rows of G (mant (..., S, RX, 2) Q1.15, g_exp (..., S)) from the G_sa blocks."""
+    """Rows of G (mant (..., S, RX, 2) 12-bit, g_exp (..., S)) from the G_sa blocks."""
     rows_mant = []
     rows_exp = []
     for stream_block in blocks:
@@ -64,7 +64,7 @@ def g_rows(blocks, e):
         u = np.where(aligned >= 0, aligned, -aligned - 1)
         merged = np.bitwise_or.reduce(u.reshape(u.shape[:-2] + (-1,)), axis=-1)  # (..., 4)
         p = bf.bitlen(merged)
-        r = (p - 15)[..., None, None]
+        r = (p - (G_MANT_W - 1))[..., None, None]
         right = np.clip(r, 1, 62)
         rounded = np.minimum((aligned + (np.int64(1) << (right - 1))) >> right, G_MANT_MAX)
         mant = np.where(r > 0, rounded, aligned << np.clip(-r, 0, 62))
@@ -152,14 +152,103 @@ def subcarrier_flags(inv, p, lam, num_streams, ill_shift):
     return post
 
 
+# COUPLING TERMS AND FILTERED NOISE
+CPL_SH_MAX = 15
+NOISE_FRAC = 80
+UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)
+
+
+def inverse_entry(inv, sc, k, j):
+    """[P^-1]_kj for k < j as (real mantissa, imaginary mantissa, matrix exponent), Python ints."""
+    trace = inv["trace"]
+    if "f" not in trace:
+        mant, x = trace["a_inv"]
+        real, imag = mant[sc, k, j]
+    elif j < BLOCK:
+        mant, x = trace["f"]
+        real, imag = mant[sc, k, j]
+    elif k >= BLOCK:
+        mant, x = trace["e_inv"]
+        real, imag = mant[sc, k - BLOCK, j - BLOCK]
+    else:
+        # minus the conjugate of Y's entry (j - 4, k)
+        mant, x = trace["y"]
+        real, imag = -mant[sc, j - BLOCK, k, 0], mant[sc, j - BLOCK, k, 1]
+    return int(real), int(imag), int(x[sc])
+
+
+def coupling_shift(products):
+    """c_sh of a subcarrier from the exact products (L m, x) of its used pairs' components."""
+    levels = [abs(value).bit_length() + x - 53 for value, x in products if value != 0]
+    if not levels:
+        return CPL_SH_MAX
+    return min(CPL_SH_MAX, max(0, -max(levels) - 2))
+
+
+def stored_component(value, x, c_sh):
+    """sat_10(round(L m / 2^(42 - x - c_sh)))."""
+    shift = 42 - x - c_sh
+    rounded = (value + (1 << (shift - 1))) >> shift if shift > 0 else value << -shift
+    return saturate(rounded, CPL_W)
+
+
+def noise_float(n):
+    """N_k (80 fraction bits) as a ufloat_t (mant, exp)."""
+    if n <= 0:
+        return 0, 0
+    b = n.bit_length()
+    mant = (n + (1 << (b - 17))) >> (b - 16) if b > 16 else n << (16 - b)
+    exp = b - NOISE_FRAC - 1
+    if mant == 1 << FMANT_W:
+        mant, exp = 1 << (FMANT_W - 1), exp + 1
+    if exp < -(1 << (FEXP_W - 1)):
+        return 0, 0
+    if exp > UFLOAT_MAX[1]:
+        return UFLOAT_MAX
+    return mant, exp
+
+
+def coupling_and_noise(inv, post, lam, num_streams, num_streams_build):
+    """c_sh (n,), the stored pairs {(k, j): (real, imag)} per subcarrier and N_k patterns (n, S)."""
+    count = inv["g"].shape[0]
+    shifts = np.zeros(count, dtype=np.int64)
+    noise = np.zeros((count, num_streams_build), dtype=np.int64)
+    couplings = []
+    for sc in range(count):
+        big_l = int(lam[sc])
+        products = {}
+        for k in range(num_streams):
+            for j in range(k + 1, num_streams):
+                real, imag, x = inverse_entry(inv, sc, k, j)
+                products[(k, j)] = ((big_l * real, x), (big_l * imag, x))
+        c_sh = coupling_shift([part for pair in products.values() for part in pair])
+        coupling = {pair: tuple(stored_component(value, x, c_sh) for value, x in parts)
+                    for pair, parts in products.items()}
+        power = [0] * num_streams
+        for (k, j), (real, imag) in coupling.items():
+            power[k] += real * real + imag * imag
+            power[j] += real * real + imag * imag
+        for k in range(num_streams):
+            t = int(post["t"][sc, k])
+            n = t * ((1 << inv_post.T_FRAC) - t) - (power[k] << (60 - 2 * c_sh))
+            noise[sc, k] = ufloat_pack(*noise_float(n))
+        shifts[sc] = c_sh
+        couplings.append(coupling)
+    return shifts, couplings, noise
+
+
 def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
     """Both state words of every subcarrier, as the inverter writes them.
 
     Arguments as for invert(), and the packet's ill_shift. Returns ([(word0, word1)] Python ints
-    per subcarrier, ill (n,), the invert() result and the post-processing result).
+    per subcarrier, ill (n,), the invert() result and the post-processing result). The
+    coupling terms and the filtered noise are added to the invert() result as c_sh, coupling
+    and noise.
     """
     inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
     post = subcarrier_flags(inv, p, lam, num_streams, ill_shift)
+    inv["c_sh"], inv["coupling"], inv["noise"] = coupling_and_noise(inv, post, lam, num_streams,
+                                                                    num_streams_build)
     words = []
     for sc in range(inv["g"].shape[0]):
         streams = []
@@ -168,8 +257,9 @@ def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_str
             g = [tuple(int(v) for v in inv["g"][sc, k, j]) if used else (0, 0) for j in range(num_rx_build)]
             streams.append(state.StreamState(g=g, g_exp=int(inv["g_exp"][sc, k]) if used else 0,
                                              bias=int(post["bias"][sc, k]) if used else 0,
-                                             sinr=int(post["sinr"][sc, k]) if used else 0))
+                                             noise=int(inv["noise"][sc, k])))
         entry = state.SubcarrierState(streams=streams, order=[int(v) for v in post["order"][sc]],
-                                      ill=int(inv["ill"][sc]))
+                                      ill=int(inv["ill"][sc]), c_sh=int(inv["c_sh"][sc]),
+                                      coupling=inv["coupling"][sc])
         words.append(tuple(state.pack_words(entry, num_rx_build, num_streams_build)))
     return words, inv["ill"].copy(), inv, post

@@ -2,10 +2,11 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demapper, drsd, gram, ingest, inverter, record, state
+from . import demapper, drsd, gram, ingest, inverter, record, soft_sym, state
 from .descriptor import Completion
 from .formats import ILL_SHIFT_RESET, MODE_DRSD, OUTCOME_ABORTED, ufloat_unpack
-from .linear_det import linear_det
+from .linear_det import detect as detect_vectors
+from .linear_det import state_arrays
 
 REG_FLOOR_RESET = 0x400  # 2^-20, U2.30
 
@@ -69,23 +70,38 @@ def drsd_state(desc, rows, p, build, ill_shift):
 
 
 def unpack_states(words, build):
-    """Arrays of every subcarrier's fields for vectorized detection."""
-    entries = [state.unpack_words(pair, build.num_rx, build.num_streams) for pair in words]
-    g = np.array([[s.g for s in entry.streams] for entry in entries], dtype=np.int64)
-    g_exp = np.array([[s.g_exp for s in entry.streams] for entry in entries], dtype=np.int64)
-    bias = np.array([[ufloat_unpack(s.bias) for s in entry.streams] for entry in entries], dtype=np.int64)
-    sinr = np.array([[ufloat_unpack(s.sinr) for s in entry.streams] for entry in entries], dtype=np.int64)
-    ill = np.array([entry.ill for entry in entries], dtype=np.int64)
-    return g, g_exp, bias, sinr, ill
+    """Arrays of every subcarrier's MMSE fields for vectorized detection, each with a leading sc axis."""
+    entries = [state_arrays(state.unpack_words(pair, build.num_rx, build.num_streams), build.num_streams)
+               for pair in words]
+    return {name: np.array([entry[name] for entry in entries], dtype=np.int64) for name in entries[0]}
 
 
-def estimates(words, y_port, build):
-    """Q4.14 unbiased estimates (sym, sc, S, 2) and the state fields, as the linear detector forms them."""
-    g, g_exp, bias, sinr, ill = unpack_states(words, build)
+def soft_inputs(desc, priors, num_sym, num_sc, build):
+    """x_bar and v (sym, sc, S) of every vector, from the record-order priors or zero priors."""
+    if priors is None:
+        slots = np.zeros((num_sym, num_sc, build.num_streams, 10), dtype=np.int64)
+    else:
+        slots = soft_sym.record_slots(priors, desc.qam, desc.num_streams, build.num_streams)
+    return soft_sym.soft_symbols(slots, desc.qam, desc.num_streams, desc.llr_scale)
+
+
+def estimates(words, y_port, build, desc=None, priors=None):
+    """Q4.14 unbiased estimates (sym, sc, S, 2), per-vector SINR (sym, sc, S, 2) as (mant, exp) and
+    the ill flags (sc,), as the linear detector forms them.
+
+    priors: int64 (sym, sc, bits) prior records in record order, with desc giving the tag's
+    constellations, stream count and LLR scale, or None for zero priors.
+    """
+    fields = unpack_states(words, build)
     y = np.zeros(np.shape(y_port)[:2] + (build.num_rx, 2), dtype=np.int64)
     y[:, :, :np.shape(y_port)[2]] = y_port
-    est, _ = linear_det(g[None], g_exp[None], bias[None, ..., 0], bias[None, ..., 1], y[:, :, None])
-    return est, sinr, ill
+    if priors is None:
+        xbar = np.zeros(y.shape[:2] + (build.num_streams, 2), dtype=np.int64)
+        variance = np.full(y.shape[:2] + (build.num_streams,), soft_sym.VAR_ONE, dtype=np.int64)
+    else:
+        xbar, variance = soft_inputs(desc, priors, y.shape[0], y.shape[1], build)
+    est, mant, exp = detect_vectors(fields, y, xbar, variance)
+    return est, np.stack([mant, exp], axis=-1), fields["ill"]
 
 
 def drsd_llrs(desc, words, y_port, build, priors=None):
@@ -113,8 +129,6 @@ def pass_priors(desc, priors, taken=None):
     """
     if priors is None:
         return None
-    if desc.mode != MODE_DRSD:
-        raise ValueError("an MMSE pass with priors is refused at the push")
     out = np.array(priors, dtype=np.int64).reshape(desc.num_sym * desc.num_sc, desc.rec_llrs())
     if taken is not None:
         out[taken:] = 0
@@ -126,8 +140,8 @@ def detect(desc, words, y_port, build, erase_from=None, priors=None, priors_take
 
     y_port: int64 (num_sym, num_sc, num_rx, 2). Vectors at position erase_from and later
     (counted in stream order) yield erasure records, so erase_from = 0 models a drain.
-    priors: int64 (num_sym, num_sc, bits) prior records of a DRSD pass with PRIOR, and
-    priors_taken the number of vectors that got theirs before an early prior tlast.
+    priors: int64 (num_sym, num_sc, bits) prior records of a pass with PRIOR, and priors_taken
+    the number of vectors that got theirs before an early prior tlast.
     """
     total = desc.num_sym * desc.num_sc
     erase_from = total if erase_from is None else erase_from
@@ -135,8 +149,8 @@ def detect(desc, words, y_port, build, erase_from=None, priors=None, priors_take
     if erase_from > 0 and desc.mode == MODE_DRSD:
         llrs, ill = drsd_llrs(desc, words, y_port, build, priors)
     elif erase_from > 0:
-        est, sinr, ill = estimates(words, y_port, build)
-        llrs = [demapper.demap_stream(est[..., s, :], sinr[None, :, s, 0], sinr[None, :, s, 1],
+        est, sinr, ill = estimates(words, y_port, build, desc, priors)
+        llrs = [demapper.demap_stream(est[..., s, :], sinr[..., s, 0], sinr[..., s, 1],
                                       desc.qam[s], desc.llr_scale) for s in range(desc.num_streams)]
         llrs = np.concatenate(llrs, axis=-1)
     records = []
