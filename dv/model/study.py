@@ -3,13 +3,16 @@ import sys
 import numpy as np
 
 from gmd_model import blockfloat as bf
-from gmd_model import channels, demapper, gram, ingest, inverter, packet, theory
-from gmd_model.descriptor import LARGE, Descriptor
+from gmd_model import channels, demapper, gram, ingest, inverter, packet, priors, theory
+from gmd_model.descriptor import LARGE, SMALL, Descriptor
 from gmd_model.formats import ufloat_value
 
 SNRS_DB = (10, 15, 20, 25, 30, 35)
 CHANNELS = {"iid": 0.0, "rho 0.7": 0.7}
 QAM = (1, 2, 3, 4, 5, 1, 3, 5)  # QPSK to 1024-QAM in one packet
+QAM_4X4 = (1, 3, 4, 5)
+SIZES = {"8x8": (8, QAM, LARGE), "4x4": (4, QAM_4X4, SMALL)}
+PRIOR_KINDS = ("random", "agreeing", "disagreeing")
 NUM_SC = 250
 NUM_SYM = 8  # 2,000 vectors per point
 LLR_SCALE = 16  # 1.0, so the record LLR is the natural max-log LLR
@@ -23,42 +26,79 @@ STRESS = [("iid", 35, {"spread_db": 10.0}), ("rho 0.7", 35, {"spread_db": 10.0})
           ("iid", 35, {"sc_gain": (1.0, 0.2, 0.01)}), ("rho 0.7", 35, {"sc_gain": (1.0, 0.2, 0.01)})]
 
 
-def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, **link_options):
-    """Bit-true model against float64 MMSE on one set of 8x8 vectors."""
-    name = " ".join([f"wordlength {channel} {snr_db} dB"] + [f"{k} {v}" for k, v in link_options.items()])
-    link = channels.make_link(name, 8, 8, QAM, num_sc, num_sym, snr_db, rho=CHANNELS[channel],
+def make_point(name, size, channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, prior=0, **link_options):
+    """Link, descriptor and build of one study point, 8x8 or 4x4."""
+    streams, qam, build = SIZES[size]
+    link = channels.make_link(name, streams, streams, qam, num_sc, num_sym, snr_db, rho=CHANNELS[channel],
                               **link_options)
-    desc = Descriptor(pkt_id=1, num_streams=8, num_rx=8, qam=QAM, num_sc=num_sc, num_sym=num_sym,
-                      llr_scale=LLR_SCALE)
+    desc = Descriptor(pkt_id=1, num_streams=streams, num_rx=streams, qam=qam, num_sc=num_sc, num_sym=num_sym,
+                      llr_scale=LLR_SCALE, prior=prior)
+    return link, desc, build
 
-    # bit-true estimates and LLRs
-    pre = packet.preprocess(desc, link.noise_port, link.h_port, LARGE)
-    est, sinr_field, ill = packet.estimates(pre.words, link.y_port, LARGE)
-    fixed = (est[..., 0] + 1j * est[..., 1]) / 2.0**14
-    fixed_llrs = np.concatenate(
-        [demapper.demap_stream(est[..., s, :], sinr_field[None, :, s, 0], sinr_field[None, :, s, 1],
-                               QAM[s], LLR_SCALE) for s in range(8)], axis=-1)
 
-    # float64 on the same port values
-    exact, exact_sinr = theory.unbiased_estimates(link.h_quantized(), link.y_quantized(),
-                                                  link.noise_quantized())
-    exact_llrs = theory.scale_llrs(theory.maxlog_record(exact, exact_sinr, QAM), LLR_SCALE)
+def point_priors(link, kind, name):
+    """8-bit prior records (sym, sc, bits) of one of PRIOR_KINDS."""
+    bits = priors.transmitted_bits(link)
+    if kind == "zero":
+        return np.zeros_like(bits)
+    if kind == "random":
+        return priors.random_priors(name, bits.shape)
+    if kind == "agreeing":
+        return priors.agreeing_priors(bits, name)
+    return priors.disagreeing_priors(bits, name)
 
-    sinr_fixed = theory.error_sinr(fixed, link.x)
-    sinr_exact = theory.error_sinr(exact, link.x)
-    delta_db = 10.0 * np.log10(sinr_fixed / sinr_exact)
+
+def score(fixed_est, fixed_llrs, exact, exact_llrs, x):
+    """Deviation of the bit-true SINR and sign agreement on confident bits."""
+    sinr_fixed = theory.error_sinr(fixed_est, x)
+    sinr_exact = theory.error_sinr(exact, x)
     confident = np.abs(exact_llrs) > LLR_THRESHOLD
     agree = np.sign(fixed_llrs) == np.sign(exact_llrs)
     return {
-        "channel": ", ".join([channel] + [describe(k, v) for k, v in link_options.items()]),
-        "snr_db": snr_db,
         "sinr_exact_db": 10.0 * np.log10(sinr_exact),
-        "delta_db": delta_db,
+        "delta_db": 10.0 * np.log10(sinr_fixed / sinr_exact),
         "confident_bits": int(confident.sum()),
         "disagreements": int((confident & ~agree).sum()),
         "agreement": float(agree[confident].mean()) if confident.any() else 1.0,
-        "ill": int(ill.sum()),
     }
+
+
+def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=None, **link_options):
+    """Bit-true model against float64 MMSE on one set of vectors.
+
+    kind None runs a pass without priors against plain MMSE, and a kind of PRIOR_KINDS runs a
+    pass with those priors against float64 MMSE with the same priors.
+    """
+    words = [f"wordlength {channel} {snr_db} dB"] + [f"{k} {v}" for k, v in link_options.items()]
+    if size != "8x8":
+        words.append(size)
+    name = " ".join(words)
+    link, desc, build = make_point(name, size, channel, snr_db, num_sc, num_sym, prior=int(kind is not None),
+                                   **link_options)
+    qam = desc.qam[:desc.num_streams]
+    records = None if kind is None else point_priors(link, kind, f"{name} {kind}")
+
+    # bit-true estimates and LLRs
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
+    est, sinr, ill = packet.estimates(pre.words, link.y_port, build, desc, records)
+    fixed = (est[..., :desc.num_streams, 0] + 1j * est[..., :desc.num_streams, 1]) / 2.0**14
+    fixed_llrs = np.concatenate(
+        [demapper.demap_stream(est[..., s, :], sinr[..., s, 0], sinr[..., s, 1], qam[s], LLR_SCALE)
+         for s in range(desc.num_streams)], axis=-1)
+
+    # float64 on the same port values
+    if kind is None:
+        exact, exact_sinr = theory.unbiased_estimates(link.h_quantized(), link.y_quantized(),
+                                                      link.noise_quantized())
+    else:
+        exact, exact_sinr = theory.mmse_with_priors(link.h_quantized(), link.y_quantized(),
+                                                    link.noise_quantized(), records, qam, LLR_SCALE)
+    exact_llrs = theory.scale_llrs(theory.maxlog_record(exact, exact_sinr, qam), LLR_SCALE)
+
+    result = score(fixed, fixed_llrs, exact, exact_llrs, link.x)
+    result.update(channel=", ".join([channel] + [describe(k, v) for k, v in link_options.items()]),
+                  snr_db=snr_db, size=size, kind=kind or "none", ill=int(ill.sum()))
+    return result
 
 
 def inverse_residuals(channel, snr_db, num_sc=NUM_SC):
@@ -88,16 +128,65 @@ def inverse_residuals(channel, snr_db, num_sc=NUM_SC):
 
 
 def field_errors(channel, snr_db, num_sc=NUM_SC):
-    """Largest relative errors of the stored SINR and bias fields against float64 MMSE."""
-    link = channels.make_link(f"wordlength {channel} {snr_db} dB", 8, 8, QAM, num_sc, 1, snr_db,
-                              rho=CHANNELS[channel])
-    desc = Descriptor(pkt_id=1, num_streams=8, num_rx=8, qam=QAM, num_sc=num_sc, num_sym=1)
-    pre = packet.preprocess(desc, link.noise_port, link.h_port, LARGE)
-    _, _, bias, sinr, _ = packet.unpack_states(pre.words, LARGE)
+    """Largest relative errors of the zero-prior SINR, the bias and the filtered noise against
+    float64 MMSE, and the largest coupling error in steps of its subcarrier's format."""
+    link, desc, build = make_point(f"wordlength {channel} {snr_db} dB", "8x8", channel, snr_db, num_sc, 1)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
+    fields = packet.unpack_states(pre.words, build)
+    _, sinr, _ = packet.estimates(pre.words, np.zeros((1, num_sc, 8, 2), dtype=np.int64), build)
     exact = theory.mmse(link.h_quantized(), link.noise_quantized())
-    sinr_error = np.abs(ufloat_value(sinr[..., 0], sinr[..., 1]) / exact["sinr"] - 1)
-    bias_error = np.abs(ufloat_value(bias[..., 0], bias[..., 1]) * exact["mu"] - 1)
-    return sinr_error.max(), bias_error.max()
+    noise = (np.abs(exact["g"]) ** 2 * link.noise_quantized()).sum(axis=-1)
+    step = np.exp2(-10.0 - fields["c_sh"])[:, None, None]
+    coupling = (fields["coupling"][..., 0] + 1j * fields["coupling"][..., 1]) * step
+    exact_coupling = exact["sigma2"] * exact["p_inv"] * (1.0 - np.eye(8))
+    return {
+        "sinr": np.abs(ufloat_value(sinr[0, ..., 0], sinr[0, ..., 1]) / exact["sinr"] - 1).max(),
+        "bias": np.abs(ufloat_value(fields["bias"][..., 0], fields["bias"][..., 1]) * exact["mu"] - 1).max(),
+        "noise": np.abs(ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1]) / noise - 1).max(),
+        "coupling_steps": (np.abs(coupling - exact_coupling) / step).max(),
+    }
+
+
+def quantize_rows(g, width):
+    """G rows in float with a width-bit mantissa per component and one exponent per row."""
+    largest = np.maximum(np.abs(g.real), np.abs(g.imag)).max(axis=-1, keepdims=True)
+    unit = np.exp2(np.floor(np.log2(largest)) + 2 - width)
+    top = 2.0 ** (width - 1) - 1
+    return (np.clip(np.floor(g.real / unit + 0.5), -top - 1, top)
+            + 1j * np.clip(np.floor(g.imag / unit + 0.5), -top - 1, top)) * unit
+
+
+def quantize_coupling(coupling):
+    """Coupling matrices in float with 10-bit mantissas at the subcarrier's shift c_sh."""
+    largest = np.maximum(np.abs(coupling.real), np.abs(coupling.imag)).max(axis=(-2, -1))
+    level = np.floor(np.log2(np.maximum(largest, 2.0**-40)))
+    unit = np.exp2(-10.0 - np.clip(-level - 2, 0, 15))[:, None, None]
+    return (np.clip(np.floor(coupling.real / unit + 0.5), -512, 511)
+            + 1j * np.clip(np.floor(coupling.imag / unit + 0.5), -512, 511)) * unit
+
+
+def format_loss(channel, snr_db, size="8x8"):
+    """SINR loss in dB, largest over streams, of float64 MMSE with only one stored format applied.
+
+    G rows at 12 and at 16 bits without priors, and the coupling terms at 10 bits with each kind
+    of prior. The loss is float64 SINR over the SINR with the format.
+    """
+    name = f"wordlength {channel} {snr_db} dB" + ("" if size == "8x8" else f" {size}")
+    link, desc, _ = make_point(name, size, channel, snr_db)
+    qam = desc.qam[:desc.num_streams]
+    h, y, noise = link.h_quantized(), link.y_quantized(), link.noise_quantized()
+    exact = theory.mmse(h, noise)
+    reference = theory.error_sinr(np.einsum("csr,ncr->ncs", exact["g"], y) / exact["mu"], link.x)
+    loss = {}
+    for width in (12, 16):
+        est = np.einsum("csr,ncr->ncs", quantize_rows(exact["g"], width), y) / exact["mu"]
+        loss[f"g{width}"] = np.max(10.0 * np.log10(reference / theory.error_sinr(est, link.x)))
+    for kind in PRIOR_KINDS:
+        records = point_priors(link, kind, f"{name} {kind}")
+        est, _ = theory.mmse_with_priors(h, y, noise, records, qam, LLR_SCALE)
+        rounded, _ = theory.mmse_with_priors(h, y, noise, records, qam, LLR_SCALE, quantize_coupling)
+        loss[kind] = np.max(10.0 * np.log10(theory.error_sinr(est, link.x) / theory.error_sinr(rounded, link.x)))
+    return loss
 
 
 def describe(option, value):

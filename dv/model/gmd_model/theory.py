@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import constellation
+from . import constellation, soft_sym
 from .formats import LLR_MAX, LLR_SCALE_FRAC
 
 
@@ -38,6 +38,40 @@ def unbiased_estimates(h, y, noise_var):
     result = mmse(h, noise_var)
     biased = np.einsum("csr,ncr->ncs", result["g"], y)
     return biased / result["mu"], result["sinr"]
+
+
+def mmse_with_priors(h, y, noise_var, priors, qam, llr_scale, coupling_format=None):
+    """Float64 MMSE with soft interference cancellation from priors, per vector.
+
+    h (sc, rx, S), y (sym, sc, rx) and noise_var (rx,) are the quantized port values, priors
+    int64 (sym, sc, bits) the prior records in record order (-128 read as -127), qam the code of
+    every stream and llr_scale the pass's U4.4 scale. The first-pass filter G and
+    c_kj = lambda [P^-1]_kj cancel x_bar_j of every other stream, and the SINR of the unbiased
+    estimate counts the filtered noise and the residual of each x_j - x_bar_j at variance v_j.
+    coupling_format, if given, maps the coupling matrices (sc, S, S) to the values used.
+    Returns the unbiased estimates (sym, sc, S) and their SINR (sym, sc, S).
+    """
+    result = mmse(h, noise_var)
+    streams = h.shape[-1]
+    coupling = result["sigma2"] * result["p_inv"] * (1.0 - np.eye(streams))
+    if coupling_format is not None:
+        coupling = coupling_format(coupling)
+    noise = (np.abs(result["g"]) ** 2 * np.asarray(noise_var, dtype=np.float64)).sum(axis=-1)
+
+    # soft symbols of every stream
+    priors = np.asarray(priors)
+    xbar = np.zeros(priors.shape[:-1] + (streams,), dtype=np.complex128)
+    variance = np.ones(priors.shape[:-1] + (streams,))
+    first = 0
+    for stream in range(streams):
+        code = int(qam[stream])
+        xbar[..., stream], variance[..., stream] = soft_sym.exact_soft(
+            priors[..., first:first + 2 * code], code, llr_scale)
+        first += 2 * code
+
+    biased = np.einsum("csr,ncr->ncs", result["g"], y) + np.einsum("ckj,ncj->nck", coupling, xbar)
+    residual = noise + np.einsum("ckj,ncj->nck", np.abs(coupling) ** 2, variance)
+    return biased / result["mu"], result["mu"] ** 2 / residual
 
 
 def error_sinr(estimates, x):

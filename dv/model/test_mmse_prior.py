@@ -1,0 +1,172 @@
+import numpy as np
+import pytest
+
+from gmd_model import channels, linear_det, packet, priors, soft_sym, state, theory
+from gmd_model.descriptor import LARGE, PROOF, SMALL, Descriptor, descriptor_error
+from gmd_model.formats import ufloat_unpack, ufloat_value
+
+BUILDS = [(LARGE, 8, 8), (LARGE, 5, 8), (SMALL, 4, 4), (SMALL, 3, 4), (PROOF, 2, 2)]
+
+
+def make(name, build, streams, rx, qam, num_sc, num_sym, snr_db=25.0, llr_scale=16, **options):
+    qam = np.resize(np.asarray(qam, dtype=np.int64), streams)
+    link = channels.make_link(name, rx, streams, qam, num_sc, num_sym, snr_db, **options)
+    desc = Descriptor(pkt_id=0x21, num_streams=streams, num_rx=rx, qam=list(link.qam), num_sc=num_sc,
+                      num_sym=num_sym, llr_scale=llr_scale, prior=1)
+    return link, desc
+
+
+def channel_state(build, streams, rho, snr_db, spread_db=0.0, num_sc=60):
+    link, desc = make(f"mmse prior state {build.num_rx} {streams} {rho} {snr_db}", build, streams,
+                      build.num_rx, 3, num_sc, 1, snr_db, rho=rho, spread_db=spread_db)
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
+    return link, desc, pre, theory.mmse(link.h_quantized(), link.noise_quantized())
+
+
+# PASSES WITH AND WITHOUT PRIORS
+def test_mmse_pass_with_priors_is_legal():
+    desc = Descriptor(pkt_id=5, num_streams=8, num_rx=8, qam=[5] * 8, num_sc=64, num_sym=2, llr_scale=16,
+                      prior=1)
+    assert not descriptor_error(desc, LARGE)
+    desc.llr_scale = 0
+    assert descriptor_error(desc, LARGE)
+
+
+@pytest.mark.parametrize("build, streams, rx", BUILDS)
+@pytest.mark.parametrize("llr_scale", [16, 37])
+def test_zero_priors_equal_a_pass_without_priors(build, streams, rx, llr_scale):
+    link, desc = make(f"mmse zero priors {build.num_rx} {streams} {rx}", build, streams, rx, [1, 2, 3, 4, 5],
+                      12, 3, llr_scale=llr_scale)
+    zero = np.zeros((3, 12, desc.rec_llrs()), dtype=np.int64)
+    _, plain, plain_done = packet.run_packet(desc, link.noise_port, link.h_port, link.y_port, build)
+    _, with_zero, zero_done = packet.run_packet(desc, link.noise_port, link.h_port, link.y_port, build,
+                                                priors=zero)
+    assert with_zero == plain and zero_done == plain_done
+
+
+@pytest.mark.parametrize("build, streams, rx", BUILDS)
+def test_priors_change_the_records(build, streams, rx):
+    link, desc = make(f"mmse priors change {build.num_rx} {streams} {rx}", build, streams, rx, 3, 12, 3)
+    records = priors.random_priors("mmse priors change", (3, 12, desc.rec_llrs()))
+    _, plain, _ = packet.run_packet(desc, link.noise_port, link.h_port, link.y_port, build)
+    _, changed, _ = packet.run_packet(desc, link.noise_port, link.h_port, link.y_port, build, priors=records)
+    assert changed != plain
+
+
+def test_early_prior_tlast_gives_zero_priors():
+    link, desc = make("mmse early tlast", LARGE, 6, 8, 4, 10, 2)
+    records = priors.random_priors("mmse early tlast", (2, 10, desc.rec_llrs()))
+    cut = records.copy().reshape(20, -1)
+    cut[13:] = 0
+    _, early, _ = packet.run_packet(desc, link.noise_port, link.h_port, link.y_port, LARGE, priors=records,
+                                    priors_taken=13)
+    _, explicit, _ = packet.run_packet(desc, link.noise_port, link.h_port, link.y_port, LARGE,
+                                       priors=cut.reshape(records.shape))
+    assert early == explicit
+
+
+@pytest.mark.parametrize("build, streams, rx", BUILDS)
+def test_vector_form_matches_the_packet(build, streams, rx):
+    link, desc = make(f"mmse vector form {build.num_rx} {streams} {rx}", build, streams, rx, [5, 1, 4, 2, 3],
+                      6, 4, llr_scale=29)
+    records = priors.random_priors("mmse vector form", (4, 6, desc.rec_llrs()))
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
+    est, sinr, ill = packet.estimates(pre.words, link.y_port, build, desc, records)
+    slots = soft_sym.record_slots(records, desc.qam, streams, build.num_streams)
+    y = np.zeros((build.num_rx, 2), dtype=np.int64)
+    for sym in range(4):
+        for sc in range(6):
+            y[:rx] = link.y_port[sym, sc]
+            one, words, flag = linear_det.linear_det_vector(pre.words[sc], y, build.num_rx, build.num_streams,
+                                                            slots[sym, sc], desc.qam, streams, desc.llr_scale)
+            assert np.array_equal(one, est[sym, sc]) and flag == ill[sc]
+            assert [ufloat_unpack(word) for word in words] == [tuple(v) for v in sinr[sym, sc]]
+
+
+# SINR WITHOUT PRIORS
+@pytest.mark.parametrize("build, streams", [(LARGE, 8), (LARGE, 5), (SMALL, 4), (SMALL, 3)])
+def test_sinr_without_priors_follows_the_diagonal(build, streams):
+    link, desc, pre, exact = channel_state(build, streams, 0.0, 30.0, spread_db=8.0, num_sc=40)
+    _, sinr, _ = packet.estimates(pre.words, np.zeros((1, 40, build.num_rx, 2), dtype=np.int64), build)
+    value = ufloat_value(sinr[0, :, :streams, 0], sinr[0, :, :streams, 1])
+
+    # against the bit-true lambda [P^-1]_kk, only the stored formats and the reciprocal differ
+    t = pre.post["t"][:, :streams] / 2.0**40
+    assert np.allclose(value, (1 - t) / t, rtol=2.0**-12)
+
+    # against float64, the inverse error of the diagonal adds to that
+    assert np.allclose(value, exact["sinr"], rtol=2.0**-8)
+    assert np.all(sinr[0, :, streams:] == 0)
+
+
+# COUPLING TERMS AND FILTERED NOISE
+@pytest.mark.parametrize("build, streams, rho, snr_db", [(LARGE, 8, 0.0, 10), (LARGE, 8, 0.7, 35),
+                                                         (LARGE, 6, 0.0, 20), (SMALL, 4, 0.7, 30),
+                                                         (SMALL, 3, 0.0, 25)])
+def test_coupling_terms_and_noise_track_float(build, streams, rho, snr_db):
+    link, desc, pre, exact = channel_state(build, streams, rho, snr_db)
+    fields = packet.unpack_states(pre.words, build)
+    size = build.num_streams
+    step = np.exp2(-10.0 - fields["c_sh"])[:, None, None]
+    stored = fields["coupling"][..., 0] + 1j * fields["coupling"][..., 1]
+    coupling = stored[:, :streams, :streams] * step
+    exact_coupling = exact["sigma2"] * exact["p_inv"] * (1.0 - np.eye(streams))
+
+    # the rounding of the stored format and the inverse error bound of the inverter
+    p = (pre.gram[..., 0] + 1j * pre.gram[..., 1])[:, :streams, :streams] / 2.0**30
+    bound = 0.5 * np.sqrt(2.0) * step + 2.0**-16 * np.linalg.cond(p)[:, None, None]
+    assert np.all(np.abs(coupling - exact_coupling) <= bound)
+    unused = np.arange(size) >= streams
+    assert np.all(stored[:, unused, :] == 0) and np.all(stored[:, :, unused] == 0)
+
+    # the largest component keeps at least half of the mantissa range
+    largest = np.maximum(np.abs(stored.real), np.abs(stored.imag)).max(axis=(-2, -1))
+    inside = (fields["c_sh"] > 0) & (fields["c_sh"] < 15)
+    assert np.all((largest[inside] >= 255) & (largest[inside] <= 511))
+    assert np.all(largest[fields["c_sh"] == 0] >= 255)
+
+    # N_k errs by its own rounding, the diagonal's error and the coupling terms' errors
+    noise = ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1])[:, :streams]
+    exact_noise = (np.abs(exact["g"]) ** 2 * link.noise_quantized()).sum(axis=-1)
+    t = pre.post["t"][:, :streams] / 2.0**40
+    t_exact = exact["sigma2"] * exact["p_inv_diag"]
+    delta = np.abs(coupling - exact_coupling)
+    allowance = (2.0**-16 * exact_noise + np.abs(t - t_exact) * np.abs(1 - t - t_exact)
+                 + (2 * np.abs(exact_coupling) * delta + delta**2).sum(axis=-1) + 2.0**-60)
+    assert np.all(np.abs(noise - exact_noise) <= allowance)
+    assert np.all(fields["noise"][:, streams:] == 0)
+
+
+def test_noise_field_rounding():
+    from gmd_model.inverter import noise_float
+
+    assert noise_float(0) == (0, 0) and noise_float(-5) == (0, 0)
+    assert noise_float(1 << 78) == (1 << 15, -2)
+    assert noise_float((1 << 80) - 1) == (1 << 15, -0)
+    assert noise_float(3 << 60) == (3 << 14, -19)
+    assert noise_float(1 << 48) == (1 << 15, -32)
+    assert noise_float((1 << 48) - 1) == (1 << 15, -32)  # rounds up into range
+    assert noise_float(1 << 47) == (0, 0)
+    assert noise_float((1 << 60) - 1) == (1 << 15, -20)  # the mantissa rounds up to 2^16
+
+
+# FLOAT64 REFERENCE
+def test_float_with_zero_priors_is_plain_mmse():
+    link = channels.make_link("float zero priors", 8, 8, [1, 2, 3, 4, 5, 1, 3, 5], 20, 5, 20.0, rho=0.7)
+    plain, plain_sinr = theory.unbiased_estimates(link.h, link.y, link.noise_var)
+    bits = priors.transmitted_bits(link)
+    est, sinr = theory.mmse_with_priors(link.h, link.y, link.noise_var, np.zeros_like(bits), link.qam, 16)
+    assert np.allclose(est, plain, rtol=1e-10, atol=1e-12)
+    assert np.allclose(sinr, plain_sinr[None], rtol=1e-10)
+
+
+def test_float_with_certain_priors_removes_the_interference():
+    link = channels.make_link("float certain priors", 8, 8, 4, 20, 5, 20.0)
+    bits = priors.transmitted_bits(link)
+    certain = np.where(bits == 0, 127, -127)
+    est, sinr = theory.mmse_with_priors(link.h, link.y, link.noise_var, certain, link.qam, 1)
+    exact = theory.mmse(link.h, link.noise_var)
+    noise_only = np.einsum("csr,ncr->ncs", exact["g"], link.y - np.einsum("crs,ncs->ncr", link.h, link.x))
+    assert np.allclose(est, link.x + noise_only / exact["mu"], atol=1e-9)
+    noise = (np.abs(exact["g"]) ** 2 * link.noise_var).sum(axis=-1)
+    assert np.allclose(sinr, (exact["mu"] ** 2 / noise)[None], rtol=1e-9)
