@@ -9,6 +9,7 @@ from gmd_model.formats import ufloat_value
 
 SNRS_DB = (10, 15, 20, 25, 30, 35)
 CHANNELS = {"iid": 0.0, "rho 0.7": 0.7}
+CHANNEL_NAMES = {"iid": "i.i.d.", "rho 0.7": "rho 0.7"}
 QAM = (1, 2, 3, 4, 5, 1, 3, 5)  # QPSK to 1024-QAM in one packet
 QAM_4X4 = (1, 3, 4, 5)
 SIZES = {"8x8": (8, QAM, LARGE), "4x4": (4, QAM_4X4, SMALL)}
@@ -19,6 +20,7 @@ LLR_SCALE = 16  # 1.0, so the record LLR is the natural max-log LLR
 SINR_TOLERANCE_DB = 0.3
 LLR_THRESHOLD = 2.0
 AGREEMENT_TARGET = 0.999
+PRIOR_SCALE = 40  # 2.5, where the soft-symbol table index rounds
 
 # Outside the targets' channels: per-antenna noise spread, and subcarriers at 1, 0.2 and 0.01
 # of the packet's peak, which exercise whitening and the block exponent.
@@ -26,13 +28,14 @@ STRESS = [("iid", 35, {"spread_db": 10.0}), ("rho 0.7", 35, {"spread_db": 10.0})
           ("iid", 35, {"sc_gain": (1.0, 0.2, 0.01)}), ("rho 0.7", 35, {"sc_gain": (1.0, 0.2, 0.01)})]
 
 
-def make_point(name, size, channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, prior=0, **link_options):
+def make_point(name, size, channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, prior=0, llr_scale=LLR_SCALE,
+               **link_options):
     """Link, descriptor and build of one study point, 8x8 or 4x4."""
     streams, qam, build = SIZES[size]
     link = channels.make_link(name, streams, streams, qam, num_sc, num_sym, snr_db, rho=CHANNELS[channel],
                               **link_options)
     desc = Descriptor(pkt_id=1, num_streams=streams, num_rx=streams, qam=qam, num_sc=num_sc, num_sym=num_sym,
-                      llr_scale=LLR_SCALE, prior=prior)
+                      llr_scale=llr_scale, prior=prior)
     return link, desc, build
 
 
@@ -63,7 +66,8 @@ def score(fixed_est, fixed_llrs, exact, exact_llrs, x):
     }
 
 
-def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=None, **link_options):
+def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=None, llr_scale=LLR_SCALE,
+              **link_options):
     """Bit-true model against float64 MMSE on one set of vectors.
 
     kind None runs a pass without priors against plain MMSE, and a kind of PRIOR_KINDS runs a
@@ -74,7 +78,7 @@ def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=
         words.append(size)
     name = " ".join(words)
     link, desc, build = make_point(name, size, channel, snr_db, num_sc, num_sym, prior=int(kind is not None),
-                                   **link_options)
+                                   llr_scale=llr_scale, **link_options)
     qam = desc.qam[:desc.num_streams]
     records = None if kind is None else point_priors(link, kind, f"{name} {kind}")
 
@@ -83,7 +87,7 @@ def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=
     est, sinr, ill = packet.estimates(pre.words, link.y_port, build, desc, records)
     fixed = (est[..., :desc.num_streams, 0] + 1j * est[..., :desc.num_streams, 1]) / 2.0**14
     fixed_llrs = np.concatenate(
-        [demapper.demap_stream(est[..., s, :], sinr[..., s, 0], sinr[..., s, 1], qam[s], LLR_SCALE)
+        [demapper.demap_stream(est[..., s, :], sinr[..., s, 0], sinr[..., s, 1], qam[s], llr_scale)
          for s in range(desc.num_streams)], axis=-1)
 
     # float64 on the same port values
@@ -92,12 +96,15 @@ def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=
                                                       link.noise_quantized())
     else:
         exact, exact_sinr = theory.mmse_with_priors(link.h_quantized(), link.y_quantized(),
-                                                    link.noise_quantized(), records, qam, LLR_SCALE)
-    exact_llrs = theory.scale_llrs(theory.maxlog_record(exact, exact_sinr, qam), LLR_SCALE)
+                                                    link.noise_quantized(), records, qam, llr_scale)
+    # confidence is judged in natural units, and the sign is the same at any scale
+    exact_llrs = theory.maxlog_record(exact, exact_sinr, qam)
 
     result = score(fixed, fixed_llrs, exact, exact_llrs, link.x)
+    reported = ufloat_value(sinr[..., :desc.num_streams, 0], sinr[..., :desc.num_streams, 1])
+    result["reported_db"] = np.abs(10.0 * np.log10(reported / exact_sinr)).max()
     result.update(channel=", ".join([channel] + [describe(k, v) for k, v in link_options.items()]),
-                  snr_db=snr_db, size=size, kind=kind or "none", ill=int(ill.sum()))
+                  snr_db=snr_db, size=size, kind=kind or "none", llr_scale=llr_scale, ill=int(ill.sum()))
     return result
 
 
@@ -195,39 +202,92 @@ def describe(option, value):
     return "subcarrier gains " + ", ".join(f"{gain:g}" for gain in value)
 
 
-def rst_table(results):
-    lines = [".. list-table::", "   :header-rows: 1", "",
-             "   * - channel", "     - SNR (dB)", "     - float64 SINR, mean over streams (dB)",
-             "     - largest stream deviation (dB)", "     - bits with abs(LLR) > 2",
-             "     - hard-decision agreement"]
+def rst_table(results, lead=()):
+    """List table of run_point() results, with the named result fields in front."""
+    titles = {"size": "size", "kind": "priors", "llr_scale": "LLR scale"}
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    heads = [titles[name] for name in lead] + ["channel", "SNR (dB)", "float64 SINR, mean over streams (dB)",
+                                                "largest stream deviation (dB)", "bits with abs(LLR) > 2",
+                                                "hard-decision agreement"]
+    lines += [("   * - " if index == 0 else "     - ") + head for index, head in enumerate(heads)]
     for result in results:
-        lines += [f"   * - {result['channel']}", f"     - {result['snr_db']}",
-                  f"     - {np.mean(result['sinr_exact_db']):.2f}",
-                  f"     - {result['delta_db'][np.argmax(np.abs(result['delta_db']))]:+.3f}",
-                  f"     - {result['confident_bits']:,}",
-                  f"     - {100.0 * result['agreement']:.3f} %"]
+        cells = [str(result[name]) for name in lead] + [
+            result["channel"], str(result["snr_db"]), f"{np.mean(result['sinr_exact_db']):.2f}",
+            f"{result['delta_db'][np.argmax(np.abs(result['delta_db']))]:+.3f}",
+            f"{result['confident_bits']:,}", f"{100.0 * result['agreement']:.3f} %"]
+        lines += [("   * - " if index == 0 else "     - ") + cell for index, cell in enumerate(cells)]
     return "\n".join(lines)
 
 
-def main():
-    results = [run_point(channel, snr) for channel in CHANNELS for snr in SNRS_DB]
-    print(rst_table(results))
-    print()
-    print(rst_table([run_point(channel, snr, **options) for channel, snr, options in STRESS]))
-    print()
-    for channel in CHANNELS:
-        for snr in SNRS_DB:
-            sinr_error, bias_error = field_errors(channel, snr)
-            print(f"{channel:8} {snr:3} dB  SINR field {sinr_error:.1e}  bias field {bias_error:.1e}")
-    print()
-    for channel in CHANNELS:
-        for snr in SNRS_DB:
-            res = inverse_residuals(channel, snr)
-            print(f"{channel:8} {snr:3} dB  core {res['core']:.1e} ({res['core_over_cond'] * 2**16:.3f}"
-                  f" x 2^-16 cond)  P {res['full']:.1e} ({res['full_over_cond'] * 2**16:.3f} x 2^-16"
-                  f" cond, cond up to {res['cond']:.0f})")
+def prior_summary(results):
+    """List table of passes with priors, one row per size, kind, scale and channel over the SNR points."""
+    groups = {}
+    for result in results:
+        key = (result["size"], result["kind"], result["llr_scale"], result["channel"])
+        groups.setdefault(key, []).append(result)
+    heads = ["size", "priors", "LLR scale", "channel", "largest stream deviation (dB)",
+             "lowest agreement", "fewest confident bits", "largest reported SINR error (dB)"]
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    lines += [("   * - " if index == 0 else "     - ") + head for index, head in enumerate(heads)]
+    for (size, kind, scale, channel), points in groups.items():
+        deviation = max(points, key=lambda r: np.max(np.abs(r["delta_db"])))
+        worst = deviation["delta_db"][np.argmax(np.abs(deviation["delta_db"]))]
+        lowest = min(points, key=lambda r: r["agreement"])
+        reported = max(points, key=lambda r: r["reported_db"])
+        cells = [size, kind, f"{scale / 16:g}", CHANNEL_NAMES[channel], f"{worst:+.3f} ({deviation['snr_db']} dB)",
+                 f"{100.0 * lowest['agreement']:.3f} % ({lowest['snr_db']} dB)",
+                 f"{min(r['confident_bits'] for r in points):,}",
+                 f"{reported['reported_db']:.3f} ({reported['snr_db']} dB)"]
+        lines += [("   * - " if index == 0 else "     - ") + cell for index, cell in enumerate(cells)]
+    return "\n".join(lines)
+
+
+def prior_points():
+    """(size, kind, llr_scale, channel, snr_db) of the study's passes with priors."""
+    points = [(size, kind, LLR_SCALE, channel, snr) for size in SIZES for kind in PRIOR_KINDS
+              for channel in CHANNELS for snr in SNRS_DB]
+    return points + [("8x8", "random", PRIOR_SCALE, channel, snr) for channel in CHANNELS for snr in SNRS_DB]
+
+
+SECTIONS = ("plain", "stress", "fields", "residual", "loss", "priors")
+
+
+def main(sections=SECTIONS):
+    if "plain" in sections:
+        print(rst_table([run_point(channel, snr, size=size) for size in SIZES for channel in CHANNELS
+                         for snr in SNRS_DB], lead=("size",)))
+        print()
+    if "stress" in sections:
+        print(rst_table([run_point(channel, snr, **options) for channel, snr, options in STRESS]))
+        print()
+    if "fields" in sections:
+        for channel in CHANNELS:
+            for snr in SNRS_DB:
+                errors = field_errors(channel, snr)
+                print(f"{channel:8} {snr:3} dB  SINR {errors['sinr']:.1e}  bias {errors['bias']:.1e}"
+                      f"  noise {errors['noise']:.1e}  coupling {errors['coupling_steps']:.1f} steps")
+        print()
+    if "residual" in sections:
+        for channel in CHANNELS:
+            for snr in SNRS_DB:
+                res = inverse_residuals(channel, snr)
+                print(f"{channel:8} {snr:3} dB  core {res['core']:.1e} ({res['core_over_cond'] * 2**16:.3f}"
+                      f" x 2^-16 cond)  P {res['full']:.1e} ({res['full_over_cond'] * 2**16:.3f} x 2^-16"
+                      f" cond, cond up to {res['cond']:.0f})")
+        print()
+    if "loss" in sections:
+        for size in SIZES:
+            for channel in CHANNELS:
+                for snr in SNRS_DB:
+                    loss = format_loss(channel, snr, size)
+                    print(f"{size} {channel:8} {snr:3} dB  " + "  ".join(f"{k} {v:.4f}" for k, v in loss.items()))
+        print()
+    if "priors" in sections:
+        results = [run_point(channel, snr, size=size, kind=kind, llr_scale=scale)
+                   for size, kind, scale, channel, snr in prior_points()]
+        print(prior_summary(results))
     return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(sys.argv[1:] or SECTIONS))

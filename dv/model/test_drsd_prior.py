@@ -348,16 +348,14 @@ def test_packet_records_with_priors():
     assert all(record.unpack_tuser(beats[0].tuser)["erasure"] for beats in drained)
 
 
-def test_mmse_pass_with_priors_is_refused():
+def test_pass_with_priors_needs_an_llr_scale():
     desc = Descriptor(pkt_id=1, num_streams=2, num_rx=2, qam=[1, 1], num_sc=4, num_sym=1, prior=1)
-    assert descriptor_error(desc, SMALL)
-    desc.mode = 1
-    assert not descriptor_error(desc, SMALL)
-    desc.llr_scale = 0
-    assert descriptor_error(desc, SMALL)
-    with pytest.raises(ValueError):
-        packet.pass_priors(Descriptor(pkt_id=1, num_streams=1, num_rx=1, qam=[1], num_sc=1, num_sym=1),
-                           np.zeros((1, 1, 2)))
+    for mode in (0, 1):
+        desc.mode = mode
+        desc.llr_scale = 16
+        assert not descriptor_error(desc, SMALL)
+        desc.llr_scale = 0
+        assert descriptor_error(desc, SMALL)
 
 
 def test_descriptor_words_carry_the_chain_fields():

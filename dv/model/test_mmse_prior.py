@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from gmd_model import channels, linear_det, packet, priors, soft_sym, state, theory
+from gmd_model import channels, linear_det, packet, priors, soft_sym, theory
 from gmd_model.descriptor import LARGE, PROOF, SMALL, Descriptor, descriptor_error
 from gmd_model.formats import ufloat_unpack, ufloat_value
 

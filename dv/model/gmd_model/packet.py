@@ -4,7 +4,7 @@ import numpy as np
 
 from . import demapper, drsd, gram, ingest, inverter, record, soft_sym, state
 from .descriptor import Completion
-from .formats import ILL_SHIFT_RESET, MODE_DRSD, OUTCOME_ABORTED, ufloat_unpack
+from .formats import ILL_SHIFT_RESET, MODE_DRSD, OUTCOME_ABORTED
 from .linear_det import detect as detect_vectors
 from .linear_det import state_arrays
 
