@@ -5,111 +5,211 @@ The word lengths of the MMSE path are checked by running the bit-true reference 
 No RTL takes part, so the study tells whether the formats in the unit sections can meet the accuracy targets at all.
 The same targets are measured on the RTL by the top-level accuracy test.
 
+
 Method
 ------
 
-Every point is one 8x8 packet of 250 subcarriers and 8 symbols, so 2,000 vectors, generated on a fixed seed named after the point.
+Every point is one packet of 250 subcarriers and 8 symbols, so 2,000 vectors, generated on a fixed seed named after the point.
+Most points are 8x8 (eight streams on eight antennas, large build), and the accuracy grid is repeated at 4x4 on the small build.
 
 * Channels are i.i.d. Rayleigh with unit-power entries, or Kronecker correlated with R_ij = rho^\|i-j\| and rho = 0.7 on both sides.
 * The SNR is the average received SNR per antenna, streams x E\|h\|^2 / sigma^2.
-* Streams 0 to 7 use QPSK, 16-QAM, 64-QAM, 256-QAM, 1024-QAM, QPSK, 64-QAM and 1024-QAM.
+* The eight streams use QPSK, 16-QAM, 64-QAM, 256-QAM, 1024-QAM, QPSK, 64-QAM and 1024-QAM, and the four streams of a 4x4 point QPSK, 64-QAM, 256-QAM and 1024-QAM.
 * One scale per packet puts the largest I or Q component of H and y at 0.9 of full scale, and the noise variances are scaled by its square.
 * The LLR scale is 1.0 (16 in U4.4).
 
-The bit-true model takes the port integers through ingest, the Gram array, the inverter, the linear detector and the demapper.
+The bit-true model takes the port integers through ingest, the Gram array, the inverter, the soft-symbol unit, the linear detector and the demapper, with the state layout of the Microarchitecture note (12-bit G, filtered noise and coupling terms).
+A pass without priors runs the same datapath with zero priors, and its SINR is formed per vector from the filtered noise and the coupling terms.
 The float64 reference whitens with the same quantized noise variances and solves the MMSE problem with lambda = sigma_min^2 on the same quantized H and y.
 Both sides are then scored on the transmitted symbols:
 
 * The SINR of a stream is E\|x\|^2 / E\|x_hat - x\|^2 over the 2,000 unbiased estimates, and the deviation is the bit-true SINR minus the float64 SINR in dB.
-* A bit counts as confident when the float64 max-log LLR has a magnitude above 2, and it agrees when the 8-bit LLR has the same sign. An LLR of zero counts as a disagreement.
+* A bit counts as confident when the float64 max-log LLR has a magnitude above 2 in natural units, and it agrees when the 8-bit LLR has the same sign. An LLR of zero counts as a disagreement.
 
 Results
 -------
 
 The targets are a deviation within 0.3 dB on every stream and at least 99.9 % agreement on confident bits.
-Every point meets both with a wide margin.
-The figures come from ``python3 dv/model/study.py``, and ``make test`` (``dv/model/test_wordlength.py``) asserts the targets at every point.
+Every point meets both with a wide margin at both sizes.
+The figures come from ``python3 dv/model/study.py plain``, and ``make test`` (``dv/model/test_wordlength.py``) asserts the targets at every point.
 
 .. list-table::
    :header-rows: 1
 
-   * - channel
+   * - size
+     - channel
      - SNR (dB)
      - float64 SINR, mean over streams (dB)
      - largest stream deviation (dB)
      - confident bits
      - agreement
-   * - i.i.d.
+   * - 8x8
+     - i.i.d.
      - 10
      - 3.89
      - +0.000
      - 20,677
      - 100.000 %
-   * - i.i.d.
+   * - 8x8
+     - i.i.d.
      - 15
      - 6.89
-     - +0.000
+     - +0.001
      - 31,226
      - 100.000 %
-   * - i.i.d.
+   * - 8x8
+     - i.i.d.
      - 20
      - 9.69
-     - +0.000
+     - -0.001
      - 42,889
      - 100.000 %
-   * - i.i.d.
+   * - 8x8
+     - i.i.d.
      - 25
      - 12.60
-     - +0.000
+     - +0.003
      - 56,143
      - 100.000 %
-   * - i.i.d.
+   * - 8x8
+     - i.i.d.
      - 30
      - 16.29
-     - +0.002
+     - -0.004
      - 69,652
      - 100.000 %
-   * - i.i.d.
+   * - 8x8
+     - i.i.d.
      - 35
      - 19.67
-     - +0.001
+     - -0.015
      - 81,118
      - 100.000 %
-   * - rho 0.7
+   * - 8x8
+     - rho 0.7
      - 10
      - 0.43
-     - +0.000
+     - -0.000
      - 10,993
      - 100.000 %
-   * - rho 0.7
+   * - 8x8
+     - rho 0.7
      - 15
      - 2.86
-     - -0.000
+     - -0.001
      - 17,019
      - 100.000 %
-   * - rho 0.7
+   * - 8x8
+     - rho 0.7
      - 20
      - 5.41
-     - -0.000
+     - +0.001
      - 24,907
      - 100.000 %
-   * - rho 0.7
+   * - 8x8
+     - rho 0.7
      - 25
      - 8.22
-     - -0.001
+     - -0.002
      - 35,507
      - 100.000 %
-   * - rho 0.7
+   * - 8x8
+     - rho 0.7
      - 30
      - 10.68
-     - -0.006
+     - -0.009
      - 45,645
      - 100.000 %
-   * - rho 0.7
+   * - 8x8
+     - rho 0.7
      - 35
      - 13.92
-     - +0.008
+     - -0.012
      - 60,471
+     - 100.000 %
+   * - 4x4
+     - i.i.d.
+     - 10
+     - 3.84
+     - +0.000
+     - 10,458
+     - 100.000 %
+   * - 4x4
+     - i.i.d.
+     - 15
+     - 6.90
+     - +0.001
+     - 16,283
+     - 100.000 %
+   * - 4x4
+     - i.i.d.
+     - 20
+     - 10.18
+     - -0.002
+     - 24,146
+     - 100.000 %
+   * - 4x4
+     - i.i.d.
+     - 25
+     - 14.01
+     - -0.002
+     - 32,660
+     - 100.000 %
+   * - 4x4
+     - i.i.d.
+     - 30
+     - 17.78
+     - +0.005
+     - 41,039
+     - 100.000 %
+   * - 4x4
+     - i.i.d.
+     - 35
+     - 21.57
+     - -0.014
+     - 46,585
+     - 100.000 %
+   * - 4x4
+     - rho 0.7
+     - 10
+     - 0.62
+     - +0.000
+     - 6,008
+     - 100.000 %
+   * - 4x4
+     - rho 0.7
+     - 15
+     - 3.17
+     - -0.000
+     - 9,052
+     - 100.000 %
+   * - 4x4
+     - rho 0.7
+     - 20
+     - 5.74
+     - -0.001
+     - 13,395
+     - 100.000 %
+   * - 4x4
+     - rho 0.7
+     - 25
+     - 8.44
+     - -0.002
+     - 19,731
+     - 100.000 %
+   * - 4x4
+     - rho 0.7
+     - 30
+     - 11.86
+     - -0.004
+     - 28,015
+     - 100.000 %
+   * - 4x4
+     - rho 0.7
+     - 35
+     - 16.09
+     - -0.011
+     - 37,219
      - 100.000 %
 
 The mean SINR is low next to the SNR because the error power of a stream is averaged over all subcarriers, so the weakest channel realizations dominate it.
@@ -117,10 +217,10 @@ The mean SINR is low next to the SNR because the error power of a stream is aver
 Stress points
 -------------
 
-Four more points at 35 dB exercise whitening and the block exponent, outside the channels that the targets name.
+Four more 8x8 points at 35 dB exercise whitening and the block exponent, outside the channels that the targets name.
 A noise spread of 10 dB raises each antenna's variance by a uniform draw of 0 to 10 dB, with the SNR taken on the quietest possible antenna.
 Subcarrier gains of 1, 0.2 and 0.01 scale the channel of every third subcarrier and leave the noise alone, so those subcarriers peak near that fraction of full scale and sit 14 dB and 40 dB lower in SNR.
-The same test file asserts the same targets on them.
+The same test file asserts the same targets on them, and the figures come from ``python3 dv/model/study.py stress``.
 
 .. list-table::
    :header-rows: 1
@@ -132,12 +232,12 @@ The same test file asserts the same targets on them.
      - agreement
    * - i.i.d., noise spread 10 dB
      - 15.48
-     - +0.079
+     - +0.077
      - 68,688
      - 100.000 %
    * - rho 0.7, noise spread 10 dB
      - 10.69
-     - -0.051
+     - -0.049
      - 47,465
      - 100.000 %
    * - i.i.d., gains 1, 0.2, 0.01
@@ -181,49 +281,314 @@ The whole 8x8 inverse P^-1 = [F, -Y^H; -Y, E^-1], rebuilt from the bit-true bloc
      - 23,833
 
 The core stays two orders of magnitude inside its bound.
-The 8x8 residual is larger on the correlated channel, also relative to cond(P), but the SINR deviation at the same points stays below 0.01 dB.
+The 8x8 residual is larger on the correlated channel, also relative to cond(P), but the SINR deviation at the same points stays below 0.02 dB.
+The figures come from ``python3 dv/model/study.py residual``.
 
-Stored SINR and bias
---------------------
+Stored fields
+-------------
 
-The ``sinr`` and ``bias`` fields scale the LLRs and the estimates of a whole subcarrier, so we also compare them with the float64 SINR_k and 1 / mu_k of every subcarrier.
-There is no target for them, and the figures are the largest relative errors over the 250 channels of each point (one symbol per packet, so the port scale differs slightly from the tables above).
+The ``bias`` field scales the estimates of a whole subcarrier, and without priors the per-vector SINR is the same for every vector of a subcarrier, so we compare both with the float64 1 / mu_k and SINR_k of every subcarrier.
+We also compare the ``noise`` field with the float64 filtered noise N_k = sum over antennas of \|G_kr\|^2 sigma_r^2, and the coupling terms with lambda [P^-1]_kj in steps of their stored format, 2^(-10 - c_sh).
+There is no target for them.
+The figures are the largest relative errors (largest errors in steps for the coupling terms) over the 8 streams and 250 channels of each 8x8 point, with one symbol per packet, so the port scale differs slightly from the tables above.
+They come from ``python3 dv/model/study.py fields``.
 
 .. list-table::
    :header-rows: 1
 
    * - channel
      - SNR (dB)
-     - SINR field
+     - SINR without priors
      - bias field
+     - noise field
+     - coupling terms (steps)
    * - i.i.d.
-     - 10, 15, 20
-     - 9.4e-5
-     - 6.8e-5
+     - 10
+     - 7.5e-05
+     - 2.9e-05
+     - 7.0e-03
+     - 0.7
    * - i.i.d.
-     - 25, 30, 35
-     - 8.4e-4
-     - 2.6e-4
+     - 15
+     - 7.8e-05
+     - 4.0e-05
+     - 1.1e-02
+     - 0.7
+   * - i.i.d.
+     - 20
+     - 1.3e-04
+     - 6.8e-05
+     - 2.5e-02
+     - 0.7
+   * - i.i.d.
+     - 25
+     - 3.8e-04
+     - 2.6e-04
+     - 2.0e-02
+     - 0.8
+   * - i.i.d.
+     - 30
+     - 4.0e-04
+     - 1.5e-04
+     - 2.8e-02
+     - 0.7
+   * - i.i.d.
+     - 35
+     - 8.4e-04
+     - 1.6e-04
+     - 8.1e-03
+     - 0.8
    * - rho 0.7
-     - 10, 15, 20
-     - 1.7e-3
-     - 6.0e-4
+     - 10
+     - 1.1e-04
+     - 5.8e-05
+     - 8.3e-03
+     - 0.7
+   * - rho 0.7
+     - 15
+     - 1.0e-03
+     - 5.9e-04
+     - 1.2e-02
+     - 0.7
+   * - rho 0.7
+     - 20
+     - 1.7e-03
+     - 6.0e-04
+     - 1.3e-02
+     - 1.2
    * - rho 0.7
      - 25
-     - 1.9e-3
-     - 4.7e-4
+     - 1.9e-03
+     - 4.7e-04
+     - 3.6e-02
+     - 0.9
    * - rho 0.7
      - 30
-     - 2.1e-2
-     - 4.4e-3
+     - 2.1e-02
+     - 4.4e-03
+     - 1.9e-02
+     - 5.0
    * - rho 0.7
      - 35
-     - 1.4e-2
-     - 3.8e-3
+     - 1.4e-02
+     - 3.8e-03
+     - 8.4e-02
+     - 3.8
 
-The error grows on the correlated channel at high SNR, where cond(P) passes 10,000.
+The errors of the SINR and the bias grow on the correlated channel at high SNR, where cond(P) passes 10,000.
 In the worst subcarrier of the 30 dB point the Schur complement E carries a relative error of 1.6e-4, and cond(E) near 300 turns it into 1.6 % on the diagonal of E^-1.
-A SINR field 2 % off shifts the LLRs of that subcarrier by 0.1 dB and leaves their signs alone, which is why the agreement above is unaffected.
+A SINR 2 % off shifts the LLRs of that subcarrier by 0.1 dB and leaves their signs alone, which is why the agreement above is unaffected.
+The coupling terms stay within 1.2 steps of float64 except at rho 0.7 and 30 dB or more, where the same inverse error reaches them.
+
+The noise field is the difference mu_k (1 - mu_k) - sum over j != k of \|c_kj\|^2, taken with the stored coupling terms, so that without priors the residual variance is exactly mu_k (1 - mu_k) up to the rounding of the field.
+Its relative error is therefore the error of the stored coupling terms scaled by sum \|c_kj\|^2 / N_k, which is large on a stream whose interference is much stronger than its noise.
+In the worst subcarrier of the 4x4 i.i.d. point at 35 dB, N_k is 2 % of mu_k (1 - mu_k) and the field is 12 % low.
+Without priors this error cancels exactly, and with priors it only enters the SINR and so the LLR magnitudes (see below).
+
+Stored word lengths
+-------------------
+
+To separate the stored formats from the rest of the datapath, we apply one format at a time to float64 MMSE on the same points and measure the SINR loss of the unbiased estimates, the largest over streams.
+
+* G rows are rounded to a 12-bit mantissa per component with one exponent per row (the stored format) and, for comparison, to the 16-bit mantissas of the first release.
+* The coupling terms are rounded to 10-bit mantissas at the subcarrier's shift c_sh (the stored format) in a pass with each kind of prior of the next section, against the same pass with exact terms.
+
+The figures are the largest loss over 10 to 35 dB, with the SNR where it occurs, from ``python3 dv/model/study.py loss``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - channel
+     - G at 12 bits (dB)
+     - G at 16 bits (dB)
+     - coupling, random priors (dB)
+     - coupling, agreeing priors (dB)
+     - coupling, disagreeing priors (dB)
+   * - 8x8
+     - i.i.d.
+     - 0.0143 (35 dB)
+     - 0.0011 (35 dB)
+     - 0.0007 (30 dB)
+     - 0.0009 (35 dB)
+     - 0.0009 (30 dB)
+   * - 8x8
+     - rho 0.7
+     - 0.0059 (35 dB)
+     - 0.0003 (30 dB)
+     - 0.0006 (30 dB)
+     - 0.0008 (10 dB)
+     - 0.0005 (20 dB)
+   * - 4x4
+     - i.i.d.
+     - 0.0144 (35 dB)
+     - 0.0006 (35 dB)
+     - 0.0021 (35 dB)
+     - 0.0006 (30 dB)
+     - 0.0015 (35 dB)
+   * - 4x4
+     - rho 0.7
+     - 0.0061 (35 dB)
+     - 0.0006 (35 dB)
+     - 0.0003 (15 dB)
+     - 0.0004 (10 dB)
+     - 0.0002 (20 dB)
+
+The 12-bit G costs at most 0.015 dB, against 0.001 dB for 16 bits, and the 10-bit coupling terms cost at most 0.002 dB.
+Both are small next to the 0.3 dB budget, which the full datapath meets with the margins of the Results table.
+
+MMSE with priors
+----------------
+
+A pass with ``PRIOR`` runs on the same points with one prior record per vector from ``gmd_model/priors.py``:
+
+* random priors, uniform over the 8-bit range, -128 included,
+* agreeing priors of magnitude 64 to 127 with the sign of the transmitted bit,
+* disagreeing priors of the same magnitudes against it.
+
+At an LLR scale of 1.0, priors of 64 or more make every soft symbol hard, so agreeing priors cancel the interference completely and disagreeing priors cancel it with the wrong symbols.
+The float64 reference uses the same first-pass filter G and the coupling terms lambda [P^-1]_kj from float64 P^-1 of the quantized channel and noise.
+Its soft symbols are the mean and variance over all levels of each stream, with independent bits of P(b = 0) = 1 / (1 + exp(-L)) and L = L_A x 16 / ls, the exact tanh of the quantized priors in natural units.
+It forms z_k = [G y]_k + sum over j != k of lambda [P^-1]_kj x_bar_j, the unbiased estimate z_k / mu_k, the per-vector SINR mu_k^2 / (N_k + sum over j != k of \|lambda [P^-1]_kj\|^2 v_j) and the max-log LLRs of that estimate at that SINR.
+Stream k's own prior is used on neither side, so the LLRs are extrinsic.
+Scoring is as in the Method section.
+
+The targets are those of the first release: a deviation within 0.3 dB of the SINR of the unbiased estimates on every stream and at least 99.9 % agreement on confident bits, at every point of 10 to 35 dB on both channels.
+Every point meets both at both sizes with each kind of prior.
+Random priors are also run at an LLR scale of 2.5 (40 in U4.4), where the soft-symbol unit rounds its table index \|L\| R_ls to 1/32 of L / 2 in natural units, and they meet the targets there too.
+
+The table gives, per size, kind of prior, scale and channel, the worst figure over the six SNR points, with the SNR where it occurs.
+The last column is the largest error of the per-vector SINR that the demapper receives, against the float64 per-vector SINR, over every vector and stream.
+The figures come from ``python3 dv/model/study.py priors``, and ``make test`` (``dv/model/test_wordlength.py``) asserts both targets at each of the 84 points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - priors
+     - LLR scale
+     - channel
+     - largest stream deviation (dB)
+     - lowest agreement
+     - fewest confident bits
+     - largest reported SINR error (dB)
+   * - 8x8
+     - random
+     - 1
+     - i.i.d.
+     - -0.016 (35 dB)
+     - 100.000 % (10 dB)
+     - 29,024
+     - 0.159 (30 dB)
+   * - 8x8
+     - random
+     - 1
+     - rho 0.7
+     - -0.010 (30 dB)
+     - 100.000 % (10 dB)
+     - 22,216
+     - 0.344 (35 dB)
+   * - 8x8
+     - agreeing
+     - 1
+     - i.i.d.
+     - -0.016 (35 dB)
+     - 100.000 % (10 dB)
+     - 27,404
+     - 0.159 (30 dB)
+   * - 8x8
+     - agreeing
+     - 1
+     - rho 0.7
+     - -0.014 (30 dB)
+     - 100.000 % (10 dB)
+     - 17,965
+     - 0.345 (35 dB)
+   * - 8x8
+     - disagreeing
+     - 1
+     - i.i.d.
+     - -0.012 (35 dB)
+     - 100.000 % (10 dB)
+     - 30,651
+     - 0.159 (30 dB)
+   * - 8x8
+     - disagreeing
+     - 1
+     - rho 0.7
+     - -0.010 (35 dB)
+     - 99.998 % (30 dB)
+     - 25,526
+     - 0.345 (35 dB)
+   * - 4x4
+     - random
+     - 1
+     - i.i.d.
+     - -0.016 (35 dB)
+     - 100.000 % (10 dB)
+     - 13,630
+     - 0.551 (35 dB)
+   * - 4x4
+     - random
+     - 1
+     - rho 0.7
+     - -0.010 (35 dB)
+     - 100.000 % (10 dB)
+     - 11,193
+     - 0.259 (25 dB)
+   * - 4x4
+     - agreeing
+     - 1
+     - i.i.d.
+     - -0.014 (35 dB)
+     - 100.000 % (10 dB)
+     - 12,863
+     - 0.548 (35 dB)
+   * - 4x4
+     - agreeing
+     - 1
+     - rho 0.7
+     - -0.011 (35 dB)
+     - 100.000 % (10 dB)
+     - 9,014
+     - 0.259 (25 dB)
+   * - 4x4
+     - disagreeing
+     - 1
+     - i.i.d.
+     - -0.014 (35 dB)
+     - 100.000 % (10 dB)
+     - 14,335
+     - 0.548 (35 dB)
+   * - 4x4
+     - disagreeing
+     - 1
+     - rho 0.7
+     - -0.009 (35 dB)
+     - 100.000 % (10 dB)
+     - 12,776
+     - 0.259 (25 dB)
+   * - 8x8
+     - random
+     - 2.5
+     - i.i.d.
+     - -0.016 (35 dB)
+     - 100.000 % (10 dB)
+     - 28,668
+     - 0.158 (30 dB)
+   * - 8x8
+     - random
+     - 2.5
+     - rho 0.7
+     - -0.011 (30 dB)
+     - 100.000 % (10 dB)
+     - 21,752
+     - 0.329 (35 dB)
+
+The reported SINR has no target.
+Its error comes from the noise field (Stored fields above), because strong priors drive v_j toward zero and leave N_k as the whole residual variance.
+Up to 0.55 dB it shows only in the LLR magnitudes of strongly coupled streams, and the signs keep the agreement above.
+Without priors the SINR errs by the inverse error alone, at most 2.1 % (0.09 dB) in the Stored fields table.
 
 Notes
 -----
