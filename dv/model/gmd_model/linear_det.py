@@ -142,6 +142,8 @@ def linear_det_vector(words, y, num_rx, num_streams, prior=None, qam=None, tag_s
     fields = state_arrays(entry, num_streams)
     if prior is None:
         prior = np.zeros((num_streams, 10), dtype=np.int64)
+    elif qam is None:
+        raise ValueError("a prior record needs the tag's constellations")
     qam = [0] * num_streams if qam is None else qam
     tag_streams = num_streams if tag_streams is None else tag_streams
     xbar, variance = soft_sym.soft_symbols(prior, qam, tag_streams, llr_scale)
