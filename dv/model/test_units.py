@@ -3,7 +3,7 @@ import pytest
 
 from gmd_model import constellation, demapper, linear_det, state, theory
 from gmd_model.channels import generator
-from gmd_model.formats import ufloat_pack, ufloat_unpack
+from gmd_model.formats import ufloat_pack, ufloat_unpack, ufloat_value
 
 
 @pytest.mark.parametrize("code", constellation.QAM_CODES)
@@ -125,3 +125,61 @@ def test_linear_det_vector_zero_bias_stream():
     # beta^2 V is exactly 1/8, where the reciprocal saturates just below 2^20
     assert ufloat_unpack(sinr[0]) == ((1 << 16) - 1, 2)
     assert all(word == 0 for word in sinr[4:])
+
+
+def test_cancellation_matches_float():
+    rng = generator("linear det cancel")
+    count = 400
+    s = rng.integers(-(1 << 21), 1 << 21, (count, 8, 2))
+    coupling = rng.integers(-512, 512, (count, 8, 8, 2)) * (1 - np.eye(8, dtype=np.int64))[..., None]
+    c_sh = rng.integers(0, 16, count)
+    xbar = rng.integers(-(1 << 15), 1 << 15, (count, 8, 2))
+    z = linear_det.cancel(s, coupling, c_sh, xbar)
+    c = (coupling[..., 0] + 1j * coupling[..., 1]) * np.exp2(-10.0 - c_sh)[:, None, None]
+    x = (xbar[..., 0] + 1j * xbar[..., 1]) / 2**14
+    exact = (s[..., 0] + 1j * s[..., 1]) / 2**19 + np.einsum("nkj,nj->nk", c, x)
+    inside = (np.abs(exact.real) < 15.9) & (np.abs(exact.imag) < 15.9)
+    assert inside.mean() > 0.9
+    assert np.abs(z[..., 0] / 2**19 - exact.real)[inside].max() <= 2.0**-20
+    assert np.abs(z[..., 1] / 2**19 - exact.imag)[inside].max() <= 2.0**-20
+    assert np.all(np.abs(z[~inside]).max(axis=-1) >= (1 << 23) - 1)
+
+
+def test_vector_sinr_matches_float():
+    rng = generator("linear det sinr")
+    count = 3000
+    noise_mant = rng.integers(1 << 15, 1 << 16, (count, 8))
+    noise_exp = rng.integers(-30, -1, (count, 8))
+    bias_mant = rng.integers(1 << 15, 1 << 16, (count, 8))
+    bias_exp = rng.integers(0, 4, (count, 8))
+    coupling = rng.integers(-512, 512, (count, 8, 8, 2)) * (1 - np.eye(8, dtype=np.int64))[..., None]
+    c_sh = rng.integers(0, 16, count)
+    variance = rng.integers(0, 1 << 16, (count, 8))
+    mant, exp = linear_det.vector_sinr(noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance)
+    power = ((coupling[..., 0] ** 2 + coupling[..., 1] ** 2) * np.exp2(-20.0 - 2 * c_sh)[:, None, None])
+    residual = noise_mant * np.exp2(noise_exp - 15.0) + (power * variance[:, None, :] / 2**14).sum(axis=-1)
+    beta = bias_mant * np.exp2(bias_exp - 15.0)
+    # V saturates just below 4.0, its U2.48 range
+    exact = 1.0 / (beta**2 * np.minimum(residual, 4.0))
+    inside = (exact < 2.0**31) & (exact > 2.0**-32)
+    assert inside.mean() > 0.9 and (residual > 4.0).any()
+    value = ufloat_value(mant, exp)
+    assert np.abs(value[inside] / exact[inside] - 1).max() < 2.0**-13
+    assert np.all((mant[inside] >= 1 << 15) & (mant[inside] < 1 << 16))
+
+
+def test_vector_sinr_limits():
+    zero_pairs = np.zeros((4, 2, 2, 2), dtype=np.int64)
+    variance = np.full((4, 2), 1 << 14)
+    noise_mant = np.array([[0, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 0]])
+    noise_exp = np.array([[0, 31], [-32, -32], [-2, -2], [0, 0]])
+    bias_mant = np.array([[1 << 15, 1 << 15], [1 << 15, 1 << 15], [0, 1 << 15], [1 << 15, 0]])
+    bias_exp = np.array([[0, 31], [0, 0], [0, 0], [0, 0]])
+    mant, exp = linear_det.vector_sinr(noise_mant, noise_exp, bias_mant, bias_exp, zero_pairs,
+                                       np.zeros(4, dtype=np.int64), variance)
+    assert (mant[0, 0], exp[0, 0]) == (65535, 31)  # V = 0
+    assert (mant[0, 1], exp[0, 1]) == (0, 0)  # far below the range
+    assert (mant[1, 0], exp[1, 0]) == (65535, 31)  # 2^32, above the range
+    assert (mant[2, 0], exp[2, 0]) == (0, 0)  # zero bias
+    assert (mant[3, 1], exp[3, 1]) == (0, 0)  # zero bias with V = 0
+    assert ufloat_value(mant[2, 1], exp[2, 1]) == pytest.approx(4.0, rel=2.0**-14)
