@@ -11,8 +11,7 @@ module gmd_soft_axis
     input logic [MAX_AXIS_BITS-1:0] in_negative,
     input logic [2:0] in_axis_bits,
     output logic signed [MU_W-1:0] out_mu,
-    output logic [SIGMA2_W-1:0] out_sigma2,
-    output logic [2:0] out_axis_bits
+    output logic [SIGMA2_W-1:0] out_sigma2
 );
 
   localparam int unsigned TABLE_W = 16;
@@ -102,14 +101,14 @@ module gmd_soft_axis
   // LATER STEPS
   // Steps pass their results on at full width, each step reading only the bits its inputs can
   // occupy.
-  // The last step's mean and square are left unread.
+  // The last step's mean, square and axis bits are left unread.
   // verilator lint_off UNUSEDSIGNAL
   logic        [LAST_STEP:1][    MU_W-1:0] mean_chain;
   logic        [LAST_STEP:1][    MU_W+5:0] square_chain;
+  logic        [LAST_STEP:1][         2:0] axis_bits_chain;
   // verilator lint_on UNUSEDSIGNAL
   logic        [LAST_STEP:1][SIGMA2_W-1:0] var_chain;
   logic signed [LAST_STEP:1][    MU_W-1:0] mu_chain;
-  logic        [LAST_STEP:1][         2:0] axis_bits_chain;
 
   assign mean_chain[1]      = (MU_W)'(mean_1);
   assign square_chain[1]    = (MU_W + 6)'(square_1);
@@ -147,8 +146,7 @@ module gmd_soft_axis
     assign var_chain[p]    = SIGMA2_W'(variance);
   end
 
-  assign out_mu        = mu_chain[LAST_STEP];
-  assign out_sigma2    = var_chain[LAST_STEP];
-  assign out_axis_bits = axis_bits_chain[LAST_STEP];
+  assign out_mu     = mu_chain[LAST_STEP];
+  assign out_sigma2 = var_chain[LAST_STEP];
 
 endmodule

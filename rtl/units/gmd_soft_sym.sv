@@ -23,9 +23,11 @@ module gmd_soft_sym
   localparam int unsigned K2_W = 24;
   localparam int unsigned MEAN_PROD_W = MU_W + K1_W + 1;
   localparam int unsigned VAR_PROD_W = SIGMA2_W + K2_W;
+  localparam int unsigned VAR_SUM_W = VAR_PROD_W + 1;
   localparam int unsigned MEAN_SHIFT = 21;
   localparam int unsigned VAR_SHIFT = 25;
   localparam int unsigned LATENCY = SOFT_LATENCY;
+  localparam int unsigned AXIS_LATENCY = 10;  // gmd_soft_axis, table index to mu and sigma^2
   localparam logic [VAR_W-1:0] VAR_ONE = VAR_W'(1) << VAR_FRAC;
 
   // NORMALIZATION CONSTANTS
@@ -53,40 +55,46 @@ module gmd_soft_sym
   };
 
   typedef logic [MAX_AXIS_BITS-1:0][MAG_W-1:0] axis_mag_t;
+  typedef logic [MAX_AXIS_BITS-1:0][SCALED_W-1:0] axis_scaled_t;
+  typedef logic [MAX_AXIS_BITS-1:0][INDEX_W-1:0] axis_index_t;
 
-  logic [LATENCY-1:0] valid_q;
+  logic         [     LATENCY-1:0]                                      valid_q;
 
-  logic half_q;
-  logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] prior_q;
-  logic [LANES-1:0][QAM_W-1:0] qam_q;
-  logic [STREAM_CNT_W-1:0] num_streams_q;
-  logic [LLR_SCALE_W-1:0] llr_scale_q;
+  logic                                                                 half_q;
+  logic         [       LANES-1:0][MAX_SYM_BITS-1:0][        LLR_W-1:0] prior_q;
+  logic         [       LANES-1:0][       QAM_W-1:0]                    qam_q;
+  logic         [STREAM_CNT_W-1:0]                                      num_streams_q;
+  logic         [ LLR_SCALE_W-1:0]                                      llr_scale_q;
 
-  axis_mag_t [LANES-1:0][AXES-1:0] magnitude;
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] negative;
-  logic [LANES-1:0][2:0] axis_bits;
-  axis_mag_t [LANES-1:0][AXES-1:0] magnitude_q;
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] negative_q;
-  logic [LANES-1:0][2:0] axis_bits_q;
-  logic [R_LS_W-1:0] r_ls_q;
+  axis_mag_t    [       LANES-1:0][        AXES-1:0]                    magnitude;
+  logic         [       LANES-1:0][        AXES-1:0][MAX_AXIS_BITS-1:0] negative;
+  logic         [       LANES-1:0][             2:0]                    axis_bits;
+  axis_mag_t    [       LANES-1:0][        AXES-1:0]                    magnitude_q;
+  logic         [       LANES-1:0][        AXES-1:0][MAX_AXIS_BITS-1:0] negative_q;
+  logic         [       LANES-1:0][             2:0]                    axis_bits_q;
+  logic         [      R_LS_W-1:0]                                      r_ls_q;
 
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0][SCALED_W-1:0] scaled_q;
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] scaled_negative_q;
-  logic [LANES-1:0][2:0] scaled_axis_bits_q;
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0][INDEX_W-1:0] index;
+  axis_scaled_t [       LANES-1:0][        AXES-1:0]                    scaled_q;
+  logic         [       LANES-1:0][        AXES-1:0][MAX_AXIS_BITS-1:0] scaled_negative_q;
+  logic         [       LANES-1:0][             2:0]                    scaled_axis_bits_q;
+  axis_index_t  [       LANES-1:0][        AXES-1:0]                    index;
 
-  logic signed [LANES-1:0][AXES-1:0][MU_W-1:0] mu;
-  logic [LANES-1:0][AXES-1:0][SIGMA2_W-1:0] sigma2;
-  logic [LANES-1:0][AXES-1:0][2:0] axis_done_bits;
+  logic         [       LANES-1:0][        AXES-1:0][         MU_W-1:0] mu;
+  logic         [       LANES-1:0][        AXES-1:0][     SIGMA2_W-1:0] sigma2;
 
-  logic signed [LANES-1:0][AXES-1:0][MEAN_PROD_W-1:0] mean_prod;
-  logic [LANES-1:0][AXES-1:0][VAR_PROD_W-1:0] var_prod;
-  logic [LANES-1:0] silent_q;
+  logic         [AXIS_LATENCY-2:0][       LANES-1:0][              2:0] code_delay_q;
+  logic         [       LANES-1:0][        K1_W-1:0]                    k1_q;
+  logic         [       LANES-1:0][        K2_W-1:0]                    k2_q;
+  logic         [       LANES-1:0]                                      axis_silent_q;
 
-  logic [LANES-1:0][2*XBAR_W-1:0] xbar_q;
-  logic [LANES-1:0][VAR_W-1:0] variance_q;
-  logic [LANES-1:0][2*XBAR_W-1:0] hold_xbar_q;
-  logic [LANES-1:0][VAR_W-1:0] hold_variance_q;
+  logic         [       LANES-1:0][        AXES-1:0][  MEAN_PROD_W-1:0] mean_prod;
+  logic         [       LANES-1:0][        AXES-1:0][   VAR_PROD_W-1:0] var_prod;
+  logic         [       LANES-1:0]                                      silent_q;
+
+  logic         [       LANES-1:0][    2*XBAR_W-1:0]                    xbar_q;
+  logic         [       LANES-1:0][       VAR_W-1:0]                    variance_q;
+  logic         [       LANES-1:0][    2*XBAR_W-1:0]                    hold_xbar_q;
+  logic         [       LANES-1:0][       VAR_W-1:0]                    hold_variance_q;
 
   // VALID PIPELINE
   always_ff @(posedge clk) begin
@@ -124,7 +132,9 @@ module gmd_soft_sym
             if (code == 3'(c) && k < c) prior = prior_q[l][(a+1)*c-1-k];
           end
           negative[l][a][k] = prior[LLR_W-1];
-          magnitude[l][a][k] = prior[LLR_W-1] ? MAG_W'(-(prior + LLR_W'(prior == -128))) : MAG_W'(prior);
+          if (prior == -128) magnitude[l][a][k] = MAG_W'(127);
+          else if (prior[LLR_W-1]) magnitude[l][a][k] = MAG_W'(-prior);
+          else magnitude[l][a][k] = MAG_W'(prior);
         end
       end
     end
@@ -151,11 +161,12 @@ module gmd_soft_sym
     scaled_axis_bits_q <= axis_bits_q;
   end
 
+  // TABLE INDEX
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int a = 0; a < AXES; a++) begin
         for (int k = 0; k < MAX_AXIS_BITS; k++) begin
-          if (scaled_q[l][a][k][SCALED_W-1:SCALED_FRAC] > (SCALED_W - SCALED_FRAC)'(INDEX_MAX)) begin
+          if (scaled_q[l][a][k] >= SCALED_W'(INDEX_MAX + 1) << SCALED_FRAC) begin
             index[l][a][k] = INDEX_W'(INDEX_MAX);
           end else begin
             index[l][a][k] = scaled_q[l][a][k][SCALED_FRAC+:INDEX_W];
@@ -169,14 +180,25 @@ module gmd_soft_sym
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar a = 0; a < AXES; a++) begin : g_axis
       gmd_soft_axis u_axis (
-          .clk          (clk),
-          .in_index     (index[l][a]),
-          .in_negative  (scaled_negative_q[l][a]),
-          .in_axis_bits (scaled_axis_bits_q[l]),
-          .out_mu       (mu[l][a]),
-          .out_sigma2   (sigma2[l][a]),
-          .out_axis_bits(axis_done_bits[l][a])
+          .clk         (clk),
+          .in_index    (index[l][a]),
+          .in_negative (scaled_negative_q[l][a]),
+          .in_axis_bits(scaled_axis_bits_q[l]),
+          .out_mu      (mu[l][a]),
+          .out_sigma2  (sigma2[l][a])
       );
+    end
+  end
+
+  // CONSTANTS BY STREAM
+  // The constants are looked up a cycle ahead of their products, off the multipliers' paths.
+  always_ff @(posedge clk) begin
+    code_delay_q[0] <= scaled_axis_bits_q;
+    for (int d = 1; d < AXIS_LATENCY - 1; d++) code_delay_q[d] <= code_delay_q[d-1];
+    for (int l = 0; l < LANES; l++) begin
+      k1_q[l]          <= K1[code_delay_q[AXIS_LATENCY-2][l]];
+      k2_q[l]          <= K2[code_delay_q[AXIS_LATENCY-2][l]];
+      axis_silent_q[l] <= code_delay_q[AXIS_LATENCY-2][l] == 3'd0;
     end
   end
 
@@ -184,15 +206,11 @@ module gmd_soft_sym
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int a = 0; a < AXES; a++) begin
-        mean_prod[l][a] <= MEAN_PROD_W'($signed(
-            mu[l][a]
-        )) * $signed(
-            MEAN_PROD_W'(K1[axis_done_bits[l][0]])
-        );
-        var_prod[l][a] <= VAR_PROD_W'(sigma2[l][a]) * VAR_PROD_W'(K2[axis_done_bits[l][0]]);
+        mean_prod[l][a] <= MEAN_PROD_W'($signed(mu[l][a])) * $signed({1'b0, k1_q[l]});
+        var_prod[l][a]  <= VAR_PROD_W'(sigma2[l][a]) * VAR_PROD_W'(k2_q[l]);
       end
-      silent_q[l] <= axis_done_bits[l][0] == 3'd0;
     end
+    silent_q <= axis_silent_q;
   end
 
   // ROUNDING
@@ -203,11 +221,15 @@ module gmd_soft_sym
         variance_q[l] <= VAR_ONE;
       end else begin
         for (int a = 0; a < AXES; a++) begin
-          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W
-              '(($signed(mean_prod[l][a]) + (MEAN_PROD_W'(1) << (MEAN_SHIFT - 1))) >>> MEAN_SHIFT);
+          automatic
+          logic signed [MEAN_PROD_W-1:0]
+          mean_sum = $signed(
+              mean_prod[l][a]
+          ) + (MEAN_PROD_W'(1) << (MEAN_SHIFT - 1));
+          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W'(mean_sum >>> MEAN_SHIFT);
         end
-        variance_q[l] <= VAR_W'(((VAR_PROD_W + 1)'(var_prod[l][0]) + (VAR_PROD_W + 1)'(var_prod[l][1])
-                                 + ((VAR_PROD_W + 1)'(1) << (VAR_SHIFT - 1))) >> VAR_SHIFT);
+        variance_q[l] <= VAR_W'((VAR_SUM_W'(var_prod[l][0]) + VAR_SUM_W'(var_prod[l][1])
+                                 + (VAR_SUM_W'(1) << (VAR_SHIFT - 1))) >> VAR_SHIFT);
       end
     end
   end
@@ -219,6 +241,7 @@ module gmd_soft_sym
   end
 
   assign symbols.valid = valid_q[LATENCY-1];
+
   for (genvar l = 0; l < LANES; l++) begin : g_out
     assign symbols.xbar[l]           = hold_xbar_q[l];
     assign symbols.variance[l]       = hold_variance_q[l];
