@@ -22,10 +22,15 @@ module gmd_soft_sym
   localparam int unsigned K1_W = 20;
   localparam int unsigned K2_W = 24;
   localparam int unsigned MEAN_PROD_W = MU_W + K1_W + 1;
-  localparam int unsigned VAR_PROD_W = SIGMA2_W + K2_W;
-  localparam int unsigned VAR_SUM_W = VAR_PROD_W + 1;
+  localparam int unsigned K2_PART_W = K2_W / 2;
+  localparam int unsigned SIGMA2_LOW_W = 13;
+  localparam int unsigned SIGMA2_HIGH_W = SIGMA2_W - SIGMA2_LOW_W;
+  localparam int unsigned VAR_PROD_W = SIGMA2_LOW_W + K2_PART_W;
+  localparam int unsigned VAR_SUM_W = SIGMA2_W + K2_W + 1;
   localparam int unsigned MEAN_SHIFT = 21;
   localparam int unsigned VAR_SHIFT = 25;
+  localparam logic [MEAN_PROD_W-1:0] MEAN_HALF = MEAN_PROD_W'(1) << (MEAN_SHIFT - 1);
+  localparam logic [VAR_SUM_W-1:0] VAR_HALF = VAR_SUM_W'(1) << (VAR_SHIFT - 1);
   localparam int unsigned LATENCY = SOFT_LATENCY;
   localparam int unsigned AXIS_LATENCY = 10;  // gmd_soft_axis, table index to mu and sigma^2
   localparam logic [VAR_W-1:0] VAR_ONE = VAR_W'(1) << VAR_FRAC;
@@ -58,43 +63,44 @@ module gmd_soft_sym
   typedef logic [MAX_AXIS_BITS-1:0][SCALED_W-1:0] axis_scaled_t;
   typedef logic [MAX_AXIS_BITS-1:0][INDEX_W-1:0] axis_index_t;
 
-  logic         [     LATENCY-1:0]                                      valid_q;
+  logic [LATENCY-1:0] valid_q;
 
-  logic                                                                 half_q;
-  logic         [       LANES-1:0][MAX_SYM_BITS-1:0][        LLR_W-1:0] prior_q;
-  logic         [       LANES-1:0][       QAM_W-1:0]                    qam_q;
-  logic         [STREAM_CNT_W-1:0]                                      num_streams_q;
-  logic         [ LLR_SCALE_W-1:0]                                      llr_scale_q;
+  logic half_q;
+  logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] prior_q;
+  logic [LANES-1:0][QAM_W-1:0] qam_q;
+  logic [STREAM_CNT_W-1:0] num_streams_q;
+  logic [LLR_SCALE_W-1:0] llr_scale_q;
 
-  axis_mag_t    [       LANES-1:0][        AXES-1:0]                    magnitude;
-  logic         [       LANES-1:0][        AXES-1:0][MAX_AXIS_BITS-1:0] negative;
-  logic         [       LANES-1:0][             2:0]                    axis_bits;
-  axis_mag_t    [       LANES-1:0][        AXES-1:0]                    magnitude_q;
-  logic         [       LANES-1:0][        AXES-1:0][MAX_AXIS_BITS-1:0] negative_q;
-  logic         [       LANES-1:0][             2:0]                    axis_bits_q;
-  logic         [      R_LS_W-1:0]                                      r_ls_q;
+  axis_mag_t [LANES-1:0][AXES-1:0] magnitude;
+  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] negative;
+  logic [LANES-1:0][2:0] axis_bits;
+  axis_mag_t [LANES-1:0][AXES-1:0] magnitude_q;
+  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] negative_q;
+  logic [LANES-1:0][2:0] axis_bits_q;
+  logic [R_LS_W-1:0] r_ls_q;
 
-  axis_scaled_t [       LANES-1:0][        AXES-1:0]                    scaled_q;
-  logic         [       LANES-1:0][        AXES-1:0][MAX_AXIS_BITS-1:0] scaled_negative_q;
-  logic         [       LANES-1:0][             2:0]                    scaled_axis_bits_q;
-  axis_index_t  [       LANES-1:0][        AXES-1:0]                    index;
+  axis_scaled_t [LANES-1:0][AXES-1:0] scaled_q;
+  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] scaled_negative_q;
+  logic [LANES-1:0][2:0] scaled_axis_bits_q;
+  axis_index_t [LANES-1:0][AXES-1:0] index;
 
-  logic         [       LANES-1:0][        AXES-1:0][         MU_W-1:0] mu;
-  logic         [       LANES-1:0][        AXES-1:0][     SIGMA2_W-1:0] sigma2;
+  logic [LANES-1:0][AXES-1:0][MU_W-1:0] mu;
+  logic [LANES-1:0][AXES-1:0][SIGMA2_W-1:0] sigma2;
 
-  logic         [AXIS_LATENCY-2:0][       LANES-1:0][              2:0] code_delay_q;
-  logic         [       LANES-1:0][        K1_W-1:0]                    k1_q;
-  logic         [       LANES-1:0][        K2_W-1:0]                    k2_q;
-  logic         [       LANES-1:0]                                      axis_silent_q;
+  logic [AXIS_LATENCY-2:0][LANES-1:0][2:0] code_delay_q;
+  logic [LANES-1:0][AXES-1:0][K1_W-1:0] k1_q;  // a copy per axis
+  logic [LANES-1:0][AXES-1:0][K2_W-1:0] k2_q;
+  logic [LANES-1:0] axis_silent_q;
 
-  logic         [       LANES-1:0][        AXES-1:0][  MEAN_PROD_W-1:0] mean_prod;
-  logic         [       LANES-1:0][        AXES-1:0][   VAR_PROD_W-1:0] var_prod;
-  logic         [       LANES-1:0]                                      silent_q;
+  logic [LANES-1:0][AXES-1:0][MEAN_PROD_W-1:0] mean_prod;
+  logic [LANES-1:0][AXES-1:0][1:0][1:0][VAR_PROD_W-1:0] var_prod;  // [sigma^2 half][K2 half]
+  logic [LANES-1:0][AXES-1:0][1:0][VAR_SUM_W-1:0] var_part;
+  logic [LANES-1:0] silent_q;
 
-  logic         [       LANES-1:0][    2*XBAR_W-1:0]                    xbar_q;
-  logic         [       LANES-1:0][       VAR_W-1:0]                    variance_q;
-  logic         [       LANES-1:0][    2*XBAR_W-1:0]                    hold_xbar_q;
-  logic         [       LANES-1:0][       VAR_W-1:0]                    hold_variance_q;
+  logic [LANES-1:0][2*XBAR_W-1:0] xbar_q;
+  logic [LANES-1:0][VAR_W-1:0] variance_q;
+  logic [LANES-1:0][2*XBAR_W-1:0] hold_xbar_q;
+  logic [LANES-1:0][VAR_W-1:0] hold_variance_q;
 
   // VALID PIPELINE
   always_ff @(posedge clk) begin
@@ -196,24 +202,46 @@ module gmd_soft_sym
     code_delay_q[0] <= scaled_axis_bits_q;
     for (int d = 1; d < AXIS_LATENCY - 1; d++) code_delay_q[d] <= code_delay_q[d-1];
     for (int l = 0; l < LANES; l++) begin
-      k1_q[l]          <= K1[code_delay_q[AXIS_LATENCY-2][l]];
-      k2_q[l]          <= K2[code_delay_q[AXIS_LATENCY-2][l]];
+      for (int a = 0; a < AXES; a++) begin
+        k1_q[l][a] <= K1[code_delay_q[AXIS_LATENCY-2][l]];
+        k2_q[l][a] <= K2[code_delay_q[AXIS_LATENCY-2][l]];
+      end
       axis_silent_q[l] <= code_delay_q[AXIS_LATENCY-2][l] == 3'd0;
     end
   end
 
   // NORMALIZATION PRODUCTS
+  // sigma^2 K2 is formed as four quarter products, summed in the rounding stage, because whole
+  // products of 25 x 24 and 25 x 12 bits missed the ideal clock.
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int a = 0; a < AXES; a++) begin
-        mean_prod[l][a] <= MEAN_PROD_W'($signed(mu[l][a])) * $signed({1'b0, k1_q[l]});
-        var_prod[l][a]  <= VAR_PROD_W'(sigma2[l][a]) * VAR_PROD_W'(k2_q[l]);
+        mean_prod[l][a] <= MEAN_PROD_W'($signed(mu[l][a])) * $signed({1'b0, k1_q[l][a]});
+        var_prod[l][a][0][0] <= sigma2[l][a][SIGMA2_LOW_W-1:0] * k2_q[l][a][K2_PART_W-1:0];
+        var_prod[l][a][0][1] <= sigma2[l][a][SIGMA2_LOW_W-1:0] * k2_q[l][a][K2_W-1:K2_PART_W];
+        var_prod[l][a][1][0] <= VAR_PROD_W'(sigma2[l][a][SIGMA2_W-1:SIGMA2_LOW_W])
+                              * VAR_PROD_W'(k2_q[l][a][K2_PART_W-1:0]);
+        var_prod[l][a][1][1] <= VAR_PROD_W'(sigma2[l][a][SIGMA2_W-1:SIGMA2_LOW_W])
+                              * VAR_PROD_W'(k2_q[l][a][K2_W-1:K2_PART_W]);
       end
     end
     silent_q <= axis_silent_q;
   end
 
   // ROUNDING
+  // Each axis's quarter products are put in place for one sum with the other axis.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int a = 0; a < AXES; a++) begin
+        var_part[l][a][0] = VAR_SUM_W'(var_prod[l][a][0][0])
+                          + (VAR_SUM_W'(var_prod[l][a][0][1]) << K2_PART_W);
+        var_part[l][a][1] = (VAR_SUM_W'(var_prod[l][a][1][0]) << SIGMA2_LOW_W)
+                          + (VAR_SUM_W'(var_prod[l][a][1][1]) << (SIGMA2_LOW_W + K2_PART_W));
+      end
+    end
+  end
+
+  // x_bar keeps only bits below the sign of its product, so a logical shift serves.
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (silent_q[l]) begin
@@ -221,15 +249,10 @@ module gmd_soft_sym
         variance_q[l] <= VAR_ONE;
       end else begin
         for (int a = 0; a < AXES; a++) begin
-          automatic
-          logic signed [MEAN_PROD_W-1:0]
-          mean_sum = $signed(
-              mean_prod[l][a]
-          ) + (MEAN_PROD_W'(1) << (MEAN_SHIFT - 1));
-          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W'(mean_sum >>> MEAN_SHIFT);
+          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W'((mean_prod[l][a] + MEAN_HALF) >> MEAN_SHIFT);
         end
-        variance_q[l] <= VAR_W'((VAR_SUM_W'(var_prod[l][0]) + VAR_SUM_W'(var_prod[l][1])
-                                 + (VAR_SUM_W'(1) << (VAR_SHIFT - 1))) >> VAR_SHIFT);
+        variance_q[l] <= VAR_W'((var_part[l][0][0] + var_part[l][0][1] + var_part[l][1][0]
+                                 + var_part[l][1][1] + VAR_HALF) >> VAR_SHIFT);
       end
     end
   end
