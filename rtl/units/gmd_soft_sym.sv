@@ -22,10 +22,17 @@ module gmd_soft_sym
   localparam int unsigned K1_W = 20;
   localparam int unsigned K2_W = 24;
   localparam int unsigned MEAN_PROD_W = MU_W + K1_W + 1;
-  localparam int unsigned VAR_PROD_W = SIGMA2_W + K2_W;
+  localparam int unsigned K2_PART_W = K2_W / 2;
+  localparam int unsigned SIGMA2_LOW_W = 13;
+  localparam int unsigned SIGMA2_HIGH_W = SIGMA2_W - SIGMA2_LOW_W;
+  localparam int unsigned VAR_PROD_W = SIGMA2_LOW_W + K2_PART_W;
+  localparam int unsigned VAR_SUM_W = SIGMA2_W + K2_W + 1;
   localparam int unsigned MEAN_SHIFT = 21;
   localparam int unsigned VAR_SHIFT = 25;
+  localparam logic [MEAN_PROD_W-1:0] MEAN_HALF = MEAN_PROD_W'(1) << (MEAN_SHIFT - 1);
+  localparam logic [VAR_SUM_W-1:0] VAR_HALF = VAR_SUM_W'(1) << (VAR_SHIFT - 1);
   localparam int unsigned LATENCY = SOFT_LATENCY;
+  localparam int unsigned AXIS_LATENCY = 10;  // gmd_soft_axis, table index to mu and sigma^2
   localparam logic [VAR_W-1:0] VAR_ONE = VAR_W'(1) << VAR_FRAC;
 
   // NORMALIZATION CONSTANTS
@@ -53,6 +60,8 @@ module gmd_soft_sym
   };
 
   typedef logic [MAX_AXIS_BITS-1:0][MAG_W-1:0] axis_mag_t;
+  typedef logic [MAX_AXIS_BITS-1:0][SCALED_W-1:0] axis_scaled_t;
+  typedef logic [MAX_AXIS_BITS-1:0][INDEX_W-1:0] axis_index_t;
 
   logic [LATENCY-1:0] valid_q;
 
@@ -70,17 +79,22 @@ module gmd_soft_sym
   logic [LANES-1:0][2:0] axis_bits_q;
   logic [R_LS_W-1:0] r_ls_q;
 
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0][SCALED_W-1:0] scaled_q;
+  axis_scaled_t [LANES-1:0][AXES-1:0] scaled_q;
   logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0] scaled_negative_q;
   logic [LANES-1:0][2:0] scaled_axis_bits_q;
-  logic [LANES-1:0][AXES-1:0][MAX_AXIS_BITS-1:0][INDEX_W-1:0] index;
+  axis_index_t [LANES-1:0][AXES-1:0] index;
 
-  logic signed [LANES-1:0][AXES-1:0][MU_W-1:0] mu;
+  logic [LANES-1:0][AXES-1:0][MU_W-1:0] mu;
   logic [LANES-1:0][AXES-1:0][SIGMA2_W-1:0] sigma2;
-  logic [LANES-1:0][AXES-1:0][2:0] axis_done_bits;
 
-  logic signed [LANES-1:0][AXES-1:0][MEAN_PROD_W-1:0] mean_prod;
-  logic [LANES-1:0][AXES-1:0][VAR_PROD_W-1:0] var_prod;
+  logic [AXIS_LATENCY-2:0][LANES-1:0][2:0] code_delay_q;
+  logic [LANES-1:0][AXES-1:0][K1_W-1:0] k1_q;  // a copy per axis
+  logic [LANES-1:0][AXES-1:0][K2_W-1:0] k2_q;
+  logic [LANES-1:0] axis_silent_q;
+
+  logic [LANES-1:0][AXES-1:0][MEAN_PROD_W-1:0] mean_prod;
+  logic [LANES-1:0][AXES-1:0][1:0][1:0][VAR_PROD_W-1:0] var_prod;  // [sigma^2 half][K2 half]
+  logic [LANES-1:0][AXES-1:0][1:0][VAR_SUM_W-1:0] var_part;
   logic [LANES-1:0] silent_q;
 
   logic [LANES-1:0][2*XBAR_W-1:0] xbar_q;
@@ -124,7 +138,9 @@ module gmd_soft_sym
             if (code == 3'(c) && k < c) prior = prior_q[l][(a+1)*c-1-k];
           end
           negative[l][a][k] = prior[LLR_W-1];
-          magnitude[l][a][k] = prior[LLR_W-1] ? MAG_W'(-(prior + LLR_W'(prior == -128))) : MAG_W'(prior);
+          if (prior == -128) magnitude[l][a][k] = MAG_W'(127);
+          else if (prior[LLR_W-1]) magnitude[l][a][k] = MAG_W'(-prior);
+          else magnitude[l][a][k] = MAG_W'(prior);
         end
       end
     end
@@ -151,11 +167,12 @@ module gmd_soft_sym
     scaled_axis_bits_q <= axis_bits_q;
   end
 
+  // TABLE INDEX
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int a = 0; a < AXES; a++) begin
         for (int k = 0; k < MAX_AXIS_BITS; k++) begin
-          if (scaled_q[l][a][k][SCALED_W-1:SCALED_FRAC] > (SCALED_W - SCALED_FRAC)'(INDEX_MAX)) begin
+          if (scaled_q[l][a][k] >= SCALED_W'(INDEX_MAX + 1) << SCALED_FRAC) begin
             index[l][a][k] = INDEX_W'(INDEX_MAX);
           end else begin
             index[l][a][k] = scaled_q[l][a][k][SCALED_FRAC+:INDEX_W];
@@ -169,33 +186,62 @@ module gmd_soft_sym
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar a = 0; a < AXES; a++) begin : g_axis
       gmd_soft_axis u_axis (
-          .clk          (clk),
-          .in_index     (index[l][a]),
-          .in_negative  (scaled_negative_q[l][a]),
-          .in_axis_bits (scaled_axis_bits_q[l]),
-          .out_mu       (mu[l][a]),
-          .out_sigma2   (sigma2[l][a]),
-          .out_axis_bits(axis_done_bits[l][a])
+          .clk         (clk),
+          .in_index    (index[l][a]),
+          .in_negative (scaled_negative_q[l][a]),
+          .in_axis_bits(scaled_axis_bits_q[l]),
+          .out_mu      (mu[l][a]),
+          .out_sigma2  (sigma2[l][a])
       );
     end
   end
 
-  // NORMALIZATION PRODUCTS
+  // CONSTANTS BY STREAM
+  // The constants are looked up a cycle ahead of their products, off the multipliers' paths.
   always_ff @(posedge clk) begin
+    code_delay_q[0] <= scaled_axis_bits_q;
+    for (int d = 1; d < AXIS_LATENCY - 1; d++) code_delay_q[d] <= code_delay_q[d-1];
     for (int l = 0; l < LANES; l++) begin
       for (int a = 0; a < AXES; a++) begin
-        mean_prod[l][a] <= MEAN_PROD_W'($signed(
-            mu[l][a]
-        )) * $signed(
-            MEAN_PROD_W'(K1[axis_done_bits[l][0]])
-        );
-        var_prod[l][a] <= VAR_PROD_W'(sigma2[l][a]) * VAR_PROD_W'(K2[axis_done_bits[l][0]]);
+        k1_q[l][a] <= K1[code_delay_q[AXIS_LATENCY-2][l]];
+        k2_q[l][a] <= K2[code_delay_q[AXIS_LATENCY-2][l]];
       end
-      silent_q[l] <= axis_done_bits[l][0] == 3'd0;
+      axis_silent_q[l] <= code_delay_q[AXIS_LATENCY-2][l] == 3'd0;
     end
   end
 
+  // NORMALIZATION PRODUCTS
+  // sigma^2 K2 is formed as four quarter products, summed in the rounding stage, because whole
+  // products of 25 x 24 and 25 x 12 bits missed the ideal clock.
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int a = 0; a < AXES; a++) begin
+        mean_prod[l][a] <= MEAN_PROD_W'($signed(mu[l][a])) * $signed({1'b0, k1_q[l][a]});
+        var_prod[l][a][0][0] <= sigma2[l][a][SIGMA2_LOW_W-1:0] * k2_q[l][a][K2_PART_W-1:0];
+        var_prod[l][a][0][1] <= sigma2[l][a][SIGMA2_LOW_W-1:0] * k2_q[l][a][K2_W-1:K2_PART_W];
+        var_prod[l][a][1][0] <= VAR_PROD_W'(sigma2[l][a][SIGMA2_W-1:SIGMA2_LOW_W])
+                              * VAR_PROD_W'(k2_q[l][a][K2_PART_W-1:0]);
+        var_prod[l][a][1][1] <= VAR_PROD_W'(sigma2[l][a][SIGMA2_W-1:SIGMA2_LOW_W])
+                              * VAR_PROD_W'(k2_q[l][a][K2_W-1:K2_PART_W]);
+      end
+    end
+    silent_q <= axis_silent_q;
+  end
+
   // ROUNDING
+  // Each axis's quarter products are put in place for one sum with the other axis.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int a = 0; a < AXES; a++) begin
+        var_part[l][a][0] = VAR_SUM_W'(var_prod[l][a][0][0])
+                          + (VAR_SUM_W'(var_prod[l][a][0][1]) << K2_PART_W);
+        var_part[l][a][1] = (VAR_SUM_W'(var_prod[l][a][1][0]) << SIGMA2_LOW_W)
+                          + (VAR_SUM_W'(var_prod[l][a][1][1]) << (SIGMA2_LOW_W + K2_PART_W));
+      end
+    end
+  end
+
+  // x_bar keeps only bits below the sign of its product, so a logical shift serves.
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (silent_q[l]) begin
@@ -203,11 +249,10 @@ module gmd_soft_sym
         variance_q[l] <= VAR_ONE;
       end else begin
         for (int a = 0; a < AXES; a++) begin
-          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W
-              '(($signed(mean_prod[l][a]) + (MEAN_PROD_W'(1) << (MEAN_SHIFT - 1))) >>> MEAN_SHIFT);
+          xbar_q[l][a*XBAR_W+:XBAR_W] <= XBAR_W'((mean_prod[l][a] + MEAN_HALF) >> MEAN_SHIFT);
         end
-        variance_q[l] <= VAR_W'(((VAR_PROD_W + 1)'(var_prod[l][0]) + (VAR_PROD_W + 1)'(var_prod[l][1])
-                                 + ((VAR_PROD_W + 1)'(1) << (VAR_SHIFT - 1))) >> VAR_SHIFT);
+        variance_q[l] <= VAR_W'((var_part[l][0][0] + var_part[l][0][1] + var_part[l][1][0]
+                                 + var_part[l][1][1] + VAR_HALF) >> VAR_SHIFT);
       end
     end
   end
@@ -219,6 +264,7 @@ module gmd_soft_sym
   end
 
   assign symbols.valid = valid_q[LATENCY-1];
+
   for (genvar l = 0; l < LANES; l++) begin : g_out
     assign symbols.xbar[l]           = hold_xbar_q[l];
     assign symbols.variance[l]       = hold_variance_q[l];
