@@ -87,6 +87,20 @@ module gmd_soft_sym_chk
                                    && out_im <= XBAR_LIMIT && out_im >= -XBAR_LIMIT);
   end
 
+  // COVER POINTS
+  soft_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid ##2 out_valid);
+
+  soft_silent_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && |silent_q[LATENCY-1]);
+
+  soft_zero_priors :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  out_valid && |(zero_q[LATENCY-1] & ~silent_q[LATENCY-1]));
+
+  soft_vector_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_half && $past(!rst_n));
+
 endmodule
 
 bind gmd_soft_sym gmd_soft_sym_chk #(

@@ -19,6 +19,8 @@ module gmd_soft_axis
   localparam int unsigned MEAN_1_W = 17;
   localparam int unsigned SQUARE_1_W = 19;
   localparam int unsigned VAR_1_W = 17;
+  localparam logic [MEAN_1_W-1:0] MEAN_1_BASE = MEAN_1_W'(1) << 16;  // 2^(p + 15) at p = 1
+  localparam logic [SQUARE_1_W-1:0] SQUARE_1_BASE = (SQUARE_1_W'(1) << 17) + (SQUARE_1_W'(1) << 15);
 
   typedef struct packed {
     logic [TABLE_W-1:0] tanh_value;
@@ -83,15 +85,15 @@ module gmd_soft_axis
   always_ff @(posedge clk) axis_bits_q <= in_axis_bits;
 
   // FIRST STEP
-  // With E_0 = S_0 = 1 and V_0 = 0 the first step needs no product.
+  // With E_0 = S_0 = 1.0 and V_0 = 0 the first step needs no product.
   always_ff @(posedge clk) begin
     if (entry_q[0].negative) begin
-      mean_1   <= MEAN_1_W'(17'h10000 - 17'(entry_q[0].tanh_value));
-      square_1 <= SQUARE_1_W'(19'h28000 - (19'(entry_q[0].tanh_value) << 2));
+      mean_1   <= MEAN_1_BASE - MEAN_1_W'(entry_q[0].tanh_value);
+      square_1 <= SQUARE_1_BASE - (SQUARE_1_W'(entry_q[0].tanh_value) << 2);
       mu_1     <= MU_W'(entry_q[0].tanh_value);
     end else begin
-      mean_1   <= MEAN_1_W'(17'h10000 + 17'(entry_q[0].tanh_value));
-      square_1 <= SQUARE_1_W'(19'h28000 + (19'(entry_q[0].tanh_value) << 2));
+      mean_1   <= MEAN_1_BASE + MEAN_1_W'(entry_q[0].tanh_value);
+      square_1 <= SQUARE_1_BASE + (SQUARE_1_W'(entry_q[0].tanh_value) << 2);
       mu_1     <= -MU_W'(entry_q[0].tanh_value);
     end
     var_1       <= VAR_1_W'(entry_q[0].sech2_value);

@@ -24,7 +24,6 @@ module gmd_soft_sym
   localparam int unsigned MEAN_PROD_W = MU_W + K1_W + 1;
   localparam int unsigned K2_PART_W = K2_W / 2;
   localparam int unsigned SIGMA2_LOW_W = 13;
-  localparam int unsigned SIGMA2_HIGH_W = SIGMA2_W - SIGMA2_LOW_W;
   localparam int unsigned VAR_PROD_W = SIGMA2_LOW_W + K2_PART_W;
   localparam int unsigned VAR_SUM_W = SIGMA2_W + K2_W + 1;
   localparam int unsigned MEAN_SHIFT = 21;
