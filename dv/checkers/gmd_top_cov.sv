@@ -344,16 +344,18 @@ module gmd_top_cov
   refuse_first_two_chains :
   cover property (@(posedge clk) disable iff (!rst_n)
                   push_cmd && chain_err && !staged_desc.repass && both_open && !way_out);
-  refuse_prior_mmse :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  push_cmd && staged_desc.prior && !staged_desc.repass &&
-                  staged_desc.mode == MODE_MMSE);
   refuse_prior_scale_zero :
   cover property (@(posedge clk) disable iff (!rst_n)
                   push_cmd && staged_desc.prior && staged_desc.llr_scale == '0);
 
 
   // PRIOR STREAM
+  prior_mmse_first_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  order_alloc && alloc_desc.prior && !alloc_desc.repass && alloc_desc.mode == MODE_MMSE);
+  prior_mmse_repass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  order_alloc && alloc_desc.prior && alloc_desc.repass && alloc_desc.mode == MODE_MMSE);
   prior_one_beat_record :
   cover property (@(posedge clk) disable iff (!rst_n) vec_take && need_prior && !two_beats);
   prior_two_beat_record :

@@ -9,7 +9,6 @@ module gmd_job_chains
     // PUSH
     input  desc_t              push_desc,    // staging registers, judged every cycle
     output logic               chain_err,    // a chain rule refuses push_desc
-    output logic               prior_mmse,   // a repass with PRIOR of an MMSE chain
     output desc_t              shaped_desc,  // a repass takes its chain's shape
     output link_t              push_link,
     input  logic               push,         // push_desc enters the descriptor queue
@@ -108,8 +107,6 @@ module gmd_job_chains
     end else if (both_open && (push_desc.keep || !way_out)) begin
       chain_err = 1'b1;
     end
-    prior_mmse = push_desc.repass && push_desc.prior && source_found &&
-        (slots[source_slot].mode == MODE_MMSE);
 
     shaped_desc = push_desc;
     if (push_desc.repass) begin

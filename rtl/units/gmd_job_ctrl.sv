@@ -121,7 +121,6 @@ module gmd_job_ctrl
 
   // Chains
   logic                           chain_err;
-  logic                           prior_mmse;
   desc_t                          shaped_desc;
   link_t                          push_link;
   logic        [      CHAINS-1:0] slot_bank;
@@ -236,9 +235,8 @@ module gmd_job_ctrl
       end
     end
 
-    // The MMSE path takes no priors yet
-    prior_illegal = staged_desc.prior && ((staged_desc.llr_scale == '0) ||
-        (staged_desc.repass ? prior_mmse : (staged_desc.mode == MODE_MMSE)));
+    // Prior rule
+    prior_illegal = staged_desc.prior && (staged_desc.llr_scale == '0);
 
     // A repass takes its shape from its chain
     desc_illegal = (shape_illegal && !staged_desc.repass) || (staged_desc.num_sym == '0) ||
@@ -253,7 +251,6 @@ module gmd_job_ctrl
       .rst_n         (rst_n),
       .push_desc     (staged_desc),
       .chain_err     (chain_err),
-      .prior_mmse    (prior_mmse),
       .shaped_desc   (shaped_desc),
       .push_link     (push_link),
       .push          (desc_push),

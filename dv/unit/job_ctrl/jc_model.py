@@ -117,8 +117,7 @@ class JobModel:
                               num_rx=staged["num_rx"], qam=staged["qam"], num_sc=staged["num_sc"],
                               num_sym=staged["num_sym"], mode=staged["mode"])
             illegal = illegal or descriptor_error(desc, self.build)
-        if staged["prior"] and (staged["llr_scale"] == 0 or (source is not None or not staged["repass"])
-                                and shape["mode"] == 0):
+        if staged["prior"] and staged["llr_scale"] == 0:
             illegal = True
         new = Pass(pkt_id=staged["pkt_id"], mode=shape["mode"], keep=staged["keep"],
                    prior=staged["prior"], repass=staged["repass"], num_sc=shape["num_sc"],

@@ -1088,6 +1088,13 @@ async def chain_refusals(dut):
         await check_model(env)
         await clear_all(env)
 
+    async def accepted(packet):
+        await env.push(packet)
+        await quiet(env, 2)
+        status = await env.status()
+        assert status & (ST_DESC_ERR | ST_CHAIN_ERR | ST_OVERFLOW) == 0, \
+            f"STATUS 0x{status:04x} for {packet.pkt_id:#x}, expected it accepted"
+
     # reuse of the retained first pass's ID, for a first pass and for a repass
     await refused(first_pass(0x60, keep=0), True)
     await refused(repass_of(a, 0x60), True)
@@ -1098,21 +1105,29 @@ async def chain_refusals(dut):
     await refused(stray, True)
     await refused(repass_of(a, 0x61, num_sym=0), False)
 
-    # priors: LLR scale 0, an MMSE first pass, a repass of an MMSE chain
+    # priors: LLR scale 0 refused in either mode
     p = repass_of(a, 0x62)
     p.llr_scale = 0
     await refused(p, False)
     p = Packet(0x63, num_sc=2, num_sym=1)
     p.prior = 1
+    p.llr_scale = 0
     await refused(p, False)
+
+    # an MMSE first pass and a repass of its chain take PRIOR
     m = Packet(0x64, num_sc=2, num_sym=1)
     m.keep = 1
-    await env.push(m)
+    m.prior = 1
+    await accepted(m)
     await settle(env, 2)
-    await refused(repass_of(m, 0x65, prior=1), False)
-    await env.push(repass_of(m, 0x65, prior=0, keep=0))
+    p = repass_of(m, 0x65, prior=1, keep=0)
+    p.llr_scale = 0
+    await refused(p, False)
+    p.llr_scale = 0x10
+    await accepted(p)
     await settle(env, 3)
     await check_model(env)
+    assert [entry["pkt_id"] for entry in env.model.completions[-2:]] == [0x64, 0x65]
 
     # repass after the end is queued, then of the closed chain
     env.allow_take = False
