@@ -54,7 +54,7 @@ module gmd_top
 
   localparam int unsigned WORD_W = state_word_w(NUM_RX);
   localparam int unsigned LANES = NUM_STREAMS / 2;
-  localparam int unsigned OUT_BEATS = 64;  // output buffer depth, also the sequencer's credits
+  localparam int unsigned OUT_BEATS = 128;  // output buffer depth, also the sequencer's credits
 
   // UNIT INTERFACES
   gmd_pre_ctrl_if pre_ctrl ();

@@ -4,8 +4,8 @@ module gmd_det_seq_chk
   import gmd_drsd_pkg::VEC_PERIOD;
 #(
     parameter int unsigned AXIS_W   = 256,
-    parameter int unsigned CREDITS  = 64,
-    parameter int unsigned CREDIT_W = 7
+    parameter int unsigned CREDITS  = 128,
+    parameter int unsigned CREDIT_W = 8
 ) (
     input logic                              clk,
     input logic                              rst_n,

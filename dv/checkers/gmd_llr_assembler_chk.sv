@@ -2,8 +2,8 @@
 module gmd_llr_assembler_chk
   import gmd_pkg::*;
 #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned PTR_W = 6
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned PTR_W = 7
 ) (
     input logic                  clk,
     input logic                  rst_n,

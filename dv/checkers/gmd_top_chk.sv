@@ -2,7 +2,9 @@
 module gmd_top_chk
   import gmd_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
-(
+#(
+    parameter int unsigned CREDITS = 128
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  pready,
@@ -64,11 +66,11 @@ module gmd_top_chk
 );
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned DRSD_QUEUE = 64;  // more than the DRSD vectors one credit loop can hold
+  localparam int unsigned DRSD_QUEUE = 2 * CREDITS;  // more than the DRSD vectors the credits let in
   localparam int unsigned QUEUE_W = $clog2(DRSD_QUEUE);
   localparam int unsigned PKT_QUEUE = 64;  // packets with every vector taken and a record owed
   localparam int unsigned PKT_QUEUE_W = $clog2(PKT_QUEUE);
-  localparam int unsigned TAKE_QUEUE = 128;  // more than the output buffer's credits
+  localparam int unsigned TAKE_QUEUE = 2 * CREDITS;  // more than the output buffer's credits
   localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
   // A taken vector's record has left within this many cycles of its take when tready was
   // high throughout: the 4-stream DRSD path's 83 cycles to the first beat, one more beat,
@@ -404,7 +406,7 @@ module gmd_top_chk
 
 endmodule
 
-bind gmd_top gmd_top_chk u_top_chk (
+bind gmd_top gmd_top_chk #(.CREDITS(OUT_BEATS)) u_top_chk (
     .*,
     .det_head_take (det_ctrl.head_take),
     .det_head_valid(det_ctrl.head_valid),

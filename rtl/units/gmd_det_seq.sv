@@ -9,7 +9,7 @@ module gmd_det_seq
     // Counts come from the descriptor, but every detection unit takes the same build parameters.
     parameter int unsigned MAX_SUBCARRIERS = 1024,
     // verilator lint_on UNUSEDPARAM
-    parameter int unsigned CREDITS = 64,
+    parameter int unsigned CREDITS = 128,
     localparam int unsigned AXIS_W = CPLX_W * ((NUM_RX > NUM_STREAMS) ? NUM_RX : NUM_STREAMS)
 ) (
     input  logic                            clk,

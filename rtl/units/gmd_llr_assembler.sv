@@ -3,7 +3,7 @@ module gmd_llr_assembler
   import gmd_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 8,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 128
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,

@@ -2,6 +2,7 @@
 datapath stand-ins: counting, record order, drains, ABORT.DET, paths, credits, priors and reset."""
 
 import random
+import re
 from collections import deque
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -12,16 +13,25 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from common.watchdog import WATCHDOG
-from common.runner import rtl_files, run
+from common.runner import REPO, rtl_files, run
 from unit.llr_assembler.tags import DESC_FIELDS, MAX_SYM_BITS, TAG_FIELDS, pack_fields, pad_qam
 
-from gmd_model import record  # noqa: E402  (path set up by tags)
+from gmd_model import demapper, record  # noqa: E402  (path set up by tags)
 from gmd_model.constellation import axis_bits  # noqa: E402
 from gmd_model.formats import LLR_W, pack_lanes  # noqa: E402
 from gmd_model.record import Beat  # noqa: E402
 
+
+def rtl_constant(path, name):
+    """A parameter's value as the RTL source sets it."""
+    text = (REPO / path).read_text()
+    return int(re.search(rf"\b{name}\s*=\s*(\d+)", text).group(1))
+
+
 FREE, FILLING, READY, DRAINING = range(4)
-CREDITS = 64
+CREDITS = rtl_constant("rtl/units/gmd_det_seq.sv", "CREDITS")
+MMSE_LATENCY = rtl_constant("rtl/gmd_pkg.sv", "LIN_LATENCY") + demapper.LATENCY  # det to demap
+FULL_RATE_LATENCY = CREDITS - 14  # longest det-to-demap latency whose credit loop, 14 + L, fits the credits
 TAKE_TO_DET = 4
 MMSE, DRSD, ERASE = range(3)  # path_e
 VEC_PERIOD = 4
@@ -757,9 +767,10 @@ async def same_cycle_abort_on_last_vector(dut):
 @cocotb.test(**WATCHDOG)
 async def full_rate_never_stalls(dut):
     """Back-to-back 5-symbol packets, every stream 1024-QAM, tready high: one take every two
-    cycles and no gap on the output, at the largest datapath latency the specification allows."""
-    env = await start(dut, random.Random(5), latency=48, ready="always", valid_rate=1.0,
-                      fill_rate=1.0)
+    cycles and no gap on the output, at the largest datapath latency the credits cover."""
+    assert MMSE_LATENCY <= FULL_RATE_LATENCY, (MMSE_LATENCY, FULL_RATE_LATENCY)
+    env = await start(dut, random.Random(5), latency=FULL_RATE_LATENCY, ready="always",
+                      valid_rate=1.0, fill_rate=1.0)
     qam = pad_qam([5] * env.streams)
     for pkt_id in range(4):
         env.push(Packet(pkt_id, env.streams, qam, 24, 5, 0x10))
@@ -960,8 +971,8 @@ async def prior_passes_random_gaps(dut):
 async def prior_full_rate_mmse(dut):
     """Back-to-back passes with priors, every stream 1024-QAM, both streams and tready always
     ready: a take every 2 cycles across pass boundaries, and with two-beat records (8 streams) a
-    prior beat in every cycle from the first take on."""
-    env = await start(dut, random.Random(13), latency=48, ready="always", valid_rate=1.0,
+    prior beat in every cycle from the first take on, at the MMSE datapath's own latency."""
+    env = await start(dut, random.Random(13), latency=MMSE_LATENCY, ready="always", valid_rate=1.0,
                       fill_rate=1.0, prior_rate=1.0)
     qam = pad_qam([5] * env.streams)
     for pkt_id in range(4):

@@ -1,6 +1,7 @@
 """gmd_llr_assembler: packing against the model's record packer, credits and backpressure."""
 
 import random
+import re
 from collections import deque
 from pathlib import Path
 
@@ -10,13 +11,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from common.watchdog import WATCHDOG
-from common.runner import rtl_files, run
+from common.runner import REPO, rtl_files, run
 from unit.llr_assembler.tags import MAX_SYM_BITS, expected_beats, half_word, random_llrs, random_qam, tag_word
 
 from gmd_model import record  # noqa: E402  (path set up by tags)
 from gmd_model.record import Beat  # noqa: E402
 
-DEPTH = 64
+DEPTH = int(re.search(r"\bDEPTH\s*=\s*(\d+)",
+                      (REPO / "rtl/units/gmd_llr_assembler.sv").read_text()).group(1))
 PATH_MMSE, PATH_DRSD, PATH_ERASE = range(3)
 PORTS = {PATH_MMSE: "demap", PATH_DRSD: "drsd", PATH_ERASE: "erase"}
 
