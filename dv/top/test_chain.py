@@ -332,12 +332,14 @@ async def mmse_repass(dut):
     await env.submit(first)
     await env.submit(again)
 
-    # Priors are refused on an MMSE chain and on an MMSE first pass, without a chain rule
-    refused = make_repass(first, 82, keep=True, prior=True, model=False)
-    await env.submit(refused, expect_refusal="DESC_ERR")
-    mmse_prior = mmse_packet("mmse-prior", 83, build, model=False)
+    # PRIOR is taken on an MMSE chain and on an MMSE first pass. With zero priors both must give
+    # the records of the same passes without PRIOR, which the model's plain runs supply.
+    informed = make_repass(first, 82, keep=True)
+    with_priors(informed, zero_priors(informed), model=False)
+    await env.submit(informed)
+    mmse_prior = mmse_packet("mmse-prior", 83, build)
     with_priors(mmse_prior, zero_priors(mmse_prior), model=False)
-    await env.submit(mmse_prior, expect_refusal="DESC_ERR")
+    await env.submit(mmse_prior)
     unscaled = drsd_packet("drsd-prior-unscaled", 84, build, model=False)
     with_priors(unscaled, zero_priors(unscaled), model=False)
     unscaled.llr_scale = 0
@@ -347,9 +349,11 @@ async def mmse_repass(dut):
     end = make_repass(first, 85, num_sym=2, llr_scale=0x30)
     end.staged_shape = {"num_streams": 0, "num_rx": 0, "num_sc": 0, "mode": MODE_DRSD}
     await env.submit(end)
-    await finish(env, [first, again, end])
+    await finish(env, [first, again, informed, mmse_prior, end])
     assert np.array_equal(env.scoreboard.kept_llrs(again.pkt_id),
                           env.scoreboard.kept_llrs(first.pkt_id)), "MMSE repass differs"
+    assert np.array_equal(env.scoreboard.kept_llrs(informed.pkt_id),
+                          env.scoreboard.kept_llrs(first.pkt_id)), "MMSE zero-prior repass differs"
 
 
 @cocotb.test(**WATCHDOG)

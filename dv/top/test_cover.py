@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 from common.runner import cocotb_tests
 from top.env import never, random_gaps
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, make_packet,
-                         make_repass)
+                         make_repass, with_priors, zero_priors)
 from top.test_top import (OUTCOME_ABORTED, budget, build_of, completion_problems, hold_after,
                           normal_completion, run_build, start)
 
@@ -196,14 +196,16 @@ async def chain_rule_corners(dut):
     env.vec.pause = False
     await env.wait_records(budget([first, running]))
 
-    # Prior rules that name no chain set DESC_ERR alone
+    # The prior rule names no chain and sets DESC_ERR alone. An MMSE pass with zero priors is
+    # taken and gives the records of the same pass without PRIOR.
     scale_zero = make_packet("corner-scale", 143, build, num_streams=2, qam=2, num_sc=8,
                              num_sym=1, mode=MODE_DRSD, model=False)
     scale_zero.prior, scale_zero.llr_scale = True, 0
     await env.submit(scale_zero, expect_refusal="DESC_ERR")
-    mmse_prior = make_packet("corner-mmse", 144, build, qam=2, num_sc=8, num_sym=1, model=False)
-    mmse_prior.prior = True
-    await env.submit(mmse_prior, expect_refusal="DESC_ERR")
+    mmse_prior = make_packet("corner-mmse", 144, build, qam=2, num_sc=8, num_sym=1)
+    with_priors(mmse_prior, zero_priors(mmse_prior), model=False)
+    await env.submit(mmse_prior)
+    await env.wait_records(budget([mmse_prior]))
 
     for _ in range(100):
         await env.completions()

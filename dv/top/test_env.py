@@ -545,10 +545,12 @@ def test_chain_model_refusals():
     records_of(model, 1, 4)
     assert model.push(desc(1)) == ["DESC_ERR", "CHAIN_ERR"]  # name of an open chain
     assert model.push(desc(9, repass=1, source_id=7)) == ["DESC_ERR", "CHAIN_ERR"]
-    assert model.push(desc(9, repass=1, source_id=1, prior=1)) == ["DESC_ERR"]  # MMSE chain
+    assert model.push(desc(9, repass=1, source_id=1, prior=1, llr_scale=0)) == ["DESC_ERR"]
     assert model.push(desc(9, prior=1, mode=1, llr_scale=0)) == ["DESC_ERR"]
+    assert model.push(desc(10, repass=1, source_id=1, prior=1, keep=1)) == []  # MMSE chain
     assert model.push(desc(2, repass=1, source_id=1)) == []
     assert model.push(desc(3, repass=1, source_id=1)) == ["DESC_ERR", "CHAIN_ERR"]  # end queued
+    records_of(model, 10, 4)
     records_of(model, 2, 4)
     assert model.push(desc(3, repass=1, source_id=1)) == ["DESC_ERR", "CHAIN_ERR"]  # closed
 

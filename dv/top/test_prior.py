@@ -223,17 +223,19 @@ async def prior_zero(dut):
                                 f"{text}")
     assert empty_partitions(clipped), "the clip chain has no bit with an empty partition"
 
-    # MMSE: PRIOR refused on a first pass and on a repass, and a plain repass
+    # MMSE: zero priors on a first pass and on a repass give the records of the same passes
+    # without PRIOR, from the model's plain runs, and a plain repass
     linear = mmse_packet("prior-zero-mmse", 10, build, num_sc=24, num_sym=2, snr_db=25.0,
                          keep=True)
-    refused_first = mmse_packet("prior-zero-mmse-prior", 11, build, num_sc=8, num_sym=1,
-                                model=False)
-    with_priors(refused_first, np.zeros((1, 8, refused_first.llr_count), dtype=np.int64),
-                model=False)
-    await env.submit(refused_first, expect_refusal="DESC_ERR")
+    zero_first = mmse_packet("prior-zero-mmse-prior", 11, build, num_sc=8, num_sym=1)
+    with_priors(zero_first, np.zeros((1, 8, zero_first.llr_count), dtype=np.int64), model=False)
+    await env.submit(zero_first)
     await wait_for_slot(env)
     await env.submit(linear)
-    await env.submit(make_repass(linear, 12, prior=True, model=False), expect_refusal="DESC_ERR")
+    zero_repass = make_repass(linear, 12, keep=True)
+    with_priors(zero_repass, np.zeros((2, 24, zero_repass.llr_count), dtype=np.int64),
+                model=False)
+    await env.submit(zero_repass)
     again = make_repass(linear, 13)
     await env.submit(again)
 
@@ -243,12 +245,16 @@ async def prior_zero(dut):
     scale_zero.llr_scale = 0
     await env.submit(scale_zero, expect_refusal="DESC_ERR")
 
-    await env.wait_records(budget([linear, again]))
+    await env.wait_records(budget([zero_first, linear, zero_repass, again]))
     text = same_llrs(env, again, linear)
     if text:
         failures.append(f"MMSE repass against its first pass: {text}")
+    text = same_llrs(env, zero_repass, linear)
+    if text:
+        failures.append(f"MMSE zero-prior repass against its first pass: {text}")
     dut._log.info(f"RESULT: zero priors: {len(passes) - 2} DRSD repasses equal to their first "
-                  "passes, MMSE PRIOR refused on a first pass and a repass, MMSE repass equal")
+                  "passes, MMSE zero-prior first pass and repass equal to plain passes, "
+                  "MMSE repass equal")
     failures += await chain_problems(env)
     env.finish(*failures)
 
