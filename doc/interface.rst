@@ -305,7 +305,9 @@ The unit sections fix every rounding point.
 
 A DRSD pass with ``PRIOR`` returns extrinsic LLRs: the max-log a posteriori LLR of each bit with every bit's prior counted in each hypothesis, less the bit's own prior, saturated to [-127, 127] (DRSD detector, "Priors").
 With every prior zero it returns exactly the records of the same pass without ``PRIOR``.
-MMSE passes with ``PRIOR`` are not built yet, and their descriptors are refused (registers, "Descriptors").
+An MMSE pass with ``PRIOR`` also returns extrinsic LLRs.
+The interference of the other streams is cancelled with soft symbols formed from their priors, the SINR that scales the LLRs counts the interference that remains, and a stream's own priors are not used (Linear detector and Soft-symbol unit).
+With every prior zero an MMSE pass returns exactly the records of the same pass without ``PRIOR``.
 
 Registers
 ---------

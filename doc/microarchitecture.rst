@@ -292,15 +292,16 @@ The unit sections give each latency, and the block-level figures below are their
      - 332
      - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 309 to word 1 in either mode, retirement 1
    * - L_det, a vector taken to its record's first beat
-     - 31
-     - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 11, assembler 6
+     - 62
+     - sequencer 4 to half 0 and 1 more to half 1, linear detector 40, demapper 11, assembler 6
    * - L_det_drsd, a DRSD vector of 4 streams taken to its record's first beat
      - 83
      - sequencer 4 to half 0, front end 38 to rotation 3, candidate generator 8, SIC array 17, minimum tracker 9 to half 0 and 1 more to half 1, assembler 6
 
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
-At N = 1,024 that is ceil(8,584 / 2,048) = 5 symbols.
+At N = 1,024 that is ceil(8,616 / 2,048) = 5 symbols.
+Within a packet and across packets of one path, the 128 credits of the output buffer cover the credit loop of the MMSE path, so with ``m_axis_llr_tready`` high the output takes one beat per cycle without a gap at 8 streams of 1024-QAM, with and without ``PRIOR`` (LLR assembler, "Output buffer and credits").
 
 With fewer than 4 streams the last rotation comes earlier, and L_det_drsd is 79 plus the stream count.
 One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil((8N + 1 + L_w + L_pre + L_det_drsd) / 4N) symbols.
@@ -370,8 +371,8 @@ The large build maps its arrays as follows.
      - 32 x 268
      - 6 ``fakeregfile_32x46``
    * - LLR output buffer (``u_buffer``)
-     - 64 x 395
-     - 7 ``fakeregfile_64x64``
+     - 128 x 395
+     - 7 ``fakeregfile_128x64``
 
 That makes 80 one-port macros and 136 register files (``make synth``).
 

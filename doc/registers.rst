@@ -415,7 +415,6 @@ The descriptor is dropped and ``DESC_ERR`` is set when any of the following hold
 * ``PKT_ID`` equals the ID of an outstanding packet, that is, one in the descriptor queue or one started and not yet completed
 * ``PKT_ID`` equals the name of an open chain
 * ``PRIOR`` is set and ``LLR_SCALE`` is 0
-* ``PRIOR`` is set and the pass is in MMSE mode (``MODE`` 0 for a first pass, an MMSE chain for a repass), which is not built yet. This is not a chain rule, so a repass of an MMSE chain dropped by it sets ``DESC_ERR`` alone
 
 A first pass (``REPASS`` clear) is also dropped when:
 

@@ -57,7 +57,7 @@ Ports
 
 ``AXIS_W`` is 32 bits times the larger of ``NUM_RX`` and ``NUM_STREAMS``, and only the low ``NUM_RX`` antennas are passed on.
 ``s_axis_prior_tkeep`` stops at the top, because the lanes past a record's LLR count are ignored.
-Parameters are ``NUM_RX``, ``NUM_STREAMS``, ``MAX_SUBCARRIERS`` and ``CREDITS`` (64, the output buffer depth in beats).
+Parameters are ``NUM_RX``, ``NUM_STREAMS``, ``MAX_SUBCARRIERS`` and ``CREDITS`` (128, the output buffer depth in beats).
 
 Packets
 -------
@@ -177,7 +177,7 @@ The DRSD datapath is much longer than the MMSE one, so a change from DRSD to MMS
 Back-to-back packets of one path keep their full rate.
 
 A DRSD record has at most 24 LLRs (4 streams of 64-QAM) and always takes one beat.
-At one vector every 4 cycles the 64 credits therefore cover a credit loop of about 256 cycles, which is far longer than the DRSD datapath.
+At one vector every 4 cycles the 128 credits therefore cover a credit loop of about 512 cycles, which is far longer than the DRSD datapath.
 L_drsd, the latency from ``drsd_det`` half 1 to the minimum tracker's half 1, is 200 cycles in the unit test's full-rate case.
 
 ABORT.DET
@@ -256,7 +256,7 @@ Tests
 
 ``dv/unit/det_seq`` runs the sequencer together with the state memory and the LLR assembler.
 Python stand-ins play job control, the inverter, the linear detector with the demapper, and the DRSD datapath.
-The MMSE stand-in's LLRs are a fixed function of the state word and ``y`` of each half.
+The MMSE stand-in returns each half L cycles after it was on ``det``, with LLRs that are a fixed function of the state word and ``y`` of the half.
 The DRSD stand-in takes both halves, checks that word 1 follows word 0 in the next cycle, and returns the record's two halves a fixed latency later, with LLRs that depend on both words and ``y``.
 A wrong word, vector or path therefore shows up in the record.
 Expected records are packed by the reference model's record packer, and every ``rec_done`` is compared with the path of its vector.
@@ -281,7 +281,7 @@ The tests run at 8/8, 4/4 and 2/2.
      - an abort in the cycle of the last take misses and the vector is detected
      - passed
    * - ``full_rate_never_stalls``
-     - four back-to-back 5-symbol packets of 1024-QAM on every stream with L = 48, one take every 2 cycles and no output gap
+     - four back-to-back 5-symbol packets of 1024-QAM on every stream with L = 114, the longest latency the credits cover, one take every 2 cycles and no output gap
      - passed
    * - ``reset_in_traffic``
      - reset in mid-packet, ``tready`` low in reset, a vector offered in the first cycle after reset
@@ -318,7 +318,7 @@ Both halves on ``det`` or ``drsd_det`` are compared with it, every vector of a p
      - 24 MMSE and DRSD packets, 18 of them with ``PRIOR``, random gaps on both input streams and random backpressure
      - passed
    * - ``prior_full_rate_mmse``
-     - four back-to-back 5-symbol packets with ``PRIOR``, 1024-QAM on every stream, one take every 2 cycles across the packets, and at 8 streams (two-beat records) a prior beat in every cycle from the first take on
+     - four back-to-back 5-symbol packets with ``PRIOR``, 1024-QAM on every stream, L = 51 as in the MMSE datapath, one take every 2 cycles across the packets, no output gap, and at 8 streams (two-beat records) a prior beat in every cycle from the first take on
      - passed
    * - ``prior_full_rate_drsd``
      - four back-to-back DRSD packets with ``PRIOR`` and one-beat records, one take and one output record every 4 cycles

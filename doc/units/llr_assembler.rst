@@ -48,7 +48,7 @@ Ports
      - output
      - last beat of a record
 
-The parameters are ``NUM_STREAMS`` and ``DEPTH`` (64), the buffer depth in beats, which must equal the sequencer's ``CREDITS``.
+The parameters are ``NUM_STREAMS`` and ``DEPTH`` (128), the buffer depth in beats, which must equal the sequencer's ``CREDITS``.
 
 Input
 -----
@@ -89,7 +89,7 @@ An erasure record has every lane zero, ``erasure`` set, ``ill`` low and the same
 Output buffer and credits
 -------------------------
 
-The buffer is a ``gmd_ram_1r1w`` of 64 beats, 395 bits each (``tdata``, ``tkeep``, ``tuser`` and ``tlast``), followed by an output register and a two-beat skid register.
+The buffer is a ``gmd_ram_1r1w`` of 128 beats, 395 bits each (``tdata``, ``tkeep``, ``tuser`` and ``tlast``), followed by an output register and a two-beat skid register.
 A read is issued only while the output register, the skid and the read in flight hold fewer than three beats, so ``tready`` does not reach the RAM enable.
 Beats leave in the order they were written, under any pattern of ``tready``.
 
@@ -112,7 +112,8 @@ The path travels with the record through the input and placement registers, so i
 ``cmpl.rec_id``, ``rec_erasure`` and ``rec_last`` are the record's packet ID, erasure flag and last flag.
 
 The credit loop from a vector being taken to its last beat's credit coming back to the sequencer is 14 + L cycles, with L the latency from ``det`` half 1 to ``demap`` half 1 through the linear detector and the demapper.
-At full rate (8 streams of 1024-QAM, 2 beats every 2 cycles) with ``m_axis_llr_tready`` always high, the output never stalls while L is at most 48 cycles.
+At full rate (8 streams of 1024-QAM, 2 beats every 2 cycles) with ``m_axis_llr_tready`` always high, the output never stalls while the loop fits the credits, 14 + L at most ``DEPTH``, so while L is at most 114 cycles.
+The MMSE path has L = ``LIN_LATENCY`` + 11 = 51 (linear detector and demapper), with and without ``PRIOR``.
 DRSD records take one beat every 4 cycles, so the DRSD path is never limited by the credits (see the detection sequencer).
 
 Reset
