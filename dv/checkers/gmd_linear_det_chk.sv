@@ -2,7 +2,7 @@
 module gmd_linear_det_chk
   import gmd_pkg::*;
 #(
-    parameter int unsigned LATENCY = 9
+    parameter int unsigned LATENCY = LIN_LATENCY
 ) (
     input logic     clk,
     input logic     rst_n,
