@@ -437,13 +437,13 @@ Areas include the macros.
      - 80
      - 225,252.9
    * - ``gmd_det_seq``
-     - 3cc5f9c
-     - 1,221.6
-     - 623
-     - 7,535
-     - 1,498
+     - d57f8aa
+     - 1,205.5
+     - 704
+     - 25,740
+     - 4,215
      - 0
-     - 879.6
+     - 3,359.7
    * - ``gmd_linear_det``
      - 3cc5f9c
      - 1,495.4
@@ -461,13 +461,13 @@ Areas include the macros.
      - 0
      - 13,630.9
    * - ``gmd_llr_assembler``
-     - 3cc5f9c
+     - d57f8aa
      - 1,304.4
-     - 681
-     - 17,919
-     - 4,158
+     - 677
+     - 18,073
+     - 4,168
      - 7
-     - 4,231.8
+     - 4,579.0
    * - ``gmd_perm_chol``
      - 3cc5f9c
      - 1,355.1
@@ -521,7 +521,8 @@ Every row was measured with the script's default margin of 8 % of the period kep
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
 Commit fa98f8a moves the rounding increment of the LDL^H core's elimination into a stage of its own and changes no other unit.
 Commit 434b84b adds the noise-enhancement rule of the ill-conditioning flag, with the pipe of P's diagonal in the inverter and a 4-bit ``ILL_SHIFT`` in the units that carry it, and is the RTL of release 1.0.
-We measured the inverter and the whole large build again on 434b84b and kept the other rows. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
+We measured the inverter and the whole large build again on 434b84b and kept the other rows.
+Commit d57f8aa raises the output buffer and the sequencer's credits to 128 beats, and ``gmd_det_seq`` and ``gmd_llr_assembler`` were measured again on it. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
 Every unit meets both timings when synthesized alone.
 The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).

@@ -214,7 +214,7 @@ Synthesis
 ---------
 
 The prior path adds two record slots of 640 bits and two 640-bit stages of ``prior_rec_t`` to the large build, with the unpacking selector in front of the first stage.
-``make synth-unit UNIT=gmd_det_seq`` gave these figures for the large build at the 2,780 ps clock.
+``make synth-unit UNIT=gmd_det_seq`` gave these figures for the large build at the 2,780 ps clock, on commit d57f8aa with 128 credits.
 
 .. list-table::
    :header-rows: 1
@@ -222,15 +222,15 @@ The prior path adds two record slots of 640 bits and two 640-bit stages of ``pri
    * - figure
      - value
    * - cells
-     - 25,611
+     - 25,740
    * - registers
-     - 4,211
+     - 4,215
    * - area
-     - 3,343.2 um2
+     - 3,359.7 um2
    * - worst setup slack, ideal clock
-     - 1,230.4 ps
+     - 1,205.5 ps
    * - period by the synthesis estimate of the layout
-     - 711 ps
+     - 704 ps
 
 The longest path runs from the buffer's read pointer through the unpacking selector into ``prior_mid``.
 
