@@ -1,3 +1,5 @@
+import dataclasses
+
 import numpy as np
 import pytest
 
@@ -121,3 +123,49 @@ def test_frame_layout_and_priors():
     assert ldpc.quantized_priors([0.0, 1.0, -1.0, 0.25, -0.75, 500.0, -500.0], 32).tolist() == \
         [0, 2, -2, 1, -1, LLR_MAX, -LLR_MAX]
     assert np.allclose(ldpc.natural_llrs([2, -127], 32), [1.0, -63.5])
+
+
+# IDD LOOP
+# Points where the second pass does not lower the coded BER on the model
+IDD_NO_GAIN = {}
+
+
+def idd_params():
+    params = []
+    for point in ldpc.IDD_POINTS:
+        builds = (ldpc.LARGE, ldpc.SMALL) if point.mode == MODE_DRSD else (point.build,)
+        for build in builds:
+            moved = dataclasses.replace(point, build=build)
+            name = f"{point.name} {'large' if build == ldpc.LARGE else 'small'}".replace(" ", "-")
+            marks = ()
+            if moved.name in IDD_NO_GAIN:
+                marks = pytest.mark.xfail(strict=True, reason=IDD_NO_GAIN[moved.name])
+            params.append(pytest.param(moved, marks=marks, id=name))
+    return params
+
+
+@pytest.mark.parametrize("point", idd_params())
+def test_idd_loop(point):
+    frame = ldpc.idd_frame(point)
+    first, second, priors = ldpc.run_loop(frame)
+    print(f"RESULT: IDD model {point.name} {point.snr_db} dB: first pass BER {first.ber:.2e} "
+          f"BLER {first.bler:.3f}, second pass BER {second.ber:.2e} BLER {second.bler:.3f}")
+    low, high = ldpc.IDD_FIRST_PASS_BER
+    assert low <= first.ber <= high, f"first-pass coded BER {first.ber:.2e} out of range"
+    assert np.count_nonzero(priors) > priors.size // 2
+    assert second.bit_errors < first.bit_errors, (
+        f"second pass BER {second.ber:.2e}, first {first.ber:.2e}")
+
+
+def sweep(points=ldpc.IDD_POINTS, span_db=2.0):
+    """First-pass BER around each point's SNR, and the SNR the choice rule gives."""
+    steps = int(round(span_db / ldpc.IDD_SNR_STEP_DB))
+    for point in points:
+        snrs = [point.snr_db + ldpc.IDD_SNR_STEP_DB * k for k in range(-steps, steps + 1)]
+        results = ldpc.first_pass_sweep(point, snrs)
+        table = ", ".join(f"{snr:g} dB {result.ber:.2e}" for snr, result in results)
+        print(f"{point.name}: {table}; chosen {ldpc.chosen_snr(results)} dB", flush=True)
+
+
+if __name__ == "__main__":
+    sweep()

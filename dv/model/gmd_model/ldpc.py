@@ -1,3 +1,4 @@
+import dataclasses
 import functools
 from dataclasses import dataclass
 
@@ -265,6 +266,19 @@ class IddPoint:
                           prior=int(prior))
 
 
+# First-pass SNRs chosen on the bit-true model, before any RTL run (see the numerics study)
+IDD_FIRST_PASS_BER = (1e-3, 1e-1)
+IDD_SNR_STEP_DB = 0.5
+IDD_POINTS = (
+    IddPoint("idd mmse 8x8 16-QAM", LARGE, MODE_MMSE, 8, 2, 21.0),
+    IddPoint("idd mmse 8x8 64-QAM", LARGE, MODE_MMSE, 8, 3, 28.0),
+    IddPoint("idd mmse 4x4 16-QAM", SMALL, MODE_MMSE, 4, 2, 19.5),
+    IddPoint("idd mmse 4x4 64-QAM", SMALL, MODE_MMSE, 4, 3, 26.0),
+    IddPoint("idd drsd 4x4 16-QAM", LARGE, MODE_DRSD, 4, 2, 18.5),
+    IddPoint("idd drsd 4x4 64-QAM", LARGE, MODE_DRSD, 4, 3, 26.0),
+)
+
+
 @dataclass
 class IddFrame:
     point: IddPoint
@@ -397,3 +411,20 @@ def run_loop(frame):
     priors = feedback_priors(frame, first)
     second = decode_pass(frame, detect_pass(frame, priors))
     return first, second, priors
+
+
+# SNR CHOICE
+def first_pass_sweep(point, snrs_db):
+    """First-pass decoding results of the point's frame at each SNR."""
+    return [(snr_db, decode_pass(frame, detect_pass(frame)))
+            for snr_db in snrs_db
+            for frame in [idd_frame(dataclasses.replace(point, snr_db=float(snr_db)))]]
+
+
+def chosen_snr(sweep):
+    """The swept SNR whose first-pass coded BER lies in range and is nearest 10^-2 on a log
+    scale, or None."""
+    low, high = IDD_FIRST_PASS_BER
+    inside = [(abs(np.log10(result.ber) + 2.0), snr_db) for snr_db, result in sweep
+              if low <= result.ber <= high]
+    return min(inside)[1] if inside else None
