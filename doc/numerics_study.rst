@@ -2250,3 +2250,144 @@ The table comes from ``cd dv/model && python3 -m gmd_model.drsd_study priors`` (
 * Bit for bit, the per-layer tables and the partition minima over candidates and exhaustive hard layers equal max-log with priors over every hypothesis of the rotation, with each bit's prior term summed directly on the block's integers.
 * A 64-QAM soft stream near (+5, 0) with large agreeing priors (DR-29) reports -127 for its first I bit, with and without ``COUNTER_HYP``.
 * The prior terms A saturate at the 40-bit rails when lambda_D fills its field and the LLR scale is 1.
+
+Iterative detection and decoding
+--------------------------------
+
+The IDD tests close the loop between the block and a testbench LDPC decoder, so that the priors of a second pass are the ones a receiver would feed back.
+The code, the decoder and the loop are in ``dv/model/gmd_model/ldpc.py``.
+
+Code and decoder
+~~~~~~~~~~~~~~~~
+
+* The code is a (3,6)-regular LDPC code of length 2,016 from Gallager's construction on a fixed seed. A 4-cycle is broken by swapping one of its columns within its band until none is left.
+* Two of the 1,008 checks are dependent, so a codeword carries 1,010 message bits (rate 0.501). The encoder is systematic, with the parity bits from a GF(2) row reduction made once per process.
+* The decoder is flooding sum-product over at most 50 iterations, stopping a word at its first clean syndrome. It returns the a posteriori LLRs, the extrinsic LLRs and the hard decisions.
+
+Frames
+~~~~~~
+
+A point sends 32 codewords in one packet of 168 subcarriers on a rho 0.7 channel, at as many symbols as the bits fill (12 and 8 at 8x8 with 16-QAM and 64-QAM, 24 and 16 at 4x4).
+One random interleaver per packet spreads the coded bits of all codewords over the record positions (symbol, subcarrier, then the record's LLR order), so every codeword sees many subcarriers.
+The bits are mapped with the block's own constellations and bit order, and the channel, noise and port scaling follow the model's packet generator.
+The LLR scale is 2.0 (32 in U4.4), so the 8-bit LLRs and priors resolve 0.5 in natural units and saturate at 63.5.
+
+Each point runs two passes:
+
+1. The first pass has ``KEEP`` and no priors, and its LLRs are decoded in natural units, L / (ls / 16).
+2. The priors are the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5 and quantized as round(L ls / 16) saturated to +-127.
+3. The second pass is a repass of the chain with ``PRIOR``, and its extrinsic LLRs are decoded again.
+
+Coded BER counts the message bits in error, and BLER the codewords with any message bit in error.
+
+Feedback weight
+~~~~~~~~~~~~~~~
+
+Fed back as they are, the extrinsic LLRs of a word that fails after 50 iterations are large and often wrong, and DRSD with those priors made more errors than without them.
+We therefore tried shorter decodings and weights on DRSD 4x4 before the MMSE model took priors, at 16-QAM (17 to 18 dB) and 64-QAM (24 dB), with 32 codewords on a seed of their own.
+The table gives the second-pass coded BER for each number of decoder iterations and weight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point, first-pass BER
+     - 50, 1
+     - 10, 1
+     - 3, 0.5
+     - 4, 0.5
+     - 4, 0.35
+   * - 16-QAM 17 dB, 9.8e-2
+     - 1.18e-1
+     - 1.07e-1
+     - 2.14e-2
+     - not run
+     - not run
+   * - 16-QAM 17.5 dB, 6.6e-2
+     - not run
+     - not run
+     - 2.26e-3
+     - 1.76e-3
+     - 0
+   * - 16-QAM 18 dB, 2.9e-2
+     - 5.00e-2
+     - 2.97e-2
+     - 0
+     - not run
+     - not run
+   * - 64-QAM 24 dB, 1.1e-1
+     - not run
+     - not run
+     - 1.72e-2
+     - 1.22e-2
+     - 3.87e-3
+
+A weight of 0.35 did better at the two points where it was run, and 2 to 5 iterations at weight 0.5 were close to each other.
+We kept 4 iterations and 0.5 rather than tune the testbench to two points, and the MMSE points were not used in the choice.
+
+SNR choice
+~~~~~~~~~~
+
+The SNR of each point was fixed on the bit-true model before any RTL run.
+We swept the first pass on a 0.5 dB grid and took the SNR whose coded BER lies between 10^-3 and 10^-1 and is nearest 10^-2 on a log scale.
+The waterfall of a 2,016-bit code is steep, and the range spans only 1.5 to 2 dB of SNR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - first-pass coded BER by SNR
+     - chosen
+   * - MMSE 8x8 16-QAM
+     - 20.5 dB 5.09e-2, 21 dB 1.70e-2, 21.5 dB 4.58e-3, 22 dB 2.35e-3, 22.5 dB 0
+     - 21.0 dB
+   * - MMSE 8x8 64-QAM
+     - 27.5 dB 5.38e-2, 28 dB 2.02e-2, 28.5 dB 3.09e-4, 29 dB 0
+     - 28.0 dB
+   * - MMSE 4x4 16-QAM
+     - 18.5 dB 6.52e-2, 19 dB 2.68e-2, 19.5 dB 9.10e-3, 20 dB 0
+     - 19.5 dB
+   * - MMSE 4x4 64-QAM
+     - 25.5 dB 3.26e-2, 26 dB 4.49e-3, 26.5 dB 5.57e-4, 27 dB 0
+     - 26.0 dB
+   * - DRSD 4x4 16-QAM
+     - 18 dB 5.06e-2, 18.5 dB 1.54e-2, 19 dB 0
+     - 18.5 dB
+   * - DRSD 4x4 64-QAM
+     - 25.5 dB 2.45e-2, 26 dB 9.93e-3, 26.5 dB 0
+     - 26.0 dB
+
+The sweep is printed by ``cd dv/model && python3 test_ldpc.py`` (2 dB either side of each fixed SNR, about a minute).
+A change of the bit-true model can move these BERs, so the sweep must be run again after one and the table updated.
+
+Results on the model
+~~~~~~~~~~~~~~~~~~~~
+
+``make test`` (``dv/model/test_ldpc.py``) runs the loop at each point and asserts that the first-pass BER is in range and that the second pass makes fewer coded bit errors.
+DRSD runs in both builds with the same results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - first pass BER, BLER
+     - second pass BER, BLER
+   * - MMSE 8x8 16-QAM 21.0 dB
+     - 1.70e-2, 8 of 32
+     - 0, 0
+   * - MMSE 8x8 64-QAM 28.0 dB
+     - 2.02e-2, 9 of 32
+     - 2.10e-3, 1 of 32
+   * - MMSE 4x4 16-QAM 19.5 dB
+     - 9.10e-3, 5 of 32
+     - 0, 0
+   * - MMSE 4x4 64-QAM 26.0 dB
+     - 4.49e-3, 2 of 32
+     - 1.89e-3, 1 of 32
+   * - DRSD 4x4 16-QAM 18.5 dB
+     - 1.54e-2, 8 of 32
+     - 0, 0
+   * - DRSD 4x4 64-QAM 26.0 dB
+     - 9.93e-3, 5 of 32
+     - 0, 0
+
+With 32 codewords a point counts at most 32,320 message bits, so a second-pass BER of 0 only bounds it below about 10^-4.

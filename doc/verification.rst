@@ -20,6 +20,9 @@ Levels
    * - word-length study
      - ``dv/model/test_wordlength.py``
      - the bit-true model against float64 on the SINR and LLR targets, see the numerics study
+   * - LDPC code and IDD loop
+     - ``dv/model/test_ldpc.py``
+     - the testbench code's checks on a few hundred codewords, decoding of clean and noisy words, and the two-pass loop at each IDD point with its first-pass coded BER in range, see the numerics study
    * - ill-conditioning threshold
      - ``dv/model/test_ill_flag.py``
      - the reset value of ``ILL_SHIFT`` against the corner channels and the i.i.d. grid at 10 and 35 dB, the flag against float64 P_kk [P^-1]_kk on the corners and the accuracy grid at every value, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
@@ -27,7 +30,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD with priors), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -154,6 +157,9 @@ Top-level tests
    * - ``prior_throughput``
      - 4 streams of 64-QAM with priors, the prior stream keeping up and a repass between first passes, then output backpressure and holds on the prior stream
      - 4.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before its prior record
+   * - ``idd_mmse``, ``idd_drsd``
+     - 32 LDPC codewords per point on rho 0.7 channels at 16-QAM and 64-QAM, MMSE 8x8 in the large build and 4x4 in the small one, DRSD 4x4 in both, at the SNRs of the numerics study, a first pass with ``KEEP`` and a repass whose priors are the decoder's feedback on the RTL's own first-pass records, random gaps on the output and the prior stream
+     - records of both passes bit-exact, first-pass coded BER between 10^-3 and 10^-1, some LLR moved by the priors, completions and chain state. Coded BER and BLER of both passes are logged, and a second pass that does not lower the coded BER is logged as a known issue and does not fail the test
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
      - records bit-exact, completions in order
