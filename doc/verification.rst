@@ -210,6 +210,30 @@ They are made in a loop, which the source scan that lists a module's cocotb test
 The first three runs of the run-time table below were made before that change.
 ``test_every_cocotb_test_is_a_pytest_item`` in ``dv/top/test_env.py`` now fails when a cocotb test of ``dv/top/test_top.py``, ``dv/top/test_drsd.py`` or ``dv/top/test_cover.py`` is not a pytest item of each build, and it failed on the runner before the change.
 
+IDD loop
+~~~~~~~~
+
+``idd_mmse`` and ``idd_drsd`` decode the block's own first-pass records with the testbench LDPC decoder and send its feedback as the priors of the repass, so the second pass depends on the RTL and not only on the model.
+Coded BER counts message bits in error, and BLER the codewords with any of them.
+The code, the frames and the first-pass SNRs are those of the numerics study, and the model gives the same figures when the records are bit-exact.
+The first-pass range of 10^-3 to 10^-1 only checks that the SNR was fixed where the loop has something to correct.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point, build
+     - first pass BER, BLER
+     - second pass BER, BLER
+   * - DRSD 4x4 16-QAM 18.5 dB, large and small
+     - 1.54e-2 (497 of 32,320 bits), 8 of 32
+     - 0, 0
+   * - DRSD 4x4 64-QAM 26.0 dB, large and small
+     - 9.93e-3 (321 of 32,320 bits), 5 of 32
+     - 0, 0
+
+These come from ``dv/top/test_idd.py`` run alone in each build (pytest ``-n 0 -s``), with 160 us of simulated time and 103 s (large) and 89 s (small) of wall time per item.
+``idd_mmse`` has not passed on an RTL with MMSE priors yet, so its rows are missing.
+
 RAM wrappers
 ------------
 
