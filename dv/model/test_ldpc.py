@@ -84,6 +84,23 @@ def test_clean_channel_returns_the_codeword(code):
     assert np.allclose(result.posterior, llrs + result.extrinsic)
 
 
+def test_single_check_extrinsic_equals_enumeration():
+    """On one check the sum-product extrinsic LLRs are exact, so they equal a sum over the
+    even-weight words."""
+    single = ldpc.Code(rows=np.arange(6)[None], parity_map=np.ones((1, 5), dtype=np.uint8))
+    llrs = np.array([1.5, -0.3, 2.2, 0.0, -4.0, 0.7])
+    words = np.array([[(w >> b) & 1 for b in range(6)] for w in range(64)])
+    words = words[words.sum(axis=1) % 2 == 0]
+    weights = np.exp(-(words * llrs).sum(axis=1))
+    expected = []
+    for bit in range(6):
+        zero = weights[words[:, bit] == 0].sum()
+        one = weights[words[:, bit] == 1].sum() / np.exp(-llrs[bit])
+        expected.append(np.log(zero / one))
+    result = ldpc.decode(single, llrs, max_iterations=1)
+    assert np.allclose(result.extrinsic, expected, atol=1e-9)
+
+
 def test_a_few_errors_are_corrected(code):
     _, words = random_words(code, 10, "ldpc few")
     llrs = 3.0 * (1.0 - 2.0 * words)
