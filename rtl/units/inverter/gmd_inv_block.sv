@@ -39,6 +39,9 @@ module gmd_inv_block
     output logic            [NUM_STREAMS-1:0][        P_W-1:0]             post_diag_p,
     output pre_tag_t                                                       post_tag,
     output logic                                                           post_ill,
+    // coupling unit, held for a period from post_valid
+    output cmant_t          [pair_count(NUM_STREAMS)-1:0]                  cpl_pair,
+    output mexp_t           [pair_count(NUM_STREAMS)-1:0]                  cpl_pair_x,
     // state word strobe, one cycle before the write
     output logic                                                           wr_en,
     output logic                                                           wr_word,
@@ -62,7 +65,6 @@ module gmd_inv_block
   localparam int unsigned T_POST = t_post_block(L);
   localparam int unsigned T_G = t_g_block(L);  // first G product pair
   localparam int unsigned F_STAGES = g_wait_block() + 1;
-  localparam int unsigned E_DIAG_STAGES = (T_POST - T_Y - 1) / PERIOD + 1;
   localparam int unsigned T_GADD = T_G + MUL_LATENCY;
   localparam int unsigned T_G0_OUT = T_GADD + ADD_LATENCY;
   localparam int unsigned T_WORD = t_mmse_word(L, 1'b1) - 1;
@@ -346,18 +348,37 @@ module gmd_inv_block
       .rd_data({y_ring, y_ring_x})
   );
 
-  // E INVERSE DIAGONAL
-  logic  [DIM-1:0][INV_MANT_W-1:0] e_diag  [E_DIAG_STAGES];
-  mexp_t                           e_diag_x[E_DIAG_STAGES];
+  // E INVERSE AND Y TO THE POST-PROCESSING
+  // Both pipes shift one cycle before the post-processing input, so their last stage holds the
+  // subcarrier for the whole period in which the coupling unit reads it.
+  localparam int unsigned E_HOLD_STAGES = lag(T_E_RSP, T_POST);
+  localparam int unsigned Y_HOLD_STAGES = lag(T_Z, T_POST) + 1;
+
+  if (phase_of(T_Z) == phase_of(T_POST - 1)) begin : g_hold_check
+    $error("the Y copy would shift in the cycle that it is loaded");
+  end
+
+  cupper_t e_hold  [E_HOLD_STAGES];
+  mexp_t   e_hold_x[E_HOLD_STAGES];
+  cmat_t   y_hold  [Y_HOLD_STAGES];
+  mexp_t   y_hold_x[Y_HOLD_STAGES];
 
   always_ff @(posedge clk) begin
-    if (phase == phase_of(T_Y)) begin
-      for (int unsigned i = 0; i < DIM; i++) e_diag[0][i] <= e_inv[upper_index(i, i, DIM)].re;
-      e_diag_x[0] <= e_inv_x;
-      for (int unsigned s = 1; s < E_DIAG_STAGES; s++) begin
-        e_diag[s]   <= e_diag[s-1];
-        e_diag_x[s] <= e_diag_x[s-1];
+    if (phase == phase_of(T_POST - 1)) begin
+      e_hold[0]   <= e_inv;
+      e_hold_x[0] <= e_inv_x;
+      for (int unsigned s = 1; s < E_HOLD_STAGES; s++) begin
+        e_hold[s]   <= e_hold[s-1];
+        e_hold_x[s] <= e_hold_x[s-1];
       end
+      for (int unsigned s = 1; s < Y_HOLD_STAGES; s++) begin
+        y_hold[s]   <= y_hold[s-1];
+        y_hold_x[s] <= y_hold_x[s-1];
+      end
+    end
+    if (phase == phase_of(T_Z)) begin
+      y_hold[0]   <= mul_out[1];
+      y_hold_x[0] <= mul_out_x[1];
     end
   end
 
@@ -574,8 +595,8 @@ module gmd_inv_block
         post_diag_mant[k] = f_mat[0][mat_index(k, k)].re;
         post_diag_exp[k]  = f_x[0];
       end else begin
-        post_diag_mant[k] = e_diag[E_DIAG_STAGES-1][k-DIM];
-        post_diag_exp[k]  = e_diag_x[E_DIAG_STAGES-1];
+        post_diag_mant[k] = e_hold[E_HOLD_STAGES-1][upper_index(k - DIM, k - DIM, DIM)].re;
+        post_diag_exp[k]  = e_hold_x[E_HOLD_STAGES-1];
       end
     end
   end
@@ -584,6 +605,28 @@ module gmd_inv_block
   assign post_tag = tags[T_POST/PERIOD];
   assign post_diag_p = p_diags[T_POST/PERIOD];
   assign post_ill = ill[T_POST/PERIOD];
+
+  // COUPLING PAIRS
+  // [P^-1]_kj for k < 4 <= j is the (k, j - 4) entry of -Y^H.
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
+      for (int unsigned j = k + 1; j < NUM_STREAMS; j++) begin
+        int unsigned p;
+        p = pair_index(k, j, NUM_STREAMS);
+        if (j < DIM) begin
+          cpl_pair[p]   = f_mat[0][mat_index(k, j)];
+          cpl_pair_x[p] = f_x[0];
+        end else if (k >= DIM) begin
+          cpl_pair[p]   = e_hold[E_HOLD_STAGES-1][upper_index(k - DIM, j - DIM, DIM)];
+          cpl_pair_x[p] = e_hold_x[E_HOLD_STAGES-1];
+        end else begin
+          cpl_pair[p].re = -y_hold[Y_HOLD_STAGES-1][mat_index(j - DIM, k)].re;
+          cpl_pair[p].im = y_hold[Y_HOLD_STAGES-1][mat_index(j - DIM, k)].im;
+          cpl_pair_x[p]  = y_hold_x[Y_HOLD_STAGES-1];
+        end
+      end
+    end
+  end
 
   // WORD STROBES
   assign wr_en = due(phase, live, T_WORD) || due(phase, live, T_WORD + 4);

@@ -1,4 +1,4 @@
-// Row normalization of four rows of G to Q1.15 mantissas with one exponent per row.
+// Row normalization of four rows of G to 12-bit mantissas with one exponent per row.
 module gmd_inv_gnorm
   import gmd_pkg::*;
   import gmd_inv_pkg::*;
@@ -12,7 +12,7 @@ module gmd_inv_gnorm
     input  mexp_t [GROUPS-1:0]                             in_x,
     input  logic  [ EXP_W-1:0]                             in_e,
     output logic                                           out_en,
-    output logic  [   DIM-1:0][DIM*GROUPS-1:0][CPLX_W-1:0] out_g,
+    output logic  [   DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] out_g,
     output logic  [   DIM-1:0][   G_EXP_W-1:0]             out_exp
 );
 
@@ -70,7 +70,7 @@ module gmd_inv_gnorm
         .N     (ROW_COMPS),
         .IN_W  (INV_MANT_W),
         .OUT_W (G_MANT_W),
-        .TARGET(G_MANT_W - 1),
+        .TARGET(G_FRAC),
         .X_W   (G_EXP_W),
         .X_MIN (-(2 ** (G_EXP_W - 1))),
         .X_MAX (2 ** (G_EXP_W - 1) - 1),

@@ -15,6 +15,7 @@ package gmd_inv_pkg;
   localparam int signed MEXP_MIN = -(2 ** (INV_EXP_W - 1));
   localparam int signed MEXP_MAX = 2 ** (INV_EXP_W - 1) - 1;
   localparam int unsigned ALIGN_MAX = 31;
+  localparam int unsigned G_CPLX_W = 2 * G_MANT_W;  // stored G entry, real part low
 
   // TYPES
   typedef logic signed [INV_MANT_W-1:0] mant_t;
@@ -99,6 +100,19 @@ package gmd_inv_pkg;
     end
     return (wide >= WIDE_W'(2 ** INV_MANT_W)) ? '1 : wide[INV_MANT_W-1:0];
   endfunction
+
+  // COUPLING PAIRS
+  // Pair (k, j), k < j, of n streams in row-major order
+  function automatic int unsigned pair_count(input int unsigned n);
+    return n * (n - 1) / 2;
+  endfunction
+
+  function automatic int unsigned pair_index(input int unsigned k, input int unsigned j,
+                                             input int unsigned n);
+    return k * n - (k * (k + 1)) / 2 + (j - k - 1);
+  endfunction
+
+  localparam int unsigned CPL_LATENCY = 21;  // coupling unit, input to results in place
 
   // SCHEDULE OFFSETS
   // Offsets count cycles from a subcarrier's A request, which is at phase 0.

@@ -1,6 +1,7 @@
 // Bias, SINR, V-BLAST order and weak-stream flag from the diagonals of P and P^-1.
 module gmd_inv_post
   import gmd_pkg::*;
+  import gmd_ldl_pkg::POST_TW_W;
 #(
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned TAG_W       = 8
@@ -19,6 +20,7 @@ module gmd_inv_post
     output ufloat_t [ NUM_STREAMS-1:0]                   out_bias,
     output ufloat_t [ NUM_STREAMS-1:0]                   out_sinr,
     output logic    [ NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
+    output logic    [ NUM_STREAMS-1:0][   POST_TW_W-1:0] out_tw,          // t (1 - t), slot s at POST_TW_LATENCY + s
     output logic                                         out_ill,         // noise enhancement >= 2^s
     output logic    [       TAG_W-1:0]                   out_tag
 );
@@ -45,6 +47,7 @@ module gmd_inv_post
   localparam int unsigned SHIFT_COPIES = 2;
   localparam int unsigned T_RATIO = T_RECIP + 13;
   localparam int unsigned T_PACK = T_RATIO + 2;  // result written, one cycle before it shows
+  localparam int unsigned T_TW = gmd_ldl_pkg::POST_TW_LATENCY - 1;  // t (1 - t) of a lane written
   localparam int unsigned LAST = LATENCY;
   localparam int unsigned SORT_DONE = 1 + (NUM_STREAMS + 1) / 2;
   localparam ufloat_t UF_MAX = '{exp: 6'sd31, mant: 16'hffff};
@@ -327,6 +330,28 @@ module gmd_inv_post
       x_w[HALF_W-1:0]   <= HALF_W'((w_fix << w_shift[1]) >> (T_FRAC - X_W));
     end
 
+    // T (1 - T)
+    // The filtered noise needs t (1 - t) exactly, so t is held one cycle to meet w.
+    logic [T_W-1:0] t_d;
+
+    // Both factors are at most 2^T_FRAC and their product at most 2^(2 T_FRAC - 2).
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [2*T_W+1:0] tw_product;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk) t_d <= t_fix;
+
+    gmd_ldl_mul #(
+        .A_W    (T_W + 1),
+        .B_W    (T_W + 1),
+        .SPLIT_A(1'b1)
+    ) u_mul_tw (
+        .clk    (clk),
+        .a      ($signed({1'b0, t_d})),
+        .b      ($signed({1'b0, w_fix})),
+        .product(tw_product)
+    );
+
     // RECIPROCALS
     logic [Y_W-1:0] y_t;
 
@@ -442,6 +467,10 @@ module gmd_inv_post
       localparam int unsigned K = s * LANES + l;
 
       if (K < NUM_STREAMS) begin : g_used
+        always_ff @(posedge clk) begin
+          if (slot[T_TW+s]) out_tw[K] <= POST_TW_W'(tw_product);
+        end
+
         always_ff @(posedge clk) begin
           if (slot[T_PACK+s]) begin
             weak_stream[K] <= K < int'(count_out) && weak_p;

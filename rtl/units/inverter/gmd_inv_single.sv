@@ -34,6 +34,9 @@ module gmd_inv_single
     output logic            [NUM_STREAMS-1:0][        P_W-1:0]             post_diag_p,
     output pre_tag_t                                                       post_tag,
     output logic                                                           post_ill,
+    // coupling unit, held for a period from post_valid
+    output cmant_t          [pair_count(NUM_STREAMS)-1:0]                  cpl_pair,
+    output mexp_t           [pair_count(NUM_STREAMS)-1:0]                  cpl_pair_x,
     // state word strobe, one cycle before the write
     output logic                                                           wr_en,
     output logic                                                           wr_word,
@@ -61,7 +64,7 @@ module gmd_inv_single
     return 1 + (used - 2 - written) / SLOT;
   endfunction
 
-  if (T_POST <= T_A_RSP || T_POST > T_A_RSP + PERIOD) begin : g_post_check
+  if (T_POST <= T_A_RSP + 1 || T_POST > T_A_RSP + PERIOD) begin : g_post_check
     $error("post-processing input falls outside the A^-1 register window");
   end
   if (phase_of(T_DRSD_ROWS) == phase_of(T_G - 1)) begin : g_rows_check
@@ -225,6 +228,25 @@ module gmd_inv_single
   assign post_tag = tags[T_POST/PERIOD];
   assign post_diag_p = p_diags[T_POST/PERIOD];
   assign post_ill = ill[T_POST/PERIOD];
+
+  // COUPLING PAIRS
+  // A copy of the off-diagonal entries holds for the period in which the coupling unit reads them.
+  cmant_t [pair_count(NUM_STREAMS)-1:0] pair_hold;
+  mexp_t                                pair_hold_x;
+
+  always_ff @(posedge clk) begin
+    if (phase == phase_of(T_POST - 1)) begin
+      for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
+        for (int unsigned j = k + 1; j < NUM_STREAMS; j++) begin
+          pair_hold[pair_index(k, j, NUM_STREAMS)] <= a_inv[upper_index(k, j, DIM)];
+        end
+      end
+      pair_hold_x <= a_inv_x;
+    end
+  end
+
+  assign cpl_pair = pair_hold;
+  assign cpl_pair_x = {pair_count(NUM_STREAMS) {pair_hold_x}};
 
   // WORD STROBES
   // Both words come from the same normalized rows, which hold until the next subcarrier.

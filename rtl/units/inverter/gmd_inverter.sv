@@ -23,6 +23,7 @@ module gmd_inverter
   localparam int unsigned LDL_TAG_W = SC_W + 1;
   localparam int unsigned POST_TAG_W = SC_W + 3;
   localparam int unsigned DRSD_STREAMS = (NUM_STREAMS < LAYERS) ? NUM_STREAMS : LAYERS;
+  localparam int unsigned PAIRS = pair_count(NUM_STREAMS);
 
   // DRSD and MMSE words share one write offset: the MMSE words wait WAIT periods for the DRSD path.
   localparam int unsigned T_MMSE = t_mmse_word(LDL_LATENCY, BLOCK) - 1;  // MMSE word 0 strobe
@@ -47,6 +48,9 @@ module gmd_inverter
   end
   if (T_ORDER < T_POST_DONE + 2 || T_ORDER > T_POST_DONE + PERIOD + 1) begin : g_order_check
     $error("order leaves outside the post-processing result window");
+  end
+  if (CPL_LATENCY > POST_LATENCY || CPL_LATENCY + PERIOD <= POST_LATENCY) begin : g_cpl_check
+    $error("the coupling results are not in place when the post-processing answers");
   end
 
   function automatic logic [PHASE_W-1:0] phase_of(input int offset);
@@ -133,6 +137,8 @@ module gmd_inverter
   logic     [NUM_STREAMS-1:0][       P_W-1:0] post_diag_p;
   pre_tag_t                                   post_tag;
   logic                                       post_ill;
+  cmant_t   [      PAIRS-1:0]                 cpl_pair;
+  mexp_t    [      PAIRS-1:0]                 cpl_pair_x;
   logic                                       wr_en;
   logic                                       wr_word;
   pre_tag_t                                   wr_tag;
@@ -174,6 +180,8 @@ module gmd_inverter
         .post_diag_p   (post_diag_p),
         .post_tag      (post_tag),
         .post_ill      (post_ill),
+        .cpl_pair      (cpl_pair),
+        .cpl_pair_x    (cpl_pair_x),
         .wr_en         (wr_en),
         .wr_word       (wr_word),
         .wr_tag        (wr_tag),
@@ -210,6 +218,8 @@ module gmd_inverter
         .post_diag_p   (post_diag_p),
         .post_tag      (post_tag),
         .post_ill      (post_ill),
+        .cpl_pair      (cpl_pair),
+        .cpl_pair_x    (cpl_pair_x),
         .wr_en         (wr_en),
         .wr_word       (wr_word),
         .wr_tag        (wr_tag),
@@ -225,7 +235,7 @@ module gmd_inverter
 
   // ROW NORMALIZATION
   logic                                       unused_g_ready;
-  logic [DIM-1:0][DIM*GROUPS-1:0][CPLX_W-1:0] g_rows;
+  logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] g_rows;
   logic [DIM-1:0][   G_EXP_W-1:0]             g_exp;
 
   gmd_inv_gnorm #(
@@ -242,14 +252,15 @@ module gmd_inverter
       .out_exp (g_exp)
   );
 
-  // BIAS, SINR AND ORDER
+  // BIAS AND ORDER
+  // The post-processing SINR is no longer stored, because detection forms it per vector.
   logic                                        post_done;
   ufloat_t [NUM_STREAMS-1:0]                   post_bias;
-  ufloat_t [NUM_STREAMS-1:0]                   post_sinr;
+  ufloat_t [NUM_STREAMS-1:0]                   unused_post_sinr;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] post_order;
+  logic    [NUM_STREAMS-1:0][gmd_ldl_pkg::POST_TW_W-1:0] post_tw;
   logic    [ POST_TAG_W-1:0]                   post_out_tag;
   ufloat_t [NUM_STREAMS-1:0]                   bias_q;
-  ufloat_t [NUM_STREAMS-1:0]                   sinr_q;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] order_q;
   logic                                        post_weak;
   logic    [       SC_W-1:0]                   order_sc_q;
@@ -274,8 +285,9 @@ module gmd_inverter
       .in_tag        ({post_tag.drsd, post_ill, post_tag.bank, post_tag.sc}),
       .out_valid     (post_done),
       .out_bias      (post_bias),
-      .out_sinr      (post_sinr),
+      .out_sinr      (unused_post_sinr),
       .out_order     (post_order),
+      .out_tw        (post_tw),
       .out_ill       (post_weak),
       .out_tag       (post_out_tag)
   );
@@ -283,13 +295,47 @@ module gmd_inverter
   always_ff @(posedge clk) begin
     if (post_done) begin
       bias_q <= post_bias;
-      sinr_q <= post_sinr;
       order_q <= post_order;
       weak_q <= post_weak;
       {order_drsd_q, order_ill_q, order_bank_q, order_sc_q} <= post_out_tag;
     end
   end
 
+
+  // COUPLING TERMS AND FILTERED NOISE
+  // The results are taken with the post-processing's, so both hold until word 1 is packed.
+  logic                                   cpl_done;
+  logic    [   CPL_SH_W-1:0]              cpl_sh;
+  logic    [      PAIRS-1:0][CPL_PAIR_W-1:0] cpl_pairs_out;
+  ufloat_t [NUM_STREAMS-1:0]              cpl_noise;
+  logic    [   CPL_SH_W-1:0]              c_sh_q;
+  logic    [      PAIRS-1:0][CPL_PAIR_W-1:0] pairs_q;
+  ufloat_t [NUM_STREAMS-1:0]              noise_q;
+
+  gmd_inv_cpl #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (post_valid),
+      .in_pair       (cpl_pair),
+      .in_pair_x     (cpl_pair_x),
+      .in_lambda     (post_tag.lambda),
+      .in_num_streams(post_tag.num_streams),
+      .in_tw         (post_tw),
+      .out_valid     (cpl_done),
+      .out_c_sh      (cpl_sh),
+      .out_pair      (cpl_pairs_out),
+      .out_noise     (cpl_noise)
+  );
+
+  always_ff @(posedge clk) begin
+    if (post_done) begin
+      c_sh_q  <= cpl_sh;
+      pairs_q <= cpl_pairs_out;
+      noise_q <= cpl_noise;
+    end
+  end
 
   // ORDER TO THE PERMUTED CHOLESKY UNIT
   logic order_fresh;
@@ -344,7 +390,9 @@ module gmd_inverter
       .g_rows     (g_rows),
       .g_exp      (g_exp),
       .bias       (bias_q),
-      .sinr       (sinr_q),
+      .noise      (noise_q),
+      .c_sh       (c_sh_q),
+      .pairs      (pairs_q),
       .order      (order_q),
       .ill        (word_ill),
       .num_streams(wr_tag.num_streams),
@@ -502,7 +550,7 @@ module gmd_inverter
 
   // Tag fields that are carried but not used here
   logic unused_tag;
-  assign unused_tag = ^{post_tag, fin_tag};
+  assign unused_tag = ^{post_tag, fin_tag, unused_post_sinr, cpl_done};
 
   // DRSD WORDS
   logic [WORD_W-1:0] drsd_data;
