@@ -1,4 +1,5 @@
-"""Inverter unit test: state words against the reference model, G and SINR against float64 MMSE."""
+"""Inverter unit test: state words against the reference model, G, SINR, coupling terms and filtered noise
+against float64."""
 
 import random
 import re
@@ -21,8 +22,8 @@ if str(MODEL) not in sys.path:
 
 from gmd_model import channels, drsd, gram, inv_post, inverter, state  # noqa: E402
 from gmd_model.descriptor import Build, Descriptor  # noqa: E402
-from gmd_model.formats import (CPLX_W, IQ_FRAC, MODE_DRSD, P_FRAC, P_W, build_widths,  # noqa: E402
-                               ufloat_pack, ufloat_unpack, ufloat_value)
+from gmd_model.formats import (CPL_FRAC, CPLX_W, G_FRAC, IQ_FRAC, MODE_DRSD, P_FRAC, P_W,  # noqa: E402
+                               build_widths, ufloat_pack, ufloat_unpack, ufloat_value)
 from gmd_model.packet import REG_FLOOR_RESET, preprocess  # noqa: E402
 
 
@@ -31,7 +32,9 @@ TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("
               ("ill_shift", 4), ("drsd", 1)]
 ILL_SHIFT = 2
 SINR_LOSS_DB = 0.3
-SINR_FIELD_TOLERANCE = 0.01
+INVERSE_ERROR = 2.0**-20  # times cond(P): the inverter's own error on lambda P^-1 and on G
+CPL_SH_MAX = 15
+NOISE_ROUNDING = 2.0**-16  # relative, the ufloat_t mantissa
 FLUSH_CYCLES = 420
 BANK_TURNAROUND = 340  # first row of a bank's last subcarrier to the first row of its next packet
 REPO = Path(__file__).resolve().parents[3]
@@ -317,7 +320,7 @@ def decode_g(build, words, stream):
     """Row of G of one stream from the state words, as complex values."""
     entry = state.unpack_words(words, build.num_rx, build.num_streams).streams[stream]
     mant = np.array([complex(real, imag) for real, imag in entry.g])
-    return mant * 2.0 ** (entry.g_exp - 15), entry
+    return mant * 2.0 ** (entry.g_exp - G_FRAC), entry
 
 
 def mmse_sinr(g, h, noise):
@@ -383,9 +386,14 @@ def check_subcarrier(build, entry, writes):
     got = state.unpack_words((writes[0]["data"], writes[1]["data"]), build.num_rx, build.num_streams)
     want = state.unpack_words(entry.words, build.num_rx, build.num_streams)
     for stream, (have, model) in enumerate(zip(got.streams, want.streams)):
-        for name in ("g", "g_exp", "bias", "sinr"):
+        for name in ("g", "g_exp", "bias", "noise"):
             if getattr(have, name) != getattr(model, name):
                 failures.append(f"stream {stream} {name} differs from the model")
+    if got.c_sh != want.c_sh:
+        failures.append(f"c_sh {got.c_sh} != model {want.c_sh}")
+    for pair, value in want.coupling.items():
+        if got.coupling[pair] != value:
+            failures.append(f"coupling {pair} {got.coupling[pair]} != model {value}")
     if got.order != want.order:
         failures.append(f"order {got.order} != model {want.order}")
     if got.ill != want.ill:
@@ -407,20 +415,21 @@ def check_subcarrier(build, entry, writes):
     g_rtl = np.zeros((build.num_streams, build.num_rx), dtype=complex)
     for stream in range(build.num_streams):
         g_rtl[stream], decoded = decode_g(build, (writes[0]["data"], writes[1]["data"]), stream)
-        if stream >= ns and (decoded.g_exp or decoded.bias or decoded.sinr or np.any(g_rtl[stream])):
+        if stream >= ns and (decoded.g_exp or decoded.bias or decoded.noise or np.any(g_rtl[stream])):
             failures.append(f"unused stream {stream} is not zero")
     cond = np.linalg.cond(p_float[:ns, :ns])
     error = np.linalg.norm(g_rtl[:ns] - g_float[:ns]) / np.linalg.norm(g_float[:ns])
     entry.checks["g_error"] = error
     entry.checks["cond"] = cond
-    if not entry.singular and error > 2.0**-13 + 2.0**-20 * cond:
+    g_rounding = np.sqrt(2 * build.num_rx) * 2.0**-G_FRAC
+    if not entry.singular and error > g_rounding + INVERSE_ERROR * cond:
         failures.append(f"G relative error {error:.2e} at condition {cond:.1e}")
 
     # P times P^-1 rebuilt from G, when the folded rows are square and invertible
     if rx == ns and not entry.singular:
         p_inv = 2.0 ** -tag["e"] * g_rtl[:ns, :rx] @ np.linalg.inv(h_fold[:rx, :ns].conj().T)
         residual = np.abs(p_float[:ns, :ns] @ p_inv - np.eye(ns)).max()
-        bound = 2.0**-12 * cond * np.linalg.cond(h_fold[:rx, :ns])
+        bound = 2 * g_rounding * cond * np.linalg.cond(h_fold[:rx, :ns])
         entry.checks["residual"] = residual
         if residual > bound:
             failures.append(f"residual {residual:.2e} above {bound:.2e}")
@@ -439,7 +448,6 @@ def check_subcarrier(build, entry, writes):
         # error-vector SINR of the unbiased estimates beta_k g_k y, which is what detection sees
         sinr_float = mmse_sinr(g_mmse, h, noise)
         lam = tag["lambda"] / 2.0**P_FRAC
-        diag = np.real(np.diag(np.linalg.inv(p_float)))[:ns]
         for stream in range(ns):
             decoded = got.streams[stream]
             bias = ufloat_value(*ufloat_unpack(decoded.bias))
@@ -452,11 +460,52 @@ def check_subcarrier(build, entry, writes):
             if ev_loss > SINR_LOSS_DB:
                 failures.append(f"stream {stream} error-vector SINR loss {ev_loss:.3f} dB")
 
-            # the stored SINR against 1 / (lambda [P^-1]_kk) - 1
-            sinr = ufloat_value(*ufloat_unpack(decoded.sinr))
-            want = max(1.0 / (lam * diag[stream]) - 1.0, 0.0)
-            if abs(sinr - want) > SINR_FIELD_TOLERANCE * want:
-                failures.append(f"stream {stream} sinr {sinr:.6g} != {want:.6g}")
+        failures += check_coupling(entry, got, lam * np.linalg.inv(p_float)[:ns, :ns], cond)
+    return failures
+
+
+def check_coupling(entry, got, scaled_inverse, cond):
+    """Coupling terms, c_sh and N_k against float64 lambda P^-1.
+
+    A stored component is off by at most one step 2^-(10 + c_sh), half for rounding and the rest for
+    saturation, plus the inverter's own error. N_k = t (1 - t) - sum |c_kj|^2 carries the error of each
+    stored term, the truncation of t to 40 fraction bits and the rounding of its 16-bit mantissa.
+    """
+    failures = []
+    ns = entry.num_streams
+    c_sh = got.c_sh
+    step = 2.0 ** -(CPL_FRAC + c_sh)
+    slack = INVERSE_ERROR * cond
+    largest = 0.0
+    for (k, j), (real, imag) in got.coupling.items():
+        if j >= ns:
+            if real or imag:
+                failures.append(f"coupling {(k, j)} of an unused stream is not zero")
+            continue
+        want = scaled_inverse[k, j]
+        largest = max(largest, abs(want.real), abs(want.imag))
+        for part, (have, value) in (("real", (real, want.real)), ("imag", (imag, want.imag))):
+            if abs(have * step - value) > step + slack:
+                failures.append(f"coupling {(k, j)} {part} {have * step:.4e} != {value:.4e}")
+    entry.checks["c_sh"] = c_sh
+    if ns > 1:
+        top = 2.0 ** (-c_sh - 1)
+        if (c_sh < CPL_SH_MAX and largest < top / 2 - slack) or (c_sh > 0 and largest >= top + slack):
+            failures.append(f"c_sh {c_sh} for a largest component of {largest:.4e}")
+
+    diag = np.real(np.diag(scaled_inverse))
+    for k in range(ns):
+        t = diag[k]
+        row = [scaled_inverse[k, j] for j in range(ns) if j != k]
+        want = t * (1.0 - t) - sum(abs(value) ** 2 for value in row)
+        spread = step + slack
+        bound = (sum(2 * (abs(value.real) + abs(value.imag)) * spread + 2 * spread**2 for value in row)
+                 + slack + 2.0**-39 + NOISE_ROUNDING * abs(want))
+        have = ufloat_value(*ufloat_unpack(got.streams[k].noise))
+        if abs(have - want) > bound:
+            failures.append(f"stream {k} N_k {have:.6e} != {want:.6e} (bound {bound:.1e})")
+        if want > 0:
+            entry.checks["noise_error"] = max(entry.checks.get("noise_error", 0.0), abs(have - want) / want)
     return failures
 
 
@@ -470,10 +519,12 @@ def check_all(build, subcarriers, writes, label):
     losses = [entry.checks["sinr_loss"] for entry in subcarriers if "sinr_loss" in entry.checks]
     ev_losses = [entry.checks["ev_loss"] for entry in subcarriers if "ev_loss" in entry.checks]
     errors = [entry.checks["g_error"] for entry in subcarriers if not entry.singular and not entry.drsd]
+    noise_errors = [entry.checks["noise_error"] for entry in subcarriers if "noise_error" in entry.checks]
     cocotb.log.info(f"{label}: {len(subcarriers)} subcarriers, largest SINR loss of G "
                     f"{max(losses, default=float('nan')):.4f} dB, of the unbiased estimates "
                     f"{max(ev_losses, default=float('nan')):.4f} dB, largest G error "
-                    f"{max(errors, default=float('nan')):.2e}")
+                    f"{max(errors, default=float('nan')):.2e}, largest relative N_k error "
+                    f"{max(noise_errors, default=float('nan')):.2e}")
     assert not failures, "\n".join(failures[:40])
 
 

@@ -190,8 +190,9 @@ def field_differences(build, packet, have, want):
     got = state.unpack_words(have, build.num_rx, build.num_streams)
     model = state.unpack_words(want, build.num_rx, build.num_streams)
     names = [f"stream {s} {name}" for s, (a, b) in enumerate(zip(got.streams, model.streams))
-             for name in ("g", "g_exp", "bias", "sinr") if getattr(a, name) != getattr(b, name)]
-    names += [name for name in ("order", "ill") if getattr(got, name) != getattr(model, name)]
+             for name in ("g", "g_exp", "bias", "noise") if getattr(a, name) != getattr(b, name)]
+    names += [name for name in ("order", "ill", "c_sh") if getattr(got, name) != getattr(model, name)]
+    names += [f"coupling {pair}" for pair, value in model.coupling.items() if got.coupling[pair] != value]
     return names
 
 
@@ -279,8 +280,8 @@ def sources():
     modules = [str(path) for path in extra if not path.name.endswith("_pkg.sv") and str(path) not in listed]
     first_unit = next(index for index, path in enumerate(listed) if "/if/" in path)
     checkers = [str(REPO / "dv" / "checkers" / f"{name}_chk.sv")
-                for name in ("gmd_chan_ingest", "gmd_gram_array", "gmd_inverter", "gmd_state_mem",
-                             "gmd_ldl_core", "gmd_perm_chol")
+                for name in ("gmd_chan_ingest", "gmd_gram_array", "gmd_inverter", "gmd_inv_cpl",
+                             "gmd_state_mem", "gmd_ldl_core", "gmd_perm_chol")
                 if (REPO / "dv" / "checkers" / f"{name}_chk.sv").exists()]
     return (listed[:first_unit] + packages + listed[first_unit:] + modules + checkers
             + ["dv/unit/pre_chain/gmd_pre_chain_tb.sv"])

@@ -174,13 +174,15 @@ module gmd_inv_cpl
     len_t                      length;
 
     always_comb begin
+      wide = WIDE_W'(product_q);
       if (align_q >= 0) begin
-        wide = (align_q >= SHIFT_W'(LM_W)) ? (product_q < 0 ? '1 : '0) :
-            WIDE_W'(product_q) >>> align_q;
-      end else if (-align_q >= SHIFT_W'(W_W)) begin
-        wide = (product_q < 0) ? W_LO : (product_q == 0 ? '0 : W_HI);
+        if (int'(align_q) >= int'(LM_W)) wide = (product_q < 0) ? -1 : 0;
+        else wide = wide >>> align_q;
+      end else if (-int'(align_q) >= int'(W_W)) begin
+        if (product_q < 0) wide = W_LO;
+        else if (product_q != 0) wide = W_HI;
       end else begin
-        wide = WIDE_W'(product_q) <<< (-align_q);
+        wide = wide <<< (-align_q);
       end
       length = bitlen(128'(magnitude));
       bound  = level_base_q - SHIFT_W'(length);
@@ -260,7 +262,9 @@ module gmd_inv_cpl
 
   always_ff @(posedge clk) begin
     for (int unsigned n = 0; n < COMPS; n++) begin
-      square[n] <= SQ_W'($unsigned($signed(mant[n]) * $signed(mant[n])));
+      logic signed [2*CPL_W-1:0] value;
+      value = $signed(mant[n]);
+      square[n] <= SQ_W'(value * value);
     end
     for (int unsigned p = 0; p < PAIRS; p++) begin
       magnitude_sq[p] <= MAG_W'(square[2*p]) + MAG_W'(square[2*p+1]);
