@@ -263,7 +263,7 @@ module gmd_inv_cpl
   always_ff @(posedge clk) begin
     for (int unsigned n = 0; n < COMPS; n++) begin
       logic signed [2*CPL_W-1:0] value;
-      value = $signed(mant[n]);
+      value = (2 * CPL_W)'($signed(mant[n]));
       square[n] <= SQ_W'(value * value);
     end
     for (int unsigned p = 0; p < PAIRS; p++) begin
