@@ -331,26 +331,35 @@ module gmd_inv_post
     end
 
     // T (1 - T)
-    // The filtered noise needs t (1 - t) exactly, so t is held one cycle to meet w.
-    logic [T_W-1:0] t_d;
+    // t (1 - t) is formed as t 2^T_FRAC - t^2, because a product of t and w = 2^T_FRAC - t lets
+    // synthesis rebuild w from t in front of the multiplier, which then misses the clock.
+    logic [T_W-1:0] t_d[2];
 
-    // Both factors are at most 2^T_FRAC and their product at most 2^(2 T_FRAC - 2).
+    // t^2 is below 2^(2 T_FRAC + 1), so the top bits of the square are always zero.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [2*T_W+1:0] tw_product;
+    logic signed [2*T_W+1:0] t_square;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [POST_TW_W-1:0] tw_lane;
 
-    always_ff @(posedge clk) t_d <= t_fix;
+    always_ff @(posedge clk) begin
+      t_d[0] <= t_fix;
+      t_d[1] <= t_d[0];
+    end
 
     gmd_ldl_mul #(
         .A_W    (T_W + 1),
         .B_W    (T_W + 1),
         .SPLIT_A(1'b1)
-    ) u_mul_tw (
+    ) u_mul_tt (
         .clk    (clk),
-        .a      ($signed({1'b0, t_d})),
-        .b      ($signed({1'b0, w_fix})),
-        .product(tw_product)
+        .a      ($signed({1'b0, t_fix})),
+        .b      ($signed({1'b0, t_fix})),
+        .product(t_square)
     );
+
+    always_ff @(posedge clk) begin
+      tw_lane <= POST_TW_W'(((POST_TW_W + 1)'(t_d[1]) << T_FRAC) - (POST_TW_W + 1)'(t_square));
+    end
 
     // RECIPROCALS
     logic [Y_W-1:0] y_t;
@@ -468,7 +477,7 @@ module gmd_inv_post
 
       if (K < NUM_STREAMS) begin : g_used
         always_ff @(posedge clk) begin
-          if (slot[T_TW+s]) out_tw[K] <= POST_TW_W'(tw_product);
+          if (slot[T_TW+s]) out_tw[K] <= tw_lane;
         end
 
         always_ff @(posedge clk) begin
