@@ -292,15 +292,16 @@ The unit sections give each latency, and the block-level figures below are their
      - 332
      - ingest 11 to row 0 and 7 more rows, Gram array 4, inverter at most 309 to word 1 in either mode, retirement 1
    * - L_det, a vector taken to its record's first beat
-     - 31
-     - sequencer 4 to half 0 and 1 more to half 1, linear detector 9, demapper 11, assembler 6
+     - 62
+     - sequencer 4 to half 0 and 1 more to half 1, linear detector 40, demapper 11, assembler 6
    * - L_det_drsd, a DRSD vector of 4 streams taken to its record's first beat
      - 83
      - sequencer 4 to half 0, front end 38 to rotation 3, candidate generator 8, SIC array 17, minimum tracker 9 to half 0 and 1 more to half 1, assembler 6
 
 A packet of N subcarriers occupies preprocessing for 8N + 1 cycles of channel beats plus L_w and L_pre, and one symbol of 8-stream MMSE detection takes 2N cycles.
 The output therefore runs without a gap across back-to-back packets when each has at least S_min = ceil((8N + 1 + L_w + L_pre + L_det) / 2N) symbols.
-At N = 1,024 that is ceil(8,584 / 2,048) = 5 symbols.
+At N = 1,024 that is ceil(8,616 / 2,048) = 5 symbols.
+Within a packet and across packets of one path, the 128 credits of the output buffer cover the credit loop of the MMSE path, so with ``m_axis_llr_tready`` high the output takes one beat per cycle without a gap at 8 streams of 1024-QAM, with and without ``PRIOR`` (LLR assembler, "Output buffer and credits").
 
 With fewer than 4 streams the last rotation comes earlier, and L_det_drsd is 79 plus the stream count.
 One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil((8N + 1 + L_w + L_pre + L_det_drsd) / 4N) symbols.
@@ -370,8 +371,8 @@ The large build maps its arrays as follows.
      - 32 x 268
      - 6 ``fakeregfile_32x46``
    * - LLR output buffer (``u_buffer``)
-     - 64 x 395
-     - 7 ``fakeregfile_64x64``
+     - 128 x 395
+     - 7 ``fakeregfile_128x64``
 
 That makes 80 one-port macros and 136 register files (``make synth``).
 
@@ -436,13 +437,13 @@ Areas include the macros.
      - 80
      - 225,252.9
    * - ``gmd_det_seq``
-     - 3cc5f9c
-     - 1,221.6
-     - 623
-     - 7,535
-     - 1,498
+     - d57f8aa
+     - 1,205.5
+     - 704
+     - 25,740
+     - 4,215
      - 0
-     - 879.6
+     - 3,359.7
    * - ``gmd_linear_det``
      - 3cc5f9c
      - 1,495.4
@@ -460,13 +461,13 @@ Areas include the macros.
      - 0
      - 13,630.9
    * - ``gmd_llr_assembler``
-     - 3cc5f9c
+     - d57f8aa
      - 1,304.4
-     - 681
-     - 17,919
-     - 4,158
+     - 677
+     - 18,073
+     - 4,168
      - 7
-     - 4,231.8
+     - 4,579.0
    * - ``gmd_perm_chol``
      - 3cc5f9c
      - 1,355.1
@@ -520,7 +521,8 @@ Every row was measured with the script's default margin of 8 % of the period kep
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
 Commit fa98f8a moves the rounding increment of the LDL^H core's elimination into a stage of its own and changes no other unit.
 Commit 434b84b adds the noise-enhancement rule of the ill-conditioning flag, with the pipe of P's diagonal in the inverter and a 4-bit ``ILL_SHIFT`` in the units that carry it, and is the RTL of release 1.0.
-We measured the inverter and the whole large build again on 434b84b and kept the other rows. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
+We measured the inverter and the whole large build again on 434b84b and kept the other rows.
+Commit d57f8aa raises the output buffer and the sequencer's credits to 128 beats, and ``gmd_det_seq`` and ``gmd_llr_assembler`` were measured again on it. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
 Every unit meets both timings when synthesized alone.
 The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).
