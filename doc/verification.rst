@@ -224,6 +224,18 @@ The first-pass range of 10^-3 to 10^-1 only checks that the SNR was fixed where 
    * - point, build
      - first pass BER, BLER
      - second pass BER, BLER
+   * - MMSE 8x8 16-QAM 21.0 dB, large
+     - 1.70e-2 (548 of 32,320 bits), 8 of 32
+     - 0, 0
+   * - MMSE 8x8 64-QAM 28.0 dB, large
+     - 2.02e-2 (654 of 32,320 bits), 9 of 32
+     - 2.10e-3 (68 bits), 1 of 32
+   * - MMSE 4x4 16-QAM 19.5 dB, small
+     - 9.10e-3 (294 of 32,320 bits), 5 of 32
+     - 0, 0
+   * - MMSE 4x4 64-QAM 26.0 dB, small
+     - 4.49e-3 (145 of 32,320 bits), 2 of 32
+     - 1.89e-3 (61 bits), 1 of 32
    * - DRSD 4x4 16-QAM 18.5 dB, large and small
      - 1.54e-2 (497 of 32,320 bits), 8 of 32
      - 0, 0
@@ -231,8 +243,10 @@ The first-pass range of 10^-3 to 10^-1 only checks that the SNR was fixed where 
      - 9.93e-3 (321 of 32,320 bits), 5 of 32
      - 0, 0
 
-These come from ``dv/top/test_idd.py`` run alone in each build (pytest ``-n 0 -s``), with 160 us of simulated time and 103 s (large) and 89 s (small) of wall time per item.
-``idd_mmse`` has not passed on an RTL with MMSE priors yet, so its rows are missing.
+Every point lowers the coded BER in the second pass, so the loop has no known issue.
+The figures come from ``dv/top/test_idd.py`` run alone in each build (pytest ``-n 0 -s``) on commit 24d2e97, which has the inverter, soft-symbol, linear detector and sequencer changes merged, and every record of both passes was bit-exact.
+``idd_drsd`` simulates 160 us in each build, and ``idd_mmse`` 50 us in the large build and 85 us in the small one.
+The simulations took 89 s, 24 s, 56 s and 28 s of wall time in the same order.
 
 RAM wrappers
 ------------

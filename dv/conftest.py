@@ -27,6 +27,8 @@ SLOW_ITEMS = {
     "dv/unit/demapper/test_demapper.py::test_demapper[4]": 43,
     "dv/top/test_idd.py::test_idd_large[idd_drsd]": 103,
     "dv/top/test_idd.py::test_idd_small[idd_drsd]": 89,
+    "dv/top/test_idd.py::test_idd_small[idd_mmse]": 40,
+    "dv/top/test_idd.py::test_idd_large[idd_mmse]": 36,
     "dv/top/test_prior.py::test_prior_small[prior_throughput]": 34,
     "dv/top/test_chain.py::test_chain_large[release_with_repass_queued]": 7,
     "dv/top/test_chain.py::test_chain_large[long_chain]": 6,
