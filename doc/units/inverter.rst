@@ -17,7 +17,7 @@ For the large build (``NUM_STREAMS`` > 4) we partition P into the 4x4 blocks A, 
 
 A^-1 B is never formed.
 For ``NUM_STREAMS`` <= 4 the whole P, padded to 4x4, is one core call and G needs no add.
-The bias, SINR and V-BLAST order come from diag(P^-1) through ``gmd_inv_post``.
+The bias and V-BLAST order come from diag(P^-1) through ``gmd_inv_post``, and the coupling terms and the filtered noise from the off-diagonal entries of P^-1 through ``gmd_inv_cpl``.
 
 Ports
 -----
@@ -51,7 +51,7 @@ Ports
      - two state words per subcarrier
 
 Parameters are ``NUM_RX``, ``NUM_STREAMS`` and ``MAX_SUBCARRIERS``, and the unit elaborates at 8/8, 4/4 and 2/2.
-The unit contains the core and ``gmd_inv_post``.
+The unit contains the core, ``gmd_inv_post`` and ``gmd_inv_cpl``.
 
 Input contract
 ~~~~~~~~~~~~~~
@@ -279,6 +279,23 @@ N_k is stored as ``ufloat_t``:
 The difference is taken here, on wide values, and never at detection, where the variance is a sum of non-negative terms.
 With t_k = 0 (no noise), N_k is 0.
 
+Coupling unit
+~~~~~~~~~~~~~
+
+``gmd_inv_cpl`` takes the subcarrier's entries in the cycle of the post-processing input and must see them unchanged for the 8 cycles that follow.
+F is in place for that period, and the large build keeps two more pipes that shift one cycle before the post-processing input: one holds the E^-1 response (3 stages, its diagonal also feeds the post-processing) and one holds Y (3 stages of 16 entries).
+With four streams or fewer, a copy of the A^-1 response's off-diagonal entries is taken one cycle before the post-processing input.
+
+* The S (S - 1) components, two per pair, are spread over ceil(S (S - 1) / 8) lanes, one group per cycle (7 lanes for 8 groups in the large build, 2 lanes with four streams and 1 with two).
+* Each lane forms L m on a pipelined multiplier, then the magnitude of the product, and then both the bound on c_sh of the component and floor(L m 2^(x - 26)), clamped to 26 bits. Every clamped value still saturates the 10-bit mantissa at any shift, so no stored result changes.
+* The running minimum of the bounds gives c_sh, and all stored components are rounded and saturated in one cycle, 12 cycles after the input, before the next subcarrier's first group overwrites them.
+* The squares of the mantissas, their sums per pair and per stream, the shift by 60 - 2 c_sh, the difference with t_k w_k, the bit length and the rounding of N_k follow in 8 stages.
+
+The post-processing forms t_k w_k in each of its two lanes as t_k 2^40 - t_k^2, a 42 x 42 square and then a subtraction in a stage of its own, ``POST_TW_LATENCY`` = 8 cycles after its input for the streams of the first slot.
+The coupling unit takes all of them 12 cycles after the input.
+We square t_k because a product of t_k and w_k let synthesis form w_k from t_k again in front of the multiplier, and that path missed the ideal clock by 866 ps in ``make synth-unit UNIT=gmd_inverter``.
+The results are in place ``CPL_LATENCY`` = 21 cycles after the input for one period, and the inverter registers them with the bias when the post-processing answers, 24 cycles after the input, so they hold for both words.
+
 State words
 ~~~~~~~~~~~
 
@@ -298,7 +315,7 @@ The inverter's flag covers rules 1 and 2 of the Interface section's "Ill-conditi
 * ``out_ill`` of the post-processing, set when a used stream k has m_k > 0 and bitlen(Q_k m_k) + x_k >= 53 + ``tag.ill_shift``, with Q_k, m_k and x_k the post-processing inputs of the table above.
 
 A core flag is recorded in the subcarrier's stage of the schedule when its response arrives at L_ldl and T_E_req + L_ldl, and travels with the post-processing input as part of its tag.
-``out_ill`` is registered with the bias, SINR and order when the post-processing answers, and that register stays in place for both state words and for ``order``.
+``out_ill`` is registered with the bias and order when the post-processing answers, and that register stays in place for both state words and for ``order``.
 The subcarrier's flag is the OR of the two, and it goes into word 1, ``state_wr.ill`` and ``order.ill``.
 
 DRSD mode
@@ -384,7 +401,7 @@ Each entry belongs to a different subcarrier.
 
 A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl = ``LDL_LATENCY`` = 55 cycles after its request.
 The post-processing answers ``POST_LATENCY`` = 24 cycles after its input.
-Every operation starts at the first cycle of its phase at which its operands are available, and the G products wait one more period so that the bias and SINR of the subcarrier are ready when its words are written.
+Every operation starts at the first cycle of its phase at which its operands are available, and the G products wait one more period so that the bias, the coupling terms and the filtered noise of the subcarrier are ready when its words are written.
 This gives these offsets from the A request (T = 0):
 
 .. list-table::
@@ -473,6 +490,9 @@ Checker
 * word 0 written exactly T_W cycles after every A request and at no other time, whatever the mode,
 * rotation 0 exactly ``CHOL_LATENCY`` cycles after its order with the order's subcarrier index, and rotations 1 to 3 in sequence within 6 cycles of rotation 0.
 
+``gmd_inv_cpl_chk`` is bound to every coupling unit and asserts inputs at least 8 cycles apart, the entries and exponents unchanged for the 7 cycles after each input, and every result ``CPL_LATENCY`` cycles after its input.
+``gmd_inv_post_chk`` also asserts that t_k w_k of every stream is known once the last slot has written it.
+
 Verification
 ------------
 
@@ -480,11 +500,16 @@ The unit test in ``dv/unit/inverter`` drives ``gram`` and ``rows`` as the Gram a
 Every state word is compared bit for bit with the reference model.
 Independently of the model, each subcarrier is also checked against float64 arithmetic on the inverter's own inputs:
 
-* G against 2^e P^-1 H_f^H, with a relative error below 2^-13 + 2^-20 cond(P),
-* P times the P^-1 that G gives back through the folded rows, when they are square,
+* G against 2^e P^-1 H_f^H, with a relative error below sqrt(2 ``NUM_RX``) 2^-11 + 2^-20 cond(P),
+* P times the P^-1 that G gives back through the folded rows, when they are square, within twice the first term times cond(P) cond(H_f),
 * the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
-* the stored SINR within 1 % of 1 / (lambda [P^-1]_kk) - 1,
+* every stored coupling component within one step 2^-(10 + c_sh) plus 2^-20 cond(P) of float64 lambda [P^-1]_kj, the largest component in [2^(-c_sh - 2), 2^(-c_sh - 1)) with the same slack (only the lower bound at c_sh = 0 and the upper at 15), and every pair of an unused stream zero,
+* N_k against float64 t_k (1 - t_k) - sum over j of \|lambda [P^-1]_kj\|^2, within 2 (\|Re c\| + \|Im c\|) d + 2 d^2 summed over the stream's pairs with d the step plus 2^-20 cond(P), plus 2^-20 cond(P) + 2^-39 and 2^-16 of N_k,
 * the ill flag against the float64 noise enhancement P_kk [P^-1]_kk over 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
+
+The G bound was re-derived for the 12-bit mantissas.
+A row is normalized so that its largest component has 11 bits, and each of its 2 ``NUM_RX`` components is off by at most half a step, so the rounding alone moves the row by at most sqrt(2 ``NUM_RX``) 2^-11 of its norm (2^-9 in the large build, where the 16-bit format gave 2^-13).
+The inverter's own arithmetic adds 2^-20 cond(P), the term kept from the earlier format.
 
 .. list-table::
    :header-rows: 1
@@ -494,10 +519,10 @@ Independently of the model, each subcarrier is also checked against float64 arit
      - largest loss seen (large build)
    * - ``accuracy_back_to_back``
      - i.i.d. and rho 0.7 channels at 10, 20 and 35 dB, subcarriers peaking at 1, 0.2 and 0.01 of full scale, one subcarrier every 8 cycles
-     - 0.004 dB for G, 0.11 dB for the unbiased estimates
+     - 0.018 dB for G, 0.086 dB for the unbiased estimates, N_k within 2.0 % of float64
    * - ``stream_counts``
      - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of 7 x streams + 3 mod 16
-     - 0.001 dB
+     - 0.005 dB, N_k within 0.33 %
    * - ``rank_deficient``
      - two equal columns with the noise at the floor, every subcarrier flagged
      - bit-exact, no accuracy target
@@ -517,9 +542,11 @@ Independently of the model, each subcarrier is also checked against float64 arit
 In DRSD mode the test stands in for the permuted Cholesky unit.
 It checks every order against the model's V-BLAST order and the inverter's flag, and answers ``CHOL_LATENCY`` cycles later with the model's ``perm_chol`` rotations.
 The DRSD words are compared field by field with the model's ``pack_state``.
-All seven tests pass at 8/8 and 4/4.
+All seven tests pass at 8/8 and 4/4, and the losses in the table are the largest that the test logged at 8/8.
+The largest relative G error was 2.6 x 10^-3 against the bound of 2^-9 + 2^-20 cond(P).
 The 2/2 build runs the first four only, because the model forms DRSD state from a P of at least four streams.
 
+``dv/unit/inv_pack/test_inv_pack.py`` checks ``gmd_inv_pack`` alone against the model's ``pack_words`` at 8/8, 4/4 and 2/2, 200 cases each, with live values offered for unused streams and a random coupling block.
 ``dv/unit/inv_pack/test_inv_drsd_pack.py`` checks ``gmd_inv_drsd_pack`` alone against the model's ``hw_rows`` and ``pack_state`` at 8 and 4 antennas, 240 cases each.
 The cases include every normalization case of a row and live rows and rotations above the stream count.
 ``dv/unit/pre_chain`` runs channel ingest, the Gram array, the inverter, the permuted Cholesky unit and the state memory from the channel port, with MMSE and DRSD packets alternating.
@@ -536,13 +563,10 @@ Every state word written is compared with the model's ``packet.preprocess``, and
      - bit-exact, writes at least 4 cycles apart
    * - ``drsd_ring_reuse``
      - a DRSD packet of 6 subcarriers and one of 40, each followed at once by another packet
-     - known failure
+     - bit-exact
 
-The second case fails because the permuted Cholesky unit addresses its ring of P by the low five bits of the subcarrier index alone.
-The order of a DRSD subcarrier leaves the inverter 199 to 206 cycles after its P in the large build and 96 to 103 in the small one.
-The next packet's first subcarriers arrive sooner than that after a short packet, and after the subcarriers past the 32nd of a long one, and they overwrite the slots.
-The words of the first DRSD packet then carry the next packet's factors.
-The largest loss comes from a rho 0.7 subcarrier at 35 dB whose weakest stream has an SINR of 1.3 dB, where G and beta are off by about 1 % in gain (condition number 1.3 x 10^4).
+The second case covers the ring of P in the permuted Cholesky unit.
+The order of a DRSD subcarrier leaves the inverter 199 to 206 cycles after its P in the large build and 96 to 103 in the small one, and the next packet's first subcarriers arrive sooner than that, so the ring is keyed by bank and subcarrier.
 ``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path, the input registers, the noise-enhancement flag and the split elimination) is given with its figures in the synthesis section of the Microarchitecture note.
 The pipe of P's diagonal to the post-processing holds 6,384 bits in the large build.
 Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.

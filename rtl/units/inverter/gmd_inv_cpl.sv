@@ -47,7 +47,8 @@ module gmd_inv_cpl
   if (CPL_LATENCY != T_OUT + 1) begin : g_latency_check
     $error("CPL_LATENCY does not match the coupling pipeline");
   end
-  if (gmd_ldl_pkg::POST_TW_LATENCY + (NUM_STREAMS + 1) / 2 - 1 > T_FINAL ||
+  if (gmd_ldl_pkg::POST_TW_LATENCY + (NUM_STREAMS + gmd_ldl_pkg::POST_LANES - 1) /
+      gmd_ldl_pkg::POST_LANES - 1 > T_FINAL ||
       gmd_ldl_pkg::POST_TW_LATENCY + PERIOD - 1 < T_FINAL) begin : g_tw_check
     $error("t (1 - t) of the post-processing is not in place when it is taken");
   end
