@@ -569,6 +569,33 @@ The second case covers the ring of P in the permuted Cholesky unit.
 The order of a DRSD subcarrier leaves the inverter 199 to 206 cycles after its P in the large build and 96 to 103 in the small one, and the next packet's first subcarriers arrive sooner than that, so the ring is keyed by bank and subcarrier.
 ``make synth-unit UNIT=gmd_inverter`` (large build, slow corner, with the DRSD path, the input registers, the noise-enhancement flag and the split elimination) is given with its figures in the synthesis section of the Microarchitecture note.
 The pipe of P's diagonal to the post-processing holds 6,384 bits in the large build.
+
+The coupling unit, the pipes of E^-1 and Y and the square of t_k in the post-processing add these figures to ``make synth-unit UNIT=gmd_inverter`` (``SYNTH_THREADS=2``), measured on the RTL before and after the change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst slack, ideal clock (ps)
+     - estimated period (ps)
+     - cells
+     - registers
+     - area (um2)
+   * - before the coupling terms
+     - 8.3
+     - 2,554
+     - 1,374,017
+     - 207,424
+     - 218,078.2
+   * - with the coupling terms
+     - -43.2
+     - 2,567
+     - 1,455,628
+     - 219,791
+     - 229,497.4
+
+With the coupling terms the unit misses the ideal clock on three endpoints, all sums of products in ``u_vdv`` of the LDL^H core (total negative slack -70.0 ps), whose RTL did not change.
+The layout estimate still meets 2.78 ns, and the slowest endpoint of ``gmd_inv_cpl`` has 21.5 ps to spare at the ideal clock.
 Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.
 The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations.
 Coverage, formal proofs and layout of the unit were not run.
