@@ -52,6 +52,7 @@ TESTS = [
     ("rtl/units/gmd_llr_", "dv/unit/llr_assembler"),
     ("rtl/units/gmd_linear_det", "dv/unit/linear_det"),
     ("rtl/units/gmd_lindet_", "dv/unit/linear_det"),
+    ("rtl/units/gmd_soft_", "dv/unit/soft_sym"),
     ("rtl/units/gmd_demap", "dv/unit/demapper"),
     ("rtl/units/drsd/gmd_perm_chol", "dv/unit/perm_chol"),
     ("rtl/units/drsd/gmd_drsd_front", "dv/unit/drsd_front"),
