@@ -203,8 +203,8 @@ A review of the ill-conditioning flag's first rule, once it measured noise enhan
 A priori input review
 ---------------------
 
-The plan for a priori LLR input (retained chains, repasses, the prior stream and DRSD with priors) was reviewed before its specification was written.
-The budget findings of the same review concern the MMSE path with priors, which is not built yet.
+The plan for a priori LLR input (retained chains, repasses, the prior stream, DRSD with priors and the MMSE path with priors) was reviewed before its specification was written.
+DR-30 to DR-32 are the review's budget findings on the MMSE path with priors.
 
 .. list-table::
    :header-rows: 1
@@ -235,3 +235,18 @@ The budget findings of the same review concern the MMSE path with priors, which 
      - 64-QAM soft stream without counter-hypotheses, estimate at (+5, 0): the first I bit is 1 on every candidate, so L_D = -127. Clipping before subtracting the prior gives -27 for L_A = -100 and 0 for L_A = -127, so the extrinsic vanishes exactly when channel and decoder agree.
      - A bit with a missing partition reports the full-scale extrinsic of the present side's sign whatever its prior, and L_D is held to [-256, 256] before the subtraction on every other bit (DRSD detector, "Priors").
      - model ``test_agreeing_priors_keep_the_full_scale_extrinsic`` and ``test_extrinsic_keeps_the_prior_beyond_the_output_range``, minimum tracker unit tests with priors and the checker's ``one_sided_full_scale``, top-level ``prior_empty_partition`` in both builds (every bit with a missing partition reads +-127 under agreeing, disagreeing and saturated priors)
+   * - DR-30
+     - medium
+     - The large MMSE state is 2,473 bits, so lambda [P^-1]'s upper triangle (28 complex entries) and each stream's filtered noise do not fit the 2,560 bits of a subcarrier beside 16-bit G.
+     - G mantissas are 12 bits, the stored SINR gives way to the filtered noise N_k, and the coupling terms are 10-bit mantissas with one shift per subcarrier, 2,529 bits in all (Microarchitecture, "MMSE state"). The SINR is formed per vector, and every MMSE packet uses this layout and datapath.
+     - top-level ``accuracy`` in both builds (the first release's SINR and LLR targets on the new layout), model ``test_wordlength.py`` and the numerics study's stored word lengths, inverter unit test (coupling terms and N_k against float64 lambda P^-1)
+   * - DR-31
+     - medium
+     - Stream k of either half needs coupling terms from both state words, and word 1 arrives a cycle after word 0, so half 0 cannot finish from its own word.
+     - Each word holds the pairs within its half and half of the cross pairs, and the linear detector holds word 0's coupling block until word 1 arrives (Linear detector, "Latency"). ``LIN_LATENCY`` is 40 and the output buffer and credits grow to 128 beats to keep the longer path at full rate.
+     - linear detector unit tests ``full_rate`` and ``coupling_shift_ends`` at 8/8, 4/4 and 2/2, the checker's soft-symbol timing assertion, top-level ``throughput`` and the MMSE prior throughput test in both builds
+   * - DR-32
+     - medium
+     - A tanh table indexed by the 8-bit prior depends on the pass's LLR scale, and the soft symbols need about 90 real products per cycle at 1024-QAM.
+     - The priors are brought to natural units by the reciprocal R_ls of the pass's scale, and constant tables of tanh, sech^2 and tanh^2 are indexed by the natural magnitude, exactly at a scale of 1.0. Mean and variance follow from the Gray code's product form with the variance a sum of non-negative terms, so zero priors give x_bar = 0 and v = 1.0 exactly (Soft-symbol unit).
+     - soft-symbol unit tests ``every_constellation``, ``zero_priors``, ``saturated_priors`` and ``float_agreement`` at LLR scales 1, 16, 255 and random, model ``test_soft_sym.py``, linear detector unit test ``zero_priors_equal_no_priors``

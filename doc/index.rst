@@ -13,6 +13,7 @@ Garganey-MIMO
    units/state_mem
    units/det_seq
    units/linear_det
+   units/soft_sym
    units/demapper
    units/llr_assembler
    units/drsd

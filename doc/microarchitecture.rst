@@ -15,7 +15,7 @@ A bank can also be retained after detection, so that repasses of the same packet
 Job control keeps the two chain slots beside the banks, and a repass enters the detection order without preprocessing.
 The sequencer's prior side (``gmd_det_prior``) frames the prior stream by count and holds up to two records, and each vector of a pass with ``PRIOR`` leaves the sequencer with its whole prior record.
 In DRSD mode the front end forms the prior scale f per vector and sends each rotation its layers' priors, the SIC array adds the prior terms of every lane's hypothesis to its metric, and the minimum tracker subtracts each bit's own prior.
-The MMSE path receives the priors and does not use them yet.
+In MMSE mode the soft-symbol unit turns each vector's priors into soft means and variances, and the linear detector cancels the other streams' interference with the first-pass filter and forms the SINR of each estimate for that vector.
 
 Units
 -----
