@@ -8,10 +8,13 @@ sys.path[:0] = [str(DV), str(DV / "model")]
 from common.runner import REPO, run_model  # noqa: E402
 from top.packets import SMALL  # noqa: E402
 
-# One MMSE and one DRSD test of dv/top, each checking every record bit for bit against the model
+# MMSE and DRSD tests of dv/top, each checking every record bit for bit against the model. The
+# two IDD tests run a first pass and a pass with priors in each mode.
 TESTS = [
     ("test_top", "streams_and_constellations"),
     ("top.test_drsd", "drsd_streams_and_constellations"),
+    ("top.test_idd", "idd_mmse"),
+    ("top.test_idd", "idd_drsd"),
 ]
 
 
