@@ -22,6 +22,7 @@ WRAPPERS = {
     "gmd_chan_ingest": ("gmd_chan_ingest_tb", "dv/unit/ingest/gmd_chan_ingest_tb.sv"),
     "gmd_perm_chol": ("gmd_perm_chol_tb", "dv/unit/perm_chol/gmd_perm_chol_tb.sv"),
     "gmd_min_tracker": ("gmd_min_tracker_tb", "dv/unit/min_tracker/gmd_min_tracker_tb.sv"),
+    "gmd_soft_sym": ("gmd_soft_sym_tb", "dv/unit/soft_sym/gmd_soft_sym_tb.sv"),
 }
 
 # Harnesses of units whose input rules the proof needs: top module and file
