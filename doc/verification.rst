@@ -27,7 +27,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD with priors), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -140,8 +140,8 @@ Top-level tests
      - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE pass with ``PRIOR``, ABORT.DET of a repass while the other bank fills, reset in the middle of a repass with a transfer offered on every port in the first cycle after it, and a chain of four passes interleaved with other packets
      - records bit-exact (the MMSE repass equal to its first pass), the ``PRIOR`` push refused, erasures after the abort, nothing after the reset but the new traffic
    * - ``prior_zero``
-     - DRSD chains whose repasses have every prior at 0, an MMSE pass with ``PRIOR`` (first pass and repass), a ``PRIOR`` pass at LLR scale 0, and an MMSE repass without priors
-     - the repasses' records equal to their first pass's bit for bit, the refused pushes set ``DESC_ERR`` alone
+     - DRSD chains whose repasses have every prior at 0, and a DRSD pass with ``PRIOR`` at LLR scale 0
+     - the repasses' records equal to their first pass's bit for bit, the refused push sets ``DESC_ERR`` alone
    * - ``prior_bit_exact``
      - 10 DRSD chains with 50 passes: 1 to 4 streams of QPSK, 16-QAM, 64-QAM and mixed, ``COUNTER_HYP`` on and off, LLR scales 1, 16 and 255, priors random, large and agreeing, large and disagreeing, saturated at +-127 with -128 on the wire, and decoder-like, random gaps on the output and the prior stream
      - every record bit-exact against the bit-true model with priors, and the priors changing the records of most chains of each large kind
@@ -154,6 +154,18 @@ Top-level tests
    * - ``prior_throughput``
      - 4 streams of 64-QAM with priors, the prior stream keeping up and a repass between first passes, then output backpressure and holds on the prior stream
      - 4.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before its prior record
+   * - ``mmse_prior_zero``
+     - an MMSE chain whose first pass has no ``PRIOR``, two repasses with every prior at 0 and a repass without ``PRIOR``, a first pass with ``PRIOR`` and zero priors on the same link, QPSK beside 1,024-QAM at LLR scale 255 with a zero-prior repass, junk in the prior lanes past the record, an MMSE pass with ``PRIOR`` at LLR scale 0
+     - the records of every zero-prior pass and of the plain repass equal to those of the first pass, LLRs and ``ill`` bits, in the RTL and in the model, the refused push sets ``DESC_ERR`` alone
+   * - ``mmse_prior_bit_exact``
+     - 12 MMSE chains of 1 to 8 streams (the 6 chains of 1 to 4 streams in the small build), QPSK to 1,024-QAM alone and mixed, QPSK beside 1,024-QAM, i.i.d. and rho 0.7, LLR scales 1, 16 and 255, a first pass with random priors and ``KEEP`` and repasses with large agreeing, large disagreeing, saturated (-128 on the wire) and decoder-like priors, new noise on every second repass, and two first passes with ``PRIOR`` that retain nothing, under random gaps on the output and the prior stream
+     - every record bit-exact against the bit-true model with priors, the records of one-stream passes equal to the same pass without priors, and the priors changing the records of passes of two or more streams for each kind
+   * - ``mmse_prior_accuracy``
+     - the 12 points of ``accuracy``, 2,000 vectors each at the build's stream count and mixed constellations, as first passes with ``PRIOR`` whose priors are quantized noisy LLRs of the sent bits at mean magnitudes 0.5, 1, 2 and 8 by symbol
+     - per-stream SINR of the unbiased estimates within 0.3 dB of float64 MMSE with the same priors, hard decisions agreeing on at least 99.9 % of the bits whose float64 LLR exceeds 2 in magnitude, estimates at ``est_q`` equal to the bit-true model's
+   * - ``mmse_prior_throughput``
+     - 5-symbol packets of the largest size at the build's stream count of 1,024-QAM (two prior beats a record in the large build), a first pass with ``KEEP``, its repass and two more first passes, all with random priors, then a 64-subcarrier chain under output backpressure and holds on the prior stream
+     - 2.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before the last beat of its prior record
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
      - records bit-exact, completions in order
@@ -183,6 +195,16 @@ Accuracy measurement
 The SINR of a stream is E|x|^2 / E|x_hat - x|^2 over a point's vectors, with x_hat the unbiased estimate read at ``gmd_top.u_linear_det.est_q``, and it is compared with float64 MMSE on the same quantized H, y and noise variances.
 The LLR target counts the bits whose float64 max-log LLR, in natural-log units, has a magnitude above 2, and an 8-bit LLR agrees when it has the same sign, so a zero LLR counts as a disagreement.
 The packets of the accuracy run use an LLR scale of 1.0 (16 in U4.4).
+
+MMSE accuracy with priors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With priors the reference is float64 MMSE with the same cancellation: the filter of the pass without priors, soft means and variances from exact tanh of each quantized prior in natural units, the other streams' soft means cancelled and their variances added to the residual, and the per-vector SINR mu_k^2 / V_k.
+Its max-log LLRs are extrinsic, so the stream's own priors are not counted.
+The SINR and LLR targets are then measured as for the pass without priors.
+
+The priors stand for a decoder's extrinsic output: for every sent bit a Gaussian LLR with mean m toward the bit's value and variance 2m, quantized at the pass's LLR scale.
+Symbols take m = 0.5, 1, 2 and 8 in turn, so every point mixes weak and nearly certain priors.
 
 DRSD accuracy
 ~~~~~~~~~~~~~

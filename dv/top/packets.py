@@ -184,9 +184,9 @@ class Packet:
     def effective_priors(self):
         """Priors each vector is detected with, after the realignment of a framing fault.
 
-        Every record of a pass with priors fits one beat (DRSD, at most 24 LLRs), so a
-        record lost upstream shifts the later ones by one vector, and the vector whose
-        record never comes is detected with zero priors.
+        A record lost upstream shifts the later ones by one vector, and the vector whose
+        record never comes is detected with zero priors. An early tlast on the first beat of
+        a two-beat last record leaves that record incomplete, which also counts as lost.
         """
         if not self.prior:
             return np.zeros((self.num_sym, self.num_sc, self.llr_count), dtype=np.int64)

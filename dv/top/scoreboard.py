@@ -327,14 +327,10 @@ class ChainModel:
             if slot is None or slot.released or slot.end:
                 illegal = chain_rule = True
             shape = slot.shape if slot is not None else None
-            if prior and shape is not None and shape.mode == 0:
-                illegal = True
         else:
             slot = None
             shape = Shape(desc.mode, desc.num_streams, desc.num_rx, tuple(desc.qam), desc.num_sc)
             if field_error(desc, self.build):
-                illegal = True
-            if prior and desc.mode == 0:
                 illegal = True
             opened = self.open_slots()
             if len(opened) == len(self.slots):

@@ -12,11 +12,12 @@ from top.packets import LARGE, SMALL, gmd_model, make_repass, with_priors
 from top.test_drsd import (ACCURACY_SC, ACCURACY_SYM, ACCURACY_TARGET, DRSD_MAX_STREAMS,
                            DRSD_PERIOD, accuracy_points, arrival, budget, drsd_packet,
                            mmse_packet)
-from top.test_top import build_of, run_build, start
+from top.test_top import build_of, collect_estimates, run_build, sinr_db, start
 
 drsd = gmd_model.drsd
 priors = gmd_model.priors
 formats = gmd_model.formats
+theory = gmd_model.theory
 
 # Mean |L_A| in natural units of the decoder-like priors, taken by symbol in turn
 RELIABILITIES = (0.5, 1.0, 2.0, 8.0)
@@ -180,14 +181,14 @@ class Handshakes:
     def interval(self):
         return (self.vec[-1] - self.vec[0]) / (len(self.vec) - 1)
 
-    def output_gaps(self):
-        return [b - a - DRSD_PERIOD for a, b in zip(self.ends, self.ends[1:])
-                if b - a > DRSD_PERIOD]
+    def output_gaps(self, period=DRSD_PERIOD):
+        return [b - a - period for a, b in zip(self.ends, self.ends[1:]) if b - a > period]
 
-    def early_vectors(self):
-        """Vectors taken before their prior record, each record being one beat."""
-        return [index for index, (vec, prior) in enumerate(zip(self.vec, self.prior))
-                if vec < prior]
+    def early_vectors(self, beats=1):
+        """Vectors taken before the last beat of their prior record."""
+        ends = self.prior[beats - 1::beats]
+        return [index for index, vec in enumerate(self.vec)
+                if index >= len(ends) or vec < ends[index]]
 
 
 # ZERO PRIORS
@@ -223,32 +224,14 @@ async def prior_zero(dut):
                                 f"{text}")
     assert empty_partitions(clipped), "the clip chain has no bit with an empty partition"
 
-    # MMSE: PRIOR refused on a first pass and on a repass, and a plain repass
-    linear = mmse_packet("prior-zero-mmse", 10, build, num_sc=24, num_sym=2, snr_db=25.0,
-                         keep=True)
-    refused_first = mmse_packet("prior-zero-mmse-prior", 11, build, num_sc=8, num_sym=1,
-                                model=False)
-    with_priors(refused_first, np.zeros((1, 8, refused_first.llr_count), dtype=np.int64),
-                model=False)
-    await env.submit(refused_first, expect_refusal="DESC_ERR")
-    await wait_for_slot(env)
-    await env.submit(linear)
-    await env.submit(make_repass(linear, 12, prior=True, model=False), expect_refusal="DESC_ERR")
-    again = make_repass(linear, 13)
-    await env.submit(again)
-
     # A DRSD pass with PRIOR at LLR scale 0
     scale_zero = drsd_packet("prior-zero-scale", 14, build, num_sc=8, num_sym=1, model=False)
     with_priors(scale_zero, np.zeros((1, 8, scale_zero.llr_count), dtype=np.int64), model=False)
     scale_zero.llr_scale = 0
     await env.submit(scale_zero, expect_refusal="DESC_ERR")
 
-    await env.wait_records(budget([linear, again]))
-    text = same_llrs(env, again, linear)
-    if text:
-        failures.append(f"MMSE repass against its first pass: {text}")
     dut._log.info(f"RESULT: zero priors: {len(passes) - 2} DRSD repasses equal to their first "
-                  "passes, MMSE PRIOR refused on a first pass and a repass, MMSE repass equal")
+                  "passes, a DRSD pass with PRIOR at LLR scale 0 refused")
     failures += await chain_problems(env)
     env.finish(*failures)
 
@@ -465,6 +448,354 @@ async def prior_throughput(dut):
     watch.stop()
     early = watch.early_vectors()
     dut._log.info(f"RESULT: DRSD with priors under output backpressure and prior gaps: "
+                  f"{watch.interval():.3f} cycles per vector over {len(watch.vec)} vectors, "
+                  f"{watch.vec_held} cycles with a vector held back, {watch.vec_starved} of them "
+                  f"with no prior beat offered, {len(early)} vectors taken before their priors")
+    if early:
+        failures.append(f"under gaps, vectors {early[:5]} taken before their prior records")
+    if not watch.vec_starved:
+        failures.append("the vector stream never stalled while the prior stream was idle")
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
+# MMSE WITH PRIORS
+MMSE_PERIOD = 2  # cycles per vector
+
+# Bit-exact MMSE chains: (qam, LLR scale of the first pass), those wider than the build left out
+MMSE_EXACT_CHAINS = (
+    ([1], 16),
+    ([5], 255),
+    ([2, 4], 1),
+    ([1, 5, 1], 16),
+    ([3, 3, 3, 3], 255),
+    ([5, 1, 5, 1], 16),
+    ([4, 2, 5, 1, 3], 16),
+    ([5, 5, 5, 5, 5, 5], 1),
+    ([1, 5, 3, 4, 2, 5, 1], 255),
+    ([5, 1, 5, 1, 5, 1, 5, 1], 16),
+    ([5] * 8, 255),
+    ([1] * 8, 1),
+)
+MMSE_MIXED_QAM = [5, 1, 3, 4, 2, 5, 3, 1]
+
+# Accuracy grid of the MMSE targets, 2,000 vectors per point
+MMSE_ACCURACY_SNR_DB = (10, 15, 20, 25, 30, 35)
+MMSE_SINR_GAP_DB = 0.3
+MMSE_AGREEMENT = 99.9
+CONFIDENT = 2.0  # float |LLR| above which hard decisions are counted
+
+
+def mmse_prior_packet(name, pkt_id, build, streams=None, qam=None, **options):
+    streams = streams or build.num_streams
+    qam = MMSE_MIXED_QAM[:streams] if qam is None else qam
+    return packets.make_packet(name, pkt_id, build, num_streams=streams, qam=qam, **options)
+
+
+def without_priors(packet):
+    """The model's records of the same pass on the same vectors without PRIOR."""
+    if packet.repass:
+        plain = make_repass(packet.first_pass, 0, llr_scale=packet.llr_scale, model=False)
+        plain.link = packet.link
+    else:
+        plain = packets.twin(packet, 0, packet.mode, model=False)
+    return packets.run_model(plain).records
+
+
+def same_records(env, packet, other):
+    """same_llrs, and the ill bits of both packets' records."""
+    text = same_llrs(env, packet, other)
+    ill = [r.ill for r in env.scoreboard.kept[packet.pkt_id]]
+    if ill != [r.ill for r in env.scoreboard.kept[other.pkt_id]]:
+        text = (text + "; " if text else "") + "ill bits differ"
+    return text
+
+
+def prior_beats_per_record(packet):
+    return -(-packet.llr_count // formats.LLR_LANES)
+
+
+# ZERO PRIORS, MMSE
+@cocotb.test()
+async def mmse_prior_zero(dut):
+    env = await start_chains(dut, 56)
+    build = build_of(env)
+    env.set_output_pause(random_gaps(random.Random(156), 0.1))
+    env.set_input_gaps(prior=random_gaps(random.Random(256), 0.1))
+    failures = []
+
+    # A first pass without PRIOR, zero-prior repasses with KEEP, then a plain repass
+    linear = mmse_prior_packet("mmse-zero", 60, build, num_sc=24, num_sym=2, snr_db=25.0,
+                               keep=True)
+    chain = [linear,
+             make_repass(linear, 61, keep=True, prior=True),
+             make_repass(linear, 62, keep=True, prior=True),
+             make_repass(linear, 63)]
+    chain[1].junk_seed = 61
+    for packet in chain:
+        await env.submit(packet)
+
+    # A first pass with PRIOR and every prior zero, on the same link and settings
+    twin = packets.twin(linear, 64, linear.mode, model=False)
+    twin.junk_seed = 64
+    with_priors(twin, packets.zero_priors(twin))
+    await wait_for_slot(env)
+    await env.submit(twin)
+
+    # QPSK next to 1024-QAM at the largest LLR scale
+    extremes = [1 if stream % 2 == 0 else 5 for stream in range(build.num_streams)]
+    plain = mmse_prior_packet("mmse-zero-extremes", 65, build, qam=extremes, num_sc=16,
+                              num_sym=2, snr_db=32.0, llr_scale=255, keep=True)
+    zero = make_repass(plain, 66, prior=True)
+    await wait_for_slot(env)
+    for packet in (plain, zero):
+        await env.submit(packet)
+    await env.wait_records(budget(chain + [twin, plain, zero]))
+
+    compared = 0
+    for first, other in [(linear, repass) for repass in chain[1:]] + [(linear, twin),
+                                                                       (plain, zero)]:
+        if [r.llrs for r in other.records] != [r.llrs for r in first.records]:
+            failures.append(f"model: zero-prior pass {other.pkt_id} differs from {first.pkt_id}")
+        text = same_records(env, other, first)
+        if text:
+            failures.append(f"pass {other.pkt_id} against pass {first.pkt_id}: {text}")
+        compared += 1
+
+    # PRIOR at LLR scale 0 stays refused in MMSE
+    scale_zero = mmse_prior_packet("mmse-zero-scale", 67, build, num_sc=8, num_sym=1, model=False)
+    with_priors(scale_zero, packets.zero_priors(scale_zero), model=False)
+    scale_zero.llr_scale = 0
+    await env.submit(scale_zero, expect_refusal="DESC_ERR")
+
+    dut._log.info(f"RESULT: MMSE zero priors: {compared} passes with PRIOR and zero priors, or "
+                  "without PRIOR on a retained bank, equal to their first pass bit for bit, "
+                  "PRIOR at LLR scale 0 refused")
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
+# BIT-EXACT MMSE PASSES
+def mmse_exact_chain(build, index, qam, llr_scale, pkt_id):
+    """A first pass with random priors and KEEP, then repasses with the other kinds.
+
+    Each repass takes the next LLR scale, and every second one receives the vectors again
+    with new noise.
+    """
+    streams = len(qam)
+    rng = random.Random(70 + index)
+    first = mmse_prior_packet(f"mmse-exact-{index}", pkt_id, build, streams=streams, qam=qam,
+                              num_rx=rng.randint(streams, build.num_rx), num_sc=16, num_sym=2,
+                              snr_db=rng.choice([12.0, 22.0, 32.0]), rho=rng.choice([0.0, 0.7]),
+                              llr_scale=llr_scale, keep=True, model=False)
+    first.junk_seed = 200 + index
+    with_priors(first, prior_values("random", first, f"mmse-exact-{index}-random"))
+    chain = [first]
+    kinds = ("agreeing", "disagreeing", "saturated", "decoder")
+    for step, kind in enumerate(kinds):
+        scale = EXACT_SCALES[(EXACT_SCALES.index(llr_scale) + step + 1) % len(EXACT_SCALES)]
+        repass = make_repass(first, pkt_id + 1 + step, keep=step < len(kinds) - 1, prior=True,
+                             llr_scale=scale,
+                             vector_seed=300 + 10 * index + step if step % 2 else None,
+                             model=False)
+        repass.priors = prior_values(kind, repass, f"mmse-exact-{index}-{kind}")
+        repass.junk_seed = 250 + index
+        chain.append(packets.run_model(repass))
+    return chain, ("random",) + kinds
+
+
+@cocotb.test()
+async def mmse_prior_bit_exact(dut):
+    env = await start_chains(dut, 57)
+    build = build_of(env)
+    env.set_output_pause(random_gaps(random.Random(157), 0.2))
+    env.set_input_gaps(prior=random_gaps(random.Random(257), 0.1))
+    shapes = [(qam, scale) for qam, scale in MMSE_EXACT_CHAINS if len(qam) <= build.num_streams]
+    chains = [mmse_exact_chain(build, index, qam, scale, 10 + 10 * index)
+              for index, (qam, scale) in enumerate(shapes)]
+
+    # First passes with PRIOR that retain nothing, saturated and decoder-like
+    lone = []
+    for index, kind in enumerate(("saturated", "decoder")):
+        packet = mmse_prior_packet(f"mmse-exact-lone-{kind}", 200 + index, build,
+                                   qam=[5] * build.num_streams, num_sc=24, num_sym=2,
+                                   snr_db=35.0, model=False)
+        lone.append(with_priors(packet, prior_values(kind, packet, f"mmse-lone-{kind}")))
+
+    sent = []
+    for chain, _ in chains:
+        await wait_for_slot(env)
+        for packet in chain:
+            await env.submit(packet)
+        sent += chain
+    for packet in lone:
+        await env.submit(packet)
+    sent += lone
+    await env.wait_records(budget(sent, slowdown=2))
+
+    # A lone stream has no interference to cancel, so its records must not move
+    failures = []
+    moved = {}
+    for chain, kinds in chains:
+        for packet, kind in zip(chain, kinds):
+            differs = [r.llrs for r in without_priors(packet)] != [r.llrs for r in packet.records]
+            if packet.num_streams == 1:
+                if differs:
+                    failures.append(f"model: one-stream pass {packet.pkt_id} with {kind} priors "
+                                    "differs from the same pass without them")
+                continue
+            count, total = moved.get(kind, (0, 0))
+            moved[kind] = (count + differs, total + 1)
+    failures += [f"no MMSE pass with {kind} priors differs from the same pass without them"
+                 for kind, (count, _) in moved.items() if not count]
+    dut._log.info(f"RESULT: MMSE passes with priors bit-exact: {len(sent)} passes, "
+                  f"{sum(p.vectors for p in sent)} records, {len(chains)} chains of 1 to "
+                  f"{max(len(qam) for qam, _ in shapes)} streams and 2 lone first passes; "
+                  "passes of 2 or more streams whose records differ from the same pass without "
+                  "priors: " + ", ".join(f"{kind} {count} of {total}"
+                                         for kind, (count, total) in moved.items()))
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
+# MMSE ACCURACY WITH PRIORS
+def float_prior_mmse(packet):
+    """Float64 MMSE with priors: unbiased estimates and per-vector SINR (sym, sc, streams)."""
+    link = packet.link
+    natural = priors.natural(packet.effective_priors(), packet.llr_scale)
+    return theory.prior_unbiased_estimates(link.h_quantized(), link.y_quantized(),
+                                           link.noise_quantized(), natural, link.qam)
+
+
+def prior_accuracy_of(packet, rtl_estimates, rtl_llrs):
+    """SINR gap per stream in dB, hard-decision agreement and vectors off the bit-true model."""
+    link = packet.link
+    streams = packet.num_streams
+    shape = (packet.num_sym, packet.num_sc, streams)
+    codes = np.asarray(rtl_estimates)[:, :streams].reshape(shape)
+    exact = packets.model_estimates(packet)[..., :streams]
+    differ = int(np.count_nonzero(np.any(codes != exact, axis=-1)))
+    est = codes / 2.0 ** formats.EST_FRAC
+    float_est, float_sinr = float_prior_mmse(packet)
+    gap = sinr_db(float_est, link.x) - sinr_db(est, link.x)
+    float_llrs = theory.maxlog_record(float_est, float_sinr, link.qam)
+    hard = theory.hard_bits(np.asarray(rtl_llrs).reshape(float_llrs.shape))
+    confident = np.abs(float_llrs) > CONFIDENT
+    agree = np.count_nonzero(hard[confident] == theory.hard_bits(float_llrs)[confident])
+    return gap, int(agree), int(np.count_nonzero(confident)), differ
+
+
+@cocotb.test()
+async def mmse_prior_accuracy(dut):
+    env = await start_chains(dut, 58)
+    build = build_of(env)
+    env.set_output_pause(never())
+    store = []
+    cocotb.start_soon(collect_estimates(env, store))
+    num_sc = 250 if build.max_sc >= 250 else 200
+    num_sym = 2000 // num_sc
+    points = [(snr, rho) for rho in (0.0, 0.7) for snr in MMSE_ACCURACY_SNR_DB]
+    packet_list = []
+    for index, (snr, rho) in enumerate(points):
+        packet = mmse_prior_packet(f"mmse-prior-accuracy-{snr}-{rho}", 100 + index, build,
+                                   num_sc=num_sc, num_sym=num_sym, snr_db=float(snr), rho=rho,
+                                   model=False)
+        packet_list.append(with_priors(packet, decoder_priors(
+            packet, f"mmse-prior-accuracy-{index}", RELIABILITIES)))
+    for packet in packet_list:
+        await env.submit(packet)
+    await env.wait_records(budget(packet_list))
+
+    failures = []
+    offset = 0
+    worst_gap, worst_share = 0.0, 100.0
+    for (snr, rho), packet in zip(points, packet_list):
+        rtl_estimates = store[offset:offset + packet.vectors]
+        offset += packet.vectors
+        gap, agree, confident, differ = prior_accuracy_of(packet, rtl_estimates,
+                                                          arrival(env, packet))
+        channel = "iid" if rho == 0 else f"rho {rho}"
+        worst = int(np.argmax(np.abs(gap)))
+        share = 100.0 * agree / confident
+        worst_gap, worst_share = max(worst_gap, abs(gap[worst])), min(worst_share, share)
+        dut._log.info(f"RESULT: MMSE with priors {packet.num_streams}x{packet.num_rx} {channel} "
+                      f"{snr} dB: SINR gap to float64 MMSE with priors max "
+                      f"{abs(gap[worst]):.3f} dB (stream {worst}), hard decisions agree on "
+                      f"{share:.3f}% of {confident} bits with |LLR| > {CONFIDENT:g}, estimates "
+                      f"off the bit-true model in {differ} of {packet.vectors} vectors")
+        if abs(gap[worst]) > MMSE_SINR_GAP_DB:
+            failures.append(f"{channel} {snr} dB: SINR gap {gap[worst]:.3f} dB")
+        if share < MMSE_AGREEMENT:
+            failures.append(f"{channel} {snr} dB: hard-decision agreement {share:.3f}%")
+        if differ:
+            failures.append(f"{channel} {snr} dB: {differ} vectors with estimates off the model")
+    dut._log.info(f"RESULT: MMSE with priors over {len(points)} points: worst SINR gap "
+                  f"{worst_gap:.3f} dB, worst hard-decision agreement {worst_share:.3f}%")
+    if len(store) != offset:
+        failures.append(f"{len(store)} estimates for {offset} vectors")
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
+# MMSE THROUGHPUT WITH PRIORS
+@cocotb.test()
+async def mmse_prior_throughput(dut):
+    env = await start_chains(dut, 59)
+    build = build_of(env)
+    env.scoreboard.keep = False
+    streams = build.num_streams
+
+    def rate_packet(index, num_sc, num_sym, **options):
+        packet = mmse_prior_packet(f"mmse-prior-rate-{index}", 80 + index, build,
+                                   qam=[5] * streams, num_sc=num_sc, num_sym=num_sym,
+                                   snr_db=30.0, model=False, **options)
+        return with_priors(packet, priors.random_priors(
+            f"mmse-prior-rate-{index}", (num_sym, num_sc, packet.llr_count)))
+
+    # Five symbols of the largest packet outlast the next packet's preprocessing
+    num_sc, num_sym = build.max_sc, 5
+    first = rate_packet(0, num_sc, num_sym, keep=True)
+    beats = prior_beats_per_record(first)
+    repass = make_repass(first, 81, prior=True, priors=priors.random_priors(
+        "mmse-prior-rate-repass", (num_sym, num_sc, first.llr_count)))
+    packet_list = [first, repass, rate_packet(2, num_sc, num_sym), rate_packet(3, num_sc, num_sym)]
+    env.set_output_pause(never())
+    watch = Handshakes(dut)
+    for packet in packet_list:
+        await env.submit(packet)
+    await env.wait_records(budget(packet_list))
+    watch.stop()
+    interval, gaps = watch.interval(), watch.output_gaps(MMSE_PERIOD)
+    early = watch.early_vectors(beats)
+    dut._log.info(f"RESULT: MMSE with priors at {streams} streams of 1024-QAM ({beats} prior "
+                  f"beats a record): {interval:.3f} cycles per vector over {len(watch.vec)} "
+                  f"vectors, {sum(gaps)} output stall cycles in {len(gaps)} gaps")
+    failures = []
+    if interval > MMSE_PERIOD:
+        failures.append(f"{interval:.3f} cycles per vector, target {MMSE_PERIOD}")
+    if gaps:
+        failures.append(f"output gaps {gaps[:10]}")
+    if len(watch.prior) != beats * len(watch.vec) or early:
+        failures.append(f"{len(watch.prior)} prior beats for {len(watch.vec)} vectors, "
+                        f"{len(early)} vectors taken before their priors")
+    failures += await chain_problems(env)
+
+    # Backpressure and a gappy prior stream
+    first = rate_packet(4, 64, 4, keep=True)
+    chain = [first] + [make_repass(first, 85 + step, keep=step == 0, prior=True,
+                                   priors=priors.random_priors(f"mmse-prior-rate-gaps-{step}",
+                                                               (4, 64, first.llr_count)))
+                       for step in range(2)]
+    rng = random.Random(159)
+    env.set_output_pause(long_holds(rng, 0.3, 300))
+    env.set_input_gaps(prior=long_holds(rng, 0.3, 200, period=1000))
+    watch = Handshakes(dut)
+    for packet in chain:
+        await env.submit(packet)
+    await env.wait_records(budget(chain, slowdown=4))
+    watch.stop()
+    early = watch.early_vectors(beats)
+    dut._log.info(f"RESULT: MMSE with priors under output backpressure and prior gaps: "
                   f"{watch.interval():.3f} cycles per vector over {len(watch.vec)} vectors, "
                   f"{watch.vec_held} cycles with a vector held back, {watch.vec_starved} of them "
                   f"with no prior beat offered, {len(early)} vectors taken before their priors")
