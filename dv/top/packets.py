@@ -307,8 +307,10 @@ def with_priors(packet, priors, prior_fault=None, model=True):
 
 
 def model_estimates(packet):
-    """Bit-true Q4.14 estimates of every vector, complex (sym, sc, streams)."""
-    est, _, _ = model_packet.estimates(packet.words, packet.link.y_port, packet.build)
+    """Bit-true Q4.14 estimates of every vector, complex (sym, sc, streams), with any priors."""
+    priors = packet.effective_priors() if packet.prior else None
+    est, _, _ = model_packet.estimates(packet.words, packet.link.y_port, packet.build,
+                                       packet.descriptor(), priors)
     return est[..., 0] + 1j * est[..., 1]
 
 

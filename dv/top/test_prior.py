@@ -662,9 +662,8 @@ async def mmse_prior_bit_exact(dut):
 def float_prior_mmse(packet):
     """Float64 MMSE with priors: unbiased estimates and per-vector SINR (sym, sc, streams)."""
     link = packet.link
-    natural = priors.natural(packet.effective_priors(), packet.llr_scale)
-    return theory.prior_unbiased_estimates(link.h_quantized(), link.y_quantized(),
-                                           link.noise_quantized(), natural, link.qam)
+    return theory.mmse_with_priors(link.h_quantized(), link.y_quantized(), link.noise_quantized(),
+                                   packet.effective_priors(), link.qam, packet.llr_scale)
 
 
 def prior_accuracy_of(packet, rtl_estimates, rtl_llrs):
