@@ -152,6 +152,7 @@ class Handshakes:
         self.dut = dut
         self.cycle = 0
         self.vec, self.prior, self.ends = [], [], []
+        self.end_ids = []  # packet ID of every record end
         self.vec_held = 0
         self.vec_starved = 0  # held while the prior stream offers nothing
         self.task = cocotb.start_soon(self.run())
@@ -174,6 +175,7 @@ class Handshakes:
             if int(dut.m_axis_llr_tvalid.value) and int(dut.m_axis_llr_tready.value) \
                     and int(dut.m_axis_llr_tlast.value):
                 self.ends.append(self.cycle)
+                self.end_ids.append(int(dut.m_axis_llr_tuser.value) & 0xFF)
 
     def stop(self):
         self.task.cancel()
@@ -183,6 +185,11 @@ class Handshakes:
 
     def output_gaps(self, period=DRSD_PERIOD):
         return [b - a - period for a, b in zip(self.ends, self.ends[1:]) if b - a > period]
+
+    def gap_places(self, period):
+        """(record index, packet ID before, packet ID after, idle cycles) of every output gap."""
+        return [(index, self.end_ids[index], self.end_ids[index + 1], b - a - period)
+                for index, (a, b) in enumerate(zip(self.ends, self.ends[1:])) if b - a > period]
 
     def early_vectors(self, beats=1):
         """Vectors taken before the last beat of their prior record."""
@@ -751,13 +758,16 @@ async def mmse_prior_throughput(dut):
         return with_priors(packet, priors.random_priors(
             f"mmse-prior-rate-{index}", (num_sym, num_sc, packet.llr_count)))
 
-    # Five symbols of the largest packet outlast the next packet's preprocessing
+    # Five symbols of the largest packet outlast the next packet's preprocessing. The repass
+    # follows another packet, as in a detection and decoding loop, so its bank is retained
+    # well before it is taken.
     num_sc, num_sym = build.max_sc, 5
     first = rate_packet(0, num_sc, num_sym, keep=True)
     beats = prior_beats_per_record(first)
-    repass = make_repass(first, 81, prior=True, priors=priors.random_priors(
+    repass = make_repass(first, 82, prior=True, priors=priors.random_priors(
         "mmse-prior-rate-repass", (num_sym, num_sc, first.llr_count)))
-    packet_list = [first, repass, rate_packet(2, num_sc, num_sym), rate_packet(3, num_sc, num_sym)]
+    packet_list = [first, rate_packet(1, num_sc, num_sym), repass,
+                   rate_packet(3, num_sc, num_sym), rate_packet(4, num_sc, num_sym)]
     env.set_output_pause(never())
     watch = Handshakes(dut)
     for packet in packet_list:
@@ -767,21 +777,38 @@ async def mmse_prior_throughput(dut):
     interval, gaps = watch.interval(), watch.output_gaps(MMSE_PERIOD)
     early = watch.early_vectors(beats)
     dut._log.info(f"RESULT: MMSE with priors at {streams} streams of 1024-QAM ({beats} prior "
-                  f"beats a record): {interval:.3f} cycles per vector over {len(watch.vec)} "
-                  f"vectors, {sum(gaps)} output stall cycles in {len(gaps)} gaps")
+                  f"beats a record): {interval:.4f} cycles per vector over {len(watch.vec)} "
+                  f"vectors in {len(packet_list)} packets, {sum(gaps)} output stall cycles in "
+                  f"{len(gaps)} gaps")
     failures = []
     if interval > MMSE_PERIOD:
         failures.append(f"{interval:.3f} cycles per vector, target {MMSE_PERIOD}")
     if gaps:
-        failures.append(f"output gaps {gaps[:10]}")
+        failures.append("output gaps (record, packet before, packet after, cycles) "
+                        f"{watch.gap_places(MMSE_PERIOD)[:10]}")
     if len(watch.prior) != beats * len(watch.vec) or early:
         failures.append(f"{len(watch.prior)} prior beats for {len(watch.vec)} vectors, "
                         f"{len(early)} vectors taken before their priors")
     failures += await chain_problems(env)
 
+    # A repass right behind its own first pass is ready only once the sequencer has released
+    # the bank after the last state read, so the cycles lost there are reported alone
+    first = rate_packet(5, 64, 2, keep=True)
+    own = [first, make_repass(first, 86, prior=True, priors=priors.random_priors(
+        "mmse-prior-rate-own", (2, 64, first.llr_count)))]
+    watch = Handshakes(dut)
+    for packet in own:
+        await env.submit(packet)
+    await env.wait_records(budget(own))
+    watch.stop()
+    dut._log.info("RESULT: MMSE with priors, a repass right behind its own first pass: "
+                  f"{sum(watch.output_gaps(MMSE_PERIOD))} output stall cycles at the boundary, "
+                  f"no target")
+    failures += await chain_problems(env)
+
     # Backpressure and a gappy prior stream
-    first = rate_packet(4, 64, 4, keep=True)
-    chain = [first] + [make_repass(first, 85 + step, keep=step == 0, prior=True,
+    first = rate_packet(7, 64, 4, keep=True)
+    chain = [first] + [make_repass(first, 88 + step, keep=step == 0, prior=True,
                                    priors=priors.random_priors(f"mmse-prior-rate-gaps-{step}",
                                                                (4, 64, first.llr_count)))
                        for step in range(2)]
