@@ -164,8 +164,8 @@ Top-level tests
      - the 12 points of ``accuracy``, 2,000 vectors each at the build's stream count and mixed constellations, as first passes with ``PRIOR`` whose priors are quantized noisy LLRs of the sent bits at mean magnitudes 0.5, 1, 2 and 8 by symbol
      - per-stream SINR of the unbiased estimates within 0.3 dB of float64 MMSE with the same priors, hard decisions agreeing on at least 99.9 % of the bits whose float64 LLR exceeds 2 in magnitude, estimates at ``est_q`` equal to the bit-true model's
    * - ``mmse_prior_throughput``
-     - 5-symbol packets of the largest size at the build's stream count of 1,024-QAM (two prior beats a record in the large build), a first pass with ``KEEP``, its repass and two more first passes, all with random priors, then a 64-subcarrier chain under output backpressure and holds on the prior stream
-     - 2.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before the last beat of its prior record
+     - 5-symbol packets of the largest size at the build's stream count of 1,024-QAM (two prior beats a record in the large build), a first pass with ``KEEP``, another packet, the repass and two more first passes, all with random priors, then a repass right behind its own first pass, then a 64-subcarrier chain under output backpressure and holds on the prior stream
+     - 2.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before the last beat of its prior record. The stall behind an own first pass is reported without a target, because the repass is ready only once its bank is retained (registers, "Banks and detection order")
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
      - records bit-exact, completions in order
