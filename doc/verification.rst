@@ -20,6 +20,9 @@ Levels
    * - word-length study
      - ``dv/model/test_wordlength.py``
      - the bit-true model against float64 on the SINR and LLR targets, see the numerics study
+   * - LDPC code and IDD loop
+     - ``dv/model/test_ldpc.py``
+     - the testbench code's checks on a few hundred codewords, decoding of clean and noisy words, and the two-pass loop at each IDD point with its first-pass coded BER in range, see the numerics study
    * - ill-conditioning threshold
      - ``dv/model/test_ill_flag.py``
      - the reset value of ``ILL_SHIFT`` against the corner channels and the i.i.d. grid at 10 and 35 dB, the flag against float64 P_kk [P^-1]_kk on the corners and the accuracy grid at every value, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
@@ -27,7 +30,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -166,6 +169,9 @@ Top-level tests
    * - ``mmse_prior_throughput``
      - 5-symbol packets of the largest size at the build's stream count of 1,024-QAM (two prior beats a record in the large build), a first pass with ``KEEP``, another packet, the repass and two more first passes, all with random priors, then a repass right behind its own first pass, then a 64-subcarrier chain under output backpressure and holds on the prior stream
      - 2.000 cycles per vector and no output stall while the prior stream keeps up, every record bit-exact under backpressure, and no vector taken before the last beat of its prior record. The stall behind an own first pass is reported without a target, because the repass is ready only once its bank is retained (registers, "Banks and detection order")
+   * - ``idd_mmse``, ``idd_drsd``
+     - 32 LDPC codewords per point on rho 0.7 channels at 16-QAM and 64-QAM, MMSE 8x8 in the large build and 4x4 in the small one, DRSD 4x4 in both, at the SNRs of the numerics study, a first pass with ``KEEP`` and a repass whose priors are the decoder's feedback on the RTL's own first-pass records, random gaps on the output and the prior stream
+     - records of both passes bit-exact, first-pass coded BER between 10^-3 and 10^-1, some LLR moved by the priors, completions and chain state. Coded BER and BLER of both passes are logged, and a second pass that does not lower the coded BER is logged as a known issue and does not fail the test
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
      - records bit-exact, completions in order
@@ -225,6 +231,44 @@ The nine BER tests took 111 s of simulation in the small build and 83 s in the l
 They are made in a loop, which the source scan that lists a module's cocotb tests does not see, so ``make test`` left them out until the runner of ``dv/top/test_drsd.py`` listed them by name.
 The first three runs of the run-time table below were made before that change.
 ``test_every_cocotb_test_is_a_pytest_item`` in ``dv/top/test_env.py`` now fails when a cocotb test of ``dv/top/test_top.py``, ``dv/top/test_drsd.py`` or ``dv/top/test_cover.py`` is not a pytest item of each build, and it failed on the runner before the change.
+
+IDD loop
+~~~~~~~~
+
+``idd_mmse`` and ``idd_drsd`` decode the block's own first-pass records with the testbench LDPC decoder and send its feedback as the priors of the repass, so the second pass depends on the RTL and not only on the model.
+Coded BER counts message bits in error, and BLER the codewords with any of them.
+The code, the frames and the first-pass SNRs are those of the numerics study, and the model gives the same figures when the records are bit-exact.
+The first-pass range of 10^-3 to 10^-1 only checks that the SNR was fixed where the loop has something to correct.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point, build
+     - first pass BER, BLER
+     - second pass BER, BLER
+   * - MMSE 8x8 16-QAM 21.0 dB, large
+     - 1.70e-2 (548 of 32,320 bits), 8 of 32
+     - 0, 0
+   * - MMSE 8x8 64-QAM 28.0 dB, large
+     - 2.02e-2 (654 of 32,320 bits), 9 of 32
+     - 2.10e-3 (68 bits), 1 of 32
+   * - MMSE 4x4 16-QAM 19.5 dB, small
+     - 9.10e-3 (294 of 32,320 bits), 5 of 32
+     - 0, 0
+   * - MMSE 4x4 64-QAM 26.0 dB, small
+     - 4.49e-3 (145 of 32,320 bits), 2 of 32
+     - 1.89e-3 (61 bits), 1 of 32
+   * - DRSD 4x4 16-QAM 18.5 dB, large and small
+     - 1.54e-2 (497 of 32,320 bits), 8 of 32
+     - 0, 0
+   * - DRSD 4x4 64-QAM 26.0 dB, large and small
+     - 9.93e-3 (321 of 32,320 bits), 5 of 32
+     - 0, 0
+
+Every point lowers the coded BER in the second pass, so the loop has no known issue.
+The figures come from ``dv/top/test_idd.py`` run alone in each build (pytest ``-n 0 -s``) on commit 24d2e97, which has the inverter, soft-symbol, linear detector and sequencer changes merged, and every record of both passes was bit-exact.
+``idd_drsd`` simulates 160 us in each build, and ``idd_mmse`` 50 us in the large build and 85 us in the small one.
+The simulations took 89 s, 24 s, 56 s and 28 s of wall time in the same order.
 
 RAM wrappers
 ------------
