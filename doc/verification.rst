@@ -140,8 +140,8 @@ Top-level tests
      - a DRSD chain whose prior stream loses one record, gains one, or has ``tlast`` one beat early
      - ``PRIOR_FRAME``, ``FRAME_ID.PRIOR_ID`` and ``CMPL0.PRIOR_FRAME`` of the faulty pass, its records with the priors the interface section gives them, the next pass bit-exact
    * - ``drsd_repass_three_streams``, ``mmse_repass``, ``abort_det_repass_while_other_bank_fills``, ``reset_mid_repass``, ``long_chain``
-     - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE pass with ``PRIOR``, ABORT.DET of a repass while the other bank fills, reset in the middle of a repass with a transfer offered on every port in the first cycle after it, and a chain of four passes interleaved with other packets
-     - records bit-exact (the MMSE repass equal to its first pass), the ``PRIOR`` push refused, erasures after the abort, nothing after the reset but the new traffic
+     - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE repass with ``PRIOR`` and zero priors, ABORT.DET of a repass while the other bank fills, reset in the middle of a repass with a transfer offered on every port in the first cycle after it, and a chain of four passes interleaved with other packets
+     - records bit-exact (both MMSE repasses equal to their first pass), erasures after the abort, nothing after the reset but the new traffic
    * - ``prior_zero``
      - DRSD chains whose repasses have every prior at 0, and a DRSD pass with ``PRIOR`` at LLR scale 0
      - the repasses' records equal to their first pass's bit for bit, the refused push sets ``DESC_ERR`` alone
@@ -518,7 +518,7 @@ The requirements' properties follow from these.
 * One record per vector, in order: the sequencer sends every taken vector once, in take order, to one path, and takes it only while the other paths owe nothing. Each detection datapath returns one record per vector in order (below). The assembler lets records out one for one in the order they came in and reports each with its path, which is the rule the sequencer harness assumes for its path counts. Records of two paths are therefore never in flight together, and the output order is the take order.
 * No bank written while it is read: reads happen only in a bank's drain window, the drain window is the draining state, and writes land only in filling banks or in squashed banks whose writes are dropped. A retained bank is outside both, and it always has its chain.
 * No deadlock at the head: the refusal rule for first passes keeps one bank free of stuck chains. This is a safety form. Progress from there also needs the sequencer to take a ready head whenever it is idle, which is how ``gmd_det_seq`` drives ``head_take``, and no property states it.
-* Progress: with ``tready`` held high from the take, a record leaves within 4 + L + 12 cycles, with and without ``PRIOR``, where L is the time from half 0 entering its datapath to half 0 leaving it. From the latencies of the specification L is 20 cycles for MMSE and 64 plus the stream count for DRSD, when the minimum tracker's record queue is empty.
+* Progress: with ``tready`` held high from the take, a record leaves within 4 + L + 12 cycles, with and without ``PRIOR``, where L is the time from half 0 entering its datapath to half 0 leaving it. From the latencies of the specification L is 51 cycles for MMSE and 64 plus the stream count for DRSD, when the minimum tracker's record queue is empty.
 
 The stand-ins cut these parts, for these reasons.
 
@@ -620,7 +620,7 @@ The whole target took 9 minutes 35 seconds, against 2 minutes 42 seconds before 
 Limits
 ~~~~~~
 
-* At the proof size every prior record is one beat. Two-beat records are not in the proof, and at the top no accepted pass has them while MMSE passes with ``PRIOR`` are refused.
+* At the proof size every prior record is one beat. Two-beat records are not in the proof. At the top they come with MMSE passes of more than 40 LLRs per vector.
 * The prior values on ``det.prior`` are not checked in the proof. ``gmd_det_seq_chk`` compares them with its own unpacking of the beats in every simulation.
 * The rule against a deadlock at the head is proved in its safety form, as above.
 
@@ -654,9 +654,7 @@ Exclusions are listed in ``dv/coverage/exclusions.tsv`` with their reasons, by f
    * - ``rtl/lib/macros/*``
      - behavioural models of the platform macros, which synthesis replaces by the macros
    * - cover point ``buffer_nearly_full`` of ``gmd_llr_assembler_chk.sv``
-     - not reachable. The sequencer's 64 credits cover every beat up to the output handshake, and with the output held the output register and the two-entry skid hold 3 of them, so the buffer RAM never holds more than 61 beats where the point asks for 62. ``output_held_at_limit`` covers the limit instead.
-   * - cover point ``prior_two_beat_record`` of ``gmd_top_cov.sv``
-     - not reachable while MMSE passes with ``PRIOR`` are refused, because a DRSD record holds at most 24 LLRs and so takes one prior beat. The sequencer's unit tests pair two-beat records at the MMSE rate
+     - not reachable. The sequencer's 128 credits cover every beat up to the output handshake, and with the output held the output register and the two-entry skid hold 3 of them, so the buffer RAM never holds more than 125 beats where the point asks for 126. ``output_held_at_limit`` covers the limit instead.
 
 Results
 ~~~~~~~
