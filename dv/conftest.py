@@ -9,8 +9,6 @@ SLOW_ITEMS = {
     "dv/top/test_prior.py::test_prior_large[prior_throughput]": 149,
     "dv/unit/pre_chain/test_pre_chain.py::test_pre_chain[large-modes_back_to_back]": 203,
     "dv/unit/pre_chain/test_pre_chain.py::test_pre_chain[small-modes_back_to_back]": 147,
-    "dv/unit/linear_det/test_linear_det.py::test_linear_det[8-8]": 160,
-    "dv/unit/linear_det/test_linear_det.py::test_linear_det[4-4]": 110,
     "dv/unit/soft_sym/test_soft_symbols.py::test_soft_sym[8]": 115,
     "dv/unit/soft_sym/test_soft_symbols.py::test_soft_sym[4]": 102,
     "dv/unit/soft_sym/test_soft_symbols.py::test_soft_sym[2]": 45,
