@@ -14,7 +14,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
  s_axis_chan   v                                                             |
  ---->[ channel ingest ]--rows-->[ Gram array ]--P--+-->[ block Hermitian inverter ]
         whitening, block            P = Hn^H Hn     |     LDL^H core, Schur complement,
-        exponent e                  + lambda I      |     G, bias, SINR, order
+        exponent e                  + lambda I      |     G, bias, noise, couplings
                                                     |       order |   ^ R factors  |
                                                     |             v   |            | state words
                                                     +-->[ permuted Cholesky ]      |
@@ -26,7 +26,8 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
  ---->  credits, paths,  |
  s_axis_prior            |
         erasures, priors +--MMSE vector + state-->[ linear detector ]-->[ max-log demapper ]
-               |         |                          s = G y, bias          SINR, scale, 8 bits
+               |         |                          soft symbols, G y,     SINR, scale, 8 bits
+               |         |                          cancellation, SINR              |
                |         +--DRSD vector + state-->[ DRSD front end ]                |
                |                                    matched filter, R^H z = b       |
                |                                              v                     |
@@ -51,10 +52,10 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 - Per-antenna noise whitening, per-subcarrier block floating point, regularization lambda = max(4^e sigma^2, floor).
 - Gram array, 4x4 LDL^H core with Newton-Raphson reciprocals, block Hermitian inversion through the Schur complement, V-BLAST order.
 - Two-bank channel-state memory, so the next packet's preprocessing overlaps the current packet's detection.
-- Linear detector with bias removal and per-stream SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
+- Linear detector with interference cancellation by the soft symbols of a priori LLRs, bias removal and a per-vector SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
 - DRSD: a DRSD floor on the noise term, a permuted Cholesky factor per soft-stream rotation, matched filter and forward substitution, the 16 nearest 64-QAM points plus counter-hypotheses, 18 SIC lanes and per-bit partition minima, one vector every 4 cycles.
 - Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags on a stream's noise enhancement, a clamped pivot or a binding DRSD floor.
-- A priori input for iterative detection and decoding on DRSD packets: retained chains of repasses over one channel state, a prior stream `s_axis_prior` with one prior record per vector, and extrinsic LLRs (below).
+- A priori input for iterative detection and decoding in both modes: retained chains of repasses over one channel state, a prior stream `s_axis_prior` with one prior record per vector, and extrinsic LLRs (below).
 
 ## Release 1.0
 
@@ -76,7 +77,8 @@ The `ID` register reads 0x474D0101.
 - A first pass pushed with `KEEP` keeps its bank after detection and opens a retained chain named by its packet ID. A repass (`REPASS` with `SOURCE_ID`) is a detection-only pass of the chain with its own packet ID, symbol count, LLR scale and vectors, and no channel stream. The last repass has `KEEP` clear, or software ends the chain with `RELEASE`. At most two chains are open, one per bank, and a push that could leave the descriptor queue's head waiting forever for a bank is refused (registers, "Retained chains and repasses").
 - A pass with `PRIOR` takes one prior record per vector on `s_axis_prior`, in the layout of its LLR record and at its LLR scale. `tlast` is checked per pass with `STATUS.PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME`, and the stream realigns at the pass boundary (interface, "Prior stream").
 - A DRSD pass with `PRIOR` adds the prior terms of every lane's whole hypothesis to its metric, takes the partition minima over the augmented metrics and returns the extrinsic LLRs L_D - L_A, saturated, with full-scale extrinsics on bits with a missing partition. With every prior at zero its records equal those of the same pass without `PRIOR`, bit for bit.
-- MMSE packets can be retained and detected again without priors, and such a repass equals its first pass bit for bit. The MMSE arithmetic with priors is not built yet, so a push of an MMSE pass with `PRIOR` (a first pass, or a repass of an MMSE chain) is refused with `DESC_ERR`.
+- An MMSE pass with `PRIOR` turns each stream's priors into a soft mean and variance (soft-symbol unit), cancels the other streams' interference with the first-pass filter, z_k = [G y]_k + sum over j != k of lambda [P^-1]_kj x_bar_j, and demaps the unbiased estimate at its per-vector SINR. Stream k's own prior is not used, so its LLRs are extrinsic. To hold the coupling terms and each stream's filtered noise, the MMSE state has 12-bit G mantissas and no stored SINR (2,529 of the 2,560 bits per subcarrier), and every MMSE packet, with or without priors, uses this layout and datapath. A pass without priors equals one with zero priors bit for bit, and the first release's MMSE targets are measured again on it (results below).
+- The testbench has an LDPC decoder model (a rate-1/2 (3,6)-regular code of 2,016 bits built on a fixed seed, sum-product decoding with extrinsic output) and runs the whole iterative loop on the RTL: encode, map, channel, first pass, decode, priors from the decoder's extrinsic LLRs at the packet's scale, a repass with `PRIOR`, decode again (`dv/top/test_idd.py`).
 
 ## Layout
 
