@@ -508,6 +508,30 @@ Areas include the macros.
      - 6,213
      - 0
      - 7,311.8
+   * - ``gmd_inverter``
+     - 8068437
+     - -43.2
+     - 2,567
+     - 1,455,628
+     - 219,791
+     - 100
+     - 229,497.4
+   * - ``gmd_linear_det``
+     - 152d706
+     - 51.3
+     - 2,536
+     - 355,920
+     - 58,897
+     - 0
+     - 52,640.6
+   * - ``gmd_soft_sym``
+     - e8269d5
+     - 14.4
+     - 2,548
+     - 138,045
+     - 14,716
+     - 0
+     - 19,038.4
    * - ``make synth`` (``gmd_top``)
      - 434b84b
      - 895.3
@@ -516,6 +540,14 @@ Areas include the macros.
      - 442,483
      - 216
      - 667,893.6
+   * - ``make synth`` (``gmd_top``)
+     - 909bcd3
+     - 865.7
+     - 1,730
+     - 3,489,401
+     - 528,343
+     - 217
+     - 739,685.3
 
 Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
@@ -524,7 +556,9 @@ Commit 434b84b adds the noise-enhancement rule of the ill-conditioning flag, wit
 We measured the inverter and the whole large build again on 434b84b and kept the other rows.
 Commit d57f8aa raises the output buffer and the sequencer's credits to 128 beats, and ``gmd_det_seq`` and ``gmd_llr_assembler`` were measured again on it. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
-Every unit meets both timings when synthesized alone.
+Commits 8068437, 152d706 and e8269d5 hold the inverter with the coupling terms and the filtered noise, the linear detector with the soft-symbol unit inside it, and the soft-symbol unit, and 909bcd3 is the whole large build with the MMSE path with priors (RTL equal to that of the rows above).
+Every unit meets the layout estimate when synthesized alone, and every unit but the inverter of 8068437 also meets the ideal clock.
+That inverter misses it by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, whose RTL did not change, and its new coupling unit keeps 21.5 ps.
 The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).
 
 The ``make synth`` row is the whole large build with the DRSD units.
