@@ -29,6 +29,11 @@ module tb_reset_x;
   logic                  s_axis_vec_tvalid = 1'b0;
   logic                  s_axis_vec_tready;
   logic                  s_axis_vec_tlast = 1'b0;
+  logic [PRIOR_BEAT_W-1:0] s_axis_prior_tdata = '0;
+  logic [LLR_LANES-1:0]  s_axis_prior_tkeep = '0;
+  logic                  s_axis_prior_tvalid = 1'b0;
+  logic                  s_axis_prior_tready;
+  logic                  s_axis_prior_tlast = 1'b0;
   logic [LLR_BEAT_W-1:0] m_axis_llr_tdata;
   logic [LLR_LANES-1:0]  m_axis_llr_tkeep;
   logic [TUSER_W-1:0]    m_axis_llr_tuser;
@@ -50,14 +55,14 @@ module tb_reset_x;
   int unsigned failures = 0;
 
   task automatic check_controls(input string phase, input int unsigned cycle);
-    logic [4:0] held_low;
-    held_low = {s_axis_chan_tready, s_axis_vec_tready, pready, m_axis_llr_tvalid, irq};
+    logic [5:0] held_low;
+    held_low = {s_axis_chan_tready, s_axis_vec_tready, s_axis_prior_tready, pready, m_axis_llr_tvalid, irq};
     // tlast belongs to the beat, like tdata, tkeep and tuser, so it counts only with tvalid.
     if ($isunknown({held_low, pslverr}) || (m_axis_llr_tvalid && $isunknown(m_axis_llr_tlast))
         || (phase == "reset" && held_low != '0)) begin
       failures++;
-      $error("%s cycle %0d: tready chan %b vec %b, pready %b, pslverr %b, tvalid %b, tlast %b, irq %b",
-             phase, cycle, s_axis_chan_tready, s_axis_vec_tready, pready, pslverr,
+      $error("%s cycle %0d: tready chan %b vec %b prior %b, pready %b, pslverr %b, tvalid %b, tlast %b, irq %b",
+             phase, cycle, s_axis_chan_tready, s_axis_vec_tready, s_axis_prior_tready, pready, pslverr,
              m_axis_llr_tvalid, m_axis_llr_tlast, irq);
     end
   endtask
