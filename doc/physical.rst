@@ -394,6 +394,130 @@ These are the instances that hold repair named in the routed netlist of ``make p
 In an earlier layout of ``gmd_state_mem`` with the same figures, repair buffers took 6,942 um2.
 The 50 ps clock uncertainty of the synthesis constraints applies to hold as well, and we kept it.
 
+Layouts with a priori input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The retained chains, the prior stream, DRSD with priors and the MMSE path with priors changed job control, the sequencer, the assembler, the linear detector, the inverter and the DRSD units, and added the soft-symbol unit.
+We laid out the changed blocks again with ``make pnr PNR_BLOCKS=<block>``, one or two at a time with two threads each and a 12 GB address-space limit, on a machine shared with other jobs.
+The DRSD units of commit c4b6d9b are equal, file for file and with the same packages, to those of commit 909bcd3, which holds the MMSE path with priors.
+The linear detector, which now contains the soft-symbol unit (355,920 cells after ``make synth-unit``), is laid out at the small build's size, and the soft-symbol unit whole at the large build's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+   * - ``gmd_job_ctrl``
+     - 909bcd3
+     - 11,280
+     - 18,108
+     - 2,122.7
+     - 60.9
+     - 702.9
+     - 75.3
+     - 1,031.9
+     - 18.7
+   * - ``gmd_det_seq``
+     - 909bcd3
+     - 25,740
+     - 51,858
+     - 5,249.6
+     - 7.8
+     - 374.3
+     - 50.0
+     - 886.0
+     - 15.6
+   * - ``gmd_soft_sym``
+     - 909bcd3
+     - 138,045
+     - 169,058
+     - 21,471.8
+     - 50.8
+     - 487.7
+     - 78.6
+     - 1,607.8
+     - 14.1
+   * - ``gmd_linear_det.small``
+     - 909bcd3
+     - 150,086
+     - 225,057
+     - 28,623.1
+     - 57.8
+     - 47.7
+     - 79.6
+     - 1,457.6
+     - 13.8
+   * - ``gmd_min_tracker``
+     - c4b6d9b
+     - 61,771
+     - 87,597
+     - 10,492.3
+     - 56.6
+     - 1,251.3
+     - 84.0
+     - 1,705.0
+     - 14.8
+   * - ``gmd_cand_gen``
+     - c4b6d9b
+     - 89,376
+     - 140,650
+     - 16,630.1
+     - 61.6
+     - 857.9
+     - 82.7
+     - 1,511.1
+     - 16.1
+   * - ``gmd_drsd_front``
+     - c4b6d9b
+     - 284,753
+     - 463,916
+     - 55,338.1
+     - 41.6
+     - 281.2
+     - 55.7
+     - 1,260.1
+     - 5.5
+   * - ``gmd_sic_coef``
+     - c4b6d9b
+     - 93,809
+     - 152,356
+     - 17,661.3
+     - 34.4
+     - 323.6
+     - 69.8
+     - 1,248.7
+     - 8.1
+   * - ``gmd_sic_lane``
+     - c4b6d9b
+     - 33,194
+     - 58,624
+     - 6,367.7
+     - 20.1
+     - 1,262.2
+     - 75.2
+     - 1,695.2
+     - 11.7
+
+None of these blocks has a macro.
+Every one has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
+``gmd_sic_lane`` has 7,467 ports with the prior terms, and pin placement at its earlier 28 % utilization asked for a die edge of 717 um where the core gave 520 um, so ``pnr/blocks/gmd_sic_lane.mk`` sets 14 %.
+``gmd_linear_det.small`` keeps the least setup margin, 47.7 ps at the slow corner.
+
+Two blocks were not laid out again:
+
+- ``gmd_llr_assembler`` with its 128-beat buffer on seven ``fakeregfile_128x64`` register files left 575 violations after detailed routing at the default utilization and 568 at 30 %, shorts and spacing faults on M4 between signal nets and the power grid in three columns of the die. Its row in the table above is from the 64-beat buffer.
+- ``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
+
+The state memory, ingest, the Gram array, the demapper, the Cholesky unit and the LDL^H core did not change.
+
 Gate-level reset
 ----------------
 
@@ -404,7 +528,7 @@ It checks that ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``pready``, ``pslv
 The netlist passes.
 A copy of the testbench with ``rst_n`` never asserted fails on unknown ``tready``, ``tvalid`` and ``irq``, which shows that the check sees unknown values.
 
-The netlist passed again after the inverter's input registers were merged (60 s, 2.7 GB of resident memory), and again on the RTL of release 1.0 (commit 434b84b, 2,055,881 cells).
+The netlist passed again after the inverter's input registers were merged (60 s, 2.7 GB of resident memory), again on the RTL of release 1.0 (commit 434b84b, 2,055,881 cells), and on the RTL with the MMSE path with priors (commit 909bcd3, 2,420,670 cells), where the testbench also drives the prior stream's ports idle and checks that ``s_axis_prior_tready`` is known and low in reset.
 
 ``make gate-top`` runs one MMSE and one DRSD top-level test on the same netlist under cocotb (verification section).
 On the netlist of release 1.0 both passed, with every record bit-exact, after a build that peaked at 14.4 GB of resident memory, in 158 s in all.
