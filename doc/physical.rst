@@ -21,6 +21,7 @@ A block is named by its unit for the large build, or ``<unit>.small`` for the sm
 A block whose ports need a longer die edge than its cells give has its own utilization in ``pnr/blocks/<block>.mk``.
 ``gmd_drsd_front`` has its own utilization as well, 30 %.
 At the default 45 %, global routing left a band near the top edge of the die at up to 274 % of what detailed routing can fill, and the flow stopped.
+``gmd_llr_assembler`` has a hook of its own instead (``pnr/macro_pin_keepout.tcl``), which closes M3 and M5 at the pin edge of its register file macros, as described below the table.
 
 Constraints
 -----------
@@ -84,6 +85,8 @@ We took that run on from its own global route under a 22 GB limit, through the d
 Its default keeps the registered guard stage that the linear detector uses, and the new layout gave the same figures as the one from commit 2a40248, to the last digit.
 ``gmd_inverter.small`` was laid out again from commit 745cd6b and failed, as described below the table, and its row comes from commit 3f82c8e, which adds the inverter's input registers (Block Hermitian inverter, "Input registers") to the RTL of commit 9517fdc.
 
+The row of ``gmd_llr_assembler`` now comes from a later layout from commit 5e3df77, whose output buffer holds 128 beats (commit d57f8aa), described below the table.
+
 The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end, the Cholesky unit and the inverter.
 
 .. list-table::
@@ -123,16 +126,16 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,141.7
      - 18.8
    * - ``gmd_llr_assembler``
-     - 9517fdc
-     - 17,938
-     - 34,649
+     - 5e3df77
+     - 18,073
+     - 34,255
      - 7
-     - 5,541.7
-     - 58.6
-     - 919.5
-     - 90.1
-     - 1,141.8
-     - 14.2
+     - 5,846.5
+     - 57.2
+     - 957.0
+     - 84.1
+     - 1,155.7
+     - 15.4
    * - ``gmd_state_mem``
      - 9517fdc
      - 37,568
@@ -297,6 +300,28 @@ The earlier layout from commit 2a40248 passed with 14.4 ps of setup and 2.6 ps o
 Its synthesis step in ``make pnr`` runs without the margin, and the layout estimate of synthesis met the clock with 264 ps to spare.
 With three threads the flow took 17 minutes on a shared machine, at up to 5.3 GB of memory, and the equivalence proof passed after it.
 The core of commit 4deed7b had passed with 110.5 ps of setup slack, on the product ``u_mul_gamma`` of the first elimination step, and 8.9 ps of hold slack.
+
+In ``gmd_llr_assembler`` of commit 5e3df77 the RAM wrapper maps the buffer onto seven ``fakeregfile_128x64`` macros, where it used seven ``fakeregfile_64x64`` before.
+As ``make pnr`` runs the other blocks, detailed routing of this block left 575 violations at the default 45 % utilization and 568 at 30 %.
+They were shorts, metal spacing and end-of-line keep-out on M4 between signal nets and VSS or VDD.
+In the run at 30 % they all lay at the pin edges of three of the seven macros.
+
+The cause is in the new macro.
+Its M4 supply straps start 0.048 um from the pin edge, against 0.096 um in ``fakeregfile_64x64``, so they end 0.024 um past the inner edge of the pins.
+Where the router entered a pin with a via from M5, the M4 of the via was too small for the minimum area, and the patch that the router added ran inward into the straps.
+A wider halo does not help, because it only spaces the macros: at 30 % with a 6 um halo the route left 876 violations.
+Of the signal nets that the violations of that run name, nine in ten entered their macro pin with a via from M5.
+
+``pnr/macro_pin_keepout.tcl`` runs after the power grid and places routing blockages over the height of the pins of each macro:
+
+- on M5 from 0.06 um in front of the pin edge to 0.1 um inside it, where the macro's own M4 blockage begins
+- on M3 over the same 0.06 um in front of the pin edge
+
+Every pin is then entered on M4 from far enough out that the wire meets the minimum area without a patch.
+With the hook the block routes with no violation at the default utilization, so its file no longer lowers it.
+We ran it twice with two threads under a 12 GB limit of address space, and both runs gave the figures of the table.
+Each took about 80 s for the layout and the equivalence proof, and the flow's steps used at most 0.6 GB of memory.
+Synthesis was not run again, because its netlist of the same RTL was newer than every source.
 
 Laid out from commit 745cd6b, ``gmd_inverter.small`` missed setup at the slow corner and hold at the fast corner.
 Every net is routed, the router reports no DRC violation, and the equivalence check proved the routed netlist equal to its RTL.

@@ -1,3 +1,3 @@
-# With the 128-beat buffer the detailed route left 575 violations among the seven register files
-# at the default utilization.
-export CORE_UTILIZATION = 30
+# The pins of the register file macros are entered on M4 alone, because vias onto them from M5
+# left 575 routing violations against the macros' own supply straps.
+export POST_PDN_TCL = $(PNR_HOME)/pnr/macro_pin_keepout.tcl
