@@ -536,10 +536,8 @@ Every one has every net routed, no DRC violation after detailed routing, and a r
 ``gmd_sic_lane`` has 7,467 ports with the prior terms, and pin placement at its earlier 28 % utilization asked for a die edge of 717 um where the core gave 520 um, so ``pnr/blocks/gmd_sic_lane.mk`` sets 14 %.
 ``gmd_linear_det.small`` keeps the least setup margin, 47.7 ps at the slow corner.
 
-Two blocks were not laid out again:
-
-- ``gmd_llr_assembler`` with its 128-beat buffer on seven ``fakeregfile_128x64`` register files left 575 violations after detailed routing at the default utilization and 568 at 30 %, shorts and spacing faults on M4 between signal nets and the power grid in three columns of the die. Its row in the table above is from the 64-beat buffer.
-- ``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
+``gmd_llr_assembler`` with its 128-beat buffer was laid out again as well, with a hook for its new register file macros, and its row and the note on it are in the table of the previous section.
+``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
 
 The files of the state memory, ingest, the Gram array, the demapper, the Cholesky unit and the LDL^H core did not change since release 1.0, and the packages gained fields and constants around them, so their layouts of the release stand but were not repeated.
 
