@@ -152,6 +152,15 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD with priors on the RTL, LLR sign agreement with float64 DRSD with the same priors, worst of 20 QPSK and 16-QAM points at four prior strengths | 99.997 % (large), 99.994 % (small) | at least 99.5 % | `make test`, `dv/top/test_prior.py` `prior_accuracy` |
 | bit-true model with priors against float64 DRSD with priors, worst of the 72 accuracy-grid points with random, agreeing and disagreeing priors (full candidate set) | 99.88 % | at least 99.5 % | `make test`, `dv/model/test_drsd_prior.py` |
 | bits with a missing partition under agreeing, disagreeing and saturated priors (64-QAM, `COUNTER_HYP` clear) | 204 of 204 (large) and 217 of 217 (small) at +-127 toward the present side | all | `make test`, `dv/top/test_prior.py` `prior_empty_partition` |
+| MMSE with priors on the RTL, per-stream SINR of the unbiased estimates against float64 MMSE with priors (the same cancellation and first-pass filter), worst of 12 points (i.i.d. and rho 0.7, 10 to 35 dB, 2,000 vectors each, decoder-like priors) | 0.014 dB (large), 0.016 dB (small) | within 0.3 dB | `make test`, `dv/top/test_prior.py` `mmse_prior_accuracy` |
+| the same points, hard-decision agreement on bits with float LLR magnitude above 2 | 100.000 % in both builds, estimates equal to the bit-true model in every vector | at least 99.9 % | same |
+| MMSE detection rate with priors, 8 streams of 1024-QAM (two prior beats per vector) | 2.000 cycles per vector over 25,600 vectors, no output stall (2.000 over 6,400 at 4 streams in the small build) | 2 | `make test`, `dv/top/test_prior.py` `mmse_prior_throughput` |
+| MMSE prior passes against the bit-true model: 1 to 8 streams, QPSK to 1024-QAM and both in one packet, first passes and repasses, priors random, large and agreeing, large and disagreeing, saturated | 2,016 records of 62 passes (large) and 1,056 of 32 (small) bit-exact | all | `make test`, `dv/top/test_prior.py` `mmse_prior_bit_exact` |
+| MMSE passes with every prior at 0 against the same pass without `PRIOR` | equal bit for bit, LLRs and `ill`, in both builds | equal | `make test`, `dv/top/test_prior.py` `mmse_prior_zero` |
+| bit-true model with the new MMSE layout against float64 MMSE, 8x8 and 4x4, i.i.d. and rho 0.7, 10 to 35 dB; with random, agreeing and disagreeing priors against float64 MMSE with priors | worst stream deviation 0.015 dB and 100.000 % agreement without priors; 0.016 dB and at least 99.998 % with priors | within 0.3 dB, at least 99.9 % | `make test`, `dv/model/test_wordlength.py` |
+| IDD loop on the RTL (rate-1/2 LDPC code of 2,016 bits, 32 codewords per point, rho 0.7), coded BER and block errors after the first pass and after the pass with priors: MMSE 8x8 16-QAM 21 dB, 64-QAM 28 dB (large) | 1.70e-2 (8 of 32) to 0, and 2.02e-2 (9) to 2.10e-3 (1) | second pass lowers the error rate | `make test`, `dv/top/test_idd.py` `idd_mmse` |
+| the same, MMSE 4x4 16-QAM 19.5 dB, 64-QAM 26 dB (small) | 9.10e-3 (5 of 32) to 0, and 4.49e-3 (2) to 1.89e-3 (1) | same | same |
+| the same, DRSD 4x4 16-QAM 18.5 dB, 64-QAM 26 dB (both builds) | 1.54e-2 (8 of 32) to 0, and 9.93e-3 (5) to 0 | same | `make test`, `dv/top/test_idd.py` `idd_drsd` |
 | chain sequences of the review (release, ABORT.PRE and ABORT.DET with repasses queued, release while a pass reads and then an abort, two chains open, refusals, prior records lost and added, reset mid-repass) | 14 of 14 tests pass in both builds, every later packet bit-exact | all | `make test`, `dv/top/test_chain.py` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
