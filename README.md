@@ -197,6 +197,8 @@ Missed targets:
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
 - `gmd_inverter.small` laid out from the release RTL misses setup at the slow corner, by 21.5 ps and, with hold repair keeping 60 ps of setup slack aside, by 6.3 ps (`make pnr`). Every net is routed with no DRC violation, hold is met, and both failing paths run from `rst_n`, through the hold buffers that repair put on the reset net for its 50 ps minimum input delay, into `u_front.valid_q`. This was the second attempt on this layout. A register behind the reset pin, as the data inputs already have, would take the padding off the path and has not been made (layout results of the specification). The passing layout of the unit's RTL before the flag and the elimination changes (commit 3f82c8e) stays in the sign-off table.
 
+- `gmd_inverter` synthesized alone with the coupling terms misses the ideal clock by 43.2 ps (total negative slack 70.0 ps on three endpoints), all on sums of products in the LDL^H core's `u_vdv`, whose RTL did not change, where the same command gave +8.3 ps on the release RTL (`make synth-unit`). The new coupling unit keeps 21.5 ps, the unit meets the layout estimate with 213 ps to spare, and the whole large build meets (`make synth`). One attempt was made: forming t (1 - t) as t 2^40 - t^2 with the subtraction in a stage of its own took the coupling unit from -865.6 ps to its present margin; the core's sums were not changed.
+
 Limitations:
 
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
@@ -206,11 +208,10 @@ Limitations:
 - `make gate-top` needs about 15 GB of memory for the small build's netlist (14.4 GB peak while it compiles), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
-- An MMSE pass with `PRIOR` is refused with `DESC_ERR`, because the MMSE arithmetic with priors is not built. The sequencer already pairs two-beat prior records at the MMSE rate (its unit test), but no top-level test can send one, so the cover point `prior_two_beat_record` is left out of `make coverage` with that reason.
 - The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
 - A prior stream whose beat count is right but whose `tlast` is missing leaves the passes after it one pass out of step until a reset, and one whose `tlast` is one beat early shifts the next pass by one beat. Both are reported with `PRIOR_FRAME`. Only a record lost or added upstream is fully realigned at the next pass.
 - DRSD with priors slices its hard layers and picks its candidates without priors, as the specification requires, so with strong priors it departs from exhaustive max-log with priors: against exhaustive float64 max-log with priors the bit-true signs agree on 63.4 % of bits at 64-QAM, rho 0.7, with large disagreeing priors, and on 89.7 % to 99.5 % with agreeing ones. Float64 DRSD with priors agrees with the bit-true model on at least 99.81 % of them, so this is the algorithm and not the word lengths (numerics study, priors in DRSD).
-- The layouts, the equivalence of routed netlists, `make gate-reset` and `make gate-top` have not been run on the RTL with chains and priors. `make synth` of the whole large build meets (results above), and the changed units were synthesized alone (`make synth-unit`): `gmd_job_ctrl` +920.3 ps, `gmd_det_seq` +1,230.4 ps, `gmd_drsd_front` +1,142.3 ps, `gmd_cand_gen` +1,205.9 ps, `gmd_sic_array` +931.2 ps and `gmd_min_tracker` +1,300.4 ps of ideal-clock slack, every one meeting the layout estimate.
+- `gmd_inverter.small` has not been laid out on the RTL with the coupling terms (840,938 cells after synthesis, against a layout of 40 minutes and up to 11.9 GB before that stopped twice at its memory limit), so its routed netlist has no equivalence proof and its sign-off row is that of commit 3f82c8e. `gmd_job_ctrl` was not synthesized alone after the refusal of MMSE passes with `PRIOR` left it (its layout passes). The other changed blocks pass layout (results above and `doc/physical.rst`).
 - The long top-level runs (`GMD_LONG=1`) and the layouts, gate-level runs and full synthesis are made by hand outside CI. With the tests of commit c4d3ea8 on the release RTL, `GMD_LONG=1 python3 -m pytest -n 2 dv/top` passed all 116 pytest items of both builds in 1,434 s on a shared machine.
 
 Weaknesses found by probes or by reasoning:
@@ -219,13 +220,19 @@ Weaknesses found by probes or by reasoning:
 - The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. The flag on both agrees with float64's.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero. It never takes the wrong sign.
-- The cover point `buffer_nearly_full` of the assembler's checker asks for 62 beats in the output buffer, which the sequencer's credits never allow (61 at most), so `make coverage` leaves it out with that reason (verification section).
+- The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones.
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top. The model also takes the sequencer to start the next pass once the previous one has all its vectors, which the RTL does but the specification does not state.
 - A push to a full descriptor queue in the cycle a repass leaves it is not tested at any level (the same case with a first pass leaving is), and the ill-conditioned count of a drained or aborted first pass is not compared at the top.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `make formal` now takes about 10 minutes, and `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes.
-- DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of the tests are synthetic (quantized noisy LLRs of the sent bits); no decoder is in the loop yet.
+- DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of these tests are synthetic (quantized noisy LLRs of the sent bits). The decoder is in the loop only in `dv/top/test_idd.py`.
 - The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
 - The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
+- N_k is formed as mu (1 - mu) less the squares of the rounded coupling terms (inverter section), so on streams whose interference dominates it can be up to 12 % low (a 4x4 i.i.d. subcarrier at 35 dB where N_k is 2 % of mu (1 - mu)). With strong priors the per-vector SINR given to the demapper is then up to 0.55 dB off float64. This changes LLR magnitudes only, no target measures it, and without priors the error cancels exactly (numerics study, MMSE with priors).
+- The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
+- A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
+- The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
+- The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
+- The MMSE accuracy test with priors uses decoder-like priors only, and random, large and saturated priors are checked bit for bit against the model only. Prior framing faults are tested at the top with one-beat DRSD records, not with two-beat MMSE records.
