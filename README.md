@@ -173,7 +173,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
 | the same two figures with the MMSE path with priors (RTL of commit 909bcd3) | 1,730 ps and 865.7 ps, 3,489,401 cells, 739,685 um2, 800 s and 11.2 GB with `SYNTH_THREADS=3` | 2,780 ps and 0 | `make synth` |
-| units changed by the MMSE path with priors, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps, `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_inverter` -43.2 ps (known issues); every one meets the layout estimate | 0 | `make synth-unit` |
+| units changed by the MMSE path with priors, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps, `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_inverter` -43.2 ps (known issues); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
 | blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passes and `gmd_inverter.small` misses setup at the slow corner by 6.3 ps at best (known issues) | all | `make pnr` |
@@ -211,7 +211,7 @@ Limitations:
 - The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
 - A prior stream whose beat count is right but whose `tlast` is missing leaves the passes after it one pass out of step until a reset, and one whose `tlast` is one beat early shifts the next pass by one beat. Both are reported with `PRIOR_FRAME`. Only a record lost or added upstream is fully realigned at the next pass.
 - DRSD with priors slices its hard layers and picks its candidates without priors, as the specification requires, so with strong priors it departs from exhaustive max-log with priors: against exhaustive float64 max-log with priors the bit-true signs agree on 63.4 % of bits at 64-QAM, rho 0.7, with large disagreeing priors, and on 89.7 % to 99.5 % with agreeing ones. Float64 DRSD with priors agrees with the bit-true model on at least 99.81 % of them, so this is the algorithm and not the word lengths (numerics study, priors in DRSD).
-- `gmd_inverter.small` has not been laid out on the RTL with the coupling terms (840,938 cells after synthesis, against a layout of 40 minutes and up to 11.9 GB before that stopped twice at its memory limit), so its routed netlist has no equivalence proof and its sign-off row is that of commit 3f82c8e. `gmd_job_ctrl` was not synthesized alone after the refusal of MMSE passes with `PRIOR` left it (its layout passes). The other changed blocks pass layout (results above and `doc/physical.rst`).
+- `gmd_inverter.small` has not been laid out on the RTL with the coupling terms (840,938 cells after synthesis, against a layout of 40 minutes and up to 11.9 GB before that stopped twice at its memory limit), so its routed netlist has no equivalence proof and its sign-off row is that of commit 3f82c8e. The other changed blocks pass layout (results above and `doc/physical.rst`).
 - The long top-level runs (`GMD_LONG=1`) and the layouts, gate-level runs and full synthesis are made by hand outside CI. With the tests of commit c4d3ea8 on the release RTL, `GMD_LONG=1 python3 -m pytest -n 2 dv/top` passed all 116 pytest items of both builds in 1,434 s on a shared machine.
 
 Weaknesses found by probes or by reasoning:
