@@ -508,6 +508,14 @@ Areas include the macros.
      - 6,213
      - 0
      - 7,311.8
+   * - ``gmd_job_ctrl``
+     - c749314
+     - 906.8
+     - 1,406
+     - 11,280
+     - 2,566
+     - 0
+     - 1,580.7
    * - ``gmd_inverter``
      - 8068437
      - -43.2
@@ -556,7 +564,7 @@ Commit 434b84b adds the noise-enhancement rule of the ill-conditioning flag, wit
 We measured the inverter and the whole large build again on 434b84b and kept the other rows.
 Commit d57f8aa raises the output buffer and the sequencer's credits to 128 beats, and ``gmd_det_seq`` and ``gmd_llr_assembler`` were measured again on it. On 434b84b the wider ``ILL_SHIFT`` adds a bit to the registers that hold it in ``gmd_chan_ingest``, ``gmd_job_ctrl`` and ``gmd_perm_chol``, and 8 bits to the floor threshold shifter of ``gmd_perm_chol``, and these units were not synthesized alone again, though ``make synth`` of 434b84b contains them and meets.
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
-Commits 8068437, 152d706 and e8269d5 hold the inverter with the coupling terms and the filtered noise, the linear detector with the soft-symbol unit inside it, and the soft-symbol unit, and 909bcd3 is the whole large build with the MMSE path with priors.
+Commit c749314 holds job control with MMSE passes with ``PRIOR`` legal, commits 8068437, 152d706 and e8269d5 hold the inverter with the coupling terms and the filtered noise, the linear detector with the soft-symbol unit inside it, and the soft-symbol unit, and 909bcd3 is the whole large build with the MMSE path with priors.
 The units of 909bcd3 differ from those rows in the axis steps of the soft-symbol unit inside ``gmd_linear_det`` (the unit's own row has them) and in three lines of the inverter's coupling unit, and were not synthesized alone again.
 Every unit meets the layout estimate when synthesized alone, and every unit but the inverter of 8068437 also meets the ideal clock.
 That inverter misses it by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, whose RTL did not change, and its new coupling unit keeps 21.5 ps.
