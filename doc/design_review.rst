@@ -239,12 +239,12 @@ DR-30 to DR-32 are the review's budget findings on the MMSE path with priors.
      - medium
      - The large MMSE state is 2,473 bits, so lambda [P^-1]'s upper triangle (28 complex entries) and each stream's filtered noise do not fit the 2,560 bits of a subcarrier beside 16-bit G.
      - G mantissas are 12 bits, the stored SINR gives way to the filtered noise N_k, and the coupling terms are 10-bit mantissas with one shift per subcarrier, 2,529 bits in all (Microarchitecture, "MMSE state"). The SINR is formed per vector, and every MMSE packet uses this layout and datapath.
-     - top-level ``accuracy`` in both builds (the first release's SINR and LLR targets on the new layout), model ``test_wordlength.py`` and the numerics study's stored word lengths, inverter unit test (coupling terms and N_k against float64 lambda P^-1)
+     - top-level ``accuracy`` (the first release's SINR and LLR targets on the new layout) and ``mmse_prior_accuracy`` in both builds, model ``test_wordlength.py`` and the numerics study's stored word lengths, inverter unit test (coupling terms and N_k against float64 lambda P^-1)
    * - DR-31
      - medium
      - Stream k of either half needs coupling terms from both state words, and word 1 arrives a cycle after word 0, so half 0 cannot finish from its own word.
      - Each word holds the pairs within its half and half of the cross pairs, and the linear detector holds word 0's coupling block until word 1 arrives (Linear detector, "Latency"). ``LIN_LATENCY`` is 40 and the output buffer and credits grow to 128 beats to keep the longer path at full rate.
-     - linear detector unit tests ``full_rate`` and ``coupling_shift_ends`` at 8/8, 4/4 and 2/2, the checker's soft-symbol timing assertion, top-level ``throughput`` and the MMSE prior throughput test in both builds
+     - linear detector unit tests ``full_rate`` and ``coupling_shift_ends`` at 8/8, 4/4 and 2/2, the checker's soft-symbol timing assertion, top-level ``throughput`` and ``mmse_prior_throughput`` in both builds
    * - DR-32
      - medium
      - A tanh table indexed by the 8-bit prior depends on the pass's LLR scale, and the soft symbols need about 90 real products per cycle at 1024-QAM.
