@@ -236,3 +236,4 @@ Weaknesses found by probes or by reasoning:
 - The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - The MMSE accuracy test with priors uses decoder-like priors only, and random, large and saturated priors are checked bit for bit against the model only. Prior framing faults are tested at the top with one-beat DRSD records, not with two-beat MMSE records.
+- `rtl/units/gmd_linear_det.sv` holds 756 lines of logic, past the size at which the team splits a module (about 600). Its residual variance and SINR stages are the natural part to move into a module of their own, and this has not been done.
