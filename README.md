@@ -126,10 +126,10 @@ Targets are the requirements' figures. Each result names the make target that me
 | MMSE detection rate, 8 streams of 1024-QAM, 15,360 vectors, output never stalled | 2.000 cycles per vector | 2 | `make test`, `dv/top/test_top.py` `throughput` (large build) |
 | output stall cycles across three back-to-back 5-symbol 1,024-subcarrier packets | 0 | no gap | same |
 | preprocessing rate | 8.000 cycles per subcarrier | 8 | same |
-| per-stream SINR of the RTL's unbiased estimates against float64 MMSE, worst of 12 points (i.i.d. and rho 0.7, 10 to 35 dB, 2,000 vectors each) | 0.007 dB | within 0.3 dB | `make test`, `dv/top/test_top.py` `accuracy` |
+| per-stream SINR of the RTL's unbiased estimates against float64 MMSE, worst of 12 points (i.i.d. and rho 0.7, 10 to 35 dB, 2,000 vectors each), with the MMSE state of 12-bit G and coupling terms | 0.015 dB (large), 0.034 dB (small); 0.007 dB with the release layout | within 0.3 dB | `make test`, `dv/top/test_top.py` `accuracy` |
 | LLR hard-decision agreement with float64 max-log on bits with float LLR magnitude above 2, every point | 100.000 % | at least 99.9 % | same |
-| SINR gap at 5, 6 and 7 streams, 35 dB | at most 0.002 dB, no subcarrier flagged | within 0.3 dB | `make test`, `dv/top/test_top.py` `corner_channels` |
-| bit-true model against float64, worst stream deviation over the same 12 points | 0.008 dB | within 0.3 dB | `make test`, `dv/model/test_wordlength.py` |
+| SINR gap at 5, 6 and 7 streams, 35 dB | at most 0.015 dB, no subcarrier flagged (0.002 dB with the release layout) | within 0.3 dB | `make test`, `dv/top/test_top.py` `corner_channels` |
+| bit-true model against float64, worst stream deviation over the same 12 points | 0.015 dB (0.008 dB with the release layout) | within 0.3 dB | `make test`, `dv/model/test_wordlength.py` |
 | DRSD detection rate, 4 streams of 64-QAM, 9,216 vectors, output never stalled | 4.000 cycles per vector | 4 | `make test`, `dv/top/test_drsd.py` `drsd_throughput` (large build) |
 | DRSD output stall cycles across three back-to-back 3-symbol 1,024-subcarrier packets | 0 | no gap | same |
 | DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
@@ -164,8 +164,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | chain sequences of the review (release, ABORT.PRE and ABORT.DET with repasses queued, release while a pass reads and then an abort, two chains open, refusals, prior records lost and added, reset mid-repass) | 14 of 14 tests pass in both builds, every later packet bit-exact | all | `make test`, `dv/top/test_chain.py` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
-| RTL line and branch coverage, unit and top-level tests, both builds | 3,734 of 3,874 lines (96.4 %) and 4,271 of 4,377 branches (97.6 %) | 90 % and 90 % | `make coverage` |
-| functional cover points hit | 167 of 167 (one more, `prior_two_beat_record`, left out while MMSE passes take no priors) | all | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 4,773 of 4,936 lines (96.7 %) and 5,401 of 5,537 branches (97.5 %) | 90 % and 90 % | `make coverage` |
+| functional cover points hit | 173 of 173 | all | `make coverage` |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
 | deliberate one-line RTL faults (mutants) | 37 of 37 test rows killed, 7 rows proved equivalent, 2 waived | every row, at most 2 waived | `make mutants` |
