@@ -287,11 +287,11 @@ With the models as black boxes the check gives no warning.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 37 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it.
+The mutant table ``dv/mutants/mutants.tsv`` holds 54 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it. Rows 53 to 60 were drawn over the soft-symbol unit, the inverter's coupling unit and the linear detector when the MMSE path took priors.
 ``make mutants`` applies every row marked ``yes`` to a copy of ``rtl/`` and runs its test, and proves every row marked ``equiv`` equivalent to the original with ``dv/mutants/equiv.py``.
 A mutated copy must pass both front ends of ``make lint`` (Verilator and slang) before its test runs, so a mutant that is not legal SystemVerilog is reported as not building.
 A build error or a wall-clock time-out is never counted as a kill, while the simulated-time watchdog of the unit tests is.
-The one row marked ``no`` is waived with its reason in the table.
+The two rows marked ``no`` are waived with their reasons in the table.
 
 ``equiv.py`` reads the original and the mutated module through Yosys, flattened, and compares them register by register (``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``).
 Structural merging takes every RTL cell type, so only the cells that really differ are left to the solver.

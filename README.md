@@ -96,22 +96,22 @@ The `ID` register reads 0x474D0101.
 The test command is `bash .ci/run`.
 It installs the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
 `make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, with `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
-The last full run of `.ci/run`, on a clean clone of commit 5a4b16b with an empty HOME, took 47 minutes on 8 cores and otherwise idle, and the table gives each step's wall time as `make ci` printed it.
+The last full run of `.ci/run`, on a clean clone of commit a41ae97 with an empty HOME, took 43 minutes on 8 cores shared with a layout job for part of the run, and the table gives each step's wall time as `make ci` printed it.
 
 | target | what it runs | last full run |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds | 23 s |
-| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,185 s (with coverage): 942 passed, 15 known failures |
-| `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
-| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 6 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules | 687 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 913 s |
+| `make lint` | Verilator `-Wall` and slang on the large and small builds | 27 s |
+| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,084 s (with coverage): 1,157 passed, 15 known failures |
+| `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 1 s |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 4 s (judging the test run's files) |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules | 448 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 1,017 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
 | `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table | not in CI |
 | `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it | not in CI |
-| `make gate-top` | one MMSE and one DRSD top-level test under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
+| `make gate-top` | one MMSE and one DRSD top-level test and the IDD loop of each mode (a first pass and a pass with priors) under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
 
 The tool commands behind `elab`, `synth`, `synth-unit`, `test-event`, `pnr`, `gate-reset` and `gate-top` are in `tools/`, and `tools/README.rst` says which tool runs each step.
 `GMD_LONG=1` lengthens three top-level tests: `throughput` and `drsd_throughput` send five packets instead of three, and `back_to_back` sends four 3-symbol packets of up to 1,024 subcarriers.
@@ -168,7 +168,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | functional cover points hit | 173 of 173 | all | `make coverage` |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | 37 of 37 test rows killed, 7 rows proved equivalent, 2 waived | every row, at most 2 waived | `make mutants` |
+| deliberate one-line RTL faults (mutants) | 44 of 44 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `make mutants` |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
