@@ -22,6 +22,11 @@ public_flat_rw -module "gmd_top" -var "s_axis_vec_tdata"
 public_flat_rw -module "gmd_top" -var "s_axis_vec_tvalid"
 public_flat_rw -module "gmd_top" -var "s_axis_vec_tready"
 public_flat_rw -module "gmd_top" -var "s_axis_vec_tlast"
+public_flat_rw -module "gmd_top" -var "s_axis_prior_tdata"
+public_flat_rw -module "gmd_top" -var "s_axis_prior_tkeep"
+public_flat_rw -module "gmd_top" -var "s_axis_prior_tvalid"
+public_flat_rw -module "gmd_top" -var "s_axis_prior_tready"
+public_flat_rw -module "gmd_top" -var "s_axis_prior_tlast"
 public_flat_rw -module "gmd_top" -var "m_axis_llr_tdata"
 public_flat_rw -module "gmd_top" -var "m_axis_llr_tkeep"
 public_flat_rw -module "gmd_top" -var "m_axis_llr_tuser"
