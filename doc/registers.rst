@@ -497,6 +497,7 @@ Each bank moves through five states, which ``LEVELS`` shows.
 Detection takes packets strictly in start order, which is push order.
 The packet at the head of the detection-order queue is offered to the sequencer with its descriptor, its bank and a drain flag.
 It is ready to be taken when its bank is ready (a first pass), retained (a repass) or when it is a drain.
+The sequencer takes the next packet only once the packet before it has all of its vectors.
 A drain never reads its bank, and every one of its vectors yields an erasure record.
 
 Retained chains and repasses

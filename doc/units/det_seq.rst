@@ -69,6 +69,7 @@ The first vector of the packet can be taken in the cycle after ``head_take``.
 A packet has ``num_sym`` x ``num_sc`` vectors, subcarrier index running fastest.
 The packet stays active until its last vector is taken, and ``ctrl.vec_done`` is asserted in the cycle after that.
 ``head_take`` for the next packet comes at the earliest in the cycle after the last take, so at full rate there is no gap between packets.
+The next packet is never taken while the active one still has vectors to take, whatever its path, drain or ``PRIOR`` setting.
 
 Vectors
 -------
