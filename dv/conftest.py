@@ -1,6 +1,6 @@
 # Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine, and of the
-# chain and prior tests in a run without coverage at 2 workers. The parallel workers take items longest
-# first, so that no long item starts near the end of a run.
+# chain, prior, prior framing and ill count tests in a run without coverage at 2 workers. The parallel
+# workers take items longest first, so that no long item starts near the end of a run.
 SLOW_ITEMS = {
     "dv/top/test_drsd.py::test_drsd_large[drsd_accuracy]": 399,
     "dv/top/test_drsd.py::test_drsd_small[drsd_accuracy]": 245,
@@ -66,6 +66,19 @@ SLOW_ITEMS = {
     "dv/top/test_chain.py::test_chain_small[reset_mid_repass]": 3,
     "dv/top/test_chain.py::test_chain_small[chain_refusals]": 2,
     "dv/top/test_chain.py::test_chain_small[mmse_repass]": 2,
+    "dv/top/test_ill_count.py::test_ill_count_large[ill_count_aborted_first_pass]": 22,
+    "dv/top/test_ill_count.py::test_ill_count_large[ill_count_drained_first_pass]": 15,
+    "dv/top/test_ill_count.py::test_ill_count_small[ill_count_aborted_first_pass]": 13,
+    "dv/top/test_ill_count.py::test_ill_count_small[ill_count_drained_first_pass]": 11,
+    "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_record_lost]": 6,
+    "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_tlast_one_beat_early]": 6,
+    "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_tlast_on_first_beat]": 6,
+    "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_record_added]": 5,
+    # Skipped in the small build
+    "dv/top/test_prior_frame.py::test_prior_frame_small[mmse_prior_record_lost]": 0,
+    "dv/top/test_prior_frame.py::test_prior_frame_small[mmse_prior_record_added]": 0,
+    "dv/top/test_prior_frame.py::test_prior_frame_small[mmse_prior_tlast_one_beat_early]": 0,
+    "dv/top/test_prior_frame.py::test_prior_frame_small[mmse_prior_tlast_on_first_beat]": 0,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.

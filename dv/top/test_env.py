@@ -570,7 +570,8 @@ def test_chain_model_refusals():
 
 # PYTEST ITEMS
 @pytest.mark.parametrize("module_name", ["test_top", "test_drsd", "test_cover", "test_ill",
-                                         "test_chain", "test_prior", "test_idd"])
+                                         "test_chain", "test_prior", "test_idd",
+                                         "test_prior_frame", "test_ill_count"])
 def test_every_cocotb_test_is_a_pytest_item(module_name):
     module = importlib.import_module(f"top.{module_name}")
     made = sorted(value.name for value in vars(module).values() if hasattr(value, "generate_tests"))
