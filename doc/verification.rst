@@ -30,7 +30,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -139,6 +139,12 @@ Top-level tests
    * - ``prior_record_dropped_and_added``, ``prior_tlast_one_beat_early``
      - a DRSD chain whose prior stream loses one record, gains one, or has ``tlast`` one beat early
      - ``PRIOR_FRAME``, ``FRAME_ID.PRIOR_ID`` and ``CMPL0.PRIOR_FRAME`` of the faulty pass, its records with the priors the interface section gives them, the next pass bit-exact
+   * - ``mmse_prior_record_lost``, ``mmse_prior_record_added``, ``mmse_prior_tlast_one_beat_early``, ``mmse_prior_tlast_on_first_beat``
+     - MMSE first passes with ``PRIOR`` at 8 streams of 1,024-QAM (80 LLRs) and of mixed constellations (68 LLRs), so that every prior record takes two beats, each faulty pass followed by a clean one (two after ``tlast`` one beat early), first one pass at a time and then back to back under random gaps on the vector and prior streams. The faults are the middle record lost, an extra record before it, ``tlast`` one beat early with the beat count right, and ``tlast`` on the first beat of a record, either because the middle record lost its second beat or because the stream ends there
+     - every record bit-exact against the model with the priors that the rules of the interface section give each vector from the beats as sent (zeros after an early ``tlast`` and for the record it leaves incomplete, the next pass one beat out of step after ``tlast`` one beat early and the pass after it aligned), ``CMPL0.PRIOR_FRAME`` of every pass, ``STATUS.PRIOR_FRAME`` and ``FRAME_ID.PRIOR_ID`` after each pass sent alone and after the last pass sent back to back
+   * - ``ill_count_drained_first_pass``, ``ill_count_aborted_first_pass``
+     - 48-subcarrier packets at 50 dB whose column 1 copies column 0 on every third subcarrier, so that the model flags 16 subcarriers spread over the packet. A first pass with ``KEEP`` is released, and others get ABORT.PRE or ABORT.DET, with the channel stream held in the middle of subcarrier 24 and the vectors flowing. Then a release and an ABORT.DET of a first pass whose bank is ready behind a packet with held vectors, and an ABORT.DET halfway through detection
+     - ``ILL_COUNT`` equal to the model's flags among the subcarriers retired before the completion (8) when the channel stream was held, and to all 16 otherwise, ``OUTCOME``, ``RECORDS`` and ``ERASURES`` of every entry, ``STATUS.ILL`` set by the rest of a held channel stream after a release or ABORT.DET and left clear after ABORT.PRE, the packets before and after bit-exact with exact counts
    * - ``drsd_repass_three_streams``, ``mmse_repass``, ``abort_det_repass_while_other_bank_fills``, ``reset_mid_repass``, ``long_chain``
      - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE repass with ``PRIOR`` and zero priors, ABORT.DET of a repass while the other bank fills, reset in the middle of a repass with a transfer offered on every port in the first cycle after it, and a chain of four passes interleaved with other packets
      - records bit-exact (both MMSE repasses equal to their first pass), erasures after the abort, nothing after the reset but the new traffic
@@ -194,6 +200,10 @@ At the reset value of 10 these subcarriers are flagged, and the test sends 8 sym
 ``dr16_family_sweep`` sends 8 symbols per point for the same reason (7,168 bits per reference in each build).
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
 The BER points below are the only known failures of the top-level tests.
+
+A prior record takes two beats only above 40 LLRs, which the small build never reaches, so the items of ``dv/top/test_prior_frame.py`` run in the large build only and the small build's items are skipped with that reason, which the pytest summary lists.
+The registers section states that ``ILL_COUNT`` stops at the completion only for a packet aborted before detection took it.
+``ill_count_drained_first_pass`` holds a drain made by a release of a filling first pass to the same rule, because that pass follows the abort rules.
 
 Accuracy measurement
 --------------------
