@@ -140,8 +140,8 @@ Top-level tests
      - a DRSD chain whose prior stream loses one record, gains one, or has ``tlast`` one beat early
      - ``PRIOR_FRAME``, ``FRAME_ID.PRIOR_ID`` and ``CMPL0.PRIOR_FRAME`` of the faulty pass, its records with the priors the interface section gives them, the next pass bit-exact
    * - ``mmse_prior_record_lost``, ``mmse_prior_record_added``, ``mmse_prior_tlast_one_beat_early``, ``mmse_prior_tlast_on_first_beat``
-     - MMSE first passes with ``PRIOR`` at 8 streams of 1,024-QAM (80 LLRs) and of mixed constellations (68 LLRs), so that every prior record takes two beats, each faulty pass followed by a clean one (two after ``tlast`` one beat early), first one pass at a time and then back to back under random gaps on the vector and prior streams. The faults are the middle record lost, an extra record before it, ``tlast`` one beat early with the beat count right, and ``tlast`` on the first beat of a record, either because the middle record lost its second beat or because the stream ends there
-     - every record bit-exact against the model with the priors that the rules of the interface section give each vector from the beats as sent (zeros after an early ``tlast`` and for the record it leaves incomplete, the next pass one beat out of step after ``tlast`` one beat early and the pass after it aligned), ``CMPL0.PRIOR_FRAME`` of every pass, ``STATUS.PRIOR_FRAME`` and ``FRAME_ID.PRIOR_ID`` after each pass sent alone and after the last pass sent back to back
+     - MMSE first passes with ``PRIOR`` at 8 streams of 1,024-QAM (80 LLRs) and of mixed constellations (68 LLRs), so that every prior record takes two beats, each faulty pass followed by a clean one (two after ``tlast`` one beat early), first one pass at a time and then back to back under random gaps on the vector and prior streams. The faults are the middle record lost, an extra record before it, ``tlast`` one beat early with the beat count right, and ``tlast`` on the first beat of the middle record, because that record lost its second beat, because the stream ends there, or with the beat count right. In the last case the rest of the pass opens the next one, the stream stays a pass behind, and a fourth pass pushed without prior beats of its own takes the third pass's records
+     - every record bit-exact against the model with the priors that the rules of the interface section give each vector from the beats as sent (zeros after an early ``tlast`` and for the record it leaves incomplete, the next pass one beat out of step after ``tlast`` one beat early and the pass after it aligned, the third pass a whole pass behind after an extra ``tlast``), ``CMPL0.PRIOR_FRAME`` of every pass, ``STATUS.PRIOR_FRAME`` and ``FRAME_ID.PRIOR_ID`` after each pass sent alone and after the last pass sent back to back
    * - ``ill_count_drained_first_pass``, ``ill_count_aborted_first_pass``
      - 48-subcarrier packets at 50 dB whose column 1 copies column 0 on every third subcarrier, so that the model flags 16 subcarriers spread over the packet. A first pass with ``KEEP`` is released, and others get ABORT.PRE or ABORT.DET, with the channel stream held in the middle of subcarrier 24 and the vectors flowing. Then a release and an ABORT.DET of a first pass whose bank is ready behind a packet with held vectors, and an ABORT.DET halfway through detection
      - ``ILL_COUNT`` equal to the model's flags among the subcarriers retired before the completion (8) when the channel stream was held, and to all 16 otherwise, ``OUTCOME``, ``RECORDS`` and ``ERASURES`` of every entry, ``STATUS.ILL`` set by the rest of a held channel stream after a release or ABORT.DET and left clear after ABORT.PRE, the packets before and after bit-exact with exact counts

@@ -70,9 +70,9 @@ SLOW_ITEMS = {
     "dv/top/test_ill_count.py::test_ill_count_large[ill_count_drained_first_pass]": 15,
     "dv/top/test_ill_count.py::test_ill_count_small[ill_count_aborted_first_pass]": 13,
     "dv/top/test_ill_count.py::test_ill_count_small[ill_count_drained_first_pass]": 11,
+    "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_tlast_on_first_beat]": 10,
     "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_record_lost]": 6,
     "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_tlast_one_beat_early]": 6,
-    "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_tlast_on_first_beat]": 6,
     "dv/top/test_prior_frame.py::test_prior_frame_large[mmse_prior_record_added]": 5,
     # Skipped in the small build
     "dv/top/test_prior_frame.py::test_prior_frame_small[mmse_prior_record_lost]": 0,

@@ -83,6 +83,13 @@ def beat_lost(packet):
     return flat(records)
 
 
+def extra_tlast_on_first_beat(packet):
+    """tlast on the first beat of the middle record as well as on the last beat."""
+    beats, tlasts = clean_stream(packet)
+    tlasts[beats_per_record(packet) * (packet.vectors // 2)] = True
+    return beats, tlasts
+
+
 def cut_on_first_beat(packet):
     """The stream ends with tlast on the first beat of the middle record."""
     records = records_of(packet)
@@ -360,6 +367,26 @@ async def mmse_prior_tlast_on_first_beat(dut):
         problems += await run(env, [faulty, after], streams)
         report(env, f"tlast on the first beat of a record, {fault.__name__}, {run.__name__}",
                [faulty, after])
+
+    # With the beat count right the rest of the pass opens the next one, whose own tlast is
+    # then early, so the pass after that takes the next pass's records and the stream stays a
+    # pass behind. A last pass pushed without beats of its own takes up the slack.
+    for round_index, run in enumerate((one_by_one, back_to_back)):
+        if run is back_to_back:
+            gaps(env, 178)
+        base = 130 + 10 * round_index
+        passes = [prior_pass(f"frame-extra-tlast-{round_index}-{index}", base + index, build,
+                             FULL_QAM, base + index) for index in range(4)]
+        streams = [extra_tlast_on_first_beat(passes[0])]
+        streams += [clean_stream(packet) for packet in passes[1:3]] + [([], [])]
+        results = expect_realigned(passes, streams)
+        assert [fault for _, fault in results] == [True, True, False, False]
+        assert zero_from(results[0][0], passes[0].vectors // 2)
+        assert own_priors(passes[1], results[2][0]) and own_priors(passes[2], results[3][0])
+
+        problems += await run(env, passes, streams)
+        report(env, f"tlast on the first beat of a record, beat count right, {run.__name__}",
+               passes)
     env.finish(*problems)
 
 
