@@ -213,6 +213,7 @@ The block then realigns the stream at the pass boundary:
 * A missing ``tlast`` (on the pass's last beat by count, which an extra record upstream gives) sets ``PRIOR_FRAME``, and the block discards prior beats up to and including the next beat with ``tlast`` before the next pass with ``PRIOR`` takes any.
 
 Both cases set the bit once per pass, and the next pass with ``PRIOR`` starts on the beat after the faulty pass's ``tlast``.
+A stray ``tlast`` inside a pass whose beat count is right ends that pass as an early ``tlast``. The next pass with ``PRIOR`` takes the beats after it and meets the pass's real ``tlast`` early as well, so it also reports ``PRIOR_FRAME``, and the passes after it take the priors of the pass before them, one pass out of step, until a reset of the block and the upstream.
 When the fault is a whole record lost or added upstream, that beat is the next pass's first, so the next pass is detected exactly as with a clean stream.
 A ``tlast`` placed on the wrong beat of a stream whose beat count is right does not realign it: with ``tlast`` one beat early, the beat left over becomes the next pass's first, so that pass is shifted by one beat and reports ``PRIOR_FRAME`` of its own, and the pass after it is aligned again; with ``tlast`` missing, the discard runs into the next pass and takes its priors up to its ``tlast``, so the passes after it stay one pass out of step, which only a reset of the block and the upstream clears.
 The pass's completion entry shows the fault in ``CMPL0.PRIOR_FRAME``.

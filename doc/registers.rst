@@ -571,7 +571,8 @@ At its last record it writes a completion entry into the completion queue and th
      - subcarriers retired into the bank with the ill-conditioned flag, not counting dropped ones (0 for a repass, whose records carry the ``ill`` bits stored by the first pass)
 
 ``ILL_COUNT`` is exact for every packet that detection took as a normal packet.
-For a packet aborted before detection took it, the count stops at its completion and covers only the subcarriers retired by then.
+For a packet aborted before detection took it, and for a first pass that a release turned into a drain, the count stops at its completion and covers only the subcarriers retired by then.
+A drained repass counts 0.
 
 Aborts
 ~~~~~~
