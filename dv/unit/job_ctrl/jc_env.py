@@ -160,6 +160,8 @@ class Env:
         self.events = {}  # (kind, pkt_id or bank) -> cycle of starts, takes, releases and retires
         self.prior_frame_at = None  # cycle in which the sequencer reports a prior framing error
         self.repass_starts = []
+        self.push_levels = {}  # pkt_id -> descriptor queue level at the start of its push's cycle
+        self.pop_cycles = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -317,11 +319,14 @@ class Env:
             name, data = command
             if name == "PUSH":
                 self.events[("push", self.staging["DESC0"] & 0xFF)] = self.cycle
+                self.push_levels[self.staging["DESC0"] & 0xFF] = len(model.desc)
                 judged = model.judge(unpack_staging(self.staging["DESC0"], self.staging["DESC1"],
                                                     self.staging["DESC2"]))
             elif name == "RELEASE":
                 model.release(data & 0xFF)
                 self.events[("release", data & 0xFF)] = self.cycle
+            elif name == "CMPL_POP":
+                self.pop_cycles.append(self.cycle)
             elif name == "ABORT":
                 forwarded = model.abort(data & 0xFF, bool((data >> 8) & 1),
                                         bool(driven.get("chan_done")))

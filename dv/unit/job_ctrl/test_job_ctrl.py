@@ -1298,6 +1298,139 @@ async def push_against_repass_start(dut):
     assert env.model.closed == [0xD0]
 
 
+async def stage(env, packet):
+    desc0, desc1, desc2 = packet.regs()
+    await env.write("DESC0", desc0)
+    await env.write("DESC1", desc1)
+    await env.write("DESC2", desc2)
+    env.packets[packet.pkt_id] = packet
+
+
+async def drain_all(env, limit=400):
+    """Pop every completion as it arrives until the model has nothing outstanding."""
+    for _ in range(limit):
+        model = env.model
+        if not model.desc and not model.order and not model.cmpl:
+            break
+        if model.cmpl:
+            expected = model.cmpl[0]
+            entry = await env.pop_completion()
+            assert entry is not None, f"completion {expected} missing"
+            await quiet(env, 2)
+            compare_completion(entry, expected)
+        else:
+            await env.clocks(8)
+    else:
+        raise AssertionError(f"still outstanding: {env.model.desc} {env.model.order}")
+    await check_model(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def full_queue_against_repass_start(dut):
+    # A push acts one cycle after its access, so two pushes, or a pop and a push, act at least two
+    # cycles apart. A full queue whose head is a repass therefore never meets a push in the cycle
+    # the repass leaves: the head changed in the cycle before (a start, which only an accepted
+    # push keeps full) or the reservation was freed in it (a pop). The sweep takes the push
+    # through every cycle around both ways out and checks each against the model.
+    env = await new_env(dut)
+    seen = {}
+
+    # HEAD BECOMES A REPASS BEHIND A FIRST PASS
+    for step, delay in enumerate((1, 2, 3)):
+        base = 0x40 + 0x10 * step
+        a = first_pass(base)
+        await env.push(a)
+        await settle(env, len(env.model.completions) + 1)
+        env.allow_start = False
+        x = Packet(base + 1, num_sc=2, num_sym=1)
+        r = repass_of(a, base + 2, keep=0)
+        fill = [Packet(base + 3 + n, num_sc=2, num_sym=1) for n in range(6)]
+        for packet in [x, r, *fill]:
+            await env.push(packet)
+        await quiet(env)
+        assert (await env.levels())["desc"] == 8
+        await check_model(env, completions=False)
+
+        p = Packet(base + 9, num_sc=2, num_sym=1)
+        await stage(env, p)
+        env.at_setup(REGS["PUSH"], delay, {"noise_ready": 1})
+        await env.write("PUSH", 1)
+        await quiet(env)
+        push_at = env.events[("push", p.pkt_id)]
+        level = env.push_levels[p.pkt_id]
+        left = {pkt_id for (kind, pkt_id), cycle in env.events.items()
+                if kind == "start" and cycle == push_at}
+        seen[(level, tuple(sorted(left)))] = delay
+        status = await env.status()
+        assert env.events[("start", r.pkt_id)] == env.events[("start", x.pkt_id)] + 1
+        if delay == 1:
+            assert (level, left) == (7, {r.pkt_id}), (level, left)
+            assert status & ST_OVERFLOW == 0
+        elif delay == 2:
+            assert (level, left) == (8, {x.pkt_id}), (level, left)
+            assert status & ST_OVERFLOW == 0
+        else:
+            assert (level, left) == (8, set()), (level, left)
+            assert status & ST_OVERFLOW
+        assert status & (ST_DESC_ERR | ST_CHAIN_ERR) == 0
+        assert (await env.levels())["desc"] == (6 if delay == 3 else 7)
+        await check_model(env, completions=False)
+        env.allow_start = True
+        await drain_all(env)
+        await clear_all(env)
+        started = [pkt_id for pkt_id in env.start_order if base <= pkt_id < base + 0x10]
+        assert started == [a.pkt_id, x.pkt_id] + [f.pkt_id for f in fill] + (
+            [] if delay == 3 else [p.pkt_id])
+
+    # REPASS HELD AT THE HEAD BY EIGHT UNREAD COMPLETIONS
+    a = first_pass(0x80)
+    await env.push(a)
+    await settle(env, len(env.model.completions) + 1)
+    for n in range(7):
+        await env.push(Packet(0x81 + n, num_sc=2, num_sym=1))
+    await env.wait_for(lambda: len(env.model.cmpl) == 8)
+    r = repass_of(a, 0x88, keep=0)
+    await env.push(r)
+    for n in range(7):
+        await env.push(Packet(0x89 + n, num_sc=2, num_sym=1))
+    await quiet(env, 20)
+    assert (await env.levels())["desc"] == 8
+    await check_model(env, completions=False)
+
+    # pushed into the full queue before the pop: dropped
+    await env.push(Packet(0x90, num_sc=2, num_sym=1))
+    await quiet(env)
+    assert env.push_levels[0x90] == 8
+    assert await env.status() & ST_OVERFLOW
+    await check_model(env, completions=False)
+    await clear_all(env)
+
+    # pop and push back to back: the repass leaves between them and the push is taken
+    late = Packet(0x91, num_sc=2, num_sym=1)
+    await stage(env, late)
+    await env.apb.wait()
+    env.apb.write_nowait(REGS["CMPL_POP"], 1)
+    env.apb.write_nowait(REGS["PUSH"], 1)
+    await quiet(env)
+    pop_at = env.pop_cycles[-1]
+    push_at = env.events[("push", late.pkt_id)]
+    assert push_at == pop_at + 2, (pop_at, push_at)
+    assert pop_at < env.events[("start", r.pkt_id)] < push_at
+    level = env.push_levels[late.pkt_id]
+    seen[(level, ())] = "pop"
+    assert level == 7
+    assert await env.status() & (ST_OVERFLOW | ST_DESC_ERR | ST_CHAIN_ERR) == 0
+    levels = await env.levels()
+    assert (levels["desc"], levels["started"] + levels["cmpl"]) == (8, 8), levels
+    await check_model(env, completions=False)
+    await drain_all(env)
+    assert env.model.closed[-1] == 0x80
+    assert [pkt_id for pkt_id in env.start_order if pkt_id >= 0x80] == [
+        0x80, *range(0x81, 0x88), *range(0x89, 0x90), 0x91]
+    assert env.repass_starts[-1] == 0x88
+    dut._log.info(f"push level and packets leaving in the push's cycle: {seen}")
+
+
 @cocotb.test(**WATCHDOG)
 async def release_against_bank_release(dut):
     env = await new_env(dut)
