@@ -392,6 +392,116 @@ async def abort_det_repass_while_other_bank_fills(dut):
     await finish(env, [first, victim, filling, end])
 
 
+# FULL QUEUE AGAINST A REPASS LEAVING
+async def watch_handshakes(dut, marks, push_address):
+    """Cycles of channel beats taken and of PUSH access phases, sampled once the cycle settles."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        marks["cycle"] += 1
+        if int(dut.s_axis_chan_tvalid.value) and int(dut.s_axis_chan_tready.value):
+            marks["chan"].append(marks["cycle"])
+        if (int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value)
+                and int(dut.pready.value) and int(dut.paddr.value) == push_address):
+            marks["push"].append(marks["cycle"])
+
+
+async def read_completions_until_idle(env, limit=1000):
+    """Software's completion loop, run by the test itself so that no poller shifts the pushes."""
+    for _ in range(limit):
+        await env.completions()
+        if (not env.scoreboard.pending and not env.chains.passes
+                and len(env.completed) >= len(env.chains.completions)):
+            return
+        await ClockCycles(env.dut.clk, 64)
+    raise AssertionError(f"passes still outstanding: {env.scoreboard.summary()}")
+
+
+@cocotb.test(**WATCHDOG)
+async def push_against_repass_leaving_full_queue(dut):
+    # A full queue with a repass at its head cannot meet a push in the cycle the repass leaves,
+    # because pushes act at least two cycles apart. The first pass ahead of the repass is held
+    # by its noise beat, and the push is moved one cycle later on each round. The first round
+    # taken is the one whose push acts in the first pass's start (full queue), and the round
+    # after it acts in the cycle the repass leaves (7 entries at the start of that cycle).
+    env = await start(dut, 58, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    push_address = env.map.reg("PUSH").address
+    marks = {"cycle": 0, "chan": [], "push": []}
+    cocotb.start_soon(watch_handshakes(dut, marks, push_address))
+    overflow_mask = env.map.field("STATUS", "OVERFLOW").mask
+    rounds = []
+
+    for delay in range(64):
+        base = 20 + 10 * (delay % 20)
+        first = mmse_packet(f"leave-{delay}-first", base, build, keep=True, num_sc=4, num_sym=1)
+        await env.submit(first)
+        await env.wait_records(budget([first]))
+        await read_completions_until_idle(env)
+
+        # First pass X held by its noise beat, the chain's end behind it, six first passes
+        env.chan.pause = True
+        head = mmse_packet(f"leave-{delay}-head", base + 1, build, num_sc=4, num_sym=1)
+        repass = make_repass(first, base + 2)
+        fill = [mmse_packet(f"leave-{delay}-fill{n}", base + 3 + n, build, num_sc=2, num_sym=1)
+                for n in range(6)]
+        for packet in [head, repass, *fill]:
+            await env.submit(packet)
+        levels = await env.levels()
+        assert levels["DESC_LEVEL"] == 8, f"round {delay}: queue not full: {levels}"
+
+        # The push, timed from the noise beat
+        late = mmse_packet(f"leave-{delay}-late", base + 9, build, num_sc=2, num_sym=1)
+        await env.stage_descriptor(late.staged())
+        await env.apb.wait()
+        env.vec.pause = True
+        taken_before = len(marks["chan"])
+        env.chan.pause = False
+        while len(marks["chan"]) == taken_before:
+            await RisingEdge(dut.clk)
+        noise_at = marks["chan"][taken_before]
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        env.apb.write_nowait(push_address, 1)
+        await env.apb.wait()
+        push_at = marks["push"][-1]
+        status = await env.read("STATUS")
+
+        # X's bank stays ready while its vectors are held, so the passes behind R cannot start
+        await ClockCycles(dut.clk, 200)
+        level = (await env.levels())["DESC_LEVEL"]
+        env.vec.pause = False
+        overflow = bool(status & overflow_mask)
+        rounds.append((push_at - noise_at, overflow, level))
+        assert level == (6 if overflow else 7), f"round {delay}: {rounds[-1]}"
+        refused = status & (env.map.field("STATUS", "DESC_ERR").mask
+                            | env.map.field("STATUS", "CHAIN_ERR").mask)
+        assert not refused, f"round {delay}: STATUS {status:#x}"
+        if overflow:
+            await env.write("STATUS", overflow_mask)
+        else:
+            assert env.chains.push(late.staged()) == []
+            env.note_pass(late)
+            env.queue_beats(late)
+
+        await read_completions_until_idle(env)
+        problems = env.completion_problems() + await env.state_problems()
+        assert not problems, f"round {delay}: " + " | ".join(problems)
+        await env.clear_status()
+        taken = [index for index, entry in enumerate(rounds) if not entry[1]]
+        if len(taken) == 2:
+            break
+
+    dut._log.info(f"push after the noise beat, overflow, level after: {rounds}")
+    offsets = [entry[0] for entry in rounds]
+    assert offsets == list(range(offsets[0], offsets[0] + len(rounds))), offsets
+    outcomes = [entry[1] for entry in rounds]
+    assert outcomes[0], "the first push was taken, so the sweep starts too late"
+    assert outcomes == [True] * (len(rounds) - 2) + [False, False], outcomes
+    env.finish()
+
+
 # RESET
 async def offer_on_every_port(env, packet):
     """Release reset with a transfer offered on every port, the prior stream included.
