@@ -9,7 +9,9 @@ from common.runner import cocotb_tests
 from top.env import random_gaps
 from top.packets import (LARGE, MODE_DRSD, SMALL, erasure_records, gmd_model, make_packet,
                          make_repass, run_model, with_priors, zero_priors)
-from top.test_top import build_of, hold_after, run_build, start
+from top.test_top import (RESET_LATENCY, build_of, first_access_problems, first_cycle_accesses,
+                          forget_traffic, hold_after, hold_reset, reset_values_problems,
+                          run_build, start)
 
 priors = gmd_model.priors
 
@@ -69,7 +71,7 @@ async def state_check(env, when):
     assert not problems, f"{when}: " + " | ".join(problems)
 
 
-async def finish(env, packet_list):
+async def finish(env, packet_list, extra=()):
     """Wait for every record, read every completion, then compare all with the chain model."""
     await env.wait_records(budget(packet_list))
     for _ in range(200):
@@ -77,7 +79,7 @@ async def finish(env, packet_list):
         if len(env.completed) >= len(env.chains.completions) and not env.chains.passes:
             break
         await ClockCycles(env.dut.clk, 50)
-    problems = env.completion_problems()
+    problems = list(extra) + env.completion_problems()
     problems += await env.state_problems()
     env.finish(*problems)
 
@@ -503,42 +505,6 @@ async def push_against_repass_leaving_full_queue(dut):
 
 
 # RESET
-async def offer_on_every_port(env, packet):
-    """Release reset with a transfer offered on every port, the prior stream included.
-
-    The sources send the remaining beats and leave the first ones alone until they are
-    taken, which on the prior stream is only once the pass runs.
-    """
-    dut = env.dut
-    streams = {"s_axis_chan": (env.chan, *packet.chan_stream()),
-               "s_axis_vec": (env.vec, *packet.vec_stream()),
-               "s_axis_prior": (env.prior, *packet.prior_stream())}
-    dut.rst_n.value = 1
-    dut.psel.value = 1
-    dut.penable.value = 0
-    dut.pwrite.value = 0
-    dut.paddr.value = env.map.reg("ID").address
-    dut.pstrb.value = 0
-    for prefix, (source, beats, lasts) in streams.items():
-        getattr(dut, f"{prefix}_tdata").value = beats[0]
-        getattr(dut, f"{prefix}_tlast").value = int(lasts[0])
-        getattr(dut, f"{prefix}_tvalid").value = 1
-        env.send_beats(source, beats[1:], lasts[1:])
-    env.priors_sent += len(streams["s_axis_prior"][1])
-    dut.m_axis_llr_tready.value = 1
-
-    # Access phase in the second cycle, which must complete at once
-    await RisingEdge(dut.clk)
-    dut.penable.value = 1
-    await ReadOnly()
-    ready = int(dut.pready.value)
-    data = int(dut.prdata.value)
-    await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
-    return ready, data
-
-
 @cocotb.test(**WATCHDOG)
 async def reset_mid_repass(dut):
     env = await start(dut, 50, poll=False)
@@ -552,36 +518,54 @@ async def reset_mid_repass(dut):
     await hold_after(env, env.vec, "vectors_taken", first.vectors + reading.vectors // 2)
     env.vec.pause = False
 
-    dut.rst_n.value = 0
-    for _ in range(6):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        quiet = [name for name in ("s_axis_chan_tready", "s_axis_vec_tready", "s_axis_prior_tready",
-                                   "pready", "m_axis_llr_tvalid", "irq") if int(getattr(dut, name).value)]
-        assert not quiet, f"in reset: {quiet} high"
-    await RisingEdge(dut.clk)
-    for source in (env.chan, env.vec, env.prior):
-        source.clear()
-    env.pending.clear()
-    env.scoreboard.expected.clear()
-    env.scoreboard.received = 0
-    env.vectors_taken = env.chan_taken = env.priors_taken = env.priors_sent = 0
+    await hold_reset(dut, 7)
+    forget_traffic(env)
     env.check_chains()
 
     # The closed chain's name starts a new first pass with priors
     fresh = with_priors(drsd_packet("reset-fresh", first.pkt_id, build, num_sc=8, model=False),
                         priors.random_priors(13, (2, 8, 12)))
     env.scoreboard.expect(fresh.records)
-    ready, ident = await offer_on_every_port(env, fresh)
-    assert ready and ident == env.map.reg("ID").reset, (
-        f"APB read in the first cycle after reset: pready {ready}, ID {ident:#x}")
-    for name, register in env.map.registers.items():
-        if name not in ("PUSH", "ABORT", "RELEASE", "CMPL_POP", "BUILD"):
-            value = await env.read(name)
-            assert value == (register.reset or 0), f"{name} reads {value:#x} after reset"
+    problems = first_access_problems(
+        env, *await first_cycle_accesses(env, fresh, with_priors=True))
+    problems += await reset_values_problems(env, build)
     assert await env.push(fresh.staged()) == []
     env.note_pass(fresh)
-    await finish(env, [fresh])
+    await finish(env, [fresh], problems)
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_with_chain_retained(dut):
+    env = await start(dut, 52, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    first = mmse_packet("idle-chain-first", 104, build, keep=True)
+    await env.submit(first)
+    await env.wait_records(budget([first]))
+    await env.completions()
+    await settle(env, 200)
+    await state_check(env, "with the chain retained")
+    problems = env.completion_problems()
+
+    # The shortest reset the interface allows, the block idle with bank 0 retained
+    await hold_reset(dut, RESET_LATENCY + 1)
+    forget_traffic(env)
+    env.check_chains()
+
+    # The chain's name is free again and its repass is refused
+    fresh = mmse_packet("idle-chain-fresh", first.pkt_id, build, num_sc=8, keep=True, model=False)
+    with_priors(fresh, priors.random_priors(14, zero_priors(fresh).shape))
+    env.scoreboard.expect(fresh.records)
+    problems += first_access_problems(
+        env, *await first_cycle_accesses(env, fresh, with_priors=True))
+    problems += await reset_values_problems(env, build)
+    stale = make_repass(first, 105, model=False)
+    await env.submit(stale, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    assert await env.push(fresh.staged()) == []
+    env.note_pass(fresh)
+    end = make_repass(fresh, 106, prior=True, priors=agreeing(fresh, 15))
+    await env.submit(end)
+    await finish(env, [fresh, end], problems)
 
 
 # TWO CHAINS

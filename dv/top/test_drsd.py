@@ -11,8 +11,9 @@ from top.env import long_holds, never, random_gaps
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, gmd_model,
                          make_packet, packet_from_channel)
 from top.test_top import (BANK_DRAINING, BANK_FILLING, OUTCOME_ABORTED, build_of,
-                          completion_problems, first_cycle_accesses, hold_after,
-                          normal_completion, run_build, start, watch_banks)
+                          completion_problems, first_access_problems, first_cycle_accesses,
+                          forget_traffic, hold_after, hold_reset, normal_completion, run_build,
+                          start, watch_banks)
 
 drsd = gmd_model.drsd
 channels = gmd_model.channels
@@ -630,32 +631,19 @@ async def drsd_reset_mid_traffic(dut):
     env.vec.pause = False
 
     # Reset with DRSD vectors in flight
-    dut.rst_n.value = 0
-    for _ in range(6):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        quiet = [name for name in ("s_axis_chan_tready", "s_axis_vec_tready", "pready",
-                                   "m_axis_llr_tvalid", "irq") if int(getattr(dut, name).value)]
-        assert not quiet, f"in reset: {quiet} high"
-    await RisingEdge(dut.clk)
-    env.chan.clear()
-    env.vec.clear()
-    env.scoreboard.expected.clear()
+    await hold_reset(dut, 7)
+    forget_traffic(env)
     env.set_output_pause(never())
-    env.vectors_taken = 0
-    env.scoreboard.received = 0
-    env.pending.clear()
 
     fresh = drsd_packet("drsd-reset-after", 199, build, streams=3, num_sc=16, num_sym=2)
     env.scoreboard.expect(fresh.records)
-    ident, cycles = await first_cycle_accesses(env, fresh)
-    assert ident == env.map.reg("ID").reset, f"ID read {ident:#x} in the first cycle"
-    assert cycles == 1, f"APB read in the first cycle after reset took {cycles} access cycles"
+    problems = first_access_problems(env, *await first_cycle_accesses(env, fresh))
     levels = await env.levels()
-    assert levels["DESC_LEVEL"] == 0 and levels["STARTED"] == 0, f"levels after reset {levels}"
+    if levels["DESC_LEVEL"] != 0 or levels["STARTED"] != 0:
+        problems.append(f"levels after reset {levels}")
     assert await env.push(fresh.descriptor()) == []
     await env.wait_records(budget([fresh]))
-    env.finish(*await completion_problems(env, [normal_completion(fresh)]))
+    env.finish(*problems, *await completion_problems(env, [normal_completion(fresh)]))
 
 
 # RUNNERS

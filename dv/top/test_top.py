@@ -711,28 +711,70 @@ async def drain_then_other_size(dut):
 
 
 # RESET
-async def first_cycle_accesses(env, packet):
-    """Release reset with a transfer already offered on every port."""
+RESET_LATENCY = 1  # cycles after rst_n rises in which every handshake output stays low
+HANDSHAKE_OUTPUTS = ("s_axis_chan_tready", "s_axis_vec_tready", "s_axis_prior_tready", "pready",
+                     "m_axis_llr_tvalid", "irq")
+
+
+def handshakes_high(dut):
+    return [name for name in HANDSHAKE_OUTPUTS
+            if hasattr(dut, name) and int(getattr(dut, name).value)]
+
+
+async def hold_reset(dut, cycles):
+    """Drive rst_n low for the given number of clock edges, checking the handshake outputs in
+    every cycle of reset from the one in which rst_n falls. Call it just after a rising edge."""
+    dut.rst_n.value = 0
+    for _ in range(cycles):
+        await ReadOnly()
+        high = handshakes_high(dut)
+        assert not high, f"in reset: {high} high"
+        await RisingEdge(dut.clk)
+
+
+def forget_traffic(env):
+    """Drop what the testbench sent or expected before a reset."""
+    for source in (env.chan, env.vec, env.prior):
+        if source is not None:
+            source.clear()
+    env.pending.clear()
+    env.scoreboard.expected.clear()
+    env.scoreboard.received = 0
+    env.vectors_taken = env.chan_taken = env.priors_taken = env.priors_sent = 0
+
+
+async def first_cycle_accesses(env, packet, with_priors=False):
+    """Release reset with a transfer already offered on every port.
+
+    Returns the handshake outputs seen high in the reset latency, the ID read and the access
+    cycles it took. The sources send the remaining beats and leave the first ones alone until
+    they are taken.
+    """
     dut = env.dut
-    chan_beats, chan_lasts = packet.chan_stream()
-    vec_beats, vec_lasts = packet.vec_stream()
+    streams = {"s_axis_chan": (env.chan, *packet.chan_stream()),
+               "s_axis_vec": (env.vec, *packet.vec_stream())}
+    if with_priors:
+        streams["s_axis_prior"] = (env.prior, *packet.prior_stream())
     dut.rst_n.value = 1
     dut.psel.value = 1
     dut.penable.value = 0
     dut.pwrite.value = 0
     dut.paddr.value = env.map.reg("ID").address
     dut.pstrb.value = 0
-    dut.s_axis_chan_tdata.value = chan_beats[0]
-    dut.s_axis_chan_tlast.value = 0
-    dut.s_axis_chan_tvalid.value = 1
-    dut.s_axis_vec_tdata.value = vec_beats[0]
-    dut.s_axis_vec_tlast.value = int(vec_lasts[0])
-    dut.s_axis_vec_tvalid.value = 1
+    for prefix, (source, beats, lasts) in streams.items():
+        getattr(dut, f"{prefix}_tdata").value = beats[0]
+        getattr(dut, f"{prefix}_tlast").value = int(lasts[0])
+        getattr(dut, f"{prefix}_tvalid").value = 1
+        env.send_beats(source, beats[1:], lasts[1:])
+    if with_priors:
+        env.priors_sent += len(streams["s_axis_prior"][1])
     dut.m_axis_llr_tready.value = 1
-    env.send_beats(env.chan, chan_beats[1:], chan_lasts[1:])
-    env.send_beats(env.vec, vec_beats[1:], vec_lasts[1:])
 
-    # Access phase from the second cycle, which must complete at once
+    # Every handshake output low in cycle 1, whatever is offered
+    await ReadOnly()
+    held = [f"{name} in cycle 1" for name in handshakes_high(dut)]
+
+    # Access phase in cycle 2, which must complete at once
     await RisingEdge(dut.clk)
     dut.penable.value = 1
     cycles = 0
@@ -747,7 +789,31 @@ async def first_cycle_accesses(env, packet):
         assert cycles < 4, "APB read after reset not answered"
     dut.psel.value = 0
     dut.penable.value = 0
-    return data, cycles
+    return held, data, cycles
+
+
+async def reset_values_problems(env, build):
+    problems = []
+    for name, register in env.map.registers.items():
+        if name in ("PUSH", "ABORT", "RELEASE", "CMPL_POP", "BUILD"):
+            continue
+        value = await env.read(name)
+        if value != (register.reset or 0):
+            problems.append(f"{name} reads {value:#x} after reset")
+    build_fields = await env.regs.fields("BUILD")
+    if (build_fields["NUM_RX"], build_fields["NUM_STREAMS"],
+            build_fields["MAX_SUBCARRIERS"]) != (build.num_rx, build.num_streams, build.max_sc):
+        problems.append(f"BUILD reads {build_fields}")
+    return problems
+
+
+def first_access_problems(env, held, ident, cycles):
+    problems = list(held)
+    if ident != env.map.reg("ID").reset:
+        problems.append(f"ID read {ident:#x} in cycle 2")
+    if cycles != 1:
+        problems.append(f"APB read set up in cycle 1 took {cycles} access cycles")
+    return problems
 
 
 @cocotb.test()
@@ -763,41 +829,42 @@ async def reset_mid_traffic(dut):
     env.vec.pause = False
 
     # Reset with every stream busy
-    dut.rst_n.value = 0
-    for _ in range(6):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        quiet = [name for name in ("s_axis_chan_tready", "s_axis_vec_tready", "pready",
-                                   "m_axis_llr_tvalid", "irq") if int(getattr(dut, name).value)]
-        assert not quiet, f"in reset: {quiet} high"
-    await RisingEdge(dut.clk)
-    env.chan.clear()
-    env.vec.clear()
-    env.scoreboard.expected.clear()
+    await hold_reset(dut, 7)
+    forget_traffic(env)
     env.set_output_pause(never())
-    env.vectors_taken = 0
-    env.scoreboard.received = 0
-    env.pending.clear()
 
     fresh = make_packet("reset-after", 199, build, qam=mixed_qam(build.num_streams), num_sc=16,
                         num_sym=2)
     env.scoreboard.expect(fresh.records)
-    ident, cycles = await first_cycle_accesses(env, fresh)
-    assert ident == env.map.reg("ID").reset, f"ID read {ident:#x} in the first cycle"
-    assert cycles == 1, f"APB read in the first cycle after reset took {cycles} access cycles"
-
-    # Reset values
-    for name, register in env.map.registers.items():
-        if name in ("PUSH", "ABORT", "CMPL_POP", "BUILD"):
-            continue
-        value = await env.read(name)
-        assert value == (register.reset or 0), f"{name} reads {value:#x} after reset"
-    build_fields = await env.regs.fields("BUILD")
-    assert (build_fields["NUM_RX"], build_fields["NUM_STREAMS"],
-            build_fields["MAX_SUBCARRIERS"]) == (build.num_rx, build.num_streams, build.max_sc)
+    problems = first_access_problems(env, *await first_cycle_accesses(env, fresh))
+    problems += await reset_values_problems(env, build)
     assert await env.push(fresh.descriptor()) == []
     await env.wait_records(budget([fresh]))
-    env.finish(*await completion_problems(env, [normal_completion(fresh)]))
+    env.finish(*problems, *await completion_problems(env, [normal_completion(fresh)]))
+
+
+@cocotb.test()
+async def reset_when_idle(dut):
+    env = await start(dut, 26, poll=False)
+    build = build_of(env)
+    before = make_packet("idle-before", 196, build, qam=mixed_qam(build.num_streams), num_sc=16,
+                         num_sym=2)
+    await env.submit(before)
+    await env.wait_records(budget([before]))
+    problems = await completion_problems(env, [normal_completion(before)])
+    await ClockCycles(dut.clk, 200)
+
+    # The shortest reset the interface allows, with nothing in flight
+    await hold_reset(dut, RESET_LATENCY + 1)
+    forget_traffic(env)
+    fresh = make_packet("idle-after", 196, build, qam=mixed_qam(build.num_streams), num_sc=16,
+                        num_sym=2, snr_db=30.0)
+    env.scoreboard.expect(fresh.records)
+    problems += first_access_problems(env, *await first_cycle_accesses(env, fresh))
+    problems += await reset_values_problems(env, build)
+    assert await env.push(fresh.descriptor()) == []
+    await env.wait_records(budget([fresh]))
+    env.finish(*problems, *await completion_problems(env, [normal_completion(fresh)]))
 
 
 # RUNNERS
