@@ -148,10 +148,19 @@ Ports
 Reset
 -----
 
-``rst_n`` is sampled on the rising edge of ``clk``.
-While it is low, ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``s_axis_prior_tready``, ``pready``, ``m_axis_llr_tvalid`` and ``irq`` are low, so no port accepts or offers a transfer.
+``rst_n`` is sampled on the rising edge of ``clk`` and must be held low for at least ``RESET_LATENCY`` + 1 cycles.
 Reset empties the descriptor queue, the completion queue and the output buffer, frees both banks, closes every retained chain, clears every status bit and returns every register to its reset value.
-A transfer offered in the first cycle after ``rst_n`` rises is accepted normally.
+
+The inverter registers ``rst_n`` at its boundary, so its registers enter and leave reset one cycle after the rest of the block.
+``RESET_LATENCY`` in ``gmd_pkg`` is the number of cycles from the first clock edge that samples ``rst_n`` high until every register has left reset, and it is 1.
+The handshake outputs ``s_axis_chan_tready``, ``s_axis_vec_tready``, ``s_axis_prior_tready``, ``pready``, ``m_axis_llr_tvalid`` and ``irq`` are held low for that time:
+
+* They are low in every cycle in which ``rst_n`` is low, including the first, so no port accepts or offers a transfer in reset.
+* Cycle 1 is the first cycle in which ``rst_n`` is high. The handshake outputs stay low in cycles 1 to ``RESET_LATENCY``, whatever the inputs.
+* From cycle ``RESET_LATENCY`` + 1 they follow the state of the block.
+
+With ``RESET_LATENCY`` = 1, a transfer offered on a stream in cycle 1 is not accepted in that cycle and is accepted in cycle 2 at the earliest, and nothing is offered on ``m_axis_llr`` before cycle 2.
+An APB setup phase in cycle 1 has its access phase in cycle 2 answered with no wait state, as in any other cycle.
 Beats that were in flight on any input stream when reset was asserted are not remembered, so the upstream must restart every stream at a packet boundary.
 There is one clock domain and one reset.
 
