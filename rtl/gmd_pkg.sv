@@ -5,6 +5,9 @@ package gmd_pkg;
   localparam int unsigned MAX_RX = 8;
   localparam int unsigned MAX_STREAMS = 8;
 
+  // RESET
+  localparam int unsigned RESET_LATENCY = 1;  // cycles from rst_n rising until every register has left reset
+
   // PORT FORMATS
   localparam int unsigned IQ_W = 16;  // Q1.15 per component
   localparam int unsigned CPLX_W = 2 * IQ_W;  // {Q, I}, I in the low half

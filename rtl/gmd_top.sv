@@ -93,6 +93,11 @@ module gmd_top
   logic llr_tvalid;
   logic ctrl_pready;
   logic ctrl_irq;
+  logic ports_live;  // handshakes allowed, see RESET GATING
+  logic chan_tvalid;
+  logic vec_tvalid;
+  logic prior_tvalid;
+  logic llr_tready;
 
   // JOB CONTROL
   gmd_job_ctrl #(
@@ -128,7 +133,7 @@ module gmd_top
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_chan_tdata(s_axis_chan_tdata),
-      .s_axis_chan_tvalid(s_axis_chan_tvalid),
+      .s_axis_chan_tvalid(chan_tvalid),
       .s_axis_chan_tready(chan_tready),
       .s_axis_chan_tlast(s_axis_chan_tlast),
       .ctrl(pre_ctrl),
@@ -191,11 +196,11 @@ module gmd_top
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_vec_tdata(s_axis_vec_tdata),
-      .s_axis_vec_tvalid(s_axis_vec_tvalid),
+      .s_axis_vec_tvalid(vec_tvalid),
       .s_axis_vec_tready(vec_tready),
       .s_axis_vec_tlast(s_axis_vec_tlast),
       .s_axis_prior_tdata(s_axis_prior_tdata),
-      .s_axis_prior_tvalid(s_axis_prior_tvalid),
+      .s_axis_prior_tvalid(prior_tvalid),
       .s_axis_prior_tready(prior_tready),
       .s_axis_prior_tlast(s_axis_prior_tlast),
       .ctrl(det_ctrl),
@@ -267,7 +272,7 @@ module gmd_top
       .m_axis_llr_tkeep(m_axis_llr_tkeep),
       .m_axis_llr_tuser(m_axis_llr_tuser),
       .m_axis_llr_tvalid(llr_tvalid),
-      .m_axis_llr_tready(m_axis_llr_tready),
+      .m_axis_llr_tready(llr_tready),
       .m_axis_llr_tlast(m_axis_llr_tlast)
   );
 
@@ -278,12 +283,31 @@ module gmd_top
   // verilator lint_on UNUSEDSIGNAL
 
   // RESET GATING
-  // The handshake outputs follow rst_n directly, so nothing is offered or accepted in the first reset cycle.
-  assign s_axis_chan_tready  = chan_tready && rst_n;
-  assign s_axis_vec_tready   = vec_tready && rst_n;
-  assign s_axis_prior_tready = prior_tready && rst_n;
-  assign m_axis_llr_tvalid   = llr_tvalid && rst_n;
-  assign pready              = ctrl_pready && rst_n;
-  assign irq                 = ctrl_irq && rst_n;
+  // The handshake outputs follow rst_n directly, so nothing is offered or accepted in the first
+  // reset cycle. They stay low for RESET_LATENCY cycles after rst_n rises, because the inverter
+  // registers its reset and leaves reset that much later than the other units. The handshake
+  // inputs are masked in the same cycles, so a unit never takes a beat that its port refused.
+  logic [RESET_LATENCY:0] reset_done;
+
+  assign reset_done[0] = 1'b1;
+
+  for (genvar i = 0; i < RESET_LATENCY; i++) begin : g_reset_done
+    always_ff @(posedge clk) begin
+      if (!rst_n) reset_done[i+1] <= 1'b0;
+      else reset_done[i+1] <= reset_done[i];
+    end
+  end
+
+  assign ports_live          = rst_n && reset_done[RESET_LATENCY];
+  assign s_axis_chan_tready  = chan_tready && ports_live;
+  assign s_axis_vec_tready   = vec_tready && ports_live;
+  assign s_axis_prior_tready = prior_tready && ports_live;
+  assign m_axis_llr_tvalid   = llr_tvalid && ports_live;
+  assign pready              = ctrl_pready && ports_live;
+  assign irq                 = ctrl_irq && ports_live;
+  assign chan_tvalid         = s_axis_chan_tvalid && ports_live;
+  assign vec_tvalid          = s_axis_vec_tvalid && ports_live;
+  assign prior_tvalid        = s_axis_prior_tvalid && ports_live;
+  assign llr_tready          = m_axis_llr_tready && ports_live;
 
 endmodule

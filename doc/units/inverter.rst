@@ -33,7 +33,7 @@ Ports
      - clock
    * - ``rst_n``
      - input
-     - synchronous reset, active low, clears the valid pipeline and the schedule phase
+     - synchronous reset, active low, registered at the port, clears the valid pipeline and the schedule phase one cycle after it is sampled
    * - ``rows``
      - ``gmd_row_if.dst``
      - normalized and folded rows, ``NUM_RX`` consecutive cycles per subcarrier
@@ -68,9 +68,10 @@ There is no ready signal.
 Input registers
 ~~~~~~~~~~~~~~~
 
-Every input bit that the unit uses, other than ``clk`` and ``rst_n``, drives exactly one register pin, through at most that register's enable.
+Every input bit that the unit uses, other than ``clk``, drives exactly one register pin, through at most that register's enable.
 Hold repair pads input nets when the unit is laid out alone, and a padded net in front of a decode or a wide fan-out had left too little of the period for the logic behind it.
 
+* ``rst_n`` is registered without a reset of its own, and every other register of the unit takes that copy. The unit therefore enters and leaves reset one cycle after the rest of the block. This cycle is the ``RESET_LATENCY`` of ``gmd_pkg``, and the shortest reset that the interface allows (interface, "Reset") leaves the unit's outputs idle before the units that read them leave reset.
 * ``rows`` is registered before the row index picks a slot of the delay line's word, with ``valid`` reset, so a row is written one cycle later than it arrives.
 * ``gram.valid`` is registered with reset. The hold register of P and the tag follows ``gram`` in every cycle in which no subcarrier waits for its start, and in the cycle of a start, so the subcarrier is in place one cycle after ``gram.valid`` as before and its request keeps the same cycle.
 * Every field of ``chol`` is registered without enable, with ``valid`` reset. From that copy, one registered write enable per rotation and a registered copy of the factor load the rotation's register, so a rotation is in place 3 cycles after it arrives, and no register drives more than one rotation's 334 enables.

@@ -178,7 +178,7 @@ bind gmd_inverter gmd_inverter_chk #(
     .NUM_STREAMS(NUM_STREAMS)
 ) u_inverter_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_q),
     .phase      (phase),
     .launch     (launch),
     .gram_valid (gram.valid),

@@ -57,11 +57,18 @@ module gmd_inverter
     return PHASE_W'((offset + SLOT) % SLOT);
   endfunction
 
+  // RESET REGISTER
+  // Registered at the boundary like the data inputs, so hold buffers on the reset pin delay this
+  // flop alone. It has no reset of its own, because it is the reset.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // SCHEDULE PHASE
   logic [PHASE_W-1:0] phase;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) phase <= '0;
+    if (!rst_n_q) phase <= '0;
     else phase <= phase + 1'b1;
   end
 
@@ -81,7 +88,7 @@ module gmd_inverter
       .NUM_STREAMS(NUM_STREAMS)
   ) u_front (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_n_q),
       .phase   (phase),
       .gram    (gram),
       .launch  (launch),
@@ -108,7 +115,7 @@ module gmd_inverter
       .NUM_STREAMS(NUM_STREAMS)
   ) u_hline (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_n_q),
       .rows    (rows),
       .rd_en   (h_rd_en),
       .rd_bank (h_rd_bank),
@@ -122,7 +129,7 @@ module gmd_inverter
 
   gmd_ldl_core u_ldl (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_q),
       .ldl  (ldl.core)
   );
 
@@ -152,7 +159,7 @@ module gmd_inverter
         .NUM_STREAMS(NUM_STREAMS)
     ) u_block (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (rst_n_q),
         .phase         (phase),
         .launch        (launch),
         .a_upper       (a_upper),
@@ -195,7 +202,7 @@ module gmd_inverter
         .NUM_STREAMS(NUM_STREAMS)
     ) u_single (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (rst_n_q),
         .phase         (phase),
         .launch        (launch),
         .a_upper       (a_upper),
@@ -242,7 +249,7 @@ module gmd_inverter
       .GROUPS(GROUPS)
   ) u_gnorm (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_n_q),
       .in_en   (gn_en),
       .in_block(gn_block),
       .in_x    (gn_x),
@@ -274,7 +281,7 @@ module gmd_inverter
       .TAG_W      (POST_TAG_W)
   ) u_post (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_q),
       .in_valid      (post_valid),
       .in_diag_mant  (post_diag_mant),
       .in_diag_exp   (post_diag_exp),
@@ -316,7 +323,7 @@ module gmd_inverter
       .NUM_STREAMS(NUM_STREAMS)
   ) u_cpl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_q),
       .in_valid      (post_valid),
       .in_pair       (cpl_pair),
       .in_pair_x     (cpl_pair_x),
@@ -344,13 +351,13 @@ module gmd_inverter
   assign order_send = (phase == phase_of(T_ORDER - 1));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) order_fresh <= 1'b0;
+    if (!rst_n_q) order_fresh <= 1'b0;
     else if (post_done) order_fresh <= 1'b1;
     else if (order_send) order_fresh <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) order.valid <= 1'b0;
+    if (!rst_n_q) order.valid <= 1'b0;
     else order.valid <= order_send && order_fresh && order_drsd_q;
   end
 
@@ -436,7 +443,7 @@ module gmd_inverter
       .LAG  (2 * WAIT)
   ) u_word_delay (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_n_q),
       .wr_en  ((phase == phase_of(T_MMSE)) || (phase == phase_of(T_MMSE + 4))),
       .wr_data(early_data),
       .rd_en  ((phase == phase_of(T_MMSE - 1)) || (phase == phase_of(T_MMSE + 3))),
@@ -449,7 +456,7 @@ module gmd_inverter
   pre_tag_t          late_tags[WAIT+1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       late_live <= '0;
       late_ill  <= '0;
     end else if (phase == phase_of(T_MMSE)) begin
@@ -477,7 +484,7 @@ module gmd_inverter
   logic                chol_ill_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) chol_valid_q <= 1'b0;
+    if (!rst_n_q) chol_valid_q <= 1'b0;
     else chol_valid_q <= chol.valid;
   end
 
@@ -496,7 +503,7 @@ module gmd_inverter
   rot_state_t                 rot_factor;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) rot_write <= '0;
+    if (!rst_n_q) rot_write <= '0;
     else begin
       for (int unsigned r = 0; r < ROTATIONS; r++) begin
         rot_write[r] <= chol_valid_q && chol_rot_q == 2'(r);
@@ -571,7 +578,7 @@ module gmd_inverter
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) state_wr.valid <= 1'b0;
+    if (!rst_n_q) state_wr.valid <= 1'b0;
     else state_wr.valid <= fin_en;
   end
 
