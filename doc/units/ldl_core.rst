@@ -250,6 +250,7 @@ A source register then drives only the operand copies, and every partial product
 The core keeps the stage offsets of a two-stage multiply, because the cycle of the operand registers is taken back after the products:
 
 * The complex sums that follow the products are not registered on their own. In ``gmd_ldl_cdot`` and in the products of z they go into the rounded sum, and in the elimination R_ik is held and its magnitude enters the block exponent in the cycle of its products.
+* The rounded sum of a row of z is registered in two parts, one with the term a_jk, the half-step and the row's first product, and one with its other products. The parts are added in the cycle that writes the column of z, in front of the saturation, so the sum is the same and z keeps its stage.
 * The elimination normalizes Gamma_(j+1) in one cycle from the product, without a registered bit length.
 * The normalized pivot goes to ``gmd_recip`` without a register, because the reciprocal registers its input.
 * A column of V D^-1 takes 4 cycles from its slot, and the products of a column of z start in the cycle after the last column that they read is written.

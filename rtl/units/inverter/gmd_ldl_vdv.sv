@@ -214,25 +214,43 @@ module gmd_ldl_vdv
 
   // ROUNDED SUMS, ONE LANE PER ROW
   // The products a conj(v) go straight into the row sums, which takes the place of a
-  // separate complex add after the multipliers.
+  // separate complex add after the multipliers. The row sum is registered in two parts, which
+  // are added in the cycle that writes z, because the whole tree behind the slot select missed
+  // the clock. The head holds the diagonal term, the rounding constant and the row's first
+  // product, and the tail the row's other products.
+  sum_t [DIM-1:0][1:0] head;
+  sum_t [DIM-1:0][1:0] tail;
   sum_t [DIM-1:0][1:0] total;
 
   for (genvar j = 0; j < DIM; j++) begin : g_sum
     always_ff @(posedge clk) begin
-      sum_t [1:0] acc;
-      acc = '0;
+      sum_t [1:0] head_acc;
+      sum_t [1:0] tail_acc;
+      head_acc = {2{HALF}};
+      tail_acc = '0;
       for (int s = 0; s < DIM; s++) begin
         if (slot[T_SUM+s] && s + j < int'(DIM)) begin
-          for (int c = 0; c < 2; c++) acc[c] = sum_t'($signed(a[j][DIM-1-s][c])) <<< VF;
+          for (int c = 0; c < 2; c++) begin
+            head_acc[c] = (sum_t'($signed(a[j][DIM-1-s][c])) <<< VF) + HALF;
+          end
+          tail_acc = '0;
           for (int p = 0; p < pair_count(DIM - 1 - s); p++) begin
-            if (pair_row(DIM - 1 - s, p) == j) begin
-              acc[0] += sum_t'($signed(part[p][0])) + sum_t'($signed(part[p][2]));
-              acc[1] += sum_t'($signed(part[p][3])) - sum_t'($signed(part[p][1]));
+            if (pair_row(DIM - 1 - s, p) == j && p == j * s) begin
+              head_acc[0] += sum_t'($signed(part[p][0])) + sum_t'($signed(part[p][2]));
+              head_acc[1] += sum_t'($signed(part[p][3])) - sum_t'($signed(part[p][1]));
+            end else if (pair_row(DIM - 1 - s, p) == j) begin
+              tail_acc[0] += sum_t'($signed(part[p][0])) + sum_t'($signed(part[p][2]));
+              tail_acc[1] += sum_t'($signed(part[p][3])) - sum_t'($signed(part[p][1]));
             end
           end
         end
       end
-      for (int c = 0; c < 2; c++) total[j][c] <= acc[c] + HALF;
+      head[j] <= head_acc;
+      tail[j] <= tail_acc;
+    end
+
+    for (genvar c = 0; c < 2; c++) begin : g_total
+      assign total[j][c] = head[j][c] + tail[j][c];
     end
   end
 
