@@ -78,9 +78,9 @@ Top-level tests
    * - ``abort_*``, ``drain_then_other_size``
      - ABORT.DET after the last vector under held backpressure and mid-packet, ABORT.PRE mid-packet while the other bank drains, a stale ID, a drain followed by a packet of another size
      - erasure records by the aborted packet's own counts, the next packet untouched, missed aborts change nothing
-   * - ``reset_mid_traffic``
-     - reset asserted in traffic
-     - every port offers and accepts a transfer in the first cycle after reset
+   * - ``reset_mid_traffic``, ``reset_when_idle``
+     - reset asserted for 7 cycles in traffic, and for ``RESET_LATENCY`` + 1 = 2 cycles with the block idle, then a transfer offered on every port and an APB read set up in the first cycle after ``rst_n`` rises
+     - the handshake outputs low in every cycle of reset and in the first cycle after it, the read answered in the second cycle without a wait state, every register at its reset value, the next packet bit-exact
    * - ``drsd_throughput``
      - three back-to-back 3-symbol DRSD packets of ``MAX_SUBCARRIERS`` subcarriers, 4 streams of 64-QAM with counter-hypotheses, output never stalled
      - one vector per 4 cycles, no output gap across packets, one subcarrier per 8 cycles in preprocessing
@@ -112,8 +112,8 @@ Top-level tests
      - DRSD descriptors with 5 streams (also 8 in the large build), 256-QAM or 1024-QAM on a used stream, then codes above 64-QAM on unused streams and ``COUNTER_HYP`` in MMSE mode
      - ``DESC_ERR`` with nothing claimed for the illegal ones, the legal ones bit-exact
    * - ``drsd_reset_mid_traffic``
-     - reset asserted with DRSD vectors in flight
-     - ports quiet in reset, a read and a DRSD packet in the first cycle after it
+     - reset asserted with DRSD vectors in flight, then a read and a DRSD packet offered in the first cycle after it
+     - the checks of ``reset_mid_traffic``, with empty queues after reset
    * - ``flag_equality``
      - 2 to 4 streams on i.i.d. and rho 0.7 channels at 10, 20 and 30 dB, 64 subcarriers each, and a dependent column, a duplicated column and one antenna at full scale at 40 dB, each sent as an MMSE packet and as a DRSD packet
      - records bit-exact, equal flags in both modes on every subcarrier where the model's lambda_D equals lambda (at least 1,000 of them), ``ILL_COUNT`` equal to the flagged subcarriers of the records
@@ -139,9 +139,15 @@ Top-level tests
    * - ``prior_record_dropped_and_added``, ``prior_tlast_one_beat_early``
      - a DRSD chain whose prior stream loses one record, gains one, or has ``tlast`` one beat early
      - ``PRIOR_FRAME``, ``FRAME_ID.PRIOR_ID`` and ``CMPL0.PRIOR_FRAME`` of the faulty pass, its records with the priors the interface section gives them, the next pass bit-exact
-   * - ``drsd_repass_three_streams``, ``mmse_repass``, ``abort_det_repass_while_other_bank_fills``, ``reset_mid_repass``, ``long_chain``
-     - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE repass with ``PRIOR`` and zero priors, ABORT.DET of a repass while the other bank fills, reset in the middle of a repass with a transfer offered on every port in the first cycle after it, and a chain of four passes interleaved with other packets
-     - records bit-exact (both MMSE repasses equal to their first pass), erasures after the abort, nothing after the reset but the new traffic
+   * - ``drsd_repass_three_streams``, ``mmse_repass``, ``abort_det_repass_while_other_bank_fills``, ``long_chain``
+     - a 3-stream DRSD repass, an MMSE repass without priors and an MMSE repass with ``PRIOR`` and zero priors, ABORT.DET of a repass while the other bank fills, and a chain of four passes interleaved with other packets
+     - records bit-exact (both MMSE repasses equal to their first pass), erasures after the abort
+   * - ``reset_mid_repass``, ``reset_with_chain_retained``
+     - reset for 7 cycles in the middle of a repass, and for 2 cycles with the block idle and a chain retained, then a transfer offered on every port (the prior stream included) and an APB read set up in the first cycle after ``rst_n`` rises
+     - the checks of ``reset_mid_traffic``, nothing after the reset but the new traffic, a repass of the closed chain refused, the chain's name taken by a new first pass with priors
+   * - ``push_against_repass_leaving_full_queue``
+     - a retained chain, then a first pass held by its noise beat, the chain's end and six first passes filling the descriptor queue, and one more push. Each round moves the push one cycle later against the noise beat, until two rounds in a row take it
+     - the push dropped with ``OVERFLOW`` while it acts before the first pass starts, taken from the round in which it acts in the start, and taken in the next round, where it acts in the cycle the repass leaves. ``DESC_LEVEL`` after the push, completions, ``CHAINS``, ``LEVELS`` and ``STATUS`` against the chain model, records bit-exact
    * - ``prior_zero``
      - DRSD chains whose repasses have every prior at 0, and a DRSD pass with ``PRIOR`` at LLR scale 0
      - the repasses' records equal to their first pass's bit for bit, the refused push sets ``DESC_ERR`` alone
@@ -184,6 +190,36 @@ Top-level tests
    * - ``order_queue_full``
      - a packet whose vectors are held, then seven packets aborted by ABORT.DET while queued, then one more packet
      - ``STARTED`` reaches 8 and the last packet waits in the descriptor queue until the order drains, erasure records for the drained packets
+
+A full queue against a repass leaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A push acts in the cycle after its access cycle, so two pushes, or a pop and a push, act at least two cycles apart.
+A full descriptor queue whose head is a repass therefore never meets a push in the cycle that repass leaves.
+Either the head changed in the cycle before, and only a push accepted in that same cycle keeps the queue full, or the repass was held by the completion reservation, which only a pop frees.
+We test the cases next to it instead, in ``full_queue_against_repass_start`` of ``dv/unit/job_ctrl`` (every build, against the job control model) and in ``push_against_repass_leaving_full_queue`` above (both builds, the first three rows).
+
+.. list-table::
+   :header-rows: 1
+
+   * - timing of the push
+     - queue at the start of the push's cycle
+     - outcome
+   * - the first pass ahead of the repass starts in the access cycle, the repass leaves in the push's cycle
+     - 7
+     - taken
+   * - the first pass starts in the push's cycle, the repass in the next
+     - 8
+     - taken
+   * - the first pass starts in the cycle after the push's cycle
+     - 8
+     - dropped with ``OVERFLOW``
+   * - the repass is held by 8 unread completions and the push comes before the pop
+     - 8
+     - dropped with ``OVERFLOW``
+   * - a pop and the push back to back, so the repass leaves in the cycle between them
+     - 7
+     - taken
 
 Known failures
 ~~~~~~~~~~~~~~
