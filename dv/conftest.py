@@ -38,6 +38,8 @@ SLOW_ITEMS = {
     "dv/top/test_prior.py::test_prior_small[prior_throughput]": 34,
     "dv/top/test_prior.py::test_prior_small[mmse_prior_throughput]": 19,
     "dv/top/test_prior.py::test_prior_large[mmse_prior_bit_exact]": 13,
+    "dv/top/test_chain.py::test_chain_large[push_against_repass_leaving_full_queue]": 62,
+    "dv/top/test_chain.py::test_chain_small[push_against_repass_leaving_full_queue]": 38,
     "dv/top/test_chain.py::test_chain_large[release_with_repass_queued]": 7,
     "dv/top/test_chain.py::test_chain_large[long_chain]": 6,
     "dv/top/test_chain.py::test_chain_large[release_during_pass_then_abort]": 6,
@@ -66,6 +68,10 @@ SLOW_ITEMS = {
     "dv/top/test_chain.py::test_chain_small[reset_mid_repass]": 3,
     "dv/top/test_chain.py::test_chain_small[chain_refusals]": 2,
     "dv/top/test_chain.py::test_chain_small[mmse_repass]": 2,
+    "dv/top/test_chain.py::test_chain_small[reset_with_chain_retained]": 2,
+    "dv/top/test_chain.py::test_chain_large[reset_with_chain_retained]": 1,
+    "dv/top/test_top.py::test_top_large[reset_when_idle]": 2,
+    "dv/top/test_top.py::test_top_small[reset_when_idle]": 2,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
