@@ -79,7 +79,7 @@ Top-level tests
      - ABORT.DET after the last vector under held backpressure and mid-packet, ABORT.PRE mid-packet while the other bank drains, a stale ID, a drain followed by a packet of another size
      - erasure records by the aborted packet's own counts, the next packet untouched, missed aborts change nothing
    * - ``reset_mid_traffic``, ``reset_when_idle``
-     - reset asserted for 7 cycles in traffic, and for ``RESET_LATENCY`` + 1 = 2 cycles with the block idle, then a transfer offered on every port and an APB read set up in the first cycle after ``rst_n`` rises
+     - reset asserted for ``RESET_LATENCY`` + 1 = 2 cycles, the shortest the interface allows, in traffic and with the block idle, then a transfer offered on every port and an APB read set up in the first cycle after ``rst_n`` rises
      - the handshake outputs low in every cycle of reset and in the first cycle after it, the read answered in the second cycle without a wait state, every register at its reset value, the next packet bit-exact
    * - ``drsd_throughput``
      - three back-to-back 3-symbol DRSD packets of ``MAX_SUBCARRIERS`` subcarriers, 4 streams of 64-QAM with counter-hypotheses, output never stalled

@@ -828,8 +828,8 @@ async def reset_mid_traffic(dut):
     await hold_after(env, env.vec, "vectors_taken", 100)
     env.vec.pause = False
 
-    # Reset with every stream busy
-    await hold_reset(dut, 7)
+    # The shortest reset the interface allows, with every stream busy
+    await hold_reset(dut, RESET_LATENCY + 1)
     forget_traffic(env)
     env.set_output_pause(never())
 
