@@ -421,11 +421,8 @@ async def read_completions_until_idle(env, limit=1000):
 
 @cocotb.test(**WATCHDOG)
 async def push_against_repass_leaving_full_queue(dut):
-    # A full queue with a repass at its head cannot meet a push in the cycle the repass leaves,
-    # because pushes act at least two cycles apart. The first pass ahead of the repass is held
-    # by its noise beat, and the push is moved one cycle later on each round. The first round
-    # taken is the one whose push acts in the first pass's start (full queue), and the round
-    # after it acts in the cycle the repass leaves (7 entries at the start of that cycle).
+    # The push moves one cycle later against the held first pass's noise beat on each round. The
+    # first round taken acts in that pass's start, and the next in the cycle the repass leaves.
     env = await start(dut, 58, poll=False)
     env.check_chains()
     build = build_of(env)
@@ -442,7 +439,7 @@ async def push_against_repass_leaving_full_queue(dut):
         await env.wait_records(budget([first]))
         await read_completions_until_idle(env)
 
-        # First pass X held by its noise beat, the chain's end behind it, six first passes
+        # A first pass held by its noise beat, the chain's end behind it, six first passes
         env.chan.pause = True
         head = mmse_packet(f"leave-{delay}-head", base + 1, build, num_sc=4, num_sym=1)
         repass = make_repass(first, base + 2)

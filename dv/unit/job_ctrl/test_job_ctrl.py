@@ -1327,11 +1327,8 @@ async def drain_all(env, limit=400):
 
 @cocotb.test(**WATCHDOG)
 async def full_queue_against_repass_start(dut):
-    # A push acts one cycle after its access, so two pushes, or a pop and a push, act at least two
-    # cycles apart. A full queue whose head is a repass therefore never meets a push in the cycle
-    # the repass leaves: the head changed in the cycle before (a start, which only an accepted
-    # push keeps full) or the reservation was freed in it (a pop). The sweep takes the push
-    # through every cycle around both ways out and checks each against the model.
+    # Pushes and pops act at least two cycles apart, so a full queue never meets a push in the
+    # cycle its head repass leaves. The push is swept through the cycles on either side instead.
     env = await new_env(dut)
     seen = {}
 
@@ -1342,32 +1339,32 @@ async def full_queue_against_repass_start(dut):
         await env.push(a)
         await settle(env, len(env.model.completions) + 1)
         env.allow_start = False
-        x = Packet(base + 1, num_sc=2, num_sym=1)
-        r = repass_of(a, base + 2, keep=0)
+        head = Packet(base + 1, num_sc=2, num_sym=1)
+        repass = repass_of(a, base + 2, keep=0)
         fill = [Packet(base + 3 + n, num_sc=2, num_sym=1) for n in range(6)]
-        for packet in [x, r, *fill]:
+        for packet in [head, repass, *fill]:
             await env.push(packet)
         await quiet(env)
         assert (await env.levels())["desc"] == 8
         await check_model(env, completions=False)
 
-        p = Packet(base + 9, num_sc=2, num_sym=1)
-        await stage(env, p)
+        late = Packet(base + 9, num_sc=2, num_sym=1)
+        await stage(env, late)
         env.at_setup(REGS["PUSH"], delay, {"noise_ready": 1})
         await env.write("PUSH", 1)
         await quiet(env)
-        push_at = env.events[("push", p.pkt_id)]
-        level = env.push_levels[p.pkt_id]
+        push_at = env.events[("push", late.pkt_id)]
+        level = env.push_levels[late.pkt_id]
         left = {pkt_id for (kind, pkt_id), cycle in env.events.items()
                 if kind == "start" and cycle == push_at}
         seen[(level, tuple(sorted(left)))] = delay
         status = await env.status()
-        assert env.events[("start", r.pkt_id)] == env.events[("start", x.pkt_id)] + 1
+        assert env.events[("start", repass.pkt_id)] == env.events[("start", head.pkt_id)] + 1
         if delay == 1:
-            assert (level, left) == (7, {r.pkt_id}), (level, left)
+            assert (level, left) == (7, {repass.pkt_id}), (level, left)
             assert status & ST_OVERFLOW == 0
         elif delay == 2:
-            assert (level, left) == (8, {x.pkt_id}), (level, left)
+            assert (level, left) == (8, {head.pkt_id}), (level, left)
             assert status & ST_OVERFLOW == 0
         else:
             assert (level, left) == (8, set()), (level, left)
@@ -1379,8 +1376,8 @@ async def full_queue_against_repass_start(dut):
         await drain_all(env)
         await clear_all(env)
         started = [pkt_id for pkt_id in env.start_order if base <= pkt_id < base + 0x10]
-        assert started == [a.pkt_id, x.pkt_id] + [f.pkt_id for f in fill] + (
-            [] if delay == 3 else [p.pkt_id])
+        assert started == [a.pkt_id, head.pkt_id] + [f.pkt_id for f in fill] + (
+            [] if delay == 3 else [late.pkt_id])
 
     # REPASS HELD AT THE HEAD BY EIGHT UNREAD COMPLETIONS
     a = first_pass(0x80)
@@ -1389,8 +1386,8 @@ async def full_queue_against_repass_start(dut):
     for n in range(7):
         await env.push(Packet(0x81 + n, num_sc=2, num_sym=1))
     await env.wait_for(lambda: len(env.model.cmpl) == 8)
-    r = repass_of(a, 0x88, keep=0)
-    await env.push(r)
+    repass = repass_of(a, 0x88, keep=0)
+    await env.push(repass)
     for n in range(7):
         await env.push(Packet(0x89 + n, num_sc=2, num_sym=1))
     await quiet(env, 20)
@@ -1415,7 +1412,7 @@ async def full_queue_against_repass_start(dut):
     pop_at = env.pop_cycles[-1]
     push_at = env.events[("push", late.pkt_id)]
     assert push_at == pop_at + 2, (pop_at, push_at)
-    assert pop_at < env.events[("start", r.pkt_id)] < push_at
+    assert pop_at < env.events[("start", repass.pkt_id)] < push_at
     level = env.push_levels[late.pkt_id]
     seen[(level, ())] = "pop"
     assert level == 7
