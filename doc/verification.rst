@@ -148,6 +148,9 @@ Top-level tests
    * - ``push_against_repass_leaving_full_queue``
      - a retained chain, then a first pass held by its noise beat, the chain's end and six first passes filling the descriptor queue, and one more push. Each round moves the push one cycle later against the noise beat, until two rounds in a row take it
      - the push dropped with ``OVERFLOW`` while it acts before the first pass starts, taken from the round in which it acts in the start, and taken in the next round, where it acts in the cycle the repass leaves. ``DESC_LEVEL`` after the push, completions, ``CHAINS``, ``LEVELS`` and ``STATUS`` against the chain model, records bit-exact
+   * - ``push_after_pop_frees_repass``
+     - a retained chain and seven packets whose completions stay unread, then the chain's end and seven first passes filling the descriptor queue, a push, and a pop and a push back to back
+     - the first push dropped with ``OVERFLOW``, the second taken two cycles after the pop with the repass gone from the queue, completions, chain state and records as for the test above
    * - ``prior_zero``
      - DRSD chains whose repasses have every prior at 0, and a DRSD pass with ``PRIOR`` at LLR scale 0
      - the repasses' records equal to their first pass's bit for bit, the refused push sets ``DESC_ERR`` alone
@@ -197,7 +200,7 @@ A full queue against a repass leaving
 A push acts in the cycle after its access cycle, so two pushes, or a pop and a push, act at least two cycles apart.
 A full descriptor queue whose head is a repass therefore never meets a push in the cycle that repass leaves.
 Either the head changed in the cycle before, and only a push accepted in that same cycle keeps the queue full, or the repass was held by the completion reservation, which only a pop frees.
-We test the cases next to it instead, in ``full_queue_against_repass_start`` of ``dv/unit/job_ctrl`` (every build, against the job control model) and in ``push_against_repass_leaving_full_queue`` above (both builds, the first three rows).
+We test the cases next to it instead, in ``full_queue_against_repass_start`` of ``dv/unit/job_ctrl`` (every build, against the job control model) and at the top in both builds, in ``push_against_repass_leaving_full_queue`` (the first three rows) and ``push_after_pop_frees_repass`` (the last two).
 
 .. list-table::
    :header-rows: 1

@@ -395,17 +395,22 @@ async def abort_det_repass_while_other_bank_fills(dut):
 
 
 # FULL QUEUE AGAINST A REPASS LEAVING
-async def watch_handshakes(dut, marks, push_address):
-    """Cycles of channel beats taken and of PUSH access phases, sampled once the cycle settles."""
+async def watch_handshakes(dut, marks, push_address, pop_address=None):
+    """Cycles of channel beats taken and of PUSH and CMPL_POP access phases, sampled once the
+    cycle settles."""
     while True:
         await RisingEdge(dut.clk)
         await ReadOnly()
         marks["cycle"] += 1
         if int(dut.s_axis_chan_tvalid.value) and int(dut.s_axis_chan_tready.value):
             marks["chan"].append(marks["cycle"])
-        if (int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value)
-                and int(dut.pready.value) and int(dut.paddr.value) == push_address):
-            marks["push"].append(marks["cycle"])
+        if int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value) \
+                and int(dut.pready.value):
+            address = int(dut.paddr.value)
+            if address == push_address:
+                marks["push"].append(marks["cycle"])
+            elif address == pop_address:
+                marks["pop"].append(marks["cycle"])
 
 
 async def read_completions_until_idle(env, limit=1000):
@@ -500,6 +505,69 @@ async def push_against_repass_leaving_full_queue(dut):
     assert outcomes == [True] * (len(rounds) - 2) + [False, False], outcomes
     env.finish()
 
+
+@cocotb.test(**WATCHDOG)
+async def push_after_pop_frees_repass(dut):
+    # The repass at the head of a full queue is held by eight unread completions. Only a pop
+    # frees it, and a push written right behind the pop acts in the cycle after the repass left.
+    env = await start(dut, 59, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    push_address = env.map.reg("PUSH").address
+    pop_address = env.map.reg("CMPL_POP").address
+    marks = {"cycle": 0, "chan": [], "push": [], "pop": []}
+    cocotb.start_soon(watch_handshakes(dut, marks, push_address, pop_address))
+
+    first = mmse_packet("pop-first", 120, build, keep=True, num_sc=4, num_sym=1)
+    others = [mmse_packet(f"pop-other{n}", 121 + n, build, num_sc=2, num_sym=1) for n in range(7)]
+    for packet in [first, *others]:
+        await env.submit(packet)
+    await env.wait_records(budget([first, *others]))
+    await settle(env, 200)
+    levels = await env.levels()
+    assert (levels["STARTED"], levels["CMPL_LEVEL"]) == (0, 8), levels
+
+    # The repass and seven first passes fill the queue, and nothing can start
+    repass = make_repass(first, 128)
+    fill = [mmse_packet(f"pop-fill{n}", 129 + n, build, num_sc=2, num_sym=1) for n in range(7)]
+    for packet in [repass, *fill]:
+        await env.submit(packet)
+    await settle(env, 200)
+    levels = await env.levels()
+    assert (levels["DESC_LEVEL"], levels["STARTED"], levels["CMPL_LEVEL"]) == (8, 0, 8), levels
+
+    # The chain model starts passes without the completion reservation, so these two pushes
+    # are judged here and given to the model only when taken.
+    dropped = mmse_packet("pop-dropped", 136, build, num_sc=2, num_sym=1, model=False)
+    await env.stage_descriptor(dropped.staged())
+    await env.write("PUSH", 1)
+    status = await env.status()
+    assert [name for name in ("DESC_ERR", "OVERFLOW", "CHAIN_ERR") if status[name]] == \
+        ["OVERFLOW"], status
+    await env.write("STATUS", env.map.field("STATUS", "OVERFLOW").mask)
+
+    late = mmse_packet("pop-late", 137, build, num_sc=2, num_sym=1)
+    await env.stage_descriptor(late.staged())
+    head = await env.regs.fields("CMPL0")
+    head.update(await env.regs.fields("CMPL1"))
+    head.update(await env.regs.fields("CMPL2"))
+    env.completed.append(head)
+    await env.apb.wait()
+    env.apb.write_nowait(pop_address, 1)
+    env.apb.write_nowait(push_address, 1)
+    await env.apb.wait()
+    assert marks["push"][-1] == marks["pop"][-1] + 2, marks
+    status = await env.status()
+    assert not any(status[name] for name in ("DESC_ERR", "OVERFLOW", "CHAIN_ERR")), status
+    levels = await env.levels()
+    assert (levels["DESC_LEVEL"], levels["STARTED"] + levels["CMPL_LEVEL"]) == (8, 8), levels
+    assert env.chains.push(late.staged()) == []
+    env.note_pass(late)
+    env.queue_beats(late)
+
+    await read_completions_until_idle(env)
+    problems = env.completion_problems() + await env.state_problems()
+    env.finish(*problems)
 
 # RESET
 @cocotb.test(**WATCHDOG)

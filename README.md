@@ -226,7 +226,7 @@ Weaknesses found by probes or by reasoning:
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones.
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top. The model also takes the sequencer to start the next pass once the previous one has all its vectors, which the RTL does but the specification does not state.
-- A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`). At the top the push is timed from the first pass's noise beat, because a repass's start is not seen at the ports.
+- A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The ill-conditioned count of a drained or aborted first pass is not compared at the top.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `make formal` now takes about 10 minutes, and `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes.
 - DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of these tests are synthetic (quantized noisy LLRs of the sent bits). The decoder is in the loop only in `dv/top/test_idd.py`.
