@@ -9,7 +9,9 @@ from common.runner import cocotb_tests
 from top.env import random_gaps
 from top.packets import (LARGE, MODE_DRSD, SMALL, erasure_records, gmd_model, make_packet,
                          make_repass, run_model, with_priors, zero_priors)
-from top.test_top import build_of, hold_after, run_build, start
+from top.test_top import (RESET_LATENCY, build_of, first_access_problems, first_cycle_accesses,
+                          forget_traffic, hold_after, hold_reset, reset_values_problems,
+                          run_build, start)
 
 priors = gmd_model.priors
 
@@ -69,7 +71,7 @@ async def state_check(env, when):
     assert not problems, f"{when}: " + " | ".join(problems)
 
 
-async def finish(env, packet_list):
+async def finish(env, packet_list, extra=()):
     """Wait for every record, read every completion, then compare all with the chain model."""
     await env.wait_records(budget(packet_list))
     for _ in range(200):
@@ -77,7 +79,7 @@ async def finish(env, packet_list):
         if len(env.completed) >= len(env.chains.completions) and not env.chains.passes:
             break
         await ClockCycles(env.dut.clk, 50)
-    problems = env.completion_problems()
+    problems = list(extra) + env.completion_problems()
     problems += await env.state_problems()
     env.finish(*problems)
 
@@ -392,43 +394,182 @@ async def abort_det_repass_while_other_bank_fills(dut):
     await finish(env, [first, victim, filling, end])
 
 
+# FULL QUEUE AGAINST A REPASS LEAVING
+async def watch_handshakes(dut, marks, push_address, pop_address=None):
+    """Cycles of channel beats taken and of PUSH and CMPL_POP access phases, sampled once the
+    cycle settles."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        marks["cycle"] += 1
+        if int(dut.s_axis_chan_tvalid.value) and int(dut.s_axis_chan_tready.value):
+            marks["chan"].append(marks["cycle"])
+        if int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value) \
+                and int(dut.pready.value):
+            address = int(dut.paddr.value)
+            if address == push_address:
+                marks["push"].append(marks["cycle"])
+            elif address == pop_address:
+                marks["pop"].append(marks["cycle"])
+
+
+async def read_completions_until_idle(env, limit=1000):
+    """Software's completion loop, run by the test itself so that no poller shifts the pushes."""
+    for _ in range(limit):
+        await env.completions()
+        if (not env.scoreboard.pending and not env.chains.passes
+                and len(env.completed) >= len(env.chains.completions)):
+            return
+        await ClockCycles(env.dut.clk, 64)
+    raise AssertionError(f"passes still outstanding: {env.scoreboard.summary()}")
+
+
+@cocotb.test(**WATCHDOG)
+async def push_against_repass_leaving_full_queue(dut):
+    # The push moves one cycle later against the held first pass's noise beat on each round. The
+    # first round taken acts in that pass's start, and the next in the cycle the repass leaves.
+    env = await start(dut, 58, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    push_address = env.map.reg("PUSH").address
+    marks = {"cycle": 0, "chan": [], "push": []}
+    cocotb.start_soon(watch_handshakes(dut, marks, push_address))
+    overflow_mask = env.map.field("STATUS", "OVERFLOW").mask
+    rounds = []
+
+    for delay in range(64):
+        base = 20 + 10 * (delay % 20)
+        first = mmse_packet(f"leave-{delay}-first", base, build, keep=True, num_sc=4, num_sym=1)
+        await env.submit(first)
+        await env.wait_records(budget([first]))
+        await read_completions_until_idle(env)
+
+        # A first pass held by its noise beat, the chain's end behind it, six first passes
+        env.chan.pause = True
+        head = mmse_packet(f"leave-{delay}-head", base + 1, build, num_sc=4, num_sym=1)
+        repass = make_repass(first, base + 2)
+        fill = [mmse_packet(f"leave-{delay}-fill{n}", base + 3 + n, build, num_sc=2, num_sym=1)
+                for n in range(6)]
+        for packet in [head, repass, *fill]:
+            await env.submit(packet)
+        levels = await env.levels()
+        assert levels["DESC_LEVEL"] == 8, f"round {delay}: queue not full: {levels}"
+
+        # The push, timed from the noise beat
+        late = mmse_packet(f"leave-{delay}-late", base + 9, build, num_sc=2, num_sym=1)
+        await env.stage_descriptor(late.staged())
+        await env.apb.wait()
+        env.vec.pause = True
+        taken_before = len(marks["chan"])
+        env.chan.pause = False
+        while len(marks["chan"]) == taken_before:
+            await RisingEdge(dut.clk)
+        noise_at = marks["chan"][taken_before]
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        env.apb.write_nowait(push_address, 1)
+        await env.apb.wait()
+        push_at = marks["push"][-1]
+        status = await env.read("STATUS")
+
+        # X's bank stays ready while its vectors are held, so the passes behind R cannot start
+        await ClockCycles(dut.clk, 200)
+        level = (await env.levels())["DESC_LEVEL"]
+        env.vec.pause = False
+        overflow = bool(status & overflow_mask)
+        rounds.append((push_at - noise_at, overflow, level))
+        assert level == (6 if overflow else 7), f"round {delay}: {rounds[-1]}"
+        refused = status & (env.map.field("STATUS", "DESC_ERR").mask
+                            | env.map.field("STATUS", "CHAIN_ERR").mask)
+        assert not refused, f"round {delay}: STATUS {status:#x}"
+        if overflow:
+            await env.write("STATUS", overflow_mask)
+        else:
+            assert env.chains.push(late.staged()) == []
+            env.note_pass(late)
+            env.queue_beats(late)
+
+        await read_completions_until_idle(env)
+        problems = env.completion_problems() + await env.state_problems()
+        assert not problems, f"round {delay}: " + " | ".join(problems)
+        await env.clear_status()
+        taken = [index for index, entry in enumerate(rounds) if not entry[1]]
+        if len(taken) == 2:
+            break
+
+    dut._log.info(f"push after the noise beat, overflow, level after: {rounds}")
+    offsets = [entry[0] for entry in rounds]
+    assert offsets == list(range(offsets[0], offsets[0] + len(rounds))), offsets
+    outcomes = [entry[1] for entry in rounds]
+    assert outcomes[0], "the first push was taken, so the sweep starts too late"
+    assert outcomes == [True] * (len(rounds) - 2) + [False, False], outcomes
+    env.finish()
+
+
+@cocotb.test(**WATCHDOG)
+async def push_after_pop_frees_repass(dut):
+    # The repass at the head of a full queue is held by eight unread completions. Only a pop
+    # frees it, and a push written right behind the pop acts in the cycle after the repass left.
+    env = await start(dut, 59, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    push_address = env.map.reg("PUSH").address
+    pop_address = env.map.reg("CMPL_POP").address
+    marks = {"cycle": 0, "chan": [], "push": [], "pop": []}
+    cocotb.start_soon(watch_handshakes(dut, marks, push_address, pop_address))
+
+    first = mmse_packet("pop-first", 120, build, keep=True, num_sc=4, num_sym=1)
+    others = [mmse_packet(f"pop-other{n}", 121 + n, build, num_sc=2, num_sym=1) for n in range(7)]
+    for packet in [first, *others]:
+        await env.submit(packet)
+    await env.wait_records(budget([first, *others]))
+    await settle(env, 200)
+    levels = await env.levels()
+    assert (levels["STARTED"], levels["CMPL_LEVEL"]) == (0, 8), levels
+
+    # The repass and seven first passes fill the queue, and nothing can start
+    repass = make_repass(first, 128)
+    fill = [mmse_packet(f"pop-fill{n}", 129 + n, build, num_sc=2, num_sym=1) for n in range(7)]
+    for packet in [repass, *fill]:
+        await env.submit(packet)
+    await settle(env, 200)
+    levels = await env.levels()
+    assert (levels["DESC_LEVEL"], levels["STARTED"], levels["CMPL_LEVEL"]) == (8, 0, 8), levels
+
+    # The chain model starts passes without the completion reservation, so these two pushes
+    # are judged here and given to the model only when taken.
+    dropped = mmse_packet("pop-dropped", 136, build, num_sc=2, num_sym=1, model=False)
+    await env.stage_descriptor(dropped.staged())
+    await env.write("PUSH", 1)
+    status = await env.status()
+    assert [name for name in ("DESC_ERR", "OVERFLOW", "CHAIN_ERR") if status[name]] == \
+        ["OVERFLOW"], status
+    await env.write("STATUS", env.map.field("STATUS", "OVERFLOW").mask)
+
+    late = mmse_packet("pop-late", 137, build, num_sc=2, num_sym=1)
+    await env.stage_descriptor(late.staged())
+    head = await env.regs.fields("CMPL0")
+    head.update(await env.regs.fields("CMPL1"))
+    head.update(await env.regs.fields("CMPL2"))
+    env.completed.append(head)
+    await env.apb.wait()
+    env.apb.write_nowait(pop_address, 1)
+    env.apb.write_nowait(push_address, 1)
+    await env.apb.wait()
+    assert marks["push"][-1] == marks["pop"][-1] + 2, marks
+    status = await env.status()
+    assert not any(status[name] for name in ("DESC_ERR", "OVERFLOW", "CHAIN_ERR")), status
+    levels = await env.levels()
+    assert (levels["DESC_LEVEL"], levels["STARTED"] + levels["CMPL_LEVEL"]) == (8, 8), levels
+    assert env.chains.push(late.staged()) == []
+    env.note_pass(late)
+    env.queue_beats(late)
+
+    await read_completions_until_idle(env)
+    problems = env.completion_problems() + await env.state_problems()
+    env.finish(*problems)
+
 # RESET
-async def offer_on_every_port(env, packet):
-    """Release reset with a transfer offered on every port, the prior stream included.
-
-    The sources send the remaining beats and leave the first ones alone until they are
-    taken, which on the prior stream is only once the pass runs.
-    """
-    dut = env.dut
-    streams = {"s_axis_chan": (env.chan, *packet.chan_stream()),
-               "s_axis_vec": (env.vec, *packet.vec_stream()),
-               "s_axis_prior": (env.prior, *packet.prior_stream())}
-    dut.rst_n.value = 1
-    dut.psel.value = 1
-    dut.penable.value = 0
-    dut.pwrite.value = 0
-    dut.paddr.value = env.map.reg("ID").address
-    dut.pstrb.value = 0
-    for prefix, (source, beats, lasts) in streams.items():
-        getattr(dut, f"{prefix}_tdata").value = beats[0]
-        getattr(dut, f"{prefix}_tlast").value = int(lasts[0])
-        getattr(dut, f"{prefix}_tvalid").value = 1
-        env.send_beats(source, beats[1:], lasts[1:])
-    env.priors_sent += len(streams["s_axis_prior"][1])
-    dut.m_axis_llr_tready.value = 1
-
-    # Access phase in the second cycle, which must complete at once
-    await RisingEdge(dut.clk)
-    dut.penable.value = 1
-    await ReadOnly()
-    ready = int(dut.pready.value)
-    data = int(dut.prdata.value)
-    await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
-    return ready, data
-
-
 @cocotb.test(**WATCHDOG)
 async def reset_mid_repass(dut):
     env = await start(dut, 50, poll=False)
@@ -442,36 +583,54 @@ async def reset_mid_repass(dut):
     await hold_after(env, env.vec, "vectors_taken", first.vectors + reading.vectors // 2)
     env.vec.pause = False
 
-    dut.rst_n.value = 0
-    for _ in range(6):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        quiet = [name for name in ("s_axis_chan_tready", "s_axis_vec_tready", "s_axis_prior_tready",
-                                   "pready", "m_axis_llr_tvalid", "irq") if int(getattr(dut, name).value)]
-        assert not quiet, f"in reset: {quiet} high"
-    await RisingEdge(dut.clk)
-    for source in (env.chan, env.vec, env.prior):
-        source.clear()
-    env.pending.clear()
-    env.scoreboard.expected.clear()
-    env.scoreboard.received = 0
-    env.vectors_taken = env.chan_taken = env.priors_taken = env.priors_sent = 0
+    await hold_reset(dut, 7)
+    forget_traffic(env)
     env.check_chains()
 
     # The closed chain's name starts a new first pass with priors
     fresh = with_priors(drsd_packet("reset-fresh", first.pkt_id, build, num_sc=8, model=False),
                         priors.random_priors(13, (2, 8, 12)))
     env.scoreboard.expect(fresh.records)
-    ready, ident = await offer_on_every_port(env, fresh)
-    assert ready and ident == env.map.reg("ID").reset, (
-        f"APB read in the first cycle after reset: pready {ready}, ID {ident:#x}")
-    for name, register in env.map.registers.items():
-        if name not in ("PUSH", "ABORT", "RELEASE", "CMPL_POP", "BUILD"):
-            value = await env.read(name)
-            assert value == (register.reset or 0), f"{name} reads {value:#x} after reset"
+    problems = first_access_problems(
+        env, *await first_cycle_accesses(env, fresh, with_priors=True))
+    problems += await reset_values_problems(env, build)
     assert await env.push(fresh.staged()) == []
     env.note_pass(fresh)
-    await finish(env, [fresh])
+    await finish(env, [fresh], problems)
+
+
+@cocotb.test(**WATCHDOG)
+async def reset_with_chain_retained(dut):
+    env = await start(dut, 52, poll=False)
+    env.check_chains()
+    build = build_of(env)
+    first = mmse_packet("idle-chain-first", 104, build, keep=True)
+    await env.submit(first)
+    await env.wait_records(budget([first]))
+    await env.completions()
+    await settle(env, 200)
+    await state_check(env, "with the chain retained")
+    problems = env.completion_problems()
+
+    # The shortest reset the interface allows, the block idle with bank 0 retained
+    await hold_reset(dut, RESET_LATENCY + 1)
+    forget_traffic(env)
+    env.check_chains()
+
+    # The chain's name is free again and its repass is refused
+    fresh = mmse_packet("idle-chain-fresh", first.pkt_id, build, num_sc=8, keep=True, model=False)
+    with_priors(fresh, priors.random_priors(14, zero_priors(fresh).shape))
+    env.scoreboard.expect(fresh.records)
+    problems += first_access_problems(
+        env, *await first_cycle_accesses(env, fresh, with_priors=True))
+    problems += await reset_values_problems(env, build)
+    stale = make_repass(first, 105, model=False)
+    await env.submit(stale, expect_refusal=["DESC_ERR", "CHAIN_ERR"])
+    assert await env.push(fresh.staged()) == []
+    env.note_pass(fresh)
+    end = make_repass(fresh, 106, prior=True, priors=agreeing(fresh, 15))
+    await env.submit(end)
+    await finish(env, [fresh, end], problems)
 
 
 # TWO CHAINS
