@@ -58,6 +58,7 @@ rtl/units/gmd_job_ctrl.sv
 rtl/units/gmd_job_desc_queue.sv
 rtl/units/gmd_job_order.sv
 rtl/units/gmd_lindet_round.sv
+rtl/units/gmd_lindet_sinr.sv
 rtl/units/gmd_linear_det.sv
 rtl/units/gmd_llr_assembler.sv
 rtl/units/gmd_rsqrt.sv

@@ -26,24 +26,16 @@ module gmd_linear_det
   // STAGES
   // Stage n is the register that holds a half n cycles after it was on det.
   localparam int unsigned LATENCY = LIN_LATENCY;
-  localparam int unsigned RECIP_LATENCY = 13;
   localparam int unsigned ST_SUM = 6;  // A
   localparam int unsigned ST_S = ST_SUM + 2;  // s, after the two-stage rounding
   localparam int unsigned ST_SELECT = SOFT_LATENCY;  // coupling terms of the half's lanes
   localparam int unsigned ST_WORD_MAG = ST_SELECT - 3;  // coupling magnitudes of one word
   localparam int unsigned ST_PROD = ST_SELECT + 1;
-  localparam int unsigned ST_C = ST_PROD + 4;  // C, and T with the noise term shifted
-  localparam int unsigned ST_V = ST_C + 1;
+  localparam int unsigned ST_C = ST_PROD + 4;  // C
   localparam int unsigned ST_R = ST_C + 2;  // rnd(C, 5 + c_sh)
   localparam int unsigned ST_Z = ST_R + 1;
   localparam int unsigned ST_BIAS_PROD = ST_Z + 1;
   localparam int unsigned ST_X = ST_BIAS_PROD + 2;  // unbiased estimate
-  localparam int unsigned ST_RECIP_IN = ST_V + 4;
-  localparam int unsigned ST_RECIP_OUT = ST_RECIP_IN + RECIP_LATENCY;
-
-  if (ST_RECIP_OUT + 1 != LATENCY) begin : g_latency_check
-    $error("gmd_linear_det: stage counts do not match LIN_LATENCY");
-  end
 
   // DATAPATH WIDTHS
   localparam int unsigned IQ_FRAC = IQ_W - 1;
@@ -63,27 +55,11 @@ module gmd_linear_det
   localparam int unsigned SQ_W = 2 * CPL_W - 1;  // one squared component, at most 2^18
   localparam int unsigned MAG_W = SQ_W + 1;
   localparam int unsigned T_PROD_W = MAG_W + VAR_W;
-  localparam int unsigned T_SUM_W = T_PROD_W + 3;
-  localparam int unsigned V_W = 50;  // U2.48
-  localparam int unsigned V_FRAC = 48;
-  localparam int unsigned V_SUM_W = V_W + 2;
-  localparam int unsigned V_MANT_W = 16;
-  localparam int unsigned BITLEN_W = 6;
-  localparam int unsigned W_W = 2 * FMANT_W + V_MANT_W;
-  localparam int unsigned RECIP_IN_W = 30;
-  localparam int unsigned RECIP_OUT_W = 20;
-  localparam int unsigned SINR_EXP_W = 10;
   localparam int unsigned SHIFT_W = 8;
 
   localparam int signed G_SHIFT_OFFSET = S_FRAC - G_FRAC - IQ_FRAC;
   localparam int signed BIAS_SHIFT_OFFSET = EST_FRAC - S_FRAC - (FMANT_W - 1);
   localparam int signed CANCEL_SHIFT_OFFSET = CPL_W + XBAR_FRAC - S_FRAC;
-  localparam int signed T_SHIFT_OFFSET = V_FRAC - 2 * CPL_W - VAR_FRAC;
-  localparam int signed NOISE_SHIFT_OFFSET = V_FRAC - (FMANT_W - 1);
-  localparam int signed SINR_EXP_OFFSET = 94;
-
-  localparam logic [V_W-1:0] V_MAX = {V_W{1'b1}};
-  localparam ufloat_t UFLOAT_MAX = '{exp: {1'b0, {(FEXP_W - 1) {1'b1}}}, mant: {FMANT_W{1'b1}}};
 
   // Slot of pair (k, j), k < j, in its word's list: word x 64 + index
   function automatic int unsigned pair_slot(input int unsigned k, input int unsigned j);
@@ -119,15 +95,6 @@ module gmd_linear_det
       end
     end
     return 0;
-  endfunction
-
-  function automatic logic [BITLEN_W-1:0] bitlen(input logic [63:0] value);
-    logic [BITLEN_W-1:0] length;
-    length = '0;
-    for (int i = 0; i < 64; i++) begin
-      if (value[i]) length = BITLEN_W'(i + 1);
-    end
-    return length;
   endfunction
 
   function automatic int unsigned own_stream(input logic half, input int unsigned lane);
@@ -537,23 +504,6 @@ module gmd_linear_det
     end
   end
 
-  // VARIANCE SUM
-  logic [T_SUM_W-1:0] cv_quad[LANES] [TERMS/2];
-  logic [T_SUM_W-1:0] cv_pair[LANES] [TERMS/4];
-  logic [T_SUM_W-1:0] t_sum  [LANES];
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int q = 0; q < TERMS / 2; q++) begin
-        cv_quad[l][q] <= T_SUM_W'(cv_prod[l][2*q]) + T_SUM_W'(cv_prod[l][2*q+1]);
-      end
-      for (int q = 0; q < TERMS / 4; q++) begin
-        cv_pair[l][q] <= cv_quad[l][2*q] + cv_quad[l][2*q+1];
-      end
-      t_sum[l] <= cv_pair[l][0] + cv_pair[l][1];
-    end
-  end
-
   // Shift of the vector, delayed to stages ST_C - 1 and ST_C
   logic [CPL_SH_W-1:0] sh_t;
   logic [CPL_SH_W-1:0] sh_c;
@@ -569,25 +519,14 @@ module gmd_linear_det
 
   always_ff @(posedge clk) sh_c <= sh_t;
 
-  // STATE FIELDS FOR THE LATER STAGES
-  ufloat_t [LANES-1:0] noise_v;
+  // BIAS FOR THE LATER STAGES
   ufloat_t [LANES-1:0] bias_v;
   ufloat_t [LANES-1:0] bias_z;
   ufloat_t [LANES-1:0] bias_p;
-  ufloat_t [LANES-1:0] bias_x;
 
   gmd_ldl_delay #(
       .W    (LANES * UFLOAT_W),
-      .DEPTH(ST_C - 2)
-  ) u_noise_delay (
-      .clk     (clk),
-      .in_data (noise_q),
-      .out_data(noise_v)
-  );
-
-  gmd_ldl_delay #(
-      .W    (LANES * UFLOAT_W),
-      .DEPTH(ST_V)
+      .DEPTH(ST_R - 1)
   ) u_bias_delay (
       .clk     (clk),
       .in_data (bias_q),
@@ -597,165 +536,25 @@ module gmd_linear_det
   always_ff @(posedge clk) begin
     bias_z <= bias_v;
     bias_p <= bias_z;
-    bias_x <= bias_p;
   end
 
-  // RESIDUAL VARIANCE
-  logic [       V_W:0] noise_term[LANES];  // clamped to 2^50
-  logic [       V_W:0] t_term    [LANES];  // clamped to 2^50
-  logic [     V_W-1:0] v_value   [LANES];
-  logic [     V_W-1:0] v_norm_in [LANES];
-  logic [BITLEN_W-1:0] v_len     [LANES];
-  logic [   LANES-1:0] v_zero;
+  // RESIDUAL VARIANCE AND SINR
+  ufloat_t [LANES-1:0] est_sinr;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_v
-    logic signed [SHIFT_W-1:0] noise_shift;
-    logic        [       63:0] noise_wide;
-    logic signed [SHIFT_W-1:0] t_shift;
-    logic        [       63:0] t_wide;
-    logic        [V_SUM_W-1:0] v_sum;
-
-    assign noise_shift = SHIFT_W'($signed(noise_v[l].exp)) + SHIFT_W'(NOISE_SHIFT_OFFSET);
-    assign t_shift = SHIFT_W'(T_SHIFT_OFFSET) - SHIFT_W'({sh_t, 1'b0});
-
-    // A noise shift above 50 gives at least 2^50 for any nonzero mantissa, as 50 does.
-    always_comb begin
-      if (noise_shift > SHIFT_W'(V_W)) noise_wide = 64'(noise_v[l].mant) << V_W;
-      else noise_wide = 64'(noise_v[l].mant) << noise_shift;
-      if (t_shift >= 0) t_wide = 64'(t_sum[l]) << t_shift;
-      else t_wide = 64'(t_sum[l]) >> (-t_shift);
-    end
-
-    always_ff @(posedge clk) begin
-      noise_term[l] <= (noise_wide >= (64'(1) << V_W)) ? (V_W + 1)'(1) << V_W : (V_W + 1)'(noise_wide);
-      t_term[l] <= (t_wide >= (64'(1) << V_W)) ? (V_W + 1)'(1) << V_W : (V_W + 1)'(t_wide);
-    end
-
-    assign v_sum = V_SUM_W'(noise_term[l]) + V_SUM_W'(t_term[l]);
-
-    always_ff @(posedge clk) begin
-      v_value[l] <= (v_sum[V_SUM_W-1:V_W] != '0) ? V_MAX : v_sum[V_W-1:0];
-    end
-
-    always_ff @(posedge clk) begin
-      v_norm_in[l] <= v_value[l];
-      v_len[l]     <= bitlen(64'(v_value[l]));
-      v_zero[l]    <= (v_value[l] == '0);
-    end
-  end
-
-  // BETA SQUARED TIMES V
-  logic [  V_MANT_W-1:0] v_mant  [LANES];
-  logic [ 2*FMANT_W-1:0] bias_sq [LANES];
-  logic [       W_W-1:0] w_value [LANES];
-  logic [RECIP_IN_W-1:0] recip_in[LANES];
-  logic [  BITLEN_W-1:0] w_len   [LANES];
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_w
-    // The normalized values sit in the low bits of the shifted ones.
-    // verilator lint_off UNUSEDSIGNAL
-    logic [     V_W-1:0] v_shifted;
-    logic [     W_W-1:0] w_shifted;
-    // verilator lint_on UNUSEDSIGNAL
-    logic [BITLEN_W-1:0] w_bits;
-
-    always_comb begin
-      if (v_len[l] <= BITLEN_W'(V_MANT_W))
-        v_shifted = v_norm_in[l] << (BITLEN_W'(V_MANT_W) - v_len[l]);
-      else v_shifted = v_norm_in[l] >> (v_len[l] - BITLEN_W'(V_MANT_W));
-    end
-
-    always_ff @(posedge clk) begin
-      v_mant[l]  <= V_MANT_W'(v_shifted);
-      bias_sq[l] <= bias_v[l].mant * bias_v[l].mant;
-    end
-
-    always_ff @(posedge clk) begin
-      w_value[l] <= bias_sq[l] * v_mant[l];
-    end
-
-    assign w_bits = bitlen(64'(w_value[l]));
-
-    always_comb begin
-      if (w_bits <= BITLEN_W'(RECIP_IN_W))
-        w_shifted = w_value[l] << (BITLEN_W'(RECIP_IN_W) - w_bits);
-      else w_shifted = w_value[l] >> (w_bits - BITLEN_W'(RECIP_IN_W));
-    end
-
-    always_ff @(posedge clk) begin
-      recip_in[l] <= RECIP_IN_W'(w_shifted);
-      w_len[l]    <= w_bits;
-    end
-  end
-
-  // SINR EXPONENT AND SPECIAL CASES
-  // Flags of stage ST_RECIP_IN + 1, delayed alongside the reciprocal
-  typedef struct packed {
-    logic                         zero;     // zero bias mantissa, SINR zero
-    logic                         largest;  // V = 0
-    logic signed [SINR_EXP_W-1:0] exp;
-  } sinr_side_t;
-
-  sinr_side_t [   LANES-1:0] sinr_side;
-  sinr_side_t [   LANES-1:0] sinr_side_out;
-  logic       [   LANES-1:0] v_zero_x;
-  logic       [BITLEN_W-1:0] v_len_x       [LANES];
-
-  gmd_ldl_delay #(
-      .W    (LANES),
-      .DEPTH(ST_RECIP_IN - (ST_V + 1))
-  ) u_v_zero_delay (
-      .clk     (clk),
-      .in_data (v_zero),
-      .out_data(v_zero_x)
+  gmd_lindet_sinr #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .PROD_W     (T_PROD_W),
+      .NOISE_LEAD (ST_PROD - 1),
+      .LATENCY    (LATENCY - ST_PROD)
+  ) u_sinr (
+      .clk         (clk),
+      .in_var_prod (cv_prod),
+      .in_noise    (noise_q),
+      .in_sh       (sh_t),
+      .in_bias     (bias_v),
+      .in_bias_late(bias_p),
+      .out_sinr    (est_sinr)
   );
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_v_len
-    gmd_ldl_delay #(
-        .W    (BITLEN_W),
-        .DEPTH(ST_RECIP_IN - (ST_V + 1))
-    ) u_v_len_delay (
-        .clk     (clk),
-        .in_data (v_len[l]),
-        .out_data(v_len_x[l])
-    );
-  end
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_sinr_side
-    logic signed [SINR_EXP_W-1:0] bias_exp_twice;
-
-    assign bias_exp_twice = SINR_EXP_W'($signed(bias_x[l].exp)) <<< 1;
-
-    always_ff @(posedge clk) begin
-      sinr_side[l].zero <= (bias_x[l].mant == '0);
-      sinr_side[l].largest <= v_zero_x[l];
-      sinr_side[l].exp <= SINR_EXP_W'(SINR_EXP_OFFSET) - SINR_EXP_W'(w_len[l]) - bias_exp_twice
-          - SINR_EXP_W'(v_len_x[l]);
-    end
-  end
-
-  gmd_ldl_delay #(
-      .W    (LANES * $bits(sinr_side_t)),
-      .DEPTH(ST_RECIP_OUT - (ST_RECIP_IN + 1))
-  ) u_sinr_side_delay (
-      .clk     (clk),
-      .in_data (sinr_side),
-      .out_data(sinr_side_out)
-  );
-
-  // RECIPROCAL
-  logic [RECIP_OUT_W-1:0] recip_out[LANES];
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_recip
-    gmd_recip #(
-        .IN_W (RECIP_IN_W),
-        .OUT_W(RECIP_OUT_W)
-    ) u_recip (
-        .clk  (clk),
-        .in_x (recip_in[l]),
-        .out_y(recip_out[l])
-    );
-  end
 
   // ESTIMATE
   logic signed [S_W-1:0] s_re_z[LANES];
@@ -868,7 +667,6 @@ module gmd_linear_det
   logic                              est_valid_q;
   logic                              est_half_q;
   vec_tag_t                          est_tag_q;
-  ufloat_t  [LANES-1:0]              est_sinr_q;
   logic                              est_ill_q;
 
   // OUTPUT STAGE
@@ -883,24 +681,12 @@ module gmd_linear_det
     est_half_q <= side_q[LATENCY-1].half;
     est_tag_q  <= side_q[LATENCY-1].tag;
     est_ill_q  <= side_q[LATENCY-1].half ? ill_q[LATENCY-1] : ill_q[LATENCY-2];
-    for (int l = 0; l < LANES; l++) begin
-      if (sinr_side_out[l].zero) est_sinr_q[l] <= '0;
-      else if (sinr_side_out[l].largest) est_sinr_q[l] <= UFLOAT_MAX;
-      else if (sinr_side_out[l].exp > SINR_EXP_W'(2 ** (FEXP_W - 1) - 1))
-        est_sinr_q[l] <= UFLOAT_MAX;
-      else if (sinr_side_out[l].exp < -SINR_EXP_W'(2 ** (FEXP_W - 1))) est_sinr_q[l] <= '0;
-      else
-        est_sinr_q[l] <= '{
-            exp: FEXP_W'(sinr_side_out[l].exp),
-            mant: recip_out[l][RECIP_OUT_W-1-:FMANT_W]
-        };
-    end
   end
 
   assign est.valid = est_valid_q;
   assign est.half  = est_half_q;
   assign est.est   = est_q;
-  assign est.sinr  = est_sinr_q;
+  assign est.sinr  = est_sinr;
   assign est.ill   = est_ill_q;
   assign est.tag   = est_tag_q;
 

@@ -31,6 +31,7 @@ SOURCES = [
     "rtl/if/gmd_est_if.sv",
     "rtl/if/gmd_soft_if.sv",
     "rtl/units/gmd_lindet_round.sv",
+    "rtl/units/gmd_lindet_sinr.sv",
     "rtl/units/inverter/gmd_ldl_delay.sv",
     "rtl/units/inverter/gmd_ldl_mul.sv",
     "rtl/units/inverter/gmd_recip_iter.sv",
