@@ -12,7 +12,8 @@ With the whitened, normalized system, G H = I - lambda P^-1, so for every stream
 * the residual variance V_k = N_k + sum over j != k of \|c_kj\|^2 v_j, a sum of non-negative terms,
 * the per-vector SINR mu_k^2 / V_k = 1 / (beta_k^2 V_k), by a Newton-Raphson reciprocal.
 
-x_bar_j and v_j come from ``gmd_soft_sym`` (Soft-symbol unit).
+x_bar_j and v_j come from ``gmd_soft_sym`` (Soft-symbol unit), which the unit contains.
+The unit also contains ``gmd_lindet_sinr``, which forms V_k and the SINR from the variance products on.
 Stream k's own prior is not used, so its LLRs are extrinsic.
 A pass without priors has x_bar = 0 and v = 1, so V_k = mu_k (1 - mu_k) up to the stored formats and the SINR is 1 / (lambda [P^-1]_kk) - 1.
 The whitening is folded into G, so y is used exactly as received.
@@ -256,6 +257,39 @@ It has 355,920 cells, 58,897 of them registers, in 52,641 um2.
 The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 218,000 cells, 44,000 registers and 33,600 um2.
 The latest path runs from the soft-symbol valid, which selects between the port and the held copy for every term, into the variance products.
 Most registers are delay lines: the sideband and the state fields run for up to 39 stages, s waits 15 stages for the cancellation, and x waits 12 for the SINR.
+
+SINR block
+~~~~~~~~~~
+
+``gmd_lindet_sinr`` holds the SINR column of the stage table above from the first sum level on, with the noise delay line, the reciprocals and the register of ``est.sinr``.
+The variance products stay in the unit's product stage beside the cancellation products, so the latest path of the unit (above) does not cross into the block.
+The bias runs through the unit's delay line, which the estimate uses as well, and the block takes it at two stages instead of keeping a copy.
+Its parameters are ``NUM_STREAMS``, ``PROD_W`` (the product width, 36), ``NOISE_LEAD`` (16) and ``LATENCY`` (23, from the products to ``out_sinr``), and it fails elaboration when its stage count does not match ``LATENCY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - unit stage
+     - description
+   * - ``in_var_prod``
+     - 17
+     - \|c_kj\|^2 v_j of every lane and term, zero for unused terms
+   * - ``in_noise``
+     - 1
+     - ``noise`` of every lane, from the input stage
+   * - ``in_sh``
+     - 20
+     - c_sh of the vector
+   * - ``in_bias``
+     - 23
+     - ``bias`` of every lane, for b_m^2
+   * - ``in_bias_late``
+     - 25
+     - the same ``bias``, for the exponent and the zero flag
+   * - ``out_sinr``
+     - 40
+     - ``est.sinr``
 
 Verification
 ------------
