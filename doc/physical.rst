@@ -426,6 +426,8 @@ The retained chains, the prior stream, DRSD with priors and the MMSE path with p
 We laid out the changed blocks again with ``make pnr PNR_BLOCKS=<block>``, one or two at a time with two threads each and a 12 GB address-space limit, on a machine shared with other jobs.
 The DRSD units of commit c4b6d9b are equal, file for file and with the same packages, to those of commit 909bcd3, which holds the MMSE path with priors.
 The linear detector, which now contains the soft-symbol unit (355,920 cells after ``make synth-unit``), is laid out at the small build's size, and the soft-symbol unit whole at the large build's.
+The linear detector's row comes from commit 6aa2fe5, which moves its residual variance and SINR stages into ``gmd_lindet_sinr`` with the same arithmetic and latency, laid out with ``make pnr PNR_BLOCKS=gmd_linear_det.small PNR_CORES=3``.
+Synthesis gave the same 150,086 cells as the layout from commit 909bcd3. The placement differs, and the slow corner's setup slack rose from 47.7 ps to 63.7 ps while the fast corner's hold slack fell from 13.8 ps to 10.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -471,15 +473,15 @@ The linear detector, which now contains the soft-symbol unit (355,920 cells afte
      - 1,607.8
      - 14.1
    * - ``gmd_linear_det.small``
-     - 909bcd3
+     - 6aa2fe5
      - 150,086
-     - 225,057
-     - 28,623.1
-     - 57.8
-     - 47.7
-     - 79.6
-     - 1,457.6
-     - 13.8
+     - 223,130
+     - 28,519.9
+     - 57.6
+     - 63.7
+     - 77.0
+     - 1,459.3
+     - 10.4
    * - ``gmd_min_tracker``
      - c4b6d9b
      - 61,771
@@ -534,7 +536,7 @@ The linear detector, which now contains the soft-symbol unit (355,920 cells afte
 None of these blocks has a macro.
 Every one has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 ``gmd_sic_lane`` has 7,467 ports with the prior terms, and pin placement at its earlier 28 % utilization asked for a die edge of 717 um where the core gave 520 um, so ``pnr/blocks/gmd_sic_lane.mk`` sets 14 %.
-``gmd_linear_det.small`` keeps the least setup margin, 47.7 ps at the slow corner.
+``gmd_linear_det.small`` keeps the least setup margin, 63.7 ps at the slow corner.
 
 ``gmd_llr_assembler`` with its 128-beat buffer was laid out again as well, with a hook for its new register file macros, and its row and the note on it are in the table of the previous section.
 ``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
