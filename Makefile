@@ -51,19 +51,41 @@ test-event:
 	@$(EVENT_SIM_CMD)
 
 # FORMAL
-# Each task must end in PASS: a failed, undecided or timed-out proof fails the target.
-FORMAL_TASKS := seq_kind seq_cover assembler_kind assembler_cover banks_kind banks_cover chains_cover
+# Every task of the .sby file runs, the long ones first and FORMAL_JOBS at a time. A task passes
+# only on its DONE (PASS) line, so a failed, undecided or timed-out proof fails the target.
+FORMAL_DIR := build/formal
+FORMAL_TASKS = $(shell cd dv/formal && sby --dumptasks gmd_formal.sby)
+FORMAL_LONG := banks_kind banks_cover chains_cover
+FORMAL_ORDER = $(filter $(FORMAL_LONG),$(FORMAL_TASKS)) $(filter-out $(FORMAL_LONG),$(FORMAL_TASKS))
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 FORMAL_TIMEOUT ?= 1200
 
 formal:
-	@mkdir -p build/formal
-	@for task in $(FORMAL_TASKS); do \
-	  echo "formal: $$task"; \
-	  rm -rf build/formal/$$task; \
-	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$$task gmd_formal.sby $$task \
-	    > ../../build/formal/$$task.log 2>&1) || { tail -n 20 build/formal/$$task.log; exit 1; }; \
-	  grep "DONE" build/formal/$$task.log; \
-	done
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@test -n "$(strip $(FORMAL_TASKS))" || { echo "formal: no task listed by dv/formal/gmd_formal.sby"; exit 1; }
+	@echo "formal: $(words $(FORMAL_TASKS)) tasks, $(FORMAL_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -O -j $(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_ORDER)) \
+	  || { echo "formal: failed"; exit 1; }
+
+# The recipe is marked recursive so that sby takes job slots from this make for its second
+# solver process (base case and induction step run side by side).
+formal-task-%:
+	@mkdir -p $(FORMAL_DIR)
+	+@start=$$(date +%s); \
+	(cd dv/formal && timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* gmd_formal.sby $*) \
+	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	took=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "DONE (PASS, rc=0)" $(FORMAL_DIR)/$*.log; then \
+	  echo "formal: $* passed in $$took s"; \
+	  grep -E "summary: (engine_|successful|reached cover)" $(FORMAL_DIR)/$*.log | sed 's/.*\] summary: /  /'; \
+	else \
+	  if [ $$status -eq 124 ]; then why="timed out"; else why="exit $$status"; fi; \
+	  echo "formal: $* failed ($$why) after $$took s, end of $(FORMAL_DIR)/$*.log:"; \
+	  tail -n 30 $(FORMAL_DIR)/$*.log; \
+	  exit 1; \
+	fi
 
 # COVERAGE
 COVERAGE_DIR := build/cov
