@@ -41,10 +41,19 @@ lint-slang:
 	done
 
 # TEST
-# The two top-level models are built side by side first, then shared by the parallel tests.
+# The two top-level models are built side by side, and the model-only tests of dv/model run on the
+# cores that the builds leave free. The simulations follow and share the models.
+MODEL_JOBS ?= $(shell n=$(if $(filter auto,$(JOBS)),$$(nproc),$(JOBS)); echo $$(( n > 5 ? n - 4 : 1 )))
+
 test:
-	$(PYTHON) dv/top/build_models.py
-	$(PYTHON) -m pytest -q -n $(JOBS) dv
+	@mkdir -p build
+	@$(PYTHON) dv/top/build_models.py > build/top_models.log 2>&1 & builds=$$!; \
+	GMD_IDLE_FILE= $(PYTHON) -m pytest -q -n $(MODEL_JOBS) dv/model; status=$$?; \
+	wait $$builds; built=$$?; \
+	cat build/top_models.log; \
+	[ $$built -eq 0 ] || { echo "test: the top-level models did not build"; exit 1; }; \
+	$(PYTHON) -m pytest -q -n $(JOBS) dv --ignore=dv/model || status=1; \
+	exit $$status
 
 # TOP-LEVEL TESTBENCH IN THE EVENT-DRIVEN SIMULATOR
 test-event:
