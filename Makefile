@@ -171,8 +171,11 @@ gate-top: $(GATE_TOP_DIR)/$(TOP)
 	$(PYTHON) dv/common/memcap.py $(GATE_TOP_MEMORY) $(PYTHON) dv/gate/run_top.py $(GATE_TOP_DIR)
 
 # MUTANTS
+# Each row compiles its unit test on two cores, so half as many rows as cores run at a time.
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py

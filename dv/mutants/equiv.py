@@ -15,7 +15,9 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from run import REPO, apply, load
+from run import REPO, apply, bounded, load
+
+TIMEOUT_S = 1800
 
 # Flat wrappers of units whose ports are interfaces
 WRAPPERS = {
@@ -65,7 +67,10 @@ def prove_harness(row, root, top, extra, harness):
     config = root / "proof.sby"
     config.write_text("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
                       + harness_script(top, extra, root, harness))
-    result = subprocess.run(["sby", "-f", "-d", str(work), str(config)], capture_output=True, text=True)
+    try:
+        result = bounded(["sby", "-f", "-d", str(work), str(config)], TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return row, "not proved (time-out)"
     (root / "proof.log").write_text(result.stdout + result.stderr)
     return row, "proved equivalent" if result.returncode == 0 else "not proved"
 
@@ -85,8 +90,10 @@ def prove(row):
         + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n"
         "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct -icells -fwonly $mux -fwonly $pmux\n"
         "equiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n")
-    result = subprocess.run(["yosys", "-q", "-l", str(root / "equiv.log"), str(script)],
-                            capture_output=True, text=True)
+    try:
+        result = bounded(["yosys", "-q", "-l", str(root / "equiv.log"), str(script)], TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return row, "not proved (time-out)"
     return row, "proved equivalent" if result.returncode == 0 else "not proved"
 
 

@@ -1,15 +1,17 @@
 """Apply each mutant of the table to a copy of rtl/ and run its test; every CI row must be killed.
 
-Usage: run.py [--all] [ID ...]
+Usage: run.py [--jobs N] [--all] [ID ...]
 Without IDs, rows marked yes are run against their tests and rows marked equiv are proved equivalent by equiv.py.
 A mutant that does not build, or whose line is gone, is reported so that its row can leave the table.
-A wall-clock time-out is not a kill.
+A wall-clock time-out is not a kill, and neither is a test run that pytest ends on an error of its own.
 """
 
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -17,6 +19,19 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = REPO / "build" / "mutants"
 TIMEOUT_S = 900
+MARKS = ("yes", "equiv", "no")
+
+
+def expected_seconds(row):
+    """The long proofs start first."""
+    return 1 if row["ci"] == "equiv" else 0
+
+
+def available_cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
 
 
 def load():
@@ -44,6 +59,20 @@ def apply(row):
     return root
 
 
+def bounded(command, timeout, **options):
+    """subprocess.run in a session of its own, so that a time-out also ends the simulator or solver
+    that the command started."""
+    with subprocess.Popen(command, start_new_session=True, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                          text=True, **options) as process:
+        try:
+            stdout, stderr = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            raise
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+
+
 def builds(root):
     """The mutated copy passes both front ends of make lint, errors only."""
     commands = (
@@ -65,9 +94,8 @@ def run(row):
         return row, "no test named"
     env = dict(os.environ, GMD_RTL_ROOT=str(root), GMD_BUILD_TAG=f"mutants/{row['id']}/sim")
     try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-                                 row["test"]], cwd=REPO, env=env, capture_output=True, text=True,
-                                timeout=TIMEOUT_S)
+        result = bounded([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+                         TIMEOUT_S, cwd=REPO, env=env)
     except subprocess.TimeoutExpired:
         return row, "survived (time-out)"
     log = result.stdout + result.stderr
@@ -77,20 +105,38 @@ def run(row):
     # A test bench that does not compile proves nothing about the mutant.
     if "%Error: Exiting due to" in log or "No tests were discovered" in log:
         return row, "test does not build"
+    # Only failed tests kill. pytest exits 2 to 5 on an interrupt, an internal or usage error or
+    # an empty collection, none of which ran the test.
+    if result.returncode != 1:
+        return row, f"test did not run (pytest exit {result.returncode})"
     return row, "killed"
 
 
 def settle(row):
-    """Kill a test row, or prove an equiv row equivalent."""
+    """Kill a test row, or prove an equiv row equivalent, and time it."""
+    start = time.monotonic()
     if row["ci"] == "equiv":
         from equiv import prove
-        return prove(row)
-    return run(row)
+        row, outcome = prove(row)
+    else:
+        row, outcome = run(row)
+    return row, outcome, time.monotonic() - start
 
 
 def main():
     args = sys.argv[1:]
+    # Each worker runs one row, whose model compile takes two cores (GMD_BUILD_JOBS).
+    workers = max(1, available_cores() // 2)
+    if "--jobs" in args:
+        index = args.index("--jobs")
+        workers = int(args[index + 1])
+        del args[index:index + 2]
     rows = load()
+    unknown = [row for row in rows if row.get("ci") not in MARKS]
+    if unknown:
+        for row in unknown:
+            print(f"mutant {row['id']:>3}: ci column is {row.get('ci')!r}, not one of {', '.join(MARKS)}")
+        return 1
     if "--all" in args:
         chosen = rows
     elif args:
@@ -100,18 +146,17 @@ def main():
     if not chosen:
         print("mutants: no row selected")
         return 1
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    print(f"mutants: {len(chosen)} rows, {workers} at a time", flush=True)
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        # The long proofs start first.
-        ordered = sorted(chosen, key=lambda row: row["ci"] != "equiv")
+        ordered = sorted(chosen, key=expected_seconds, reverse=True)
         outcomes = list(pool.map(settle, ordered))
     bad = 0
-    for row, outcome in sorted(outcomes, key=lambda pair: int(pair[0]["id"])):
-        print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome}")
+    for row, outcome, seconds in sorted(outcomes, key=lambda triple: int(triple[0]["id"])):
+        print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome} ({seconds:.0f} s)")
         if outcome not in ("killed", "proved equivalent"):
             bad += 1
-    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    proved = sum(1 for _, outcome in outcomes if outcome == "proved equivalent")
+    killed = sum(1 for _, outcome, _ in outcomes if outcome == "killed")
+    proved = sum(1 for _, outcome, _ in outcomes if outcome == "proved equivalent")
     print(f"mutants: {killed} killed, {proved} proved equivalent, {bad} neither, of {len(outcomes)} run")
     if not args:
         for row in rows:
