@@ -12,18 +12,11 @@ include tools/tools.mk
 
 all: lint test elab
 
-# CI runs the test suite once, built with coverage, and the coverage target judges that run.
-# Each step prints its wall time.
-CI_STEP = start=$$(date +%s); $(1) || exit 1; echo "ci: $(2) took $$(( $$(date +%s) - start )) s"
-
+# CI runs the test suite once, built with coverage, and the coverage target judges that run. The
+# proofs and mutants start in the tail of the test run, with their output in build/ci. Each step
+# prints its wall time.
 ci:
-	@$(call CI_STEP,$(MAKE) lint,lint)
-	@rm -f $(COVERAGE_DIR)/*/coverage.*.dat
-	@$(call CI_STEP,GMD_COVERAGE=1 $(MAKE) test,test)
-	@$(call CI_STEP,$(MAKE) elab,elab)
-	@$(call CI_STEP,$(MAKE) coverage-report,coverage)
-	@$(call CI_STEP,$(MAKE) formal,formal)
-	@$(call CI_STEP,$(MAKE) mutants,mutants)
+	@$(PYTHON) .ci/steps.py
 
 # LINT
 lint: lint-verilator lint-slang

@@ -1,3 +1,8 @@
+import os
+from pathlib import Path
+
+import pytest
+
 # Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine, and of the
 # chain and prior tests in a run without coverage at 2 workers. The parallel workers take items longest
 # first, so that no long item starts near the end of a run.
@@ -90,3 +95,27 @@ def pytest_collection_modifyitems(config, items):
     if workers and len(head) == 2 * workers:
         items[:2 * workers] = [item for pair in zip(head[:workers], reversed(head[workers:]))
                                for item in pair]
+
+
+# IDLE WORKERS
+# make ci starts the proofs and mutants in the tail of the test run. For that the controller writes
+# the number of workers left without an item to GMD_IDLE_FILE each time an item ends.
+IDLE_FILE = os.environ.get("GMD_IDLE_FILE")
+progress = {"workers": 0, "items": 0, "ended": 0}
+
+
+@pytest.hookimpl(optionalhook=True)
+def pytest_xdist_node_collection_finished(node, ids):
+    progress["workers"] += 1
+    progress["items"] = len(ids)
+
+
+def pytest_runtest_logreport(report):
+    if not IDLE_FILE or not progress["workers"] or report.when != "teardown":
+        return
+    progress["ended"] += 1
+    idle = progress["workers"] - (progress["items"] - progress["ended"])
+    if idle > 0:
+        path = Path(IDLE_FILE)
+        path.with_suffix(".tmp").write_text(f"{idle}\n")
+        path.with_suffix(".tmp").replace(path)

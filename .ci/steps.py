@@ -1,0 +1,132 @@
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+LOGS = REPO / "build" / "ci"
+IDLE_FILE = LOGS / "test.idle"
+MAKE = [os.environ.get("MAKE", "make"), "--no-print-directory"]
+POLL_S = 2
+
+TAIL_LINES = 60
+
+
+def summary(name, lines):
+    """Lines of a passing step's log that go to the CI log."""
+    if name == "test":
+        closing = [line for line in lines if re.search(r"\d+ (passed|failed)", line)][-1:]
+        return [line for line in lines if line.startswith("built ")] + closing
+    return [line for line in lines if line.startswith(f"{name}:")]
+
+
+def cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+class Step:
+    def __init__(self, name, target, env=None, **variables):
+        self.name = name
+        self.log = LOGS / f"{name}.log"
+        command = MAKE + [target] + [f"{key}={value}" for key, value in variables.items()]
+        self.start = time.monotonic()
+        with open(self.log, "w") as log:
+            self.process = subprocess.Popen(command, cwd=REPO, stdout=log, stderr=subprocess.STDOUT,
+                                            stdin=subprocess.DEVNULL, env=dict(os.environ, **(env or {})))
+        self.status = None
+
+    def poll(self):
+        if self.status is None and self.process.poll() is not None:
+            self.status = self.process.returncode
+            self.report()
+        return self.status
+
+    def report(self):
+        lines = self.log.read_text(errors="replace").splitlines()
+        if self.status == 0:
+            for line in summary(self.name, lines):
+                print(line)
+        else:
+            print(f"ci: {self.name} failed (exit {self.status}), last lines of {self.log.relative_to(REPO)}:")
+            for line in lines[-TAIL_LINES:]:
+                print(f"  {line}")
+        took(self.name, self.start)
+
+
+def took(name, start):
+    print(f"ci: {name} took {time.monotonic() - start:.0f} s", flush=True)
+
+
+def foreground(name, target):
+    start = time.monotonic()
+    status = subprocess.run(MAKE + [target], cwd=REPO, stdin=subprocess.DEVNULL).returncode
+    if status:
+        print(f"ci: {name} failed (exit {status})")
+    took(name, start)
+    return status
+
+
+def idle_workers():
+    try:
+        return int(IDLE_FILE.read_text().strip() or 0)
+    except (FileNotFoundError, ValueError):
+        return 0
+
+
+def main():
+    count = cores()
+    formal_jobs = max(1, count // 4)
+    mutant_jobs = max(1, count // 2)
+    LOGS.mkdir(parents=True, exist_ok=True)
+    IDLE_FILE.unlink(missing_ok=True)
+    print(f"ci: {count} cores, proofs {formal_jobs} and mutants {mutant_jobs} at a time", flush=True)
+
+    # LINT AND ELABORATION
+    # A design that does not lint fails every later step, so CI stops here.
+    if foreground("lint", "lint"):
+        return 1
+    failed = ["elab"] if foreground("elab", "elab") else []
+
+    # TEST
+    for stale in (REPO / "build" / "cov").glob("*/coverage.*.dat"):
+        stale.unlink()
+    test = Step("test", "test", env={"GMD_COVERAGE": "1", "GMD_IDLE_FILE": str(IDLE_FILE)})
+    print("ci: test started, log in build/ci/test.log", flush=True)
+
+    # PROOFS AND MUTANTS IN THE TEST'S TAIL
+    # They start once half of the test's workers have no item left, so the machine stays about
+    # full without the long simulations of the tail losing their cores.
+    while test.poll() is None and idle_workers() < max(1, count // 2):
+        time.sleep(POLL_S)
+    if test.status is None:
+        print(f"ci: {idle_workers()} test workers idle, proofs and mutants started", flush=True)
+    running = [test,
+               Step("formal", "formal", FORMAL_JOBS=formal_jobs),
+               Step("mutants", "mutants", MUTANT_JOBS=mutant_jobs)]
+
+    # COVERAGE OF THE TEST RUN
+    while running:
+        time.sleep(POLL_S)
+        for step in list(running):
+            if step.poll() is None:
+                continue
+            running.remove(step)
+            if step.status:
+                failed.append(step.name)
+            if step is test and foreground("coverage", "coverage-report"):
+                failed.append("coverage")
+
+    if failed:
+        print(f"ci: failed: {' '.join(failed)}")
+        return 1
+    print("ci: every step passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
