@@ -59,7 +59,7 @@ class Step:
 
 
 def took(name, start):
-    print(f"ci: {name} took {time.monotonic() - start:.0f} s", flush=True)
+    print(f"ci: {name} took {time.monotonic() - start:.0f} s")
 
 
 def foreground(name, target):
@@ -79,12 +79,14 @@ def idle_workers():
 
 
 def main():
+    # The CI log is a pipe, and the foreground steps write to it directly.
+    sys.stdout.reconfigure(line_buffering=True)
     count = cores()
     formal_jobs = max(1, count // 4)
     mutant_jobs = max(1, count // 2)
     LOGS.mkdir(parents=True, exist_ok=True)
     IDLE_FILE.unlink(missing_ok=True)
-    print(f"ci: {count} cores, proofs {formal_jobs} and mutants {mutant_jobs} at a time", flush=True)
+    print(f"ci: {count} cores, proofs {formal_jobs} and mutants {mutant_jobs} at a time")
 
     # LINT AND ELABORATION
     # A design that does not lint fails every later step, so CI stops here.
@@ -96,7 +98,7 @@ def main():
     for stale in (REPO / "build" / "cov").glob("*/coverage.*.dat"):
         stale.unlink()
     test = Step("test", "test", env={"GMD_COVERAGE": "1", "GMD_IDLE_FILE": str(IDLE_FILE)})
-    print("ci: test started, log in build/ci/test.log", flush=True)
+    print("ci: test started, log in build/ci/test.log")
 
     # PROOFS AND MUTANTS IN THE TEST'S TAIL
     # They start once half of the test's workers have no item left, so the machine stays about
@@ -104,7 +106,7 @@ def main():
     while test.poll() is None and idle_workers() < max(1, count // 2):
         time.sleep(POLL_S)
     if test.status is None:
-        print(f"ci: {idle_workers()} test workers idle, proofs and mutants started", flush=True)
+        print(f"ci: {idle_workers()} test workers idle, proofs and mutants started")
     running = [test,
                Step("formal", "formal", FORMAL_JOBS=formal_jobs),
                Step("mutants", "mutants", MUTANT_JOBS=mutant_jobs)]
