@@ -82,7 +82,8 @@ def main():
     # The CI log is a pipe, and the foreground steps write to it directly.
     sys.stdout.reconfigure(line_buffering=True)
     count = cores()
-    formal_jobs = max(1, count // 4)
+    # Three slots let the bank proof's base case and induction step run beside the bank cover.
+    formal_jobs = max(1, 3 * count // 8)
     mutant_jobs = max(1, count // 2)
     LOGS.mkdir(parents=True, exist_ok=True)
     IDLE_FILE.unlink(missing_ok=True)
