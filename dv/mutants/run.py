@@ -22,9 +22,41 @@ TIMEOUT_S = 900
 MARKS = ("yes", "equiv", "no")
 
 
+# Wall seconds of a row by the test it runs or the module it proves, the longest of each in one
+# make mutants at 4 workers on the shared machine. Rows start longest first, and a test or module
+# that is not listed starts among the long ones.
+TEST_SECONDS = {
+    "dv/unit/inverter": 139,
+    "dv/unit/inv_pack": 112,
+    "dv/unit/linear_det": 108,
+    "dv/unit/drsd_front": 107,
+    "dv/unit/det_seq": 99,
+    "dv/unit/ingest": 95,
+    "dv/unit/demapper": 92,
+    "dv/unit/min_tracker": 92,
+    "dv/unit/perm_chol": 88,
+    "dv/unit/job_ctrl": 78,
+    "dv/unit/cand_gen": 76,
+    "dv/unit/soft_sym": 67,
+    "dv/unit/state_mem": 57,
+    "dv/unit/llr_assembler": 38,
+}
+PROOF_SECONDS = {
+    "gmd_min_tracker": 675,
+    "gmd_perm_chol": 362,
+    "gmd_soft_sym": 221,
+    "gmd_demap_stream": 80,
+    "gmd_chan_ingest": 40,
+    "gmd_inv_gnorm": 5,
+    "gmd_cmat_norm": 5,
+}
+NEW_SECONDS = 300
+
+
 def expected_seconds(row):
-    """The long proofs start first."""
-    return 1 if row["ci"] == "equiv" else 0
+    if row["ci"] == "equiv":
+        return PROOF_SECONDS.get(Path(row["file"]).stem, NEW_SECONDS)
+    return TEST_SECONDS.get(row["test"].rstrip("/"), NEW_SECONDS)
 
 
 def available_cores():
