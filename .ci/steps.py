@@ -84,7 +84,8 @@ def main():
     count = cores()
     # Three slots let the bank proof's base case and induction step run beside the bank cover.
     formal_jobs = max(1, 3 * count // 8)
-    mutant_jobs = max(1, count // 2)
+    # A row keeps about one core busy, so five rows fill what the proofs leave once they end.
+    mutant_jobs = max(1, 5 * count // 8)
     LOGS.mkdir(parents=True, exist_ok=True)
     IDLE_FILE.unlink(missing_ok=True)
     print(f"ci: {count} cores, proofs {formal_jobs} and mutants {mutant_jobs} at a time")
