@@ -72,10 +72,12 @@ def foreground(name, target):
 
 
 def idle_workers():
+    """Idle and all workers of the test run, as its pytest controller last wrote them."""
     try:
-        return int(IDLE_FILE.read_text().strip() or 0)
+        idle, workers = map(int, IDLE_FILE.read_text().split())
+        return idle, workers
     except (FileNotFoundError, ValueError):
-        return 0
+        return 0, 0
 
 
 def main():
@@ -103,12 +105,14 @@ def main():
     print("ci: test started, log in build/ci/test.log")
 
     # PROOFS AND MUTANTS IN THE TEST'S TAIL
-    # They start once half of the test's workers have no item left, so the machine stays about
-    # full without the long simulations of the tail losing their cores.
-    while test.poll() is None and idle_workers() < max(1, count // 2):
+    # They start once half of the test's workers have no item left, so that the cores those
+    # workers leave do not stand idle through the tail.
+    while test.poll() is None:
+        idle, workers = idle_workers()
+        if workers and 2 * idle >= workers:
+            print(f"ci: {idle} of {workers} test workers idle, proofs and mutants started")
+            break
         time.sleep(POLL_S)
-    if test.status is None:
-        print(f"ci: {idle_workers()} test workers idle, proofs and mutants started")
     running = [test,
                Step("formal", "formal", FORMAL_JOBS=formal_jobs),
                Step("mutants", "mutants", MUTANT_JOBS=mutant_jobs)]

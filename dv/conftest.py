@@ -99,7 +99,8 @@ def pytest_collection_modifyitems(config, items):
 
 # IDLE WORKERS
 # make ci starts the proofs and mutants in the tail of the test run. For that the controller writes
-# the number of workers left without an item to GMD_IDLE_FILE each time an item ends.
+# the number of workers left without an item, and the number of workers, to GMD_IDLE_FILE each time
+# an item ends.
 IDLE_FILE = os.environ.get("GMD_IDLE_FILE")
 progress = {"workers": 0, "items": 0, "ended": 0}
 
@@ -117,5 +118,5 @@ def pytest_runtest_logreport(report):
     idle = progress["workers"] - (progress["items"] - progress["ended"])
     if idle > 0:
         path = Path(IDLE_FILE)
-        path.with_suffix(".tmp").write_text(f"{idle}\n")
+        path.with_suffix(".tmp").write_text(f"{idle} {progress['workers']}\n")
         path.with_suffix(".tmp").replace(path)
