@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -53,10 +54,71 @@ PROOF_SECONDS = {
 NEW_SECONDS = 300
 
 
+# Peak memory of a row in GB. The harness proofs held 5.5 GB each while Yosys prepared them, a
+# plain Yosys proof up to 1.7 GB and a test row well under 1 GB.
+HARNESS_GIGABYTES = 6
+PROOF_GIGABYTES = 2
+TEST_GIGABYTES = 1
+
+# A starting row reaches its peak within this time, so rows that started more recently are
+# counted at their peak, not at what the kernel already sees of them.
+RAMP_S = 120
+MEMORY_POLL_S = 5
+
+
 def expected_seconds(row):
     if row["ci"] == "equiv":
         return PROOF_SECONDS.get(Path(row["file"]).stem, NEW_SECONDS)
     return TEST_SECONDS.get(row["test"].rstrip("/"), NEW_SECONDS)
+
+
+def expected_gigabytes(row):
+    if row["ci"] != "equiv":
+        return TEST_GIGABYTES
+    from equiv import HARNESSES
+    return HARNESS_GIGABYTES if Path(row["file"]).stem in HARNESSES else PROOF_GIGABYTES
+
+
+def available_gigabytes():
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    except OSError:
+        pass
+    return None
+
+
+class MemoryGate:
+    """Hold a row back while the available memory does not cover it and the rows still ramping up.
+
+    The first row always starts, so a small machine runs the rows one at a time instead of stopping.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.running = 0
+        self.ramping = []
+
+    def enter(self, gigabytes):
+        while True:
+            with self.lock:
+                now = time.monotonic()
+                self.ramping = [(start, size) for start, size in self.ramping if now - start < RAMP_S]
+                available = available_gigabytes()
+                reserved = sum(size for _, size in self.ramping)
+                if not self.running or available is None or available - reserved >= gigabytes:
+                    self.running += 1
+                    self.ramping.append((now, gigabytes))
+                    return
+            time.sleep(MEMORY_POLL_S)
+
+    def leave(self):
+        with self.lock:
+            self.running -= 1
+
+
+GATE = MemoryGate()
 
 
 def available_cores():
@@ -146,13 +208,17 @@ def run(row):
 
 def settle(row):
     """Kill a test row, or prove an equiv row equivalent, and time it."""
-    start = time.monotonic()
-    if row["ci"] == "equiv":
-        from equiv import prove
-        row, outcome = prove(row)
-    else:
-        row, outcome = run(row)
-    return row, outcome, time.monotonic() - start
+    GATE.enter(expected_gigabytes(row))
+    try:
+        start = time.monotonic()
+        if row["ci"] == "equiv":
+            from equiv import prove
+            row, outcome = prove(row)
+        else:
+            row, outcome = run(row)
+        return row, outcome, time.monotonic() - start
+    finally:
+        GATE.leave()
 
 
 def main():
