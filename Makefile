@@ -71,7 +71,8 @@ formal:
 	  || { echo "formal: failed"; exit 1; }
 
 # The recipe is marked recursive so that sby takes job slots from this make for its second
-# solver process (base case and induction step run side by side).
+# solver process (base case and induction step run side by side). Note that make -n therefore
+# runs the proofs.
 formal-task-%:
 	@mkdir -p $(FORMAL_DIR)
 	+@start=$$(date +%s); \
