@@ -53,8 +53,8 @@ test-event:
 	@$(EVENT_SIM_CMD)
 
 # FORMAL
-# Every task of the .sby file runs, the long ones first and FORMAL_JOBS at a time. A task passes
-# only on its DONE (PASS) line, so a failed, undecided or timed-out proof fails the target.
+# Every task of the .sby file runs, the long ones first and FORMAL_JOBS tasks at a time. A task
+# passes only on its DONE (PASS) line, so a failed, undecided or timed-out proof fails the target.
 FORMAL_DIR := build/formal
 FORMAL_TASKS = $(shell cd dv/formal && sby --dumptasks gmd_formal.sby)
 FORMAL_LONG := banks_kind banks_cover chains_cover
@@ -70,13 +70,13 @@ formal:
 	@$(MAKE) --no-print-directory -k -O -j $(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_ORDER)) \
 	  || { echo "formal: failed"; exit 1; }
 
-# The recipe is marked recursive so that sby takes job slots from this make for its second
-# solver process (base case and induction step run side by side). Note that make -n therefore
-# runs the proofs.
+# sby is kept off the job slots of this make, because a k-induction task whose induction step
+# waited there for a slot held up the whole target. Each such task runs its base case and
+# induction step side by side, so it takes two cores.
 formal-task-%:
 	@mkdir -p $(FORMAL_DIR)
-	+@start=$$(date +%s); \
-	(cd dv/formal && timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* gmd_formal.sby $*) \
+	@start=$$(date +%s); \
+	(cd dv/formal && MAKEFLAGS= timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* gmd_formal.sby $*) \
 	  > $(FORMAL_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	took=$$(( $$(date +%s) - start )); \

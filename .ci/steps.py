@@ -84,8 +84,8 @@ def main():
     # The CI log is a pipe, and the foreground steps write to it directly.
     sys.stdout.reconfigure(line_buffering=True)
     count = cores()
-    # Three slots let the bank proof's base case and induction step run beside the bank cover.
-    formal_jobs = max(1, 3 * count // 8)
+    # Two tasks take three cores, the bank proof's base case and induction step beside the bank cover.
+    formal_jobs = max(1, count // 4)
     # A row keeps about one core busy, so five rows fill what the proofs leave once they end.
     mutant_jobs = max(1, 5 * count // 8)
     LOGS.mkdir(parents=True, exist_ok=True)
