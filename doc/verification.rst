@@ -291,7 +291,22 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 54 deliberate test bugs on lin
 ``make mutants`` applies every row marked ``yes`` to a copy of ``rtl/`` and runs its test, and proves every row marked ``equiv`` equivalent to the original with ``dv/mutants/equiv.py``.
 A mutated copy must pass both front ends of ``make lint`` (Verilator and slang) before its test runs, so a mutant that is not legal SystemVerilog is reported as not building.
 A build error or a wall-clock time-out is never counted as a kill, while the simulated-time watchdog of the unit tests is.
-The two rows marked ``no`` are waived with their reasons in the table.
+Only failed tests kill (pytest exit 1). An interrupt, an internal or usage error or an empty collection (exits 2 to 5) means that the test did not run, and the row fails.
+The two rows marked ``no`` are waived with their reasons in the table, and a row with any other mark than ``yes``, ``equiv`` or ``no`` fails the run.
+
+``make mutants`` runs ``MUTANT_JOBS`` rows at a time, by default half the cores that the process may use, because each row compiles its unit test on two (``GMD_BUILD_JOBS``).
+Rows start longest first, by the wall seconds per test in ``run.py``, and a test or proof that is not listed starts among the long ones.
+A row's test has 900 s and a proof 1,800 s, and a time-out ends the simulator or solver that the row started.
+Each row's line gives its wall time.
+A row starts only while the memory that the kernel reports available, less the expected peak of the rows started in the last two minutes, covers its own expected peak (6 GB for a harness proof, 2 GB for another proof, 1 GB for a test row). The first row always starts.
+
+On the shared machine at a load average of 14 to 23 on its 8 cores, ``make mutants MUTANT_JOBS=4`` with the proofs first took 1,399 s, and 44 rows were killed and 8 proved equivalent.
+The harness proofs of ``gmd_min_tracker`` (rows 39 and 46) took 675 s and 647 s. Row 39 spent 440 s of it in Yosys's preparation of the two flattened copies, and both preparations held 5.5 GB when sampled.
+The largest process of the run peaked at 6.3 GB (``/usr/bin/time``).
+The longest test row took 139 s (``dv/unit/inverter``), and the rows took 5,486 s together.
+In the next run, before the memory gate, other work on the machine grew from 8 GB to about 17 GB while the four proofs of the first wave started, and the kernel ended both harness preparations for lack of memory, so the two rows were not proved. The gate would not have held them back, because it only sees the memory available when a row starts.
+With the rows in the order of the table and the memory gate, ``make mutants MUTANT_JOBS=4`` took 1,455 s at a load average of 15 to 26, with the same 44 rows killed and 8 proved equivalent.
+The rows took 5,795 s together, against 5,486 s in the first run, so on this machine the order gained nothing that we could measure. At 4 workers the wall time is set by the sum of the rows and not by the longest one (752 s, row 39).
 
 ``equiv.py`` reads the original and the mutated module through Yosys, flattened, and compares them register by register (``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``).
 Structural merging takes every RTL cell type, so only the cells that really differ are left to the solver.
@@ -615,8 +630,23 @@ On the first version of the chain rules the cover search reached, at step 29, an
      - 60 s (50 s in a run of its own after a narrower cover of the refused push)
 
 The times are SymbiYosys's elapsed wall times of one ``make formal`` run on the shared machine, at a load average of 7 to 11 on its 8 cores with one of our simulation runs beside it.
-The whole target took 9 minutes 35 seconds, against 2 minutes 42 seconds before the chain rules, so it no longer stays well under 10 minutes.
+The tasks then ran one after another, and the whole target took 9 minutes 35 seconds, against 2 minutes 42 seconds before the chain rules.
 ``banks_kind`` is the longest task. It took 378 s in the CI run of the chain rules (``.ci/run`` on a clean clone, the machine otherwise idle), 70 % of the 540 s timeout the target had then, so the timeout per task (``FORMAL_TIMEOUT``) is now 1,200 s.
+
+Running the tasks
+~~~~~~~~~~~~~~~~~
+
+``make formal`` takes its tasks from ``sby --dumptasks`` and runs them side by side, the three bank tasks first, ``FORMAL_JOBS`` tasks at a time (half the cores by default).
+A k-induction task runs its base case and induction step side by side, so it takes two cores.
+sby is kept off make's job slots, because when it shared them the induction step of ``banks_kind`` waited for a slot while ``chains_cover`` held the third of three.
+Each task writes ``build/formal/<task>.log`` and passes only on sby's ``DONE (PASS, rc=0)``.
+A failed, undecided or timed-out task fails the target with the last 30 lines of its log, and the other tasks still run to their end.
+
+On the shared machine at a load average of 9 to 22 on its 8 cores, ``make formal FORMAL_JOBS=4`` with sby on make's job slots (at most four solver processes) passed every task in 522 s.
+``banks_kind`` took 521 s of it (base case 135 s, induction step 446 s), ``banks_cover`` 335 s, ``chains_cover`` 164 s and the other four tasks 83 s together.
+The tasks used 563 CPU seconds in all, so the load left them about one core on average, and the target took as long as its longest task.
+With sby off the job slots, ``make formal FORMAL_JOBS=2`` (two tasks at a time, as ``make ci`` runs them on 8 cores) passed every task in 380 s at a load average of 10 to 22.
+``banks_kind`` took 379 s, its base case and induction step starting together and ending after 93 s and 330 s. ``banks_cover`` took 243 s, ``chains_cover`` 90 s and the other four tasks 35 s together, one after another beside ``banks_kind``.
 
 Limits
 ~~~~~~
@@ -808,7 +838,8 @@ Run time
 ~~~~~~~~
 
 Every model is built once per configuration under a file lock and reused by later runs while its sources, options and parameters are unchanged.
-The two top-level models are built side by side before pytest starts, and every cocotb test of ``dv/top`` is its own pytest item, so parallel workers share the models.
+``make test`` builds the two top-level models side by side, which takes four compile jobs for a few minutes, and runs the model-only tests of ``dv/model`` on the other cores meanwhile (``MODEL_JOBS``, the cores less four and at least one).
+The pytest run of the unit and top-level tests starts once both are done, and every cocotb test of ``dv/top`` is its own pytest item, so parallel workers share the models.
 The four tests of ``dv/top/test_drsd_corners.py`` are the exception and run as one item per build.
 Run as items of their own they saved little, and the large build then missed two lines and a branch of ``gmd_inv_pkg`` that the four tests reach only in one simulation, so they stay together.
 ``GMD_BUILD_JOBS`` sets the compile jobs of one model (2 by default).
@@ -819,8 +850,12 @@ Parallel workers take one item at a time (``--maxschedchunk=1`` in ``pytest.ini`
 The table only orders the items and is refreshed when the slow items change.
 pytest-xdist still sends every worker two neighbouring items at the start, so the conftest pairs the longest of these first items with the shortest, the second longest with the second shortest and so on, because otherwise both ``drsd_accuracy`` items ran one after the other on one worker.
 
-``make ci`` still runs ``make formal`` on its own after the coverage report.
-Beside a test run at 4 workers, on a shared machine at a load average of 11 to 15, ``banks_bmc`` reached step 61 of 66 when its 540 s time-out ended it, so the proofs have no margin to share the machine.
+``make ci`` starts ``make formal`` and ``make mutants`` side by side in the tail of the test run.
+The pytest controller writes the number of workers left without an item to ``GMD_IDLE_FILE`` each time an item ends, and ``.ci/steps.py`` starts both targets once that number reaches half the workers, with ``FORMAL_JOBS`` at 2 and ``MUTANT_JOBS`` at 5 for every 8 cores.
+The two proof tasks take three cores, the base case and the induction step of ``banks_kind`` beside ``banks_cover``, and the shorter tasks follow ``banks_cover``.
+The test then holds at most half the cores, and fewer as its last items end, so the machine is oversubscribed by up to half for the rest of the test run.
+A mutant row used 0.86 cores on average while it ran (4,740 CPU seconds over 5,486 row seconds in ``make mutants`` at 4 workers on the shared machine), so five rows about fill the cores that the proofs leave once they end.
+An earlier form of the bank proof (``banks_bmc``, bounded to depth 66 by ``abc bmc3``) beside a test run at 4 workers reached step 61 of 66 when its 540 s time-out ended it, on a shared machine at a load average of 11 to 15. ``banks_kind``, which replaced it, has 1,200 s.
 
 .. list-table::
    :header-rows: 1

@@ -94,18 +94,22 @@ The `ID` register reads 0x474D0101.
 ## Running the checks
 
 The test command is `bash .ci/run`.
-It installs the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
-`make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, with `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
-The last full run of `.ci/run`, on a clean clone of commit a41ae97 with an empty HOME, took 43 minutes on 8 cores shared with a layout job for part of the run, and the table gives each step's wall time as `make ci` printed it.
+It installs the Debian packages it uses when they are missing (make, g++, perl, and the system Python with click, on which SymbiYosys runs) and the Python packages of `dv/requirements.txt`, checks that the simulators and the formal tools are on the path, and runs `make ci`.
+`make ci` runs `lint` and `elab`, then `test` built for coverage (`GMD_COVERAGE=1`) and `coverage` judging that run (`make coverage-report`), so the suite runs once.
+`formal` and `mutants` run side by side in the tail of the test run. They start once half of the test's parallel workers have no item left, with 2 proof tasks (3 solver processes) and 5 mutant rows at a time for every 8 cores.
+A failed lint stops CI. Every other step runs to its end, and a failure of any of them fails CI.
+The output of `test`, `formal` and `mutants` goes to `build/ci/<step>.log`, and the CI log shows each step's summary lines, or the last 60 lines of its log if it failed, and its wall time (`ci: STEP took N s`).
+The parallelism of every step is derived from the number of cores that the process may use (`nproc`), and no step assumes 8. The flow has not been run on 2 cores.
+The last full run of `.ci/run`, on a clean clone of commit a41ae97 with an empty HOME, ran the steps one after another and took 43 minutes on 8 cores shared with a layout job for part of the run, and the table gives each step's wall time as `make ci` printed it.
 
 | target | what it runs | last full run |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds | 27 s |
-| `make test` | pytest over `dv/`: model self-tests and studies, unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,084 s (with coverage): 1,157 passed, 15 known failures |
+| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,084 s (with coverage): 1,157 passed, 15 known failures |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 1 s |
 | `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 4 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules | 448 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent | 1,017 s |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 448 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent, `MUTANT_JOBS` rows at a time (half the cores), longest first | 1,017 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
@@ -224,10 +228,11 @@ Weaknesses found by probes or by reasoning:
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero. It never takes the wrong sign.
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
-- The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones.
+- The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones. Mutant rows are ordered the same way by the times per test and per proved module in `dv/mutants/run.py`.
+- The two harness proofs of the minimum tracker's mutants (rows 39 and 46) start together at the head of `make mutants` and held 5.5 GB each for several minutes while Yosys prepared them, the most memory of any CI step. With the two other proofs of the first wave they take about 14 GB beside the tail of the test run. On the shared machine the kernel once ended both for lack of memory when other work grew after they had started, which fails `make mutants` (verification section).
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top. The model also takes the sequencer to start the next pass once the previous one has all its vectors, which the RTL does but the specification does not state.
 - A push to a full descriptor queue in the cycle a repass leaves it is not tested at any level (the same case with a first pass leaving is), and the ill-conditioned count of a drained or aborted first pass is not compared at the top.
-- The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `make formal` now takes about 10 minutes, and `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes.
+- The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
 - DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of these tests are synthetic (quantized noisy LLRs of the sent bits). The decoder is in the loop only in `dv/top/test_idd.py`.
 - The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
 - The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
