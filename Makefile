@@ -12,18 +12,11 @@ include tools/tools.mk
 
 all: lint test elab
 
-# CI runs the test suite once, built with coverage, and the coverage target judges that run.
-# Each step prints its wall time.
-CI_STEP = start=$$(date +%s); $(1) || exit 1; echo "ci: $(2) took $$(( $$(date +%s) - start )) s"
-
+# CI runs the test suite once, built with coverage, and the coverage target judges that run. The
+# proofs and mutants start in the tail of the test run, with their output in build/ci. Each step
+# prints its wall time.
 ci:
-	@$(call CI_STEP,$(MAKE) lint,lint)
-	@rm -f $(COVERAGE_DIR)/*/coverage.*.dat
-	@$(call CI_STEP,GMD_COVERAGE=1 $(MAKE) test,test)
-	@$(call CI_STEP,$(MAKE) elab,elab)
-	@$(call CI_STEP,$(MAKE) coverage-report,coverage)
-	@$(call CI_STEP,$(MAKE) formal,formal)
-	@$(call CI_STEP,$(MAKE) mutants,mutants)
+	@$(PYTHON) .ci/steps.py
 
 # LINT
 lint: lint-verilator lint-slang
@@ -41,29 +34,61 @@ lint-slang:
 	done
 
 # TEST
-# The two top-level models are built side by side first, then shared by the parallel tests.
+# The two top-level models are built side by side, and the model-only tests of dv/model run on the
+# cores that the builds leave free. The simulations follow and share the models.
+MODEL_JOBS ?= $(shell n=$(if $(filter auto,$(JOBS)),$$(nproc),$(JOBS)); echo $$(( n > 5 ? n - 4 : 1 )))
+
 test:
-	$(PYTHON) dv/top/build_models.py
-	$(PYTHON) -m pytest -q -n $(JOBS) dv
+	@mkdir -p build
+	@$(PYTHON) dv/top/build_models.py > build/top_models.log 2>&1 & builds=$$!; \
+	GMD_IDLE_FILE= $(PYTHON) -m pytest -q -n $(MODEL_JOBS) dv/model; status=$$?; \
+	wait $$builds; built=$$?; \
+	cat build/top_models.log; \
+	[ $$built -eq 0 ] || { echo "test: the top-level models did not build"; exit 1; }; \
+	$(PYTHON) -m pytest -q -n $(JOBS) dv --ignore=dv/model || status=1; \
+	exit $$status
 
 # TOP-LEVEL TESTBENCH IN THE EVENT-DRIVEN SIMULATOR
 test-event:
 	@$(EVENT_SIM_CMD)
 
 # FORMAL
-# Each task must end in PASS: a failed, undecided or timed-out proof fails the target.
-FORMAL_TASKS := seq_kind seq_cover assembler_kind assembler_cover banks_kind banks_cover chains_cover
+# Every task of the .sby file runs, the long ones first and FORMAL_JOBS tasks at a time. A task
+# passes only on its DONE (PASS) line, so a failed, undecided or timed-out proof fails the target.
+FORMAL_DIR := build/formal
+FORMAL_TASKS = $(shell cd dv/formal && sby --dumptasks gmd_formal.sby)
+FORMAL_LONG := banks_kind banks_cover chains_cover
+FORMAL_ORDER = $(filter $(FORMAL_LONG),$(FORMAL_TASKS)) $(filter-out $(FORMAL_LONG),$(FORMAL_TASKS))
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 FORMAL_TIMEOUT ?= 1200
 
 formal:
-	@mkdir -p build/formal
-	@for task in $(FORMAL_TASKS); do \
-	  echo "formal: $$task"; \
-	  rm -rf build/formal/$$task; \
-	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$$task gmd_formal.sby $$task \
-	    > ../../build/formal/$$task.log 2>&1) || { tail -n 20 build/formal/$$task.log; exit 1; }; \
-	  grep "DONE" build/formal/$$task.log; \
-	done
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@test -n "$(strip $(FORMAL_TASKS))" || { echo "formal: no task listed by dv/formal/gmd_formal.sby"; exit 1; }
+	@echo "formal: $(words $(FORMAL_TASKS)) tasks, $(FORMAL_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -O -j $(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_ORDER)) \
+	  || { echo "formal: failed"; exit 1; }
+
+# sby is kept off the job slots of this make, because a k-induction task whose induction step
+# waited there for a slot held up the whole target. Each such task runs its base case and
+# induction step side by side, so it takes two cores.
+formal-task-%:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	(cd dv/formal && MAKEFLAGS= timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* gmd_formal.sby $*) \
+	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	took=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "DONE (PASS, rc=0)" $(FORMAL_DIR)/$*.log; then \
+	  echo "formal: $* passed in $$took s"; \
+	  grep -E "summary: (engine_|successful|reached cover)" $(FORMAL_DIR)/$*.log | sed 's/.*\] summary: /  /'; \
+	else \
+	  if [ $$status -eq 124 ]; then why="timed out"; else why="exit $$status"; fi; \
+	  echo "formal: $* failed ($$why) after $$took s, end of $(FORMAL_DIR)/$*.log:"; \
+	  tail -n 30 $(FORMAL_DIR)/$*.log; \
+	  exit 1; \
+	fi
 
 # COVERAGE
 COVERAGE_DIR := build/cov
@@ -140,8 +165,11 @@ gate-top: $(GATE_TOP_DIR)/$(TOP)
 	$(PYTHON) dv/common/memcap.py $(GATE_TOP_MEMORY) $(PYTHON) dv/gate/run_top.py $(GATE_TOP_DIR)
 
 # MUTANTS
+# Each row compiles its unit test on two cores, so half as many rows as cores run at a time.
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
