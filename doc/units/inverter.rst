@@ -56,6 +56,7 @@ The unit contains the core, ``gmd_inv_post`` and ``gmd_inv_cpl``.
 Input contract
 ~~~~~~~~~~~~~~
 
+* No input is valid while ``rst_n`` is low or in the ``RESET_LATENCY`` cycles after it rises, because the unit is still in reset then.
 * ``gram.valid`` is high for one cycle per subcarrier, at least 8 cycles apart.
 * The rows of a subcarrier arrive on ``rows`` before its ``gram.valid``, with the same ``bank`` and ``sc`` in the tag.
 * Streams at or above ``tag.num_streams`` carry 2^30 on P's diagonal and zeros off it, and their h_fold entries are zero.

@@ -41,6 +41,8 @@ REPO = Path(__file__).resolve().parents[3]
 DRSD_PKG = REPO / "rtl" / "units" / "drsd" / "gmd_drsd_pkg.sv"
 CHOL_LATENCY = int(re.search(r"CHOL_LATENCY\s*=\s*(\d+)", DRSD_PKG.read_text()).group(1))
 ROT_PERIOD = int(re.search(r"ROT_PERIOD\s*=\s*(\d+)", DRSD_PKG.read_text()).group(1))
+GMD_PKG = REPO / "rtl" / "gmd_pkg.sv"
+RESET_LATENCY = int(re.search(r"RESET_LATENCY\s*=\s*(\d+)", GMD_PKG.read_text()).group(1))
 
 
 def sources():
@@ -206,6 +208,9 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        # The unit registers its reset and takes no input until it has left reset.
+        for _ in range(RESET_LATENCY):
+            await RisingEdge(self.dut.clk)
 
     async def count(self):
         while True:
@@ -611,7 +616,7 @@ async def rank_deficient(dut):
 @cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     """Reset with subcarriers in flight: none of them is written, and a packet whose first row
-    comes in the first cycle after the reset is exact."""
+    comes in the first cycle that the unit takes after the reset is exact."""
     bench = Bench(dut, build_of_dut())
     await bench.start()
     streams = bench.build.num_streams
