@@ -17,7 +17,7 @@ For the large build (``NUM_STREAMS`` > 4) we partition P into the 4x4 blocks A, 
 
 A^-1 B is never formed.
 For ``NUM_STREAMS`` <= 4 the whole P, padded to 4x4, is one core call and G needs no add.
-The bias and V-BLAST order come from diag(P^-1) through ``gmd_inv_post``, and the coupling terms and the filtered noise from the off-diagonal entries of P^-1 through ``gmd_inv_cpl``.
+The bias and V-BLAST order come from diag(P^-1) through ``gmd_inv_post``, the coupling terms from the off-diagonal entries of P^-1 through ``gmd_inv_cpl``, and the filtered noise from the rows of G before they are rounded, through ``gmd_inv_gnoise``.
 
 Ports
 -----
@@ -51,7 +51,7 @@ Ports
      - two state words per subcarrier
 
 Parameters are ``NUM_RX``, ``NUM_STREAMS`` and ``MAX_SUBCARRIERS``, and the unit elaborates at 8/8, 4/4 and 2/2.
-The unit contains the core, ``gmd_inv_post`` and ``gmd_inv_cpl``.
+The unit contains the core, ``gmd_inv_post``, ``gmd_inv_cpl`` and the row normalization ``gmd_inv_gnorm`` with ``gmd_inv_gnoise``.
 
 Input contract
 ~~~~~~~~~~~~~~
@@ -264,20 +264,19 @@ Pairs that name a stream at or above ``tag.num_streams`` are zero and take no pa
 
 In exact arithmetic \|c_kj\| <= 1/2, so the largest component uses at least half of the mantissa range at c_sh, and saturation is reached only by rounding.
 
-The filtered noise comes from the same stored mantissas.
-With t_k the post-processing's lambda [P^-1]_kk (40 fraction bits, at most 1.0) and w_k = 2^40 - t_k, the exact integer
+The filtered noise N_k is lambda times the squared norm of row k of G = P^-1 H_f^H, taken from the row's components before G is rounded to 12 bits.
+In exact arithmetic it equals mu_k (1 - mu_k) - sum over j != k of \|lambda [P^-1]_kj\|^2, but it is formed as a sum of non-negative terms, so nothing cancels.
 
-  n_k = t_k w_k - 2^(60 - 2 c_sh) x (sum over j != k of the squared components of the stored c_kj)
+For stream k, m' are the row's aligned components and x and p are those of "G rows" above: x is the larger of the row's block exponents, without the block exponent e of the ingest, and p is the bit length of the OR of u over the row's 2 x 4 x ``GROUPS`` components (the real and imaginary parts of every antenna of the row).
+An entry of G is then m' x 2^(x - 22).
 
-is N_k with 80 fraction bits, since mu_k (1 - mu_k) = N_k + sum over j != k of \|c_kj\|^2.
-N_k is stored as ``ufloat_t``:
+1. If k >= ``tag.num_streams``, or every m' of the row is zero, N_k = 0.
+2. With r = p - 16, q = round(m' / 2^r) = floor((m' + 2^(r - 1)) / 2^r) when r > 0, and q = m' x 2^(-r) when r <= 0, so \|q\| <= 2^16.
+3. s_k is the sum of q^2 over the row's components, an exact integer below 2^37 for 16 components.
+4. n_k = L s_k, exact, and N_k = n_k x 2^(2x + 2p - 106).
+5. With b = bitlen(n_k), the ``ufloat_t`` mantissa is round(n_k / 2^(b - 16)) when b > 16 and n_k x 2^(16 - b) otherwise, and the exponent is b + 2x + 2p - 107. A mantissa that rounds to 2^16 becomes 2^15 with the exponent one higher. An exponent below -32 gives 0, one above 31 gives the largest value, and n_k = 0 (lambda of zero) gives 0.
 
-* n_k <= 0 and every unused stream give 0,
-* otherwise, with b = bitlen(n_k), the mantissa is round(n_k / 2^(b - 16)) (an exact left shift for b < 16), and the exponent is b - 81. A mantissa that rounds to 2^16 becomes 2^15 with the exponent one higher.
-* An exponent below -32 gives 0, and one above 31 gives the largest value.
-
-The difference is taken here, on wide values, and never at detection, where the variance is a sum of non-negative terms.
-With t_k = 0 (no noise), N_k is 0.
+Detection adds the coupling terms to N_k, so the residual variance is a sum of stored non-negative terms in every case.
 
 Coupling unit
 ~~~~~~~~~~~~~
@@ -289,12 +288,27 @@ With four streams or fewer, a copy of the A^-1 response's off-diagonal entries i
 * The S (S - 1) components, two per pair, are spread over ceil(S (S - 1) / 8) lanes, one group per cycle (7 lanes for 8 groups in the large build, 2 lanes with four streams and 1 with two).
 * Each lane forms L m on a pipelined multiplier, then the magnitude of the product, and then both the bound on c_sh of the component and floor(L m 2^(x - 26)), clamped to 26 bits. Every clamped value still saturates the 10-bit mantissa at any shift, so no stored result changes.
 * The running minimum of the bounds gives c_sh, and all stored components are rounded and saturated in one cycle, 12 cycles after the input, before the next subcarrier's first group overwrites them.
-* The squares of the mantissas, their sums per pair and per stream, the shift by 60 - 2 c_sh, the difference with t_k w_k, the bit length and the rounding of N_k follow in 8 stages.
 
-The post-processing forms t_k w_k in each of its two lanes as t_k 2^40 - t_k^2, a 42 x 42 square and then a subtraction in a stage of its own, ``POST_TW_LATENCY`` = 8 cycles after its input for the streams of the first slot.
-The coupling unit takes all of them 12 cycles after the input.
-We square t_k because a product of t_k and w_k let synthesis form w_k from t_k again in front of the multiplier, and that path missed the ideal clock by 866 ps in ``make synth-unit UNIT=gmd_inverter``.
-The results are in place ``CPL_LATENCY`` = 21 cycles after the input for one period, and the inverter registers them with the bias when the post-processing answers, 24 cycles after the input, so they hold for both words.
+The results are registered ``CPL_LATENCY`` = 21 cycles after the input and stay for one period.
+The inverter takes them with the bias when the post-processing answers, 24 cycles after the input, so they hold for both words.
+
+Filtered noise unit
+~~~~~~~~~~~~~~~~~~~
+
+``gmd_inv_gnoise`` is placed inside ``gmd_inv_gnorm`` and takes the aligned rows, x and L from the normalization's first register stage, four rows per call.
+A call comes for each stream block, so there are two per period in the large build and one with four streams or fewer.
+Each row has a lane of its own, and every step below is a pipeline stage of its own:
+
+* p, r and the rounding of the row's components to q,
+* the squares q^2,
+* the sum s_k,
+* the product L s_k, on a pipelined multiplier of two stages,
+* the bit length b of n_k,
+* the mantissa's rounding, the exponent and its clamps.
+
+``gmd_inv_gnorm`` holds its 12-bit rows and ``g_exp`` in two more registers, so the rows and N_k of a call leave together ``GNORM_LATENCY`` = 11 cycles after the normalization's input.
+They stay in place for 4 cycles in the large build and 8 with four streams or fewer, which covers both words.
+The packer zeroes the noise of streams at or above ``tag.num_streams`` with the rest of their block, so the unit does not see the stream count.
 
 State words
 ~~~~~~~~~~~
@@ -401,7 +415,8 @@ Each entry belongs to a different subcarrier.
 
 A multiply result is available 7 cycles after its start, an add result 6 cycles after, and a core response L_ldl = ``LDL_LATENCY`` = 55 cycles after its request.
 The post-processing answers ``POST_LATENCY`` = 24 cycles after its input.
-Every operation starts at the first cycle of its phase at which its operands are available, and the G products wait one more period so that the bias, the coupling terms and the filtered noise of the subcarrier are ready when its words are written.
+Every operation starts at the first cycle of its phase at which its operands are available.
+The G products start at the post-processing input, because the row normalization and the filtered noise take as long as the post-processing, so the bias and the coupling terms are ready when the words are packed.
 This gives these offsets from the A request (T = 0):
 
 .. list-table::
@@ -429,17 +444,17 @@ This gives these offsets from the A request (T = 0):
      - T_Y + 21
      - 162
    * - G products
-     - T_Y + 29, 30, 33 and 34
-     - 170, 171, 174, 175
+     - T_Y + 21, 22, 25 and 26
+     - 162, 163, 166, 167
    * - G adds
-     - T_Y + 36, 37, 40 and 41
-     - 177, 178, 181, 182
+     - T_Y + 28, 29, 32 and 33
+     - 169, 170, 173, 174
    * - MMSE words packed
      - T_M = T_Y + 47 and T_M + 4
      - 188, 192
 
-With four streams or fewer, the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 16 with phase 2 (74).
-The MMSE words are packed at T_M = T_G + 11 (85) and T_M + 4, and the post-processing input is at T_M - 26 (59), so that its result is ready for word 0 and still held for word 1.
+With four streams or fewer, the G products start on multiply unit 0 at T_G, the first cycle at or after L_ldl + 8 with phase 2 (66).
+The MMSE words are packed at T_M = T_G + 19 (85) and T_M + 4, and the post-processing input is at T_M - 26 (59), so that its result is ready for word 0 and still held for word 1.
 
 One write offset
 ~~~~~~~~~~~~~~~~
@@ -491,7 +506,6 @@ Checker
 * rotation 0 exactly ``CHOL_LATENCY`` cycles after its order with the order's subcarrier index, and rotations 1 to 3 in sequence within 6 cycles of rotation 0.
 
 ``gmd_inv_cpl_chk`` is bound to every coupling unit and asserts inputs at least 8 cycles apart, the entries and exponents unchanged for the 7 cycles after each input, and every result ``CPL_LATENCY`` cycles after its input.
-``gmd_inv_post_chk`` also asserts that t_k w_k of every stream is known once the last slot has written it.
 
 Verification
 ------------
@@ -504,7 +518,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
 * P times the P^-1 that G gives back through the folded rows, when they are square, within twice the first term times cond(P) cond(H_f),
 * the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
 * every stored coupling component within one step 2^-(10 + c_sh) plus 2^-20 cond(P) of float64 lambda [P^-1]_kj, the largest component in [2^(-c_sh - 2), 2^(-c_sh - 1)) with the same slack (only the lower bound at c_sh = 0 and the upper at 15), and every pair of an unused stream zero,
-* N_k against float64 t_k (1 - t_k) - sum over j of \|lambda [P^-1]_kj\|^2, within 2 (\|Re c\| + \|Im c\|) d + 2 d^2 summed over the stream's pairs with d the step plus 2^-20 cond(P), plus 2^-20 cond(P) + 2^-39 and 2^-16 of N_k,
+* N_k against float64 lambda \|g_k\|^2, with g_k row k of P^-1 H_f^H, within lambda (2 \|g_k\| d + d^2) + 2^-16 N_k + 2^-32, where d = sqrt(2 ``NUM_RX``) 2^-16 \|g_k\| + 2^-20 cond(P) \|P^-1 H_f^H\| bounds the error of the row,
 * the ill flag against the float64 noise enhancement P_kk [P^-1]_kk over 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
 
 The G bound was re-derived for the 12-bit mantissas.
