@@ -7,7 +7,9 @@ from gmd_model import blockfloat as bf
 from gmd_model import channels, gram, ingest, inv_post, inverter, ldl, recip, theory
 from gmd_model.descriptor import LARGE, SMALL, Descriptor
 from gmd_model.formats import ufloat_unpack, ufloat_value
-from gmd_model.packet import REG_FLOOR_RESET, preprocess
+from gmd_model.packet import REG_FLOOR_RESET, preprocess, unpack_states
+
+import study
 
 
 @pytest.mark.parametrize("in_w, out_w", [(31, 26), (30, 20)])
@@ -141,3 +143,33 @@ def test_state_tracks_float_mmse(build, streams):
     sinr = np.array([[ufloat_value(*ufloat_unpack(v)) for v in row[:streams]] for row in pre.post["sinr"]])
     assert np.allclose(sinr, exact["sinr"], rtol=2.0**-8)
     assert np.all(pre.post["order"][:, :streams] == np.argsort(exact["p_inv_diag"], axis=-1, kind="stable"))
+
+
+# FILTERED NOISE
+NOISE_BOUND = (2.0**-14, 2.0**-16)  # relative error of N_k, constant and per unit of cond(P)
+
+
+@pytest.mark.parametrize("size", list(study.SIZES))
+@pytest.mark.parametrize("channel, snr_db", [(channel, snr) for channel in study.CHANNELS for snr in study.SNRS_DB])
+def test_noise_tracks_float_row_norm(size, channel, snr_db):
+    """N_k against float64 lambda ||g_k||^2, g_k row k of P^-1 H_f^H on the inverter's own inputs."""
+    name = f"wordlength {channel} {snr_db} dB" + ("" if size == "8x8" else f" {size}")
+    link, desc, build = study.make_point(name, size, channel, snr_db, num_sym=1)
+    pre = preprocess(desc, link.noise_port, link.h_port, build)
+    streams = desc.num_streams
+    fields = unpack_states(pre.words, build)
+    noise = ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1])[:, :streams]
+
+    p = (pre.gram[..., 0] + 1j * pre.gram[..., 1])[:, :streams, :streams] / 2.0**30
+    h_fold = pre.ingest["h_fold"][:, :, :streams]
+    h_fold = (h_fold[..., 0] + 1j * h_fold[..., 1]) / 2.0**15
+    lam = pre.ingest["lambda"] / 2.0**30
+    g = np.linalg.solve(p, np.conj(np.swapaxes(h_fold, -1, -2)))
+    exact = lam[:, None] * (np.abs(g) ** 2).sum(axis=-1)
+
+    error = np.abs(noise / exact - 1)
+    cond = np.linalg.cond(p)[:, None]
+    ratio = error / (NOISE_BOUND[0] + NOISE_BOUND[1] * cond)
+    print(f"RESULT: N_k {size} {channel} {snr_db} dB: largest relative error {error.max():.2e}, "
+          f"{ratio.max():.3f} of the bound, cond(P) up to {cond.max():.0f}")
+    assert np.all(ratio <= 1)

@@ -52,10 +52,14 @@ def core_call(matrix, lam, stream_base, num_streams):
     return ldl.ldl_core(mant, x, lambda_mant(lam, x), pad)
 
 
-def g_rows(blocks, e):
-    """Rows of G (mant (..., S, RX, 2) 12-bit, g_exp (..., S)) from the G_sa blocks."""
-    rows_mant = []
-    rows_exp = []
+def aligned_rows(blocks):
+    """Aligned components m' (..., S, RX, 2) of G's rows, with each row's x (..., S) and p (..., S).
+
+    x is the larger of the row's block exponents, without the block exponent e of the ingest.
+    """
+    rows_comp = []
+    rows_x = []
+    rows_p = []
     for stream_block in blocks:
         exps = np.stack([x for _, x in stream_block], axis=-1)
         x = exps.max(axis=-1)
@@ -63,17 +67,23 @@ def g_rows(blocks, e):
         aligned = np.concatenate(aligned, axis=-2)  # (..., 4, RX, 2)
         u = np.where(aligned >= 0, aligned, -aligned - 1)
         merged = np.bitwise_or.reduce(u.reshape(u.shape[:-2] + (-1,)), axis=-1)  # (..., 4)
-        p = bf.bitlen(merged)
-        r = (p - (G_MANT_W - 1))[..., None, None]
-        right = np.clip(r, 1, 62)
-        rounded = np.minimum((aligned + (np.int64(1) << (right - 1))) >> right, G_MANT_MAX)
-        mant = np.where(r > 0, rounded, aligned << np.clip(-r, 0, 62))
-        zero = np.all(aligned == 0, axis=(-2, -1))
-        g_exp = np.clip(x[..., None] + p - bf.MANT_FRAC + np.asarray(e)[..., None],
-                        -(1 << (G_EXP_W - 1)), (1 << (G_EXP_W - 1)) - 1)
-        rows_mant.append(np.where(zero[..., None, None], 0, mant))
-        rows_exp.append(np.where(zero, 0, g_exp))
-    return np.concatenate(rows_mant, axis=-3), np.concatenate(rows_exp, axis=-1)
+        rows_comp.append(aligned)
+        rows_x.append(np.repeat(x[..., None], BLOCK, axis=-1))
+        rows_p.append(bf.bitlen(merged))
+    return np.concatenate(rows_comp, axis=-3), np.concatenate(rows_x, axis=-1), np.concatenate(rows_p, axis=-1)
+
+
+def g_rows(blocks, e):
+    """Rows of G (mant (..., S, RX, 2) 12-bit, g_exp (..., S)) from the G_sa blocks."""
+    aligned, x, p = aligned_rows(blocks)
+    r = (p - (G_MANT_W - 1))[..., None, None]
+    right = np.clip(r, 1, 62)
+    rounded = np.minimum((aligned + (np.int64(1) << (right - 1))) >> right, G_MANT_MAX)
+    mant = np.where(r > 0, rounded, aligned << np.clip(-r, 0, 62))
+    zero = np.all(aligned == 0, axis=(-2, -1))
+    g_exp = np.clip(x + p - bf.MANT_FRAC + np.asarray(e)[..., None],
+                    -(1 << (G_EXP_W - 1)), (1 << (G_EXP_W - 1)) - 1)
+    return np.where(zero[..., None, None], 0, mant), np.where(zero, 0, g_exp)
 
 
 def invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build):
@@ -133,7 +143,7 @@ def invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build):
     g, g_exp = g_rows(blocks, e)
     streams = p.shape[-2]
     rx = np.asarray(h_fold).shape[-3]
-    trace.update(g_blocks=blocks)
+    trace.update(g_blocks=blocks, g_aligned=aligned_rows(blocks))
     return {"g": g[:, :streams, :rx], "g_exp": g_exp[:, :streams], "diag_mant": diag_mant,
             "diag_exp": diag_exp, "clamped": np.asarray(clamped, dtype=np.int64), "trace": trace}
 
@@ -154,7 +164,7 @@ def subcarrier_flags(inv, p, lam, num_streams, ill_shift):
 
 # COUPLING TERMS AND FILTERED NOISE
 CPL_SH_MAX = 15
-NOISE_FRAC = 80
+NORM_MANT_W = 16  # |q| <= 2^16
 UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)
 
 
@@ -192,13 +202,13 @@ def stored_component(value, x, c_sh):
     return saturate(rounded, CPL_W)
 
 
-def noise_float(n):
-    """N_k (80 fraction bits) as a ufloat_t (mant, exp)."""
+def noise_float(n, weight):
+    """N_k = n x 2^weight as a ufloat_t (mant, exp), n a non-negative Python int."""
     if n <= 0:
         return 0, 0
     b = n.bit_length()
     mant = (n + (1 << (b - 17))) >> (b - 16) if b > 16 else n << (16 - b)
-    exp = b - NOISE_FRAC - 1
+    exp = b + weight - 1
     if mant == 1 << FMANT_W:
         mant, exp = 1 << (FMANT_W - 1), exp + 1
     if exp < -(1 << (FEXP_W - 1)):
@@ -208,11 +218,39 @@ def noise_float(n):
     return mant, exp
 
 
-def coupling_and_noise(inv, post, lam, num_streams, num_streams_build):
-    """c_sh (n,), the stored pairs {(k, j): (real, imag)} per subcarrier and N_k patterns (n, S)."""
+def row_norm(aligned, x, p, big_l):
+    """lambda ||g_k||^2 of one row as (n_k, weight), N_k = n_k x 2^weight, Python ints.
+
+    The components are rounded to 16 bits of magnitude before they are squared, and the sum has no
+    cancellation.
+    """
+    comp = [int(v) for v in aligned.reshape(-1)]
+    if not any(comp):
+        return 0, 0
+    r = int(p) - NORM_MANT_W
+    if r > 0:
+        q = [(v + (1 << (r - 1))) >> r for v in comp]
+    else:
+        q = [v << -r for v in comp]
+    return big_l * sum(v * v for v in q), 2 * int(x) + 2 * int(p) - 106
+
+
+def filtered_noise(inv, lam, num_streams, num_streams_build):
+    """N_k patterns (n, S) from the squared norms of G's rows before their rounding."""
+    aligned, x, p = inv["trace"]["g_aligned"]
+    count = aligned.shape[0]
+    noise = np.zeros((count, num_streams_build), dtype=np.int64)
+    for sc in range(count):
+        for k in range(num_streams):
+            n, weight = row_norm(aligned[sc, k], x[sc, k], p[sc, k], int(lam[sc]))
+            noise[sc, k] = ufloat_pack(*noise_float(n, weight))
+    return noise
+
+
+def coupling_terms(inv, lam, num_streams):
+    """c_sh (n,) and the stored pairs {(k, j): (real, imag)} per subcarrier."""
     count = inv["g"].shape[0]
     shifts = np.zeros(count, dtype=np.int64)
-    noise = np.zeros((count, num_streams_build), dtype=np.int64)
     couplings = []
     for sc in range(count):
         big_l = int(lam[sc])
@@ -222,19 +260,10 @@ def coupling_and_noise(inv, post, lam, num_streams, num_streams_build):
                 real, imag, x = inverse_entry(inv, sc, k, j)
                 products[(k, j)] = ((big_l * real, x), (big_l * imag, x))
         c_sh = coupling_shift([part for pair in products.values() for part in pair])
-        coupling = {pair: tuple(stored_component(value, x, c_sh) for value, x in parts)
-                    for pair, parts in products.items()}
-        power = [0] * num_streams
-        for (k, j), (real, imag) in coupling.items():
-            power[k] += real * real + imag * imag
-            power[j] += real * real + imag * imag
-        for k in range(num_streams):
-            t = int(post["t"][sc, k])
-            n = t * ((1 << inv_post.T_FRAC) - t) - (power[k] << (60 - 2 * c_sh))
-            noise[sc, k] = ufloat_pack(*noise_float(n))
+        couplings.append({pair: tuple(stored_component(value, x, c_sh) for value, x in parts)
+                          for pair, parts in products.items()})
         shifts[sc] = c_sh
-        couplings.append(coupling)
-    return shifts, couplings, noise
+    return shifts, couplings
 
 
 def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
@@ -247,8 +276,8 @@ def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_str
     """
     inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
     post = subcarrier_flags(inv, p, lam, num_streams, ill_shift)
-    inv["c_sh"], inv["coupling"], inv["noise"] = coupling_and_noise(inv, post, lam, num_streams,
-                                                                    num_streams_build)
+    inv["c_sh"], inv["coupling"] = coupling_terms(inv, lam, num_streams)
+    inv["noise"] = filtered_noise(inv, lam, num_streams, num_streams_build)
     words = []
     for sc in range(inv["g"].shape[0]):
         streams = []
