@@ -73,6 +73,7 @@ rtl/units/inverter/gmd_cmat_norm.sv
 rtl/units/inverter/gmd_inv_block.sv
 rtl/units/inverter/gmd_inv_cpl.sv
 rtl/units/inverter/gmd_inv_front.sv
+rtl/units/inverter/gmd_inv_gnoise.sv
 rtl/units/inverter/gmd_inv_gnorm.sv
 rtl/units/inverter/gmd_inv_hline.sv
 rtl/units/inverter/gmd_inv_mdelay.sv

@@ -13,14 +13,9 @@ module gmd_inv_post_chk #(
     input logic [NUM_STREAMS-1:0][    gmd_pkg::UFLOAT_W-1:0] out_bias,
     input logic [NUM_STREAMS-1:0][    gmd_pkg::UFLOAT_W-1:0] out_sinr,
     input logic [NUM_STREAMS-1:0][gmd_pkg::STREAM_IDX_W-1:0] out_order,
-    input logic [NUM_STREAMS-1:0][ gmd_ldl_pkg::POST_TW_W-1:0] out_tw,
     input logic                                              out_ill,
     input logic [      TAG_W-1:0]                            out_tag
 );
-
-  // Every stream's t (1 - t) is in place once the last slot has written its own.
-  localparam int unsigned TW_READY = gmd_ldl_pkg::POST_TW_LATENCY +
-      (NUM_STREAMS + gmd_ldl_pkg::POST_LANES - 1) / gmd_ldl_pkg::POST_LANES - 1;
 
   // INPUT HISTORY
   logic [LATENCY-1:0]            valid_history;
@@ -50,10 +45,6 @@ module gmd_inv_post_chk #(
       {out_bias, out_sinr, out_order, out_ill, out_tag}
   ));
 
-  tw_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid_history[TW_READY-1] |-> !$isunknown(out_tw));
-
 endmodule
 
 bind gmd_inv_post gmd_inv_post_chk #(
@@ -68,7 +59,6 @@ bind gmd_inv_post gmd_inv_post_chk #(
     .out_bias (out_bias),
     .out_sinr (out_sinr),
     .out_order(out_order),
-    .out_tw   (out_tw),
     .out_ill  (out_ill),
     .out_tag  (out_tag)
 );

@@ -1,5 +1,4 @@
-"""gmd_inv_post against the bit-true implementation of its note and float64 SINR, bias and flag,
-with t (1 - t) for the filtered noise."""
+"""gmd_inv_post against the bit-true implementation of its note and float64 SINR, bias and flag."""
 
 import random
 import sys
@@ -24,9 +23,6 @@ from gmd_model.formats import ufloat_pack  # noqa: E402
 LATENCY = 24  # input to result, from the post-processing section of the specification
 SPACING = 4  # fewest cycles between inputs
 UF_W = 22
-TW_LATENCY = 8  # input to t (1 - t) of the first slot
-TW_W = 80
-LANES = 2
 P_W = 38
 P_FRAC = 30
 
@@ -63,8 +59,6 @@ class Bench:
         self.received = []
         self.input_cycles = []
         self.output_cycles = []
-        self.products = []
-        self.tw_ready = TW_LATENCY + (streams + LANES - 1) // LANES - 1
 
     async def start(self):
         dut = self.dut
@@ -86,10 +80,6 @@ class Bench:
             cycle += 1
             if int(dut.in_valid.value):
                 self.input_cycles.append(cycle)
-            if len(self.products) < len(self.input_cycles) and \
-                    cycle == self.input_cycles[len(self.products)] + self.tw_ready:
-                word = int(dut.out_tw.value)
-                self.products.append([(word >> (TW_W * k)) & ((1 << TW_W) - 1) for k in range(self.streams)])
             if int(dut.out_valid.value):
                 self.output_cycles.append(cycle)
                 order_word = int(dut.out_order.value)
@@ -120,7 +110,6 @@ class Bench:
 
     def check(self):
         assert len(self.received) == len(self.sent)
-        assert len(self.products) == len(self.sent)
         for n, (start, end) in enumerate(zip(self.input_cycles, self.output_cycles)):
             assert end - start == LATENCY, f"item {n}: answered after {end - start} cycles"
         for n, (item, got) in enumerate(zip(self.sent, self.received)):
@@ -132,9 +121,6 @@ class Bench:
             assert [ufloat_pack(*f) for f in got[0]] == list(want["bias"][0]), f"item {n}: bias"
             assert [ufloat_pack(*f) for f in got[1]] == list(want["sinr"][0]), f"item {n}: sinr"
             assert got[2] == list(want["order"][0]), f"item {n}: order"
-            for k in range(count):
-                t = int(want["t"][0, k])
-                assert self.products[n][k] == t * ((1 << model.T_FRAC) - t), f"item {n}: t (1 - t) of stream {k}"
 
 
 def channel_items(rng, streams, count):

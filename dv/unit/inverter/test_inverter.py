@@ -35,6 +35,7 @@ SINR_LOSS_DB = 0.3
 INVERSE_ERROR = 2.0**-20  # times cond(P): the inverter's own error on lambda P^-1 and on G
 CPL_SH_MAX = 15
 NOISE_ROUNDING = 2.0**-16  # relative, the ufloat_t mantissa
+NOISE_FLUSH = 2.0**-32  # ufloat_t exponents below -32 store zero
 FLUSH_CYCLES = 420
 BANK_TURNAROUND = 340  # first row of a bank's last subcarrier to the first row of its next packet
 REPO = Path(__file__).resolve().parents[3]
@@ -461,15 +462,15 @@ def check_subcarrier(build, entry, writes):
                 failures.append(f"stream {stream} error-vector SINR loss {ev_loss:.3f} dB")
 
         failures += check_coupling(entry, got, lam * np.linalg.inv(p_float)[:ns, :ns], cond)
+        failures += check_noise(entry, got, lam, 2.0 ** -tag["e"] * g_float[:ns], cond, build.num_rx)
     return failures
 
 
 def check_coupling(entry, got, scaled_inverse, cond):
-    """Coupling terms, c_sh and N_k against float64 lambda P^-1.
+    """Coupling terms and c_sh against float64 lambda P^-1.
 
     A stored component is off by at most one step 2^-(10 + c_sh), half for rounding and the rest for
-    saturation, plus the inverter's own error. N_k = t (1 - t) - sum |c_kj|^2 carries the error of each
-    stored term, the truncation of t to 40 fraction bits and the rounding of its 16-bit mantissa.
+    saturation, plus the inverter's own error.
     """
     failures = []
     ns = entry.num_streams
@@ -492,15 +493,23 @@ def check_coupling(entry, got, scaled_inverse, cond):
         top = 2.0 ** (-c_sh - 1)
         if (c_sh < CPL_SH_MAX and largest < top / 2 - slack) or (c_sh > 0 and largest >= top + slack):
             failures.append(f"c_sh {c_sh} for a largest component of {largest:.4e}")
+    return failures
 
-    diag = np.real(np.diag(scaled_inverse))
-    for k in range(ns):
-        t = diag[k]
-        row = [scaled_inverse[k, j] for j in range(ns) if j != k]
-        want = t * (1.0 - t) - sum(abs(value) ** 2 for value in row)
-        spread = step + slack
-        bound = (sum(2 * (abs(value.real) + abs(value.imag)) * spread + 2 * spread**2 for value in row)
-                 + slack + 2.0**-39 + NOISE_ROUNDING * abs(want))
+
+def check_noise(entry, got, lam, g_exact, cond, num_rx):
+    """N_k against float64 lambda |g_k|^2, g_k row k of P^-1 H_f^H.
+
+    The RTL rounds each row to 16 bits of magnitude before squaring, which moves the row by at most
+    sqrt(2 NUM_RX) 2^-16 of its norm, and the inverter's own error adds 2^-20 cond(P) of the norm of G.
+    The 16-bit mantissa rounds to 2^-16, and values below 2^-32 may be flushed to zero.
+    """
+    failures = []
+    whole = np.linalg.norm(g_exact)
+    for k in range(entry.num_streams):
+        norm = np.linalg.norm(g_exact[k])
+        want = lam * norm**2
+        spread = np.sqrt(2 * num_rx) * NOISE_ROUNDING * norm + INVERSE_ERROR * cond * whole
+        bound = lam * (2 * norm * spread + spread**2) + NOISE_ROUNDING * want + NOISE_FLUSH
         have = ufloat_value(*ufloat_unpack(got.streams[k].noise))
         if abs(have - want) > bound:
             failures.append(f"stream {k} N_k {have:.6e} != {want:.6e} (bound {bound:.1e})")

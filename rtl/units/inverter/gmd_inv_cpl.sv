@@ -1,4 +1,4 @@
-// Coupling terms lambda [P^-1]_kj, their shift and the filtered noise of every stream.
+// Coupling terms lambda [P^-1]_kj and their shift.
 module gmd_inv_cpl
   import gmd_pkg::*;
   import gmd_inv_pkg::*;
@@ -6,24 +6,21 @@ module gmd_inv_cpl
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned PAIRS       = pair_count(NUM_STREAMS)
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   in_valid,        // PERIOD cycles apart
-    input  cmant_t  [       PAIRS-1:0]                             in_pair,         // held PERIOD cycles
-    input  mexp_t   [       PAIRS-1:0]                             in_pair_x,       // held PERIOD cycles
-    input  logic    [         P_W-1:0]                             in_lambda,
-    input  logic    [STREAM_CNT_W-1:0]                             in_num_streams,
-    input  logic    [ NUM_STREAMS-1:0][gmd_ldl_pkg::POST_TW_W-1:0] in_tw,           // from gmd_inv_post
-    output logic                                                   out_valid,
-    output logic    [    CPL_SH_W-1:0]                             out_c_sh,
-    output logic    [       PAIRS-1:0][            CPL_PAIR_W-1:0] out_pair,        // real part low
-    output ufloat_t [ NUM_STREAMS-1:0]                             out_noise
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      in_valid,        // PERIOD cycles apart
+    input  cmant_t [       PAIRS-1:0]                 in_pair,         // held PERIOD cycles
+    input  mexp_t  [       PAIRS-1:0]                 in_pair_x,       // held PERIOD cycles
+    input  logic   [         P_W-1:0]                 in_lambda,
+    input  logic   [STREAM_CNT_W-1:0]                 in_num_streams,
+    output logic                                      out_valid,
+    output logic   [    CPL_SH_W-1:0]                 out_c_sh,
+    output logic   [       PAIRS-1:0][CPL_PAIR_W-1:0] out_pair         // real part low
 );
 
   localparam int unsigned COMPS = 2 * PAIRS;
   localparam int unsigned LANES = (COMPS + PERIOD - 1) / PERIOD;
   localparam int unsigned SLOTS = (COMPS + LANES - 1) / LANES;
-  localparam int unsigned TW_W = gmd_ldl_pkg::POST_TW_W;
   localparam int unsigned LM_W = INV_MANT_W + P_W + 1;  // lambda times a mantissa
   localparam int unsigned LM_FRAC = P_FRAC + INV_FRAC;
   localparam int unsigned SH_MAX = 2 ** CPL_SH_W - 1;
@@ -31,26 +28,13 @@ module gmd_inv_cpl
   localparam int unsigned W_W = CPL_W + SH_MAX + 1;
   localparam int unsigned LEN_W = 7;
   localparam int unsigned SHIFT_W = INV_EXP_W + 2;
-  localparam int unsigned SQ_W = 2 * CPL_W - 1;
-  localparam int unsigned MAG_W = SQ_W + 1;
-  localparam int unsigned COUPLED_W = MAG_W + $clog2(NUM_STREAMS);
-  localparam int unsigned NOISE_FRAC = 80;
-  localparam int unsigned SCALED_W = COUPLED_W + NOISE_FRAC - 2 * CPL_W;
-  localparam int unsigned DIFF_W = SCALED_W + 1;
-  localparam int unsigned N_W = DIFF_W - 1;
   localparam int unsigned T_STORE = 4;  // lane result written, group c at T_STORE + c
   localparam int unsigned T_FINAL = PERIOD + T_STORE;
-  localparam int unsigned T_OUT = T_FINAL + 8;  // the noise takes 8 stages after the mantissas
+  localparam int unsigned T_OUT = T_FINAL + 8;  // held until the post-processing answers
   localparam int unsigned LAST = CPL_LATENCY;
-  localparam ufloat_t UF_MAX = '{exp: 6'sd31, mant: 16'hffff};
 
   if (CPL_LATENCY != T_OUT + 1) begin : g_latency_check
     $error("CPL_LATENCY does not match the coupling pipeline");
-  end
-  if (gmd_ldl_pkg::POST_TW_LATENCY + (NUM_STREAMS + gmd_ldl_pkg::POST_LANES - 1) /
-      gmd_ldl_pkg::POST_LANES - 1 > T_FINAL ||
-      gmd_ldl_pkg::POST_TW_LATENCY + PERIOD - 1 < T_FINAL) begin : g_tw_check
-    $error("t (1 - t) of the post-processing is not in place when it is taken");
   end
 
   typedef logic [LEN_W-1:0] len_t;
@@ -79,14 +63,12 @@ module gmd_inv_cpl
   // HELD INPUTS
   logic [         P_W-1:0] lambda_q;
   logic [STREAM_CNT_W-1:0] count_q;
-  logic [STREAM_CNT_W-1:0] count_late;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       lambda_q <= in_lambda;
       count_q  <= in_num_streams;
     end
-    if (slot[PERIOD-1]) count_late <= count_q;
   end
 
   // COMPONENTS
@@ -232,19 +214,15 @@ module gmd_inv_cpl
   end
 
   // STORED MANTISSAS
-  logic        [    CPL_SH_W-1:0]            c_sh;
-  logic signed [       COMPS-1:0][CPL_W-1:0] mant;
-  logic        [STREAM_CNT_W-1:0]            count_final;
-  logic        [ NUM_STREAMS-1:0][ TW_W-1:0] tw_q;
-  logic        [    CPL_SH_W-1:0]            c_sh_now;
+  logic        [CPL_SH_W-1:0]            c_sh;
+  logic signed [   COMPS-1:0][CPL_W-1:0] mant;
+  logic        [CPL_SH_W-1:0]            c_sh_now;
 
   assign c_sh_now = (LAST_BYPASS && group_sh < run_sh) ? group_sh : run_sh;
 
   always_ff @(posedge clk) begin
     if (slot[T_FINAL]) begin
-      c_sh        <= c_sh_now;
-      count_final <= count_late;
-      for (int unsigned k = 0; k < NUM_STREAMS; k++) tw_q[k] <= in_tw[k];
+      c_sh <= c_sh_now;
       for (int unsigned n = 0; n < COMPS; n++) begin
         logic signed [W_W:0] rounded;
         rounded = $signed({store[n][W_W-1], store[n]});
@@ -257,100 +235,11 @@ module gmd_inv_cpl
     end
   end
 
-  // SQUARED MAGNITUDES
-  logic [COMPS-1:0][ SQ_W-1:0] square;
-  logic [PAIRS-1:0][MAG_W-1:0] magnitude_sq;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned n = 0; n < COMPS; n++) begin
-      logic signed [2*CPL_W-1:0] value;
-      value = (2 * CPL_W)'($signed(mant[n]));
-      square[n] <= SQ_W'(value * value);
-    end
-    for (int unsigned p = 0; p < PAIRS; p++) begin
-      magnitude_sq[p] <= MAG_W'(square[2*p]) + MAG_W'(square[2*p+1]);
-    end
-  end
-
-  // FILTERED NOISE
-  // n_k = t_k (1 - t_k) - sum over j of |c_kj|^2, both with NOISE_FRAC fraction bits
-  logic        [NUM_STREAMS-1:0][COUPLED_W-1:0] coupled;
-  logic        [NUM_STREAMS-1:0][ SCALED_W-1:0] scaled;
-  logic signed [NUM_STREAMS-1:0][   DIFF_W-1:0] diff;
-  logic        [NUM_STREAMS-1:0][      N_W-1:0] noise_fix;
-  len_t        [NUM_STREAMS-1:0]                noise_len;
-  logic        [NUM_STREAMS-1:0][    FMANT_W:0] noise_top;
-  len_t        [NUM_STREAMS-1:0]                noise_len_q;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
-      logic [COUPLED_W-1:0] total;
-      total = '0;
-      for (int unsigned j = 0; j < NUM_STREAMS; j++) begin
-        if (j < k) total += COUPLED_W'(magnitude_sq[pair_index(j, k, NUM_STREAMS)]);
-        else if (j > k) total += COUPLED_W'(magnitude_sq[pair_index(k, j, NUM_STREAMS)]);
-      end
-      coupled[k] <= total;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
-      scaled[k] <= SCALED_W'(coupled[k]) << (NOISE_FRAC - 2 * CPL_W - 2 * int'(c_sh));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
-      diff[k] <= $signed(DIFF_W'(tw_q[k])) - $signed(DIFF_W'(scaled[k]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
-      if (k < int'(count_final) && $signed(diff[k]) > 0) begin
-        noise_fix[k] <= N_W'(diff[k]);
-        noise_len[k] <= bitlen(128'(N_W'(diff[k])));
-      end else begin
-        noise_fix[k] <= '0;
-        noise_len[k] <= '0;
-      end
-    end
-  end
-
-  // The top FMANT_W + 1 bits keep one bit for rounding, an exact left shift for short values.
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
-      if (noise_len[k] > len_t'(FMANT_W + 1)) begin
-        noise_top[k] <= (FMANT_W + 1)'(noise_fix[k] >> (noise_len[k] - len_t'(FMANT_W + 1)));
-      end else begin
-        noise_top[k] <= (FMANT_W + 1)'(noise_fix[k] << (len_t'(FMANT_W + 1) - noise_len[k]));
-      end
-      noise_len_q[k] <= noise_len[k];
-    end
-  end
-
   // RESULTS
   always_ff @(posedge clk) begin
     if (slot[T_OUT]) begin
       out_c_sh <= c_sh;
       for (int unsigned p = 0; p < PAIRS; p++) out_pair[p] <= {mant[2*p+1], mant[2*p]};
-      for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
-        logic        [FMANT_W:0] rounded;
-        logic signed [LEN_W+1:0] exponent;
-        rounded  = (FMANT_W + 1)'(((FMANT_W + 2)'(noise_top[k]) + 1'b1) >> 1);
-        exponent = $signed({2'b0, noise_len_q[k]}) - (LEN_W + 2)'(NOISE_FRAC + 1);
-        if (rounded[FMANT_W]) begin
-          rounded  = (FMANT_W + 1)'(2 ** (FMANT_W - 1));
-          exponent = exponent + 1'b1;
-        end
-        if (noise_len_q[k] == '0 || int'(exponent) < -32) out_noise[k] <= '0;
-        else if (int'(exponent) > 31) out_noise[k] <= UF_MAX;
-        else begin
-          out_noise[k].exp  <= FEXP_W'(exponent);
-          out_noise[k].mant <= rounded[FMANT_W-1:0];
-        end
-      end
     end
   end
 

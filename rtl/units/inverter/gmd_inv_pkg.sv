@@ -125,7 +125,9 @@ package gmd_inv_pkg;
   localparam int unsigned PH_G_SINGLE = 2;
   localparam int unsigned MUL_LATENCY = 7;
   localparam int unsigned ADD_LATENCY = 6;
-  localparam int unsigned GNORM_LATENCY = 3;
+  localparam int unsigned NOISE_Q_FRAC = 16;  // bit length of the largest rounded G component
+  localparam int unsigned GNOISE_LATENCY = 10;  // aligned rows to the filtered noise
+  localparam int unsigned GNORM_LATENCY = GNOISE_LATENCY + 1;  // rows held to meet the noise
   localparam int unsigned LDL_LATENCY = gmd_ldl_pkg::CORE_LATENCY;
   localparam int unsigned POST_LATENCY = gmd_ldl_pkg::POST_LATENCY;
   localparam int unsigned G_TO_WORD = MUL_LATENCY + ADD_LATENCY + 1 + GNORM_LATENCY + 1;
@@ -189,7 +191,7 @@ package gmd_inv_pkg;
     int unsigned earliest;
     int unsigned target;
     earliest = t_post(ldl_latency, block) + POST_LATENCY + 2;
-    target = t_mmse_word(ldl_latency, block) % PERIOD;
+    target   = t_mmse_word(ldl_latency, block) % PERIOD;
     for (int unsigned t = earliest; t < earliest + PERIOD; t++) begin
       if ((t + gmd_drsd_pkg::CHOL_LATENCY + CHOL_TO_WORD) % PERIOD == target) return t;
     end

@@ -1,28 +1,26 @@
 // Bias, SINR, V-BLAST order and weak-stream flag from the diagonals of P and P^-1.
 module gmd_inv_post
   import gmd_pkg::*;
-  import gmd_ldl_pkg::POST_TW_W;
 #(
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned TAG_W       = 8
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         in_valid,        // SPACING cycles apart
-    input  logic    [ NUM_STREAMS-1:0][  INV_MANT_W-1:0] in_diag_mant,    // signed
-    input  logic    [ NUM_STREAMS-1:0][   INV_EXP_W-1:0] in_diag_exp,     // signed
-    input  logic    [ NUM_STREAMS-1:0][         P_W-1:0] in_diag_p,       // P_kk, unsigned
-    input  logic    [         P_W-1:0]                   in_lambda,
-    input  logic    [STREAM_CNT_W-1:0]                   in_num_streams,
-    input  logic    [ ILL_SHIFT_W-1:0]                   in_ill_shift,
-    input  logic    [       TAG_W-1:0]                   in_tag,
-    output logic                                         out_valid,
-    output ufloat_t [ NUM_STREAMS-1:0]                   out_bias,
-    output ufloat_t [ NUM_STREAMS-1:0]                   out_sinr,
-    output logic    [ NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
-    output logic    [ NUM_STREAMS-1:0][   POST_TW_W-1:0] out_tw,          // t (1 - t), slot s at POST_TW_LATENCY + s
-    output logic                                         out_ill,         // noise enhancement >= 2^s
-    output logic    [       TAG_W-1:0]                   out_tag
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,  // SPACING cycles apart
+    input logic [NUM_STREAMS-1:0][INV_MANT_W-1:0] in_diag_mant,  // signed
+    input logic [NUM_STREAMS-1:0][INV_EXP_W-1:0] in_diag_exp,  // signed
+    input logic [NUM_STREAMS-1:0][P_W-1:0] in_diag_p,  // P_kk, unsigned
+    input logic [P_W-1:0] in_lambda,
+    input logic [STREAM_CNT_W-1:0] in_num_streams,
+    input logic [ILL_SHIFT_W-1:0] in_ill_shift,
+    input logic [TAG_W-1:0] in_tag,
+    output logic out_valid,
+    output ufloat_t [NUM_STREAMS-1:0] out_bias,
+    output ufloat_t [NUM_STREAMS-1:0] out_sinr,
+    output logic [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
+    output logic out_ill,  // noise enhancement >= 2^s
+    output logic [TAG_W-1:0] out_tag
 );
 
   localparam int unsigned LATENCY = gmd_ldl_pkg::POST_LATENCY;
@@ -47,7 +45,6 @@ module gmd_inv_post
   localparam int unsigned SHIFT_COPIES = 2;
   localparam int unsigned T_RATIO = T_RECIP + 13;
   localparam int unsigned T_PACK = T_RATIO + 2;  // result written, one cycle before it shows
-  localparam int unsigned T_TW = gmd_ldl_pkg::POST_TW_LATENCY - 1;  // t (1 - t) of a lane written
   localparam int unsigned LAST = LATENCY;
   localparam int unsigned SORT_DONE = 1 + (NUM_STREAMS + 1) / 2;
   localparam ufloat_t UF_MAX = '{exp: 6'sd31, mant: 16'hffff};
@@ -86,13 +83,13 @@ module gmd_inv_post
   );
 
   // HELD INPUTS
-  logic [NUM_STREAMS-1:0][  INV_MANT_W-1:0] mant_hold;
-  logic [NUM_STREAMS-1:0][   INV_EXP_W-1:0] exp_hold;
-  logic [NUM_STREAMS-1:0][         P_W-1:0] diag_hold;
-  logic [         P_W-1:0]                  lambda_hold;
-  logic [STREAM_CNT_W-1:0]                  count_hold;
-  logic [STREAM_CNT_W-1:0]                  count_out;
-  logic [ ILL_SHIFT_W-1:0]                  shift_hold;
+  logic [ NUM_STREAMS-1:0][INV_MANT_W-1:0] mant_hold;
+  logic [ NUM_STREAMS-1:0][ INV_EXP_W-1:0] exp_hold;
+  logic [ NUM_STREAMS-1:0][       P_W-1:0] diag_hold;
+  logic [         P_W-1:0]                 lambda_hold;
+  logic [STREAM_CNT_W-1:0]                 count_hold;
+  logic [STREAM_CNT_W-1:0]                 count_out;
+  logic [ ILL_SHIFT_W-1:0]                 shift_hold;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -330,37 +327,6 @@ module gmd_inv_post
       x_w[HALF_W-1:0]   <= HALF_W'((w_fix << w_shift[1]) >> (T_FRAC - X_W));
     end
 
-    // T (1 - T)
-    // t (1 - t) is formed as t 2^T_FRAC - t^2, because a product of t and w = 2^T_FRAC - t lets
-    // synthesis rebuild w from t in front of the multiplier, which then misses the clock.
-    logic [T_W-1:0] t_d[2];
-
-    // t^2 is below 2^(2 T_FRAC + 1), so the top bits of the square are always zero.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [2*T_W+1:0] t_square;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [POST_TW_W-1:0] tw_lane;
-
-    always_ff @(posedge clk) begin
-      t_d[0] <= t_fix;
-      t_d[1] <= t_d[0];
-    end
-
-    gmd_ldl_mul #(
-        .A_W    (T_W + 1),
-        .B_W    (T_W + 1),
-        .SPLIT_A(1'b1)
-    ) u_mul_tt (
-        .clk    (clk),
-        .a      ($signed({1'b0, t_fix})),
-        .b      ($signed({1'b0, t_fix})),
-        .product(t_square)
-    );
-
-    always_ff @(posedge clk) begin
-      tw_lane <= POST_TW_W'(((POST_TW_W + 1)'(t_d[1]) << T_FRAC) - (POST_TW_W + 1)'(t_square));
-    end
-
     // RECIPROCALS
     logic [Y_W-1:0] y_t;
 
@@ -476,10 +442,6 @@ module gmd_inv_post
       localparam int unsigned K = s * LANES + l;
 
       if (K < NUM_STREAMS) begin : g_used
-        always_ff @(posedge clk) begin
-          if (slot[T_TW+s]) out_tw[K] <= tw_lane;
-        end
-
         always_ff @(posedge clk) begin
           if (slot[T_PACK+s]) begin
             weak_stream[K] <= K < int'(count_out) && weak_p;

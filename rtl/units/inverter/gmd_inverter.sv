@@ -43,7 +43,11 @@ module gmd_inverter
   if (MAX_SUBCARRIERS > 2 ** SC_W) begin : g_depth_check
     $error("MAX_SUBCARRIERS exceeds the subcarrier index");
   end
-  if (WAIT == 0 || t_drsd_word(LDL_LATENCY, BLOCK) != t_word(LDL_LATENCY, BLOCK)) begin : g_wait_check
+  if (WAIT == 0 || t_drsd_word(
+          LDL_LATENCY, BLOCK
+      ) != t_word(
+          LDL_LATENCY, BLOCK
+      )) begin : g_wait_check
     $error("the DRSD path no longer ends a whole number of periods after the MMSE words");
   end
   if (T_ORDER < T_POST_DONE + 2 || T_ORDER > T_POST_DONE + PERIOD + 1) begin : g_order_check
@@ -131,6 +135,7 @@ module gmd_inverter
   cmat_t    [     GROUPS-1:0]                 gn_block;
   mexp_t    [     GROUPS-1:0]                 gn_x;
   logic     [      EXP_W-1:0]                 gn_e;
+  logic     [        P_W-1:0]                 gn_lambda;
   logic                                       post_valid;
   logic     [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant;
   logic     [NUM_STREAMS-1:0][ INV_EXP_W-1:0] post_diag_exp;
@@ -174,6 +179,7 @@ module gmd_inverter
         .gn_block      (block_out),
         .gn_x          (block_x),
         .gn_e          (gn_e),
+        .gn_lambda     (gn_lambda),
         .post_valid    (post_valid),
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
@@ -212,6 +218,7 @@ module gmd_inverter
         .gn_block      (gn_block[0]),
         .gn_x          (gn_x[0]),
         .gn_e          (gn_e),
+        .gn_lambda     (gn_lambda),
         .post_valid    (post_valid),
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
@@ -233,23 +240,26 @@ module gmd_inverter
     assign unused_bd = ^{b_mat, b_x, d_upper, d_x};
   end
 
-  // ROW NORMALIZATION
-  logic                                       unused_g_ready;
-  logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] g_rows;
-  logic [DIM-1:0][   G_EXP_W-1:0]             g_exp;
+  // ROW NORMALIZATION AND FILTERED NOISE
+  logic                                            unused_g_ready;
+  logic    [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] g_rows;
+  logic    [DIM-1:0][   G_EXP_W-1:0]               g_exp;
+  ufloat_t [DIM-1:0]                               g_noise;
 
   gmd_inv_gnorm #(
       .GROUPS(GROUPS)
   ) u_gnorm (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_en   (gn_en),
-      .in_block(gn_block),
-      .in_x    (gn_x),
-      .in_e    (gn_e),
-      .out_en  (unused_g_ready),
-      .out_g   (g_rows),
-      .out_exp (g_exp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_en    (gn_en),
+      .in_block (gn_block),
+      .in_x     (gn_x),
+      .in_e     (gn_e),
+      .in_lambda(gn_lambda),
+      .out_en   (unused_g_ready),
+      .out_g    (g_rows),
+      .out_exp  (g_exp),
+      .out_noise(g_noise)
   );
 
   // BIAS AND ORDER
@@ -258,7 +268,6 @@ module gmd_inverter
   ufloat_t [NUM_STREAMS-1:0]                   post_bias;
   ufloat_t [NUM_STREAMS-1:0]                   unused_post_sinr;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] post_order;
-  logic    [NUM_STREAMS-1:0][gmd_ldl_pkg::POST_TW_W-1:0] post_tw;
   logic    [ POST_TAG_W-1:0]                   post_out_tag;
   ufloat_t [NUM_STREAMS-1:0]                   bias_q;
   logic    [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] order_q;
@@ -287,7 +296,6 @@ module gmd_inverter
       .out_bias      (post_bias),
       .out_sinr      (unused_post_sinr),
       .out_order     (post_order),
-      .out_tw        (post_tw),
       .out_ill       (post_weak),
       .out_tag       (post_out_tag)
   );
@@ -302,15 +310,13 @@ module gmd_inverter
   end
 
 
-  // COUPLING TERMS AND FILTERED NOISE
+  // COUPLING TERMS
   // The results are taken with the post-processing's, so both hold until word 1 is packed.
-  logic                                   cpl_done;
-  logic    [   CPL_SH_W-1:0]              cpl_sh;
-  logic    [      PAIRS-1:0][CPL_PAIR_W-1:0] cpl_pairs_out;
-  ufloat_t [NUM_STREAMS-1:0]              cpl_noise;
-  logic    [   CPL_SH_W-1:0]              c_sh_q;
-  logic    [      PAIRS-1:0][CPL_PAIR_W-1:0] pairs_q;
-  ufloat_t [NUM_STREAMS-1:0]              noise_q;
+  logic                                cpl_done;
+  logic [CPL_SH_W-1:0]                 cpl_sh;
+  logic [   PAIRS-1:0][CPL_PAIR_W-1:0] cpl_pairs_out;
+  logic [CPL_SH_W-1:0]                 c_sh_q;
+  logic [   PAIRS-1:0][CPL_PAIR_W-1:0] pairs_q;
 
   gmd_inv_cpl #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -322,18 +328,15 @@ module gmd_inverter
       .in_pair_x     (cpl_pair_x),
       .in_lambda     (post_tag.lambda),
       .in_num_streams(post_tag.num_streams),
-      .in_tw         (post_tw),
       .out_valid     (cpl_done),
       .out_c_sh      (cpl_sh),
-      .out_pair      (cpl_pairs_out),
-      .out_noise     (cpl_noise)
+      .out_pair      (cpl_pairs_out)
   );
 
   always_ff @(posedge clk) begin
     if (post_done) begin
       c_sh_q  <= cpl_sh;
       pairs_q <= cpl_pairs_out;
-      noise_q <= cpl_noise;
     end
   end
 
@@ -357,8 +360,8 @@ module gmd_inverter
   always_ff @(posedge clk) begin
     if (order_send) begin
       order.bank <= order_bank_q;
-      order.sc <= order_sc_q;
-      order.ill <= order_ill_q || weak_q;
+      order.sc   <= order_sc_q;
+      order.ill  <= order_ill_q || weak_q;
       for (int unsigned i = 0; i < LAYERS; i++) order.order[i] <= order_q[i][LAYER_IDX_W-1:0];
     end
   end
@@ -375,10 +378,17 @@ module gmd_inverter
 
   // MMSE WORDS
   // The post-processing result stays in place for both words, so its weak-stream flag joins the core's here.
-  logic              word_ill;
-  logic [WORD_W-1:0] mmse_data;
+  logic                      word_ill;
+  logic    [     WORD_W-1:0] mmse_data;
+  ufloat_t [NUM_STREAMS-1:0] word_noise;
 
   assign word_ill = wr_ill || weak_q;
+
+  // The rows in place are those of the word being packed, so in the large build stream k reads
+  // row k mod 4.
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_STREAMS; k++) word_noise[k] = g_noise[k%DIM];
+  end
 
   gmd_inv_pack #(
       .NUM_RX     (NUM_RX),
@@ -390,7 +400,7 @@ module gmd_inverter
       .g_rows     (g_rows),
       .g_exp      (g_exp),
       .bias       (bias_q),
-      .noise      (noise_q),
+      .noise      (word_noise),
       .c_sh       (c_sh_q),
       .pairs      (pairs_q),
       .order      (order_q),
@@ -404,8 +414,8 @@ module gmd_inverter
   // word 0 slot of the word delay until the rotations are in.
   localparam int unsigned DRSD_ROWS_W = NUM_RX * LAYERS * CPLX_W;
 
-  logic [GROUPS-1:0][DIM-1:0][LAYERS-1:0][CPLX_W-1:0] rows_copy;
-  logic [NUM_RX-1:0][LAYERS-1:0][CPLX_W-1:0]          drsd_rows;
+  logic [GROUPS-1:0][   DIM-1:0][LAYERS-1:0][CPLX_W-1:0] rows_copy;
+  logic [NUM_RX-1:0][LAYERS-1:0][CPLX_W-1:0]             drsd_rows;
 
   always_ff @(posedge clk) begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -446,7 +456,7 @@ module gmd_inverter
   // Stage s holds the subcarrier whose MMSE word 0 left 8 s + 1 to 8 s + 8 cycles ago.
   logic     [WAIT:0] late_live;
   logic     [WAIT:0] late_ill;
-  pre_tag_t          late_tags[WAIT+1];
+  pre_tag_t          late_tags [WAIT+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -468,13 +478,13 @@ module gmd_inverter
   // CHOLESKY INPUT REGISTERS
   // Every field is copied at the port, so that hold buffers on an input net never sit in front of
   // the rotation decode and its fan-out.
-  logic                chol_valid_q;
-  logic [         1:0] chol_rot_q;
-  logic [    SC_W-1:0] chol_sc_q;
-  rot_state_t          chol_factor_q;
-  logic [     P_W-1:0] chol_lambda_d_q;
-  ufloat_t             chol_lambda_inv_q;
-  logic                chol_ill_q;
+  logic                  chol_valid_q;
+  logic       [     1:0] chol_rot_q;
+  logic       [SC_W-1:0] chol_sc_q;
+  rot_state_t            chol_factor_q;
+  logic       [ P_W-1:0] chol_lambda_d_q;
+  ufloat_t               chol_lambda_inv_q;
+  logic                  chol_ill_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) chol_valid_q <= 1'b0;
@@ -544,7 +554,9 @@ module gmd_inverter
   logic     fin_ill;
 
   assign fin_word = (phase == phase_of(T_MMSE + 4));
-  assign fin_en = ((phase == phase_of(T_MMSE)) && late_live[WAIT-1]) || (fin_word && late_live[WAIT]);
+  assign fin_en = ((phase == phase_of(
+      T_MMSE
+  )) && late_live[WAIT-1]) || (fin_word && late_live[WAIT]);
   assign fin_tag = fin_word ? late_tags[WAIT] : late_tags[WAIT-1];
   assign fin_ill = fin_word ? late_ill[WAIT] : late_ill[WAIT-1];
 
