@@ -83,8 +83,6 @@ package gmd_ldl_pkg;
   // POST-PROCESSING
   localparam int unsigned POST_LANES = 2;  // streams per cycle
   localparam int unsigned POST_LATENCY = 24;  // gmd_inv_post, input to output
-  localparam int unsigned POST_TW_W = 80;  // t (1 - t), 80 fraction bits
-  localparam int unsigned POST_TW_LATENCY = 8;  // input to t (1 - t) of the first slot
 
   typedef logic signed [EW-1:0] exp_t;
   typedef logic signed [S_W-1:0] s_comp_t;
