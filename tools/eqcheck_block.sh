@@ -71,7 +71,8 @@ grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$eq/in/findings.txt" && go
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk']"
+  # A block without registers, such as the MMSE word packer, has no clock to name.
+  grep -q -E '^\s*input\s+clk;' "$eq/in/ref.v" && echo "clock: ['clk']"
   echo "hints: ['in/stages']"
   echo "budget_wall_s: ${EQ_BUDGET_S:-4800}"
   echo "threads: ${PNR_CORES:-3}"
