@@ -304,7 +304,7 @@ Each row has a lane of its own, and every step below is a pipeline stage of its 
 * p, r and the rounding of the row's components to q,
 * the squares q^2,
 * the sum s_k,
-* the product L s_k, on a pipelined multiplier of two stages,
+* the product L s_k, on a pipelined multiplier of three stages with registered operands and four partial products, because L drives all four lanes,
 * the bit length b of n_k,
 * the mantissa's rounding, the exponent and its clamps.
 
