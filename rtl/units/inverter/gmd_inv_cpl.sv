@@ -115,10 +115,13 @@ module gmd_inv_cpl
     logic signed [LM_W-1:0] product;
     mexp_t                  x_d     [3];
 
+    // Four partial products, because the high half of lambda drove the whole 24-bit row of a
+    // two-part product and missed the clock. The latency does not change.
     gmd_ldl_mul #(
-        .A_W   (INV_MANT_W),
-        .B_W   (P_W + 1),
-        .IN_REG(1'b1)
+        .A_W    (INV_MANT_W),
+        .B_W    (P_W + 1),
+        .IN_REG (1'b1),
+        .SPLIT_A(1'b1)
     ) u_mul (
         .clk    (clk),
         .a      (lane_mant),
