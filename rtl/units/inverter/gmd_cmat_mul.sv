@@ -34,17 +34,15 @@ module gmd_cmat_mul
   localparam weight_t PRODUCT_FRAC = weight_t'(2 * INV_FRAC);
 
   // OPERAND REGISTERS
-  // b is registered once per row of a, because one copy drove the high-half products of all four
-  // rows and missed the clock.
   cmat_t   a_q;
-  cmat_t   b_q      [DIM];
+  cmat_t   b_q;
   conj_t   a_conj_q;
   conj_t   b_conj_q;
   weight_t weight_q;
 
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < DIM; i++) b_q[i] <= in_b;
     a_q      <= in_a;
+    b_q      <= in_b;
     a_conj_q <= in_a_conj;
     b_conj_q <= in_b_conj;
     weight_q <= weight_t'(in_a_x) + weight_t'(in_b_x) - PRODUCT_FRAC;
@@ -82,7 +80,7 @@ module gmd_cmat_mul
           cmant_t a;
           cmant_t b;
           a = a_q[mat_index(i, k)];
-          b = b_q[i][mat_index(k, j)];
+          b = b_q[mat_index(k, j)];
           rr_low_q[i][j][k]  <= low_product(a.re, b.re[B_LOW_W-1:0]);
           ii_low_q[i][j][k]  <= low_product(a.im, b.im[B_LOW_W-1:0]);
           ri_low_q[i][j][k]  <= low_product(a.re, b.im[B_LOW_W-1:0]);
