@@ -517,13 +517,13 @@ Areas include the macros.
      - 0
      - 1,580.7
    * - ``gmd_inverter``
-     - 8068437
-     - -43.2
-     - 2,567
-     - 1,455,628
-     - 219,791
+     - e7fc5b0
+     - 46.7
+     - 2,542
+     - 1,499,294
+     - 221,357
      - 100
-     - 229,497.4
+     - 235,023.5
    * - ``gmd_linear_det``
      - 152d706
      - 51.3
@@ -566,8 +566,8 @@ Commit d57f8aa raises the output buffer and the sequencer's credits to 128 beats
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
 Commit c749314 holds job control with MMSE passes with ``PRIOR`` legal, commits 8068437, 152d706 and e8269d5 hold the inverter with the coupling terms and the filtered noise, the linear detector with the soft-symbol unit inside it, and the soft-symbol unit, and 909bcd3 is the whole large build with the MMSE path with priors.
 The units of 909bcd3 differ from those rows in the axis steps of the soft-symbol unit inside ``gmd_linear_det`` (the unit's own row has them) and in three lines of the inverter's coupling unit, and were not synthesized alone again.
-Every unit meets the layout estimate when synthesized alone, and every unit but the inverter of 8068437 also meets the ideal clock.
-That inverter misses it by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, whose RTL did not change, and its new coupling unit keeps 21.5 ps.
+Every unit meets the layout estimate when synthesized alone, and every unit also meets the ideal clock.
+The inverter of 8068437 missed the ideal clock by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, and its row now comes from e7fc5b0, which holds the filtered noise unit, the registered reset and the timing changes below (Timing of single units).
 The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).
 
 The ``make synth`` row is the whole large build with the DRSD units.
@@ -581,13 +581,16 @@ Timing of single units
 
 Synthesis recovers area on every path until its layout estimate has no slack left.
 The ideal-clock timing is 100 to 250 ps more pessimistic than that estimate on adders wider than about 40 bits and on nets with many loads, so such a stage can meet the estimate and miss the ideal clock.
-We gave the late stages of four units narrower products, registered copies of their wide controls or one more register stage, without changing a latency, and kept the results bit-exact:
+We gave the late stages of several units narrower products, registered copies of their wide controls or one more register stage, without changing a latency, and kept the results bit-exact:
 
 - ``gmd_demapper``: the 18 x 16 grid product is formed as two products by the halves of R_c, summed in the rounding stage, with a copy of R_c per axis. The 24 x 16 scale product is formed as four 12 x 8 products, summed over the weight halves and then over the metric halves. The shift and rounding of the LLR take one stage instead of two.
 - ``gmd_cmat_mul``: each 24 x 24 real product is formed as two products by the halves of the b mantissa, which are summed in the next stage. The conjugation signs are registered with those sums in one copy per quarter of the bits, and the pair and final sums share one stage.
 - ``gmd_recip_iter``: both products use four partial products.
 - ``gmd_ldl_elim``: every component of S^(j+1) has its own register of the decoded block exponent shift. The shift is registered one bit short of the result, and the rounding increment is added behind that register, in the first stage of the next step.
 - ``gmd_inv_post``: 1 - t and its shift count are registered, and the normalized ``x_w`` is formed one cycle after ``x_t``, each half of it from its own copy of the count. The reciprocal of ``x_w`` takes one of the two cycles in which the bias mantissa waited for the ratio, so the latency stays 24 cycles.
+- ``gmd_ldl_vdv``: the rounded sum of a row of z is registered in two parts, which are added in front of the saturation, in the stage that writes z.
+- ``gmd_inv_gnoise``: the product L s_k has registered operands and four partial products, which takes one of the spare cycles of ``GNOISE_LATENCY``.
+- ``gmd_inv_cpl``: the product L m has four partial products.
 
 The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
 With that margin every unit of the results table met both timings alone on commit 3cc5f9c, on commit b02d056 the inverter missed the ideal clock, and on fa98f8a every unit meets both again.
@@ -774,6 +777,57 @@ On 434b84b, with the noise-enhancement flag, the inverter meets the ideal clock 
 Without the margin it misses by 193.9 ps on 1,000 endpoints, 674 of them in the LDL^H core (worst a quarter product of ``v_03`` in ``u_solve``), 278 in the block multiplier, 24 in the front end and 24 in ``gmd_inv_post``, where the flag's product of P_kk and the inverse's diagonal (``u_mul_diag``) misses by 172.8 ps.
 The estimate meets 2.78 ns with 65 ps to spare.
 This was the last attempt at the unit's timing alone without the margin, and the misses stay.
+
+With the coupling terms (8068437) the inverter missed the ideal clock by 43.2 ps with the margin, on three row sums of z in ``u_vdv``, each an adder of up to 7 terms of 80 bits behind the slot select.
+We made a second attempt on that RTL and on the filtered noise unit merged after it, each run being ``make synth-unit UNIT=gmd_inverter SYNTH_THREADS=3`` with the default margin on a shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL commit
+     - change
+     - worst slack, ideal clock (ps)
+     - failing endpoints
+     - estimated period (ps)
+     - area (um2)
+   * - b07c71c
+     - sums of z in two registered parts
+     - -66.6
+     - 4
+     - 2,531
+     - 230,167.4
+   * - 80bebaa
+     - filtered noise unit merged
+     - -246.9
+     - 53
+     - 2,550
+     - 233,642.0
+   * - 79f59c0
+     - L s_k of the noise unit in four parts with registered operands
+     - -45.8
+     - 4
+     - 2,523
+     - 234,160.2
+   * - 589c40a
+     - L m of the coupling unit in four parts, and a copy of the block multiplier's b per row of a
+     - -77.2
+     - 36
+     - 2,515
+     - 235,136.0
+   * - e7fc5b0
+     - the copies of b taken out again
+     - 46.7
+     - 0
+     - 2,542
+     - 235,023.5
+
+On b07c71c no endpoint of ``u_vdv`` misses, and the latest path by the estimate ends on the new head register of a row sum with 26.9 ps to spare.
+The four misses of that run are partial products of the coupling unit's L m (-66.6 ps) and of the post-processing's t^2, which the filtered noise unit then removed.
+On 80bebaa 39 of the 53 misses lie on L s_k in ``gmd_inv_gnoise``, a two-part product whose operand L drives all four lanes, and the others on the front end's ``a_lambda`` (5, down to -46.0 ps) and the block multiplier (9).
+On 79f59c0 the misses are three high-half products of the block multiplier (-45.8 ps) and the coupling unit's L m (-38.0 ps).
+The copies of b in 589c40a made the block multiplier worse, down to -77.2 ps on 32 of its endpoints, with 4 more misses in ``u_solve`` of the LDL^H core, so e7fc5b0 keeps only the change to L m.
+It meets the ideal clock with 46.7 ps to spare, worst on a low-half product of the block multiplier, and 2.78 ns by the estimate with 238 ps.
+The block multiplier's RTL is the same in 79f59c0 and e7fc5b0, so its 92 ps between the two runs is the variation of area recovery that the earlier runs showed, and a later change elsewhere in the unit can bring its misses back.
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
 In ``make synth`` of b02d056 there are 224 of them, as on 3cc5f9c, and the widest (2,600 pins, 2,598 on 3cc5f9c) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
