@@ -289,6 +289,15 @@ module gmd_top_chk
   assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready && !s_axis_vec_tready && !pready
                                              && !m_axis_llr_tvalid && !irq && !s_axis_prior_tready);
 
+  // They stay low for RESET_LATENCY cycles after rst_n rises, while the inverter is still in reset.
+  logic [RESET_LATENCY-1:0] reset_seen;  // bit i: rst_n was low i + 1 edges ago
+
+  always_ff @(posedge clk) reset_seen <= RESET_LATENCY'({reset_seen, !rst_n});
+
+  quiet_after_reset :
+  assert property (@(posedge clk) rst_n && |reset_seen |-> !s_axis_chan_tready && !s_axis_vec_tready
+                                  && !pready && !m_axis_llr_tvalid && !irq && !s_axis_prior_tready);
+
   // PRIOR STREAM
   logic prior_pass_seen;  // a packet with PRIOR has been at the head since reset
 
