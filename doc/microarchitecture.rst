@@ -732,6 +732,11 @@ The rows of 3cc5f9c, b02d056 and flag-merged sources ran with ``SYNTH_THREADS=2`
      - -193.9
      - 2,715
      - 216,561.2
+   * - ``make synth-unit UNIT=gmd_ldl_core``
+     - e7fc5b0
+     - 107.5
+     - 2,548
+     - 49,566.5
 
 The demapper meets both timings with and without the margin.
 Its worst ideal-clock path is the SINR gain product, and the area grew by 13 % with the changes, most of it in the registers of the partial products.
@@ -827,6 +832,7 @@ On 80bebaa 39 of the 53 misses lie on L s_k in ``gmd_inv_gnoise``, a two-part pr
 On 79f59c0 the misses are three high-half products of the block multiplier (-45.8 ps) and the coupling unit's L m (-38.0 ps).
 The copies of b in 589c40a made the block multiplier worse, down to -77.2 ps on 32 of its endpoints, with 4 more misses in ``u_solve`` of the LDL^H core, so e7fc5b0 keeps only the change to L m.
 It meets the ideal clock with 46.7 ps to spare, worst on a low-half product of the block multiplier, and 2.78 ns by the estimate with 238 ps.
+The LDL^H core of e7fc5b0, with its sums of z in two parts, meets the ideal clock alone with 107.5 ps to spare (92.9 ps on fa98f8a), worst on a quarter product of ``v_13``, and the estimate with 232 ps.
 The block multiplier's RTL is the same in 79f59c0 and e7fc5b0, so its 92 ps between the two runs is the variation of area recovery that the earlier runs showed, and a later change elsewhere in the unit can bring its misses back.
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
