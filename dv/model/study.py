@@ -14,6 +14,7 @@ QAM = (1, 2, 3, 4, 5, 1, 3, 5)  # QPSK to 1024-QAM in one packet
 QAM_4X4 = (1, 3, 4, 5)
 SIZES = {"8x8": (8, QAM, LARGE), "4x4": (4, QAM_4X4, SMALL)}
 PRIOR_KINDS = ("random", "agreeing", "disagreeing")
+VECTOR_PRIOR_KINDS = PRIOR_KINDS + ("strong", "saturated")
 NUM_SC = 250
 NUM_SYM = 8  # 2,000 vectors per point
 LLR_SCALE = 16  # 1.0, so the record LLR is the natural max-log LLR
@@ -40,7 +41,7 @@ def make_point(name, size, channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, prio
 
 
 def point_priors(link, kind, name):
-    """8-bit prior records (sym, sc, bits) of one of PRIOR_KINDS."""
+    """8-bit prior records (sym, sc, bits) of one of PRIOR_KINDS or VECTOR_PRIOR_KINDS."""
     bits = priors.transmitted_bits(link)
     if kind == "zero":
         return np.zeros_like(bits)
@@ -48,7 +49,14 @@ def point_priors(link, kind, name):
         return priors.random_priors(name, bits.shape)
     if kind == "agreeing":
         return priors.agreeing_priors(bits, name)
-    return priors.disagreeing_priors(bits, name)
+    if kind == "disagreeing":
+        return priors.disagreeing_priors(bits, name)
+    if kind == "strong":
+        # large magnitudes with signs independent of the sent bits
+        return priors.agreeing_priors(priors.random_priors(name, bits.shape) & 1, f"{name} magnitude")
+    if kind == "saturated":
+        return priors.saturated_priors(name, bits.shape)
+    raise ValueError(f"unknown prior kind {kind}")
 
 
 def score(fixed_est, fixed_llrs, exact, exact_llrs, x):
@@ -106,6 +114,31 @@ def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=
     result.update(channel=", ".join([channel] + [describe(k, v) for k, v in link_options.items()]),
                   snr_db=snr_db, size=size, kind=kind or "none", llr_scale=llr_scale, ill=int(ill.sum()))
     return result
+
+
+def vector_sinr_point(channel, snr_db, size, kind, num_sc=NUM_SC, num_sym=NUM_SYM, **link_options):
+    """Per-vector SINR given to the demapper against float64 MMSE with the same priors.
+
+    Returns the error in dB (sym, sc, S), bit-true over float64, and the link's noise over
+    mu (1 - mu) (sc, S) from float64.
+    """
+    words = [f"wordlength {channel} {snr_db} dB"] + [f"{k} {v}" for k, v in link_options.items()]
+    if size != "8x8":
+        words.append(size)
+    name = " ".join(words)
+    link, desc, build = make_point(name, size, channel, snr_db, num_sc, num_sym, prior=1, **link_options)
+    qam = desc.qam[:desc.num_streams]
+    records = point_priors(link, kind, f"{name} {kind}")
+
+    pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
+    _, sinr, _ = packet.estimates(pre.words, link.y_port, build, desc, records)
+    fixed = ufloat_value(sinr[..., :desc.num_streams, 0], sinr[..., :desc.num_streams, 1])
+
+    h, noise = link.h_quantized(), link.noise_quantized()
+    _, exact = theory.mmse_with_priors(h, link.y_quantized(), noise, records, qam, LLR_SCALE)
+    plain = theory.mmse(h, noise)
+    filtered = (np.abs(plain["g"]) ** 2 * noise).sum(axis=-1)
+    return 10.0 * np.log10(fixed / exact), filtered / (plain["mu"] * (1.0 - plain["mu"]))
 
 
 def inverse_residuals(channel, snr_db, num_sc=NUM_SC):
