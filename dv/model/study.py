@@ -282,7 +282,8 @@ def prior_points():
     return points + [("8x8", "random", PRIOR_SCALE, channel, snr) for channel in CHANNELS for snr in SNRS_DB]
 
 
-SECTIONS = ("plain", "stress", "fields", "residual", "loss", "priors")
+SECTIONS = ("plain", "stress", "fields", "residual", "loss", "priors", "vectors")
+SPREAD_DB = 10.0
 
 
 def main(sections=SECTIONS):
@@ -319,6 +320,26 @@ def main(sections=SECTIONS):
         results = [run_point(channel, snr, size=size, kind=kind, llr_scale=scale)
                    for size, kind, scale, channel, snr in prior_points()]
         print(prior_summary(results))
+        print()
+    if "vectors" in sections:
+        worst = (0.0, "")
+        for size in SIZES:
+            for channel in CHANNELS:
+                for snr in SNRS_DB:
+                    for kind in VECTOR_PRIOR_KINDS:
+                        error, _ = vector_sinr_point(channel, snr, size, kind)
+                        label = f"{size} {CHANNEL_NAMES[channel]} {snr} dB {kind} priors"
+                        print(f"{label:40} largest {np.abs(error).max():.3f} dB  range {error.min():+.3f} to "
+                              f"{error.max():+.3f} dB")
+                        worst = max(worst, (np.abs(error).max(), label))
+        print(f"worst {worst[0]:.3f} dB ({worst[1]})")
+        for size in SIZES:
+            for channel in CHANNELS:
+                for kind in ("zero", "saturated"):
+                    error, _ = vector_sinr_point(channel, 35, size, kind, spread_db=SPREAD_DB)
+                    label = f"{size} {CHANNEL_NAMES[channel]} 35 dB {kind} priors, spread {SPREAD_DB:g} dB"
+                    print(f"{label:52} largest {np.abs(error).max():.3f} dB  range {error.min():+.3f} to "
+                          f"{error.max():+.3f} dB")
     return 0
 
 
