@@ -743,6 +743,63 @@ async def mmse_prior_accuracy(dut):
     env.finish(*failures)
 
 
+
+# Kinds of prior that the accuracy test above leaves to the bit-exact tests
+MMSE_KINDS = ("random", "agreeing", "disagreeing", "saturated")
+MMSE_KIND_SNR_DB = (10, 25, 35)
+
+
+@cocotb.test()
+async def mmse_prior_kinds_accuracy(dut):
+    env = await start_chains(dut, 60)
+    build = build_of(env)
+    env.set_output_pause(never())
+    store = []
+    cocotb.start_soon(collect_estimates(env, store))
+    num_sc = 250 if build.max_sc >= 250 else 200
+    num_sym = 1000 // num_sc
+    points = [(kind, snr, rho) for kind in MMSE_KINDS for rho in (0.0, 0.7) for snr in MMSE_KIND_SNR_DB]
+    packet_list = []
+    for index, (kind, snr, rho) in enumerate(points):
+        name = f"mmse-prior-kinds-{kind}-{snr}-{rho}"
+        packet = mmse_prior_packet(name, 100 + index, build, num_sc=num_sc, num_sym=num_sym,
+                                   snr_db=float(snr), rho=rho, model=False)
+        packet_list.append(with_priors(packet, prior_values(kind, packet, name)))
+    for packet in packet_list:
+        await env.submit(packet)
+    await env.wait_records(budget(packet_list))
+
+    failures = []
+    offset = 0
+    worst_gap, worst_share = 0.0, 100.0
+    for (kind, snr, rho), packet in zip(points, packet_list):
+        rtl_estimates = store[offset:offset + packet.vectors]
+        offset += packet.vectors
+        gap, agree, confident, differ = prior_accuracy_of(packet, rtl_estimates,
+                                                          arrival(env, packet))
+        label = f"{kind} priors, {'iid' if rho == 0 else f'rho {rho}'} {snr} dB"
+        worst = int(np.argmax(np.abs(gap)))
+        share = 100.0 * agree / confident
+        worst_gap, worst_share = max(worst_gap, abs(gap[worst])), min(worst_share, share)
+        dut._log.info(f"RESULT: MMSE with {label}, {packet.num_streams}x{packet.num_rx}: SINR gap to "
+                      f"float64 MMSE with priors max {abs(gap[worst]):.3f} dB (stream {worst}), hard "
+                      f"decisions agree on {share:.3f}% of {confident} bits with |LLR| > "
+                      f"{CONFIDENT:g}, estimates off the bit-true model in {differ} of "
+                      f"{packet.vectors} vectors")
+        if abs(gap[worst]) > MMSE_SINR_GAP_DB:
+            failures.append(f"{label}: SINR gap {gap[worst]:.3f} dB")
+        if share < MMSE_AGREEMENT:
+            failures.append(f"{label}: hard-decision agreement {share:.3f}%")
+        if differ:
+            failures.append(f"{label}: {differ} vectors with estimates off the model")
+    dut._log.info(f"RESULT: MMSE with {', '.join(MMSE_KINDS)} priors over {len(points)} points: worst "
+                  f"SINR gap {worst_gap:.3f} dB, worst hard-decision agreement {worst_share:.3f}%")
+    if len(store) != offset:
+        failures.append(f"{len(store)} estimates for {offset} vectors")
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
 # MMSE THROUGHPUT WITH PRIORS
 @cocotb.test()
 async def mmse_prior_throughput(dut):
