@@ -19,6 +19,8 @@ SLOW_ITEMS = {
     "dv/unit/inverter/test_inverter.py::test_inverter[8-8-None]": 91,
     "dv/top/test_drsd.py::test_drsd_large[drsd_throughput]": 86,
     "dv/top/test_prior.py::test_prior_large[mmse_prior_accuracy]": 86,
+    "dv/top/test_prior.py::test_prior_large[mmse_prior_kinds_accuracy]": 159,
+    "dv/top/test_prior.py::test_prior_small[mmse_prior_kinds_accuracy]": 101,
     "dv/top/test_top.py::test_top_large[throughput]": 83,
     "dv/top/test_top.py::test_top_small[accuracy]": 82,
     "dv/unit/perm_chol/test_perm_chol.py::test_perm_chol[4]": 78,
