@@ -85,7 +85,7 @@ Units connect through the interfaces in ``rtl/if``.
    * - ``gmd_row_if``
      - channel ingest
      - Gram array, inverter
-     - one normalized row per cycle with its subcarrier tag
+     - one normalized row per cycle with its antenna's noise variance and the subcarrier tag
    * - ``gmd_gram_if``
      - Gram array
      - inverter, permuted Cholesky unit

@@ -167,6 +167,20 @@ Every row k < ``NUM_RX`` is sent, and for every stream s < ``NUM_STREAMS`` and e
 Rows at or above ``num_rx`` carry n = f = 0, as do streams at or above ``num_streams``.
 round_16 of v 2^e can reach 32768 only from a positive value, so the clamp is one-sided, and f never needs a clamp.
 
+Every row also carries one field for its antenna:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+     - format
+   * - ``noise_var``
+     - X_k' = max(X_k, 16), the floored variance of "Whitening factors", for k < ``num_rx``, and 0 for rows at or above ``num_rx``
+     - U0.32
+
+The inverter weights each antenna's contribution to the filtered noise by this variance. The Gram array and the DRSD path ignore it.
+
 Tag
 ~~~
 

@@ -120,6 +120,8 @@ The diagonal's imaginary parts are taken as zero.
 The folded rows enter as Q_sa, the 4x4 block of H_f^H for stream block s and antenna block a.
 Entry (i, j) of Q_sa is conj(h_fold[4a + j][4s + i]), the mantissa is the Q1.15 value times 2^7, and the exponent is 0.
 Rows at or above ``NUM_RX`` and streams at or above ``NUM_STREAMS`` are zero.
+Each row also carries its antenna's floored noise variance X_i' (``noise_var``, U0.32), which the delay line keeps with the row for the filtered noise.
+Antennas at or above ``NUM_RX`` have X_i' = 0.
 
 Regularization at a matrix exponent
 -----------------------------------
@@ -266,17 +268,29 @@ Pairs that name a stream at or above ``tag.num_streams`` are zero and take no pa
 
 In exact arithmetic \|c_kj\| <= 1/2, so the largest component uses at least half of the mantissa range at c_sh, and saturation is reached only by rounding.
 
-The filtered noise N_k is lambda times the squared norm of row k of G = P^-1 H_f^H, taken from the row's components before G is rounded to 12 bits.
-In exact arithmetic it equals mu_k (1 - mu_k) - sum over j != k of \|lambda [P^-1]_kj\|^2, but it is formed as a sum of non-negative terms, so nothing cancels.
+The filtered noise N_k is the noise that row k of the stored filter passes from the received vector.
+G y acts on the raw received samples, so every antenna's noise enters with that antenna's own floored variance X_i' from ``noise_var``, whose value is X_i' / 2^32:
+
+N_k = sum over antennas i of \|G_ki\|^2 X_i' / 2^32,
+
+with G = 2^e P^-1 H_f^H taken from the row's components before G is rounded to 12 bits.
+Neither lambda nor a whitening factor takes part.
+N_k is formed as a sum of non-negative terms, so nothing cancels.
+
+In exact arithmetic the whitening gives w_i^2 X_i' = X_m' for every antenna, and with lambda_0 = 4^e X_m' / 2^32 (lambda before the regularization floor) N_k = lambda_0 ([P^-1]_kk - lambda [P^-2]_kk).
+When the floor does not bind (lambda = lambda_0), this is mu_k (1 - mu_k) - sum over j != k of \|lambda [P^-1]_kj\|^2.
+When the floor binds (lambda > lambda_0), N_k is still the true filtered noise of G y, and it is smaller than lambda times the squared norm of row k of 2^e P^-1 H_n^H.
 
 For stream k, m' are the row's aligned components and x and p are those of "G rows" above: x is the larger of the row's block exponents, without the block exponent e of the ingest, and p is the bit length of the OR of u over the row's 2 x 4 x ``GROUPS`` components (the real and imaginary parts of every antenna of the row).
-An entry of G is then m' x 2^(x - 22).
+An entry of G without the block exponent is then m' x 2^(x - 22).
+Antenna i of the row (0 to 4 ``GROUPS`` - 1) is column i mod 4 of block G_s(i div 4), and its variance X_i' is the ``noise_var`` of row i of the subcarrier.
 
 1. If k >= ``tag.num_streams``, or every m' of the row is zero, N_k = 0.
-2. With r = p - 16, q = round(m' / 2^r) = floor((m' + 2^(r - 1)) / 2^r) when r > 0, and q = m' x 2^(-r) when r <= 0, so \|q\| <= 2^16.
-3. s_k is the sum of q^2 over the row's components, an exact integer below 2^37 for 16 components.
-4. n_k = L s_k, exact, and N_k = n_k x 2^(2x + 2p - 106).
-5. With b = bitlen(n_k), the ``ufloat_t`` mantissa is round(n_k / 2^(b - 16)) when b > 16 and n_k x 2^(16 - b) otherwise, and the exponent is b + 2x + 2p - 107. A mantissa that rounds to 2^16 becomes 2^15 with the exponent one higher. An exponent below -32 gives 0, one above 31 gives the largest value, and n_k = 0 (lambda of zero) gives 0.
+2. With r = p - 16, each component is rounded to q = round(m' / 2^r) = floor((m' + 2^(r - 1)) / 2^r) when r > 0, and q = m' x 2^(-r) when r <= 0, so \|q\| <= 2^16.
+3. For every antenna i of the row, a_ki = q_re^2 + q_im^2 from the real and imaginary components of that antenna, an exact integer of at most 2^33.
+4. n_k = sum over antennas i of a_ki X_i', an exact integer below 2^68.
+5. A stored entry of G is q x 2^(x + p - 38 + e), with e folded in as for ``g_exp``, and a variance X' has the value X' / 2^32, so N_k = n_k x 2^(2x + 2p + 2e - 108).
+6. With b = bitlen(n_k), the ``ufloat_t`` mantissa is round(n_k / 2^(b - 16)) = floor((n_k + 2^(b - 17)) / 2^(b - 16)) when b > 16 and n_k x 2^(16 - b) otherwise, and the exponent is b + 2x + 2p + 2e - 109. A mantissa that rounds to 2^16 becomes 2^15 with the exponent one higher. After that, an exponent below -32 gives 0, one above 31 gives the largest value (exponent 31, mantissa 2^16 - 1), and n_k = 0 gives 0.
 
 Detection adds the coupling terms to N_k, so the residual variance is a sum of stored non-negative terms in every case.
 
@@ -297,16 +311,23 @@ The inverter takes them with the bias when the post-processing answers, 24 cycle
 Filtered noise unit
 ~~~~~~~~~~~~~~~~~~~
 
-``gmd_inv_gnoise`` is placed inside ``gmd_inv_gnorm`` and takes the aligned rows, x and L from the normalization's first register stage, four rows per call.
+``gmd_inv_gnoise`` is placed inside ``gmd_inv_gnorm`` and takes the aligned rows and x from the normalization's first register stage, four rows per call, together with e and the subcarrier's variances X_i'.
 A call comes for each stream block, so there are two per period in the large build and one with four streams or fewer.
 Each row has a lane of its own, and every step below is a pipeline stage of its own:
 
 * p, r and the rounding of the row's components to q,
 * the squares q^2,
-* the sum s_k,
-* the product L s_k, on a pipelined multiplier of three stages with registered operands and four partial products, because L drives all four lanes,
+* the sums a_ki, registered as the operands of the products,
+* the four partial products of each a_ki X_i', on one pipelined multiplier for each row and antenna,
+* the sum of the partial products,
+* the sum n_k over the row's antennas,
 * the bit length b of n_k,
+* the top bits of n_k,
 * the mantissa's rounding, the exponent and its clamps.
+
+The variances leave the row delay line with the rows that G is formed from (in the large build, with the second read of each antenna block).
+The schedule copies them into a register that holds for every call of the subcarrier, because the next subcarrier's rows are read before the last call.
+``gmd_inv_gnorm`` registers them with the call, and the products read that copy two cycles later, which the 4-cycle spacing of the calls allows.
 
 ``gmd_inv_gnorm`` holds its 12-bit rows and ``g_exp`` in two more registers, so the rows and N_k of a call leave together ``GNORM_LATENCY`` = 11 cycles after the normalization's input.
 They stay in place for 4 cycles in the large build and 8 with four streams or fewer, which covers both words.
@@ -520,7 +541,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
 * P times the P^-1 that G gives back through the folded rows, when they are square, within twice the first term times cond(P) cond(H_f),
 * the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
 * every stored coupling component within one step 2^-(10 + c_sh) plus 2^-20 cond(P) of float64 lambda [P^-1]_kj, the largest component in [2^(-c_sh - 2), 2^(-c_sh - 1)) with the same slack (only the lower bound at c_sh = 0 and the upper at 15), and every pair of an unused stream zero,
-* N_k against float64 lambda \|g_k\|^2, with g_k row k of P^-1 H_f^H, within lambda (2 \|g_k\| d + d^2) + 2^-16 N_k + 2^-32, where d = sqrt(2 ``NUM_RX``) 2^-16 \|g_k\| + 2^-20 cond(P) \|P^-1 H_f^H\| bounds the error of the row,
+* N_k against float64 sum over antennas i of \|G_ki\|^2 X_i' / 2^32, with G = 2^e P^-1 H_f^H, within v_max (2 \|g_k\| d + d^2) + 2^-16 N_k + 2^-32, where g_k is row k of G, v_max the largest X_i' / 2^32 and d = sqrt(2 ``NUM_RX``) 2^-16 \|g_k\| + 2^-20 cond(P) \|G\| bounds the error of the row,
 * the ill flag against the float64 noise enhancement P_kk [P^-1]_kk over 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
 
 The G bound was re-derived for the 12-bit mantissas.

@@ -14,7 +14,7 @@ With the whitened, normalized system, G H = I - lambda P^-1, so for every stream
 
 x_bar_j and v_j come from ``gmd_soft_sym`` (Soft-symbol unit).
 Stream k's own prior is not used, so its LLRs are extrinsic.
-A pass without priors has x_bar = 0 and v = 1, so V_k = mu_k (1 - mu_k) up to the stored formats and the SINR is 1 / (lambda [P^-1]_kk) - 1.
+A pass without priors has x_bar = 0 and v = 1. When the regularization floor does not bind, V_k = mu_k (1 - mu_k) up to the stored formats and the SINR is 1 / (lambda [P^-1]_kk) - 1. When it binds, N_k is the true filtered noise (inverter section, "Coupling terms and filtered noise"), so V_k is smaller and the SINR higher than that.
 The whitening is folded into G, so y is used exactly as received.
 A half uses S/2 x ``NUM_RX`` complex multipliers for G y (32 in the large build), S/2 x (S - 1) complex multipliers for the cancellation (28) and as many real ones for the variance, and S real multipliers for the bias (8).
 
