@@ -246,9 +246,10 @@ Storage
 -------
 
 Both slots sit in one ``gmd_ram_1r1w`` of 2 ``NUM_RX`` words, and slot j holds row k at address j ``NUM_RX`` + k.
-A word holds the whitened row (32 bits per component, stream s at bit 64s, I below Q) and w_k above it, so it is 64 ``NUM_STREAMS`` + 17 bits wide (529 bits and 8,464 bits in all in the large build, 273 and 2,192 in the small one).
+A word holds the whitened row (32 bits per component, stream s at bit 64s, I below Q), w_k above it and X_k' at the top, so it is 64 ``NUM_STREAMS`` + 49 bits wide (561 bits and 8,976 bits in all in the large build, 305 and 2,440 in the small one).
 Rows are written two cycles after their beat is taken and read once, in order, when the subcarrier is emitted.
-The noise path keeps r, z and M of every antenna in flops and uses one reciprocal square root pipeline of 10 stages, fed one antenna per cycle.
+The noise path keeps r, z, M and X' of every antenna in flops and uses one reciprocal square root pipeline of 10 stages, fed one antenna per cycle.
+Rows take X_k' straight from the noise path, since the next packet's noise beat is taken only after the last row beat of the current one.
 
 Abort
 -----

@@ -20,7 +20,7 @@ module gmd_chan_ingest
   localparam int unsigned ROW_W = $clog2(NUM_RX);
   localparam int unsigned WHITE_W = 17;  // U1.16
   localparam int unsigned V_W = 32;  // whitened component, Q1.31
-  localparam int unsigned SLOT_ROW_W = NUM_STREAMS * 2 * V_W + WHITE_W;
+  localparam int unsigned SLOT_ROW_W = NUM_STREAMS * 2 * V_W + WHITE_W + NOISE_W;
   localparam int unsigned GAP_W = $clog2(SC_PERIOD);
   localparam int unsigned SC_IDX_W = $clog2(MAX_SUBCARRIERS);
   localparam logic [P_W-1:0] LAMBDA_MAX = (P_W'(1) << 36) - 1'b1;
@@ -67,6 +67,7 @@ module gmd_chan_ingest
   logic        [      NUM_RX-1:0][NOISE_W-1:0]                   noise_beat;
   logic        [      NUM_RX-1:0][WHITE_W-1:0]                   next_white;
   logic        [     NOISE_W-1:0]                                next_sigma_min;
+  logic        [      NUM_RX-1:0][NOISE_W-1:0]                   next_var;
   logic        [    PKT_ID_W-1:0]                                next_pkt_id;
   logic        [STREAM_CNT_W-1:0]                                next_num_rx;
   logic        [STREAM_CNT_W-1:0]                                next_num_streams;
@@ -113,12 +114,14 @@ module gmd_chan_ingest
   logic        [       ROW_W-1:0]                                a_row;
   logic                                                          a_last;
   logic        [     WHITE_W-1:0]                                a_white;
+  logic        [     NOISE_W-1:0]                                a_var;
   comp_t       [ NUM_STREAMS-1:0][        1:0]                   a_h;
   logic                                                          b_valid;
   logic                                                          b_slot;
   logic        [       ROW_W-1:0]                                b_row;
   logic                                                          b_last;
   logic        [     WHITE_W-1:0]                                b_white;
+  logic        [     NOISE_W-1:0]                                b_var;
   white_comp_t [ NUM_STREAMS-1:0][        1:0]                   b_v;
   logic        [         V_W-2:0]                                b_or;
   logic        [         V_W-2:0]                                b_or_slot;
@@ -156,11 +159,13 @@ module gmd_chan_ingest
   white_comp_t [ NUM_STREAMS-1:0][        1:0]                   e_shifted;
   logic        [     WHITE_W-1:0]                                e_white_1;
   logic        [     WHITE_W-1:0]                                e_white_2;
+  logic        [             3:1][NOISE_W-1:0]                   e_var;
   comp_t       [ NUM_STREAMS-1:0][        1:0]                   e_norm_2;
   comp_t       [ NUM_STREAMS-1:0][        1:0]                   e_norm_3;
   logic signed [ NUM_STREAMS-1:0][        1:0][WHITE_W+IQ_W-1:0] e_fold_prod;
   comp_t       [ NUM_STREAMS-1:0][        1:0]                   out_norm;
   comp_t       [ NUM_STREAMS-1:0][        1:0]                   out_fold;
+  logic        [     NOISE_W-1:0]                                out_var;
 
   // INTERFACE
   assign head_valid         = ctrl.head_valid;
@@ -187,6 +192,7 @@ module gmd_chan_ingest
       rows.h_fold[s] = {out_fold[s][1], out_fold[s][0]};
     end
   end
+  assign rows.noise_var     = out_var;
 
   // HANDSHAKE
   // tready looks only at registered state and the queue head, never at tvalid or abort.
@@ -234,7 +240,8 @@ module gmd_chan_ingest
       .num_rx   (head_num_rx),
       .done     (whiten_done),
       .white    (next_white),
-      .sigma_min(next_sigma_min)
+      .sigma_min(next_sigma_min),
+      .variance (next_var)
   );
 
   always_ff @(posedge clk) begin
@@ -371,11 +378,14 @@ module gmd_chan_ingest
     end
   end
 
+  // The variances need no packet copy, because the next noise beat is taken only after the last
+  // row beat of this packet.
   always_ff @(posedge clk) begin
     a_slot  <= wr_slot;
     a_row   <= row_count;
     a_last  <= row_is_last;
     a_white <= pkt_white[row_count];
+    a_var   <= next_var[row_count];
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < 2; c++) begin
         a_h[s][c] <= (STREAM_CNT_W'(s) < pkt_num_streams) ? s_axis_chan_tdata[CPLX_W*s+IQ_W*c+:IQ_W] : '0;
@@ -388,6 +398,7 @@ module gmd_chan_ingest
     b_row   <= a_row;
     b_last  <= a_last;
     b_white <= a_white;
+    b_var   <= a_var;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < 2; c++) begin
         b_v[s][c] <= V_W'($signed({1'b0, a_white}) * a_h[s][c]);
@@ -468,7 +479,7 @@ module gmd_chan_ingest
       .clk  (clk),
       .we   (b_valid),
       .waddr({b_slot, b_row}),
-      .wdata({b_white, b_v}),
+      .wdata({b_var, b_white, b_v}),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata)
@@ -542,7 +553,8 @@ module gmd_chan_ingest
 
   // Shift by the block exponent
   always_ff @(posedge clk) begin
-    e_white_1 <= ram_rdata[SLOT_ROW_W-1-:WHITE_W];
+    e_white_1 <= ram_rdata[SLOT_ROW_W-NOISE_W-1-:WHITE_W];
+    e_var[1]  <= ram_rdata[SLOT_ROW_W-1-:NOISE_W];
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < 2; c++) e_shifted[s][c] <= ram_v[s][c] <<< e_tag[0].e;
     end
@@ -551,6 +563,7 @@ module gmd_chan_ingest
   // Round to Q1.15
   always_ff @(posedge clk) begin
     e_white_2 <= e_white_1;
+    e_var[2]  <= e_zero[1] ? '0 : e_var[1];
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < 2; c++) begin
         if (e_zero[1]) begin
@@ -567,6 +580,7 @@ module gmd_chan_ingest
   // Fold in the whitening factor again
   always_ff @(posedge clk) begin
     e_norm_3 <= e_norm_2;
+    e_var[3] <= e_var[2];
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < 2; c++) begin
         e_fold_prod[s][c] <= $signed({1'b0, e_white_2}) * e_norm_2[s][c];
@@ -576,6 +590,7 @@ module gmd_chan_ingest
 
   always_ff @(posedge clk) begin
     out_norm      <= e_norm_3;
+    out_var       <= e_var[3];
     row_index     <= e_row[3];
     row_last      <= (e_row[3] == ROW_W'(NUM_RX - 1));
     row_tag       <= e_tag[3];

@@ -13,7 +13,8 @@ module gmd_chan_whiten
     input  logic [STREAM_CNT_W-1:0]              num_rx,
     output logic                                 done,      // one cycle, factors valid from the next
     output logic [      NUM_RX-1:0][WHITE_W-1:0] white,     // U1.16
-    output logic [     NOISE_W-1:0]              sigma_min  // smallest floored variance, U0.32
+    output logic [     NOISE_W-1:0]              sigma_min, // smallest floored variance, U0.32
+    output logic [      NUM_RX-1:0][NOISE_W-1:0] variance   // floored, 0 at or above num_rx
 );
 
   localparam logic [NOISE_W-1:0] NOISE_FLOOR = NOISE_W'(16);
@@ -85,6 +86,10 @@ module gmd_chan_whiten
   assign issue_idx   = RX_IDX_W'(step);
   assign issue_used  = (STREAM_CNT_W'(issue_idx) < num_rx_q);
   assign issue_value = (noise_q[issue_idx] < NOISE_FLOOR) ? NOISE_FLOOR : noise_q[issue_idx];
+
+  always_ff @(posedge clk) begin
+    if (issue) variance[issue_idx] <= issue_used ? issue_value : '0;
+  end
 
   always_ff @(posedge clk) begin
     if (issue && issue_used && (issue_idx == '0 || issue_value < sigma_min)) begin

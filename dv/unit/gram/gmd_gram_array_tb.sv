@@ -14,6 +14,7 @@ module gmd_gram_array_tb
     input  logic                          row_last,
     input  logic [NUM_STREAMS*CPLX_W-1:0] row_h_norm,
     input  logic [NUM_STREAMS*CPLX_W-1:0] row_h_fold,
+    input  logic [           NOISE_W-1:0] row_noise_var,
     input  logic [  $bits(pre_tag_t)-1:0] row_tag,
     output logic                          gram_valid,
     output logic [     ENTRIES*2*P_W-1:0] gram_p_upper,
@@ -31,6 +32,7 @@ module gmd_gram_array_tb
   assign rows.last_row = row_last;
   assign rows.h_norm   = row_h_norm;
   assign rows.h_fold   = row_h_fold;
+  assign rows.noise_var = row_noise_var;
   assign rows.tag      = row_tag;
 
   assign gram_valid    = gram.valid;

@@ -117,6 +117,7 @@ class Bench:
         self.dut.row_last.value = 0
         self.dut.row_h_norm.value = self.rng.getrandbits(self.num_streams * CPLX_W)
         self.dut.row_h_fold.value = self.rng.getrandbits(self.num_streams * CPLX_W)
+        self.dut.row_noise_var.value = self.rng.getrandbits(32)
         self.dut.row_tag.value = self.rng.getrandbits(61)
 
     async def step(self):
@@ -148,6 +149,7 @@ class Bench:
             self.dut.row_last.value = int(k == self.num_rx - 1)
             self.dut.row_h_norm.value = pack_row(h[k])
             self.dut.row_h_fold.value = self.rng.getrandbits(self.num_streams * CPLX_W)
+            self.dut.row_noise_var.value = self.rng.getrandbits(32)
             self.dut.row_tag.value = word
             if k == self.num_rx - 1:
                 self.expected[self.cycle + model.LATENCY] = (expected_upper(h, tag), word)

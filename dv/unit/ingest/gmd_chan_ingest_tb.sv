@@ -35,6 +35,7 @@ module gmd_chan_ingest_tb
     output logic                          row_last,
     output logic [NUM_STREAMS*CPLX_W-1:0] row_h_norm,
     output logic [NUM_STREAMS*CPLX_W-1:0] row_h_fold,
+    output logic [           NOISE_W-1:0] row_noise_var,
     output logic                          tag_bank,
     output logic [              SC_W-1:0] tag_sc,
     output logic                          tag_last,
@@ -76,6 +77,7 @@ module gmd_chan_ingest_tb
   assign row_last             = rows.last_row;
   assign row_h_norm           = rows.h_norm;
   assign row_h_fold           = rows.h_fold;
+  assign row_noise_var        = rows.noise_var;
   assign tag_bank             = rows.tag.bank;
   assign tag_sc               = rows.tag.sc;
   assign tag_last             = rows.tag.last;

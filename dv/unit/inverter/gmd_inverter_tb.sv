@@ -14,6 +14,7 @@ module gmd_inverter_tb
     input  logic     [$clog2(NUM_RX)-1:0]             row_index,
     input  logic                                      row_last,
     input  logic     [   NUM_STREAMS-1:0][CPLX_W-1:0] row_h_fold,
+    input  logic     [       NOISE_W-1:0]             row_noise_var,
     input  pre_tag_t                                  row_tag,
     input  logic                                      gram_valid,
     input  logic     [       ENTRIES-1:0][ 2*P_W-1:0] gram_p_upper,
@@ -56,6 +57,7 @@ module gmd_inverter_tb
   assign rows.last_row = row_last;
   assign rows.h_norm   = '0;
   assign rows.h_fold   = row_h_fold;
+  assign rows.noise_var = row_noise_var;
   assign rows.tag      = row_tag;
 
   assign gram.valid    = gram_valid;

@@ -27,12 +27,13 @@ module gmd_inv_block
     output logic [SC_W-1:0] h_rd_sc,
     output logic h_rd_group,
     input logic [DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
+    input logic [DIM-1:0][NOISE_W-1:0] h_vars,
     // row normalization
     output logic gn_en,
     output cmat_t [1:0] gn_block,
     output mexp_t [1:0] gn_x,
     output logic [EXP_W-1:0] gn_e,
-    output logic [P_W-1:0] gn_lambda,
+    output logic [2*DIM-1:0][NOISE_W-1:0] gn_vars,  // antennas 0 to 7
     // post-processing
     output logic post_valid,
     output logic [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant,
@@ -609,11 +610,27 @@ module gmd_inv_block
     end
   end
 
-  assign gn_en     = due(phase, live, T_G0_OUT + 1) || due(phase, live, T_G0_OUT + 5);
-  assign gn_block  = {add_out, g_left};
-  assign gn_x      = {add_out_x, g_left_x};
-  assign gn_e      = tags[(T_G0_OUT+1)/PERIOD].e;
-  assign gn_lambda = tags[(T_G0_OUT+1)/PERIOD].lambda;
+  assign gn_en    = due(phase, live, T_G0_OUT + 1) || due(phase, live, T_G0_OUT + 5);
+  assign gn_block = {add_out, g_left};
+  assign gn_x     = {add_out_x, g_left_x};
+  assign gn_e     = tags[(T_G0_OUT+1)/PERIOD].e;
+
+  // ANTENNA VARIANCES
+  // The second reads of the two antenna groups are copied at T_G + 11, so that the copy holds
+  // for both calls, and the next subcarrier's reads only reach the first register.
+  localparam int unsigned T_VARS = T_G0_OUT - 2;
+
+  if (T_VARS < T_G + 6 || T_VARS > T_G + 12 || T_VARS + PERIOD < T_G0_OUT + 5) begin : g_vars_check
+    $error("the variances do not hold for both row normalization calls");
+  end
+
+  logic [1:0][DIM-1:0][NOISE_W-1:0] vars_read;
+
+  always_ff @(posedge clk) begin
+    if (phase == phase_of(T_G + 4)) vars_read[0] <= h_vars;
+    if (phase == phase_of(T_G + 5)) vars_read[1] <= h_vars;
+    if (phase == phase_of(T_VARS)) gn_vars <= vars_read;
+  end
 
   // POST-PROCESSING FEED
   always_comb begin

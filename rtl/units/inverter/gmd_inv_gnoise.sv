@@ -1,4 +1,4 @@
-// Filtered noise lambda |g_k|^2 of four rows of G from their aligned 24-bit components.
+// Filtered noise of four rows of G from their aligned 24-bit components and the antenna variances.
 module gmd_inv_gnoise
   import gmd_pkg::*;
   import gmd_inv_pkg::*;
@@ -10,24 +10,28 @@ module gmd_inv_gnoise
     input logic in_en,  // 4 or more cycles apart
     input logic [DIM-1:0][2*DIM*GROUPS-1:0][INV_MANT_W-1:0] in_rows,  // aligned, signed
     input mexp_t in_x,  // without the block exponent
-    input logic [P_W-1:0] in_lambda,
+    input logic [EXP_W-1:0] in_e,
+    input logic [DIM*GROUPS-1:0][NOISE_W-1:0] in_vars,  // U0.32, held 2 cycles after in_en
     output ufloat_t [DIM-1:0] out_noise  // GNOISE_LATENCY after in_en
 );
 
-  localparam int unsigned ROW_COMPS = 2 * DIM * GROUPS;
+  localparam int unsigned ANTENNAS = DIM * GROUPS;
+  localparam int unsigned ROW_COMPS = 2 * ANTENNAS;
   localparam int unsigned Q_W = NOISE_Q_FRAC + 2;  // signed, |q| <= 2^NOISE_Q_FRAC
   localparam int unsigned SQ_W = 2 * NOISE_Q_FRAC + 1;
-  localparam int unsigned TOTAL_W = SQ_W + $clog2(ROW_COMPS);
-  localparam int unsigned N_W = TOTAL_W + P_W;
+  localparam int unsigned MAG_W = SQ_W + 1;  // q_re^2 + q_im^2
+  localparam int unsigned TERM_W = MAG_W + NOISE_W;
+  localparam int unsigned N_W = TERM_W + $clog2(ANTENNAS);
   localparam int unsigned P_LEN_W = $clog2(INV_MANT_W + 1);
   localparam int unsigned LEN_W = $clog2(N_W + 1);
   localparam int unsigned SCALED_W = INV_MANT_W + NOISE_Q_FRAC + 2;
   localparam int unsigned EXPONENT_W = INV_EXP_W + 4;
-  localparam int unsigned T_MUL = 3;  // the product's operands are in place
-  localparam int unsigned T_LEN = T_MUL + 3;  // the product is in place
+  localparam int unsigned T_MUL = 2;  // the products' operands are registered
+  localparam int unsigned T_SUM = T_MUL + 3;  // the products are in place
+  localparam int unsigned T_LEN = T_SUM + 1;
   localparam int unsigned T_TOP = T_LEN + 1;
   localparam int unsigned T_OUT = GNOISE_LATENCY - 1;
-  localparam int signed EXP_BASE = -(2 * INV_FRAC + 2 * NOISE_Q_FRAC + P_FRAC + 1);
+  localparam int signed EXP_BASE = -(2 * INV_FRAC + 2 * NOISE_Q_FRAC + NOISE_W + 1);
   localparam ufloat_t UF_MAX = '{exp: 6'sd31, mant: 16'hffff};
 
   if (T_OUT < T_TOP + 1) begin : g_latency_check
@@ -35,6 +39,9 @@ module gmd_inv_gnoise
   end
   if (T_OUT > T_TOP + 4) begin : g_hold_check
     $error("the rounded noise is overwritten before it is registered");
+  end
+  if (T_SUM > 5) begin : g_base_check
+    $error("the exponent base is overwritten before the sum takes it");
   end
 
   typedef logic signed [EXPONENT_W-1:0] exponent_t;
@@ -53,11 +60,9 @@ module gmd_inv_gnoise
   // Shifting m' x 2^NOISE_Q_FRAC right by p - 1 keeps one bit below q for the rounding.
   logic      [DIM-1:0][ROW_COMPS-1:0][Q_W-1:0] q;  // signed
   exponent_t [DIM-1:0]                         base_q;
-  logic      [P_W-1:0]                         lambda_q;
 
   always_ff @(posedge clk) begin
     if (stage_en[0]) begin
-      lambda_q <= in_lambda;
       for (int unsigned r = 0; r < DIM; r++) begin
         logic [INV_MANT_W-1:0] magnitude_or;
         logic [   P_LEN_W-1:0] length;
@@ -69,7 +74,7 @@ module gmd_inv_gnoise
         for (int unsigned b = 0; b < INV_MANT_W; b++) begin
           if (magnitude_or[b]) length = P_LEN_W'(b + 1);
         end
-        base_q[r] <= exponent_t'(2 * int'(in_x) + 2 * int'(length) + EXP_BASE);
+        base_q[r] <= exponent_t'(2 * int'(in_x) + 2 * int'(length) + 2 * int'(in_e) + EXP_BASE);
         for (int unsigned c = 0; c < ROW_COMPS; c++) begin
           logic signed [SCALED_W-1:0] scaled;
           logic signed [SCALED_W-1:0] halved;
@@ -83,14 +88,12 @@ module gmd_inv_gnoise
   end
 
   // SQUARES
-  logic [DIM-1:0][ROW_COMPS-1:0][SQ_W-1:0] square;
-  exponent_t [DIM-1:0] base_sq;
-  logic [P_W-1:0] lambda_sq;
+  logic      [DIM-1:0][ROW_COMPS-1:0][SQ_W-1:0] square;
+  exponent_t [DIM-1:0]                          base_sq;
 
   always_ff @(posedge clk) begin
     if (stage_en[1]) begin
-      lambda_sq <= lambda_q;
-      base_sq   <= base_q;
+      base_sq <= base_q;
       for (int unsigned r = 0; r < DIM; r++) begin
         for (int unsigned c = 0; c < ROW_COMPS; c++) begin
           // q^2 is at most 2^(2 NOISE_Q_FRAC), so the top bits of the square are always zero.
@@ -104,25 +107,55 @@ module gmd_inv_gnoise
     end
   end
 
-  // ROW SUMS
-  logic [DIM-1:0][TOTAL_W-1:0] total;
-  exponent_t [DIM-1:0] base_sum;
-  logic [P_W-1:0] lambda_sum;
+  // PRODUCTS WITH THE VARIANCES
+  // The operand registers of the multipliers take a_ki and X_i' without an enable, so in_vars
+  // must still hold T_MUL cycles after in_en.
+  logic [DIM-1:0][ANTENNAS-1:0][TERM_W-1:0] term;
+
+  for (genvar r = 0; r < DIM; r++) begin : g_row
+    for (genvar i = 0; i < ANTENNAS; i++) begin : g_antenna
+      logic        [ MAG_W-1:0] magnitude;
+      logic signed [TERM_W+1:0] product;
+
+      assign magnitude = MAG_W'(square[r][2*i]) + MAG_W'(square[r][2*i+1]);
+
+      gmd_ldl_mul #(
+          .A_W    (MAG_W + 1),
+          .B_W    (NOISE_W + 1),
+          .IN_REG (1'b1),
+          .SPLIT_A(1'b1)
+      ) u_mul (
+          .clk    (clk),
+          .a      ($signed({1'b0, magnitude})),
+          .b      ($signed({1'b0, in_vars[i]})),
+          .product(product)
+      );
+
+      assign term[r][i] = TERM_W'(product);
+
+      // a_ki X_i' is below 2^TERM_W, so the top bits of the product are always zero.
+      logic unused_product;
+      assign unused_product = ^product[TERM_W+1:TERM_W];
+    end
+  end
+
+  // SUM OVER THE ANTENNAS
+  logic      [DIM-1:0][N_W-1:0] n_sum;
+  exponent_t [DIM-1:0]          base_sum;
 
   always_ff @(posedge clk) begin
-    if (stage_en[2]) begin
-      lambda_sum <= lambda_sq;
-      base_sum   <= base_sq;
+    if (stage_en[T_SUM]) begin
+      base_sum <= base_sq;
       for (int unsigned r = 0; r < DIM; r++) begin
-        logic [TOTAL_W-1:0] sum;
+        logic [N_W-1:0] sum;
         sum = '0;
-        for (int unsigned c = 0; c < ROW_COMPS; c++) sum += TOTAL_W'(square[r][c]);
-        total[r] <= sum;
+        for (int unsigned i = 0; i < ANTENNAS; i++) sum += N_W'(term[r][i]);
+        n_sum[r] <= sum;
       end
     end
   end
 
-  // LAMBDA PRODUCT, BIT LENGTH AND TOP BITS
+  // BIT LENGTH AND TOP BITS
   logic      [DIM-1:0][LEN_W-1:0] n_len;
   logic      [DIM-1:0][  N_W-1:0] n_fix;
   logic      [DIM-1:0][FMANT_W:0] n_top;
@@ -130,31 +163,15 @@ module gmd_inv_gnoise
   exponent_t [DIM-1:0]            base_len;
   exponent_t [DIM-1:0]            base_top;
 
-  for (genvar r = 0; r < DIM; r++) begin : g_row
-    logic signed [N_W+1:0] product;
-
-    // Registered operands and four partial products, because L drives all four lanes and the
-    // two-part product behind it missed the clock by 247 ps. The extra cycle fits GNOISE_LATENCY.
-    gmd_ldl_mul #(
-        .A_W    (TOTAL_W + 1),
-        .B_W    (P_W + 1),
-        .IN_REG (1'b1),
-        .SPLIT_A(1'b1)
-    ) u_mul (
-        .clk    (clk),
-        .a      ($signed({1'b0, total[r]})),
-        .b      ($signed({1'b0, lambda_sum})),
-        .product(product)
-    );
-
+  for (genvar r = 0; r < DIM; r++) begin : g_round
     always_ff @(posedge clk) begin
       if (stage_en[T_LEN]) begin
         logic [LEN_W-1:0] length;
         length = '0;
         for (int unsigned b = 0; b < N_W; b++) begin
-          if (product[b]) length = LEN_W'(b + 1);
+          if (n_sum[r][b]) length = LEN_W'(b + 1);
         end
-        n_fix[r]    <= N_W'(product);
+        n_fix[r]    <= n_sum[r];
         n_len[r]    <= length;
         base_len[r] <= base_sum[r];
       end
@@ -192,10 +209,6 @@ module gmd_inv_gnoise
         end
       end
     end
-
-    // L s is below 2^N_W, so the top bits of the product are always zero.
-    logic unused_product;
-    assign unused_product = ^product[N_W+1:N_W];
   end
 
 endmodule

@@ -11,7 +11,7 @@ module gmd_inv_gnorm
     input cmat_t [GROUPS-1:0] in_block,
     input mexp_t [GROUPS-1:0] in_x,
     input logic [EXP_W-1:0] in_e,
-    input logic [P_W-1:0] in_lambda,
+    input logic [DIM*GROUPS-1:0][NOISE_W-1:0] in_vars,  // antenna variances, U0.32
     output logic out_en,  // GNORM_LATENCY after in_en
     output logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] out_g,
     output logic [DIM-1:0][G_EXP_W-1:0] out_exp,
@@ -39,12 +39,13 @@ module gmd_inv_gnorm
     end
   end
 
-  logic    [DIM-1:0][ROW_COMPS-1:0][INV_MANT_W-1:0] aligned_q;
-  weight_t                                          weight_q;
-  mexp_t                                            x_q;
-  logic    [P_W-1:0]                                lambda_q;
-  logic    [T_OUT:0]                                stage_en;
-  logic                                             en_q;
+  logic    [       DIM-1:0][ROW_COMPS-1:0][INV_MANT_W-1:0] aligned_q;
+  weight_t                                                 weight_q;
+  mexp_t                                                   x_q;
+  logic    [     EXP_W-1:0]                                e_q;
+  logic    [DIM*GROUPS-1:0][  NOISE_W-1:0]                 vars_q;
+  logic    [       T_OUT:0]                                stage_en;
+  logic                                                    en_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_en[T_OUT:1] <= '0;
@@ -76,7 +77,8 @@ module gmd_inv_gnorm
       end
       weight_q <= weight_t'(x_max) - weight_t'(INV_FRAC) + weight_t'(in_e);
       x_q      <= x_max;
-      lambda_q <= in_lambda;
+      e_q      <= in_e;
+      vars_q   <= in_vars;
     end
   end
 
@@ -120,7 +122,8 @@ module gmd_inv_gnorm
       .in_en    (en_q),
       .in_rows  (aligned_q),
       .in_x     (x_q),
-      .in_lambda(lambda_q),
+      .in_e     (e_q),
+      .in_vars  (vars_q),
       .out_noise(out_noise)
   );
 

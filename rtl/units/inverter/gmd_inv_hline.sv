@@ -1,4 +1,4 @@
-// Delay line of folded rows, four rows per word, until G is formed.
+// Delay line of folded rows and their noise variances, four rows per word, until G is formed.
 module gmd_inv_hline
   import gmd_pkg::*;
   import gmd_inv_pkg::*;
@@ -14,14 +14,16 @@ module gmd_inv_hline
     input  logic                                                  rd_bank,
     input  logic          [SC_W-1:0]                              rd_sc,
     input  logic                                                  rd_group,  // rows 4 to 7
-    output logic          [ DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] rd_rows
+    output logic          [ DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] rd_rows,
+    output logic          [ DIM-1:0][    NOISE_W-1:0]              rd_vars
 );
 
   localparam int unsigned GROUPS = (NUM_RX > DIM) ? 2 : 1;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned DEPTH = BANKS * SLOTS * GROUPS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned ROW_W = NUM_STREAMS * CPLX_W;
+  localparam int unsigned FOLD_W = NUM_STREAMS * CPLX_W;
+  localparam int unsigned ROW_W = NOISE_W + FOLD_W;  // variance above the folded row
   localparam int unsigned WORD_W = DIM * ROW_W;
 
   function automatic logic [ADDR_W-1:0] address(input logic bank, input logic [SLOT_W-1:0] slot,
@@ -36,7 +38,7 @@ module gmd_inv_hline
   logic                           in_valid;
   logic [$clog2(NUM_RX)-1:0]      in_row;
   logic                           in_last_row;
-  logic [ROW_W-1:0]               in_fold;
+  logic [ROW_W-1:0]               in_fold;  // with its variance
   logic                           in_bank;
   logic [SLOT_W-1:0]              in_slot;
 
@@ -48,7 +50,7 @@ module gmd_inv_hline
   always_ff @(posedge clk) begin
     in_row      <= rows.row;
     in_last_row <= rows.last_row;
-    in_fold     <= rows.h_fold;
+    in_fold     <= {rows.noise_var, rows.h_fold};
     in_bank     <= rows.tag.bank;
     in_slot     <= rows.tag.sc[SLOT_W-1:0];
   end
@@ -78,7 +80,7 @@ module gmd_inv_hline
   end
 
   // STORAGE
-  logic [WORD_W-1:0] rd_word;
+  logic [DIM-1:0][ROW_W-1:0] rd_word;
 
   gmd_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -93,7 +95,12 @@ module gmd_inv_hline
       .rdata(rd_word)
   );
 
-  assign rd_rows = rd_word;
+  always_comb begin
+    for (int unsigned s = 0; s < DIM; s++) begin
+      rd_rows[s] = rd_word[s][FOLD_W-1:0];
+      rd_vars[s] = rd_word[s][ROW_W-1:FOLD_W];
+    end
+  end
 
   logic unused_sc;
   assign unused_sc = ^rd_sc[SC_W-1:SLOT_W];

@@ -22,12 +22,13 @@ module gmd_inv_single
     output logic h_rd_bank,
     output logic [SC_W-1:0] h_rd_sc,
     input logic [DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
+    input logic [DIM-1:0][NOISE_W-1:0] h_vars,
     // row normalization
     output logic gn_en,
     output cmat_t gn_block,
     output mexp_t gn_x,
     output logic [EXP_W-1:0] gn_e,
-    output logic [P_W-1:0] gn_lambda,
+    output logic [DIM-1:0][NOISE_W-1:0] gn_vars,
     // post-processing
     output logic post_valid,
     output logic [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant,
@@ -214,9 +215,13 @@ module gmd_inv_single
     end
   end
 
-  assign gn_en     = due(phase, live, T_G_OUT);
-  assign gn_e      = tags[T_G_OUT/PERIOD].e;
-  assign gn_lambda = tags[T_G_OUT/PERIOD].lambda;
+  assign gn_en = due(phase, live, T_G_OUT);
+  assign gn_e  = tags[T_G_OUT/PERIOD].e;
+
+  // ANTENNA VARIANCES
+  always_ff @(posedge clk) begin
+    if (phase == phase_of(T_G)) gn_vars <= h_vars;
+  end
 
   // POST-PROCESSING FEED
   always_comb begin

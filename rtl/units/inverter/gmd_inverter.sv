@@ -113,6 +113,7 @@ module gmd_inverter
   logic [SC_W-1:0]                              h_rd_sc;
   logic                                         h_rd_group;
   logic [ DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows;
+  logic [ DIM-1:0][    NOISE_W-1:0]             h_vars;
 
   gmd_inv_hline #(
       .NUM_RX     (NUM_RX),
@@ -125,7 +126,8 @@ module gmd_inverter
       .rd_bank (h_rd_bank),
       .rd_sc   (h_rd_sc),
       .rd_group(h_rd_group),
-      .rd_rows (h_rows)
+      .rd_rows (h_rows),
+      .rd_vars (h_vars)
   );
 
   // LDL^H CORE
@@ -142,7 +144,7 @@ module gmd_inverter
   cmat_t    [     GROUPS-1:0]                 gn_block;
   mexp_t    [     GROUPS-1:0]                 gn_x;
   logic     [      EXP_W-1:0]                 gn_e;
-  logic     [        P_W-1:0]                 gn_lambda;
+  logic     [ GROUPS*DIM-1:0][   NOISE_W-1:0] gn_vars;
   logic                                       post_valid;
   logic     [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant;
   logic     [NUM_STREAMS-1:0][ INV_EXP_W-1:0] post_diag_exp;
@@ -159,6 +161,7 @@ module gmd_inverter
   if (BLOCK) begin : g_block
     cmat_t [1:0] block_out;
     mexp_t [1:0] block_x;
+    logic [2*DIM-1:0][NOISE_W-1:0] block_vars;
 
     gmd_inv_block #(
         .NUM_STREAMS(NUM_STREAMS)
@@ -182,11 +185,12 @@ module gmd_inverter
         .h_rd_sc       (h_rd_sc),
         .h_rd_group    (h_rd_group),
         .h_rows        (h_rows),
+        .h_vars        (h_vars),
         .gn_en         (gn_en),
         .gn_block      (block_out),
         .gn_x          (block_x),
         .gn_e          (gn_e),
-        .gn_lambda     (gn_lambda),
+        .gn_vars       (block_vars),
         .post_valid    (post_valid),
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
@@ -203,6 +207,7 @@ module gmd_inverter
 
     assign gn_block = block_out[GROUPS-1:0];
     assign gn_x     = block_x[GROUPS-1:0];
+    assign gn_vars  = block_vars[GROUPS*DIM-1:0];
   end else begin : g_single
     gmd_inv_single #(
         .NUM_STREAMS(NUM_STREAMS)
@@ -221,11 +226,12 @@ module gmd_inverter
         .h_rd_bank     (h_rd_bank),
         .h_rd_sc       (h_rd_sc),
         .h_rows        (h_rows),
+        .h_vars        (h_vars),
         .gn_en         (gn_en),
         .gn_block      (gn_block[0]),
         .gn_x          (gn_x[0]),
         .gn_e          (gn_e),
-        .gn_lambda     (gn_lambda),
+        .gn_vars       (gn_vars),
         .post_valid    (post_valid),
         .post_diag_mant(post_diag_mant),
         .post_diag_exp (post_diag_exp),
@@ -262,7 +268,7 @@ module gmd_inverter
       .in_block (gn_block),
       .in_x     (gn_x),
       .in_e     (gn_e),
-      .in_lambda(gn_lambda),
+      .in_vars  (gn_vars),
       .out_en   (unused_g_ready),
       .out_g    (g_rows),
       .out_exp  (g_exp),
