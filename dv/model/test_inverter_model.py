@@ -147,29 +147,43 @@ def test_state_tracks_float_mmse(build, streams):
 
 # FILTERED NOISE
 NOISE_BOUND = (2.0**-14, 2.0**-16)  # relative error of N_k, constant and per unit of cond(P)
+NOISE_POINTS = ([(size, channel, snr_db, {}) for size in study.SIZES for channel in study.CHANNELS
+                 for snr_db in study.SNRS_DB]
+                + [(size, channel, 35, {"spread_db": 10.0}) for size in study.SIZES for channel in study.CHANNELS]
+                + [(size, "iid", 35, {"noise_scale": 0.0}) for size in study.SIZES])
 
 
-@pytest.mark.parametrize("size", list(study.SIZES))
-@pytest.mark.parametrize("channel, snr_db", [(channel, snr) for channel in study.CHANNELS for snr in study.SNRS_DB])
-def test_noise_tracks_float_row_norm(size, channel, snr_db):
-    """N_k against float64 lambda ||g_k||^2, g_k row k of P^-1 H_f^H on the inverter's own inputs."""
+@pytest.mark.parametrize("size, channel, snr_db, options", NOISE_POINTS)
+def test_noise_tracks_float_filtered_noise(size, channel, snr_db, options):
+    """N_k against float64 sum over antennas of |G_kr|^2 X_r' / 2^32, G = 2^e P^-1 H_f^H on the inverter's inputs.
+
+    A noise scale of zero sends zero variances, so ingest raises every antenna to its floor and
+    the regularization floor binds.
+    """
     name = f"wordlength {channel} {snr_db} dB" + ("" if size == "8x8" else f" {size}")
-    link, desc, build = study.make_point(name, size, channel, snr_db, num_sym=1)
-    pre = preprocess(desc, link.noise_port, link.h_port, build)
+    scale = options.get("noise_scale")
+    link, desc, build = study.make_point(name, size, channel, snr_db, num_sym=1,
+                                         **{k: v for k, v in options.items() if k != "noise_scale"})
+    noise_port = link.noise_port if scale is None else np.floor(link.noise_port * scale).astype(np.int64)
+    pre = preprocess(desc, noise_port, link.h_port, build)
     streams = desc.num_streams
     fields = unpack_states(pre.words, build)
     noise = ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1])[:, :streams]
+    if scale == 0.0:
+        assert np.all(pre.ingest["noise_var"][:, :desc.num_rx] == ingest.NOISE_FLOOR)
+        assert np.all(pre.ingest["lambda"] == REG_FLOOR_RESET)
 
     p = (pre.gram[..., 0] + 1j * pre.gram[..., 1])[:, :streams, :streams] / 2.0**30
     h_fold = pre.ingest["h_fold"][:, :, :streams]
     h_fold = (h_fold[..., 0] + 1j * h_fold[..., 1]) / 2.0**15
-    lam = pre.ingest["lambda"] / 2.0**30
-    g = np.linalg.solve(p, np.conj(np.swapaxes(h_fold, -1, -2)))
-    exact = lam[:, None] * (np.abs(g) ** 2).sum(axis=-1)
+    gain = 2.0 ** pre.ingest["e"][:, None, None]
+    g = gain * np.linalg.solve(p, np.conj(np.swapaxes(h_fold, -1, -2)))
+    variance = pre.ingest["noise_var"][:, None, :] / 2.0**32
+    exact = (np.abs(g) ** 2 * variance).sum(axis=-1)
 
     error = np.abs(noise / exact - 1)
     cond = np.linalg.cond(p)[:, None]
     ratio = error / (NOISE_BOUND[0] + NOISE_BOUND[1] * cond)
-    print(f"RESULT: N_k {size} {channel} {snr_db} dB: largest relative error {error.max():.2e}, "
+    print(f"RESULT: N_k {size} {channel} {snr_db} dB {options or ''}: largest relative error {error.max():.2e}, "
           f"{ratio.max():.3f} of the bound, cond(P) up to {cond.max():.0f}")
     assert np.all(ratio <= 1)

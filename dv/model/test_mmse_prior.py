@@ -85,18 +85,9 @@ def test_vector_form_matches_the_packet(build, streams, rx):
 
 
 # SINR WITHOUT PRIORS
-SPREAD_FAILURE = ("N_k is lambda ||g_k||^2 of the folded rows, which weights antenna r by w_r^2, so a noise "
-                  "spread lowers it below the filtered noise and raises the SINR")
-
-
-def spread_cases(cases, index):
-    return [pytest.param(*case, marks=pytest.mark.xfail(strict=True, reason=SPREAD_FAILURE)) if case[index] else case
-            for case in cases]
-
-
-@pytest.mark.parametrize("build, streams, spread_db", spread_cases(
-    [(build, streams, spread) for spread in (0.0, 8.0)
-     for build, streams in [(LARGE, 8), (LARGE, 5), (SMALL, 4), (SMALL, 3)]], 2))
+@pytest.mark.parametrize("build, streams, spread_db", [(build, streams, spread) for spread in (0.0, 8.0)
+                                                       for build, streams in [(LARGE, 8), (LARGE, 5), (SMALL, 4),
+                                                                              (SMALL, 3)]])
 def test_sinr_without_priors_follows_the_diagonal(build, streams, spread_db):
     link, desc, pre, exact = channel_state(build, streams, 0.0, 30.0, spread_db=spread_db, num_sc=40)
     _, sinr, _ = packet.estimates(pre.words, np.zeros((1, 40, build.num_rx, 2), dtype=np.int64), build)
@@ -108,9 +99,9 @@ def test_sinr_without_priors_follows_the_diagonal(build, streams, spread_db):
 
 
 # COUPLING TERMS AND FILTERED NOISE
-@pytest.mark.parametrize("build, streams, rho, snr_db, spread_db", spread_cases(
-    [(LARGE, 8, 0.0, 10, 0.0), (LARGE, 8, 0.7, 35, 0.0), (LARGE, 6, 0.0, 20, 0.0), (SMALL, 4, 0.7, 30, 0.0),
-     (SMALL, 3, 0.0, 25, 0.0), (LARGE, 8, 0.0, 30, 8.0), (SMALL, 4, 0.0, 30, 8.0)], 4))
+@pytest.mark.parametrize("build, streams, rho, snr_db, spread_db", [
+    (LARGE, 8, 0.0, 10, 0.0), (LARGE, 8, 0.7, 35, 0.0), (LARGE, 6, 0.0, 20, 0.0), (SMALL, 4, 0.7, 30, 0.0),
+    (SMALL, 3, 0.0, 25, 0.0), (LARGE, 8, 0.0, 30, 8.0), (SMALL, 4, 0.0, 30, 8.0)])
 def test_coupling_terms_and_noise_track_float(build, streams, rho, snr_db, spread_db):
     link, desc, pre, exact = channel_state(build, streams, rho, snr_db, spread_db)
     fields = packet.unpack_states(pre.words, build)
@@ -158,21 +149,32 @@ def test_noise_field_rounding():
 
 
 def test_row_norm_rounding():
-    from gmd_model.inverter import row_norm
+    from gmd_model.inverter import noise_float, row_norm
 
     def row(*values):
         out = np.zeros((8, 2), dtype=np.int64)
         out.reshape(-1)[:len(values)] = values
         return out
 
-    # p = 21: q = m' / 2^5 rounded half up
-    assert row_norm(row(1 << 20, 48, -48, -49), 3, 21, 7) == (7 * ((1 << 30) + 4 + 1 + 4), 2 * 3 + 42 - 106)
+    # p = 21: q = m' / 2^5 rounded half up, each antenna at its own variance
+    variance = [7, 1000, 0, 0, 0, 0, 0, 0]
+    assert row_norm(row(1 << 20, 48, -48, -49), 3, 21, 2, variance) == (7 * ((1 << 30) + 4) + 1000 * (1 + 4),
+                                                                          6 + 42 + 4 - 108)
     # p = 10: exact left shift by 6
-    assert row_norm(row(-513, 300), -2, 10, 1 << 30) == ((1 << 30) * ((513 << 6) ** 2 + (300 << 6) ** 2),
-                                                          -4 + 20 - 106)
+    largest = [(1 << 32) - 1] * 8
+    assert row_norm(row(-513, 300), -2, 10, 0, largest) == (((513 << 6) ** 2 + (300 << 6) ** 2) * ((1 << 32) - 1),
+                                                           -4 + 20 - 108)
     # m' = -1 alone gives p = 0 and q = -2^16
-    assert row_norm(row(-1), 0, 0, 1) == (1 << 32, -106)
-    assert row_norm(row(), 5, 0, 1 << 30) == (0, 0)
+    assert row_norm(row(-1), 0, 0, 15, [16] * 8) == (1 << 36, 30 - 108)
+    assert row_norm(row(), 5, 0, 3, largest) == (0, 0)
+
+    # an antenna without variance adds nothing, and a row of such antennas gives zero
+    assert row_norm(row(0, 0, 1 << 10, 5), 0, 11, 0, [16, 0, 9, 9, 9, 9, 9, 9]) == (0, 22 - 108)
+    assert noise_float(0, 22 - 108) == (0, 0)
+
+    # every component at -2^16 and every variance at its largest stays below 2^68
+    n, weight = row_norm(np.full((8, 2), -1), 0, 0, 0, largest)
+    assert n == 8 * (1 << 33) * ((1 << 32) - 1) and n.bit_length() == 68 and weight == -108
 
 
 def test_float_with_zero_priors_is_plain_mmse():

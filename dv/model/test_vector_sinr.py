@@ -14,8 +14,6 @@ KNOWN_MISSES = {
 }
 
 SPREAD_DB = 10.0
-SPREAD_FAILURE = ("N_k is lambda ||g_k||^2 of the folded rows, which weights antenna r by w_r^2, so a noise "
-                  "spread lowers it below the filtered noise and raises the SINR")
 
 
 def grid_points():
@@ -55,7 +53,6 @@ def test_vector_sinr_tracks_float(size, channel, snr_db):
     assert not misses, "per-vector SINR off float64 by more than 0.3 dB: " + ", ".join(misses)
 
 
-@pytest.mark.xfail(strict=True, reason=SPREAD_FAILURE)
 @pytest.mark.parametrize("size", list(study.SIZES))
 @pytest.mark.parametrize("channel", list(study.CHANNELS))
 @pytest.mark.parametrize("kind", ["zero", "saturated"])

@@ -49,8 +49,8 @@ def whitening(noise, num_rx):
     """Whitening factors of one packet's noise beat.
 
     noise: int64 (NUM_RX,) U0.32 variances as on the port. Returns a dict with w (NUM_RX,)
-    U1.16 (zero for antennas at or above num_rx), sigma_min2 (U0.32 int), the quietest
-    antenna m and the per-antenna z, M and r.
+    U1.16 and the floored variances X' (NUM_RX,) U0.32, both zero for antennas at or above
+    num_rx, sigma_min2 (U0.32 int), the quietest antenna m and the per-antenna z, M and r.
     """
     noise = np.asarray(noise, dtype=np.int64)
     count = noise.shape[0]
@@ -65,7 +65,10 @@ def whitening(noise, num_rx):
         product = int(r[antenna]) * s_min
         shift = 24 + int(z[quietest]) - int(z[antenna])
         w[antenna] = min(W_ONE, (product + (1 << (shift - 1))) >> shift)
-    return {"w": w, "sigma_min2": int(raised[quietest]), "m": quietest, "z": z, "mant": mant, "r": r}
+    variance = np.zeros(count, dtype=np.int64)
+    variance[:num_rx] = raised
+    return {"w": w, "sigma_min2": int(raised[quietest]), "m": quietest, "z": z, "mant": mant, "r": r,
+            "noise_var": variance}
 
 
 def normalize_rows(h, w, num_rx, num_streams):
@@ -106,8 +109,11 @@ def ingest(noise, h, num_rx, num_streams, floor):
     """Whitening, normalized rows, e and lambda of every subcarrier of a packet.
 
     noise: (NUM_RX,) U0.32, h: int64 (sc, NUM_RX, NUM_STREAMS, 2) Q1.15, floor: U2.30.
+    Every row carries its antenna's floored variance, so noise_var has shape (sc, NUM_RX).
     """
     white = whitening(noise, num_rx)
     h_norm, h_fold, e = normalize_rows(h, white["w"], num_rx, num_streams)
+    variance = np.broadcast_to(white["noise_var"], e.shape + white["noise_var"].shape).copy()
     return {"w": white["w"], "sigma_min2": white["sigma_min2"], "h_norm": h_norm,
-            "h_fold": h_fold, "e": e, "lambda": tag_lambda(white["sigma_min2"], e, floor)}
+            "h_fold": h_fold, "e": e, "lambda": tag_lambda(white["sigma_min2"], e, floor),
+            "noise_var": variance}

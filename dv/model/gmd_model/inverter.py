@@ -218,31 +218,38 @@ def noise_float(n, weight):
     return mant, exp
 
 
-def row_norm(aligned, x, p, big_l):
-    """lambda ||g_k||^2 of one row as (n_k, weight), N_k = n_k x 2^weight, Python ints.
+def row_norm(aligned, x, p, e, variance):
+    """Filtered noise of one row as (n_k, weight), N_k = n_k x 2^weight, Python ints.
 
-    The components are rounded to 16 bits of magnitude before they are squared, and the sum has no
-    cancellation.
+    aligned holds the row's components (RX, 2) before G is rounded, and variance the floored
+    U0.32 variance X' of each antenna (0 above num_rx). The components are rounded to 16 bits
+    of magnitude, and every antenna's |q|^2 is weighted by its own X', so the sum is exact and
+    has no cancellation.
     """
-    comp = [int(v) for v in aligned.reshape(-1)]
-    if not any(comp):
+    comp = [[int(v) for v in antenna] for antenna in aligned]
+    if not any(any(antenna) for antenna in comp):
         return 0, 0
     r = int(p) - NORM_MANT_W
     if r > 0:
-        q = [(v + (1 << (r - 1))) >> r for v in comp]
+        q = [[(v + (1 << (r - 1))) >> r for v in antenna] for antenna in comp]
     else:
-        q = [v << -r for v in comp]
-    return big_l * sum(v * v for v in q), 2 * int(x) + 2 * int(p) - 106
+        q = [[v << -r for v in antenna] for antenna in comp]
+    n = sum((re * re + im * im) * int(x_r) for (re, im), x_r in zip(q, variance))
+    return n, 2 * int(x) + 2 * int(p) + 2 * int(e) - 108
 
 
-def filtered_noise(inv, lam, num_streams, num_streams_build):
-    """N_k patterns (n, S) from the squared norms of G's rows before their rounding."""
+def filtered_noise(inv, e, variance, num_streams, num_streams_build):
+    """N_k patterns (n, S) from G's rows before their rounding and the rows' variances (n, NUM_RX)."""
     aligned, x, p = inv["trace"]["g_aligned"]
-    count = aligned.shape[0]
+    count, _, rx_padded, _ = aligned.shape
+    variance = np.asarray(variance, dtype=np.int64).reshape(count, -1)
+    padded = np.zeros((count, rx_padded), dtype=np.int64)
+    padded[:, :variance.shape[-1]] = variance
+    e = np.broadcast_to(np.asarray(e, dtype=np.int64), (count,))
     noise = np.zeros((count, num_streams_build), dtype=np.int64)
     for sc in range(count):
         for k in range(num_streams):
-            n, weight = row_norm(aligned[sc, k], x[sc, k], p[sc, k], int(lam[sc]))
+            n, weight = row_norm(aligned[sc, k], x[sc, k], p[sc, k], e[sc], padded[sc])
             noise[sc, k] = ufloat_pack(*noise_float(n, weight))
     return noise
 
@@ -266,10 +273,10 @@ def coupling_terms(inv, lam, num_streams):
     return shifts, couplings
 
 
-def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_streams_build):
+def state_words(p, h_fold, e, lam, variance, num_streams, ill_shift, num_rx_build, num_streams_build):
     """Both state words of every subcarrier, as the inverter writes them.
 
-    Arguments as for invert(), and the packet's ill_shift. Returns ([(word0, word1)] Python ints
+    Arguments as for invert(), the rows' floored variances (n, NUM_RX) and the packet's ill_shift. Returns ([(word0, word1)] Python ints
     per subcarrier, ill (n,), the invert() result and the post-processing result). The
     coupling terms and the filtered noise are added to the invert() result as c_sh, coupling
     and noise.
@@ -277,7 +284,7 @@ def state_words(p, h_fold, e, lam, num_streams, ill_shift, num_rx_build, num_str
     inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
     post = subcarrier_flags(inv, p, lam, num_streams, ill_shift)
     inv["c_sh"], inv["coupling"] = coupling_terms(inv, lam, num_streams)
-    inv["noise"] = filtered_noise(inv, lam, num_streams, num_streams_build)
+    inv["noise"] = filtered_noise(inv, e, variance, num_streams, num_streams_build)
     words = []
     for sc in range(inv["g"].shape[0]):
         streams = []

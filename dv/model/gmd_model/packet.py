@@ -44,8 +44,8 @@ def preprocess(desc, noise_port, h_port, build, floor=REG_FLOOR_RESET, ill_shift
     if desc.mode == MODE_DRSD:
         return drsd_state(desc, rows, p, build, ill_shift)
     words, ill, inv, post = inverter.state_words(p, rows["h_fold"], rows["e"], rows["lambda"],
-                                                 desc.num_streams, ill_shift, build.num_rx,
-                                                 build.num_streams)
+                                                 rows["noise_var"], desc.num_streams, ill_shift,
+                                                 build.num_rx, build.num_streams)
     return Preprocessed(words=words, ill=ill, ingest=rows, gram=p, inverter=inv, post=post)
 
 
