@@ -22,6 +22,27 @@ def test_mmse_matches_direct_solve(rho):
         assert np.allclose(sinr[sc], 1.0 / np.real(np.diag(covariance)) - 1.0, rtol=1e-9)
 
 
+@pytest.mark.parametrize("rho", [0.0, 0.7])
+def test_filtered_noise_identities(rho):
+    """With a noise spread, the filtered noise of G y equals lambda ||row k of P^-1 H_n^H||^2 and
+    mu_k (1 - mu_k) less the squared couplings."""
+    link = channels.make_link(f"theory filtered noise {rho}", 8, 8, 4, 16, 1, 30.0, rho=rho, spread_db=10.0)
+    result = theory.mmse(link.h, link.noise_var)
+    noise = (np.abs(result["g"]) ** 2 * link.noise_var).sum(axis=-1)
+
+    white, _, sigma2 = theory.whiten(link.h, link.noise_var)
+    row = result["p_inv"] @ np.conj(np.swapaxes(white, -1, -2))
+    assert np.allclose(noise, sigma2 * (np.abs(row) ** 2).sum(axis=-1), rtol=1e-9)
+
+    coupling = sigma2 * result["p_inv"] * (1.0 - np.eye(8))
+    mu = result["mu"]
+    assert np.allclose(noise, mu * (1.0 - mu) - (np.abs(coupling) ** 2).sum(axis=-1), rtol=1e-6)
+
+    # the row norm of G itself counts antenna r with w_r^2 and misses the spread
+    folded = sigma2 * (np.abs(result["g"]) ** 2).sum(axis=-1)
+    assert np.all(folded < noise * 0.99)
+
+
 def test_error_sinr_follows_theory():
     link = channels.make_link("theory error sinr", 4, 4, 2, 1, 20000, 15.0)
     estimates, sinr = theory.unbiased_estimates(link.h, link.y, link.noise_var)
