@@ -158,7 +158,7 @@ class Bench:
         self.abort_cycles = []
         self.start_wait = None
         self.starts = 0
-        self.rows = []  # (cycle, row, last_row, h_norm, h_fold, tag)
+        self.rows = []  # (cycle, row, last_row, h_norm, h_fold, tag, noise_var)
         self.issues = []  # (cycle, bank)
         self.done_cycles = []
         self.frame_errors = []  # (cycle, pkt_id)
@@ -263,7 +263,8 @@ class Bench:
             tag = {name: int(getattr(dut, f"tag_{name}").value)
                    for name in ("bank", "sc", "last", "e", "lambda", "num_streams", "ill_shift")}
             self.rows.append((self.cycle, int(dut.row_index.value), int(dut.row_last.value),
-                              int(dut.row_h_norm.value), int(dut.row_h_fold.value), tag))
+                              int(dut.row_h_norm.value), int(dut.row_h_fold.value), tag,
+                              int(dut.row_noise_var.value)))
         if int(dut.sc_issue.value):
             self.issues.append((self.cycle, int(dut.sc_issue_bank.value)))
         if int(dut.chan_done.value):
@@ -309,7 +310,7 @@ class Bench:
         return word
 
     def check_subcarrier(self, packet, sc, group, expected):
-        for k, (cycle, _, _, h_norm, h_fold, tag) in enumerate(group):
+        for k, (cycle, _, _, h_norm, h_fold, tag, noise_var) in enumerate(group):
             want = {"bank": packet.bank, "sc": sc, "last": int(sc == packet.num_sc - 1),
                     "e": int(expected["e"][sc]), "lambda": int(expected["lambda"][sc]),
                     "num_streams": packet.num_streams, "ill_shift": packet.ill_shift}
@@ -320,6 +321,9 @@ class Bench:
                                     f"expected {norm:#x} (e {want['e']})")
             assert h_fold == fold, (f"packet {packet.pkt_id} sc {sc} row {k}: h_fold {h_fold:#x}, "
                                     f"expected {fold:#x}")
+            want_var = int(expected["noise_var"][sc][k])
+            assert noise_var == want_var, (f"packet {packet.pkt_id} sc {sc} row {k}: noise_var {noise_var:#x}, "
+                                           f"expected {want_var:#x}")
 
     def check_packets(self, packets, since=0):
         """Every subcarrier of every packet in order, an aborted packet's only up to its abort."""

@@ -12,25 +12,26 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from common.runner import run
 from common.watchdog import WATCHDOG
 from gmd_model import inverter
-from gmd_model.formats import G_EXP_W, G_MANT_W, P_W, pack_complex, to_unsigned, ufloat_pack
+from gmd_model.formats import G_EXP_W, G_MANT_W, pack_complex, to_unsigned, ufloat_pack
 
 DIM = 4
 MANT_W = 24
 MEXP_W = 8
 EXP_W = 4
+NOISE_W = 32
 LATENCY = 11  # call to rows and noise, GNORM_LATENCY of the inverter section
 G_CPLX_W = 2 * G_MANT_W
 UFLOAT_W = 22
 
 
 class Call:
-    """One call: GROUPS blocks of 4x4 mantissas (re, im) with their exponents, e and lambda."""
+    """One call: GROUPS blocks of 4x4 mantissas (re, im) with their exponents, e and the antennas' variances."""
 
-    def __init__(self, mants, exps, e, lam):
+    def __init__(self, mants, exps, e, variances):
         self.mants = mants  # int64 (GROUPS, 4, 4, 2)
         self.exps = exps
         self.e = e
-        self.lam = lam
+        self.variances = variances  # 4 GROUPS U0.32 values
 
     def blocks(self):
         return [[(self.mants[g][None], np.array([self.exps[g]], dtype=np.int64)) for g in range(len(self.exps))]]
@@ -38,13 +39,27 @@ class Call:
     def norms(self):
         """(n_k, weight) of each row from the model."""
         aligned, x, p = inverter.aligned_rows(self.blocks())
-        return [inverter.row_norm(aligned[0, row], x[0, row], p[0, row], self.lam) for row in range(DIM)]
+        return [inverter.row_norm(aligned[0, row], x[0, row], p[0, row], self.e, self.variances)
+                for row in range(DIM)]
 
     def expected(self):
         """Rows, exponents and noise patterns from the model, row by row."""
         mant, g_exp = inverter.g_rows(self.blocks(), np.array([self.e], dtype=np.int64))
         noise = [ufloat_pack(*inverter.noise_float(n, weight)) for n, weight in self.norms()]
         return mant[0], g_exp[0], noise
+
+
+def random_variances(rng, groups):
+    """Floored variances of every kind, with unused antennas at zero and the widest product reached."""
+    kind = rng.random()
+    if kind < 0.04:
+        return [0] * (DIM * groups)
+    if kind < 0.1:
+        return [(1 << NOISE_W) - 1] * (DIM * groups)
+    used = rng.randrange(1, DIM * groups + 1)
+    values = [rng.choice((16, 17, (1 << NOISE_W) - 1, rng.getrandbits(NOISE_W), rng.getrandbits(12),
+                          rng.getrandbits(24))) for _ in range(used)]
+    return [max(16, v) for v in values] + [0] * (DIM * groups - used)
 
 
 def random_call(rng, groups):
@@ -58,30 +73,34 @@ def random_call(rng, groups):
             if kind < 0.14:
                 mants[g, row] = [[rng.choice((0, -1)) for _ in range(2)] for _ in range(DIM)]
                 continue
+            if kind < 0.2:
+                # every component -1.0 gives |q| = 2^16 and the largest a_ki
+                mants[g, row] = -(1 << (MANT_W - 1))
+                continue
             bits = rng.randrange(1, MANT_W)
             limit = 1 << (bits - 1)
             mants[g, row] = [[rng.randrange(-limit, limit) for _ in range(2)] for _ in range(DIM)]
     exps = [rng.randrange(-128, 128) if rng.random() < 0.2 else rng.randrange(-12, 12) for _ in range(groups)]
-    lam = rng.choice((0, 1, (1 << P_W) - 1, rng.getrandbits(P_W), rng.getrandbits(20)))
-    return Call(mants, exps, rng.randrange(1 << EXP_W), lam)
+    return Call(mants, exps, rng.randrange(1 << EXP_W), random_variances(rng, groups))
 
 
 def carry_call(rng, groups):
-    """Rows whose L s_k has 17 leading ones, so that the mantissa rounds up to 2^16.
+    """Rows whose n_k has 17 leading ones, so that the mantissa rounds up to 2^16.
 
-    Every component has at most 16 bits and both blocks share one exponent, so q equals m' and s_k
-    is known before lambda is chosen.
+    Every component has at most 16 bits and both blocks share one exponent, so q equals m'. Only
+    antenna 0 has a variance, chosen from a_00 so that a_00 X_0' has 17 leading ones.
     """
     mants = np.zeros((groups, DIM, DIM, 2), dtype=np.int64)
     for g in range(groups):
         for row in range(DIM):
             mants[g, row] = [[rng.randrange(-(1 << 15), 1 << 15) for _ in range(2)] for _ in range(DIM)]
     mants[0, :, 0, 0] = (1 << 15) + rng.randrange(1 << 14)
-    s = int(np.sum(mants[:, 0].astype(object) ** 2))
-    top = s.bit_length() + 20
-    lam = -(-((1 << top) - (1 << (top - 18))) // s)
-    call = Call(mants, [10] * groups, rng.randrange(1 << EXP_W), lam)
-    n = lam * s
+    a = int(mants[0, 0, 0, 0]) ** 2 + int(mants[0, 0, 0, 1]) ** 2
+    top = a.bit_length() + 31
+    variance = -(-((1 << top) - (1 << (top - 18))) // a)
+    assert 16 <= variance < 1 << NOISE_W
+    call = Call(mants, [10] * groups, rng.randrange(1 << EXP_W), [variance] + [0] * (DIM * groups - 1))
+    n = a * variance
     assert n >> (top - 17) == (1 << 17) - 1 and n.bit_length() == top, "row 0 does not round up"
     return call
 
@@ -96,7 +115,7 @@ def pack_call(dut, call, groups):
     dut.in_block.value = block
     dut.in_x.value = sum(to_unsigned(x, MEXP_W) << (MEXP_W * g) for g, x in enumerate(call.exps))
     dut.in_e.value = call.e
-    dut.in_lambda.value = call.lam
+    dut.in_vars.value = sum(v << (NOISE_W * i) for i, v in enumerate(call.variances))
 
 
 def unpack_rows(dut, groups):
@@ -168,7 +187,12 @@ async def random_calls(dut):
     norms = [(n, inverter.noise_float(n, weight)) for call in calls for n, weight in call.norms()]
     assert any(value == inverter.UFLOAT_MAX for _, value in norms), "no noise clamped to the largest value"
     assert any(n > 0 and value == (0, 0) for n, value in norms), "no nonzero noise flushed to zero"
-    assert any(call.lam == 0 for call in calls), "no zero lambda"
+    assert any(not any(call.variances) for call in calls), "no call without variances"
+    widest = Call(np.full((groups, DIM, DIM, 2), -(1 << (MANT_W - 1)), dtype=np.int64), [0] * groups, 15,
+                  [(1 << NOISE_W) - 1] * (DIM * groups))
+    largest = DIM * groups * (1 << 33) * ((1 << NOISE_W) - 1)
+    assert all(n == largest for n, _ in widest.norms()), "the widest call does not reach the largest n_k"
+    calls.insert(75, widest)
     await start(dut)
     await run_calls(dut, calls[:150], 4)
     await run_calls(dut, calls[150:], 8)
