@@ -347,11 +347,11 @@ The large build maps its arrays as follows.
      - words x bits
      - mapping
    * - ingest row buffer (``u_rows``)
-     - 16 x 529
-     - 12 ``fakeregfile_32x46``
+     - 16 x 561
+     - 9 ``fakeregfile_64x64``
    * - inverter H delay line (``u_hline``)
-     - 128 x 1,024
-     - 16 ``fakeregfile_128x64``
+     - 128 x 1,152
+     - 18 ``fakeregfile_128x64``
    * - inverter block delays ``u_bd_delay``, ``u_a_inv_delay``, ``u_x_delay``
      - 8 x 1,264, 16 x 488, 16 x 776
      - 28, 11 and 17 ``fakeregfile_32x46``
@@ -374,7 +374,8 @@ The large build maps its arrays as follows.
      - 128 x 395
      - 7 ``fakeregfile_128x64``
 
-That makes 80 one-port macros and 136 register files (``make synth``).
+``make synth`` counted 80 one-port macros and 136 register files before the rows carried their noise variances.
+The wider row arrays then took 9 and 18 register files in place of 12 and 16 (``make synth-unit`` of ``gmd_chan_ingest`` and ``gmd_inverter``), and ``make synth`` has not been run again.
 
 Results
 ~~~~~~~
@@ -548,6 +549,22 @@ Areas include the macros.
      - 442,483
      - 216
      - 667,893.6
+   * - ``gmd_chan_ingest``
+     - 43849c9
+     - 1,006.9
+     - 1,187
+     - 50,428
+     - 6,483
+     - 9
+     - 8,882.8
+   * - ``gmd_inverter``
+     - 43849c9
+     - 21.3
+     - 2,534
+     - 1,573,257
+     - 231,301
+     - 102
+     - 246,779.4
    * - ``make synth`` (``gmd_top``)
      - 909bcd3
      - 865.7
@@ -568,6 +585,10 @@ Commit c749314 holds job control with MMSE passes with ``PRIOR`` legal, commits 
 The units of 909bcd3 differ from those rows in the axis steps of the soft-symbol unit inside ``gmd_linear_det`` (the unit's own row has them) and in three lines of the inverter's coupling unit, and were not synthesized alone again.
 Every unit meets the layout estimate when synthesized alone, and every unit but the inverter of 8068437 also meets the ideal clock.
 That inverter misses it by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, whose RTL did not change, and its new coupling unit keeps 21.5 ps.
+Commit 43849c9 carries each antenna's noise variance on the rows and forms the filtered noise from it, on top of the LDL^H core's z sums registered in two parts.
+Its inverter meets the ideal clock with 21.3 ps to spare (worst endpoint in the core's ``u_solve``) and 2.78 ns by the estimate with 246 ps.
+It has 7.5 % more area than the inverter of 8068437, the last one recorded here, and no synthesis of the first filtered noise definition was recorded for comparison.
+The synthesis log places 15 % of the unit's gates in partial products of up to 18 by 17 bits, most of them in the filtered noise unit's 32 multipliers of a_ki by X_i' (4 rows by 8 antennas).
 The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).
 
 The ``make synth`` row is the whole large build with the DRSD units.

@@ -556,10 +556,16 @@ The inverter's own arithmetic adds 2^-20 cond(P), the term kept from the earlier
      - largest loss seen (large build)
    * - ``accuracy_back_to_back``
      - i.i.d. and rho 0.7 channels at 10, 20 and 35 dB, subcarriers peaking at 1, 0.2 and 0.01 of full scale, one subcarrier every 8 cycles
-     - 0.018 dB for G, 0.086 dB for the unbiased estimates, N_k within 2.0 % of float64
+     - 0.018 dB for G, 0.086 dB for the unbiased estimates, N_k within 0.40 % of float64
+   * - ``noise_spread``
+     - antenna noise variances up to 10 dB apart, i.i.d. at 20 dB and rho 0.7 at 20 and 35 dB, and a packet at 35 dB with a regularization floor of 2^-5 that binds, on which the loss targets do not apply
+     - 0.036 dB for G, 0.161 dB for the unbiased estimates, N_k within 0.12 %
+   * - ``noise_spread_iid_35db``
+     - antenna noise variances up to 10 dB apart, i.i.d. at 35 dB
+     - 0.336 dB for the unbiased estimates of one stream, a known failure at 8/8
    * - ``stream_counts``
      - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of 7 x streams + 3 mod 16
-     - 0.005 dB, N_k within 0.33 %
+     - 0.005 dB, N_k within 0.019 %
    * - ``rank_deficient``
      - two equal columns with the noise at the floor, every subcarrier flagged
      - bit-exact, no accuracy target
@@ -579,9 +585,11 @@ The inverter's own arithmetic adds 2^-20 cond(P), the term kept from the earlier
 In DRSD mode the test stands in for the permuted Cholesky unit.
 It checks every order against the model's V-BLAST order and the inverter's flag, and answers ``CHOL_LATENCY`` cycles later with the model's ``perm_chol`` rotations.
 The DRSD words are compared field by field with the model's ``pack_state``.
-All seven tests pass at 8/8 and 4/4, and the losses in the table are the largest that the test logged at 8/8.
+All nine tests pass at 4/4, and the losses in the table are the largest that the test logged at 8/8.
+At 8/8 ``noise_spread_iid_35db`` is a strict known failure: stream 3 of subcarrier 4 has a float64 SINR of 6.4 dB and cond(P) of 5,927, and its unbiased estimate loses 0.336 dB against the 0.3 dB target.
+G and the bias of that subcarrier match the model bit for bit, and neither depends on the filtered noise.
 The largest relative G error was 2.6 x 10^-3 against the bound of 2^-9 + 2^-20 cond(P).
-The 2/2 build runs the first four only, because the model forms DRSD state from a P of at least four streams.
+The 2/2 build runs the six MMSE tests only, because the model forms DRSD state from a P of at least four streams, and they pass.
 
 ``dv/unit/inv_pack/test_inv_pack.py`` checks ``gmd_inv_pack`` alone against the model's ``pack_words`` at 8/8, 4/4 and 2/2, 200 cases each, with live values offered for unused streams and a random coupling block.
 ``dv/unit/inv_pack/test_inv_drsd_pack.py`` checks ``gmd_inv_drsd_pack`` alone against the model's ``hw_rows`` and ``pack_state`` at 8 and 4 antennas, 240 cases each.
@@ -630,10 +638,18 @@ The coupling unit, the pipes of E^-1 and Y and the square of t_k in the post-pro
      - 1,455,628
      - 219,791
      - 229,497.4
+   * - filtered noise from the antenna variances (43849c9, ``SYNTH_THREADS=3``)
+     - 21.3
+     - 2,534
+     - 1,573,257
+     - 231,301
+     - 246,779.4
 
 With the coupling terms the unit misses the ideal clock on three endpoints, all sums of products in ``u_vdv`` of the LDL^H core (total negative slack -70.0 ps), whose RTL did not change.
 The layout estimate still meets 2.78 ns, and the slowest endpoint of ``gmd_inv_cpl`` has 21.5 ps to spare at the ideal clock.
 Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.
+With the filtered noise formed from the antenna variances, and the LDL^H core's z sums registered in two parts, the unit meets the ideal clock again, and its worst endpoint is in the core's ``u_solve``.
+The row delay line then holds 128 words of 1,152 bits on 18 register files.
 The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations.
 Coverage, formal proofs and layout of the unit were not run.
 

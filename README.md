@@ -200,7 +200,7 @@ Missed targets:
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
 - `gmd_inverter.small` laid out from the release RTL misses setup at the slow corner, by 21.5 ps and, with hold repair keeping 60 ps of setup slack aside, by 6.3 ps (`make pnr`). Every net is routed with no DRC violation, hold is met, and both failing paths run from `rst_n`, through the hold buffers that repair put on the reset net for its 50 ps minimum input delay, into `u_front.valid_q`. This was the second attempt on this layout. A register behind the reset pin, as the data inputs already have, would take the padding off the path and has not been made (layout results of the specification). The passing layout of the unit's RTL before the flag and the elimination changes (commit 3f82c8e) stays in the sign-off table.
 
-- `gmd_inverter` synthesized alone with the coupling terms misses the ideal clock by 43.2 ps (total negative slack 70.0 ps on three endpoints), all on sums of products in the LDL^H core's `u_vdv`, whose RTL did not change, where the same command gave +8.3 ps on the release RTL (`make synth-unit`). The new coupling unit keeps 21.5 ps, the unit meets the layout estimate with 213 ps to spare, and the whole large build meets (`make synth`). One attempt was made: forming t (1 - t) as t 2^40 - t^2 with the subtraction in a stage of its own took the coupling unit from -865.6 ps to its present margin; the core's sums were not changed.
+- The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
 Limitations:
@@ -233,8 +233,8 @@ Weaknesses found by probes or by reasoning:
 - DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of these tests are synthetic (quantized noisy LLRs of the sent bits). The decoder is in the loop only in `dv/top/test_idd.py`.
 - The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
 - The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
+- The filtered noise unit forms 32 exact products of a_ki (34 bits) by X_i' (32 bits) per call, one multiplier for each row and antenna, and the inverter now has 246,779 um2, 7.5 % more than the last recorded row (`make synth-unit UNIT=gmd_inverter`). Sharing the multipliers over the 4 cycles between calls was not tried.
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
-- N_k is lambda times the squared norm of row k of G = P^-1 H_f^H (inverter section). The folded rows carry each antenna's whitening weight w_r a second time, so antenna r counts with w_r^2, and with unequal noise variances N_k falls below the filtered noise of G y. At 35 dB with a 10 dB noise spread the per-vector SINR given to the demapper is 4.2 to 7.3 dB too high (0.005 to 1.0 dB with the previous difference form), with or without priors, and the LLR magnitudes grow by the same factor. The estimates and the LLR signs do not change, so the stress points of `dv/model/test_wordlength.py` still pass. The noise-spread cases of `dv/model/test_vector_sinr.py` and `dv/model/test_mmse_prior.py` are listed known failures (numerics study, Stored fields, "Noise spread").
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
 - The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
