@@ -283,7 +283,7 @@ Reset empties both slots and the noise path, clears every valid bit and forgets 
 Verification
 ------------
 
-The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and checks every row, tag and event against the reference model.
+The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and checks every row with its ``noise_var``, every tag and every event against the reference model.
 
 .. list-table::
    :header-rows: 1
