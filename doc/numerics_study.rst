@@ -380,7 +380,8 @@ In the worst subcarrier of the 30 dB point the Schur complement E carries a rela
 A SINR 4 % off shifts the LLRs of that subcarrier by 0.2 dB and leaves their signs alone, which is why the agreement above is unaffected.
 The coupling terms stay within 1.2 steps of float64 except at rho 0.7 and 30 dB or more, where the same inverse error reaches them.
 
-The noise field is lambda times the squared norm of row k of P^-1 H_f^H, taken from G's row before its 12-bit rounding with the components rounded to 16 bits of magnitude (inverter section, "Coupling terms and filtered noise").
+The noise field is the noise that row k of the stored filter passes from the received vector, the sum over antennas of \|G_kr\|^2 X_r' with each antenna's floored variance X_r'.
+It is taken from G's row before its 12-bit rounding, with the components rounded to 16 bits of magnitude (inverter section, "Coupling terms and filtered noise").
 It is a sum of non-negative terms, so its error is the relative error of the row itself and does not depend on how much of mu_k (1 - mu_k) the interference takes.
 It stays within 2.2e-3 at every point except rho 0.7 at 30 and 35 dB (3.0e-2 and 2.0e-2), where the row of G carries the inverse error above.
 
@@ -389,8 +390,32 @@ On the i.i.d. channel its error of up to 5.2e-3 (0.02 dB) comes almost entirely 
 We checked this at 10 and 30 dB by replacing one stored term at a time with float64: with float64 N_k and the stored couplings the error is 2.7e-3 and 5.2e-3, and with the stored N_k and float64 couplings it is below 4e-4.
 At rho 0.7 and 30 dB both terms and the bias contribute to its 4.1e-2 (0.17 dB).
 
-``make test`` checks the noise field on its own in ``dv/model/test_inverter_model.py`` (``test_noise_tracks_float_row_norm``) against float64 lambda \|g_k\|^2, with g_k computed from the inverter's own inputs (P from the Gram array, H_f from the folded rows and the tag's lambda).
-Over the 24 points of the accuracy grid (8x8 and 4x4, both channels, 10 to 35 dB, one symbol per packet) the largest relative error is 2.97e-2 (8x8, rho 0.7, 30 dB), and no subcarrier exceeds 0.19 of the bound 2^-14 + 2^-16 cond(P) that the test asserts.
+``make test`` checks the noise field on its own in ``dv/model/test_inverter_model.py`` (``test_noise_tracks_float_filtered_noise``) against float64 sum over antennas of \|G_kr\|^2 X_r' / 2^32, with G = 2^e P^-1 H_f^H computed from the inverter's own inputs (P from the Gram array, and H_f, e and X_r' from the rows).
+The test asserts the bound 2^-14 + 2^-16 cond(P) on the relative error of every used stream, one symbol per packet, on three sets of points:
+
+* the 24 points of the accuracy grid (8x8 and 4x4, both channels, 10 to 35 dB),
+* the four 35 dB points with a 10 dB noise spread (Stress points above, at both sizes),
+* 35 dB i.i.d. at both sizes with zero variances on the port, so that every antenna sits at its floor of 16 and the regularization floor binds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - points
+     - largest relative error
+     - largest share of the bound
+     - largest cond(P)
+   * - accuracy grid
+     - 2.97e-2 (8x8, rho 0.7, 30 dB)
+     - 0.186 (8x8, rho 0.7, 20 dB)
+     - 23,626
+   * - noise spread
+     - 2.08e-2 (8x8, rho 0.7)
+     - 0.183 (8x8, rho 0.7)
+     - 14,951
+   * - regularization floor binding
+     - 1.32e-2 (4x4)
+     - 0.165 (4x4)
+     - 449,772
 
 Before this form, the noise field was mu_k (1 - mu_k) less the squares of the stored coupling terms.
 That difference lost N_k on streams whose interference dominates: on subcarrier 190, stream 2, of the 4x4 i.i.d. point at 35 dB, N_k is 2 % of mu_k (1 - mu_k) and the field was 12 % low, and it is now 0.18 % high.
@@ -399,45 +424,62 @@ The same column of the table above read 7.0e-03 to 8.4e-02 with the difference f
 Noise spread
 ~~~~~~~~~~~~
 
-The folded rows H_f = W H_n carry the whitening weight w_r of every antenna a second time, so lambda \|g_k\|^2 weights antenna r by w_r^2.
-The filtered noise of G y is lambda times the squared norm of row k of P^-1 H_n^H, in which every antenna has weight 1.
-The two agree only when every w_r is 1, which holds on the accuracy grid, where every antenna has the same noise variance.
-With a noise spread the noise field is too low and the SINR given to the demapper too high:
+With unequal noise variances the whitening weights w_r are below 1 on the noisier antennas, and the folded rows H_f = W H_n carry w_r a second time.
+The first form of the noise field, lambda times the squared norm of row k of P^-1 H_f^H, therefore counted antenna r with w_r^2 instead of 1 and fell below the filtered noise of G y.
+The field now weights each antenna by its own variance X_r', which gives the filtered noise in exact arithmetic with or without a spread, and it needs neither lambda nor the weights.
+Where every antenna has the same variance, as on the accuracy grid, the two forms give the same field.
+We compared the state words of both models at 10 and 35 dB on both channels and sizes and found only the noise field of the spread points changed, and the ``vectors`` and ``fields`` sections of the study print the same grid figures as before.
+
+The points are at 35 dB with a 10 dB noise spread (Stress points above).
+The figures are the signed largest per-vector SINR errors over every vector and stream, from ``python3 dv/model/study.py vectors``, and ``make test`` (``dv/model/test_vector_sinr.py``, ``test_vector_sinr_with_noise_spread``) asserts 0.3 dB on each.
+The first form was measured with the same command on the model of commit 19179e7, and the difference form on that of commit fb49048.
 
 .. list-table::
    :header-rows: 1
 
    * - size
      - channel
-     - per-vector SINR error, zero priors (dB)
-     - the same, saturated priors (dB)
-     - largest error with the difference form, saturated priors (dB)
+     - zero priors (dB)
+     - saturated priors (dB)
+     - first form, zero priors (dB)
+     - first form, saturated priors (dB)
+     - difference form, saturated priors, largest (dB)
    * - 8x8
      - i.i.d.
+     - +0.035
+     - -0.207
      - +6.57
      - +7.35
      - 1.02
    * - 8x8
      - rho 0.7
+     - -0.122
+     - -0.100
      - +6.26
      - +7.03
      - 0.21
    * - 4x4
      - i.i.d.
+     - +0.011
+     - +0.015
      - +5.91
      - +6.22
      - 0.05
    * - 4x4
      - rho 0.7
+     - +0.025
+     - +0.018
      - +4.22
      - +4.49
      - 0.14
 
-The points are at 35 dB with a 10 dB noise spread (Stress points above), and the figures are the largest errors over every vector and stream, from ``python3 dv/model/study.py vectors``. The last column was measured with the same command on the model of commit fb49048.
-The estimates do not change, so the stream deviation and the agreement of the stress points stay as they are.
-The LLR magnitudes grow by the same factor.
-``dv/model/test_vector_sinr.py`` (``test_vector_sinr_with_noise_spread``) and the noise-spread cases of ``dv/model/test_mmse_prior.py`` are listed known failures.
-Weighting each squared component by 1 / w_r^2 (sigma_r^2 / sigma_min^2) would give the filtered noise in exact arithmetic, but the inverter does not receive those weights.
+Every point now meets the target.
+The largest error is on subcarrier 196, stream 5, of the 8x8 i.i.d. point, where cond(P) is 5,836 and N_k is only 1.1 % of mu_k (1 - mu_k).
+N_k is 4.9 % high there and the SINR 0.21 dB low, while the bias is within 2e-4 of float64.
+The roundings of the noise unit are far smaller, so the error is that of the row of G before its rounding, as at the remaining grid miss (Per-vector SINR below).
+16 of the 16,000 values of that point are off by more than 0.1 dB.
+The estimates do not depend on the noise field, so the stream deviation and the agreement of the stress points stay as they were.
+The noise-spread cases of ``dv/model/test_mmse_prior.py`` pass as well.
 
 Stored word lengths
 -------------------
@@ -688,7 +730,7 @@ The point is a listed known failure of the test.
 
 The figures come from ``python3 dv/model/study.py vectors``, and ``make test`` (``dv/model/test_vector_sinr.py``) asserts the target at every point and checks that subcarrier 190, stream 2, of the 4x4 i.i.d. point at 35 dB has N_k below 3 % of mu_k (1 - mu_k).
 The column with the difference form was measured with the same command and the same test on the model of commit fb49048.
-With a noise spread the target is missed by 4 to 7 dB (Stored fields, "Noise spread").
+With a 10 dB noise spread at 35 dB the largest error is 0.207 dB (Stored fields, "Noise spread").
 
 Notes
 -----
