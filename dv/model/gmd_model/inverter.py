@@ -276,10 +276,10 @@ def coupling_terms(inv, lam, num_streams):
 def state_words(p, h_fold, e, lam, variance, num_streams, ill_shift, num_rx_build, num_streams_build):
     """Both state words of every subcarrier, as the inverter writes them.
 
-    Arguments as for invert(), the rows' floored variances (n, NUM_RX) and the packet's ill_shift. Returns ([(word0, word1)] Python ints
-    per subcarrier, ill (n,), the invert() result and the post-processing result). The
-    coupling terms and the filtered noise are added to the invert() result as c_sh, coupling
-    and noise.
+    Arguments as for invert(), the rows' floored variances (n, NUM_RX) and the packet's
+    ill_shift. Returns ([(word0, word1)] Python ints per subcarrier, ill (n,), the invert()
+    result and the post-processing result). The coupling terms and the filtered noise are
+    added to the invert() result as c_sh, coupling and noise.
     """
     inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
     post = subcarrier_flags(inv, p, lam, num_streams, ill_shift)
