@@ -149,7 +149,8 @@ def test_state_tracks_float_mmse(build, streams):
 NOISE_BOUND = (2.0**-14, 2.0**-16)  # relative error of N_k, constant and per unit of cond(P)
 NOISE_POINTS = ([(size, channel, snr_db, {}) for size in study.SIZES for channel in study.CHANNELS
                  for snr_db in study.SNRS_DB]
-                + [(size, channel, 35, {"spread_db": 10.0}) for size in study.SIZES for channel in study.CHANNELS]
+                + [(size, channel, 35, {"spread_db": spread}) for spread in (10.0, 20.0) for size in study.SIZES
+                   for channel in study.CHANNELS]
                 + [(size, "iid", 35, {"noise_scale": 0.0}) for size in study.SIZES])
 
 

@@ -13,7 +13,13 @@ KNOWN_MISSES = {
                             "its rounding, so N_k is 8.8 % high and the SINR 0.45 dB low",
 }
 
-SPREAD_DB = 10.0
+# Misses at a 20 dB noise spread
+SPREAD_MISSES = {
+    (20.0, "8x8", "rho 0.7", 35, "zero"): "subcarrier 7, stream 4, at cond(P) 3,673: N_k 3.4 % high and the bias "
+                                          "0.9 % off, so the SINR is 0.310 dB low",
+    (20.0, "8x8", "rho 0.7", 30, "saturated"): "subcarrier 61, stream 4, at cond(P) 2,862: N_k 3.8 % high and the "
+                                               "bias 1.7 % off, so the SINR is 0.306 dB low",
+}
 
 
 def grid_points():
@@ -53,12 +59,23 @@ def test_vector_sinr_tracks_float(size, channel, snr_db):
     assert not misses, "per-vector SINR off float64 by more than 0.3 dB: " + ", ".join(misses)
 
 
-@pytest.mark.parametrize("size", list(study.SIZES))
-@pytest.mark.parametrize("channel", list(study.CHANNELS))
-@pytest.mark.parametrize("kind", ["zero", "saturated"])
-def test_vector_sinr_with_noise_spread(size, channel, kind):
-    error, _ = study.vector_sinr_point(channel, 35, size, kind, spread_db=SPREAD_DB)
+def spread_points():
+    points = []
+    for spread_db in (10.0, 20.0):
+        for size in study.SIZES:
+            for channel in study.CHANNELS:
+                for snr_db in (30, 35):
+                    for kind in ("zero", "saturated"):
+                        reason = SPREAD_MISSES.get((spread_db, size, channel, snr_db, kind))
+                        marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
+                        points.append(pytest.param(spread_db, size, channel, snr_db, kind, marks=marks))
+    return points
+
+
+@pytest.mark.parametrize("spread_db, size, channel, snr_db, kind", spread_points())
+def test_vector_sinr_with_noise_spread(spread_db, size, channel, snr_db, kind):
+    error, _ = study.vector_sinr_point(channel, snr_db, size, kind, spread_db=spread_db)
     largest = np.abs(error).max()
-    print(f"RESULT: vector SINR {label(size, channel, 35, kind)}, noise spread {SPREAD_DB:g} dB: "
+    print(f"RESULT: vector SINR {label(size, channel, snr_db, kind)}, noise spread {spread_db:g} dB: "
           f"largest error {largest:.3f} dB")
     assert largest <= study.SINR_TOLERANCE_DB
