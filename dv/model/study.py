@@ -283,7 +283,7 @@ def prior_points():
 
 
 SECTIONS = ("plain", "stress", "fields", "residual", "loss", "priors", "vectors")
-SPREAD_DB = 10.0
+SPREADS_DB = (10.0, 20.0)
 
 
 def main(sections=SECTIONS):
@@ -333,13 +333,15 @@ def main(sections=SECTIONS):
                               f"{error.max():+.3f} dB")
                         worst = max(worst, (np.abs(error).max(), label))
         print(f"worst {worst[0]:.3f} dB ({worst[1]})")
-        for size in SIZES:
-            for channel in CHANNELS:
-                for kind in ("zero", "saturated"):
-                    error, _ = vector_sinr_point(channel, 35, size, kind, spread_db=SPREAD_DB)
-                    label = f"{size} {CHANNEL_NAMES[channel]} 35 dB {kind} priors, spread {SPREAD_DB:g} dB"
-                    print(f"{label:52} largest {np.abs(error).max():.3f} dB  range {error.min():+.3f} to "
-                          f"{error.max():+.3f} dB")
+        for spread_db in SPREADS_DB:
+            for size in SIZES:
+                for channel in CHANNELS:
+                    for snr in (30, 35):
+                        for kind in ("zero", "saturated"):
+                            error, _ = vector_sinr_point(channel, snr, size, kind, spread_db=spread_db)
+                            label = f"{size} {CHANNEL_NAMES[channel]} {snr} dB {kind} priors, spread {spread_db:g} dB"
+                            print(f"{label:52} largest {np.abs(error).max():.3f} dB  range {error.min():+.3f} to "
+                                  f"{error.max():+.3f} dB")
     return 0
 
 
