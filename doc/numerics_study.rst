@@ -394,7 +394,7 @@ At rho 0.7 and 30 dB both terms and the bias contribute to its 4.1e-2 (0.17 dB).
 The test asserts the bound 2^-14 + 2^-16 cond(P) on the relative error of every used stream, one symbol per packet, on three sets of points:
 
 * the 24 points of the accuracy grid (8x8 and 4x4, both channels, 10 to 35 dB),
-* the four 35 dB points with a 10 dB noise spread (Stress points above, at both sizes),
+* 35 dB with 10 and 20 dB noise spreads, at both sizes and on both channels,
 * 35 dB i.i.d. at both sizes with zero variances on the port, so that every antenna sits at its floor of 16 and the regularization floor binds.
 
 .. list-table::
@@ -409,8 +409,8 @@ The test asserts the bound 2^-14 + 2^-16 cond(P) on the relative error of every 
      - 0.186 (8x8, rho 0.7, 20 dB)
      - 23,626
    * - noise spread
-     - 2.08e-2 (8x8, rho 0.7)
-     - 0.183 (8x8, rho 0.7)
+     - 7.80e-2 (8x8, rho 0.7, 20 dB spread)
+     - 0.618 (8x8, rho 0.7, 20 dB spread)
      - 14,951
    * - regularization floor binding
      - 1.32e-2 (4x4)
@@ -430,55 +430,106 @@ The field now weights each antenna by its own variance X_r', which gives the fil
 Where every antenna has the same variance, as on the accuracy grid, the two forms give the same field.
 We compared the state words of both models at 10 and 35 dB on both channels and sizes and found only the noise field of the spread points changed, and the ``vectors`` and ``fields`` sections of the study print the same grid figures as before.
 
-The points are at 35 dB with a 10 dB noise spread (Stress points above).
-The figures are the signed largest per-vector SINR errors over every vector and stream, from ``python3 dv/model/study.py vectors``, and ``make test`` (``dv/model/test_vector_sinr.py``, ``test_vector_sinr_with_noise_spread``) asserts 0.3 dB on each.
-The first form was measured with the same command on the model of commit 19179e7, and the difference form on that of commit fb49048.
+Each antenna's variance is raised by a uniform draw of 0 to 10 dB or 0 to 20 dB, as at the stress points above, and every combination of spread, size, channel, 30 or 35 dB and zero or saturated priors is run.
+The figures are the signed largest per-vector SINR errors over every vector and stream, the worst of the two SNR points, from ``python3 dv/model/study.py vectors``.
+``make test`` (``dv/model/test_vector_sinr.py``, ``test_vector_sinr_with_noise_spread``) asserts 0.3 dB on each of the 32 points.
+The last column is the largest error of the first form over both SNR points and both kinds of prior, measured with the same points on the model of commit 19179e7.
 
 .. list-table::
    :header-rows: 1
 
-   * - size
+   * - spread (dB)
+     - size
      - channel
      - zero priors (dB)
      - saturated priors (dB)
-     - first form, zero priors (dB)
-     - first form, saturated priors (dB)
-     - difference form, saturated priors, largest (dB)
-   * - 8x8
+     - first form, largest (dB)
+   * - 10
+     - 8x8
      - i.i.d.
-     - +0.035
-     - -0.207
-     - +6.57
-     - +7.35
-     - 1.02
-   * - 8x8
+     - +0.035 (35 dB)
+     - -0.207 (35 dB)
+     - 8.59
+   * - 10
+     - 8x8
      - rho 0.7
-     - -0.122
-     - -0.100
-     - +6.26
-     - +7.03
-     - 0.21
-   * - 4x4
+     - -0.122 (35 dB)
+     - -0.100 (35 dB)
+     - 7.03
+   * - 10
+     - 4x4
      - i.i.d.
-     - +0.011
-     - +0.015
-     - +5.91
-     - +6.22
-     - 0.05
-   * - 4x4
+     - +0.014 (30 dB)
+     - -0.029 (30 dB)
+     - 6.22
+   * - 10
+     - 4x4
      - rho 0.7
-     - +0.025
-     - +0.018
-     - +4.22
-     - +4.49
-     - 0.14
+     - +0.025 (35 dB)
+     - -0.033 (30 dB)
+     - 6.46
+   * - 20
+     - 8x8
+     - i.i.d.
+     - +0.031 (35 dB)
+     - +0.062 (35 dB)
+     - 15.22
+   * - 20
+     - 8x8
+     - rho 0.7
+     - -0.310 (35 dB)
+     - -0.306 (30 dB)
+     - 17.45
+   * - 20
+     - 4x4
+     - i.i.d.
+     - -0.021 (35 dB)
+     - +0.028 (30 dB)
+     - 9.14
+   * - 20
+     - 4x4
+     - rho 0.7
+     - -0.034 (35 dB)
+     - +0.094 (35 dB)
+     - 15.71
 
-Every point now meets the target.
-The largest error is on subcarrier 196, stream 5, of the 8x8 i.i.d. point, where cond(P) is 5,836 and N_k is only 1.1 % of mu_k (1 - mu_k).
+The first form was too high at every point, by 1.96 to 17.45 dB, and the difference form (model of commit fb49048, 35 dB and a 10 dB spread only) by up to 1.02 dB.
+With the current field 30 of the 32 points are within 0.3 dB.
+
+The worst point with a 10 dB spread is subcarrier 196, stream 5, of the 8x8 i.i.d. point at 35 dB with saturated priors, where cond(P) is 5,836 and N_k is 1.1 % of mu_k (1 - mu_k).
 N_k is 4.9 % high there and the SINR 0.21 dB low, while the bias is within 2e-4 of float64.
 The roundings of the noise unit are far smaller, so the error is that of the row of G before its rounding, as at the remaining grid miss (Per-vector SINR below).
-16 of the 16,000 values of that point are off by more than 0.1 dB.
-The estimates do not depend on the noise field, so the stream deviation and the agreement of the stress points stay as they were.
+
+The two misses are 8x8 rho 0.7 with a 20 dB spread:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - subcarrier, stream
+     - cond(P)
+     - N_k against float64
+     - bias against float64
+     - largest error (dB)
+   * - 35 dB, zero priors
+     - 7, 4
+     - 3,673
+     - +3.4 %
+     - +0.9 %
+     - -0.310
+   * - 30 dB, saturated priors
+     - 61, 4
+     - 2,862
+     - +3.8 %
+     - +1.7 %
+     - -0.306
+
+The bias is off as well, so the error arises before the noise unit, in the rows or the inverse, and not in its own roundings.
+Both are listed known failures of the test, and 8 of the 16,000 values of each point are off by more than 0.3 dB.
+The 30 dB point with zero priors, on the same channel and vectors as the second miss, reaches 0.294 dB.
+The N_k check on the inverter's own inputs above also has its largest error, 7.8e-2, on the 8x8 rho 0.7 point with a 20 dB spread.
+
+The estimates do not depend on the noise field, so the stream deviation and the agreement of the stress points stay as they were (``python3 dv/model/study.py stress`` prints the same table with both forms).
 The noise-spread cases of ``dv/model/test_mmse_prior.py`` pass as well.
 
 Stored word lengths
@@ -730,7 +781,7 @@ The point is a listed known failure of the test.
 
 The figures come from ``python3 dv/model/study.py vectors``, and ``make test`` (``dv/model/test_vector_sinr.py``) asserts the target at every point and checks that subcarrier 190, stream 2, of the 4x4 i.i.d. point at 35 dB has N_k below 3 % of mu_k (1 - mu_k).
 The column with the difference form was measured with the same command and the same test on the model of commit fb49048.
-With a 10 dB noise spread at 35 dB the largest error is 0.207 dB (Stored fields, "Noise spread").
+With 10 and 20 dB noise spreads at 30 and 35 dB, 30 of 32 points meet the target (Stored fields, "Noise spread").
 
 Notes
 -----
