@@ -159,7 +159,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | MMSE passes with every prior at 0 against the same pass without `PRIOR` | equal bit for bit, LLRs and `ill`, in both builds | equal | `make test`, `dv/top/test_prior.py` `mmse_prior_zero` |
 | bit-true model with the new MMSE layout against float64 MMSE, 8x8 and 4x4, i.i.d. and rho 0.7, 10 to 35 dB; with random, agreeing and disagreeing priors against float64 MMSE with priors | worst stream deviation 0.015 dB and 100.000 % agreement without priors; 0.016 dB and at least 99.998 % with priors | within 0.3 dB, at least 99.9 % | `make test`, `dv/model/test_wordlength.py` |
 | per-vector SINR given to the demapper by the bit-true model against float64 MMSE with priors, every vector of the same 24 points with random, agreeing, disagreeing, strong and saturated priors | 23 of 24 points within 0.3 dB, worst 0.449 dB (8x8, rho 0.7, 30 dB, known issues), 0.209 dB at every other point. With the difference form of N_k 22 of 24, worst 0.551 dB | within 0.3 dB | `make test`, `dv/model/test_vector_sinr.py` `test_vector_sinr_tracks_float` |
-| the same at 35 dB with a 10 dB noise spread, 8x8 and 4x4, i.i.d. and rho 0.7, zero and saturated priors | 8 of 8 points within 0.3 dB, worst 0.207 dB (8x8 i.i.d., saturated priors). With N_k as lambda times the squared row norm of G, 0 of 8, 4.2 to 7.3 dB too high | within 0.3 dB | `make test`, `dv/model/test_vector_sinr.py` `test_vector_sinr_with_noise_spread` |
+| the same at 30 and 35 dB with 10 and 20 dB noise spreads, 8x8 and 4x4, i.i.d. and rho 0.7, zero and saturated priors | 30 of 32 points within 0.3 dB, worst 0.310 dB (8x8, rho 0.7, 20 dB spread, known issues), 0.207 dB with a 10 dB spread. With N_k as lambda times the squared row norm of G, 0 of 32, 1.96 to 17.45 dB too high | within 0.3 dB | `make test`, `dv/model/test_vector_sinr.py` `test_vector_sinr_with_noise_spread` |
 | IDD loop on the RTL (rate-1/2 LDPC code of 2,016 bits, 32 codewords per point, rho 0.7), coded BER and block errors after the first pass and after the pass with priors: MMSE 8x8 16-QAM 21 dB, 64-QAM 28 dB (large) | 1.70e-2 (8 of 32) to 0, and 2.02e-2 (9) to 2.10e-3 (1) | second pass lowers the error rate | `make test`, `dv/top/test_idd.py` `idd_mmse` |
 | the same, MMSE 4x4 16-QAM 19.5 dB, 64-QAM 26 dB (small) | 9.10e-3 (5 of 32) to 0, and 4.49e-3 (2) to 1.89e-3 (1) | same | same |
 | the same, DRSD 4x4 16-QAM 18.5 dB, 64-QAM 26 dB (both builds) | 1.54e-2 (8 of 32) to 0, and 9.93e-3 (5) to 0 | same | `make test`, `dv/top/test_idd.py` `idd_drsd` |
@@ -235,7 +235,7 @@ Weaknesses found by probes or by reasoning:
 - The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
 - The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
 - The unit tests and the bit-true model were written from the same unit sections of the specification, so a mistake in a section itself would not be seen by them. The float64 checks of the accuracy tests are independent of the sections.
-- N_k is the sum over antennas of \|G_kr\|^2 X_r' with each antenna's floored variance (inverter section), so a noise spread no longer raises the per-vector SINR. Its relative error is that of G's row before the rounding. With a 10 dB noise spread at 35 dB the worst per-vector SINR error, 0.207 dB, is on one 8x8 i.i.d. subcarrier of cond(P) 5,836, where N_k is 1.1 % of mu_k (1 - mu_k) and 4.9 % high. The spread is measured only at 35 dB and 10 dB with zero and saturated priors, and only on the bit-true model (numerics study, Stored fields, "Noise spread").
+- N_k is the sum over antennas of \|G_kr\|^2 X_r' with each antenna's floored variance (inverter section), so a noise spread no longer raises the per-vector SINR. With a 20 dB noise spread two 8x8 rho 0.7 points of the bit-true model miss 0.3 dB, 0.310 dB at 35 dB with zero priors and 0.306 dB at 30 dB with saturated priors, each on one subcarrier and stream where cond(P) is near 3,000, N_k is 3.4 to 3.8 % high and the bias 0.9 to 1.7 % off (listed known failures of `dv/model/test_vector_sinr.py`). With a 10 dB spread the worst is 0.207 dB. The spreads are outside the channels of the accuracy targets, they are measured at 30 and 35 dB with zero and saturated priors only, and only on the bit-true model (numerics study, Stored fields, "Noise spread").
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
 - The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
