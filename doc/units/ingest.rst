@@ -167,6 +167,20 @@ Every row k < ``NUM_RX`` is sent, and for every stream s < ``NUM_STREAMS`` and e
 Rows at or above ``num_rx`` carry n = f = 0, as do streams at or above ``num_streams``.
 round_16 of v 2^e can reach 32768 only from a positive value, so the clamp is one-sided, and f never needs a clamp.
 
+Every row also carries one field for its antenna:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+     - format
+   * - ``noise_var``
+     - X_k' = max(X_k, 16), the floored variance of "Whitening factors", for k < ``num_rx``, and 0 for rows at or above ``num_rx``
+     - U0.32
+
+The inverter weights each antenna's contribution to the filtered noise by this variance. The Gram array and the DRSD path ignore it.
+
 Tag
 ~~~
 
@@ -232,9 +246,10 @@ Storage
 -------
 
 Both slots sit in one ``gmd_ram_1r1w`` of 2 ``NUM_RX`` words, and slot j holds row k at address j ``NUM_RX`` + k.
-A word holds the whitened row (32 bits per component, stream s at bit 64s, I below Q) and w_k above it, so it is 64 ``NUM_STREAMS`` + 17 bits wide (529 bits and 8,464 bits in all in the large build, 273 and 2,192 in the small one).
+A word holds the whitened row (32 bits per component, stream s at bit 64s, I below Q), w_k above it and X_k' at the top, so it is 64 ``NUM_STREAMS`` + 49 bits wide (561 bits and 8,976 bits in all in the large build, 305 and 2,440 in the small one).
 Rows are written two cycles after their beat is taken and read once, in order, when the subcarrier is emitted.
-The noise path keeps r, z and M of every antenna in flops and uses one reciprocal square root pipeline of 10 stages, fed one antenna per cycle.
+The noise path keeps r, z, M and X' of every antenna in flops and uses one reciprocal square root pipeline of 10 stages, fed one antenna per cycle.
+Rows take X_k' straight from the noise path, since the next packet's noise beat is taken only after the last row beat of the current one.
 
 Abort
 -----
@@ -268,7 +283,7 @@ Reset empties both slots and the noise path, clears every valid bit and forgets 
 Verification
 ------------
 
-The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and checks every row, tag and event against the reference model.
+The unit test ``dv/unit/ingest/test_ingest.py`` runs at 8/8, 4/4 and 2/2 and checks every row with its ``noise_var``, every tag and every event against the reference model.
 
 .. list-table::
    :header-rows: 1
