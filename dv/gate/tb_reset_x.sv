@@ -49,7 +49,8 @@ module tb_reset_x;
   gmd_top dut (.*);
 `endif
 
-  always #1 clk = ~clk;
+  // A period of 4 leaves room for a check between the edge that raises rst_n and the next one.
+  always #2 clk = ~clk;
 
   // CHECKS
   int unsigned failures = 0;
@@ -75,6 +76,13 @@ module tb_reset_x;
     end
     @(negedge clk);
     rst_n = 1'b1;
+
+    // Cycles 1 to RESET_LATENCY after rst_n rises still hold every handshake low
+    for (int unsigned cycle = 1; cycle <= RESET_LATENCY; cycle++) begin
+      if (cycle > 1) @(negedge clk);
+      #1;
+      check_controls("reset", RESET_CYCLES + cycle);
+    end
     for (int unsigned cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
       @(negedge clk);
       check_controls("idle", cycle);
