@@ -93,11 +93,12 @@ synth:
 
 # LAYOUT
 # Blocks are laid out one at a time, each whole or at the small build's size (UNIT.small). The
-# SIC lane array is laid out as its coefficient tables and one of its identical lanes, and the
-# inverter's LDL^H core, which takes no build parameters, also alone at full size.
+# SIC lane array is laid out as its coefficient tables and one of its identical lanes. The
+# inverter is laid out unit by unit, because its small build alone is past the machine's memory.
 PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl gmd_llr_assembler gmd_state_mem gmd_chan_ingest \
   gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_linear_det gmd_drsd_front gmd_perm_chol \
-  gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inverter.small
+  gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inv_cpl gmd_inv_post gmd_inv_pack \
+  gmd_inv_gnorm gmd_inv_gnoise gmd_inv_single.small
 
 pnr:
 	@status=0; \
