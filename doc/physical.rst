@@ -48,7 +48,7 @@ The hook ``pnr/time_reset.tcl`` takes the exception back at every later placemen
 Hold is repaired after clock tree synthesis to 20 ps above zero (``HOLD_SLACK_MARGIN``) by ``pnr/hold_repair.tcl`` with no cap on the buffer count.
 The flow's own repair stops at a buffer count of a fifth of the design, which left ``gmd_det_seq`` with 645 hold misses at the fast corner.
 The margin covers what routed wires take from short register-to-register paths, which was up to 8 ps in ``gmd_det_seq`` without it.
-``gmd_inverter.small`` sets 35 ps in its own file (``pnr/blocks/gmd_inverter.small.mk``), because the routed wires of its tag delay line took 26 ps with the 20 ps margin.
+``gmd_inverter.small`` sets 35 ps in its own file (``pnr/blocks/gmd_inverter.small.mk``), because the routed wires of its tag delay line took 26 ps with the 20 ps margin, and ``gmd_inv_single.small`` sets the same for its A^-1 delay line.
 
 Pass marks
 ----------
@@ -283,7 +283,7 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
 The blocks cover every unit of the large build except two:
 
 - The SIC lane array (514,474 cells after ``make synth-unit``) is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
-- The inverter (1,358,212 cells after ``make synth-unit``) is laid out at the small build's size, ``gmd_inverter.small``. Its LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core, laid out alone as well.
+- The inverter (1,358,212 cells after ``make synth-unit``) was laid out at the small build's size, ``gmd_inverter.small``, and is now laid out unit by unit (Inverter unit by unit). Its LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core.
 
 The top level, which only connects the units, is not laid out.
 
@@ -540,6 +540,133 @@ Every one has every net routed, no DRC violation after detailed routing, and a r
 ``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
 
 The files of the state memory, ingest, the Gram array, the demapper, the Cholesky unit and the LDL^H core did not change since release 1.0, and the packages gained fields and constants around them, so their layouts of the release stand but were not repeated.
+The LDL^H core changed later, with its sums of z in two registered parts, and was laid out again with the inverter's units below.
+
+Inverter unit by unit
+~~~~~~~~~~~~~~~~~~~~~
+
+The small build's inverter has 840,938 cells after synthesis with the coupling terms, and its earlier layouts needed up to 13.6 GB, so we now lay the inverter out unit by unit.
+``make pnr`` takes the units of the inverter whose RTL changed since release 1.0 (commit 434b84b), as ``git diff 434b84b -- rtl/units/inverter`` lists them, as blocks of their own:
+
+- the coupling unit ``gmd_inv_cpl``, the post-processing ``gmd_inv_post`` and the MMSE word packer ``gmd_inv_pack``,
+- the row normalization ``gmd_inv_gnorm`` and the filtered noise unit ``gmd_inv_gnoise`` that it contains,
+- the LDL^H core ``gmd_ldl_core``, whose ``gmd_ldl_vdv`` changed,
+- the small build's single-block schedule ``gmd_inv_single.small``, with its block multiplier and delay lines.
+
+``gmd_inv_pkg`` gained constants and functions but nothing that ``gmd_inv_front``, ``gmd_cmat_mul`` and the other unchanged units read, so those units keep the logic of the release and are not laid out again.
+The large build's schedule ``gmd_inv_block`` changed as well, but with both block multipliers it has about as many cells as the small build's whole inverter (850,314 after synthesis on commit bf12259), so it is not laid out. ``gmd_inv_single.small`` holds the same kind of logic at the small build's size.
+The inverter's own module ``gmd_inverter``, with the schedule phase, the input and reset registers and the DRSD word path around these units, is not laid out alone.
+``gmd_inverter.small`` leaves ``PNR_BLOCKS``, and its row above stays as the record of commit 3f82c8e.
+
+The inverter's ``rst_n`` is now registered at its boundary (Block Hermitian inverter, "Input registers"), so in the whole unit the reset pin drives one register and no reset path runs through the hold buffers of the pin.
+A unit laid out alone still takes its reset from a pin with the 50 ps minimum input delay, and none of the blocks below misses on it.
+
+We ran the blocks one or two at a time with three threads each (``PNR_CORES=3``), each from a copy of the sources of its commit.
+Every block has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+     - equivalence
+   * - ``gmd_ldl_core``
+     - 79f59c0
+     - 334,094
+     - 440,554
+     - 57,781.4
+     - 53.1
+     - 131.8
+     - 64.3
+     - 1,209.2
+     - 10.8
+     - proved
+   * - ``gmd_inv_cpl``
+     - e7fc5b0
+     - 53,279
+     - 69,425
+     - 8,271.4
+     - 53.1
+     - 1,009.7
+     - 87.4
+     - 1,577.1
+     - 12.7
+     - proved
+   * - ``gmd_inv_post``
+     - e7fc5b0
+     - 55,079
+     - 78,469
+     - 9,630.6
+     - 56.3
+     - 742.1
+     - 87.2
+     - 1,433.4
+     - 16.9
+     - proved
+   * - ``gmd_inv_pack``
+     - 80bebaa
+     - 1,501
+     - 5,284
+     - 390.0
+     - 7.9
+     - 962.8
+     - 50.0
+     - 1,137.1
+     - 50.0
+     - proved
+   * - ``gmd_inv_gnorm``
+     - e7fc5b0
+     - 117,273
+     - 154,380
+     - 18,139.6
+     - 53.6
+     - 824.7
+     - 79.3
+     - 1,476.3
+     - 11.3
+     - proved
+   * - ``gmd_inv_gnoise``
+     - e7fc5b0
+     - 83,087
+     - 103,589
+     - 11,899.4
+     - 51.6
+     - 1,060.2
+     - 76.4
+     - 1,584.0
+     - 12.6
+     - proved
+   * - ``gmd_inv_single.small``
+     - e7fc5b0
+     - 639,464
+     - 801,716
+     - 96,628.8
+     - 51.6
+     - 422.1
+     - 66.1
+     - 900.6
+     - 13.7
+     - proved
+
+The LDL^H core and the packer have the same RTL in e7fc5b0, file for file and with the same packages.
+``gmd_inv_pack`` has no registers and 3,018 ports, and at the default utilization pin placement asked for a die perimeter of 290 um where the core gave 89 um, so ``pnr/blocks/gmd_inv_pack.mk`` spreads it to 3 %.
+Because it has no clock, the equivalence job names none, and its hold figures are the 50 ps of the port constraints.
+The core's least setup margin, 131.8 ps at the slow corner, is less than the 276.9 ps of its layout from adad71b, and its least hold slack is 10.8 ps at the fast corner.
+The core's flow took 44 minutes with three threads on a loaded machine, at up to 5.3 GB of memory, and each of the smaller blocks took under 5 minutes.
+
+The first layout of ``gmd_inv_single.small``, at the default hold margin of 20 ps, routed every net with no DRC violation and met setup at both corners (435.6 ps at WC, 917.3 ps at BC), but missed hold at the fast corner by 4.4 ps.
+The path runs from the read register ``u_a_inv_delay.u_ram.rdata[117]`` of the A^-1 delay line into the operand register ``u_mul.a_q[109]`` of the block multiplier, whose clock the routed tree delayed more than the launch's.
+We stopped its equivalence check with the failed layout.
+The second layout, with the 35 ps margin of ``pnr/blocks/gmd_inv_single.small.mk``, passes.
+Its flow took 13 minutes with three threads, at up to 8.0 GB of memory, and the equivalence proof about 8 minutes.
 
 Gate-level reset
 ----------------

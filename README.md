@@ -173,13 +173,14 @@ Targets are the requirements' figures. Each result names the make target that me
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
 | the same two figures with the MMSE path with priors (RTL of commit 909bcd3) | 1,730 ps and 865.7 ps, 3,489,401 cells, 739,685 um2, 800 s and 11.2 GB with `SYNTH_THREADS=3` | 2,780 ps and 0 | `make synth` |
-| units changed by the MMSE path with priors, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps, `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_inverter` -43.2 ps (known issues); every one meets the layout estimate | 0 | `make synth-unit` |
+| units changed by the MMSE path with priors, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps, `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_inverter` +46.7 ps with the filtered noise unit (commit e7fc5b0, -43.2 ps before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
 | blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passes and `gmd_inverter.small` misses setup at the slow corner by 6.3 ps at best (known issues) | all | `make pnr` |
 | least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16, and the release layouts of `gmd_ldl_core` and `gmd_inverter.small` (both layouts) | all | `make pnr` |
 | blocks changed by the a priori input laid out again (`gmd_job_ctrl`, `gmd_det_seq`, `gmd_llr_assembler`, `gmd_soft_sym`, `gmd_linear_det.small`, `gmd_min_tracker`, `gmd_cand_gen`, `gmd_drsd_front`, `gmd_sic_coef`, `gmd_sic_lane`) | 10 of 10 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 47.7 ps (`gmd_linear_det.small`), least hold slack 5.5 ps (`gmd_drsd_front`). `gmd_inverter.small` not laid out again (known issues) | all | `make pnr` |
+| the inverter's units that changed since release 1.0, laid out as blocks of their own (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack`, `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`; `gmd_inv_block` not laid out) | 7 of 7 pass at both corners with every net routed and no DRC violation and the routed netlist proved equal to its RTL; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 10.8 ps (`gmd_ldl_core`). `gmd_inv_single.small` passes at the second attempt, with a 35 ps hold margin | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 | the same two and the IDD loop of each mode (a first pass and a pass with priors) on the small build's netlist of commit 909bcd3 | 4 of 4 pass, every record bit-exact (`idd_mmse` 431 s, `idd_drsd` 822 s) | all pass | `make gate-top` |
@@ -197,15 +198,14 @@ Missed targets:
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
-- `gmd_inverter.small` laid out from the release RTL misses setup at the slow corner, by 21.5 ps and, with hold repair keeping 60 ps of setup slack aside, by 6.3 ps (`make pnr`). Every net is routed with no DRC violation, hold is met, and both failing paths run from `rst_n`, through the hold buffers that repair put on the reset net for its 50 ps minimum input delay, into `u_front.valid_q`. This was the second attempt on this layout. A register behind the reset pin, as the data inputs already have, would take the padding off the path and has not been made (layout results of the specification). The passing layout of the unit's RTL before the flag and the elimination changes (commit 3f82c8e) stays in the sign-off table.
-
-- `gmd_inverter` synthesized alone with the coupling terms misses the ideal clock by 43.2 ps (total negative slack 70.0 ps on three endpoints), all on sums of products in the LDL^H core's `u_vdv`, whose RTL did not change, where the same command gave +8.3 ps on the release RTL (`make synth-unit`). The new coupling unit keeps 21.5 ps, the unit meets the layout estimate with 213 ps to spare, and the whole large build meets (`make synth`). One attempt was made: forming t (1 - t) as t 2^40 - t^2 with the subtraction in a stage of its own took the coupling unit from -865.6 ps to its present margin; the core's sums were not changed.
+- `gmd_inverter.small` laid out from the release RTL misses setup at the slow corner, by 21.5 ps and, with hold repair keeping 60 ps of setup slack aside, by 6.3 ps (`make pnr`). Every net is routed with no DRC violation, hold is met, and both failing paths run from `rst_n`, through the hold buffers that repair put on the reset net for its 50 ps minimum input delay, into `u_front.valid_q`. This was the second attempt on this layout. A register behind the reset pin, as the data inputs already have, would take the padding off the path and has not been made (layout results of the specification). The passing layout of the unit's RTL before the flag and the elimination changes (commit 3f82c8e) stays in the sign-off table. The reset is now registered at the inverter's boundary (commit 175801b), and the inverter is laid out unit by unit instead (limitations).
 
 Limitations:
 
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
-- The SIC lane array is laid out as its coefficient tables and one lane, the inverter only at the small build's size, and the top level not at all (`make pnr`). `doc/physical.rst` gives the RTL commit of every row.
+- The SIC lane array is laid out as its coefficient tables and one lane, the inverter unit by unit, and the top level not at all (`make pnr`). Of the inverter's units that changed since release 1.0, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is as large as the small build's whole inverter. `doc/physical.rst` gives the RTL commit of every row.
+- The inverter registers its reset, so `rst_n` must be held low for at least two cycles, and no port accepts or offers a transfer in the first cycle after it rises (`RESET_LATENCY`, interface, "Reset").
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after layout. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - `make gate-top` needs about 17 GB of memory for the small build's netlist (16.2 GB peak while it compiles on commit 909bcd3), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
@@ -213,7 +213,7 @@ Limitations:
 - The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
 - A prior stream whose beat count is right but whose `tlast` is missing leaves the passes after it one pass out of step until a reset, and one whose `tlast` is one beat early shifts the next pass by one beat. Both are reported with `PRIOR_FRAME`. Only a record lost or added upstream is fully realigned at the next pass.
 - DRSD with priors slices its hard layers and picks its candidates without priors, as the specification requires, so with strong priors it departs from exhaustive max-log with priors: against exhaustive float64 max-log with priors the bit-true signs agree on 63.4 % of bits at 64-QAM, rho 0.7, with large disagreeing priors, and on 89.7 % to 99.5 % with agreeing ones. Float64 DRSD with priors agrees with the bit-true model on at least 99.81 % of them, so this is the algorithm and not the word lengths (numerics study, priors in DRSD).
-- `gmd_inverter.small` has not been laid out on the RTL with the coupling terms (840,938 cells after synthesis, against a layout of 40 minutes and up to 11.9 GB before that stopped twice at its memory limit), so its routed netlist has no equivalence proof and its sign-off row is that of commit 3f82c8e. The other changed blocks pass layout (results above and `doc/physical.rst`).
+- `gmd_inverter.small` has not been laid out on the RTL with the coupling terms (840,938 cells after synthesis, against a layout of 40 minutes and up to 13.6 GB before), so its sign-off row is that of commit 3f82c8e. `make pnr` now lays out the inverter's changed units instead (results above and `doc/physical.rst`), and the whole inverter has no routed netlist and no equivalence proof on the current RTL.
 - The long top-level runs (`GMD_LONG=1`) and the layouts, gate-level runs and full synthesis are made by hand outside CI. With the tests of commit c4d3ea8 on the release RTL, `GMD_LONG=1 python3 -m pytest -n 2 dv/top` passed all 116 pytest items of both builds in 1,434 s on a shared machine.
 
 Weaknesses found by probes or by reasoning:
@@ -239,3 +239,4 @@ Weaknesses found by probes or by reasoning:
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - The MMSE accuracy test with priors uses decoder-like priors only, and random, large and saturated priors are checked bit for bit against the model only. Prior framing faults are tested at the top with one-beat DRSD records, not with two-beat MMSE records.
 - `rtl/units/gmd_linear_det.sv` holds 756 lines of logic, past the size at which the team splits a module (about 600). Its residual variance and SINR stages are the natural part to move into a module of their own, and this has not been done.
+- Inside `gmd_inverter` the block multiplier's ideal-clock margin moved by 92 ps between two runs in which its own RTL was the same (-45.8 ps on commit 79f59c0, +46.7 ps on e7fc5b0), so a change elsewhere in the inverter can bring its misses back (`make synth-unit UNIT=gmd_inverter`, synthesis section of the specification). Copies of its b operand per row of a made it worse and were taken out.
