@@ -24,7 +24,7 @@ module gmd_inv_gnoise
   localparam int unsigned SCALED_W = INV_MANT_W + NOISE_Q_FRAC + 2;
   localparam int unsigned EXPONENT_W = INV_EXP_W + 4;
   localparam int unsigned T_MUL = 3;  // the product's operands are in place
-  localparam int unsigned T_LEN = T_MUL + 2;  // the product is in place
+  localparam int unsigned T_LEN = T_MUL + 3;  // the product is in place
   localparam int unsigned T_TOP = T_LEN + 1;
   localparam int unsigned T_OUT = GNOISE_LATENCY - 1;
   localparam int signed EXP_BASE = -(2 * INV_FRAC + 2 * NOISE_Q_FRAC + P_FRAC + 1);
@@ -133,9 +133,13 @@ module gmd_inv_gnoise
   for (genvar r = 0; r < DIM; r++) begin : g_row
     logic signed [N_W+1:0] product;
 
+    // Both operands are split and registered at the multiplier, because one 38 x 20 partial
+    // product fed from the shared lambda register missed the ideal clock.
     gmd_ldl_mul #(
-        .A_W(TOTAL_W + 1),
-        .B_W(P_W + 1)
+        .A_W    (TOTAL_W + 1),
+        .B_W    (P_W + 1),
+        .IN_REG (1'b1),
+        .SPLIT_A(1'b1)
     ) u_mul (
         .clk    (clk),
         .a      ($signed({1'b0, total[r]})),
