@@ -569,6 +569,9 @@ The units of 909bcd3 differ from those rows in the axis steps of the soft-symbol
 Every unit meets the layout estimate when synthesized alone, and every unit but the inverter of 8068437 also meets the ideal clock.
 That inverter misses it by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, whose RTL did not change, and its new coupling unit keeps 21.5 ps.
 The inverter missed the ideal clock by 18.9 ps on b02d056 and meets it with 9.7 ps to spare on fa98f8a and 8.3 ps on 434b84b (Timing of single units).
+On 657ca70, where the filtered noise is the squared norm of G's row (inverter section), ``make synth-unit UNIT=gmd_inverter SYNTH_THREADS=3`` gives 1,489,062 cells, 220,061 registers and 233,402.1 um2.
+Its layout estimate meets with 281 ps to spare, and one endpoint of the multiply unit ``g_mul[1]``, whose RTL did not change, misses the ideal clock by 20.0 ps.
+The row of the results table was not replaced, because the other rows were not measured again on that commit.
 
 The ``make synth`` row is the whole large build with the DRSD units.
 Its latest estimated path runs from the rotation phase register ``seq_q`` of the DRSD front end to the first stage of its sideband (``side_q``), and its ideal-clock timing meets with 895.3 ps to spare (941.3 ps on b02d056), where the build before the DRSD units missed by 815.7 ps on the state memory address.

@@ -302,7 +302,7 @@ Each row has a lane of its own, and every step below is a pipeline stage of its 
 * p, r and the rounding of the row's components to q,
 * the squares q^2,
 * the sum s_k,
-* the product L s_k, on a pipelined multiplier of two stages,
+* the product L s_k, on a pipelined multiplier of three stages that registers its operands and splits both in halves,
 * the bit length b of n_k,
 * the mantissa's rounding, the exponent and its clamps.
 
@@ -506,6 +506,7 @@ Checker
 * rotation 0 exactly ``CHOL_LATENCY`` cycles after its order with the order's subcarrier index, and rotations 1 to 3 in sequence within 6 cycles of rotation 0.
 
 ``gmd_inv_cpl_chk`` is bound to every coupling unit and asserts inputs at least 8 cycles apart, the entries and exponents unchanged for the 7 cycles after each input, and every result ``CPL_LATENCY`` cycles after its input.
+``gmd_inv_gnorm_chk`` is bound to every row normalization and asserts calls at least 4 cycles apart, the rows and the noise exactly ``GNORM_LATENCY`` cycles after each call, and known values then.
 
 Verification
 ------------
@@ -533,10 +534,10 @@ The inverter's own arithmetic adds 2^-20 cond(P), the term kept from the earlier
      - largest loss seen (large build)
    * - ``accuracy_back_to_back``
      - i.i.d. and rho 0.7 channels at 10, 20 and 35 dB, subcarriers peaking at 1, 0.2 and 0.01 of full scale, one subcarrier every 8 cycles
-     - 0.018 dB for G, 0.086 dB for the unbiased estimates, N_k within 2.0 % of float64
+     - 0.018 dB for G, 0.086 dB for the unbiased estimates, N_k within 0.40 % of float64
    * - ``stream_counts``
      - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of 7 x streams + 3 mod 16
-     - 0.005 dB, N_k within 0.33 %
+     - 0.005 dB, N_k within 0.019 %
    * - ``rank_deficient``
      - two equal columns with the noise at the floor, every subcarrier flagged
      - bit-exact, no accuracy target
@@ -559,6 +560,11 @@ The DRSD words are compared field by field with the model's ``pack_state``.
 All seven tests pass at 8/8 and 4/4, and the losses in the table are the largest that the test logged at 8/8.
 The largest relative G error was 2.6 x 10^-3 against the bound of 2^-9 + 2^-20 cond(P).
 The 2/2 build runs the first four only, because the model forms DRSD state from a P of at least four streams.
+
+``dv/unit/inv_gnorm/test_inv_gnorm.py`` checks ``gmd_inv_gnorm`` alone with one and two antenna blocks.
+Its rows, ``g_exp`` and N_k are compared with the model's ``g_rows``, ``aligned_rows``, ``row_norm`` and ``noise_float`` over 210 random calls, 4 and 8 cycles apart, and every result is checked in each cycle that it must stay in place.
+The calls include zero rows, rows of 0 and -1 only, exponents that clamp N_k at both ends, and lambda of 0 and of its largest value.
+Another 20 calls have an n_k whose mantissa rounds up to 2^16, which the inverter test does not reach.
 
 ``dv/unit/inv_pack/test_inv_pack.py`` checks ``gmd_inv_pack`` alone against the model's ``pack_words`` at 8/8, 4/4 and 2/2, 200 cases each, with live values offered for unused streams and a random coupling block.
 ``dv/unit/inv_pack/test_inv_drsd_pack.py`` checks ``gmd_inv_drsd_pack`` alone against the model's ``hw_rows`` and ``pack_state`` at 8 and 4 antennas, 240 cases each.
@@ -607,10 +613,21 @@ The coupling unit, the pipes of E^-1 and Y and the square of t_k in the post-pro
      - 1,455,628
      - 219,791
      - 229,497.4
+   * - filtered noise from G's rows (commit 657ca70, ``SYNTH_THREADS=3``)
+     - -20.0
+     - 2,499
+     - 1,489,062
+     - 220,061
+     - 233,402.1
 
 With the coupling terms the unit misses the ideal clock on three endpoints, all sums of products in ``u_vdv`` of the LDL^H core (total negative slack -70.0 ps), whose RTL did not change.
 The layout estimate still meets 2.78 ns, and the slowest endpoint of ``gmd_inv_cpl`` has 21.5 ps to spare at the ideal clock.
 Its ideal-clock misses and the changes that reduced them are in the synthesis section of the Microarchitecture note.
+
+With the filtered noise formed from G's rows, one endpoint misses the ideal clock, a partial product of multiply unit 1 (``g_mul[1]``) behind a register of its b operand that drives 61 loads and then a buffer to 154 (total negative slack -20.0 ps).
+The multiply unit's RTL did not change, and the layout estimate meets 2.78 ns with 281 ps to spare.
+No endpoint of ``gmd_inv_gnoise`` is among the ten worst.
+An earlier run with L s_k on a two-stage multiplier, whose 38 x 20 partial products all read one lambda register, missed the ideal clock by 134.0 ps in that multiplier, so it now registers and splits both operands.
 The DRSD path adds the word delay line (1,280 x 32 bits on a two-port RAM wrapper in the large build) and registers for a copy of the rows and two copies of the rotations.
 Coverage, formal proofs and layout of the unit were not run.
 
