@@ -5,49 +5,49 @@ module gmd_inv_block
 #(
     parameter int unsigned NUM_STREAMS = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic [PHASE_W-1:0] phase,
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic            [    PHASE_W-1:0]                              phase,
     // launch from the front end
-    input logic launch,
-    input cupper_t a_upper,
-    input mexp_t a_x,
-    input logic [INV_MANT_W-1:0] a_lambda,
-    input cmat_t b_mat,
-    input mexp_t b_x,
-    input cupper_t d_upper,
-    input mexp_t d_x,
-    input logic [NUM_STREAMS-1:0][P_W-1:0] p_diag,
-    input pre_tag_t tag,
+    input  logic                                                           launch,
+    input  cupper_t                                                        a_upper,
+    input  mexp_t                                                          a_x,
+    input  logic            [ INV_MANT_W-1:0]                              a_lambda,
+    input  cmat_t                                                          b_mat,
+    input  mexp_t                                                          b_x,
+    input  cupper_t                                                        d_upper,
+    input  mexp_t                                                          d_x,
+    input  logic            [NUM_STREAMS-1:0][        P_W-1:0]             p_diag,
+    input  pre_tag_t                                                       tag,
     // LDL^H core
-    gmd_ldl_if.sched ldl,
+           gmd_ldl_if.sched                                                ldl,
     // row delay line
-    output logic h_rd_en,
-    output logic h_rd_bank,
-    output logic [SC_W-1:0] h_rd_sc,
-    output logic h_rd_group,
-    input logic [DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
+    output logic                                                           h_rd_en,
+    output logic                                                           h_rd_bank,
+    output logic            [       SC_W-1:0]                              h_rd_sc,
+    output logic                                                           h_rd_group,
+    input  logic            [        DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
     // row normalization
-    output logic gn_en,
-    output cmat_t [1:0] gn_block,
-    output mexp_t [1:0] gn_x,
-    output logic [EXP_W-1:0] gn_e,
-    output logic [P_W-1:0] gn_lambda,
+    output logic                                                           gn_en,
+    output cmat_t           [            1:0]                              gn_block,
+    output mexp_t           [            1:0]                              gn_x,
+    output logic            [      EXP_W-1:0]                              gn_e,
+    output logic            [        P_W-1:0]                              gn_lambda,
     // post-processing
-    output logic post_valid,
-    output logic [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant,
-    output logic [NUM_STREAMS-1:0][INV_EXP_W-1:0] post_diag_exp,
-    output logic [NUM_STREAMS-1:0][P_W-1:0] post_diag_p,
-    output pre_tag_t post_tag,
-    output logic post_ill,
+    output logic                                                           post_valid,
+    output logic            [NUM_STREAMS-1:0][ INV_MANT_W-1:0]             post_diag_mant,
+    output logic            [NUM_STREAMS-1:0][  INV_EXP_W-1:0]             post_diag_exp,
+    output logic            [NUM_STREAMS-1:0][        P_W-1:0]             post_diag_p,
+    output pre_tag_t                                                       post_tag,
+    output logic                                                           post_ill,
     // coupling unit, held for a period from post_valid
-    output cmant_t [pair_count(NUM_STREAMS)-1:0] cpl_pair,
-    output mexp_t [pair_count(NUM_STREAMS)-1:0] cpl_pair_x,
+    output cmant_t          [pair_count(NUM_STREAMS)-1:0]                  cpl_pair,
+    output mexp_t           [pair_count(NUM_STREAMS)-1:0]                  cpl_pair_x,
     // state word strobe, one cycle before the write
-    output logic wr_en,
-    output logic wr_word,
-    output pre_tag_t wr_tag,
-    output logic wr_ill
+    output logic                                                           wr_en,
+    output logic                                                           wr_word,
+    output pre_tag_t                                                       wr_tag,
+    output logic                                                           wr_ill
 );
 
   // OFFSETS FROM THE A REQUEST
@@ -433,48 +433,21 @@ module gmd_inv_block
     drsd_reads[phase_of(T_DRSD_ROWS+1)] = 1'b1;
   end
 
-  if ((phase_of(
-          T_DRSD_ROWS
-      ) == phase_of(
-          T_G - 1
-      )) || (phase_of(
-          T_DRSD_ROWS
-      ) == phase_of(
-          T_G
-      )) || (phase_of(
-          T_DRSD_ROWS
-      ) == phase_of(
-          T_G + 3
-      )) || (phase_of(
-          T_DRSD_ROWS
-      ) == phase_of(
-          T_G + 4
-      )) || (phase_of(
-          T_DRSD_ROWS + 1
-      ) == phase_of(
-          T_G - 1
-      )) || (phase_of(
-          T_DRSD_ROWS + 1
-      ) == phase_of(
-          T_G
-      )) || (phase_of(
-          T_DRSD_ROWS + 1
-      ) == phase_of(
-          T_G + 3
-      )) || (phase_of(
-          T_DRSD_ROWS + 1
-      ) == phase_of(
-          T_G + 4
-      ))) begin : g_rows_check
+  if ((phase_of(T_DRSD_ROWS) == phase_of(T_G - 1)) || (phase_of(T_DRSD_ROWS) == phase_of(T_G)) ||
+      (phase_of(T_DRSD_ROWS) == phase_of(T_G + 3)) || (phase_of(T_DRSD_ROWS) == phase_of(T_G + 4)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G - 1)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G + 3)) ||
+      (phase_of(T_DRSD_ROWS + 1) == phase_of(T_G + 4))) begin : g_rows_check
     $error("DRSD row reads share a phase with the G row reads");
   end
 
   always_comb begin
-    h_rd_en = g_reads[phase] || drsd_reads[phase];
+    h_rd_en    = g_reads[phase] || drsd_reads[phase];
     h_rd_group = (phase == phase_of(T_G)) || (phase == phase_of(T_G + 4)) ||
         (phase == phase_of(T_DRSD_ROWS + 1));
-    h_rd_bank = tags[(T_G-1)/PERIOD].bank;
-    h_rd_sc = tags[(T_G-1)/PERIOD].sc;
+    h_rd_bank  = tags[(T_G-1)/PERIOD].bank;
+    h_rd_sc    = tags[(T_G-1)/PERIOD].sc;
     if (phase == phase_of(T_DRSD_ROWS)) begin
       h_rd_bank = tags[T_DRSD_ROWS/PERIOD].bank;
       h_rd_sc   = tags[T_DRSD_ROWS/PERIOD].sc;
@@ -609,9 +582,9 @@ module gmd_inv_block
     end
   end
 
-  assign gn_en     = due(phase, live, T_G0_OUT + 1) || due(phase, live, T_G0_OUT + 5);
-  assign gn_block  = {add_out, g_left};
-  assign gn_x      = {add_out_x, g_left_x};
+  assign gn_en    = due(phase, live, T_G0_OUT + 1) || due(phase, live, T_G0_OUT + 5);
+  assign gn_block = {add_out, g_left};
+  assign gn_x     = {add_out_x, g_left_x};
   assign gn_e      = tags[(T_G0_OUT+1)/PERIOD].e;
   assign gn_lambda = tags[(T_G0_OUT+1)/PERIOD].lambda;
 
@@ -624,7 +597,7 @@ module gmd_inv_block
         post_diag_mant[k] = f_mat[0][mat_index(k, k)].re;
         post_diag_exp[k]  = f_x[0];
       end else begin
-        post_diag_mant[k] = e_hold[E_HOLD_STAGES-1][upper_index(k-DIM, k-DIM, DIM)].re;
+        post_diag_mant[k] = e_hold[E_HOLD_STAGES-1][upper_index(k - DIM, k - DIM, DIM)].re;
         post_diag_exp[k]  = e_hold_x[E_HOLD_STAGES-1];
       end
     end
@@ -646,11 +619,11 @@ module gmd_inv_block
           cpl_pair[p]   = f_mat[0][mat_index(k, j)];
           cpl_pair_x[p] = f_x[0];
         end else if (k >= DIM) begin
-          cpl_pair[p]   = e_hold[E_HOLD_STAGES-1][upper_index(k-DIM, j-DIM, DIM)];
+          cpl_pair[p]   = e_hold[E_HOLD_STAGES-1][upper_index(k - DIM, j - DIM, DIM)];
           cpl_pair_x[p] = e_hold_x[E_HOLD_STAGES-1];
         end else begin
-          cpl_pair[p].re = -y_hold[Y_HOLD_STAGES-1][mat_index(j-DIM, k)].re;
-          cpl_pair[p].im = y_hold[Y_HOLD_STAGES-1][mat_index(j-DIM, k)].im;
+          cpl_pair[p].re = -y_hold[Y_HOLD_STAGES-1][mat_index(j - DIM, k)].re;
+          cpl_pair[p].im = y_hold[Y_HOLD_STAGES-1][mat_index(j - DIM, k)].im;
           cpl_pair_x[p]  = y_hold_x[Y_HOLD_STAGES-1];
         end
       end
@@ -658,9 +631,9 @@ module gmd_inv_block
   end
 
   // WORD STROBES
-  assign wr_en   = due(phase, live, T_WORD) || due(phase, live, T_WORD + 4);
+  assign wr_en = due(phase, live, T_WORD) || due(phase, live, T_WORD + 4);
   assign wr_word = (phase == phase_of(T_WORD + 4));
-  assign wr_tag  = wr_word ? tags[(T_WORD+4)/PERIOD] : tags[T_WORD/PERIOD];
-  assign wr_ill  = wr_word ? ill[(T_WORD+4)/PERIOD] : ill[T_WORD/PERIOD];
+  assign wr_tag = wr_word ? tags[(T_WORD+4)/PERIOD] : tags[T_WORD/PERIOD];
+  assign wr_ill = wr_word ? ill[(T_WORD+4)/PERIOD] : ill[T_WORD/PERIOD];
 
 endmodule

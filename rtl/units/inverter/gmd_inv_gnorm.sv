@@ -5,17 +5,17 @@ module gmd_inv_gnorm
 #(
     parameter int unsigned GROUPS = 2  // antenna blocks
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic in_en,
-    input cmat_t [GROUPS-1:0] in_block,
-    input mexp_t [GROUPS-1:0] in_x,
-    input logic [EXP_W-1:0] in_e,
-    input logic [P_W-1:0] in_lambda,
-    output logic out_en,  // GNORM_LATENCY after in_en
-    output logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] out_g,
-    output logic [DIM-1:0][G_EXP_W-1:0] out_exp,
-    output ufloat_t [DIM-1:0] out_noise
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           in_en,
+    input  cmat_t [GROUPS-1:0]                             in_block,
+    input  mexp_t [GROUPS-1:0]                             in_x,
+    input  logic    [ EXP_W-1:0]                             in_e,
+    input  logic    [   P_W-1:0]                             in_lambda,
+    output logic                                             out_en,     // GNORM_LATENCY after in_en
+    output logic    [   DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] out_g,
+    output logic    [   DIM-1:0][   G_EXP_W-1:0]             out_exp,
+    output ufloat_t [   DIM-1:0]                             out_noise
 );
 
   localparam int unsigned ROW_COMPS = 2 * DIM * GROUPS;
@@ -42,7 +42,7 @@ module gmd_inv_gnorm
   logic    [DIM-1:0][ROW_COMPS-1:0][INV_MANT_W-1:0] aligned_q;
   weight_t                                          weight_q;
   mexp_t                                            x_q;
-  logic    [P_W-1:0]                                lambda_q;
+  logic    [  P_W-1:0]                              lambda_q;
   logic    [T_OUT:0]                                stage_en;
   logic                                             en_q;
 
@@ -81,9 +81,9 @@ module gmd_inv_gnorm
   end
 
   // ROW NORMALIZATION
-  logic [DIM-1:0]                               row_en;
+  logic [DIM-1:0]                                row_en;
   logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] row_g;
-  logic [DIM-1:0][   G_EXP_W-1:0]               row_exp;
+  logic [DIM-1:0][   G_EXP_W-1:0]             row_exp;
 
   for (genvar r = 0; r < DIM; r++) begin : g_row
     gmd_cmat_norm #(
@@ -126,7 +126,7 @@ module gmd_inv_gnorm
 
   // ROWS HELD FOR THE NOISE
   logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] slot_g;
-  logic [DIM-1:0][   G_EXP_W-1:0]               slot_exp;
+  logic [DIM-1:0][   G_EXP_W-1:0]             slot_exp;
 
   always_ff @(posedge clk) begin
     if (stage_en[T_SLOT]) begin

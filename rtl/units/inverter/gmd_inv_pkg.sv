@@ -191,7 +191,7 @@ package gmd_inv_pkg;
     int unsigned earliest;
     int unsigned target;
     earliest = t_post(ldl_latency, block) + POST_LATENCY + 2;
-    target   = t_mmse_word(ldl_latency, block) % PERIOD;
+    target = t_mmse_word(ldl_latency, block) % PERIOD;
     for (int unsigned t = earliest; t < earliest + PERIOD; t++) begin
       if ((t + gmd_drsd_pkg::CHOL_LATENCY + CHOL_TO_WORD) % PERIOD == target) return t;
     end

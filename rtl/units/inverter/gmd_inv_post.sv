@@ -5,22 +5,22 @@ module gmd_inv_post
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned TAG_W       = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic in_valid,  // SPACING cycles apart
-    input logic [NUM_STREAMS-1:0][INV_MANT_W-1:0] in_diag_mant,  // signed
-    input logic [NUM_STREAMS-1:0][INV_EXP_W-1:0] in_diag_exp,  // signed
-    input logic [NUM_STREAMS-1:0][P_W-1:0] in_diag_p,  // P_kk, unsigned
-    input logic [P_W-1:0] in_lambda,
-    input logic [STREAM_CNT_W-1:0] in_num_streams,
-    input logic [ILL_SHIFT_W-1:0] in_ill_shift,
-    input logic [TAG_W-1:0] in_tag,
-    output logic out_valid,
-    output ufloat_t [NUM_STREAMS-1:0] out_bias,
-    output ufloat_t [NUM_STREAMS-1:0] out_sinr,
-    output logic [NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
-    output logic out_ill,  // noise enhancement >= 2^s
-    output logic [TAG_W-1:0] out_tag
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         in_valid,        // SPACING cycles apart
+    input  logic    [ NUM_STREAMS-1:0][  INV_MANT_W-1:0] in_diag_mant,    // signed
+    input  logic    [ NUM_STREAMS-1:0][   INV_EXP_W-1:0] in_diag_exp,     // signed
+    input  logic    [ NUM_STREAMS-1:0][         P_W-1:0] in_diag_p,       // P_kk, unsigned
+    input  logic    [         P_W-1:0]                   in_lambda,
+    input  logic    [STREAM_CNT_W-1:0]                   in_num_streams,
+    input  logic    [ ILL_SHIFT_W-1:0]                   in_ill_shift,
+    input  logic    [       TAG_W-1:0]                   in_tag,
+    output logic                                         out_valid,
+    output ufloat_t [ NUM_STREAMS-1:0]                   out_bias,
+    output ufloat_t [ NUM_STREAMS-1:0]                   out_sinr,
+    output logic    [ NUM_STREAMS-1:0][STREAM_IDX_W-1:0] out_order,
+    output logic                                         out_ill,         // noise enhancement >= 2^s
+    output logic    [       TAG_W-1:0]                   out_tag
 );
 
   localparam int unsigned LATENCY = gmd_ldl_pkg::POST_LATENCY;
@@ -83,13 +83,13 @@ module gmd_inv_post
   );
 
   // HELD INPUTS
-  logic [ NUM_STREAMS-1:0][INV_MANT_W-1:0] mant_hold;
-  logic [ NUM_STREAMS-1:0][ INV_EXP_W-1:0] exp_hold;
-  logic [ NUM_STREAMS-1:0][       P_W-1:0] diag_hold;
-  logic [         P_W-1:0]                 lambda_hold;
-  logic [STREAM_CNT_W-1:0]                 count_hold;
-  logic [STREAM_CNT_W-1:0]                 count_out;
-  logic [ ILL_SHIFT_W-1:0]                 shift_hold;
+  logic [NUM_STREAMS-1:0][  INV_MANT_W-1:0] mant_hold;
+  logic [NUM_STREAMS-1:0][   INV_EXP_W-1:0] exp_hold;
+  logic [NUM_STREAMS-1:0][         P_W-1:0] diag_hold;
+  logic [         P_W-1:0]                  lambda_hold;
+  logic [STREAM_CNT_W-1:0]                  count_hold;
+  logic [STREAM_CNT_W-1:0]                  count_out;
+  logic [ ILL_SHIFT_W-1:0]                  shift_hold;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin

@@ -5,44 +5,44 @@ module gmd_inv_single
 #(
     parameter int unsigned NUM_STREAMS = 4
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic [PHASE_W-1:0] phase,
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic            [    PHASE_W-1:0]                              phase,
     // launch from the front end
-    input logic launch,
-    input cupper_t a_upper,
-    input mexp_t a_x,
-    input logic [INV_MANT_W-1:0] a_lambda,
-    input logic [NUM_STREAMS-1:0][P_W-1:0] p_diag,
-    input pre_tag_t tag,
+    input  logic                                                           launch,
+    input  cupper_t                                                        a_upper,
+    input  mexp_t                                                          a_x,
+    input  logic            [ INV_MANT_W-1:0]                              a_lambda,
+    input  logic            [NUM_STREAMS-1:0][        P_W-1:0]             p_diag,
+    input  pre_tag_t                                                       tag,
     // LDL^H core
-    gmd_ldl_if.sched ldl,
+           gmd_ldl_if.sched                                                ldl,
     // row delay line
-    output logic h_rd_en,
-    output logic h_rd_bank,
-    output logic [SC_W-1:0] h_rd_sc,
-    input logic [DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
+    output logic                                                           h_rd_en,
+    output logic                                                           h_rd_bank,
+    output logic            [       SC_W-1:0]                              h_rd_sc,
+    input  logic            [        DIM-1:0][NUM_STREAMS-1:0][CPLX_W-1:0] h_rows,
     // row normalization
-    output logic gn_en,
-    output cmat_t gn_block,
-    output mexp_t gn_x,
-    output logic [EXP_W-1:0] gn_e,
-    output logic [P_W-1:0] gn_lambda,
+    output logic                                                           gn_en,
+    output cmat_t                                                          gn_block,
+    output mexp_t                                                          gn_x,
+    output logic            [      EXP_W-1:0]                              gn_e,
+    output logic            [        P_W-1:0]                              gn_lambda,
     // post-processing
-    output logic post_valid,
-    output logic [NUM_STREAMS-1:0][INV_MANT_W-1:0] post_diag_mant,
-    output logic [NUM_STREAMS-1:0][INV_EXP_W-1:0] post_diag_exp,
-    output logic [NUM_STREAMS-1:0][P_W-1:0] post_diag_p,
-    output pre_tag_t post_tag,
-    output logic post_ill,
+    output logic                                                           post_valid,
+    output logic            [NUM_STREAMS-1:0][ INV_MANT_W-1:0]             post_diag_mant,
+    output logic            [NUM_STREAMS-1:0][  INV_EXP_W-1:0]             post_diag_exp,
+    output logic            [NUM_STREAMS-1:0][        P_W-1:0]             post_diag_p,
+    output pre_tag_t                                                       post_tag,
+    output logic                                                           post_ill,
     // coupling unit, held for a period from post_valid
-    output cmant_t [pair_count(NUM_STREAMS)-1:0] cpl_pair,
-    output mexp_t [pair_count(NUM_STREAMS)-1:0] cpl_pair_x,
+    output cmant_t          [pair_count(NUM_STREAMS)-1:0]                  cpl_pair,
+    output mexp_t           [pair_count(NUM_STREAMS)-1:0]                  cpl_pair_x,
     // state word strobe, one cycle before the write
-    output logic wr_en,
-    output logic wr_word,
-    output pre_tag_t wr_tag,
-    output logic wr_ill
+    output logic                                                           wr_en,
+    output logic                                                           wr_word,
+    output pre_tag_t                                                       wr_tag,
+    output logic                                                           wr_ill
 );
 
   // OFFSETS FROM THE A REQUEST

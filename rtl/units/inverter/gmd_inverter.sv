@@ -43,11 +43,7 @@ module gmd_inverter
   if (MAX_SUBCARRIERS > 2 ** SC_W) begin : g_depth_check
     $error("MAX_SUBCARRIERS exceeds the subcarrier index");
   end
-  if (WAIT == 0 || t_drsd_word(
-          LDL_LATENCY, BLOCK
-      ) != t_word(
-          LDL_LATENCY, BLOCK
-      )) begin : g_wait_check
+  if (WAIT == 0 || t_drsd_word(LDL_LATENCY, BLOCK) != t_word(LDL_LATENCY, BLOCK)) begin : g_wait_check
     $error("the DRSD path no longer ends a whole number of periods after the MMSE words");
   end
   if (T_ORDER < T_POST_DONE + 2 || T_ORDER > T_POST_DONE + PERIOD + 1) begin : g_order_check
@@ -241,10 +237,10 @@ module gmd_inverter
   end
 
   // ROW NORMALIZATION AND FILTERED NOISE
-  logic                                            unused_g_ready;
+  logic                                          unused_g_ready;
   logic    [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] g_rows;
-  logic    [DIM-1:0][   G_EXP_W-1:0]               g_exp;
-  ufloat_t [DIM-1:0]                               g_noise;
+  logic    [DIM-1:0][   G_EXP_W-1:0]             g_exp;
+  ufloat_t [DIM-1:0]                             g_noise;
 
   gmd_inv_gnorm #(
       .GROUPS(GROUPS)
@@ -360,8 +356,8 @@ module gmd_inverter
   always_ff @(posedge clk) begin
     if (order_send) begin
       order.bank <= order_bank_q;
-      order.sc   <= order_sc_q;
-      order.ill  <= order_ill_q || weak_q;
+      order.sc <= order_sc_q;
+      order.ill <= order_ill_q || weak_q;
       for (int unsigned i = 0; i < LAYERS; i++) order.order[i] <= order_q[i][LAYER_IDX_W-1:0];
     end
   end
@@ -414,8 +410,8 @@ module gmd_inverter
   // word 0 slot of the word delay until the rotations are in.
   localparam int unsigned DRSD_ROWS_W = NUM_RX * LAYERS * CPLX_W;
 
-  logic [GROUPS-1:0][   DIM-1:0][LAYERS-1:0][CPLX_W-1:0] rows_copy;
-  logic [NUM_RX-1:0][LAYERS-1:0][CPLX_W-1:0]             drsd_rows;
+  logic [GROUPS-1:0][DIM-1:0][LAYERS-1:0][CPLX_W-1:0] rows_copy;
+  logic [NUM_RX-1:0][LAYERS-1:0][CPLX_W-1:0]          drsd_rows;
 
   always_ff @(posedge clk) begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -456,7 +452,7 @@ module gmd_inverter
   // Stage s holds the subcarrier whose MMSE word 0 left 8 s + 1 to 8 s + 8 cycles ago.
   logic     [WAIT:0] late_live;
   logic     [WAIT:0] late_ill;
-  pre_tag_t          late_tags [WAIT+1];
+  pre_tag_t          late_tags[WAIT+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -478,13 +474,13 @@ module gmd_inverter
   // CHOLESKY INPUT REGISTERS
   // Every field is copied at the port, so that hold buffers on an input net never sit in front of
   // the rotation decode and its fan-out.
-  logic                  chol_valid_q;
-  logic       [     1:0] chol_rot_q;
-  logic       [SC_W-1:0] chol_sc_q;
-  rot_state_t            chol_factor_q;
-  logic       [ P_W-1:0] chol_lambda_d_q;
-  ufloat_t               chol_lambda_inv_q;
-  logic                  chol_ill_q;
+  logic                chol_valid_q;
+  logic [         1:0] chol_rot_q;
+  logic [    SC_W-1:0] chol_sc_q;
+  rot_state_t          chol_factor_q;
+  logic [     P_W-1:0] chol_lambda_d_q;
+  ufloat_t             chol_lambda_inv_q;
+  logic                chol_ill_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) chol_valid_q <= 1'b0;
@@ -554,9 +550,7 @@ module gmd_inverter
   logic     fin_ill;
 
   assign fin_word = (phase == phase_of(T_MMSE + 4));
-  assign fin_en = ((phase == phase_of(
-      T_MMSE
-  )) && late_live[WAIT-1]) || (fin_word && late_live[WAIT]);
+  assign fin_en = ((phase == phase_of(T_MMSE)) && late_live[WAIT-1]) || (fin_word && late_live[WAIT]);
   assign fin_tag = fin_word ? late_tags[WAIT] : late_tags[WAIT-1];
   assign fin_ill = fin_word ? late_ill[WAIT] : late_ill[WAIT-1];
 
