@@ -266,6 +266,8 @@ In exact arithmetic \|c_kj\| <= 1/2, so the largest component uses at least half
 
 The filtered noise N_k is lambda times the squared norm of row k of G = P^-1 H_f^H, taken from the row's components before G is rounded to 12 bits.
 In exact arithmetic it equals mu_k (1 - mu_k) - sum over j != k of \|lambda [P^-1]_kj\|^2, but it is formed as a sum of non-negative terms, so nothing cancels.
+That identity needs equal whitening weights on every antenna.
+H_f carries each antenna's whitening weight twice (channel ingest section), so when the antennas' noise variances differ, N_k is below the filtered noise of G y.
 
 For stream k, m' are the row's aligned components and x and p are those of "G rows" above: x is the larger of the row's block exponents, without the block exponent e of the ingest, and p is the bit length of the OR of u over the row's 2 x 4 x ``GROUPS`` components (the real and imaginary parts of every antenna of the row).
 An entry of G is then m' x 2^(x - 22).
@@ -304,7 +306,8 @@ Each row has a lane of its own, and every step below is a pipeline stage of its 
 * the sum s_k,
 * the product L s_k, on a pipelined multiplier of three stages that registers its operands and splits both in halves,
 * the bit length b of n_k,
-* the mantissa's rounding, the exponent and its clamps.
+* the shift of n_k to its top 17 bits,
+* the mantissa's rounding, the exponent and its clamps, registered ``GNOISE_LATENCY`` = 10 cycles after the unit's input.
 
 ``gmd_inv_gnorm`` holds its 12-bit rows and ``g_exp`` in two more registers, so the rows and N_k of a call leave together ``GNORM_LATENCY`` = 11 cycles after the normalization's input.
 They stay in place for 4 cycles in the large build and 8 with four streams or fewer, which covers both words.
