@@ -133,8 +133,8 @@ module gmd_inv_gnoise
   for (genvar r = 0; r < DIM; r++) begin : g_row
     logic signed [N_W+1:0] product;
 
-    // Registered operands and four partial products, because L drives all four lanes and the
-    // two-part product behind it missed the clock by 247 ps. The extra cycle fits GNOISE_LATENCY.
+    // Both operands are split and registered at the multiplier, because one 38 x 20 partial
+    // product fed from the shared lambda register missed the ideal clock.
     gmd_ldl_mul #(
         .A_W    (TOTAL_W + 1),
         .B_W    (P_W + 1),
