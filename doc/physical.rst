@@ -657,6 +657,7 @@ Every block has every net routed, no DRC violation after detailed routing, and a
      - proved
 
 The LDL^H core and the packer have the same RTL in e7fc5b0, file for file and with the same packages.
+Commit 570a22c merges later edits of the inverter's files that change their formatting and comments only, so every row of the table stands for its logic as well.
 ``gmd_inv_pack`` has no registers and 3,018 ports, and at the default utilization pin placement asked for a die perimeter of 290 um where the core gave 89 um, so ``pnr/blocks/gmd_inv_pack.mk`` spreads it to 3 %.
 Because it has no clock, the equivalence job names none, and its hold figures are the 50 ps of the port constraints.
 The core's least setup margin, 131.8 ps at the slow corner, is less than the 276.9 ps of its layout from adad71b, and its least hold slack is 10.8 ps at the fast corner.
