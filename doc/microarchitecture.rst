@@ -565,6 +565,14 @@ Areas include the macros.
      - 231,301
      - 102
      - 246,779.4
+   * - ``gmd_inverter``
+     - b03a46b
+     - 32.8
+     - 2,543
+     - 1,577,140
+     - 231,889
+     - 102
+     - 247,577.4
    * - ``make synth`` (``gmd_top``)
      - 909bcd3
      - 865.7
@@ -855,6 +863,9 @@ The copies of b in 589c40a made the block multiplier worse, down to -77.2 ps on 
 It meets the ideal clock with 46.7 ps to spare, worst on a low-half product of the block multiplier, and 2.78 ns by the estimate with 238 ps.
 The LDL^H core of e7fc5b0, with its sums of z in two parts, meets the ideal clock alone with 107.5 ps to spare (92.9 ps on fa98f8a), worst on a quarter product of ``v_13``, and the estimate with 232 ps.
 The block multiplier's RTL is the same in 79f59c0 and e7fc5b0, so its 92 ps between the two runs is the variation of area recovery that the earlier runs showed, and a later change elsewhere in the unit can bring its misses back.
+
+Commit 43849c9 then formed the filtered noise from each antenna's variance, and b03a46b integrates it with the changes above.
+The integrated inverter meets the ideal clock with 32.8 ps to spare, worst on a high-half product of the block multiplier ``g_mul[1]`` behind its b operand register, and 2.78 ns by the estimate with 237 ps (``make synth-unit UNIT=gmd_inverter SYNTH_THREADS=2``, 3.6 GB).
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
 In ``make synth`` of b02d056 there are 224 of them, as on 3cc5f9c, and the widest (2,600 pins, 2,598 on 3cc5f9c) leads into the candidate slot index ``slot_q`` of ``gmd_cand_gen``.
