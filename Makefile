@@ -123,7 +123,7 @@ synth:
 PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl gmd_llr_assembler gmd_state_mem gmd_chan_ingest \
   gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_linear_det gmd_drsd_front gmd_perm_chol \
   gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inv_cpl gmd_inv_post gmd_inv_pack \
-  gmd_inv_gnorm gmd_inv_gnoise gmd_inv_single.small
+  gmd_inv_gnorm gmd_inv_gnoise gmd_inv_single.small gmd_inv_hline gmd_cmat_mul gmd_inv_front
 
 pnr:
 	@status=0; \

@@ -553,9 +553,11 @@ The small build's inverter has 840,938 cells after synthesis with the coupling t
 - the coupling unit ``gmd_inv_cpl``, the post-processing ``gmd_inv_post`` and the MMSE word packer ``gmd_inv_pack``,
 - the row normalization ``gmd_inv_gnorm`` and the filtered noise unit ``gmd_inv_gnoise`` that it contains,
 - the LDL^H core ``gmd_ldl_core``, whose ``gmd_ldl_vdv`` changed,
-- the small build's single-block schedule ``gmd_inv_single.small``, with its block multiplier and delay lines.
+- the small build's single-block schedule ``gmd_inv_single.small``, with its block multiplier and delay lines,
+- the row delay line ``gmd_inv_hline``, which keeps each antenna's noise variance with the rows since the filtered noise is formed from it.
 
-``gmd_inv_pkg`` gained constants and functions but nothing that ``gmd_inv_front``, ``gmd_cmat_mul`` and the other unchanged units read, so those units keep the logic of the release and are not laid out again.
+The block multiplier ``gmd_cmat_mul`` and the front end ``gmd_inv_front`` did not change since release 1.0, but they had only been laid out inside ``gmd_inverter.small`` of commit 3f82c8e, so they are laid out as blocks of their own as well.
+The channel ingest, which now sends each antenna's floored variance with the rows, is laid out again from the same commit.
 The large build's schedule ``gmd_inv_block`` changed as well, but with both block multipliers it has about as many cells as the small build's whole inverter (850,314 after synthesis on commit bf12259), so it is not laid out. ``gmd_inv_single.small`` holds the same kind of logic at the small build's size.
 The inverter's own module ``gmd_inverter``, with the schedule phase, the input and reset registers and the DRSD word path around these units, is not laid out alone.
 ``gmd_inverter.small`` leaves ``PNR_BLOCKS``, and its row above stays as the record of commit 3f82c8e.
@@ -564,6 +566,8 @@ The inverter's ``rst_n`` is now registered at its boundary (Block Hermitian inve
 A unit laid out alone still takes its reset from a pin with the 50 ps minimum input delay, and none of the blocks below misses on it.
 
 We ran the blocks one or two at a time with three threads each (``PNR_CORES=3``), each from a copy of the sources of its commit.
+The rows of commit b03a46b are the integrated RTL with the filtered noise from each antenna's variance, and they replace the earlier rows of ``gmd_inv_gnorm``, ``gmd_inv_gnoise`` and ``gmd_inv_single.small`` from e7fc5b0, whose filtered noise was formed otherwise.
+The RTL of ``gmd_ldl_core``, ``gmd_inv_cpl``, ``gmd_inv_post`` and ``gmd_inv_pack`` is the same in b03a46b as in the commits of their rows.
 Every block has every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
 
 .. list-table::
@@ -625,37 +629,81 @@ Every block has every net routed, no DRC violation after detailed routing, and a
      - 50.0
      - proved
    * - ``gmd_inv_gnorm``
-     - e7fc5b0
-     - 117,273
-     - 154,380
-     - 18,139.6
-     - 53.6
-     - 824.7
-     - 79.3
-     - 1,476.3
-     - 11.3
+     - b03a46b
+     - 171,798
+     - 231,346
+     - 29,199.2
+     - 53.8
+     - 251.3
+     - 51.9
+     - 1,189.4
+     - 5.2
      - proved
    * - ``gmd_inv_gnoise``
-     - e7fc5b0
-     - 83,087
-     - 103,589
-     - 11,899.4
-     - 51.6
-     - 1,060.2
-     - 76.4
-     - 1,584.0
-     - 12.6
+     - b03a46b
+     - 134,837
+     - 174,467
+     - 22,603.2
+     - 52.4
+     - 220.6
+     - 80.9
+     - 1,186.0
+     - 12.7
      - proved
    * - ``gmd_inv_single.small``
-     - e7fc5b0
-     - 639,464
-     - 801,716
-     - 96,628.8
-     - 51.6
-     - 422.1
-     - 66.1
-     - 900.6
-     - 13.7
+     - b03a46b
+     - 644,088
+     - 823,413
+     - 98,202.5
+     - 52.1
+     - 385.0
+     - 76.8
+     - 923.5
+     - 16.8
+     - proved
+   * - ``gmd_inv_hline``
+     - b03a46b
+     - 16,932
+     - 39,786
+     - 9,016.1
+     - 55.4
+     - 1,228.7
+     - 29.0
+     - 1,637.6
+     - 14.2
+     - proved
+   * - ``gmd_cmat_mul``
+     - b03a46b
+     - 518,703
+     - 648,207
+     - 80,879.6
+     - 50.9
+     - 1,094.7
+     - 61.5
+     - 1,636.4
+     - 10.4
+     - proved
+   * - ``gmd_inv_front``
+     - b03a46b
+     - 65,227
+     - 108,771
+     - 11,856.6
+     - 65.7
+     - 1,321.0
+     - 96.6
+     - 1,717.6
+     - 18.6
+     - proved
+   * - ``gmd_chan_ingest``
+     - b03a46b
+     - 50,428
+     - 73,723
+     - 10,698.0
+     - 54.2
+     - 829.6
+     - 48.1
+     - 1,148.4
+     - 14.3
      - proved
 
 The LDL^H core and the packer have the same RTL in e7fc5b0, file for file and with the same packages.
@@ -670,6 +718,14 @@ The path runs from the read register ``u_a_inv_delay.u_ram.rdata[117]`` of the A
 We stopped its equivalence check with the failed layout.
 The second layout, with the 35 ps margin of ``pnr/blocks/gmd_inv_single.small.mk``, passes.
 Its flow took 13 minutes with three threads, at up to 8.0 GB of memory, and the equivalence proof about 8 minutes.
+From b03a46b it passes with the same margin, in 20 minutes for the whole run at up to 8.1 GB.
+
+The first layout of ``gmd_inv_hline`` left 1,908 DRC violations after detailed routing, 1,828 of them on M4 against the power rails at its 18 ``fakeregfile_128x64`` macros, the fault that the LLR assembler showed.
+``pnr/blocks/gmd_inv_hline.mk`` turns on the same macro pin hook, and the second layout passes.
+``gmd_cmat_mul`` took 18 minutes at up to 8.3 GB and ``gmd_inv_gnorm`` 12 minutes at up to 3.0 GB.
+The least hold slack of these rows is 5.2 ps, of ``gmd_inv_gnorm`` at the fast corner.
+The channel ingest now maps to 9 macros, where its row of 9517fdc has 12, and the cause was not looked into.
+A layout of the first ``gmd_inv_single.small`` run from b03a46b stopped in synthesis when the disk filled, and it counts as no attempt.
 
 Gate-level reset
 ----------------
