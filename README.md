@@ -180,13 +180,14 @@ Targets are the requirements' figures. Each result names the make target that me
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
 | the same two figures with the MMSE path with priors (RTL of commit 909bcd3) | 1,730 ps and 865.7 ps, 3,489,401 cells, 739,685 um2, 800 s and 11.2 GB with `SYNTH_THREADS=3` | 2,780 ps and 0 | `make synth` |
-| units changed by the MMSE path with priors, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps, `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_inverter` -43.2 ps (known issues); every one meets the layout estimate | 0 | `make synth-unit` |
+| units changed by the MMSE path with priors and its closing changes, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps before and after the split of its SINR stages (commit 6aa2fe5), `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_chan_ingest` +1,006.9 ps (commit 43849c9), `gmd_inverter` +32.8 ps with the filtered noise from the antennas' variances (commit b03a46b, 1,577,140 cells; -43.2 ps on 8068437 before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
-| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passes and `gmd_inverter.small` misses setup at the slow corner by 6.3 ps at best (known issues) | all | `make pnr` |
+| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passed and `gmd_inverter.small` missed setup at the slow corner by 6.3 ps on its reset input, which is now registered, and the inverter is now laid out unit by unit (row below) | all | `make pnr` |
 | least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16, and the release layouts of `gmd_ldl_core` and `gmd_inverter.small` (both layouts) | all | `make pnr` |
 | blocks changed by the a priori input laid out again (`gmd_job_ctrl`, `gmd_det_seq`, `gmd_llr_assembler`, `gmd_soft_sym`, `gmd_linear_det.small`, `gmd_min_tracker`, `gmd_cand_gen`, `gmd_drsd_front`, `gmd_sic_coef`, `gmd_sic_lane`) | 10 of 10 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 47.7 ps (`gmd_linear_det.small`), least hold slack 5.5 ps (`gmd_drsd_front`). `gmd_inverter.small` not laid out again (known issues) | all | `make pnr` |
+| the inverter's units that changed since release 1.0 or had no layout of their own, its row delay line and the ingest, laid out from the integrated RTL (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack` on commits with the same RTL; `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`, `gmd_inv_hline`, `gmd_cmat_mul`, `gmd_inv_front`, `gmd_chan_ingest` on b03a46b; `gmd_inv_block` not laid out) | 11 of 11 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 5.2 ps (`gmd_inv_gnorm`). `gmd_inv_single.small` and `gmd_inv_hline` pass at the second attempt, with a 35 ps hold margin and the macro pin hook | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 | the same two and the IDD loop of each mode (a first pass and a pass with priors) on the small build's netlist of commit 909bcd3 | 4 of 4 pass, every record bit-exact (`idd_mmse` 431 s, `idd_drsd` 822 s) | all pass | `make gate-top` |
