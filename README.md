@@ -186,7 +186,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passed and `gmd_inverter.small` missed setup at the slow corner by 6.3 ps on its reset input, which is now registered, and the inverter is now laid out unit by unit (row below) | all | `make pnr` |
 | least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16, and the release layouts of `gmd_ldl_core` and `gmd_inverter.small` (both layouts) | all | `make pnr` |
-| blocks changed by the a priori input laid out again (`gmd_job_ctrl`, `gmd_det_seq`, `gmd_llr_assembler`, `gmd_soft_sym`, `gmd_linear_det.small`, `gmd_min_tracker`, `gmd_cand_gen`, `gmd_drsd_front`, `gmd_sic_coef`, `gmd_sic_lane`) | 10 of 10 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 47.7 ps (`gmd_linear_det.small`), least hold slack 5.5 ps (`gmd_drsd_front`). `gmd_inverter.small` not laid out again (known issues) | all | `make pnr` |
+| blocks changed by the a priori input laid out again (`gmd_job_ctrl`, `gmd_det_seq`, `gmd_llr_assembler`, `gmd_soft_sym`, `gmd_linear_det.small`, `gmd_min_tracker`, `gmd_cand_gen`, `gmd_drsd_front`, `gmd_sic_coef`, `gmd_sic_lane`) | 10 of 10 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 47.7 ps (`gmd_linear_det.small`, 63.7 ps when laid out again after the split of its SINR stages, commit 6aa2fe5), least hold slack 5.5 ps (`gmd_drsd_front`) | all | `make pnr` |
 | the inverter's units that changed since release 1.0 or had no layout of their own, its row delay line and the ingest, laid out from the integrated RTL (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack` on commits with the same RTL; `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`, `gmd_inv_hline`, `gmd_cmat_mul`, `gmd_inv_front`, `gmd_chan_ingest` on b03a46b; `gmd_inv_block` not laid out) | 11 of 11 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 5.2 ps (`gmd_inv_gnorm`). `gmd_inv_single.small` and `gmd_inv_hline` pass at the second attempt, with a 35 ps hold margin and the macro pin hook | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
