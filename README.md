@@ -159,6 +159,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | bits with a missing partition under agreeing, disagreeing and saturated priors (64-QAM, `COUNTER_HYP` clear) | 204 of 204 (large) and 217 of 217 (small) at +-127 toward the present side | all | `make test`, `dv/top/test_prior.py` `prior_empty_partition` |
 | MMSE with priors on the RTL, per-stream SINR of the unbiased estimates against float64 MMSE with priors (the same cancellation and first-pass filter), worst of 12 points (i.i.d. and rho 0.7, 10 to 35 dB, 2,000 vectors each, decoder-like priors) | 0.014 dB (large), 0.016 dB (small) | within 0.3 dB | `make test`, `dv/top/test_prior.py` `mmse_prior_accuracy` |
 | the same points, hard-decision agreement on bits with float LLR magnitude above 2 | 100.000 % in both builds, estimates equal to the bit-true model in every vector | at least 99.9 % | same |
+| the same comparison with random, large agreeing, large disagreeing and saturated priors, i.i.d. and rho 0.7 at 10, 25 and 35 dB | worst SINR deviation 0.018 dB (large) and 0.037 dB (small), 100.000 % agreement, estimates equal to the bit-true model in every vector, on commit 43849c9 | within 0.3 dB, at least 99.9 % | `make test`, `dv/top/test_prior.py` `mmse_prior_kinds_accuracy` |
 | MMSE detection rate with priors, 8 streams of 1024-QAM (two prior beats per vector) | 2.000 cycles per vector over 25,600 vectors, no output stall (2.000 over 6,400 at 4 streams in the small build) | 2 | `make test`, `dv/top/test_prior.py` `mmse_prior_throughput` |
 | MMSE prior passes against the bit-true model: 1 to 8 streams, QPSK to 1024-QAM and both in one packet, first passes and repasses, priors random, large and agreeing, large and disagreeing, saturated | 2,016 records of 62 passes (large) and 1,056 of 32 (small) bit-exact | all | `make test`, `dv/top/test_prior.py` `mmse_prior_bit_exact` |
 | MMSE passes with every prior at 0 against the same pass without `PRIOR` | equal bit for bit, LLRs and `ill`, in both builds | equal | `make test`, `dv/top/test_prior.py` `mmse_prior_zero` |
