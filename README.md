@@ -65,7 +65,7 @@ It contains:
 
 - the MMSE path of both builds, with the next packet's preprocessing overlapping the current packet's detection in the other bank,
 - DRSD with its permuted Cholesky unit, candidate generator, SIC lanes and minimum tracker,
-- aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests, except that the small build's inverter laid out from the release RTL misses setup by 6.3 ps on its reset input (known issues).
+- aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests, except that the small build's inverter laid out from the release RTL missed setup by 6.3 ps on its reset input. The reset is now registered at the inverter's boundary, and the inverter is laid out unit by unit (measured results).
 
 Since the previous closure the flag's first rule measures a stream's noise enhancement with a 4-bit `ILL_SHIFT` that resets to 10, and the LDL^H core's elimination rounds in a stage of its own, so the inverter meets the clock alone with the default synthesis margin. The bank proof is unbounded. What the release does not meet is under "Known issues".
 
