@@ -565,6 +565,14 @@ Areas include the macros.
      - 231,301
      - 102
      - 246,779.4
+   * - ``make synth`` (``gmd_top``)
+     - b03a46b
+     - 594.1
+     - 1,846
+     - 3,589,152
+     - 540,939
+     - 216
+     - 755,416.3
    * - ``gmd_inverter``
      - b03a46b
      - 32.8
@@ -865,6 +873,7 @@ The LDL^H core of e7fc5b0, with its sums of z in two parts, meets the ideal cloc
 The block multiplier's RTL is the same in 79f59c0 and e7fc5b0, so its 92 ps between the two runs is the variation of area recovery that the earlier runs showed, and a later change elsewhere in the unit can bring its misses back.
 
 Commit 43849c9 then formed the filtered noise from each antenna's variance, and b03a46b integrates it with the changes above.
+``make synth`` of b03a46b (``SYNTH_THREADS=4``, 19 minutes, 12.7 GB) meets the ideal clock with 594.1 ps to spare, down from 865.7 ps on 909bcd3, with its latest estimated path inside a SIC lane's layer, whose RTL did not change.
 The integrated inverter meets the ideal clock with 32.8 ps to spare, worst on a high-half product of the block multiplier ``g_mul[1]`` behind its b operand register, and 2.78 ns by the estimate with 237 ps (``make synth-unit UNIT=gmd_inverter SYNTH_THREADS=2``, 3.6 GB).
 
 Synthesis also reports nets that drive 16 or more data or enable pins of registers, and it leaves their buffers to layout, which runs unit by unit (physical design section).
