@@ -25,7 +25,7 @@
 #define GMD_CMPL_POP                0x04Cu
 
 /* RESET VALUES */
-#define GMD_ID_RESET                0x474D0101u
+#define GMD_ID_RESET                0x474D0102u
 #define GMD_REG_FLOOR_RESET         0x00000400u
 #define GMD_CONFIG_RESET            0x0000000Au
 
@@ -89,6 +89,8 @@
 #define GMD_DESC0_PRIOR_MASK        0x00000800u
 #define GMD_DESC0_REPASS_SHIFT      12u
 #define GMD_DESC0_REPASS_MASK       0x00001000u
+#define GMD_DESC0_PAIR_SHIFT        13u
+#define GMD_DESC0_PAIR_MASK         0x00002000u
 #define GMD_DESC0_STREAMS_SHIFT     16u
 #define GMD_DESC0_STREAMS_MASK      0x000F0000u
 #define GMD_DESC0_ANTENNAS_SHIFT    20u

@@ -20,6 +20,7 @@ Garganey-MIMO
    units/perm_chol
    units/drsd_front
    units/sic
+   units/drsd_pair
    physical
    numerics_study
    verification

@@ -21,7 +21,7 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x474D0101
+     - 0x474D0102
      - block ID and version
    * - 0x004
      - ``BUILD``
@@ -137,7 +137,7 @@ Fields
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - 1
+     - 2
    * - ``BUILD``
      - 3:0
      - ``NUM_RX``
@@ -226,6 +226,10 @@ Fields
      - 12
      - ``REPASS``
      - the pass is a detection-only repass of the chain named ``SOURCE_ID``
+   * - ``DESC0``
+     - 13
+     - ``PAIR``
+     - DRSD pair mode, two soft streams per rotation
    * - ``DESC0``
      - 19:16
      - ``STREAMS``
@@ -415,6 +419,7 @@ The descriptor is dropped and ``DESC_ERR`` is set when any of the following hold
 * ``PKT_ID`` equals the ID of an outstanding packet, that is, one in the descriptor queue or one started and not yet completed
 * ``PKT_ID`` equals the name of an open chain
 * ``PRIOR`` is set and ``LLR_SCALE`` is 0
+* ``PAIR`` is set and ``MODE`` is MMSE or ``STREAMS`` is below 2
 
 A first pass (``REPASS`` clear) is also dropped when:
 
@@ -426,13 +431,14 @@ A repass (``REPASS`` set) is checked only for ``PKT_ID``, ``SYMBOLS``, ``PRIOR``
 * ``SOURCE_ID`` names no open chain
 * the chain named ``SOURCE_ID`` is released or has its end queued
 
-A repass takes its mode, stream and antenna counts, constellations and subcarrier count from its chain, copied into its queue entry at the push, and ignores those fields of the staging registers.
+A repass takes its mode, ``PAIR``, stream and antenna counts, constellations and subcarrier count from its chain, copied into its queue entry at the push, and ignores those fields of the staging registers.
 Its own descriptor gives its packet ID, symbol count, LLR scale, ``COUNTER_HYP``, ``KEEP`` and ``PRIOR``.
 A drop by one of the chain rules (the rules that name a chain, ``PKT_ID`` equal to an open chain's name among them, and the two rules for first passes) sets ``CHAIN_ERR`` as well as ``DESC_ERR``, also when another rule drops the descriptor too.
 All rules are judged on the state at the start of the cycle in which the push acts, so a chain that closes in that cycle still counts as open.
 
 Codes of streams at or above ``STREAMS`` are ignored, and so is ``COUNTER_HYP`` in MMSE mode.
 A DRSD descriptor with 1 to 4 streams and QPSK, 16-QAM or 64-QAM on every used stream is accepted with ``COUNTER_HYP`` set or clear.
+With ``PAIR`` set it needs 2 to 4 streams, in any mix of these constellations.
 A legal descriptor pushed while the queue holds 8 is dropped and sets ``OVERFLOW``.
 An illegal descriptor sets only ``DESC_ERR``, whatever the queue level.
 A dropped descriptor claims no stream beats and never produces a completion.
@@ -508,7 +514,7 @@ The channel state of the packet stays in its bank, so a repass costs no preproce
 
 A first pass pushed with ``KEEP`` opens a chain in a free chain slot (slot 0 if it is free).
 The chain is named by that pass's ID for its whole life, and its name counts as outstanding while the chain is open, so no packet and no other chain can take it.
-The slot records the chain's shape (mode, stream and antenna counts, constellations, subcarrier count) at the push, and its bank when the first pass starts.
+The slot records the chain's shape (mode, ``PAIR``, stream and antenna counts, constellations, subcarrier count) at the push, and its bank when the first pass starts.
 Each chain counts its queued passes (pushed and not yet taken by the sequencer) and its running passes (taken, not drained, and not yet released by the sequencer).
 
 A repass names the chain in ``SOURCE_ID``.

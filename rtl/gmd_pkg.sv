@@ -118,6 +118,7 @@ package gmd_pkg;
     logic [PKT_ID_W-1:0]                     pkt_id;
     mode_e                                   mode;
     logic                                    counter_hyp;  // DRSD counter-hypotheses
+    logic                                    pair;  // DRSD with two soft streams per rotation
     logic                                    keep;  // retain the bank after the pass
     logic                                    prior;  // one prior record per vector
     logic                                    repass;  // detection-only pass of chain source_id
@@ -140,6 +141,7 @@ package gmd_pkg;
     logic [STREAM_CNT_W-1:0] num_streams;
     logic [ILL_SHIFT_W-1:0]  ill_shift;
     logic                    drsd;  // DRSD packet
+    logic                    pair;  // DRSD pair form
   } pre_tag_t;
 
   // Per-vector tag through detection
@@ -150,7 +152,8 @@ package gmd_pkg;
     logic                              first;  // first record of the packet
     logic                              last;  // last record of the packet
     logic                              erasure;
-    logic                              counter_hyp;  // DRSD 64-QAM counter-hypotheses
+    logic                              counter_hyp;  // DRSD counter-hypotheses
+    logic                              pair;  // DRSD pair form
     logic [STREAM_CNT_W-1:0]           num_streams;
     logic [MAX_STREAMS-1:0][QAM_W-1:0] qam;
     logic [LLR_SCALE_W-1:0]            llr_scale;

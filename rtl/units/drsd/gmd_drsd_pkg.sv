@@ -11,6 +11,15 @@ package gmd_drsd_pkg;
   localparam int unsigned ROT_PERIOD = 2;  // cycles per rotation in the permuted Cholesky unit
   localparam int unsigned CHOL_RING = 64;  // subcarriers of both banks held while the order is formed
 
+  // PAIR MODE
+  localparam int unsigned PAIR_VEC_PERIOD = 8;  // cycles per pair vector
+  localparam int unsigned PAIR_ROTATIONS = 2;
+  localparam int unsigned PAIR_SLICES = 4;  // lane cycles per pair rotation
+  localparam int unsigned SLICE_W = 2;
+  localparam int unsigned PAIR_BASE = 8;  // nearest points of each soft stream in the base set
+  localparam int unsigned MAX_PAIR_CANDS = 70;  // 64 base pairs and 6 counter-hypotheses
+  localparam int unsigned PAIR_COND_EST = 11;  // conditional estimates of a per rotation
+
   // STORED FORMATS
   localparam int unsigned R_MANT_W = 20;
   localparam int unsigned R_EXP_W = 6;
@@ -110,6 +119,7 @@ package gmd_drsd_pkg;
 
   // One rotation leaving the front end
   typedef struct packed {
+    logic [LAYERS-1:0][LAYER_IDX_W-1:0]  perm;  // stream of layer i
     slot_prior_t [LAYERS-1:0]            prior;  // L_A of the layer's stream, zero on unused layers
     logic [F_W-1:0]                      prior_scale;  // f, 48 fraction bits
     logic [1:0]                          rot;
@@ -137,6 +147,26 @@ package gmd_drsd_pkg;
 
   function automatic int unsigned row_block_base(input int unsigned num_rx, input int unsigned k);
     return k * (32 * num_rx + 6);
+  endfunction
+
+  // Layer order of pair rotation rot (DRSD pair mode, "Pairs and layers"). order holds the used
+  // streams strongest first.
+  function automatic logic [LAYERS-1:0][LAYER_IDX_W-1:0] pair_layer_perm(
+      input logic [LAYERS-1:0][LAYER_IDX_W-1:0] order, input logic [STREAM_CNT_W-1:0] num_streams,
+      input logic rot);
+    logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm;
+    case (num_streams)
+      STREAM_CNT_W'(4): begin
+        if (!rot) perm = {order[0], order[3], order[1], order[2]};
+        else perm = {order[1], order[2], order[0], order[3]};
+      end
+      STREAM_CNT_W'(3): begin
+        if (!rot) perm = {order[0], order[2], order[1], 2'd3};
+        else perm = {order[2], order[1], order[0], 2'd3};
+      end
+      default: perm = {order[0], order[1], 2'd3, 2'd2};
+    endcase
+    return perm;
   endfunction
 
   function automatic int unsigned sc_fields_base(input int unsigned num_rx);
