@@ -35,6 +35,7 @@ class Descriptor:
     prior: int = 0
     repass: int = 0
     source_id: int = 0
+    pair: int = 0
 
     def __post_init__(self):
         self.qam = list(self.qam) + [0] * (8 - len(self.qam))
@@ -43,7 +44,8 @@ class Descriptor:
         """DESC0, DESC1 and DESC2 as software writes them."""
         desc0 = (self.pkt_id & 0xFF) | (self.mode & 1) << 8 | (self.counter_hyp & 1) << 9 \
             | (self.keep & 1) << 10 | (self.prior & 1) << 11 | (self.repass & 1) << 12 \
-            | (self.num_streams & 0xF) << 16 | (self.num_rx & 0xF) << 20 | (self.llr_scale & 0xFF) << 24
+            | (self.pair & 1) << 13 | (self.num_streams & 0xF) << 16 | (self.num_rx & 0xF) << 20 \
+            | (self.llr_scale & 0xFF) << 24
         desc1 = (self.source_id & 0xFF) << 24
         for stream, code in enumerate(self.qam[:8]):
             desc1 |= (code & 7) << (3 * stream)
@@ -54,6 +56,7 @@ class Descriptor:
     def from_words(cls, desc0, desc1, desc2):
         return cls(pkt_id=desc0 & 0xFF, mode=(desc0 >> 8) & 1, counter_hyp=(desc0 >> 9) & 1,
                    keep=(desc0 >> 10) & 1, prior=(desc0 >> 11) & 1, repass=(desc0 >> 12) & 1,
+                   pair=(desc0 >> 13) & 1,
                    source_id=(desc1 >> 24) & 0xFF, num_streams=(desc0 >> 16) & 0xF, num_rx=(desc0 >> 20) & 0xF,
                    llr_scale=(desc0 >> 24) & 0xFF, qam=[(desc1 >> (3 * s)) & 7 for s in range(8)],
                    num_sc=desc2 & 0x7FF, num_sym=(desc2 >> 16) & 0xFFF)
@@ -65,8 +68,8 @@ class Descriptor:
 def descriptor_error(desc, build, outstanding_ids=()):
     """True when a push of desc is dropped with DESC_ERR, chain rules aside.
 
-    For a repass, desc.mode must be the chain's mode, and the other fields it takes from the
-    chain are not checked. outstanding_ids may include the names of open chains.
+    For a repass, desc.mode and desc.pair must be the chain's, and the other fields it takes from
+    the chain are not checked. outstanding_ids may include the names of open chains.
     """
     if desc.prior and desc.llr_scale == 0:
         return True
@@ -79,6 +82,8 @@ def descriptor_error(desc, build, outstanding_ids=()):
     if any(constellation.axis_bits(desc.qam[s]) == 0 for s in range(desc.num_streams)):
         return True
     if desc.num_sc == 0 or desc.num_sc > build.max_sc or desc.num_sym == 0:
+        return True
+    if desc.pair and (desc.mode != MODE_DRSD or desc.num_streams < 2):
         return True
     if desc.mode == MODE_DRSD:
         if desc.num_streams > 4:

@@ -159,16 +159,19 @@ def factor_rotation(p, perm, num_streams, lambda_d, raise_by):
             "d": d, "r": r, "flagged": clamped}
 
 
-def perm_chol(p, lam, num_streams, order, ill_shift):
+def perm_chol(p, lam, num_streams, order, ill_shift, pair=False):
+    """Factors of every rotation. With pair the rotations are those of pair mode."""
+    from .drsd_pair import pair_layer_perm, pair_rotations
     lam = int(lam)
     lambda_d = floor([entry(p, k, k)[0] for k in range(LAYERS)], lam, num_streams)
     clamped = 0
     rots = []
+    made = pair_rotations(num_streams) if pair else num_streams
     for rot in range(ROTATIONS):
-        if rot >= num_streams:
+        if rot >= made:
             rots.append(empty_rotation())
             continue
-        perm = layer_perm(order, num_streams, rot)
+        perm = pair_layer_perm(order, num_streams, rot) if pair else layer_perm(order, num_streams, rot)
         factor = factor_rotation(p, perm, num_streams, lambda_d, lambda_d - lam)
         clamped |= factor.pop("flagged")
         rots.append(factor)

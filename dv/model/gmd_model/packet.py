@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import demapper, drsd, gram, ingest, inverter, record, soft_sym, state
+from . import demapper, drsd, drsd_pair, gram, ingest, inverter, record, soft_sym, state
 from .descriptor import Completion
 from .formats import ILL_SHIFT_RESET, MODE_DRSD, OUTCOME_ABORTED
 from .linear_det import detect as detect_vectors
@@ -60,7 +60,7 @@ def drsd_state(desc, rows, p, build, ill_shift):
     factors = []
     for sc in range(p.shape[0]):
         chol = drsd.perm_chol(p[sc, :block, :block], rows["lambda"][sc], desc.num_streams,
-                              post["order"][sc], ill_shift)
+                              post["order"][sc], ill_shift, pair=bool(getattr(desc, "pair", 0)))
         ill[sc] = chol["ill"] | int(inv["ill"][sc])
         hw_mant, hw_exp = drsd.hw_rows(rows["h_fold"][sc], build.num_rx, desc.num_streams)
         words.append(drsd.pack_state(hw_mant, hw_exp, chol["rot"], int(rows["e"][sc]), chol["lambda_d"],
@@ -115,8 +115,9 @@ def drsd_llrs(desc, words, y_port, build, priors=None):
     y[:, :, :np.shape(y_port)[2]] = y_port
     num_sym, num_sc = y.shape[:2]
     flat_priors = None if priors is None else np.asarray(priors, dtype=np.int64).reshape(num_sym * num_sc, -1)
-    flat = drsd.detect_batch([states[sc] for _ in range(num_sym) for sc in range(num_sc)],
-                             y.reshape(num_sym * num_sc, build.num_rx, 2), desc, flat_priors)
+    detector = drsd_pair.detect_pair_batch if getattr(desc, "pair", 0) else drsd.detect_batch
+    flat = detector([states[sc] for _ in range(num_sym) for sc in range(num_sc)],
+                    y.reshape(num_sym * num_sc, build.num_rx, 2), desc, flat_priors)
     ill = np.array([entry["ill"] for entry in states], dtype=np.int64)
     return flat.reshape(num_sym, num_sc, -1), ill
 
