@@ -3,7 +3,7 @@ import itertools
 import numpy as np
 import pytest
 
-from gmd_model import channels, drsd, drsd_pair, packet, priors
+from gmd_model import channels, constellation, drsd, drsd_pair, packet, priors
 from gmd_model.descriptor import LARGE, SMALL, Descriptor, descriptor_error
 from gmd_model.formats import LLR_MAX, MODE_DRSD
 
@@ -281,3 +281,45 @@ def test_pair_bit_and_refusals():
     repass = Descriptor(pkt_id=9, num_streams=0, num_rx=0, qam=[], num_sc=0, num_sym=2, mode=MODE_DRSD, repass=1,
                         pair=1)
     assert not descriptor_error(repass, SMALL)
+
+
+# FLOAT64 MODEL
+@pytest.mark.parametrize("code_b, code_a", CODE_MIXES)
+@pytest.mark.parametrize("with_priors", [False, True])
+def test_full_pair_set_at_two_streams_is_maxlog(code_b, code_a, with_priors):
+    rng = channels.generator(f"pair invariant {code_b} {code_a} {with_priors}")
+    qam = [code_b, code_a]
+    checked = 0
+    for rho, snr_db in [(0.0, 10.0), (0.7, 25.0), (0.7, 50.0), (0.95, 30.0)]:
+        h = channels.channel_matrices(rng, 1, 3, 2, rho)[0]
+        x = np.stack([constellation.random_symbols(rng, qam[s], (8,))[0] for s in range(2)], -1)
+        lam = 2 / 10 ** (snr_db / 10)
+        y = x @ h.T + channels.complex_normal(rng, (8, 3), lam)
+        p = np.conj(h.T) @ h + lam * np.eye(2)
+        lam_d = drsd.float_floor(np.diagonal(p), lam, 2)
+        prior = rng.normal(0.0, 3.0, (8, 2 * (code_b + code_a))) if with_priors else None
+        llrs, info = drsd_pair.float_detect_pair(h, y, lam_d, qam, 1, drsd.float_order(h, lam), full_set=True,
+                                                 priors=prior, details=True)
+        if info["clamped"]:
+            continue
+        exact = drsd.maxlog_exhaustive(h, y, lam_d, qam, prior)
+        scale = (np.sum(np.abs(y) ** 2, axis=1) + 2.0 * np.sum(np.abs(h) ** 2)) / lam_d
+        assert np.all(np.abs(llrs - exact) <= 1e-10 * scale[:, None])
+        checked += 1
+    assert checked >= 3
+
+
+def test_float_model_follows_the_bit_true_model():
+    """Same candidate rule on float estimates: the signs agree and the LLRs stay close."""
+    from gmd_model import drsd_study as study
+    for streams, qam in ((4, [2, 2, 2, 2]), (3, [3, 1, 3]), (2, [3, 2])):
+        link, desc, pre, y = pair_link(f"pair float {streams}", SMALL, streams, qam, 10, 4, 26.0, llr_scale=16)
+        fixed, _ = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL)
+        agree = total = 0
+        for sc in range(10):
+            h_n, y_n, lam, lam_d = study.float_inputs(link, pre, sc)
+            modelled = study.quantized(drsd_pair.float_detect_pair(h_n, y_n, lam_d, desc.qam, 1,
+                                                                   drsd.float_order(h_n, lam)))
+            agree += int(study.same_sign(fixed[:, sc], modelled).sum())
+            total += modelled.size
+        assert agree >= 0.99 * total, f"{streams} streams: {total - agree} of {total} signs differ"

@@ -422,3 +422,95 @@ def detect_pair_batch(states, y, desc_like, priors=None):
         for layer in (3, 2):
             done[np.arange(count), perm[:, layer]] = True
     return np.concatenate([out[:, s, :2 * qam[s]] for s in range(num_streams)], axis=-1)
+
+
+# FLOAT64 MODEL
+def float_detect_pair(h_n, y_n, lam_d, qam, counter_hyp, order, rule=PAIR_RULE, full_set=False, priors=None,
+                      details=False):
+    """Float64 pair DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
+
+    The candidate pairs follow the rule of the bit-true model on float estimates. full_set=True
+    takes all M_b M_a pairs. priors (..., bits), in record order and natural units, make the LLRs
+    extrinsic and change neither the candidates nor the hard decisions.
+    """
+    from .constellation import k_mod
+    h_n = np.asarray(h_n, dtype=np.complex128)
+    num_streams = h_n.shape[1]
+    y = np.asarray(y_n, dtype=np.complex128)
+    lead = y.shape[:-1]
+    y = y.reshape(-1, y.shape[-1])
+    count = y.shape[0]
+    qam = [int(code) for code in qam]
+    low = LAYERS - num_streams
+
+    p = np.eye(LAYERS, dtype=np.complex128)
+    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
+    b = np.zeros((count, LAYERS), dtype=np.complex128)
+    b[:, :num_streams] = y @ np.conj(h_n)
+    stream_priors = None if priors is None else drsd.split_priors(priors, qam, num_streams, count)
+
+    llrs = {}
+    info = {"clamped": False, "flagged": False}
+    for rot in range(pair_rotations(num_streams)):
+        perm = pair_layer_perm(order, num_streams, rot, rule)
+        r, clamped, flagged = drsd.float_factor(p, perm, num_streams, lam_d)
+        info["clamped"] |= clamped
+        info["flagged"] |= flagged
+
+        # forward substitution
+        z = np.zeros((count, LAYERS), dtype=np.complex128)
+        for i in range(LAYERS):
+            z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+        codes = [qam[perm[i]] if i >= low else 0 for i in range(LAYERS)]
+        scale = [k_mod(code) if code else 0.0 for code in codes]
+
+        # candidate pairs
+        code_b, code_a = codes[3], codes[2]
+        rho = scale[3] * r[2, 3]
+        x_b, x_a, valid, _ = pair_sets(np.stack([z[:, 3].real, z[:, 3].imag], axis=-1),
+                                       np.full(count, r[3, 3].real * scale[3]),
+                                       np.stack([z[:, 2].real, z[:, 2].imag], axis=-1),
+                                       np.full(count, r[2, 2].real * scale[2]),
+                                       np.tile([rho.real, rho.imag], (count, 1)), code_b, code_a, counter_hyp,
+                                       full_set)
+
+        # SIC lanes
+        width = x_b.shape[1]
+        x = np.zeros((count, width, LAYERS), dtype=np.complex128)
+        x[:, :, 3] = scale[3] * (x_b[..., 0] + 1j * x_b[..., 1])
+        x[:, :, 2] = scale[2] * (x_a[..., 0] + 1j * x_a[..., 1])
+        levels_of = {3: np.asarray(x_b, dtype=np.int64), 2: np.asarray(x_a, dtype=np.int64)}
+        for i in range(1, low - 1, -1):
+            t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+            diag = r[i, i].real
+            unbiased = max(diag - lam_d / diag, 0.0)
+            levels = 1 << codes[i]
+            steps_re = np.zeros(t.shape)
+            steps_im = np.zeros(t.shape)
+            for v in range(-(levels - 2), levels - 1, 2):
+                steps_re += t.real >= unbiased * scale[i] * v
+                steps_im += t.imag >= unbiased * scale[i] * v
+            levels_of[i] = np.stack([2 * steps_re - (levels - 1), 2 * steps_im - (levels - 1)],
+                                    axis=-1).astype(np.int64)
+            x[:, :, i] = scale[i] * (levels_of[i][..., 0] + 1j * levels_of[i][..., 1])
+        metric = np.zeros((count, width))
+        for i in range(low, LAYERS):
+            t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+            metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
+
+        # prior terms of the whole hypothesis
+        if priors is not None:
+            for i in range(low, LAYERS):
+                bits = drsd.level_bits(levels_of[i], codes[i])
+                metric = metric + lam_d * np.einsum("ncb,nb->nc", bits, stream_priors[perm[i]])
+
+        # minimum tracker, first rotation of each stream only
+        for layer in (3, 2):
+            stream = perm[layer]
+            if stream in llrs:
+                continue
+            soft = None if priors is None else stream_priors[stream]
+            llrs[stream] = drsd.float_llrs(metric, drsd.level_bits(levels_of[layer], codes[layer]), valid, lam_d,
+                                           soft)
+    out = np.concatenate([llrs[s] for s in range(num_streams)], axis=-1).reshape(lead + (-1,))
+    return (out, info) if details else out
