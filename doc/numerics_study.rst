@@ -2809,6 +2809,428 @@ The table comes from ``cd dv/model && python3 -m gmd_model.drsd_study priors`` (
 * A 64-QAM soft stream near (+5, 0) with large agreeing priors (DR-29) reports -127 for its first I bit, with and without ``COUNTER_HYP``.
 * The prior terms A saturate at the 40-bit rails when lambda_D fills its field and the LLR scale is 1.
 
+DRSD pair mode
+--------------
+
+Pair mode enumerates two soft streams per rotation (DRSD pair mode, "Candidates"), so each rotation resolves only the remaining streams by SIC.
+The bit-true model is ``gmd_model.drsd_pair``, and float64 pair DRSD applies the same candidate rule to float estimates.
+``dv/model/test_drsd_pair.py`` checks the model on itself, including the invariant that with the full pair set at 2 streams float64 pair DRSD equals exhaustive max-log with and without priors.
+
+Pairing rule
+~~~~~~~~~~~~
+
+The pairing rule decides which streams share a rotation and which of the two is enumerated first (layer 3).
+We compared four rules on float64 pair DRSD:
+
+* SW, the strongest stream with the weakest, as in the table of the pair mode section. At 4 streams the pairs are {o_0, o_3} and {o_1, o_2}, and at 3 streams {o_0, o_2} is soft over o_1, then {o_2, o_1} over o_0.
+* SW, weak first, the same pairs with the two streams of every pair swapped.
+* NB, neighbours in the V-BLAST order. At 4 streams the pairs are {o_0, o_1} and {o_2, o_3}, and at 3 streams {o_0, o_1} is soft over o_2, then {o_1, o_2} over o_0.
+* NB, weak first, the NB pairs swapped.
+
+At 2 streams both groupings make the same pair, so only the order within it differs and the NB columns repeat the SW ones.
+Note that rotation 1 of the 3-stream table enumerates o_2 before o_1, so "weak first" enumerates o_1 first there.
+
+Setup:
+
+* Channels, link generator and packets are those of the DRSD BER grid (rho 0.7, as many antennas as streams, 64 subcarriers and 16 symbols per packet in the small build, float64 inputs as in the DRSD setup), with ``COUNTER_HYP`` set. Each rule runs on the same vectors.
+* A point adds packets until SW has at least 2,000 bit errors, with a cap of 24 packets (24,576 vectors). The SNRs are those where the BER is measurable: 10 to 20 dB for QPSK, 15 to 30 dB for 16-QAM and 20 to 35 dB for 64-QAM.
+* A bit counts as 1 when its LLR is negative.
+* The z columns compare each rule with SW on the same bits: z = (n_worse - n_better) / sqrt(n_worse + n_better), where n_worse counts the bits that only the rule gets wrong and n_better those that only SW gets wrong. A positive z means more errors than SW.
+
+The weighing was fixed before the runs.
+Every point with at least 50 errors for some rule weighs the same, whatever its BER, and a rule's score is the geometric mean over these points of its errors divided by those of SW.
+The rule with the lowest score replaces SW only if it also beats SW on the pooled bits of all points with z of -3 or below.
+
+The table comes from ``cd dv/model && python3 -m gmd_model.drsd_pair_study rules``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - streams
+     - QAM
+     - SNR (dB)
+     - vectors
+     - SW
+     - SW, weak first
+     - NB
+     - NB, weak first
+     - z, SW weak first
+     - z, NB
+     - z, NB weak first
+   * - 4
+     - QPSK
+     - 10
+     - 4,096
+     - 2,350
+     - 2,350
+     - 2,359
+     - 2,359
+     - +0.0
+     - +0.4
+     - +0.4
+   * - 4
+     - QPSK
+     - 15
+     - 24,576
+     - 1,516
+     - 1,516
+     - 1,621
+     - 1,621
+     - +0.0
+     - +4.4
+     - +4.4
+   * - 4
+     - QPSK
+     - 20
+     - 24,576
+     - 42
+     - 42
+     - 53
+     - 53
+     - +0.0
+     - +1.8
+     - +1.8
+   * - 4
+     - 16-QAM
+     - 15
+     - 1,024
+     - 2,586
+     - 2,624
+     - 2,601
+     - 2,600
+     - +3.0
+     - +0.6
+     - +0.6
+   * - 4
+     - 16-QAM
+     - 20
+     - 3,072
+     - 2,211
+     - 2,343
+     - 2,298
+     - 2,439
+     - +6.7
+     - +3.0
+     - +7.0
+   * - 4
+     - 16-QAM
+     - 25
+     - 24,576
+     - 1,186
+     - 2,061
+     - 1,545
+     - 2,493
+     - +26.5
+     - +12.1
+     - +30.8
+   * - 4
+     - 16-QAM
+     - 30
+     - 24,576
+     - 36
+     - 321
+     - 65
+     - 432
+     - +16.5
+     - +3.7
+     - +19.7
+   * - 4
+     - 64-QAM
+     - 20
+     - 1,024
+     - 5,272
+     - 5,178
+     - 5,256
+     - 5,270
+     - -2.8
+     - -0.4
+     - -0.1
+   * - 4
+     - 64-QAM
+     - 25
+     - 1,024
+     - 2,344
+     - 2,374
+     - 2,414
+     - 2,452
+     - +1.2
+     - +2.6
+     - +3.6
+   * - 4
+     - 64-QAM
+     - 30
+     - 6,144
+     - 2,134
+     - 3,635
+     - 2,633
+     - 3,634
+     - +30.6
+     - +12.1
+     - +29.6
+   * - 4
+     - 64-QAM
+     - 35
+     - 24,576
+     - 796
+     - 3,581
+     - 1,725
+     - 3,603
+     - +48.7
+     - +22.3
+     - +49.5
+   * - 3
+     - QPSK
+     - 10
+     - 5,120
+     - 2,013
+     - 2,013
+     - 2,013
+     - 2,013
+     - +0.0
+     - +0.0
+     - +0.0
+   * - 3
+     - QPSK
+     - 15
+     - 24,576
+     - 1,370
+     - 1,370
+     - 1,370
+     - 1,370
+     - +0.0
+     - +0.0
+     - +0.0
+   * - 3
+     - QPSK
+     - 20
+     - 24,576
+     - 103
+     - 103
+     - 103
+     - 103
+     - +0.0
+     - +0.0
+     - +0.0
+   * - 3
+     - 16-QAM
+     - 15
+     - 2,048
+     - 3,807
+     - 3,794
+     - 3,817
+     - 3,805
+     - -0.6
+     - +0.7
+     - -0.1
+   * - 3
+     - 16-QAM
+     - 20
+     - 4,096
+     - 2,136
+     - 2,212
+     - 2,054
+     - 2,184
+     - +3.5
+     - -6.0
+     - +2.4
+   * - 3
+     - 16-QAM
+     - 25
+     - 24,576
+     - 1,513
+     - 1,826
+     - 1,227
+     - 1,695
+     - +9.7
+     - -13.6
+     - +6.1
+   * - 3
+     - 16-QAM
+     - 30
+     - 24,576
+     - 190
+     - 313
+     - 74
+     - 258
+     - +6.5
+     - -9.7
+     - +3.9
+   * - 3
+     - 64-QAM
+     - 20
+     - 1,024
+     - 3,365
+     - 3,392
+     - 3,385
+     - 3,399
+     - +1.0
+     - +1.0
+     - +1.3
+   * - 3
+     - 64-QAM
+     - 25
+     - 2,048
+     - 2,948
+     - 3,043
+     - 2,869
+     - 3,015
+     - +3.1
+     - -3.2
+     - +2.3
+   * - 3
+     - 64-QAM
+     - 30
+     - 7,168
+     - 2,069
+     - 2,647
+     - 1,787
+     - 2,464
+     - +13.7
+     - -9.0
+     - +10.0
+   * - 3
+     - 64-QAM
+     - 35
+     - 24,576
+     - 1,100
+     - 1,736
+     - 724
+     - 1,555
+     - +15.4
+     - -11.9
+     - +11.6
+   * - 2
+     - QPSK
+     - 10
+     - 9,216
+     - 2,113
+     - 2,113
+     - 2,113
+     - 2,113
+     - +0.0
+     - +0.0
+     - +0.0
+   * - 2
+     - QPSK
+     - 15
+     - 24,576
+     - 1,143
+     - 1,143
+     - 1,143
+     - 1,143
+     - +0.0
+     - +0.0
+     - +0.0
+   * - 2
+     - QPSK
+     - 20
+     - 24,576
+     - 167
+     - 167
+     - 167
+     - 167
+     - +0.0
+     - +0.0
+     - +0.0
+   * - 2
+     - 16-QAM
+     - 15
+     - 3,072
+     - 2,852
+     - 2,857
+     - 2,852
+     - 2,857
+     - +0.3
+     - +0.0
+     - +0.3
+   * - 2
+     - 16-QAM
+     - 20
+     - 7,168
+     - 2,236
+     - 2,327
+     - 2,236
+     - 2,327
+     - +6.0
+     - +0.0
+     - +6.0
+   * - 2
+     - 16-QAM
+     - 25
+     - 24,576
+     - 1,245
+     - 1,550
+     - 1,245
+     - 1,550
+     - +13.6
+     - +0.0
+     - +13.6
+   * - 2
+     - 16-QAM
+     - 30
+     - 24,576
+     - 112
+     - 222
+     - 112
+     - 222
+     - +10.0
+     - +0.0
+     - +10.0
+   * - 2
+     - 64-QAM
+     - 20
+     - 2,048
+     - 3,223
+     - 3,299
+     - 3,223
+     - 3,299
+     - +3.4
+     - +0.0
+     - +3.4
+   * - 2
+     - 64-QAM
+     - 25
+     - 3,072
+     - 2,181
+     - 2,302
+     - 2,181
+     - 2,302
+     - +5.0
+     - +0.0
+     - +5.0
+   * - 2
+     - 64-QAM
+     - 30
+     - 14,336
+     - 2,007
+     - 2,372
+     - 2,007
+     - 2,372
+     - +12.4
+     - +0.0
+     - +12.4
+   * - 2
+     - 64-QAM
+     - 35
+     - 24,576
+     - 941
+     - 1,232
+     - 941
+     - 1,232
+     - +11.4
+     - +0.0
+     - +11.4
+
+The scores over all 33 points are 1.000 for SW, 1.013 for NB, 1.265 for SW weak first and 1.281 for NB weak first, so SW stays.
+On the 4x4 points alone SW leads further (NB 1.223, SW weak first 1.553, NB weak first 1.682).
+
+* Enumerating the stronger stream first is better wherever the order matters, by up to a factor of 9 at 4 streams of 16-QAM at 30 dB (36 against 321 errors). The weaker stream is then ranked given the better estimate of the stronger one. Only 64-QAM 20 dB at 4 streams (z -2.8, BER near 0.21) and 16-QAM 15 dB at 3 streams (z -0.6) go the other way, neither by a z of -3.
+* At 4 streams NB makes more errors than SW at every point but 64-QAM 20 dB, with z of 3 or more at QPSK 15 dB, 16-QAM 20 to 30 dB and 64-QAM 30 and 35 dB, and up to 2.2 times as many at 64-QAM 35 dB.
+* At 3 streams NB is better than SW at 16-QAM from 20 dB and at 64-QAM from 25 dB (z from -3.2 to -13.6), with 15 % fewer errors by the score. A rule that pairs neighbours at 3 streams and keeps SW at 4 would take this gain, but it is none of the candidates, and we leave that choice to the design.
+* QPSK at 2 and 3 streams gives the same decisions under every rule. All 16 pairs are examined, and with one QPSK hard layer the slicer picks the nearest point, so the search is exhaustive and the signs are those of max-log.
+
+The provisional rule of the pair mode section stands: the strongest stream with the weakest, the stronger of the pair enumerated first.
+
 Iterative detection and decoding
 --------------------------------
 
