@@ -38,7 +38,7 @@ The hard streams of a rotation fill layer 1 and then layer 0 in V-BLAST order, s
 Unused streams take the remaining low layers in index order (at 3 streams stream 3 is layer 0, at 2 streams streams 2 and 3 are layers 0 and 1).
 Each stream takes its LLRs from the first rotation in which it is soft, so at 3 streams the LLRs of a come from rotation 0 and rotation 1 gives those of c only.
 
-The rule pairs the strongest stream with the weakest and enumerates the stronger stream of a pair first. The numerics study compares it with pairs of neighbours in the order and with the other order within a pair (Numerics study, "Pairing rule").
+The rule pairs the strongest stream with the weakest and enumerates the stronger stream of a pair first. The numerics study compared it with pairs of neighbours in the order and with the other order within a pair, and it made the fewest errors over the rho 0.7 BER grid at 2, 3 and 4 streams (Numerics study, "Pairing rule").
 
 Preprocessing and state
 -----------------------
