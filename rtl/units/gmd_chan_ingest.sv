@@ -37,6 +37,7 @@ module gmd_chan_ingest
     logic [STREAM_CNT_W-1:0] num_streams;
     logic [ILL_SHIFT_W-1:0]  ill_shift;
     logic                    drsd;
+    logic                    pair;
     logic [NOISE_W-1:0]      sigma_min;
     logic [FLOOR_W-1:0]      floor;
   } slot_meta_t;
@@ -72,6 +73,7 @@ module gmd_chan_ingest
   logic        [STREAM_CNT_W-1:0]                                next_num_rx;
   logic        [STREAM_CNT_W-1:0]                                next_num_streams;
   logic                                                          next_drsd;
+  logic                                                          next_pair;
   logic        [    SC_CNT_W-1:0]                                next_num_sc;
 
   // PACKET BEING TAKEN
@@ -82,6 +84,7 @@ module gmd_chan_ingest
   logic        [STREAM_CNT_W-1:0]                                pkt_num_rx;
   logic        [STREAM_CNT_W-1:0]                                pkt_num_streams;
   logic                                                          pkt_drsd;
+  logic                                                          pkt_pair;
   logic        [    SC_CNT_W-1:0]                                pkt_num_sc;
   logic        [ ILL_SHIFT_W-1:0]                                pkt_ill_shift;
   logic        [     FLOOR_W-1:0]                                pkt_floor;
@@ -226,6 +229,7 @@ module gmd_chan_ingest
       next_num_rx      <= head_num_rx;
       next_num_streams <= head_num_streams;
       next_drsd        <= ctrl.head_desc.mode == MODE_DRSD;
+      next_pair        <= ctrl.head_desc.pair;
       next_num_sc      <= head_num_sc;
     end
   end
@@ -291,6 +295,7 @@ module gmd_chan_ingest
       pkt_num_rx      <= next_num_rx;
       pkt_num_streams <= next_num_streams;
       pkt_drsd        <= next_drsd;
+      pkt_pair        <= next_pair;
       pkt_num_sc      <= next_num_sc;
       pkt_ill_shift   <= ctrl.start_ill_shift;
       pkt_floor       <= ctrl.start_floor;
@@ -361,6 +366,7 @@ module gmd_chan_ingest
           num_streams: pkt_num_streams,
           ill_shift: pkt_ill_shift,
           drsd: pkt_drsd,
+          pair: pkt_pair,
           sigma_min: pkt_sigma_min,
           floor: pkt_floor
       };
@@ -541,7 +547,8 @@ module gmd_chan_ingest
           lambda: slot_lambda[rd_slot],
           num_streams: slot_meta[rd_slot].num_streams,
           ill_shift: slot_meta[rd_slot].ill_shift,
-          drsd: slot_meta[rd_slot].drsd
+          drsd: slot_meta[rd_slot].drsd,
+          pair: slot_meta[rd_slot].pair
       };
     end
     for (int i = 1; i < 4; i++) begin

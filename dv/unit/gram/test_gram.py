@@ -29,7 +29,7 @@ SOURCES = [
 
 # pre_tag_t fields, most significant first
 TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
-              ("ill_shift", 4), ("drsd", 1)]
+              ("ill_shift", 4), ("drsd", 1), ("pair", 1)]
 
 
 def pack_tag(tag):
@@ -75,7 +75,7 @@ def random_tag(rng, num_streams):
     lam = rng.choice([0, 1, rng.randint(0, 1 << 32), (1 << 36) - 1, rng.randint(0, (1 << 36) - 1)])
     return {"bank": rng.randint(0, 1), "sc": rng.randint(0, 1023), "last": rng.randint(0, 1),
             "e": rng.randint(0, 15), "lambda": lam, "num_streams": rng.randint(1, num_streams),
-            "ill_shift": rng.randint(0, 15), "drsd": rng.randint(0, 1)}
+            "ill_shift": rng.randint(0, 15), "drsd": rng.randint(0, 1), "pair": rng.randint(0, 1)}
 
 
 def pack_row(row):

@@ -19,6 +19,8 @@ module gmd_chan_ingest_tb
     input  logic [      STREAM_CNT_W-1:0] head_num_rx,
     input  logic [      STREAM_CNT_W-1:0] head_num_streams,
     input  logic [          SC_CNT_W-1:0] head_num_sc,
+    input  logic                          head_drsd,
+    input  logic                          head_pair,
     input  logic                          start,
     input  logic                          start_bank,
     input  logic [           FLOOR_W-1:0] start_floor,
@@ -42,7 +44,9 @@ module gmd_chan_ingest_tb
     output logic [             EXP_W-1:0] tag_e,
     output logic [               P_W-1:0] tag_lambda,
     output logic [      STREAM_CNT_W-1:0] tag_num_streams,
-    output logic [       ILL_SHIFT_W-1:0] tag_ill_shift
+    output logic [       ILL_SHIFT_W-1:0] tag_ill_shift,
+    output logic                          tag_drsd,
+    output logic                          tag_pair
 );
 
   gmd_pre_ctrl_if ctrl ();
@@ -57,6 +61,8 @@ module gmd_chan_ingest_tb
     ctrl.head_desc.num_rx      = head_num_rx;
     ctrl.head_desc.num_streams = head_num_streams;
     ctrl.head_desc.num_sc      = head_num_sc;
+    ctrl.head_desc.mode        = head_drsd ? MODE_DRSD : MODE_MMSE;
+    ctrl.head_desc.pair        = head_pair;
   end
 
   assign ctrl.head_valid      = head_valid;
@@ -85,6 +91,8 @@ module gmd_chan_ingest_tb
   assign tag_lambda           = rows.tag.lambda;
   assign tag_num_streams      = rows.tag.num_streams;
   assign tag_ill_shift        = rows.tag.ill_shift;
+  assign tag_drsd             = rows.tag.drsd;
+  assign tag_pair             = rows.tag.pair;
 
   gmd_chan_ingest #(
       .NUM_RX(NUM_RX),

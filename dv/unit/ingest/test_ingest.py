@@ -54,6 +54,8 @@ class Packet:
         self.h = h  # (num_sc, NUM_RX, NUM_STREAMS, 2), unused streams hold junk
         self.floor = floor
         self.ill_shift = ill_shift
+        self.drsd = 0
+        self.pair = 0
         self.bank = None
         self.start_cycle = None
         self.aborted_at = None
@@ -167,7 +169,8 @@ class Bench:
         self.in_reset = False
 
     async def reset(self, cycles=4):
-        for name in ("rst_n", "start", "abort_pre", "head_valid", "s_axis_chan_tvalid"):
+        for name in ("rst_n", "start", "abort_pre", "head_valid", "head_drsd", "head_pair",
+                     "s_axis_chan_tvalid"):
             getattr(self.dut, name).value = 0
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         await self.apply_reset(cycles)
@@ -224,6 +227,8 @@ class Bench:
             dut.head_num_rx.value = head.num_rx
             dut.head_num_streams.value = head.num_streams
             dut.head_num_sc.value = head.num_sc
+            dut.head_drsd.value = head.drsd
+            dut.head_pair.value = head.pair
         else:
             dut.head_pkt_id.value = self.rng.getrandbits(8)
         if self.abort_plan is not None and not self.in_reset:
@@ -261,7 +266,8 @@ class Bench:
         dut = self.dut
         if int(dut.row_valid.value):
             tag = {name: int(getattr(dut, f"tag_{name}").value)
-                   for name in ("bank", "sc", "last", "e", "lambda", "num_streams", "ill_shift")}
+                   for name in ("bank", "sc", "last", "e", "lambda", "num_streams", "ill_shift", "drsd",
+                                "pair")}
             self.rows.append((self.cycle, int(dut.row_index.value), int(dut.row_last.value),
                               int(dut.row_h_norm.value), int(dut.row_h_fold.value), tag,
                               int(dut.row_noise_var.value)))
@@ -313,7 +319,8 @@ class Bench:
         for k, (cycle, _, _, h_norm, h_fold, tag, noise_var) in enumerate(group):
             want = {"bank": packet.bank, "sc": sc, "last": int(sc == packet.num_sc - 1),
                     "e": int(expected["e"][sc]), "lambda": int(expected["lambda"][sc]),
-                    "num_streams": packet.num_streams, "ill_shift": packet.ill_shift}
+                    "num_streams": packet.num_streams, "ill_shift": packet.ill_shift,
+                    "drsd": packet.drsd, "pair": packet.pair}
             assert tag == want, f"packet {packet.pkt_id} sc {sc} row {k}: tag {tag}, expected {want}"
             norm = self.pack_rows(expected["h_norm"][sc][k])
             fold = self.pack_rows(expected["h_fold"][sc][k])
@@ -373,6 +380,8 @@ async def random_packets(dut):
         packet = random_packet(rng, 0x40 + n, rx_total, stream_total,
                                num_rx=rx_total if n == 0 else None,
                                num_streams=stream_total if n == 0 else None)
+        # every form of the DRSD flags, whatever the shape, because ingest only carries them
+        packet.drsd, packet.pair = [(0, 0), (1, 0), (1, 1), (0, 1)][n % 4]
         packets.append(packet)
         bench.push(packet, claim=n > 0)
 
