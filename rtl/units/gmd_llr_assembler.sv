@@ -105,13 +105,14 @@ module gmd_llr_assembler
   logic                                       arrive_out;
   logic                                       arrive_skid;
 
-  // The scale and the counter-hypothesis bit are spent upstream, and the erasure flag follows
-  // from the port.
+  // The scale, the counter-hypothesis bit and the DRSD form are spent upstream, and the erasure
+  // flag follows from the port.
   // verilator lint_off UNUSEDSIGNAL
   logic                                       unused_tag;
   assign unused_tag = ^{demap.tag.llr_scale, demap.tag.erasure, demap.tag.counter_hyp,
-                        drsd.tag.llr_scale, drsd.tag.erasure, drsd.tag.counter_hyp,
-                        erase.tag.llr_scale, erase.tag.erasure, erase.tag.counter_hyp};
+                        demap.tag.pair, drsd.tag.llr_scale, drsd.tag.erasure, drsd.tag.counter_hyp,
+                        drsd.tag.pair, erase.tag.llr_scale, erase.tag.erasure, erase.tag.counter_hyp,
+                        erase.tag.pair};
   // verilator lint_on UNUSEDSIGNAL
 
   // INPUT REGISTER

@@ -37,7 +37,7 @@ SOURCES = [
 
 # VEC_TAG_T, low bits first
 TAG_FIELDS = (("rec_llrs", 7), ("llr_scale", 8), ("qam", QAM_W * MAX_STREAMS), ("num_streams", 4),
-              ("counter_hyp", 1), ("erasure", 1), ("last", 1), ("first", 1), ("sc", 10), ("sym", 12), ("pkt_id", 8))
+              ("pair", 1), ("counter_hyp", 1), ("erasure", 1), ("last", 1), ("first", 1), ("sc", 10), ("sym", 12), ("pkt_id", 8))
 
 
 def pack_tag(**fields):

@@ -19,14 +19,14 @@ ILL_SHIFT = 2
 BANK_FREE, BANK_FILLING, BANK_READY, BANK_DRAINING = range(4)
 
 # desc_t fields, most significant first
-DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("keep", 1), ("prior", 1), ("repass", 1),
-               ("source_id", 8), ("num_streams", 4), ("num_rx", 4), ("qam", 24), ("num_sc", 11),
-               ("num_sym", 12), ("llr_scale", 8)]
+DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("pair", 1), ("keep", 1), ("prior", 1),
+               ("repass", 1), ("source_id", 8), ("num_streams", 4), ("num_rx", 4), ("qam", 24),
+               ("num_sc", 11), ("num_sym", 12), ("llr_scale", 8)]
 
 
 def pack_desc(desc):
     qam = sum(int(code) << (3 * s) for s, code in enumerate(desc.qam[:8]))
-    values = dict(vars(desc), qam=qam)
+    values = dict(vars(desc), qam=qam, pair=getattr(desc, "pair", 0))
     word = 0
     for name, width in DESC_FIELDS:
         word = (word << width) | (int(values[name]) & ((1 << width) - 1))
