@@ -31,6 +31,12 @@ module gmd_job_ctrl_chk
     input desc_t                       start_desc,
     input cmpl_t                       cmpl_entry,
 
+    // PUSH
+    input logic  push_cmd,
+    input logic  desc_illegal,
+    input desc_t staged_desc,
+    input logic  shaped_pair,  // PAIR of the queue entry a push would write
+
     // ABORTS
     input logic abort_cmd,
     input logic det_forward,
@@ -277,6 +283,7 @@ module gmd_job_ctrl_chk
         desc.num_rx >= desc.num_streams && desc.num_rx <= STREAM_CNT_W'(NUM_RX) &&
         desc.num_sc != '0 && desc.num_sc <= SC_CNT_W'(MAX_SUBCARRIERS) && desc.num_sym != '0;
     if (desc.mode == MODE_DRSD && desc.num_streams > STREAM_CNT_W'(DRSD_MAX_STREAMS)) legal = 1'b0;
+    if (desc.pair && (desc.mode == MODE_MMSE || desc.num_streams < STREAM_CNT_W'(2))) legal = 1'b0;
     for (int s = 0; s < MAX_STREAMS; s++) begin
       if (STREAM_CNT_W'(s) < desc.num_streams) begin
         if (desc.qam[s] < QAM_4 || desc.qam[s] > QAM_1024) legal = 1'b0;
@@ -288,6 +295,45 @@ module gmd_job_ctrl_chk
 
   head_desc_legal :
   assert property (det_head_take |-> desc_legal(det_head_desc));
+
+  // PAIR FORM
+  // A repass runs in the bank of its chain's first pass and must keep that pass's form.
+  logic [BANKS-1:0] bank_pair;
+  logic [BANKS-1:0] bank_drsd;
+  logic             first_take;
+  logic             repass_take;
+
+  assign first_take  = det_head_take && !det_head_drain && !det_head_desc.repass;
+  assign repass_take = det_head_take && !det_head_drain && det_head_desc.repass;
+
+  always_ff @(posedge clk) begin
+    if (first_take) begin
+      bank_pair[det_head_bank] <= det_head_desc.pair;
+      bank_drsd[det_head_bank] <= det_head_desc.mode == MODE_DRSD;
+    end
+  end
+
+  repass_keeps_form :
+  assert property (repass_take |-> det_head_desc.pair == bank_pair[det_head_bank] &&
+                   (det_head_desc.mode == MODE_DRSD) == bank_drsd[det_head_bank]);
+
+  pair_refused_at_push :
+  assert property (push_cmd && staged_desc.pair && !staged_desc.repass &&
+                   (staged_desc.mode == MODE_MMSE || staged_desc.num_streams < STREAM_CNT_W'(2))
+                   |-> desc_illegal);
+
+  pair_pass_taken :
+  cover property (first_take && det_head_desc.pair);
+
+  pair_repass_taken :
+  cover property (repass_take && det_head_desc.pair);
+
+  pair_refused :
+  cover property (push_cmd && desc_illegal && staged_desc.pair && !staged_desc.repass);
+
+  repass_staged_pair_ignored :
+  cover property (push_cmd && !desc_illegal && staged_desc.repass &&
+                  staged_desc.pair != shaped_pair);
 
   // UNIT INTERFACES
   take_only_when_ready :
@@ -394,6 +440,10 @@ bind gmd_job_ctrl gmd_job_ctrl_chk #(
     .retire_id       (retire_id),
     .start_desc      (desc_head),
     .cmpl_entry      (cmpl_entry),
+    .push_cmd        (push_cmd),
+    .desc_illegal    (desc_illegal),
+    .staged_desc     (staged_desc),
+    .shaped_pair     (shaped_desc.pair),
     .abort_cmd       (abort_cmd),
     .det_forward     (det_forward),
     .det_pending     (det_pending),

@@ -78,8 +78,8 @@ module gmd_apb_regs
   localparam logic [APB_ADDR_W-1:2] ADDR_CMPL_POP = 10'h013;
 
   // WRITABLE BITS AND RESET VALUES
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h474D_0101;
-  localparam logic [APB_DATA_W-1:0] DESC0_BITS = 32'hFFFF_1FFF;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h474D_0102;
+  localparam logic [APB_DATA_W-1:0] DESC0_BITS = 32'hFFFF_3FFF;
   localparam logic [APB_DATA_W-1:0] DESC1_BITS = 32'hFFFF_FFFF;
   localparam logic [APB_DATA_W-1:0] DESC2_BITS = 32'h0FFF_07FF;
   localparam logic [APB_DATA_W-1:0] FLOOR_RESET = 32'h0000_0400;
@@ -163,6 +163,7 @@ module gmd_apb_regs
   assign staged_desc.keep = desc0[10];
   assign staged_desc.prior = desc0[11];
   assign staged_desc.repass = desc0[12];
+  assign staged_desc.pair = desc0[13];
   assign staged_desc.source_id = desc1[31:24];
   assign staged_desc.num_streams = desc0[19:16];
   assign staged_desc.num_rx = desc0[23:20];

@@ -58,6 +58,7 @@ module gmd_job_chains
     logic                              bank;
     logic [PKT_ID_W-1:0]               name;
     mode_e                             mode;
+    logic                              pair;
     logic [STREAM_CNT_W-1:0]           num_streams;
     logic [STREAM_CNT_W-1:0]           num_rx;
     logic [MAX_STREAMS-1:0][QAM_W-1:0] qam;
@@ -111,6 +112,7 @@ module gmd_job_chains
     shaped_desc = push_desc;
     if (push_desc.repass) begin
       shaped_desc.mode        = slots[source_slot].mode;
+      shaped_desc.pair        = slots[source_slot].pair;
       shaped_desc.num_streams = slots[source_slot].num_streams;
       shaped_desc.num_rx      = slots[source_slot].num_rx;
       shaped_desc.qam         = slots[source_slot].qam;
@@ -198,6 +200,7 @@ module gmd_job_chains
             slots[c].bank        <= 1'b0;
             slots[c].name        <= push_desc.pkt_id;
             slots[c].mode        <= push_desc.mode;
+            slots[c].pair        <= push_desc.pair;
             slots[c].num_streams <= push_desc.num_streams;
             slots[c].num_rx      <= push_desc.num_rx;
             slots[c].qam         <= push_desc.qam;

@@ -235,6 +235,11 @@ module gmd_job_ctrl
       end
     end
 
+    // Pair form
+    if (staged_desc.pair && ((staged_desc.mode == MODE_MMSE) ||
+                             (staged_desc.num_streams < STREAM_CNT_W'(2))))
+      shape_illegal = 1'b1;
+
     // Prior rule
     prior_illegal = staged_desc.prior && (staged_desc.llr_scale == '0);
 

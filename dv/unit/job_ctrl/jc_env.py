@@ -38,14 +38,15 @@ def desc_fields(value):
         "repass": (value >> 71) & 1,
         "prior": (value >> 72) & 1,
         "keep": (value >> 73) & 1,
-        "counter_hyp": (value >> 74) & 1,
-        "mode": (value >> 75) & 1,
-        "pkt_id": (value >> 76) & 0xFF,
+        "pair": (value >> 74) & 1,
+        "counter_hyp": (value >> 75) & 1,
+        "mode": (value >> 76) & 1,
+        "pkt_id": (value >> 77) & 0xFF,
     }
 
 
 # Writable bits of the staging registers
-STAGING_BITS = {"DESC0": 0xFFFF1FFF, "DESC1": 0xFFFFFFFF, "DESC2": 0x0FFF07FF}
+STAGING_BITS = {"DESC0": 0xFFFF3FFF, "DESC1": 0xFFFFFFFF, "DESC2": 0x0FFF07FF}
 
 
 class Packet:
@@ -63,11 +64,12 @@ class Packet:
         self.keep = 0
         self.prior = 0
         self.repass = 0
+        self.pair = 0
         self.source_id = 0
 
     def regs(self):
         desc0 = (self.pkt_id | (self.mode << 8) | (self.counter_hyp << 9) | (self.keep << 10)
-                 | (self.prior << 11) | (self.repass << 12) | (self.streams << 16)
+                 | (self.prior << 11) | (self.repass << 12) | (self.pair << 13) | (self.streams << 16)
                  | (self.antennas << 20) | (self.llr_scale << 24))
         desc1 = self.source_id << 24
         for s, code in enumerate(self.qam):
@@ -86,12 +88,15 @@ def first_pass(pkt_id, num_sc=3, num_sym=2, keep=1, **shape):
 
 def repass_of(chain, pkt_id, num_sym=2, keep=0, prior=1, scramble=True):
     """A repass of the chain whose first pass is `chain`. With scramble the staged shape fields hold
-    values that would be illegal for a first pass, which the repass must ignore."""
+    values that would be illegal for a first pass, PAIR the opposite of the chain's, which the repass
+    must ignore."""
     packet = Packet(pkt_id, num_sc=chain.num_sc, num_sym=num_sym, streams=chain.streams,
                     antennas=chain.antennas, qam=list(chain.qam))
     packet.mode = chain.mode
+    packet.pair = chain.pair
     if scramble:
         packet.streams, packet.antennas, packet.qam, packet.mode = 0, 15, [7] * 8, 0
+        packet.pair = 1 - chain.pair
         packet.staged_sc = 0
     packet.repass = 1
     packet.source_id = chain.pkt_id
@@ -162,6 +167,7 @@ class Env:
         self.repass_starts = []
         self.push_levels = {}  # pkt_id -> descriptor queue level at the start of its push's cycle
         self.pop_cycles = []
+        self.take_descs = {}  # pkt_id -> desc_t fields at the sequencer's take
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -348,7 +354,7 @@ class Env:
         if int(dut.pre_start.value):
             desc = desc_fields(int(dut.pre_head_desc.value))
             assert not due, "first pass started while a repass is due"
-            model.start(desc["pkt_id"], int(dut.pre_start_bank.value))
+            model.start(desc["pkt_id"], int(dut.pre_start_bank.value), desc)
             self.events[("start", desc["pkt_id"])] = self.cycle
         elif due:
             self.repass_starts.append(model.desc[0].pkt_id)
@@ -359,9 +365,11 @@ class Env:
 
         # detection
         if driven.get("head_take"):
-            pkt_id = desc_fields(int(dut.det_head_desc.value))["pkt_id"]
+            desc = desc_fields(int(dut.det_head_desc.value))
+            pkt_id = desc["pkt_id"]
             self.events[("take", pkt_id)] = self.cycle
-            model.take(pkt_id, int(dut.det_head_drain.value), int(dut.det_head_bank.value))
+            self.take_descs[pkt_id] = desc
+            model.take(pkt_id, int(dut.det_head_drain.value), int(dut.det_head_bank.value), desc)
         if driven.get("prior_frame_err"):
             model.last_taken.prior_frame = True
             model.status |= 1 << 8

@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 from gmd_model.descriptor import Build, Descriptor, descriptor_error
 
 OK, ABORTED, DRAINED = 0, 1, 2
+MODE_MMSE = 0
+SHAPE_FIELDS = ("mode", "pair", "num_streams", "num_rx", "qam", "num_sc")
 
 # STATUS bits the model predicts
 ST_DESC_ERR = 1 << 0
@@ -56,15 +58,29 @@ class Slot:
     running: int = 0
 
 
+def pair_error(staged):
+    """The registers' rule for PAIR: DRSD only, and at least 2 streams."""
+    return bool(staged["pair"]) and (staged["mode"] == MODE_MMSE or staged["num_streams"] < 2)
+
+
 def unpack_staging(desc0, desc1, desc2):
     return {
         "pkt_id": desc0 & 0xFF, "mode": (desc0 >> 8) & 1, "counter_hyp": (desc0 >> 9) & 1,
         "keep": bool((desc0 >> 10) & 1), "prior": bool((desc0 >> 11) & 1),
-        "repass": bool((desc0 >> 12) & 1), "num_streams": (desc0 >> 16) & 0xF,
+        "repass": bool((desc0 >> 12) & 1), "pair": (desc0 >> 13) & 1,
+        "num_streams": (desc0 >> 16) & 0xF,
         "num_rx": (desc0 >> 20) & 0xF, "llr_scale": (desc0 >> 24) & 0xFF,
         "qam": [(desc1 >> (3 * s)) & 7 for s in range(8)], "source_id": (desc1 >> 24) & 0xFF,
         "num_sc": desc2 & 0x7FF, "num_sym": (desc2 >> 16) & 0xFFF,
     }
+
+
+def check_shape(desc, p):
+    """The queue entry's shape, as unpacked from desc_t, against the pass's own or its chain's."""
+    qam = sum((code & 7) << (3 * s) for s, code in enumerate(p.shape["qam"][:8]))
+    want = dict(p.shape, qam=qam)
+    got = {key: desc[key] for key in SHAPE_FIELDS}
+    assert got == want, f"queue entry of {p.pkt_id:#x} has shape {got}, expected {want}"
 
 
 class JobModel:
@@ -110,13 +126,13 @@ class JobModel:
         if staged["repass"] and source is not None:
             shape = dict(slots[source].shape)
         else:
-            shape = {key: staged[key] for key in ("mode", "num_streams", "num_rx", "qam", "num_sc")}
+            shape = {key: staged[key] for key in SHAPE_FIELDS}
         illegal = chain_err or staged["num_sym"] == 0 or staged["pkt_id"] in outstanding
         if not staged["repass"]:
             desc = Descriptor(pkt_id=staged["pkt_id"], num_streams=staged["num_streams"],
                               num_rx=staged["num_rx"], qam=staged["qam"], num_sc=staged["num_sc"],
                               num_sym=staged["num_sym"], mode=staged["mode"])
-            illegal = illegal or descriptor_error(desc, self.build)
+            illegal = illegal or descriptor_error(desc, self.build) or pair_error(staged)
         if staged["prior"] and staged["llr_scale"] == 0:
             illegal = True
         new = Pass(pkt_id=staged["pkt_id"], mode=shape["mode"], keep=staged["keep"],
@@ -219,10 +235,12 @@ class JobModel:
     def start_due(self):
         return bool(self.desc) and self.desc[0].repass and len(self.order) + len(self.cmpl) < 8
 
-    def start(self, pkt_id=None, bank=None):
+    def start(self, pkt_id=None, bank=None, desc=None):
         p = self.desc.pop(0)
         if pkt_id is not None:
             assert not p.repass and p.pkt_id == pkt_id, f"start of {pkt_id:#x}, model head {p}"
+            if desc is not None:
+                check_shape(desc, p)
             p.bank = bank
             self.input = p
             if p.member:
@@ -232,9 +250,11 @@ class JobModel:
             p.bank = self.slots[p.slot].bank
         self.order.append(p)
 
-    def take(self, pkt_id, drain, bank):
+    def take(self, pkt_id, drain, bank, desc=None):
         p = next(p for p in self.order if not p.taken)
         assert (p.pkt_id, p.drain) == (pkt_id, bool(drain)), f"take of {pkt_id:#x} drain {drain}, model {p}"
+        if desc is not None:
+            check_shape(desc, p)
         if not p.drain:
             assert bank == p.bank, f"take of {pkt_id:#x} in bank {bank}, model {p}"
         p.taken = True

@@ -12,7 +12,7 @@ from common.runner import run
 from gmd_model.descriptor import Build, Descriptor, descriptor_error
 from unit.job_ctrl.jc_env import (BANK_DRAINING, BANK_FILLING, BANK_FREE, BANK_READY, REGS, Env, Packet,
                                   first_pass, repass_of)
-from unit.job_ctrl.jc_model import MODEL_STATUS
+from unit.job_ctrl.jc_model import MODEL_STATUS, unpack_staging
 
 OK, ABORTED = REGS["OUTCOME_OK"], REGS["OUTCOME_ABORTED"]
 ST_DESC_ERR = REGS["STATUS_DESC_ERR"]
@@ -95,7 +95,7 @@ async def register_map(dut):
         assert await env.read(name) == value, name
 
     # writable bits
-    for name, bits in (("DESC0", 0xFFFF1FFF), ("DESC1", 0xFFFFFFFF), ("DESC2", 0x0FFF07FF),
+    for name, bits in (("DESC0", 0xFFFF3FFF), ("DESC1", 0xFFFFFFFF), ("DESC2", 0x0FFF07FF),
                        ("REG_FLOOR", 0xFFFFFFFF), ("CONFIG", 0xF), ("IRQ_ENABLE", 0x1FFF)):
         await env.write(name, 0xFFFFFFFF)
         assert await env.read(name) == bits, name
@@ -289,6 +289,150 @@ async def drsd_descriptors(dut):
     got = await collect(env, len(legal))
     assert [entry["pkt_id"] for entry in got] == [p.pkt_id for p in legal]
     check_completions(env, got)
+
+
+# PAIR MODE
+def pair_packet(pkt_id, streams, qam, mode=1, counter_hyp=0):
+    packet = drsd_packet(pkt_id, streams, qam, counter_hyp=counter_hyp)
+    packet.mode = mode
+    packet.pair = 1
+    return packet
+
+
+def staged(packet):
+    desc0, desc1, desc2 = packet.regs()
+    if hasattr(packet, "staged_sc"):
+        desc2 = packet.staged_sc | (packet.num_sym << 16)
+    return unpack_staging(desc0, desc1, desc2)
+
+
+async def push_expect(env, packet, bits):
+    await env.push(packet)
+    await quiet(env, 2)
+    status = await env.status()
+    got = status & (ST_DESC_ERR | ST_CHAIN_ERR | ST_OVERFLOW)
+    assert got == bits, f"STATUS 0x{status:04x} for {packet.pkt_id:#x}, expected 0x{bits:04x}"
+    await clear_all(env)
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_descriptors(dut):
+    """PAIR is refused with MMSE, below 2 streams and past the DRSD limits, and accepted on DRSD at
+    2 to 4 streams in any mix of QPSK, 16-QAM and 64-QAM, queued among the other forms."""
+    env = await new_env(dut)
+    _, num_streams, _ = build()
+    top = min(DRSD_MAX_STREAMS, num_streams)
+    env.allow_start = False
+
+    cases = []
+    for streams in sorted({1, 2, num_streams}):
+        cases.append((f"MMSE at {streams} streams", pair_packet(0x10 + streams, streams, [4] * streams,
+                                                                mode=0)))
+    cases.append(("DRSD at 1 stream", pair_packet(0x20, 1, [3])))
+    cases.append(("DRSD at 1 stream with counter-hypotheses", pair_packet(0x21, 1, [1], counter_hyp=1)))
+    cases.append(("no streams", pair_packet(0x22, 0, [])))
+    if num_streams > DRSD_MAX_STREAMS:
+        cases.append(("DRSD at 5 streams", pair_packet(0x23, 5, [1] * 5)))
+    for code in (4, 5):
+        qam = [2] * top
+        qam[top - 1] = code
+        cases.append((f"code {code} on the last stream", pair_packet(0x24 + code, top, qam)))
+    for label, packet in cases:
+        illegal, chain_err, _ = env.model.judge(staged(packet))
+        assert illegal and not chain_err, f"model accepts {label}"
+        await push_expect(env, packet, ST_DESC_ERR)
+        assert (await env.levels())["desc"] == 0, label
+    await check_model(env)
+
+    # every legal stream count with rotated codes, and every mix at 2 streams
+    env.allow_start = True
+    pairs = []
+    for streams in range(2, top + 1):
+        for shift in range(len(DRSD_CODES)):
+            qam = [DRSD_CODES[(shift + s) % len(DRSD_CODES)] for s in range(streams)]
+            pairs.append(pair_packet(0x40 + len(pairs), streams, (qam + [5, 7, 6])[:8],
+                                     counter_hyp=len(pairs) % 2))
+    for first in DRSD_CODES:
+        for second in DRSD_CODES:
+            pairs.append(pair_packet(0x40 + len(pairs), 2, [first, second], counter_hyp=first % 2))
+
+    # one-stream DRSD and MMSE packets in between
+    mixed = []
+    for index, packet in enumerate(pairs):
+        mixed.append(packet)
+        if index % 3 == 0:
+            mixed.append(drsd_packet(0x80 + index, 2, [3, 1]))
+        elif index % 3 == 1:
+            mixed.append(Packet(0x80 + index, num_sc=2, num_sym=1, streams=2, antennas=2, qam=[5, 2]))
+    got = []
+    for start in range(0, len(mixed), 6):
+        batch = mixed[start:start + 6]
+        for packet in batch:
+            illegal, _, _ = env.model.judge(staged(packet))
+            assert not illegal, f"model refuses {packet.pkt_id:#x}"
+            await push_expect(env, packet, 0)
+        got += await collect(env, len(batch))
+    assert [entry["pkt_id"] for entry in got] == [p.pkt_id for p in mixed]
+    check_completions(env, got)
+    env.check_model()
+    for packet in mixed:
+        desc = env.take_descs[packet.pkt_id]
+        assert (desc["mode"], desc["pair"]) == (packet.mode, packet.pair), (packet.pkt_id, desc)
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_chain_repasses(dut):
+    """A repass runs with its chain's PAIR whatever its own staging registers hold: PAIR clear or
+    set with MMSE and one stream on a pair chain, PAIR set on a chain without it. A first pass
+    refused for PAIR opens no chain."""
+    env = await new_env(dut)
+    _, num_streams, _ = build()
+    top = min(DRSD_MAX_STREAMS, num_streams)
+
+    # a pair chain and its repasses
+    a = first_pass(0x10, streams=top, antennas=top, qam=[3, 1, 2, 3][:top])
+    a.pair = 1
+    await push_expect(env, a, 0)
+    await settle(env, 1)
+    scrambled = repass_of(a, 0x11, keep=1)
+    assert scrambled.pair == 0
+    plain = repass_of(a, 0x12, keep=1, scramble=False)
+    plain.pair = 0
+    odd = repass_of(a, 0x13, keep=0, scramble=False)
+    odd.mode, odd.streams, odd.antennas, odd.qam = 0, 1, 1, [4]
+    for count, packet in enumerate((scrambled, plain, odd), start=2):
+        assert not env.model.judge(staged(packet))[0]
+        await push_expect(env, packet, 0)
+        await settle(env, count)
+    await check_model(env)
+    assert env.model.closed == [0x10]
+
+    # a chain without PAIR whose repasses stage it
+    b = first_pass(0x20, streams=2, antennas=2, qam=[1, 2])
+    await push_expect(env, b, 0)
+    await settle(env, 5)
+    scrambled_b = repass_of(b, 0x21, keep=1)
+    assert scrambled_b.pair == 1
+    single = repass_of(b, 0x22, keep=0, scramble=False)
+    single.pair, single.streams, single.antennas, single.qam = 1, 1, 1, [1]
+    for count, packet in enumerate((scrambled_b, single), start=6):
+        await push_expect(env, packet, 0)
+        await settle(env, count)
+    await check_model(env)
+    assert env.model.closed == [0x10, 0x20]
+
+    for pkt_id, pair in ((0x10, 1), (0x11, 1), (0x12, 1), (0x13, 1), (0x20, 0), (0x21, 0), (0x22, 0)):
+        desc = env.take_descs[pkt_id]
+        assert (desc["mode"], desc["pair"], desc["num_streams"]) == \
+            (1, pair, top if pair else 2), (pkt_id, desc)
+
+    # a first pass with KEEP refused for PAIR opens no chain, so its repass names none
+    bad = first_pass(0x30, streams=1, antennas=1, qam=[2])
+    bad.pair = 1
+    await push_expect(env, bad, ST_DESC_ERR)
+    await push_expect(env, repass_of(bad, 0x31), ST_DESC_ERR | ST_CHAIN_ERR)
+    assert await env.read("CHAINS") & 0x01000100 == 0, "a chain slot is open"
+    await check_model(env)
 
 
 @cocotb.test(**WATCHDOG)
