@@ -2,6 +2,7 @@
 module gmd_det_seq_chk
   import gmd_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
+  import gmd_drsd_pkg::PAIR_VEC_PERIOD;
 #(
     parameter int unsigned AXIS_W   = 256,
     parameter int unsigned CREDITS  = 128,
@@ -15,6 +16,7 @@ module gmd_det_seq_chk
     input logic                              tlast,
     input logic                              take,
     input path_e                             take_path,
+    input logic                              take_pair,  // DRSD pair form of the packet
     input logic                              active,
     input logic                              head_take,
     input logic                              abort,
@@ -31,6 +33,7 @@ module gmd_det_seq_chk
     input logic                              det_half,
     input logic                              drsd_valid,
     input logic                              drsd_half,
+    input logic                              drsd_tag_pair,
     input logic                              erase_valid,
     input logic                              erase_half,
     input logic                              line_valid,
@@ -136,6 +139,45 @@ module gmd_det_seq_chk
   drsd_output_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       drsd_first |=> !drsd_first [* VEC_PERIOD - 1]);
+
+  // PAIR FORM
+  // The form of the DRSD records in flight is tracked here from the takes and the assembler's
+  // reports, apart from the sequencer's own register.
+  logic                drsd_owed_pair;
+  logic [CREDIT_W-1:0] drsd_owed;
+  logic                pair_take;
+
+  assign pair_take = drsd_take && take_pair;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drsd_owed      <= '0;
+      drsd_owed_pair <= 1'b0;
+    end else begin
+      drsd_owed <= drsd_owed + CREDIT_W'(drsd_take) - CREDIT_W'(rec_done && rec_path == PATH_DRSD);
+      if (drsd_take) drsd_owed_pair <= take_pair;
+    end
+  end
+
+  pair_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_take |=> !take [* PAIR_VEC_PERIOD - 1]);
+
+  pair_output_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drsd_first && drsd_tag_pair |=> !drsd_first [* PAIR_VEC_PERIOD - 1]);
+
+  drsd_form_on_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drsd_first |-> drsd_tag_pair == $past(take_pair, TAKE_TO_OUTPUT));
+
+  // Records of the two DRSD forms have different latencies, so a change of form must find the DRSD
+  // path empty.
+  form_change_on_idle_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drsd_take && drsd_owed != '0 |-> take_pair == drsd_owed_pair);
+
+  drsd_owed_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) drsd_owed == inflight[PATH_DRSD]);
 
   // STATE READS
   word1_follows_word0 :
@@ -365,6 +407,25 @@ module gmd_det_seq_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       take && take_path == PATH_MMSE && $past(rec_done && rec_path == PATH_DRSD));
 
+  pair_at_rate :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_take && $past(pair_take, PAIR_VEC_PERIOD));
+
+  pair_waits_for_form :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tvalid && active && !tready && drsd_owed != '0 && drsd_owed_pair != take_pair &&
+      take_path == PATH_DRSD);
+
+  pair_after_one_stream :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pair_take && $past(rec_done && rec_path == PATH_DRSD && !drsd_owed_pair));
+
+  one_stream_after_pair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drsd_take && !take_pair && $past(rec_done && rec_path == PATH_DRSD && drsd_owed_pair));
+
+  pair_erasure :
+  cover property (@(posedge clk) disable iff (!rst_n) take && take_path == PATH_ERASE && take_pair);
+
 endmodule
 
 bind gmd_det_seq gmd_det_seq_chk #(
@@ -380,6 +441,7 @@ bind gmd_det_seq gmd_det_seq_chk #(
     .tlast            (s_axis_vec_tlast),
     .take             (take),
     .take_path        (take_path),
+    .take_pair        (pkt_pair),
     .active           (active),
     .head_take        (ctrl.head_take),
     .abort            (ctrl.abort),
@@ -396,6 +458,7 @@ bind gmd_det_seq gmd_det_seq_chk #(
     .det_half         (det.half),
     .drsd_valid       (drsd_det.valid),
     .drsd_half        (drsd_det.half),
+    .drsd_tag_pair    (drsd_det.tag.pair),
     .erase_valid      (erase.valid),
     .erase_half       (erase.half),
     .line_valid       (dl_valid[STATE_RD_LAT-1]),

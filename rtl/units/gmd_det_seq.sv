@@ -2,6 +2,7 @@
 module gmd_det_seq
   import gmd_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
+  import gmd_drsd_pkg::PAIR_VEC_PERIOD;
 #(
     parameter int unsigned NUM_RX = 8,
     parameter int unsigned NUM_STREAMS = 8,
@@ -34,7 +35,7 @@ module gmd_det_seq
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned PATHS = 3;
   localparam int unsigned Y_W = NUM_RX * CPLX_W;
-  localparam int unsigned HOLD_W = $clog2(VEC_PERIOD);
+  localparam int unsigned HOLD_W = $clog2(PAIR_VEC_PERIOD);
   localparam int unsigned REC_BEATS = (NUM_STREAMS * MAX_SYM_BITS > LLR_LANES) ? 2 : 1;
   localparam int unsigned PAIR_W = 6;  // LLR pairs before a stream in the record, up to 35
 
@@ -124,6 +125,7 @@ module gmd_det_seq
   logic pkt_bank;
   logic pkt_erase;  // drain or hit by ABORT.DET
   logic pkt_drsd;
+  logic pkt_pair;  // DRSD pair form
   logic [REC_LLR_W-1:0] head_llrs;
   logic [REC_LLR_W-1:0] pkt_llrs;
   logic pkt_two_beats;
@@ -142,6 +144,8 @@ module gmd_det_seq
   logic [PATHS-1:0][CREDIT_W-1:0] inflight;
   logic credit_ok;
   logic path_clear;
+  logic inflight_pair;  // form of the DRSD records in flight
+  logic form_clear;
   logic take;
   logic vec_last;
   path_e take_path;
@@ -188,9 +192,12 @@ module gmd_det_seq
   assign path_clear = (take_path == PATH_MMSE || inflight[PATH_MMSE] == '0) &&
       (take_path == PATH_DRSD || inflight[PATH_DRSD] == '0) &&
       (take_path == PATH_ERASE || inflight[PATH_ERASE] == '0);
+  assign form_clear = take_path != PATH_DRSD || inflight[PATH_DRSD] == '0 ||
+      inflight_pair == pkt_pair;
   assign need_prior = pkt_prior && !pkt_cut;
   assign prior_ready = !need_prior || rec_ready;
-  assign s_axis_vec_tready = rst_n && active && hold == '0 && credit_ok && path_clear && prior_ready;
+  assign s_axis_vec_tready = rst_n && active && hold == '0 && credit_ok && path_clear &&
+      form_clear && prior_ready;
   assign take = s_axis_vec_tvalid && s_axis_vec_tready;
   assign rec_pop = take && need_prior;
 
@@ -262,21 +269,26 @@ module gmd_det_seq
     if (!rst_n) begin
       pkt_erase <= 1'b0;
       pkt_drsd  <= 1'b0;
+      pkt_pair  <= 1'b0;
     end else if (ctrl.head_take) begin
       pkt_erase <= ctrl.head_drain;
       pkt_drsd  <= ctrl.head_desc.mode == MODE_DRSD;
+      pkt_pair  <= (ctrl.head_desc.mode == MODE_DRSD) && ctrl.head_desc.pair;
     end else if (abort_match) begin
       pkt_erase <= 1'b1;
     end
   end
 
   // VECTOR SPACING
-  // MMSE and erasure vectors take two cycles for their halves, a DRSD vector VEC_PERIOD cycles.
+  // MMSE and erasure vectors take two cycles for their halves, a DRSD vector VEC_PERIOD cycles
+  // and a pair vector PAIR_VEC_PERIOD.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold <= '0;
     end else if (take) begin
-      hold <= (take_path == PATH_DRSD) ? HOLD_W'(VEC_PERIOD - 1) : HOLD_W'(1);
+      if (take_path != PATH_DRSD) hold <= HOLD_W'(1);
+      else if (pkt_pair) hold <= HOLD_W'(PAIR_VEC_PERIOD - 1);
+      else hold <= HOLD_W'(VEC_PERIOD - 1);
     end else if (hold != '0) begin
       hold <= hold - 1'b1;
     end
@@ -356,6 +368,16 @@ module gmd_det_seq
     end
   end
 
+  // The assembler reports a DRSD record without its form, so the form of the DRSD records in
+  // flight is kept here. A take of the other form waits for them all to retire.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_pair <= 1'b0;
+    end else if (take && take_path == PATH_DRSD) begin
+      inflight_pair <= pkt_pair;
+    end
+  end
+
   for (genvar p = 0; p < PATHS; p++) begin : g_inflight
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -391,6 +413,7 @@ module gmd_det_seq
       s1_tag.last <= vec_last;
       s1_tag.erasure <= pkt_erase;
       s1_tag.counter_hyp <= pkt_counter_hyp;
+      s1_tag.pair <= pkt_pair;
       s1_tag.num_streams <= pkt_streams;
       s1_tag.qam <= pkt_qam;
       s1_tag.llr_scale <= pkt_scale;

@@ -35,6 +35,8 @@ FULL_RATE_LATENCY = CREDITS - 14  # longest det-to-demap latency whose credit lo
 TAKE_TO_DET = 4
 MMSE, DRSD, ERASE = range(3)  # path_e
 VEC_PERIOD = 4
+PAIR_VEC_PERIOD = rtl_constant("rtl/units/drsd/gmd_drsd_pkg.sv", "PAIR_VEC_PERIOD")
+PAIR_BIT = sum(width for name, width in TAG_FIELDS[:[name for name, _ in TAG_FIELDS].index("pair")])
 DRSD_MAX_STREAMS = 4
 LLR_LANES = 40
 
@@ -49,6 +51,7 @@ class Packet:
     llr_scale: int
     mode: int = MMSE
     counter_hyp: int = 0
+    pair: int = 0  # DRSD pair form
     pre_abort: bool = False  # squashed while filling, becomes a drain
     bad_tlast: int = -1  # vector index carrying a wrong tlast, -1 for none
     prior: bool = False
@@ -79,7 +82,15 @@ class Packet:
                                              num_streams=self.num_streams,
                                              num_rx=self.num_streams, qam=self.qam,
                                              num_sc=self.num_sc, num_sym=self.num_sym,
-                                             llr_scale=self.llr_scale, prior=int(self.prior)))
+                                             llr_scale=self.llr_scale, prior=int(self.prior),
+                                             pair=self.pair))
+
+    @property
+    def form(self):
+        """Label of the path and DRSD form its vectors take while not erased."""
+        if self.mode == DRSD:
+            return "pair" if self.pair else "drsd"
+        return "mmse"
 
 
 def signed_llr(byte):
@@ -130,11 +141,12 @@ def drsd_lanes(word0, word1, y, y_bytes, half, streams_per_half):
 
 class Env:
     def __init__(self, dut, rng, latency=8, drsd_latency=60, ready="random", valid_rate=0.8,
-                 fill_rate=0.7, prior_rate=0.8):
+                 fill_rate=0.7, prior_rate=0.8, pair_latency=None):
         self.dut = dut
         self.rng = rng
         self.latency = latency
         self.drsd_latency = drsd_latency
+        self.pair_latency = drsd_latency if pair_latency is None else pair_latency
         self.ready_mode = ready
         self.valid_rate = valid_rate
         self.fill_rate = fill_rate
@@ -188,6 +200,9 @@ class Env:
         self.entered_path = {MMSE: 0, DRSD: 0, ERASE: 0}
         self.record_paths = deque()  # path of every record, in take order
         self.path_wait_cycles = 0  # a vector offered while another path has records in flight
+        self.drsd_forms = deque()  # pair flag of every DRSD record in flight, in take order
+        self.form_wait_cycles = 0  # a DRSD vector offered while the other form is in flight
+        self.take_forms = []
         self.records_out = 0
         self.takes = []
         self.take_paths = []
@@ -245,13 +260,14 @@ class Env:
         for beat in beats:
             self.prior_stream.append(tuple(beat))
 
-    def random_packet(self, pkt_id, max_sc=12, max_sym=3, mode=MMSE):
+    def random_packet(self, pkt_id, max_sc=12, max_sym=3, mode=MMSE, pair=0):
         if mode == DRSD:
-            num_streams = self.rng.randint(1, min(self.streams, DRSD_MAX_STREAMS))
+            low = 2 if pair else 1
+            num_streams = self.rng.randint(low, max(low, min(self.streams, DRSD_MAX_STREAMS)))
             qam = pad_qam([self.rng.randint(1, 3) for _ in range(num_streams)])
             return Packet(pkt_id, num_streams, qam, self.rng.randint(1, max_sc),
                           self.rng.randint(1, max_sym), self.rng.getrandbits(8), mode=DRSD,
-                          counter_hyp=self.rng.getrandbits(1))
+                          counter_hyp=self.rng.getrandbits(1), pair=pair)
         num_streams = self.rng.randint(1, self.streams)
         if self.rng.random() < 0.5:
             qam = pad_qam([self.rng.choice((1, 5)) for _ in range(num_streams)])
@@ -399,7 +415,9 @@ class Env:
             dut.demap_tag.value = tag
 
     def drsd_datapath(self):
-        """DRSD stand-in: both halves in, then one record out as two halves a fixed time later."""
+        """DRSD stand-in: both halves in, then one record out as two halves a fixed time later, the
+        time of the vector's form. A record due no later than the one before it would meet it in the
+        lanes or overtake it."""
         dut = self.dut
         if int(dut.drsd_det_valid.value):
             half = int(dut.drsd_det_half.value)
@@ -418,11 +436,14 @@ class Env:
                     f"cycle {self.cycle}: DRSD word 1 not in the cycle after word 0"
                 word0 = self.drsd_half0[1]
                 self.drsd_half0 = None
+                latency = self.pair_latency if (tag >> PAIR_BIT) & 1 else self.drsd_latency
+                due = self.cycle + latency
+                assert not self.drsd_due or self.drsd_due[-1][0] < due, \
+                    f"cycle {self.cycle}: DRSD record due at {due} behind one due at {self.drsd_due[-1][0]}"
                 for out_half in (0, 1):
                     lanes = drsd_lanes(word0, word, y, self.num_rx * 4, out_half, self.streams // 2)
                     flat = pack_lanes([v for stream in lanes for v in stream], LLR_W)
-                    self.drsd_due.append((self.cycle + self.drsd_latency + out_half, out_half,
-                                          flat, tag))
+                    self.drsd_due.append((due + out_half, out_half, flat, tag))
         dut.drsd_valid.value = 0
         if self.drsd_due and self.drsd_due[0][0] == self.cycle:
             _, half, flat, tag = self.drsd_due.popleft()
@@ -494,6 +515,8 @@ class Env:
             if any(self.taken_path[p] != self.entered_path[p] for p in (MMSE, DRSD, ERASE)
                    if p != path):
                 self.path_wait_cycles += 1
+            elif path == DRSD and any(form != packet.pair for form in self.drsd_forms):
+                self.form_wait_cycles += 1
         if self.cycle in self.abort_at:
             packet = self.active
             pkt_id = self.abort_at[self.cycle]
@@ -530,10 +553,15 @@ class Env:
             if other != path:
                 assert self.taken_path[other] == self.entered_path[other], \
                     f"cycle {self.cycle}: path change while records are in flight"
+        if path == DRSD:
+            assert all(form == packet.pair for form in self.drsd_forms), \
+                f"cycle {self.cycle}: change of DRSD form while DRSD records are in flight"
+            self.drsd_forms.append(packet.pair)
         if self.takes:
-            spacing = VEC_PERIOD if self.take_paths[-1] == DRSD else 2
+            spacing = {"mmse": 2, "erase": 2, "drsd": VEC_PERIOD, "pair": PAIR_VEC_PERIOD}[self.take_forms[-1]]
             assert self.cycle - self.takes[-1] >= spacing, \
                 f"cycle {self.cycle}: take {self.cycle - self.takes[-1]} cycles after the last"
+        self.take_forms.append("erase" if erasure else packet.form)
         # a vector of a pass with priors waits for its record, or for the entry an early tlast closed
         prior = packet.priors.get(index, 0) if packet.prior else 0
         if packet.prior and index in packet.entry_cycle:
@@ -557,7 +585,7 @@ class Env:
         self.takes.append(self.cycle)
         tag = pack_fields(TAG_FIELDS, dict(pkt_id=packet.pkt_id, sym=sym, sc=sc, first=first,
                                            last=last, erasure=int(erasure),
-                                           counter_hyp=packet.counter_hyp,
+                                           counter_hyp=packet.counter_hyp, pair=packet.pair,
                                            num_streams=packet.num_streams, qam=packet.qam,
                                            llr_scale=packet.llr_scale, rec_llrs=count))
         if erasure:
@@ -606,6 +634,8 @@ class Env:
             assert path == want, f"cycle {self.cycle}: rec_path {path}, expected {want}"
             assert int(dut.cmpl_rec_erasure.value) == int(path == ERASE)
             self.entered_path[path] += 1
+            if path == DRSD:
+                self.drsd_forms.popleft()
 
     # ONE CYCLE
     async def step(self):
@@ -1134,6 +1164,112 @@ async def prior_reset_partial_record(dut):
     assert len(packet.entry_cycle) == packet.vectors
     assert env.prior_errs == 0
     assert partial or beats == 1
+
+
+# PAIR MODE
+@cocotb.test(**WATCHDOG)
+async def pair_full_rate_never_stalls(dut):
+    """Back-to-back 5-symbol pair packets of 64-QAM at 2 to 4 streams, tready high, with the DRSD
+    stand-in at a pair latency: one take and one record every PAIR_VEC_PERIOD cycles."""
+    env = await start(dut, random.Random(20), drsd_latency=60, pair_latency=90, ready="always",
+                      valid_rate=1.0, fill_rate=1.0)
+    top = min(env.streams, DRSD_MAX_STREAMS)
+    for pkt_id in range(4):
+        streams = 2 + pkt_id % (top - 1)
+        env.push(Packet(pkt_id, streams, pad_qam([3] * streams), 24, 5, 0x10, mode=DRSD,
+                        counter_hyp=1, pair=1))
+    await run_until_idle(env, 6000)
+    takes = env.takes
+    assert len(takes) == 4 * 24 * 5 and set(env.take_forms) == {"pair"}
+    assert all(b - a == PAIR_VEC_PERIOD for a, b in zip(takes, takes[1:])), "input stalled"
+    cycles = env.valid_cycles
+    assert len(cycles) == len(takes)
+    assert all(b - a == PAIR_VEC_PERIOD for a, b in zip(cycles, cycles[1:])), "output stalled"
+
+
+FORM_PLAN = [("drsd", ""), ("pair", ""), ("drsd", ""), ("pair", ""), ("mmse", ""), ("pair", ""),
+             ("pair", "drain"), ("drsd", ""), ("pair", "abort"), ("mmse", ""), ("pair", "prior"),
+             ("drsd", "prior"), ("pair", "prior"), ("pair", "")]
+FORM_CHANGES = {("drsd", "pair"), ("pair", "drsd"), ("pair", "mmse"), ("mmse", "pair"),
+                ("pair", "erase"), ("erase", "drsd"), ("erase", "mmse")}
+
+
+async def form_changes(dut, seed, drsd_latency, pair_latency):
+    """Runs FORM_PLAN with the given stand-in latencies and checks that every change of form
+    waited for the DRSD records in flight and that records kept vector order."""
+    env = await start(dut, random.Random(seed), latency=8, drsd_latency=drsd_latency,
+                      pair_latency=pair_latency)
+    forms = {"drsd": (DRSD, 0), "pair": (DRSD, 1), "mmse": (MMSE, 0)}
+    packets = []
+    for index, (form, kind) in enumerate(FORM_PLAN):
+        mode, pair = forms[form]
+        packet = env.random_packet(0x10 + index, max_sc=8, max_sym=2, mode=mode, pair=pair)
+        packet.num_sc = max(packet.num_sc, 4)
+        packet.pre_abort = kind == "drain"
+        packet.prior = kind == "prior"
+        packets.append((packet, kind))
+        env.push(packet)
+
+    aborted = None
+    for _ in range(20000):
+        active = env.active
+        if aborted is None and active is not None and active.taken >= 3:
+            if any(packet is active and kind == "abort" for packet, kind in packets):
+                env.abort_at[env.cycle + 1] = active.pkt_id
+                aborted = active
+        await env.step()
+        if env.idle() and aborted is not None:
+            break
+    await run_until_idle(env, 100)
+    assert env.hits == 1 and env.misses == 0
+    assert aborted.taken == aborted.vectors and env.drained > 0
+    assert len(env.takes) == sum(packet.vectors for packet, _ in packets)
+    assert env.form_wait_cycles > 0 and env.path_wait_cycles > 0
+    assert env.prior_errs == 0
+    changes = {(a, b) for a, b in zip(env.take_forms, env.take_forms[1:]) if a != b}
+    assert FORM_CHANGES <= changes, changes
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_slower_form_changes(dut):
+    """Changes of DRSD form and of mode with the pair form 30 cycles slower than the other, so a
+    one-stream vector taken too early would overtake pair records."""
+    await form_changes(dut, 21, drsd_latency=50, pair_latency=80)
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_faster_form_changes(dut):
+    """The same changes with the pair form 35 cycles faster, so a pair vector taken too early would
+    overtake one-stream records."""
+    await form_changes(dut, 22, drsd_latency=80, pair_latency=45)
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_abort_mid_packet(dut):
+    """ABORT.DET in the middle of a pair packet: its remaining vectors become erasures once its
+    DRSD records have retired, and the one-stream DRSD packet after it waits for the erasures."""
+    env = await start(dut, random.Random(23), drsd_latency=40, pair_latency=90, valid_rate=1.0)
+    streams = min(env.streams, DRSD_MAX_STREAMS)
+    packet = Packet(0x70, streams, pad_qam([2] * streams), 8, 2, 0x18, mode=DRSD, pair=1)
+    after = Packet(0x71, streams, pad_qam([1] * streams), 4, 1, 0x18, mode=DRSD)
+    env.push(packet)
+    env.push(after)
+    placed = False
+    for _ in range(6000):
+        if not placed and env.active is packet and packet.taken == 5:
+            env.abort_at[env.cycle + 1] = packet.pkt_id
+            placed = True
+        await env.step()
+        if placed and env.idle():
+            break
+    await run_until_idle(env, 100)
+    assert env.hits == 1
+    first_erasure = env.take_forms.index("erase")
+    assert env.take_forms[:first_erasure] == ["pair"] * first_erasure and first_erasure >= 5
+    assert env.take_forms[packet.vectors:] == ["drsd"] * after.vectors
+    assert env.drained == packet.vectors - first_erasure
+    assert env.takes[first_erasure] - env.takes[first_erasure - 1] > env.pair_latency
+    assert env.path_wait_cycles > 0
 
 
 # RAM wrappers and the behavioural models of the macros they tile onto
