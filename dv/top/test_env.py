@@ -71,7 +71,8 @@ def test_project_header():
                 "ABORT": 0x038, "RELEASE": 0x03C, "CMPL0": 0x040, "CMPL_POP": 0x04C}
     for name, address in expected.items():
         assert regmap.reg(name).address == address
-    assert regmap.reg("ID").reset == 0x474D0101
+    assert regmap.reg("ID").reset == 0x474D0102
+    assert regmap.field("DESC0", "PAIR").shift == 13
     assert regmap.field("DESC1", "QAM7").shift == 21
     assert regmap.field("CMPL0", "VALID").shift == 31
     assert regmap.field("STATUS", "CMPL_AVAIL").shift == 7
