@@ -46,7 +46,7 @@ Units
      - one word written and one read per cycle, never in the same bank
    * - detection sequencer
      - ``gmd_det_seq``
-     - one MMSE vector per 2 cycles, one DRSD vector per 4 cycles
+     - one MMSE vector per 2 cycles, one DRSD vector per 4 cycles, one pair vector per 8 cycles
    * - linear detector
      - ``gmd_linear_det``
      - one vector per 2 cycles
@@ -308,6 +308,7 @@ One symbol of DRSD detection takes 4N cycles, so DRSD packets need S_min = ceil(
 At N = 1,024 that is ceil(8,637 / 4,096) = 3 symbols.
 These bounds hold between packets of one path only.
 The sequencer starts a vector of another path only when the records of the old path have retired (DR-04), so a change between MMSE and DRSD costs about L_det or L_det_drsd cycles of output.
+The one-stream and pair forms of DRSD count as separate paths here, so a change of form costs about the DRSD latency of the old form.
 
 Synthesis
 ---------

@@ -75,15 +75,18 @@ Vectors
 -------
 
 A vector's path is the erasure path when its packet is a drain or has been hit by ABORT.DET, the DRSD path when the descriptor's ``mode`` is ``MODE_DRSD``, and the MMSE path otherwise.
+A DRSD packet with ``pair`` set is a pair packet, and its DRSD vectors are pair vectors.
 ``s_axis_vec_tready`` is high when all of these hold, and it never depends on ``tvalid``:
 
 * a packet is active and has vectors left,
-* no vector was taken in the previous cycle, and none in the previous ``VEC_PERIOD`` - 1 = 3 cycles when the last vector went to the DRSD path,
+* no vector was taken in the previous cycle, none in the previous ``VEC_PERIOD`` - 1 = 3 cycles when the last vector was a one-stream DRSD vector, and none in the previous ``PAIR_VEC_PERIOD`` - 1 = 7 cycles when it was a pair vector,
 * the credit count is at least the record's beats (1 when ``rec_llrs`` is at most 40, else 2),
 * the in-flight record counts of the paths other than the vector's own path are zero,
+* for a DRSD vector, the DRSD records in flight, if any, are of the vector's own form,
 * the packet has no ``PRIOR``, or its prior stream was cut short by an early ``tlast`` at a record already taken, or a prior record waits in the buffer.
 
-MMSE and erasure vectors can therefore be taken every 2 cycles and DRSD vectors every 4 cycles, also across back-to-back packets.
+MMSE and erasure vectors can therefore be taken every 2 cycles, one-stream DRSD vectors every 4 cycles and pair vectors every 8 cycles, also across back-to-back packets of one form.
+The spacing applies to whatever vector comes next, so an erasure after a pair vector also waits 8 cycles.
 A vector taken in cycle t gets the tag below.
 
 .. list-table::
@@ -101,6 +104,8 @@ A vector taken in cycle t gets the tag below.
      - 1 on the erasure path
    * - ``counter_hyp``
      - from the packet's descriptor
+   * - ``pair``
+     - 1 for every vector of a pair packet, erasures included
    * - ``rec_llrs``
      - ``rec_llr_count(qam, num_streams)``
 
@@ -174,6 +179,11 @@ Because a vector is only taken while the other paths have no record in flight, r
 A path change therefore waits for the old path to empty.
 This covers a change between packets and the change to erasures inside a packet hit by ABORT.DET.
 
+The two DRSD forms have different latencies, so they are treated as separate paths as well.
+The LLR assembler sets ``credit.rec_path`` from its port and cannot tell the forms apart, so the sequencer keeps one register with the form of the last DRSD vector taken.
+While the DRSD count is not zero every DRSD record in flight is of that form, and a DRSD vector of the other form waits until the count is zero.
+Without this wait a pair vector and a one-stream vector would meet in the SIC lanes and the minimum tracker, or the later record would overtake the earlier one.
+
 The DRSD datapath is much longer than the MMSE one, so a change from DRSD to MMSE or to erasures costs about the DRSD latency in idle input cycles.
 Back-to-back packets of one path keep their full rate.
 
@@ -245,6 +255,7 @@ The bound checker ``gmd_det_seq_chk`` asserts:
 * no take in the ``VEC_PERIOD`` - 1 cycles after a DRSD take, and no DRSD half 0 in the ``VEC_PERIOD`` - 1 cycles after another,
 * the word order of the reads and the abort answer,
 * the credit range, at most one path with records in flight, a take only while the other paths are empty, and no ``rec_done`` on a path without a record in flight,
+* no take in the ``PAIR_VEC_PERIOD`` - 1 cycles after a pair take and no DRSD half 0 in the 7 cycles after a pair half 0, ``tag.pair`` on the DRSD port equal to the form of the take, and a DRSD take of the other form only when the DRSD count that the checker keeps from takes and ``rec_done`` is zero,
 * the prior handshake and ``tready`` low in reset,
 * a take of a vector that needs priors only with a record in the buffer, and pops only with such takes,
 * a record written only into a free slot, never into the slot popped in the same cycle, and ``tready`` high whenever the open pass has room,
@@ -259,6 +270,7 @@ Tests
 Python stand-ins play job control, the inverter, the linear detector with the demapper, and the DRSD datapath.
 The MMSE stand-in returns each half L cycles after it was on ``det``, with LLRs that are a fixed function of the state word and ``y`` of the half.
 The DRSD stand-in takes both halves, checks that word 1 follows word 0 in the next cycle, and returns the record's two halves a fixed latency later, with LLRs that depend on both words and ``y``.
+The latency L_pair of pair vectors is set apart from L_drsd, and the stand-in fails when a record would leave no later than the record before it, which is what a change of form with records in flight would cause.
 A wrong word, vector or path therefore shows up in the record.
 Expected records are packed by the reference model's record packer, and every ``rec_done`` is compared with the path of its vector.
 The tests run at 8/8, 4/4 and 2/2.
@@ -302,8 +314,20 @@ The tests run at 8/8, 4/4 and 2/2.
    * - ``reset_in_drsd_traffic``
      - reset with DRSD records in flight, ``tready`` low in reset, then an MMSE and a DRSD packet run normally
      - passed
+   * - ``pair_full_rate_never_stalls``
+     - four back-to-back 5-symbol pair packets of 64-QAM at 2 to 4 streams with L_drsd = 60 and L_pair = 90, one take and one output record every 8 cycles
+     - passed
+   * - ``pair_slower_form_changes``
+     - 14 packets in turn (one-stream DRSD, pair, MMSE, a pair drain, a pair packet hit by ABORT.DET, three with ``PRIOR``) with L_drsd = 50 and L_pair = 80, every change between the forms, MMSE and erasures seen, and changes of form waited for
+     - passed
+   * - ``pair_faster_form_changes``
+     - the same plan with L_drsd = 80 and L_pair = 45
+     - passed
+   * - ``pair_abort_mid_packet``
+     - ABORT.DET after 5 pair vectors with L_pair = 90, the first erasure taken only after the pair records retired, then a one-stream DRSD packet
+     - passed
 
-Every test also checks that no vector is taken for one path while another path has records in flight, that no take comes sooner than 2 cycles (4 after a DRSD take) after the last one, and that the beats in flight never exceed ``CREDITS``.
+Every test also checks that no vector is taken for one path while another path has records in flight, that no DRSD vector is taken while DRSD records of the other form are in flight, that no take comes sooner than 2 cycles (4 after a one-stream DRSD take, 8 after a pair take) after the last one, and that the beats in flight never exceed ``CREDITS``.
 
 The prior tests drive ``s_axis_prior`` from a Python model of the upstream.
 It builds each record from random LLRs (with -128 in some records and junk in the unused lanes), and its expected ``prior`` word per vector is built by walking the record's LLRs stream by stream.
