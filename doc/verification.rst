@@ -528,19 +528,19 @@ The harnesses prove these properties, with the name of each assertion.
      - property
    * - seq
      - ``one_output_per_take``, ``output_on_take_path``, ``output_tag``, ``second_half_follows``, ``second_half_same_path``, ``one_port_at_a_time``
-     - every taken vector leaves the sequencer exactly once, 4 cycles after its take, on the port of its path, with the packet ID, symbol, subcarrier and first and last flags that a reference counter gives from the descriptor, and half 1 follows in the next cycle on the same port
+     - every taken vector leaves the sequencer exactly once, 4 cycles after its take, on the port of its path, with the packet ID, symbol, subcarrier, first and last flags and DRSD form that a reference counter gives from the descriptor, and half 1 follows in the next cycle on the same port
    * - seq
      - ``vector_in_packet``, ``packet_after_last_vector``, ``abort_rule``
      - vectors are taken only inside a started packet, the next packet starts only after the last vector, and ABORT.DET hits exactly under the rule of the sequencer section
    * - seq
      - ``take_on_idle_paths``, ``beats_within_credits``
-     - a vector is taken only while the other two paths owe no record, and the beats owed to the output never exceed the credits
+     - a vector is taken only while the other two paths owe no record, a DRSD vector only while the DRSD path owes no record of the other form (one-stream or pair), and the beats owed to the output never exceed the credits
    * - seq
      - ``read_in_drain_window``, ``release_in_drain_window``
      - a bank is read and released only between the take of a packet that is not a drain in that bank and the release
    * - seq
      - ``prior_stalls_only_vectors``, ``rate_without_prior``, ``rate_with_prior``
-     - the prior stream only holds back a vector that a reference without priors would take (an active packet, the vector spacing over, a credit and the other paths idle). For a packet without ``PRIOR`` the vector ``tready`` is exactly the reference's. For a packet with ``PRIOR``, every vector after its first is taken at the reference's rate when the prior stream was valid in the cycle before and has had no fault since its last ``tlast``
+     - the prior stream only holds back a vector that a reference without priors would take (an active packet, the vector spacing over with 8 cycles after a pair vector, a credit, the other paths idle and no DRSD record of the other form owed). For a packet without ``PRIOR`` the vector ``tready`` is exactly the reference's. For a packet with ``PRIOR``, every vector after its first is taken at the reference's rate when the prior stream was valid in the cycle before and has had no fault since its last ``tlast``
    * - seq
      - ``prior_fault_names_pass``, ``no_prior_beat_in_reset``
      - ``prior_frame_err`` comes only while a packet runs and names that packet, and no prior beat is taken in reset
@@ -608,7 +608,7 @@ All three proofs hold for every input sequence from reset of any length, with re
 ``chains_cover`` runs the same harness with short packets (every descriptor of one subcarrier and one symbol, one stream, all byte lanes written, and no ABORT.DET answer or framing error from the sequencer side).
 It reaches a release with a queued pass at step 8, both chain slots open at step 10, a first pass refused by a chain rule with both open at step 11, a release with a running pass at step 43 and a repass taken on its retained bank at step 44.
 The cover tasks drop every assertion before the search, because the proof tasks check them.
-The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, an erasure after an ABORT.DET hit, releases of both banks, all credits in use, a DRSD take of a packet with ``PRIOR`` after its first vector and a reported prior fault, and that the assembler proof reaches a tracked record behind three others, a full, stalled buffer and a drain's last erasure record followed by a DRSD record.
+The other cover tasks show that the sequencer proof reaches MMSE, DRSD and erasure takes, a pair take after the first vector of its packet, a pair vector held back by one-stream records in flight, a one-stream take after a pair take, a pair erasure after an ABORT.DET hit, an erasure after an ABORT.DET hit, releases of both banks, all credits in use, a DRSD take of a packet with ``PRIOR`` after its first vector and a reported prior fault, and that the assembler proof reaches a tracked record behind three others, a full, stalled buffer and a drain's last erasure record followed by a DRSD record.
 
 A drained end, the sequencer taking a drain without ``KEEP`` that still belongs to its chain, has no formal cover.
 The search stalled at step 27 or 28 for several minutes with yices, bitwuzla and boolector, with and without the short packets, so the case is covered in simulation only (``release_by_drained_end``, test ``drained_end_closes_chain``).
@@ -637,6 +637,7 @@ Those of the bank harness add no assumption, and each is an assertion in its own
 
 Together they make every bank property inductive at a depth of 12.
 The sequencer harness adds helpers for the prior side: ``helper_prior_buffer`` (two slots, one-beat records, the write slot after the read slot), ``helper_prior_counters`` and ``helper_prior_ahead_shape`` (the prior side's counters against its pass), ``helper_prior_open`` and ``helper_prior_position`` (a pass that still needs records is open on the prior side with its position ahead of the vector count by the records buffered, or has them all buffered), ``helper_prior_ghost`` (records of a pass opened ahead sit behind those of the active pass, and a cut mark only ends a pass), ``helper_prior_ahead`` (a pass opened ahead is the held head, a held fault belongs to it) and ``helper_prior_discard`` (a discard after a missing ``tlast`` follows a reported or held fault).
+``helper_form`` ties the sequencer's form of the DRSD records in flight and its spacing counter to the reference.
 They are formal-only.
 The rest of the RTL helpers are bound into every simulation through the checkers above, split between ``gmd_job_ctrl_chk``, ``gmd_chan_ingest_chk`` and ``gmd_top_chk``.
 Formal-only are the helpers that count or order the stand-in's subcarriers (``helper_inflight``, ``helper_pre_ring``, ``helper_ingest_future`` and the two ``helper_position_*``), the parts of ``helper_order`` and ``helper_entry_owns_bank`` that name the stand-in's open packet and drain windows, and the emission part of ``helper_squash_ingest``, which counts on the 2-RX emission timing.
@@ -648,6 +649,8 @@ The chain properties and chain helpers of the bank harness are formal-only as wr
 With a one-line fault that frees every draining bank on any release, the induction fails on ``drain_window_is_draining``, and with the squash hold cut to 2 cycles it fails on ``helper_position_filling`` for a subcarrier still in emission.
 A planted fault in the path check of ``gmd_det_seq`` fails ``take_on_idle_paths`` at step 5, and one in the skid shift of ``gmd_llr_assembler`` fails the assembler proof at step 14.
 These planted faults were run before the chain rules and the prior stream were added, and not again since.
+With pair mode we planted two faults in copies of ``gmd_det_seq`` and ran ``seq_kind`` on each. Without the form check in ``tready`` the base case fails on ``prior_stalls_only_vectors`` at step 7, and with a pair vector spaced 4 cycles instead of 8 it fails on ``helper_form`` at step 4.
+In ``dv/unit/det_seq`` at 4/4 the first fault fails ``pair_slower_form_changes`` and ``pair_faster_form_changes`` and the second all four pair tests, and with the test's own checks of form and spacing taken out of a copy the checker's ``form_change_on_idle_path`` and ``pair_take_spacing`` fire.
 On the first version of the chain rules the cover search reached, at step 29, an ABORT.PRE acting on a first pass that had already completed as a drain, which ``abort_pre_only_outstanding`` now rules out.
 
 .. list-table::

@@ -263,6 +263,7 @@ module gmd_formal_banks
     for (int c = 0; c < CHAINS; c++) begin
       chain_shape[c] = '0;
       chain_shape[c].mode = u_job_ctrl.u_chains.slots[c].mode;
+      chain_shape[c].pair = u_job_ctrl.u_chains.slots[c].pair;
       chain_shape[c].num_streams = u_job_ctrl.u_chains.slots[c].num_streams;
       chain_shape[c].num_rx = u_job_ctrl.u_chains.slots[c].num_rx;
       chain_shape[c].qam = u_job_ctrl.u_chains.slots[c].qam;

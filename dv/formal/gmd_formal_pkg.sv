@@ -16,6 +16,7 @@ package gmd_formal_pkg;
         if (desc.mode == MODE_DRSD && desc.qam[s] > QAM_64) legal = 1'b0;
       end
     end
+    if (desc.pair && (desc.mode == MODE_MMSE || desc.num_streams < STREAM_CNT_W'(2))) legal = 1'b0;
     return legal;
   endfunction
 

@@ -3,6 +3,7 @@ module gmd_formal_seq
   import gmd_pkg::*;
   import gmd_formal_pkg::*;
   import gmd_drsd_pkg::VEC_PERIOD;
+  import gmd_drsd_pkg::PAIR_VEC_PERIOD;
 #(
     parameter int unsigned NUM_RX = 2,
     parameter int unsigned NUM_STREAMS = 2,
@@ -43,7 +44,7 @@ module gmd_formal_seq
   localparam int unsigned TAKE_TO_OUTPUT = 4;
   localparam int unsigned PATHS = 3;
   localparam int unsigned COUNT_W = 8;
-  localparam int unsigned HOLD_REF_W = $clog2(VEC_PERIOD);
+  localparam int unsigned HOLD_REF_W = $clog2(PAIR_VEC_PERIOD);
 
   // UNIT INTERFACES
   gmd_bank_if bank ();
@@ -135,6 +136,7 @@ module gmd_formal_seq
   logic [   SYM_W-1:0] ref_sym;
   logic                ref_erase;
   logic                ref_drsd;
+  logic                ref_pair;
   logic                ref_bank;
   logic                ref_two;
   logic                ref_sc_end;
@@ -159,6 +161,7 @@ module gmd_formal_seq
       ref_erase  <= 1'b0;
       ref_prior  <= 1'b0;
       ref_drsd   <= 1'b0;
+      ref_pair   <= 1'b0;
       ref_hit_q  <= 1'b0;
     end else begin
       ref_hit_q <= ref_hit;
@@ -169,6 +172,7 @@ module gmd_formal_seq
         ref_num_sym <= head_desc.num_sym;
         ref_erase <= head_drain;
         ref_drsd <= head_desc.mode == MODE_DRSD;
+        ref_pair <= head_desc.mode == MODE_DRSD && head_desc.pair;
         ref_prior <= head_desc.prior;
         ref_bank <= head_bank;
         ref_two <= rec_llr_count(head_desc.qam, head_desc.num_streams) > REC_LLR_W'(LLR_LANES);
@@ -198,6 +202,7 @@ module gmd_formal_seq
     logic [SC_W-1:0]     sc;
     logic                first;
     logic                last;
+    logic                pair;
   } expect_t;
 
   expect_t [TAKE_TO_OUTPUT-1:0] expected;
@@ -218,7 +223,8 @@ module gmd_formal_seq
           sym: ref_sym,
           sc: ref_sc,
           first: ref_sym == '0 && ref_sc == '0,
-          last: ref_last
+          last: ref_last,
+          pair: ref_pair
       };
       for (int i = 1; i < TAKE_TO_OUTPUT; i++) expected[i] <= expected[i-1];
     end
@@ -234,6 +240,7 @@ module gmd_formal_seq
 
   // RECORDS OWED PER PATH AND BEATS OWED
   logic [PATHS-1:0][COUNT_W-1:0] owed;
+  logic owed_pair;  // form of the DRSD records owed
   logic [COUNT_W-1:0] beats;
   logic [COUNT_W-1:0] beats_next;
   logic [COUNT_W-1:0] buffered;  // beats of records that reached the buffer, not yet sent
@@ -243,10 +250,12 @@ module gmd_formal_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed     <= '0;
-      beats    <= '0;
-      buffered <= '0;
+      owed      <= '0;
+      owed_pair <= 1'b0;
+      beats     <= '0;
+      buffered  <= '0;
     end else begin
+      if (vec_take && ref_path == PATH_DRSD) owed_pair <= ref_pair;
       buffered <= buffered + COUNT_W'(rec_done) - COUNT_W'(beat_return);
       for (int p = 0; p < PATHS; p++) begin
         owed[p] <= owed[p] + COUNT_W'(vec_take && ref_path == path_e'(p)) -
@@ -318,7 +327,8 @@ module gmd_formal_seq
   assert property (@(posedge clk) !rst_n || !out_first || (out_tag.pkt_id == now_expected.pkt_id
                    && out_tag.sym == now_expected.sym && out_tag.sc == now_expected.sc
                    && out_tag.first == now_expected.first && out_tag.last == now_expected.last
-                   && out_tag.erasure == (now_expected.path == PATH_ERASE)));
+                   && out_tag.erasure == (now_expected.path == PATH_ERASE)
+                   && out_tag.pair == now_expected.pair));
 
   one_port_at_a_time :
   assert property (@(posedge clk) !rst_n ||
@@ -328,12 +338,13 @@ module gmd_formal_seq
   assert property (@(posedge clk) !rst_n || det_ctrl.abort_hit == ref_hit_q);
 
   // Records of different paths cannot pass each other, because a vector is taken only while
-  // every other path owes nothing.
+  // every other path owes nothing. The two DRSD forms count as two paths here.
   take_on_idle_paths :
   assert property (@(posedge clk) !vec_take || (
       (ref_path == PATH_MMSE || owed[PATH_MMSE] == '0) &&
       (ref_path == PATH_DRSD || owed[PATH_DRSD] == '0) &&
-      (ref_path == PATH_ERASE || owed[PATH_ERASE] == '0)));
+      (ref_path == PATH_ERASE || owed[PATH_ERASE] == '0) &&
+      (ref_path != PATH_DRSD || owed[PATH_DRSD] == '0 || owed_pair == ref_pair)));
 
   beats_within_credits :
   assert property (@(posedge clk) !rst_n || beats <= COUNT_W'(CREDITS));
@@ -379,7 +390,8 @@ module gmd_formal_seq
     if (!rst_n) begin
       ref_hold <= '0;
     end else if (vec_take) begin
-      ref_hold <= (ref_path == PATH_DRSD) ? HOLD_REF_W'(VEC_PERIOD - 1) : HOLD_REF_W'(1);
+      ref_hold <= (ref_path != PATH_DRSD) ? HOLD_REF_W'(1) :
+          ref_pair ? HOLD_REF_W'(PAIR_VEC_PERIOD - 1) : HOLD_REF_W'(VEC_PERIOD - 1);
     end else if (ref_hold != '0) begin
       ref_hold <= ref_hold - 1'b1;
     end
@@ -388,7 +400,8 @@ module gmd_formal_seq
   assign ref_ready_base = rst_n && ref_active && ref_hold == '0 && beats < COUNT_W'(CREDITS) &&
       (ref_path == PATH_MMSE || owed[PATH_MMSE] == '0) &&
       (ref_path == PATH_DRSD || owed[PATH_DRSD] == '0) &&
-      (ref_path == PATH_ERASE || owed[PATH_ERASE] == '0);
+      (ref_path == PATH_ERASE || owed[PATH_ERASE] == '0) &&
+      (ref_path != PATH_DRSD || owed[PATH_DRSD] == '0 || owed_pair == ref_pair);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -423,13 +436,16 @@ module gmd_formal_seq
   // REACHED EVENTS
   logic [BANKS-1:0] released;
   logic             hit_seen;  // the started packet was hit by ABORT.DET
+  logic             past_pair_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       released <= '0;
       hit_seen <= 1'b0;
+      past_pair_take <= 1'b0;
     end else begin
       if (det_ctrl.bank_release) released[det_ctrl.release_bank] <= 1'b1;
+      if (vec_take && ref_path == PATH_DRSD && ref_pair) past_pair_take <= 1'b1;
       if (det_ctrl.head_take) hit_seen <= 1'b0;
       else if (det_ctrl.abort_hit) hit_seen <= 1'b1;
     end
@@ -441,6 +457,19 @@ module gmd_formal_seq
 
   take_drsd_second_symbol :
   cover property (@(posedge clk) vec_take && ref_path == PATH_DRSD && ref_sym != '0);
+
+  take_pair_at_rate :
+  cover property (@(posedge clk) vec_take && ref_path == PATH_DRSD && ref_pair && ref_sc != '0);
+
+  pair_waits_for_one_stream :
+  cover property (@(posedge clk) rst_n && ref_active && s_axis_vec_tvalid && ref_path == PATH_DRSD &&
+                  ref_pair && owed[PATH_DRSD] != '0 && !owed_pair);
+
+  one_stream_after_pair :
+  cover property (@(posedge clk) vec_take && ref_path == PATH_DRSD && !ref_pair && past_pair_take);
+
+  pair_erasure_after_abort :
+  cover property (@(posedge clk) vec_take && hit_seen && ref_path == PATH_ERASE && ref_pair);
 
   erasure_after_abort :
   cover property (@(posedge clk) vec_take && hit_seen && ref_path == PATH_ERASE);
@@ -471,7 +500,8 @@ module gmd_formal_seq
         sym: u_det_seq.s1_tag.sym,
         sc: u_det_seq.s1_tag.sc,
         first: u_det_seq.s1_tag.first,
-        last: u_det_seq.s1_tag.last
+        last: u_det_seq.s1_tag.last,
+        pair: u_det_seq.s1_tag.pair
     };
     for (int i = 1; i < TAKE_TO_OUTPUT; i++) begin
       seq_stage[i] = '{
@@ -482,7 +512,8 @@ module gmd_formal_seq
           sym: u_det_seq.dl_tag[i-1].sym,
           sc: u_det_seq.dl_tag[i-1].sc,
           first: u_det_seq.dl_tag[i-1].first,
-          last: u_det_seq.dl_tag[i-1].last
+          last: u_det_seq.dl_tag[i-1].last,
+          pair: u_det_seq.dl_tag[i-1].pair
       };
     end
   end
@@ -497,7 +528,11 @@ module gmd_formal_seq
                    u_det_seq.sc_end == ref_sc_end && u_det_seq.sym_end == ref_sym_end &&
                    u_det_seq.first == (ref_sc == '0 && ref_sym == '0) &&
                    u_det_seq.pkt_bank == ref_bank && u_det_seq.pkt_two_beats == ref_two &&
-                   u_det_seq.pkt_drsd == ref_drsd));
+                   u_det_seq.pkt_drsd == ref_drsd && u_det_seq.pkt_pair == ref_pair));
+
+  helper_form :
+  assert property (@(posedge clk) !rst_n || (u_det_seq.inflight_pair == owed_pair &&
+                   u_det_seq.hold == ref_hold));
 
   helper_erase :
   assert property (@(posedge clk) !rst_n || u_det_seq.pkt_erase == ref_erase);
