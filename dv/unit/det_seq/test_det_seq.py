@@ -36,6 +36,7 @@ TAKE_TO_DET = 4
 MMSE, DRSD, ERASE = range(3)  # path_e
 VEC_PERIOD = 4
 PAIR_VEC_PERIOD = rtl_constant("rtl/units/drsd/gmd_drsd_pkg.sv", "PAIR_VEC_PERIOD")
+SPACING = {"mmse": 2, "erase": 2, "drsd": VEC_PERIOD, "pair": PAIR_VEC_PERIOD}  # to the next take
 PAIR_BIT = sum(width for name, width in TAG_FIELDS[:[name for name, _ in TAG_FIELDS].index("pair")])
 DRSD_MAX_STREAMS = 4
 LLR_LANES = 40
@@ -439,7 +440,7 @@ class Env:
                 latency = self.pair_latency if (tag >> PAIR_BIT) & 1 else self.drsd_latency
                 due = self.cycle + latency
                 assert not self.drsd_due or self.drsd_due[-1][0] < due, \
-                    f"cycle {self.cycle}: DRSD record due at {due} behind one due at {self.drsd_due[-1][0]}"
+                    f"cycle {self.cycle}: DRSD record due at {due}, not after the one before it"
                 for out_half in (0, 1):
                     lanes = drsd_lanes(word0, word, y, self.num_rx * 4, out_half, self.streams // 2)
                     flat = pack_lanes([v for stream in lanes for v in stream], LLR_W)
@@ -558,7 +559,7 @@ class Env:
                 f"cycle {self.cycle}: change of DRSD form while DRSD records are in flight"
             self.drsd_forms.append(packet.pair)
         if self.takes:
-            spacing = {"mmse": 2, "erase": 2, "drsd": VEC_PERIOD, "pair": PAIR_VEC_PERIOD}[self.take_forms[-1]]
+            spacing = SPACING[self.take_forms[-1]]
             assert self.cycle - self.takes[-1] >= spacing, \
                 f"cycle {self.cycle}: take {self.cycle - self.takes[-1]} cycles after the last"
         self.take_forms.append("erase" if erasure else packet.form)

@@ -26,7 +26,7 @@ DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("pair", 1), ("ke
 
 def pack_desc(desc):
     qam = sum(int(code) << (3 * s) for s, code in enumerate(desc.qam[:8]))
-    values = dict(vars(desc), qam=qam, pair=getattr(desc, "pair", 0))
+    values = dict(vars(desc), qam=qam)
     word = 0
     for name, width in DESC_FIELDS:
         word = (word << width) | (int(values[name]) & ((1 << width) - 1))
