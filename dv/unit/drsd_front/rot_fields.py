@@ -22,20 +22,21 @@ ROT_FIELDS = (("ill", 1, 1, False, False), ("lambda_inv", UFLOAT_W, 1, False, Fa
               ("z", Z_W, LAYERS, True, True), ("layer_qam", QAM_W, LAYERS, False, False),
               ("layer_used", 1, LAYERS, False, False), ("last_rot", 1, 1, False, False),
               ("rot", 2, 1, False, False), ("prior_scale", F_W, 1, False, False),
-              ("prior", LLR_W, LAYERS * PRIOR_SLOTS, True, False))
+              ("prior", LLR_W, LAYERS * PRIOR_SLOTS, True, False), ("perm", 2, LAYERS, False, False))
 ROT_W = sum(width * count * (2 if cplx else 1) for _, width, count, _, cplx in ROT_FIELDS)
 
 
 def pack_rot(fields):
     """rot_t from a dict of lists (scalars for single fields, (re, im) for complex ones).
 
-    prior (layer-major, slot 0 first) and prior_scale are zero when left out.
+    prior (layer-major, slot 0 first), prior_scale and perm (stream of each layer, layer 0 first)
+    are zero when left out.
     """
     word = 0
     low = 0
     for name, width, count, _, cplx in ROT_FIELDS:
         default = [0] * count if count > 1 else 0
-        value = fields.get(name, default) if name in ("prior", "prior_scale") else fields[name]
+        value = fields.get(name, default) if name in ("prior", "prior_scale", "perm") else fields[name]
         values = value if count > 1 else [value]
         if name == "lambda_inv":
             values = [ufloat_pack(*fields[name])]

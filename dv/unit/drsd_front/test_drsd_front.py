@@ -25,8 +25,11 @@ PRIOR_REC_STREAMS = 8
 PRIOR_REC_SLOTS = 10
 TAG_SCALE_LSB = 7
 
-# Half 0 of a vector to rotation 0 on the output; rotation r follows r cycles later.
+# Half 0 of a vector to rotation 0 on the output. Rotation r follows r cycles later, or 4r cycles
+# later in a pair vector.
 LATENCY = 35
+PAIR_STEP = 4
+PAIR_PERIOD = 8
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
@@ -56,10 +59,17 @@ def random_qam(rng, num_streams):
     return [rng.randint(1, 3) if s < num_streams else rng.randint(0, 7) for s in range(8)]
 
 
-def random_tag(rng, num_streams, qam):
+def random_tag(rng, num_streams, qam, pair=0):
     values = {name: rng.getrandbits(width) for name, width in TAG_FIELDS}
-    values.update(num_streams=num_streams, qam=qam, erasure=0)
+    values.update(num_streams=num_streams, qam=qam, erasure=0, pair=pair)
     return pack_fields(TAG_FIELDS, values)
+
+
+def rotation_count(num_streams, pair):
+    """Rotations a vector makes: one per stream, or per soft pair in the pair form."""
+    if not pair:
+        return num_streams
+    return 2 if num_streams > 2 else 1
 
 
 def random_ufloat(rng, exp_range):
@@ -113,11 +123,12 @@ def prior_scale(lambda_d, tag):
     return drsd.prior_factor(lambda_d, llr_scale) if llr_scale else 0
 
 
-def expected_rotations(words, y, num_rx, num_streams, qam, tag, prior):
+def expected_rotations(words, y, num_rx, num_streams, qam, tag, prior, pair=0):
     state = drsd.unpack_state(words[0], words[1], num_rx)
     scale = prior_scale(state["lambda_d"], tag)
+    count = rotation_count(num_streams, pair)
     out = []
-    for rot, entry in enumerate(drsd.front(state, y, qam, num_streams)):
+    for rot, entry in enumerate(drsd.front(state, y, qam, num_streams)[:count]):
         layer_prior = []
         for i in range(drsd.LAYERS):
             row = prior[entry["perm"][i]][:PRIOR_SLOTS] if entry["layer_used"][i] else [0] * PRIOR_SLOTS
@@ -127,7 +138,7 @@ def expected_rotations(words, y, num_rx, num_streams, qam, tag, prior):
             "ill": state["ill"], "lambda_inv": state["lambda_inv"], "mu": entry["mu"],
             "rho": entry["rho"], "s": entry["s"], "g": entry["g"], "z": entry["z"],
             "layer_qam": entry["layer_qam"], "layer_used": [int(u) for u in entry["layer_used"]],
-            "last_rot": int(rot == num_streams - 1), "rot": rot}))
+            "last_rot": int(rot == count - 1), "rot": rot, "perm": entry["perm"]}))
     return out
 
 
@@ -141,6 +152,7 @@ class Bench:
         self.checked = 0
         self.saturated = 0
         self.last_half0 = -100
+        self.last_pair = None
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -178,17 +190,23 @@ class Bench:
         self.saturated += any(abs(part) >= Z_MAX for pair in z for part in pair)
         self.checked += 1
 
-    async def vector(self, words, y, num_streams, qam, tag, prior=None):
-        """Drive one vector; the caller keeps at least 4 cycles between half-0 cycles.
+    async def vector(self, words, y, num_streams, qam, tag, prior=None, pair=0):
+        """Drive one vector; the caller keeps at least 4 cycles between half-0 cycles, 8 after a
+        pair vector, and drains the front end before a change of form.
 
         prior: the prior record as 8 streams of 10 slots, zero when left out.
         """
-        assert self.cycle - self.last_half0 >= 4
+        assert self.cycle - self.last_half0 >= (PAIR_PERIOD if self.last_pair else 4)
+        assert self.last_pair in (None, pair) or not self.expected, "change of form before the drain"
         self.last_half0 = self.cycle
+        self.last_pair = pair
         y_word = pack_lanes([pack_complex(r, i, IQ_W) for r, i in y], CPLX_W)
         prior = prior or [[0] * PRIOR_REC_SLOTS for _ in range(PRIOR_REC_STREAMS)]
-        for rot, want in enumerate(expected_rotations(words, y, self.num_rx, num_streams, qam, tag, prior)):
-            self.expected.append({"cycle": self.cycle + LATENCY + rot, "rot": want, "tag": tag})
+        step = PAIR_STEP if pair else 1
+        rotations = expected_rotations(words, y, self.num_rx, num_streams, qam, tag, prior, pair)
+        for rot, want in enumerate(rotations):
+            self.expected.append({"cycle": self.cycle + LATENCY + step * rot, "rot": want, "tag": tag})
+        self.expected = deque(sorted(self.expected, key=lambda entry: entry["cycle"]))
         for half in range(2):
             self.dut.det_valid.value = 1
             self.dut.det_half.value = half
@@ -204,22 +222,30 @@ class Bench:
             await self.step()
 
     async def drain(self):
-        await self.gap(LATENCY + 6)
+        await self.gap(LATENCY + PAIR_STEP + 6)
         assert not self.expected
 
+    async def settle(self):
+        """Wait until every expected rotation has come out."""
+        while self.expected:
+            await self.step()
 
-async def random_traffic(bench, rng, count, gap_chance, extreme_chance, streams=(1, 2, 3, 4)):
-    """Random-field vectors; returns the number of rotations they produce."""
+
+async def random_traffic(bench, rng, count, gap_chance, extreme_chance, streams=(1, 2, 3, 4), pair=0,
+                         prior_chance=0.0):
+    """Random-field vectors of one form at its full rate plus random gaps; returns the number of
+    rotations they produce."""
     rotations = 0
     for _ in range(count):
         num_streams = rng.choice(streams)
         qam = random_qam(rng, num_streams)
         extreme = rng.random() < extreme_chance
         words = random_fields_state(rng, bench.num_rx, num_streams, extreme)
+        prior = random_prior(rng) if rng.random() < prior_chance else None
         await bench.vector(words, random_y(rng, bench.num_rx, extreme), num_streams, qam,
-                           random_tag(rng, num_streams, qam))
-        rotations += num_streams
-        await bench.gap(2)
+                           random_tag(rng, num_streams, qam, pair), prior, pair)
+        rotations += rotation_count(num_streams, pair)
+        await bench.gap(PAIR_PERIOD - 2 if pair else 2)
         while rng.random() < gap_chance:
             await bench.step()
     return rotations
@@ -312,6 +338,7 @@ async def reset_in_traffic(dut):
         await bench.step()
         dut.rst_n.value = 1
         bench.last_half0 = -100
+        bench.last_pair = None
         await random_traffic(bench, rng, 3, gap_chance=0.0, extreme_chance=0.0)
         await bench.drain()
     assert bench.checked > 0
@@ -364,6 +391,82 @@ async def priors_in_layer_order(dut):
         total += num_streams
     await bench.drain()
     assert bench.checked == total
+
+
+# PAIR FORM
+@cocotb.test(**WATCHDOG)
+async def pair_random_fields_full_rate(dut):
+    """Pair vectors of 2 to 4 streams from random state fields, one every 8 cycles, half with priors.
+
+    Rotations the vector does not make hold junk in the state and must not come out.
+    """
+    rng = random.Random(41)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    rotations = await random_traffic(bench, rng, 300, gap_chance=0.0, extreme_chance=0.1, streams=(2, 3, 4),
+                                     pair=1, prior_chance=0.5)
+    await bench.drain()
+    assert bench.checked == rotations
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_gaps_and_extremes(dut):
+    """Pair vectors with random gaps past the 8-cycle period and extreme fields."""
+    rng = random.Random(43)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    rotations = await random_traffic(bench, rng, 200, gap_chance=0.5, extreme_chance=0.7, streams=(2, 3, 4),
+                                     pair=1, prior_chance=0.3)
+    await bench.drain()
+    assert bench.checked == rotations
+    assert bench.saturated > 0, "no z reached saturation"
+
+
+@cocotb.test(**WATCHDOG)
+async def form_changes(dut):
+    """Runs of one-stream vectors every 4 cycles and pair vectors every 8 cycles, each run started
+    0 to 3 cycles after the front end has drained the other form."""
+    rng = random.Random(47)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    rotations = 0
+    changes = 0
+    pair = rng.randint(0, 1)
+    for _ in range(40):
+        streams = (2, 3, 4) if pair else (1, 2, 3, 4)
+        rotations += await random_traffic(bench, rng, rng.randint(1, 10), gap_chance=0.1, extreme_chance=0.1,
+                                          streams=streams, pair=pair, prior_chance=0.3)
+        await bench.settle()
+        await bench.gap(rng.randint(0, 3))
+        pair ^= 1
+        changes += 1
+    await bench.drain()
+    assert bench.checked == rotations
+    assert changes == 40
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_reset_in_traffic(dut):
+    """Reset with pair rotations in flight, between a vector's two rotations included."""
+    rng = random.Random(53)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    for cut in (1, 5, 28, 29, 30):
+        await random_traffic(bench, rng, 5, gap_chance=0.0, extreme_chance=0.0, streams=(3, 4), pair=1)
+        await bench.gap(cut)
+        dut.rst_n.value = 0
+        bench.expected = deque(e for e in bench.expected if e["cycle"] <= bench.cycle)
+        await bench.step()
+        dut.rst_n.value = 1
+        bench.last_half0 = -100
+        bench.last_pair = None
+        await random_traffic(bench, rng, 3, gap_chance=0.0, extreme_chance=0.0, streams=(2, 3, 4), pair=1)
+        await bench.drain()
+    assert bench.checked > 0
 
 
 @pytest.mark.parametrize("num_rx", [8, 4])

@@ -1,4 +1,4 @@
-// DRSD front end with state unpacking, matched filter and one rotation per cycle.
+// DRSD front end with state unpacking, matched filter and the rotations of each vector.
 module gmd_drsd_front
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -32,6 +32,7 @@ module gmd_drsd_front
   localparam int unsigned PRIOR_DEPTH = 16;
   localparam int unsigned PRIOR_ADDR_W = $clog2(PRIOR_DEPTH);
   localparam int unsigned LAMBDA_HALF = P_W / 2;
+  localparam int unsigned PAIR_SPAN = PAIR_SLICES * (PAIR_ROTATIONS - 1) + 1;
 
   localparam int signed R_SHIFT_OFFSET = DET_FRAC - (R_MANT_W - 1);
   localparam int signed SUB_SHIFT_OFFSET = SUB_FRAC - (R_MANT_W - 1);
@@ -116,7 +117,11 @@ module gmd_drsd_front
   logic    [2*WORD_W-1:0]                          full_state;
   vec_t                                            vec_q;
   logic    [ROTATIONS-1:0]                         seq_q;
+  logic    [PAIR_SPAN-1:0]                         pair_seq_q;
   logic    [       1:0]                            entry_rot;
+  logic                                            entry_live;
+  logic                                            entry_pair;
+  logic    [STREAM_CNT_W-1:0]                      entry_count;  // rotations of the vector
   rot_state_t                                      entry_state;
   side_t                                           entry;
 
@@ -228,20 +233,44 @@ module gmd_drsd_front
   end
 
   // ROTATION SEQUENCE
+  // Pair rotation r is selected PAIR_SLICES r cycles after half 1. vec_q and b_q still hold the
+  // vector then, because pair vectors come at most once every 8 cycles.
   always_ff @(posedge clk) begin
-    if (!rst_n) seq_q <= '0;
-    else seq_q <= {seq_q[ROTATIONS-2:0], det.valid && det.half};
+    if (!rst_n) begin
+      seq_q      <= '0;
+      pair_seq_q <= '0;
+    end else begin
+      seq_q      <= {seq_q[ROTATIONS-2:0], det.valid && det.half && !det.tag.pair};
+      pair_seq_q <= {pair_seq_q[PAIR_SPAN-2:0], det.valid && det.half && det.tag.pair};
+    end
   end
 
   always_comb begin
-    entry_rot = '0;
+    entry_rot  = '0;
+    entry_live = 1'b0;
+    entry_pair = 1'b0;
     for (int r = 0; r < ROTATIONS; r++) begin
-      if (seq_q[r]) entry_rot = 2'(r);
+      if (seq_q[r]) begin
+        entry_rot  = 2'(r);
+        entry_live = 1'b1;
+      end
     end
+    for (int r = 0; r < PAIR_ROTATIONS; r++) begin
+      if (pair_seq_q[PAIR_SLICES*r]) begin
+        entry_rot  = 2'(r);
+        entry_live = 1'b1;
+        entry_pair = 1'b1;
+      end
+    end
+
+    if (!entry_pair) entry_count = vec_q.tag.num_streams;
+    else if (vec_q.tag.num_streams > STREAM_CNT_W'(2)) entry_count = STREAM_CNT_W'(PAIR_ROTATIONS);
+    else entry_count = STREAM_CNT_W'(1);
+
     entry_state = vec_q.rots[entry_rot];
 
     entry.rot        = entry_rot;
-    entry.last_rot   = {2'b00, entry_rot} == vec_q.tag.num_streams - 1'b1;
+    entry.last_rot   = {2'b00, entry_rot} == entry_count - 1'b1;
     entry.perm       = entry_state.perm;
     entry.lambda     = vec_q.lambda;
     entry.lambda_inv = vec_q.lambda_inv;
@@ -319,10 +348,10 @@ module gmd_drsd_front
     end
   end
 
-  // Rotation slots past the packet's stream count stay idle.
+  // Slots of rotations the vector does not make stay idle.
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
-    else valid_q <= {valid_q[OUT_STAGE-1:0], |seq_q && {2'b00, entry_rot} < vec_q.tag.num_streams};
+    else valid_q <= {valid_q[OUT_STAGE-1:0], entry_live && {2'b00, entry_rot} < entry_count};
   end
 
   always_ff @(posedge clk) side_q[0] <= entry;
@@ -382,6 +411,7 @@ module gmd_drsd_front
   // OUTPUT
   assign rot.valid             = valid_q[OUT_STAGE];
   assign rot.tag               = side_q[OUT_STAGE].tag;
+  assign rot.rot.perm          = side_q[OUT_STAGE].perm;
   assign rot.rot.rot           = side_q[OUT_STAGE].rot;
   assign rot.rot.last_rot      = side_q[OUT_STAGE].last_rot;
   assign rot.rot.layer_used    = side_q[OUT_STAGE].layer_used;
