@@ -9,6 +9,7 @@ module gmd_perm_chol_chk
     input logic                          gram_bank,
     input logic       [        SC_W-1:0] gram_sc,
     input logic       [STREAM_CNT_W-1:0] gram_streams,
+    input logic                          gram_pair,
     input logic                          order_valid,
     input logic                          order_bank,
     input logic       [        SC_W-1:0] order_sc,
@@ -22,11 +23,24 @@ module gmd_perm_chol_chk
   localparam int unsigned RING_AW = $clog2(CHOL_RING);
   localparam int unsigned LAST_BEAT = CHOL_LATENCY + ROT_PERIOD * (ROTATIONS - 1);
 
-  // STREAM COUNTS, KEPT LIKE THE UNIT'S RING
+  // STREAM AND ROTATION COUNTS, KEPT LIKE THE UNIT'S RING
   logic [CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
+  logic [CHOL_RING-1:0][STREAM_CNT_W-1:0] rotations_at;
+  logic [CHOL_RING-1:0]                   pair_at;
+  logic [STREAM_CNT_W-1:0]                gram_rotations;
+
+  always_comb begin
+    if (!gram_pair) gram_rotations = gram_streams;
+    else if (gram_streams > STREAM_CNT_W'(2)) gram_rotations = STREAM_CNT_W'(PAIR_ROTATIONS);
+    else gram_rotations = STREAM_CNT_W'(1);
+  end
 
   always_ff @(posedge clk) begin
-    if (gram_valid) streams_at[{gram_bank, gram_sc[RING_AW-2:0]}] <= gram_streams;
+    if (gram_valid) begin
+      streams_at[{gram_bank, gram_sc[RING_AW-2:0]}]   <= gram_streams;
+      rotations_at[{gram_bank, gram_sc[RING_AW-2:0]}] <= gram_rotations;
+      pair_at[{gram_bank, gram_sc[RING_AW-2:0]}]      <= gram_pair;
+    end
   end
 
   logic unused_sc;
@@ -36,8 +50,12 @@ module gmd_perm_chol_chk
   logic [  LAST_BEAT:1]                   order_age;
   logic [  LAST_BEAT:1][        SC_W-1:0] order_sc_age;
   logic [  LAST_BEAT:1][STREAM_CNT_W-1:0] order_streams_age;
+  logic [  LAST_BEAT:1][STREAM_CNT_W-1:0] order_rotations_age;
+  logic [  LAST_BEAT:1]                   order_pair_age;
   logic [SC_PERIOD-1:1]                   recent;
   logic [STREAM_CNT_W-1:0]                streams;
+  logic [STREAM_CNT_W-1:0]                rotations;
+  logic                                   pair;
 
   always_ff @(posedge clk) begin
     if (!rst_n) order_age <= '0;
@@ -45,6 +63,9 @@ module gmd_perm_chol_chk
     order_sc_age <= {order_sc_age[LAST_BEAT-1:1], order_sc};
     order_streams_age <= {order_streams_age[LAST_BEAT-1:1],
                           streams_at[{order_bank, order_sc[RING_AW-2:0]}]};
+    order_rotations_age <= {order_rotations_age[LAST_BEAT-1:1],
+                            rotations_at[{order_bank, order_sc[RING_AW-2:0]}]};
+    order_pair_age <= {order_pair_age[LAST_BEAT-1:1], pair_at[{order_bank, order_sc[RING_AW-2:0]}]};
   end
 
   assign recent = order_age[SC_PERIOD-1:1];
@@ -59,12 +80,16 @@ module gmd_perm_chol_chk
     beat_rot = '0;
     beat_sc  = '0;
     streams  = '0;
+    rotations = '0;
+    pair = 1'b0;
     for (int r = 0; r < int'(ROTATIONS); r++) begin
       if (order_age[CHOL_LATENCY+ROT_PERIOD*r]) begin
         beat_due = 1'b1;
         beat_rot = 2'(r);
         beat_sc  = order_sc_age[CHOL_LATENCY+ROT_PERIOD*r];
         streams  = order_streams_age[CHOL_LATENCY+ROT_PERIOD*r];
+        rotations = order_rotations_age[CHOL_LATENCY+ROT_PERIOD*r];
+        pair = order_pair_age[CHOL_LATENCY+ROT_PERIOD*r];
       end
     end
   end
@@ -91,20 +116,35 @@ module gmd_perm_chol_chk
   // FACTOR CONTENTS
   unused_rotation_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chol_valid && STREAM_CNT_W'(chol_rot) >= streams |-> chol_factor == '0);
+      chol_valid && STREAM_CNT_W'(chol_rot) >= rotations |-> chol_factor == '0);
+
+  // Both soft layers of a pair rotation hold used streams, and the two rotations enumerate
+  // different streams first.
+  pair_soft_layers_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && pair && STREAM_CNT_W'(chol_rot) < rotations
+      |-> STREAM_CNT_W'(chol_factor.perm[LAYERS-1]) < streams
+      && STREAM_CNT_W'(chol_factor.perm[LAYERS-2]) < streams);
+
+  pair_rotations_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && pair && chol_rot == 2'd1 && rotations == STREAM_CNT_W'(PAIR_ROTATIONS)
+      |-> chol_factor.perm[LAYERS-1] != $past(
+      chol_factor.perm[LAYERS-1], ROT_PERIOD
+  ));
 
   // A used layer's pivot is at least lambda_D, so only a zero lambda_D leaves a zero r_ii.
   for (genvar i = 0; i < LAYERS; i++) begin : g_layer
     used_layer_diagonal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        chol_valid && STREAM_CNT_W'(chol_rot) < streams && STREAM_CNT_W'(chol_factor.perm[i]) < streams
+        chol_valid && STREAM_CNT_W'(chol_rot) < rotations && STREAM_CNT_W'(chol_factor.perm[i]) < streams
         && chol_lambda_d != '0 |-> chol_factor.r_diag[i] != '0);
   end
 
   // The smallest exponent marks an all-zero factor and nothing else.
   zero_factor_exponent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chol_valid && STREAM_CNT_W'(chol_rot) < streams
+      chol_valid && STREAM_CNT_W'(chol_rot) < rotations
       |-> (chol_factor.r_exp == R_EXP_MIN) == (chol_factor.r_diag == '0 && chol_factor.r_off == '0));
 
 endmodule
@@ -116,6 +156,7 @@ bind gmd_perm_chol gmd_perm_chol_chk u_perm_chol_chk (
     .gram_bank   (gram.tag.bank),
     .gram_sc     (gram.tag.sc),
     .gram_streams(gram.tag.num_streams),
+    .gram_pair   (gram.tag.pair),
     .order_valid (order.valid),
     .order_bank  (order.bank),
     .order_sc    (order.sc),

@@ -1,4 +1,4 @@
-// Permuted Cholesky unit: DRSD floor and the four rotations' factors of each DRSD subcarrier.
+// Permuted Cholesky unit: DRSD floor and the rotations' factors of each DRSD subcarrier.
 module gmd_perm_chol
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -42,6 +42,7 @@ module gmd_perm_chol
 
   // A block of P as held in the ring, diagonal real parts only
   typedef struct packed {
+    logic                    pair;
     logic [ILL_SHIFT_W-1:0]  ill_shift;
     logic [STREAM_CNT_W-1:0] num_streams;
     logic [P_W-1:0]          lambda;
@@ -59,6 +60,7 @@ module gmd_perm_chol
   assign unused_tag = ^{gram.tag.sc[SC_W-1:RING_AW-1], gram.tag.last, gram.tag.e, gram.tag.drsd};
 
   always_comb begin
+    ring_wdata.pair        = gram.tag.pair;
     ring_wdata.ill_shift   = gram.tag.ill_shift;
     ring_wdata.num_streams = gram.tag.num_streams;
     ring_wdata.lambda      = gram.tag.lambda;
@@ -127,6 +129,14 @@ module gmd_perm_chol
     return perm;
   endfunction
 
+  // A pair subcarrier makes one rotation per soft pair, the other form one per stream.
+  function automatic logic [STREAM_CNT_W-1:0] rotations_made(
+      input logic pair, input logic [STREAM_CNT_W-1:0] num_streams);
+    if (!pair) return num_streams;
+    if (num_streams > STREAM_CNT_W'(2)) return STREAM_CNT_W'(PAIR_ROTATIONS);
+    return STREAM_CNT_W'(1);
+  endfunction
+
   logic [LAYERS-1:0] read_used;
   logic [   P_W-1:0] read_max;
 
@@ -140,8 +150,15 @@ module gmd_perm_chol
 
   perm_t [ROTATIONS-1:0] read_perm;
 
-  for (genvar r = 0; r < ROTATIONS; r++) begin : g_perm
-    assign read_perm[r] = layer_perm(order_list, read_used, LAYER_IDX_W'(r));
+  // Pair rotations 2 and 3 are never made, so they keep the other form's order.
+  always_comb begin
+    for (int r = 0; r < int'(ROTATIONS); r++) begin
+      if (ring_rdata.pair && r < int'(PAIR_ROTATIONS)) begin
+        read_perm[r] = pair_layer_perm(order_list, ring_rdata.num_streams, r[0]);
+      end else begin
+        read_perm[r] = layer_perm(order_list, read_used, LAYER_IDX_W'(r));
+      end
+    end
   end
 
   logic                       front_valid;
@@ -218,7 +235,7 @@ module gmd_perm_chol
   p_cplx_t [   OFF_PAIRS-1:0] hold_off;
   logic    [      LAYERS-1:0] hold_used;
   perm_t   [   ROTATIONS-1:0] hold_perm;
-  logic    [STREAM_CNT_W-1:0] hold_streams;
+  logic    [STREAM_CNT_W-1:0] hold_rotations;
   logic    [         P_W-1:0] hold_lambda_d;
   logic    [        SC_W-1:0] hold_sc;
   logic                       hold_ill;
@@ -239,7 +256,7 @@ module gmd_perm_chol
       hold_off       <= floor_word.off;
       hold_used      <= floor_used;
       hold_perm      <= floor_perm;
-      hold_streams   <= floor_word.num_streams;
+      hold_rotations <= rotations_made(floor_word.pair, floor_word.num_streams);
       hold_lambda_d  <= lambda_d;
       hold_sc        <= floor_sc;
       hold_ill       <= floor_ill || (THRESH_W'(lambda_d) > floor_threshold);
@@ -408,7 +425,7 @@ module gmd_perm_chol
   assign rot_slot = issue_rot[0] ? slot_next : issue_slot;
 
   always_ff @(posedge clk) begin
-    issue_tag <= {rot_perm, rot_index, rot_slot, STREAM_CNT_W'(rot_index) < hold_streams};
+    issue_tag <= {rot_perm, rot_index, rot_slot, STREAM_CNT_W'(rot_index) < hold_rotations};
   end
 
   // FACTORIZATION
