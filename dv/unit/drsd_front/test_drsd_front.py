@@ -15,7 +15,7 @@ MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
-from gmd_model import channels, drsd, packet  # noqa: E402
+from gmd_model import channels, drsd, drsd_pair, packet  # noqa: E402
 from gmd_model.descriptor import LARGE, SMALL, Descriptor  # noqa: E402
 from gmd_model.formats import CPLX_W, IQ_W, LLR_W, MODE_DRSD, pack_complex, pack_lanes  # noqa: E402
 from unit.drsd_front.rot_fields import PRIOR_SLOTS, pack_rot, unpack_rot  # noqa: E402
@@ -66,10 +66,7 @@ def random_tag(rng, num_streams, qam, pair=0):
 
 
 def rotation_count(num_streams, pair):
-    """Rotations a vector makes: one per stream, or per soft pair in the pair form."""
-    if not pair:
-        return num_streams
-    return 2 if num_streams > 2 else 1
+    return drsd_pair.pair_rotations(num_streams) if pair else num_streams
 
 
 def random_ufloat(rng, exp_range):
@@ -100,11 +97,11 @@ def random_fields_state(rng, num_rx, num_streams, extreme=False):
     return drsd.pack_state(hw_mant, hw_exp, rots, e, lambda_d, lambda_inv, rng.randint(0, 1), num_rx)
 
 
-def channel_vectors(name, num_rx, num_streams, qam, num_sc, snr_db, rho=0.0):
+def channel_vectors(name, num_rx, num_streams, qam, num_sc, snr_db, rho=0.0, pair=0):
     """(words, y) of every vector of a random packet preprocessed by the model."""
     link = channels.make_link(name, num_rx, num_streams, qam[:num_streams], num_sc, 2, snr_db, rho=rho)
     desc = Descriptor(pkt_id=1, num_streams=num_streams, num_rx=num_rx, qam=qam[:num_streams],
-                      num_sc=num_sc, num_sym=2, mode=MODE_DRSD)
+                      num_sc=num_sc, num_sym=2, mode=MODE_DRSD, pair=pair)
     pre = packet.preprocess(desc, link.noise_port, link.h_port, build_of(num_rx))
     return [(pre.words[sc], [tuple(map(int, v)) for v in link.y_port[sym][sc]])
             for sym in range(2) for sc in range(num_sc)]
@@ -127,8 +124,10 @@ def expected_rotations(words, y, num_rx, num_streams, qam, tag, prior, pair=0):
     state = drsd.unpack_state(words[0], words[1], num_rx)
     scale = prior_scale(state["lambda_d"], tag)
     count = rotation_count(num_streams, pair)
+    rotations = drsd_pair.front_pair(state, y, qam, num_streams) if pair else drsd.front(state, y, qam, num_streams)
+    assert len(rotations) == count
     out = []
-    for rot, entry in enumerate(drsd.front(state, y, qam, num_streams)[:count]):
+    for rot, entry in enumerate(rotations):
         layer_prior = []
         for i in range(drsd.LAYERS):
             row = prior[entry["perm"][i]][:PRIOR_SLOTS] if entry["layer_used"][i] else [0] * PRIOR_SLOTS
@@ -394,6 +393,28 @@ async def priors_in_layer_order(dut):
 
 
 # PAIR FORM
+@cocotb.test(**WATCHDOG)
+async def pair_channels_full_rate(dut):
+    """Pair packets of 2 to 4 streams preprocessed by the model, one vector every 8 cycles."""
+    rng = random.Random(37)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    total = 0
+    for index, (num_streams, snr_db, rho) in enumerate([(4, 30.0, 0.0), (3, 20.0, 0.7), (2, 35.0, 0.0),
+                                                          (4, 10.0, 0.7), (3, 25.0, 0.0)]):
+        qam = random_qam(rng, num_streams)
+        vectors = channel_vectors(f"drsd front pair {index}", bench.num_rx, num_streams, qam, 12, snr_db, rho,
+                                  pair=1)
+        for words, y in vectors:
+            prior = random_prior(rng) if index % 2 else None
+            await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam, 1), prior, 1)
+            await bench.gap(PAIR_PERIOD - 2)
+            total += rotation_count(num_streams, 1)
+    await bench.drain()
+    assert bench.checked == total
+
+
 @cocotb.test(**WATCHDOG)
 async def pair_random_fields_full_rate(dut):
     """Pair vectors of 2 to 4 streams from random state fields, one every 8 cycles, half with priors.

@@ -1,3 +1,4 @@
+import itertools
 import random
 import re
 import sys
@@ -17,7 +18,7 @@ MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
     sys.path.insert(0, str(MODEL))
 
-from gmd_model import drsd, gram, ingest  # noqa: E402
+from gmd_model import drsd, drsd_pair, gram, ingest  # noqa: E402
 from gmd_model.formats import NOISE_FRAC, P_FRAC, P_W, to_unsigned, ufloat_pack  # noqa: E402
 from gmd_model.packet import REG_FLOOR_RESET  # noqa: E402
 
@@ -43,7 +44,7 @@ SOURCES = [
 
 # pre_tag_t fields, most significant first
 TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
-              ("ill_shift", 4), ("drsd", 1)]
+              ("ill_shift", 4), ("drsd", 1), ("pair", 1)]
 LAYERS = 4
 SC_PERIOD = 8
 ROT_PERIOD = 2
@@ -71,7 +72,7 @@ def build_rx():
 def pack_tag(tag):
     word = 0
     for name, width in TAG_FIELDS:
-        word = (word << width) | (int(tag[name]) & ((1 << width) - 1))
+        word = (word << width) | (int(tag.get(name, 0)) & ((1 << width) - 1))
     return word
 
 
@@ -89,8 +90,16 @@ class Subcarrier:
     def model(self):
         n = self.tag["num_streams"]
         p4 = [[tuple(int(v) for v in self.p[i, j]) for j in range(LAYERS)] for i in range(LAYERS)]
-        self.expected = drsd.perm_chol(p4, self.tag["lambda"], n, self.order, self.tag["ill_shift"])
+        if self.tag.get("pair"):
+            self.expected = drsd_pair.perm_chol(p4, self.tag["lambda"], n, self.order, self.tag["ill_shift"],
+                                                pair=True)
+        else:
+            self.expected = drsd.perm_chol(p4, self.tag["lambda"], n, self.order, self.tag["ill_shift"])
         return self
+
+    def rotations(self):
+        n = self.tag["num_streams"]
+        return drsd_pair.pair_rotations(n) if self.tag.get("pair") else n
 
 
 def vblast_order(p, n):
@@ -297,7 +306,7 @@ def float_check(entry):
     p = (entry.p[..., 0] + 1j * entry.p[..., 1]) / 2.0**P_FRAC
     raise_by = (want["lambda_d"] - entry.tag["lambda"]) / 2.0**P_FRAC
     worst = 0.0
-    for rot in range(n):
+    for rot in range(entry.rotations()):
         factor = want["rot"][rot]
         if any(d <= want["lambda_d"] for j, d in enumerate(factor["d"]) if factor["perm"][j] < n):
             continue
@@ -629,6 +638,175 @@ async def reset_in_traffic(dut):
     await bench.run(when + 40 + LATENCY + 20)
     bench.check("reset in traffic")
     assert len(bench.seen) == LAYERS * (4 + 1 + len(after))
+
+
+# PAIR FORM
+def as_pair(entries):
+    for entry in entries:
+        entry.tag["pair"] = 1
+    return entries
+
+
+def pair_subcarriers(rng, count, size, rx_total, order_of=None):
+    """Mixed channels of 2 to 4 streams in the pair form."""
+    result = []
+    while len(result) < count:
+        result += [entry for entry in mixed_subcarriers(rng, 8, size, rx_total, order_of=order_of)
+                   if entry.tag["num_streams"] >= 2]
+    return as_pair(result[:count])
+
+
+def pair_checked(bench, entries):
+    """Every pair subcarrier gave its rotations, and the 3- and 4-stream ones two different ones."""
+    for entry in entries:
+        made = [rot for rot in entry.expected["rot"] if rot["r_diag"] != [0] * LAYERS or rot["perm"] != [0] * LAYERS]
+        assert len(made) == entry.rotations(), f"sc {entry.tag['sc']}: model made {len(made)} rotations"
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_random_traffic(dut):
+    """Pair subcarriers of 2 to 4 streams with random orders, gaps and lags."""
+    rng = random.Random(41)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    entries = pair_subcarriers(rng, 60, size, 8 if size > 4 else 4, order_of=random_order)
+    when = 5
+    for lag in (2, 40, 90, 200):
+        chunk, entries = entries[:15], entries[15:]
+        when = bench.place(chunk, when, spaced(rng, len(chunk), False), lag) + lag + 10
+    await bench.run(when + LATENCY + 20)
+    bench.check("pair random traffic")
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_full_rate(dut):
+    """Pair subcarriers in V-BLAST order every 8 cycles, and a float64 check of R^H R."""
+    rng = random.Random(42)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    rx_total = 8 if size > 4 else 4
+    entries = []
+    for n in (4, 2, 3, 4):
+        for snr in (0, 20, 40):
+            h, noise = random_channels(rng, 3, n, rx_total, size, rx_total, snr, rho=0.5)
+            entries += as_pair(channel_subcarriers(h, noise, n, rx_total))
+    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 77)
+    await bench.run(when + 77 + LATENCY + 20)
+    bench.check("pair full rate")
+    pair_checked(bench, entries)
+    worst = max(float_check(entry) for entry in entries)
+    cocotb.log.info(f"pair full rate: largest R^H R error {worst:.2e} of the largest diagonal")
+    assert worst < 2.0**-12, f"R^H R error {worst:.2e}"
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_every_order(dut):
+    """Every order of the used streams at 2, 3 and 4 streams, so every stream takes every pair role."""
+    rng = random.Random(44)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    rx_total = 8 if size > 4 else 4
+    entries = []
+    for n in (2, 3, 4):
+        for order in itertools.permutations(range(n)):
+            h, noise = random_channels(rng, 1, n, rx_total, size, rx_total, 25, rho=0.3)
+            entry = channel_subcarriers(h, noise, n, rx_total)[0]
+            entry.order = list(order) + list(range(n, LAYERS))
+            entries.append(entry)
+    as_pair(entries)
+    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 9)
+    await bench.run(when + 9 + LATENCY + 20)
+    bench.check("pair every order")
+    assert len(entries) == 2 + 6 + 24
+
+
+def pair_clamped_cases(rng, size):
+    """P = G + (lambda / 2) I with G of rank n - 1, whose null vector lies mostly on the stream in
+    layer 3 of rotation 0 or 1, so that this layer's pivot falls below lambda_D.
+
+    The other clamped cases do not serve here, because a pair rotation puts only some streams last
+    and the pivot of the others can stay above lambda_D.
+    """
+    cases = []
+    lam = 1 << 16
+    for n in range(2, LAYERS + 1):
+        for rot in range(2 if n > 2 else 1):
+            for _ in range(2):
+                order = random_order(rng, n)
+                last = drsd_pair.pair_layer_perm(order, n, rot)[LAYERS - 1]
+                others = [k for k in range(n) if k != last]
+                h = np.array([[complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(n)] for _ in range(n)])
+                mix = np.array([complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in others])
+                mix *= 0.6 / np.linalg.norm(mix)
+                h[:, last] = h[:, others] @ mix
+                g = h.conj().T @ h
+                g *= (1 << 26) / np.abs(np.diag(g)).max()
+                p = np.zeros((size, size, 2), dtype=np.int64)
+                for i in range(n):
+                    p[i, i, 0] = int(round(g[i, i].real)) + lam // 2
+                    for j in range(i + 1, n):
+                        p[i, j] = [int(round(g[i, j].real)), int(round(g[i, j].imag))]
+                tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
+                       "ill_shift": rng.randint(0, 15), "drsd": 1, "pair": 1}
+                cases.append(Subcarrier(p=p, tag=tag, order=order, order_ill=0))
+    return cases
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_clamped_pivots(dut):
+    """Pair subcarriers whose layer-3 pivot of rotation 0 or 1 is clamped to lambda_D and flags them."""
+    rng = random.Random(45)
+    bench = Bench(dut)
+    await bench.start()
+    entries = pair_clamped_cases(rng, bench.size)
+    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
+    await bench.run(when + 12 + LATENCY + 20)
+    bench.check("pair clamped pivots")
+    for entry in entries:
+        want = entry.expected
+        assert want["lambda_d"] == entry.tag["lambda"] and want["ill"] == 1
+        assert any(d == want["lambda_d"] for rot in want["rot"][:entry.rotations()] for d in rot["d"])
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_floor_binding(dut):
+    """The DRSD floor at lambda x 2^ILL_SHIFT or one LSB above it in the pair form, and lambda_D zero."""
+    rng = random.Random(46)
+    bench = Bench(dut)
+    await bench.start()
+    entries = [entry for entry in floor_edge_cases(rng, bench.size) + floor_edge_cases(rng, bench.size)
+               if entry.tag["num_streams"] >= 2]
+    zero = [entry for entry in zero_floor_cases(rng, bench.size) if entry.tag["num_streams"] >= 2]
+    as_pair(entries + zero)
+    when = bench.place(entries + zero, 4, spaced(rng, len(entries) + len(zero), False), 12)
+    await bench.run(when + 12 + LATENCY + 20)
+    bench.check("pair floor binding")
+    raised = [entry for entry in entries if entry.expected["lambda_d"] > entry.tag["lambda"]]
+    flagged = [entry for entry in entries if entry.expected["ill"]]
+    cocotb.log.info(f"pair floor binding: {len(raised)} of {len(entries)} raised, {len(flagged)} flagged")
+    assert raised and flagged and len(flagged) < len(entries)
+    assert all(entry.expected["lambda_d"] == 0 for entry in zero)
+
+
+@cocotb.test(**WATCHDOG)
+async def mixed_forms(dut):
+    """Pair and one-stream subcarriers back to back at one order every 8 cycles, in random turns."""
+    rng = random.Random(48)
+    bench = Bench(dut)
+    await bench.start()
+    size = bench.size
+    rx_total = 8 if size > 4 else 4
+    entries = mixed_subcarriers(rng, 80, size, rx_total, order_of=random_order)
+    for entry in entries:
+        entry.tag["pair"] = int(entry.tag["num_streams"] >= 2 and rng.random() < 0.5)
+    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 20)
+    await bench.run(when + 20 + LATENCY + 20)
+    bench.check("mixed forms")
+    turns = sum(a.tag["pair"] != b.tag["pair"] for a, b in zip(entries, entries[1:]))
+    assert turns >= 20, f"only {turns} changes of form"
 
 
 @pytest.mark.parametrize("num_streams", [8, 4])
