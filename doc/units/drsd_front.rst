@@ -1,7 +1,7 @@
 DRSD front end and candidate generator
 ======================================
 
-The front end ``gmd_drsd_front`` turns each DRSD vector into up to four rotations, one per cycle, and the candidate generator ``gmd_cand_gen`` adds the soft layer's candidate points to each rotation.
+The front end ``gmd_drsd_front`` turns each DRSD vector into up to four rotations, one per cycle, or into one or two rotations 4 cycles apart in pair mode, and the candidate generator ``gmd_cand_gen`` adds the soft layer's candidate points to each rotation.
 Both are plain pipelines with a fixed latency and no stall.
 Their arithmetic is the one of the DRSD section (Arithmetic, Front end and Candidates), and both are bit-exact to the model functions ``drsd.front`` and ``drsd.candidates``.
 
@@ -30,6 +30,15 @@ In the same cycle the four mantissas of r_ii are normalized and enter four recip
 A mantissa that is a power of two or zero bypasses the reciprocal's result, as the DRSD section defines.
 The layer order of b is then taken from ``perm``, and b waits 4 cycles for the reciprocals before ``gmd_drsd_front_rot`` runs the forward substitution and the coefficients.
 Slots of rotations at or above the stream count carry no valid, so a vector always takes 4 cycles.
+Every rotation carries the stored ``perm`` of its block on ``rot.rot.perm``, the stream of each layer, in both forms.
+
+A pair vector (``tag.pair``) takes the same path with a different selection.
+Rotation 0 is selected in the cycle after half 1 as in the other form, and rotation 1, which only vectors of 3 and 4 streams make, ``PAIR_SLICES`` = 4 cycles later, so each rotation has the lanes for 4 cycles.
+The arithmetic of a rotation is unchanged, and its layer order comes from the stored ``perm``, so the front end does not know the pairing rule.
+The state blocks of rotations that the vector does not make are ignored whatever they hold.
+A separate 5-stage sequence register marks the pair selections, because the one-stream sequence would place rotation 1 one cycle after rotation 0.
+The captured state, b and the prior ring entry of a pair vector must stay put until rotation 1 has read them, in cycles t + 6 (state), t + 16 (b) and t + 37 (priors).
+Pair vectors come at most once every 8 cycles, so the next vector replaces the state from t + 10 and b from t + 20 at the earliest, and the ring entry is written again 16 vectors later.
 
 The substitution is one pipeline that every rotation passes through, with five stages per layer:
 
@@ -68,6 +77,7 @@ Latency
 ~~~~~~~
 
 Rotation r of a vector whose half 0 is on ``det`` in cycle t appears on ``rot`` in cycle t + 35 + r, ``DET_FRONT_LATENCY`` + r with the constant of ``gmd_drsd_pkg``.
+Rotation r of a pair vector appears in cycle t + 35 + 4r, and the table below holds for it with 4r in place of r.
 
 .. list-table::
    :header-rows: 1
@@ -122,8 +132,19 @@ Ports
      - one rotation per valid cycle with its ``rot_t`` and the vector's tag
 
 The only parameter is ``NUM_RX`` (8 or 4).
-The input contract is: half 1 directly after half 0, at most one half 0 in any 4 cycles, 1 to 4 streams, no erasure vectors, and no prior of -128 in a bit of the record.
-``gmd_drsd_front_chk`` asserts this contract and, on the output, that rotation 0 follows half 0 by exactly ``DET_FRONT_LATENCY`` cycles with its tag, that the rotations of a vector are consecutive from 0, that ``rot`` stays below the stream count and that ``last_rot`` marks rotation N - 1.
+The input contract is:
+
+* half 1 directly after half 0,
+* at most one half 0 in any 4 cycles, and in any 8 cycles after the half 0 of a pair vector,
+* 1 to 4 streams, and 2 to 4 in a pair vector,
+* no erasure vectors and no prior of -128 in a bit of the record,
+* a change of form only once the last rotation of the other form is on ``rot`` or gone.
+
+The front end itself needs only the rates for a change of form.
+The drain is the sequencer's rule for the lanes and the minimum tracker, and it is asserted here because this is the first unit that sees both forms.
+
+``gmd_drsd_front_chk`` asserts this contract and, on the output, that rotation 0 follows half 0 by exactly ``DET_FRONT_LATENCY`` cycles with its tag, that the rotations of a one-stream vector are consecutive from 0, that rotation 1 of a pair vector of 3 or 4 streams follows rotation 0 by exactly 4 cycles with the same tag and that nothing else comes out in between, that ``rot`` stays below the vector's rotation count (N, or 2 and 1 in pair mode) and that ``last_rot`` marks the last rotation.
+Its cover points of the pair path are pair vectors of 2, 3 and 4 streams, pair vectors 8 cycles apart, rotation 1 of a pair vector, a pair vector with one rotation, both changes of form and a pair vector with priors.
 
 Candidate generator
 -------------------
@@ -248,6 +269,16 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
      - reset with rotations in flight, vectors from the first cycle after reset
    * - ``priors_in_layer_order``
      - prior records with every slot of all 8 streams filled (uniform, at +-127 and 0, small), on 40 channel vectors with gaps of 2 to 9 cycles and 150 random-field vectors, LLR scales 1, 16, 255 and random
+   * - ``pair_channels_full_rate``
+     - state words of pair packets from ``packet.preprocess`` on random channels, 2 to 4 streams, one vector every 8 cycles, prior records on two of the five packets
+   * - ``pair_random_fields_full_rate``
+     - 300 pair vectors of 2 to 4 streams from random fields, one every 8 cycles, junk in the blocks of rotations not made, half of them with prior records
+   * - ``pair_gaps_and_extremes``
+     - 200 pair vectors with random gaps past 8 cycles and the extreme fields of ``gaps_and_extremes``, z saturated
+   * - ``form_changes``
+     - 40 runs of 1 to 10 vectors that alternate between the forms, one-stream vectors every 4 cycles and pair vectors every 8, each run 0 to 3 cycles after the last rotation of the run before
+   * - ``pair_reset_in_traffic``
+     - reset with pair rotations in flight, between the two rotations of a vector included, then pair vectors from the first cycle after it
    * - ``dv/unit/cand_gen`` ``random_rotations``
      - 4,000 rotations of random z_3 and g_3 (g_3 = 0 included), all three constellations, ``counter_hyp`` set and clear
    * - ``sweep_64qam``
@@ -257,9 +288,12 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
    * - ``dv/unit/cand_gen/test_cand_gen_chk.py``
      - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), each of which must fire its own assertion
 
-The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
+The front end tests compare every field of ``rot_t``, ``perm`` included, and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4), together with the cycle of every rotation.
+The expected rotations of a pair vector come from ``drsd_pair.front_pair``.
+All eleven front end tests pass in both builds (``python3 -m pytest -q -n 2 dv/unit/drsd_front/test_drsd_front.py``) with the checker bound.
+A planted fault was run on a copy of the RTL at ``NUM_RX`` = 4. With pair rotation 1 selected 1 cycle after rotation 0 instead of 4, all five pair tests failed and the six others passed.
 The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
-The other front end tests drive zero priors.
+The front end tests that the table does not list with prior records drive zero priors.
 No formal proof, coverage measurement or gate-level simulation has been run on these units.
 
 Synthesis

@@ -1,8 +1,9 @@
 Permuted Cholesky unit
 ======================
 
-The permuted Cholesky unit ``gmd_perm_chol`` forms the DRSD floor lambda_D and the four rotations' factors R of every DRSD subcarrier.
+The permuted Cholesky unit ``gmd_perm_chol`` forms the DRSD floor lambda_D and the rotations' factors R of every DRSD subcarrier.
 It follows the DRSD detector section (DRSD floor, Preprocessing in DRSD mode and Arithmetic, Permuted Cholesky) bit for bit.
+A subcarrier of a pair packet makes one or two rotations in the layer order of the pair section (DRSD pair mode, "Pairs and layers") with the same arithmetic.
 The unit watches the Gram interface next to the inverter and keeps the A block of P in a ring.
 When the inverter sends a subcarrier's V-BLAST order, the unit reads that subcarrier back, raises the diagonal and factors one rotation every ``ROT_PERIOD`` = 2 cycles in a fixed-latency pipeline without a stall.
 The layer steps pass each rotation as two beats on consecutive cycles, so the row and update multipliers of a step serve both cycles of a rotation.
@@ -33,7 +34,7 @@ Ports
      - V-BLAST order, subcarrier index and A-block flag of one DRSD subcarrier
    * - ``chol``
      - ``gmd_chol_if.src``
-     - rotations 0 to 3 of the subcarrier, then lambda_D, 1 / lambda_D and ``ill`` with rotation 3
+     - rotations 0 to 3 of the subcarrier, zero for a rotation it does not make, then lambda_D, 1 / lambda_D and ``ill`` with rotation 3
 
 Operation
 ---------
@@ -41,7 +42,7 @@ Operation
 Ring
 ~~~~
 
-Every ``gram.valid`` writes the A block (the real parts of the four diagonal entries and the six entries above it), ``tag.lambda``, ``tag.num_streams`` and ``tag.ill_shift`` to address {``tag.bank``, ``tag.sc[4:0]``} of a ``gmd_ram_1r1w`` of ``CHOL_RING`` = 64 words of 654 bits, and an order reads the ring at its own bank and subcarrier index.
+Every ``gram.valid`` writes the A block (the real parts of the four diagonal entries and the six entries above it), ``tag.lambda``, ``tag.num_streams``, ``tag.ill_shift`` and ``tag.pair`` to address {``tag.bank``, ``tag.sc[4:0]``} of a ``gmd_ram_1r1w`` of ``CHOL_RING`` = 64 words of 655 bits, and an order reads the ring at its own bank and subcarrier index.
 MMSE subcarriers are written too, so the ring needs no mode.
 An ``order.valid`` reads the word at ``order.sc[4:0]``, and the order's ``sc`` travels with the result.
 
@@ -53,13 +54,15 @@ Four register stages follow the order:
 1. ring read
 2. the largest diagonal entry over the used streams (P_max) and the layer order of each rotation
 3. lambda_D = max(lambda, P_max >> 16) and the raise lambda_D - lambda
-4. the raised diagonal of the used streams, the floor flag (lambda_D > lambda x 2^ILL_SHIFT) and the normalized input of ``gmd_recip``
+4. the raised diagonal of the used streams, the floor flag (lambda_D > lambda x 2^ILL_SHIFT), the number of rotations the subcarrier makes and the normalized input of ``gmd_recip``
 
 The floor flag shifts lambda left by ``ILL_SHIFT`` in a 54-bit word (``THRESH_W``, 38 bits plus 16), so the comparison is exact for every shift up to 15.
 
 The raised A block is then held for the order's four rotations.
 Rotation r leaves the hold register 2r cycles after it is loaded, permuted into P_r at 48 fraction bits, with the entry conjugated where the layer order runs against P's upper triangle.
 Layer 3 holds stream r, layers 2 down to 4 - N hold the other used streams in the order given, strongest first, and the unused streams take the low layers by index.
+With ``pair`` set in the ring word, rotations 0 and 1 take their order from ``gmd_drsd_pkg::pair_layer_perm`` instead, which holds the pairing rule in one place, and rotations 2 and 3 keep the order above because their factors are never stored.
+A pair subcarrier makes two rotations at 3 and 4 streams and one at 2 streams, and a subcarrier of the other form makes one per stream.
 1 / lambda_D leaves ``gmd_recip`` 13 cycles after the hold and waits in a table of 16 orders, with the order's ``sc``, lambda_D and its flags, until rotation 3 leaves.
 
 Beats
@@ -183,8 +186,10 @@ Output
 ~~~~~~
 
 Rotation r of an order whose ``order.valid`` is in cycle T has ``chol.valid`` in cycle T + ``CHOL_LATENCY`` + 2r, so the four beats are 2 cycles apart and ``chol.valid`` is low in between.
-Rotations at or above ``num_streams`` give an all-zero ``factor``.
-``chol.ill`` is the OR of ``order.ill``, the floor flag and the clamp flags of the used rotations, and it is complete on rotation 3.
+This holds in both forms, so a pair subcarrier still takes the four beats, and the rotations it does not make are factored from their own order and then dropped.
+Rotations that the subcarrier does not make give an all-zero ``factor``, ``perm`` included.
+The inverter's DRSD packer therefore needs no change, because it writes every rotation block below ``num_streams`` from these beats and zeros the others, and the unused blocks of a pair packet come out zero either way.
+``chol.ill`` is the OR of ``order.ill``, the floor flag and the clamp flags of the rotations made, and it is complete on rotation 3.
 ``lambda_d``, ``lambda_inv`` and ``sc`` are driven on every beat.
 
 Latency and rate
@@ -243,9 +248,11 @@ Checker
 * ``order.valid`` at least 8 cycles apart,
 * ``chol.valid`` exactly at ``CHOL_LATENCY`` + 2r after each order for r = 0 to 3 and in no other cycle, with the order's ``sc`` and ``rot`` = r,
 * ``rot`` counting up by one from the beat 2 cycles before,
-* an all-zero ``factor`` for rotations at or above the stream count, which the checker keeps in its own copy of the ring,
-* a nonzero ``r_diag`` on every layer of a used rotation that holds a used stream, unless lambda_D is zero,
-* ``r_exp`` = -32 on a used rotation exactly when all its mantissas are zero.
+* an all-zero ``factor`` for rotations the subcarrier does not make, from the stream count and ``pair`` that the checker keeps in its own copy of the ring,
+* a nonzero ``r_diag`` on every layer of a rotation made that holds a used stream, unless lambda_D is zero,
+* ``r_exp`` = -32 on a rotation made exactly when all its mantissas are zero,
+* used streams in layers 3 and 2 of every pair rotation made,
+* different streams in layer 3 of the two rotations of a pair subcarrier.
 
 Verification
 ------------
@@ -253,7 +260,8 @@ Verification
 The unit test ``dv/unit/perm_chol/test_perm_chol.py`` runs at ``NUM_STREAMS`` = 8 and 4.
 P and lambda come from random channels through the reference model's ingest and Gram array.
 The orders are the float64 V-BLAST order or random permutations of the used streams.
-Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, together with the beat's cycle.
+Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, or with ``gmd_model.drsd_pair.perm_chol`` for a pair subcarrier, together with the beat's cycle.
+The pair tests set ``pair`` on the Gram tag of subcarriers of 2 to 4 streams.
 
 .. list-table::
    :header-rows: 1
@@ -278,9 +286,23 @@ Every output bit of every beat is compared with ``gmd_model.drsd.perm_chol``, to
      - a diagonal P whose largest entry puts lambda_D exactly at lambda x 2^s or one LSB above it, for every s from 0 to 15, and the model's flag checked to be set exactly on the cases above
    * - ``reset_in_traffic``
      - a reset with eight orders in flight, none of which may come out, then a Gram packet and an order in the first cycle after the reset
+   * - ``pair_random_traffic``
+     - 60 pair subcarriers of mixed channels as in ``random_traffic``, random orders, gaps and lags
+   * - ``pair_full_rate``
+     - 36 pair subcarriers in V-BLAST order every 8 cycles, with the float64 check of R^H R of ``full_rate`` on the rotations made
+   * - ``pair_every_order``
+     - every order of the used streams at 2, 3 and 4 streams (32 subcarriers), so every stream takes every role of the pairing rule
+   * - ``pair_clamped_pivots``
+     - P = G + (lambda / 2) I with G of rank n - 1 and its null vector mostly on the stream in layer 3 of rotation 0 or 1, so that this pivot is clamped and flags the subcarrier
+   * - ``pair_floor_binding``
+     - the cases of ``floor_threshold_edges`` at 2 to 4 streams, with lambda_D at lambda x 2^s or one LSB above it, and those of ``zero_floor``
+   * - ``mixed_forms``
+     - 80 subcarriers of 1 to 4 streams every 8 cycles, half of those with 2 or more streams in the pair form, so the form changes from one order to the next
 
-All nine pass in both builds bit for bit, and the checker's assertions hold throughout.
+All fifteen pass in both builds bit for bit (``python3 -m pytest -q -n 2 dv/unit/perm_chol/test_perm_chol.py``), and the checker's assertions hold throughout.
+A planted fault was run on a copy of the RTL at ``NUM_STREAMS`` = 4. With ``pair`` ignored where the layer order is formed, all six pair tests failed and the nine others passed.
 Coverage, formal proofs and a gate-level simulation have not been run.
+The preprocessing chain test ``dv/unit/pre_chain`` has no pair packet yet.
 
 Synthesis
 ---------
