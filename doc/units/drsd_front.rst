@@ -294,7 +294,8 @@ All eleven front end tests pass in both builds (``python3 -m pytest -q -n 2 dv/u
 A planted fault was run on a copy of the RTL at ``NUM_RX`` = 4. With pair rotation 1 selected 1 cycle after rotation 0 instead of 4, all five pair tests failed and the six others passed.
 The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
 The front end tests that the table does not list with prior records drive zero priors.
-No formal proof, coverage measurement or gate-level simulation has been run on these units.
+One run of the front end test at ``NUM_RX`` = 4 was built with coverage (``GMD_COVERAGE=1``), and every pair cover point of the checker was hit, the changes of form 19 and 20 times.
+No formal proof, gate-level simulation or other coverage measurement has been run on these units.
 
 Synthesis
 ---------

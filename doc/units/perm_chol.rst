@@ -302,7 +302,8 @@ The pair tests set ``pair`` on the Gram tag of subcarriers of 2 to 4 streams.
 All fifteen pass in both builds bit for bit (``python3 -m pytest -q -n 2 dv/unit/perm_chol/test_perm_chol.py``), and the checker's assertions hold throughout.
 A planted fault was run on a copy of the RTL at ``NUM_STREAMS`` = 4. With ``pair`` ignored where the layer order is formed, all six pair tests failed and the nine others passed.
 Coverage, formal proofs and a gate-level simulation have not been run.
-The preprocessing chain test ``dv/unit/pre_chain`` has no pair packet yet.
+The preprocessing chain test ``dv/unit/pre_chain`` adds ``pair_packets``, pair packets of 4, 3 and 2 streams between MMSE and one-stream DRSD packets, whose state words must equal those of ``packet.preprocess``.
+It needs the ingest to carry the descriptor's ``PAIR`` into the Gram tag, which is not on this branch, so it was run on a copy of the sources with that ingest change applied, where all six cases of the test passed in both builds.
 
 Synthesis
 ---------

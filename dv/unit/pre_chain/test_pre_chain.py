@@ -19,14 +19,14 @@ ILL_SHIFT = 2
 BANK_FREE, BANK_FILLING, BANK_READY, BANK_DRAINING = range(4)
 
 # desc_t fields, most significant first
-DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("keep", 1), ("prior", 1), ("repass", 1),
-               ("source_id", 8), ("num_streams", 4), ("num_rx", 4), ("qam", 24), ("num_sc", 11),
-               ("num_sym", 12), ("llr_scale", 8)]
+DESC_FIELDS = [("pkt_id", 8), ("mode", 1), ("counter_hyp", 1), ("pair", 1), ("keep", 1), ("prior", 1),
+               ("repass", 1), ("source_id", 8), ("num_streams", 4), ("num_rx", 4), ("qam", 24),
+               ("num_sc", 11), ("num_sym", 12), ("llr_scale", 8)]
 
 
 def pack_desc(desc):
     qam = sum(int(code) << (3 * s) for s, code in enumerate(desc.qam[:8]))
-    values = dict(vars(desc), qam=qam)
+    values = dict(vars(desc), qam=qam, pair=getattr(desc, "pair", 0))
     word = 0
     for name, width in DESC_FIELDS:
         word = (word << width) | (int(values[name]) & ((1 << width) - 1))
@@ -34,12 +34,12 @@ def pack_desc(desc):
 
 
 class Packet:
-    def __init__(self, build, pkt_id, mode, num_streams, num_sc, snr_db, rho=0.0):
+    def __init__(self, build, pkt_id, mode, num_streams, num_sc, snr_db, rho=0.0, pair=0):
         name = f"pre chain {pkt_id} {mode} {num_streams}"
         qam = [1 + s % 3 for s in range(num_streams)] if mode == MODE_DRSD else [4] * num_streams
         link = channels.make_link(name, build.num_rx, num_streams, 2, num_sc, 1, snr_db, rho=rho, fit="h")
         self.desc = Descriptor(pkt_id=pkt_id, mode=mode, num_streams=num_streams, num_rx=build.num_rx, qam=qam,
-                               num_sc=num_sc, num_sym=1)
+                               num_sc=num_sc, num_sym=1, pair=pair)
         self.pre = preprocess(self.desc, link.noise_port, link.h_port, build, floor=REG_FLOOR_RESET,
                               ill_shift=ILL_SHIFT)
         self.beats = channel_beats(link.noise_port, link.h_port, build.num_rx)
@@ -219,11 +219,17 @@ def check_writes(chain):
 
 
 def make_packets(build, plan):
-    """Packets from (mode, subcarriers) pairs, DRSD stream counts cycling from 1 to the largest."""
+    """Packets from (mode, subcarriers) pairs, DRSD stream counts cycling from 1 to the largest.
+
+    A DRSD entry may add the pair bit and a stream count, (mode, subcarriers, pair, streams).
+    """
     streams = min(drsd.LAYERS, build.num_streams)
     packets = []
-    for index, (mode, num_sc) in enumerate(plan):
-        if mode == MODE_DRSD:
+    for index, (mode, num_sc, *form) in enumerate(plan):
+        if mode == MODE_DRSD and form:
+            pair, num_streams = form
+            packets.append(Packet(build, index, MODE_DRSD, num_streams, num_sc, 25 + index, rho=0.5, pair=pair))
+        elif mode == MODE_DRSD:
             packets.append(Packet(build, index, MODE_DRSD, 1 + (index // 2) % streams, num_sc, 25 + index))
         else:
             packets.append(Packet(build, index, 0, build.num_streams, num_sc, 20 + index, rho=0.5))
@@ -270,6 +276,13 @@ async def drsd_ring_reuse(dut):
     await run_chain(dut, [(MODE_DRSD, 6), (0, 6), (MODE_DRSD, 40), (0, 6)])
 
 
+@cocotb.test(**WATCHDOG)
+async def pair_packets(dut):
+    """Pair packets of 4, 3 and 2 streams between MMSE and one-stream DRSD packets, with no gap."""
+    await run_chain(dut, [(MODE_DRSD, 20, 1, 4), (0, 40), (MODE_DRSD, 20, 1, 3), (MODE_DRSD, 12, 0, 3),
+                          (MODE_DRSD, 12, 1, 2), (0, 40)])
+
+
 def sources():
     listed = [str(path) for path in rtl_files() if not str(path).endswith("gmd_top.sv")]
     drsd_dir = RTL_ROOT / "rtl" / "units" / "drsd"
@@ -290,7 +303,7 @@ def sources():
 BUILDS = {"large": (8, 8, 1024), "small": (4, 4, 256)}
 
 
-CASES = [pytest.param("modes_back_to_back"), pytest.param("drsd_ring_reuse")]
+CASES = [pytest.param("modes_back_to_back"), pytest.param("drsd_ring_reuse"), pytest.param("pair_packets")]
 
 
 @pytest.mark.parametrize("case", CASES)
