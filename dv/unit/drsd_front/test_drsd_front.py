@@ -240,7 +240,7 @@ async def random_traffic(bench, rng, count, gap_chance, extreme_chance, streams=
         qam = random_qam(rng, num_streams)
         extreme = rng.random() < extreme_chance
         words = random_fields_state(rng, bench.num_rx, num_streams, extreme)
-        prior = random_prior(rng) if rng.random() < prior_chance else None
+        prior = random_prior(rng) if prior_chance and rng.random() < prior_chance else None
         await bench.vector(words, random_y(rng, bench.num_rx, extreme), num_streams, qam,
                            random_tag(rng, num_streams, qam, pair), prior, pair)
         rotations += rotation_count(num_streams, pair)
