@@ -251,6 +251,7 @@ Checker
 * an all-zero ``factor`` for rotations the subcarrier does not make, from the stream count and ``pair`` that the checker keeps in its own copy of the ring,
 * a nonzero ``r_diag`` on every layer of a rotation made that holds a used stream, unless lambda_D is zero,
 * ``r_exp`` = -32 on a rotation made exactly when all its mantissas are zero,
+* 2 to 4 streams in a pair subcarrier, which job control refuses otherwise,
 * used streams in layers 3 and 2 of every pair rotation made,
 * different streams in layer 3 of the two rotations of a pair subcarrier.
 

@@ -126,6 +126,10 @@ module gmd_perm_chol_chk
       |-> STREAM_CNT_W'(chol_factor.perm[LAYERS-1]) < streams
       && STREAM_CNT_W'(chol_factor.perm[LAYERS-2]) < streams);
 
+  pair_stream_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && pair |-> streams inside {[2 : 4]});
+
   pair_rotations_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
       chol_valid && pair && chol_rot == 2'd1 && rotations == STREAM_CNT_W'(PAIR_ROTATIONS)
