@@ -331,6 +331,12 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 49,833
      - 1,142.3
      - 1,377
+   * - ``gmd_drsd_front``, with pair mode
+     - 40,884.3
+     - 292,650
+     - 49,880
+     - 1,240.5
+     - 1,338
    * - ``gmd_cand_gen``
      - 11,355.6
      - 83,825
@@ -351,4 +357,6 @@ The four reciprocal units and the wider substitution add 11,701 um2 (45 %) to th
 Its latest path of the estimate runs from the carried factor through a product conj(r'_ji) z'_j of the substitution.
 The priors add 4,942 registers to the front end: the ring with its read register (3,264), lambda_D and ``perm`` carried to the last stages, f and the layer-order priors.
 The worst slack is still on the rotation select at the entry of the side pipeline.
+The row with pair mode comes from ``make synth-unit UNIT=gmd_drsd_front SYNTH_THREADS=2``.
+Pair mode adds 47 registers, the pair sequence and ``perm`` carried to the output, and its latest path of the estimate runs from the carried factor into a product of the substitution, as before.
 The small build has not been synthesized.

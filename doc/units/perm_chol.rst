@@ -312,6 +312,7 @@ Synthesis
 ``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gives the figures below.
 The first column is the earlier pipeline, in which every stage took a rotation per cycle, and the second the two-beat pipeline that still formed 1 / r_jj, both measured by the same target.
 The third is the unit with 20-bit stored mantissas and without 1 / r_jj, synthesized by the same script with two threads.
+The fourth is the unit with pair mode, from ``make synth-unit UNIT=gmd_perm_chol SYNTH_THREADS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -320,34 +321,42 @@ The third is the unit with 20-bit stored mantissas and without 1 / r_jj, synthes
      - one rotation per cycle
      - two beats per rotation
      - 20-bit mantissas, no 1 / r_jj
+     - pair mode
    * - area
      - 45,050 um2, 46 % of it in registers
      - 31,549 um2, 45 % of it in registers
      - 31,908 um2, 43 % of it in registers
+     - 31,714 um2, 43 % of it in registers
    * - cells
      - 303,051
      - 209,504
      - 204,371
+     - 202,660
    * - registers
      - 70,944
      - 48,972
      - 46,665
+     - 46,774
    * - RAM macros
      - 15 ``fakeregfile_32x46`` for the ring
      - 15 ``fakeregfile_32x46`` for the ring
+     - 11 ``fakeregfile_64x64`` for the ring
      - 11 ``fakeregfile_64x64`` for the ring
    * - worst setup slack, ideal clock
      - +1,330.9 ps
      - +1,281.8 ps
      - +1,353.7 ps
+     - +1,310.7 ps
    * - period reached by the layout estimate
      - 1,137 ps
      - 1,250 ps
      - 1,174 ps
+     - 1,323 ps
 
 Sharing saves 13,501 um2 (30 %), net of the operand selects and the longer layer steps.
 Register area and logic area each fall by about 30 %, since the delay lines carry half a rotation per cycle and 20 multipliers are gone.
 
 The latest path of the estimate runs from the beat flag of the first layer's row taps, through an operand select, to a partial product of that layer's update.
+It is the same path with pair mode, so the pair layer order at the ring read is not on it.
 By the run's rough count, the delay lines that carry a rotation past the reciprocal square root still take about 30 % of the gates.
 Hold timing, layout and an equivalence check have not been run.
