@@ -358,5 +358,5 @@ Its latest path of the estimate runs from the carried factor through a product c
 The priors add 4,942 registers to the front end: the ring with its read register (3,264), lambda_D and ``perm`` carried to the last stages, f and the layer-order priors.
 The worst slack is still on the rotation select at the entry of the side pipeline.
 The row with pair mode comes from ``make synth-unit UNIT=gmd_drsd_front SYNTH_THREADS=2``.
-Pair mode adds 47 registers, the pair sequence and ``perm`` carried to the output, and its latest path of the estimate runs from the carried factor into a product of the substitution, as before.
+Pair mode adds 47 registers, among them the pair sequence and ``perm`` carried to the output, and the latest path of the estimate still runs from the carried factor into a product of the substitution.
 The small build has not been synthesized.
