@@ -1,4 +1,4 @@
-// SIC lane array: the metric D of every candidate of one rotation per cycle.
+// SIC lane array: the metric D of every candidate of one rotation, or of one pair slice, per cycle.
 module gmd_sic_array
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -17,15 +17,21 @@ module gmd_sic_array
   localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
 
   typedef struct packed {
-    logic [1:0]             rot;
-    logic                   last_rot;
-    logic [QAM_W-1:0]       qam;
-    ufloat_t                lambda_inv;
-    logic                   ill;
-    vec_tag_t               tag;
-    slot_prior_t            prior;
-    logic [MAX_CANDS-1:0]   cand_valid;
-    point_t [MAX_CANDS-1:0] cand;
+    logic [1:0]                         rot;
+    logic                               last_rot;
+    logic [QAM_W-1:0]                   qam;
+    ufloat_t                            lambda_inv;
+    logic                               ill;
+    vec_tag_t                           tag;
+    slot_prior_t                        prior;
+    logic [MAX_CANDS-1:0]               cand_valid;
+    point_t [MAX_CANDS-1:0]             cand;
+    logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm;
+    logic [SLICE_W-1:0]                 slice;
+    logic                               last_slice;
+    logic [QAM_W-1:0]                   qam2;
+    slot_prior_t                        prior2;
+    point_t [MAX_CANDS-1:0]             cand2;
   } side_t;
 
   logic         [  SIC_LATENCY:1] valid_q;
@@ -41,6 +47,7 @@ module gmd_sic_array
   prior_table_t [     LAYERS-1:0] prior_table;
   cmult_table_t [  OFF_PAIRS-1:0] rho_table;
   slicer_t      [     LAYERS-2:0] slicer;
+  logic                           pair;
   aug_metric_t  [      LANES-1:0] lane_metric;
 
   // VALID PIPELINE
@@ -63,6 +70,12 @@ module gmd_sic_array
     side_in.prior      = cand.rot.prior[LAYERS-1];
     side_in.cand_valid = cand.cand_valid;
     side_in.cand       = cand.cand;
+    side_in.perm       = cand.rot.perm;
+    side_in.slice      = cand.slice;
+    side_in.last_slice = cand.last_slice;
+    side_in.qam2       = cand.tag.pair ? cand.rot.layer_qam[LAYERS-2] : '0;
+    side_in.prior2     = cand.tag.pair ? cand.rot.prior[LAYERS-2] : '0;
+    side_in.cand2      = cand.cand2;
   end
 
   always_ff @(posedge clk) begin
@@ -92,13 +105,15 @@ module gmd_sic_array
   gmd_sic_coef u_coef (
       .clk          (clk),
       .in_rot       (cand.rot),
+      .in_pair      (cand.tag.pair),
       .out_z        (z),
       .out_soft_used(soft_used),
       .out_g        (g_table),
       .out_mu       (mu_table),
       .out_rho      (rho_table),
       .out_slicer   (slicer),
-      .out_prior    (prior_table)
+      .out_prior    (prior_table),
+      .out_pair     (pair)
   );
 
   // LANES
@@ -106,6 +121,7 @@ module gmd_sic_array
     gmd_sic_lane u_lane (
         .clk         (clk),
         .in_cand     (cand.cand[l]),
+        .in_cand2    (cand.cand2[l]),
         .in_z        (z),
         .in_soft_used(soft_used),
         .in_g        (g_table),
@@ -113,6 +129,7 @@ module gmd_sic_array
         .in_prior    (prior_table),
         .in_rho      (rho_table),
         .in_slicer   (slicer),
+        .in_pair     (pair),
         .out_metric  (lane_metric[l])
     );
   end
@@ -128,5 +145,11 @@ module gmd_sic_array
   assign metric.cand_valid = side_out.cand_valid;
   assign metric.cand       = side_out.cand;
   assign metric.metric     = lane_metric;
+  assign metric.perm       = side_out.perm;
+  assign metric.slice      = side_out.slice;
+  assign metric.last_slice = side_out.last_slice;
+  assign metric.qam2       = side_out.qam2;
+  assign metric.prior2     = side_out.prior2;
+  assign metric.cand2      = side_out.cand2;
 
 endmodule

@@ -9,13 +9,15 @@ module gmd_sic_coef
     /* verilator lint_off UNUSEDSIGNAL */
     input  rot_t                         in_rot,         // input cycle
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         in_pair,        // input cycle
     output z_cplx_t      [   LAYERS-1:0] out_z,          // cycle SOFT_CYCLE
     output logic                         out_soft_used,  // cycle SOFT_CYCLE
     output mult_table_t  [   LAYERS-1:0] out_g,          // layer i in layer_cycle(i)
     output mu_table_t    [   LAYERS-1:0] out_mu,         // layer i in layer_cycle(i) + 3
     output cmult_table_t [OFF_PAIRS-1:0] out_rho,        // pair (k, i) in layer_cycle(i)
     output slicer_t      [   LAYERS-2:0] out_slicer,     // layer i in layer_cycle(i) - 1
-    output prior_table_t [   LAYERS-1:0] out_prior       // layer i in layer_cycle(i) + 3
+    output prior_table_t [   LAYERS-1:0] out_prior,      // layer i in layer_cycle(i) + 3
+    output logic                         out_pair        // layer_cycle(2) - 1
 );
 
   // mu joins a layer 3 cycles after its other tables, when the lane forms its term.
@@ -39,6 +41,20 @@ module gmd_sic_coef
 
   z_cplx_t [LAYERS-1:0] z_q1;
   logic    [   F_W-1:0] layer_scale[LAYERS];  // f at the start of each layer's prior table
+
+  // PAIR FLAG
+  // In pair mode layer 2 holds the second soft stream, and the lanes take its level as given
+  // instead of slicing it.
+  localparam int unsigned PAIR_HELD = layer_cycle(LAYERS - 2) - 1;
+
+  logic pair_q[1:PAIR_HELD];
+
+  always_ff @(posedge clk) begin
+    pair_q[1] <= in_pair;
+    for (int stage = 2; stage <= PAIR_HELD; stage++) pair_q[stage] <= pair_q[stage-1];
+  end
+
+  assign out_pair = pair_q[PAIR_HELD];
 
   // Z
   always_ff @(posedge clk) begin
@@ -96,21 +112,21 @@ module gmd_sic_coef
     // of f is chained from the layer above, which starts LAYER_STEP cycles earlier.
     localparam int unsigned PRIOR_HELD = TABLE_CYCLE + MU_LAG - PRIOR_BUILD;
 
-    slot_prior_t                                prior_held;
-    logic        [QAM_W-1:0]                    qam_held;
-    logic                                       used_held;
-    logic        [  1:0]                        axis_bits;
-    logic signed [LLR_W-1:0]                    prior_axis  [2][PRIOR_AXIS_BITS];
-    logic        [  1:0]                        bits_q      [1:3];
-    logic signed [HALF_PROD_W-1:0]              part_lo     [2][PRIOR_AXIS_BITS];
-    logic signed [HALF_PROD_W-1:0]              part_hi     [2][PRIOR_AXIS_BITS];
-    logic signed [ROUNDED_W-1:0]                rounded     [2][PRIOR_AXIS_BITS];
-    a_t                                         a_value     [2][PRIOR_AXIS_BITS];
-    a_t                                         a_single    [2][PRIOR_AXIS_BITS];
-    a_sum_t                                     a_01        [2];
-    a_sum_t                                     a_02        [2];
-    a_sum_t                                     a_12        [2];
-    prior_table_t                               prior_table;
+    slot_prior_t                    prior_held;
+    logic         [      QAM_W-1:0] qam_held;
+    logic                           used_held;
+    logic         [            1:0] axis_bits;
+    logic signed  [      LLR_W-1:0] prior_axis  [  2] [PRIOR_AXIS_BITS];
+    logic         [            1:0] bits_q      [1:3];
+    logic signed  [HALF_PROD_W-1:0] part_lo     [  2] [PRIOR_AXIS_BITS];
+    logic signed  [HALF_PROD_W-1:0] part_hi     [  2] [PRIOR_AXIS_BITS];
+    logic signed  [  ROUNDED_W-1:0] rounded     [  2] [PRIOR_AXIS_BITS];
+    a_t                             a_value     [  2] [PRIOR_AXIS_BITS];
+    a_t                             a_single    [  2] [PRIOR_AXIS_BITS];
+    a_sum_t                         a_01        [  2];
+    a_sum_t                         a_02        [  2];
+    a_sum_t                         a_12        [  2];
+    prior_table_t                   prior_table;
 
     if (PRIOR_HELD == 0) begin : g_prior_now
       assign layer_scale[i] = in_rot.prior_scale;
@@ -118,7 +134,7 @@ module gmd_sic_coef
       assign qam_held       = in_rot.layer_qam[i];
       assign used_held      = in_rot.layer_used[i];
     end else begin : g_prior_wait
-      logic        [F_W-1:0]   scale_q[1:LAYER_STEP];
+      logic        [  F_W-1:0] scale_q[1:LAYER_STEP];
       slot_prior_t             prior_q[1:PRIOR_HELD];
       logic        [QAM_W-1:0] qam_q  [1:PRIOR_HELD];
       logic                    used_q [1:PRIOR_HELD];

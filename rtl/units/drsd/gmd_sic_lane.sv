@@ -1,10 +1,11 @@
-// One SIC lane: the metric D of one soft-layer candidate by back-substitution.
+// One SIC lane: the metric D of one soft-layer candidate, or one pair, by back-substitution.
 module gmd_sic_lane
   import gmd_drsd_pkg::*;
   import gmd_sic_pkg::*;
 (
     input  logic                         clk,
     input  point_t                       in_cand,       // input cycle
+    input  point_t                       in_cand2,      // input cycle, layer 2 in pair mode
     input  z_cplx_t      [   LAYERS-1:0] in_z,          // cycle SOFT_CYCLE
     input  logic                         in_soft_used,  // cycle SOFT_CYCLE
     input  mult_table_t  [   LAYERS-1:0] in_g,          // layer i in layer_cycle(i)
@@ -12,33 +13,42 @@ module gmd_sic_lane
     input  prior_table_t [   LAYERS-1:0] in_prior,      // layer i in layer_cycle(i) + 3
     input  cmult_table_t [OFF_PAIRS-1:0] in_rho,        // pair (k, i) in layer_cycle(i)
     input  slicer_t      [   LAYERS-2:0] in_slicer,     // layer i in layer_cycle(i) - 1
+    input  logic                         in_pair,       // layer_cycle(2) - 1
     output aug_metric_t                  out_metric     // cycle SIC_LATENCY
 );
 
-  point_t               cand_q   [1:2];
-  t_cplx_t [LAYERS-1:0] z_part;
+  localparam int unsigned SECOND_HELD = layer_cycle(LAYERS - 2) - 1;
 
-  t_cplx_t [       2:0] part_3;
-  t_cplx_t [       1:0] part_2;
-  t_cplx_t [       0:0] part_1;
-  aug_metric_t          d_3;
-  aug_metric_t          d_2;
-  aug_metric_t          d_1;
+  point_t                   cand_q   [          1:2];
+  point_t                   cand2_q  [1:SECOND_HELD];
+  t_cplx_t     [LAYERS-1:0] z_part;
 
-  point_t               x_2;
-  point_t               x_1;
-  point_t               x_0;
-  logic                 used_2;
-  logic                 used_1;
-  logic                 used_0;
-  t_cplx_t [       2:0] part_2_q;
-  t_cplx_t [       1:0] part_1_q;
-  t_cplx_t [       0:0] part_0_q;
+  t_cplx_t     [       2:0] part_3;
+  t_cplx_t     [       1:0] part_2;
+  t_cplx_t     [       0:0] part_1;
+  aug_metric_t              d_3;
+  aug_metric_t              d_2;
+  aug_metric_t              d_1;
+
+  point_t                   x_2;
+  point_t                   x_1;
+  point_t                   x_0;
+  logic                     used_2;
+  logic                     used_1;
+  logic                     used_0;
+  t_cplx_t     [       2:0] part_2_q;
+  t_cplx_t     [       1:0] part_1_q;
+  t_cplx_t     [       0:0] part_0_q;
 
   // CANDIDATE
   always_ff @(posedge clk) begin
     cand_q[1] <= in_cand;
     cand_q[2] <= cand_q[1];
+  end
+
+  always_ff @(posedge clk) begin
+    cand2_q[1] <= in_cand2;
+    for (int stage = 2; stage <= SECOND_HELD; stage++) cand2_q[stage] <= cand2_q[stage-1];
   end
 
   always_comb begin
@@ -67,8 +77,12 @@ module gmd_sic_lane
 
   // LAYER 2
   always_ff @(posedge clk) begin
-    x_2.i    <= slice_axis(part_3[2].re, in_slicer[2]);
-    x_2.q    <= slice_axis(part_3[2].im, in_slicer[2]);
+    if (in_pair) begin
+      x_2 <= cand2_q[SECOND_HELD];
+    end else begin
+      x_2.i <= slice_axis(part_3[2].re, in_slicer[2]);
+      x_2.q <= slice_axis(part_3[2].im, in_slicer[2]);
+    end
     used_2   <= in_slicer[2].used;
     part_2_q <= part_3;
   end
