@@ -1,4 +1,4 @@
-// Partition minima, record timing and lane invariants of gmd_min_tracker.
+// Partition minima, slice order, record timing and lane invariants of gmd_min_tracker.
 module gmd_min_tracker_chk
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -8,7 +8,8 @@ module gmd_min_tracker_chk
     parameter  int unsigned MIN_STAGE   = 3,
     parameter  int unsigned LLR_STAGE   = 8,
     localparam int unsigned LANES       = NUM_STREAMS / 2,
-    localparam int unsigned SLOTS       = 6
+    localparam int unsigned SLOTS       = 6,
+    localparam int unsigned SOFT_SLOTS  = 2 * SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,9 +22,15 @@ module gmd_min_tracker_chk
     input logic [MAX_CANDS-1:0] in_cand_valid,
     input point_t [MAX_CANDS-1:0] in_cand,
     input aug_metric_t [MAX_CANDS-1:0] in_metric,  // D', which is D without priors
-    input logic [SLOTS-1:0] min_found[2],  // MIN_STAGE cycles in
-    input aug_metric_t min_value[SLOTS][2],
-    input logic [SLOTS-1:0][LLR_W-1:0] rot_llr,  // LLR_STAGE cycles in
+    input logic [LAYERS-1:0][LAYER_IDX_W-1:0] in_perm,
+    input logic [SLICE_W-1:0] in_slice,
+    input logic in_last_slice,
+    input logic [QAM_W-1:0] in_qam2,
+    input slot_prior_t in_prior2,
+    input point_t [MAX_CANDS-1:0] in_cand2,
+    input logic [SOFT_SLOTS-1:0] min_found[2],  // rotation so far, MIN_STAGE cycles in
+    input aug_metric_t min_value[SOFT_SLOTS][2],
+    input logic [SOFT_SLOTS-1:0][LLR_W-1:0] rot_llr,  // LLR_STAGE cycles in
     input logic [1:0] queue_count,
     input logic queue_push,
     input logic queue_pop,
@@ -112,17 +119,33 @@ module gmd_min_tracker_chk
     return 1'b0;
   endfunction
 
-  logic    [COUNT_W-1:0] since_reset;
-  logic    [        1:0] next_rot;
-  logic                  vector_ill;
-  logic    [  SLOTS-1:0] in_hard;
-  aug_metric_t           in_best;
-  logic    [  SLOTS-1:0] hard_q       [1:MIN_STAGE];
-  aug_metric_t           best_q       [1:MIN_STAGE];
-  logic    [  SLOTS-1:0] found_q      [MIN_STAGE+1:LLR_STAGE][2];
-  logic                  one_side_ok;
-  logic                  record_ill;
-  logic                  hard_side_ok;
+  logic        [   COUNT_W-1:0] since_reset;
+  logic        [           1:0] next_rot;
+  logic                         vector_ill;
+  logic                         in_pair;
+  logic                         rot_end;
+  logic                         vector_end;
+  logic                         vector_open;
+  logic                         open_pair;
+  logic        [ ROTATIONS-1:0] soft_seen;
+  logic        [ ROTATIONS-1:0] soft_now;
+  logic                         rot_any;
+  logic        [SOFT_SLOTS-1:0] in_hard;
+  aug_metric_t                  in_best;
+  logic                         in_any;
+  logic        [SOFT_SLOTS-1:0] rot_hard;
+  aug_metric_t                  rot_best;
+  logic                         rot_taken;
+  logic                         acc_any;
+  logic        [SOFT_SLOTS-1:0] acc_hard;
+  aug_metric_t                  acc_best;
+  logic        [SOFT_SLOTS-1:0] hard_q           [          1:MIN_STAGE];
+  aug_metric_t                  best_q           [          1:MIN_STAGE];
+  logic        [SOFT_SLOTS-1:0] found_q          [MIN_STAGE+1:LLR_STAGE] [2];
+  logic                         one_side_ok;
+  logic                         record_ill;
+  logic                         hard_side_ok;
+  logic                         second_one_sided;
 
   default clocking @(posedge clk);
   endclocking
@@ -134,18 +157,42 @@ module gmd_min_tracker_chk
     else if (since_reset != COUNT_W'(LATENCY)) since_reset <= since_reset + 1'b1;
   end
 
+  assign in_pair    = in_tag.pair;
+  assign rot_end    = in_valid && (!in_pair || in_last_slice);
+  assign vector_end = rot_end && in_last_rot;
+
   // RECORD STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_rot   <= '0;
-      vector_ill <= 1'b0;
-    end else if (in_valid) begin
-      next_rot   <= in_last_rot ? 2'd0 : in_rot + 2'd1;
-      vector_ill <= in_last_rot ? 1'b0 : vector_ill | in_ill;
+      next_rot    <= '0;
+      vector_ill  <= 1'b0;
+      vector_open <= 1'b0;
+      open_pair   <= 1'b0;
+      soft_seen   <= '0;
+    end else begin
+      if (rot_end) next_rot <= in_last_rot ? 2'd0 : in_rot + 2'd1;
+      if (in_valid) begin
+        vector_ill  <= vector_end ? 1'b0 : vector_ill | in_ill;
+        vector_open <= !vector_end;
+        open_pair   <= in_pair;
+        soft_seen   <= vector_end ? '0 : soft_seen | soft_now;
+      end
     end
   end
 
   assign record_ill = vector_ill | in_ill;
+
+  always_comb begin
+    soft_now = '0;
+    if (in_pair) begin
+      soft_now[in_perm[LAYERS-1]] = 1'b1;
+      soft_now[in_perm[LAYERS-2]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) rot_any <= (in_pair && in_slice != '0 && rot_any) || in_cand_valid != '0;
+  end
 
   // INPUT
   rotations_in_order :
@@ -153,15 +200,68 @@ module gmd_min_tracker_chk
   fourth_rotation_is_last :
   assert property (in_valid && in_rot == 2'd3 |-> in_last_rot);
   candidates_packed :
-  assert property (in_valid |-> in_cand_valid != '0 && (in_cand_valid & (in_cand_valid + 1'b1)) == '0);
+  assert property (in_valid |-> (in_cand_valid & (in_cand_valid + 1'b1)) == '0);
+  one_stream_candidates :
+  assert property (in_valid && !in_pair |-> in_cand_valid != '0);
+
+  // PAIR SLICES
+  one_stream_form_fields :
+  assert property (in_valid && !in_pair |-> in_slice == '0 && in_last_slice && in_qam2 == '0
+      && in_prior2 == '0 && in_cand2 == '0);
+  last_slice_is_fourth :
+  assert property (in_valid && in_pair |-> in_last_slice == (in_slice == SLICE_W'(PAIR_SLICES - 1)));
+  slices_consecutive :
+  assert property (in_valid && in_pair && !in_last_slice |=> in_valid && in_pair
+      && in_slice == $past(
+      in_slice
+  ) + 1'b1 && in_rot == $past(
+      in_rot
+  ));
+  slice_0_starts_rotation :
+  assert property (in_valid && in_pair && in_slice != '0 |-> $past(
+      in_valid && in_tag.pair && !in_last_slice
+  ));
+  pair_rotation_has_candidates :
+  assert property (in_valid && in_pair && in_last_slice |-> in_cand_valid != '0 || (in_slice != '0 && rot_any));
+  pair_rotations_bound :
+  assert property (in_valid && in_pair |-> in_rot < 2'(PAIR_ROTATIONS));
+  second_pair_rotation_is_last :
+  assert property (in_valid && in_pair && in_rot == 2'(PAIR_ROTATIONS - 1) |-> in_last_rot);
+  form_kept_in_vector :
+  assert property (in_valid && vector_open |-> in_pair == open_pair);
+  soft_streams_used :
+  assert property (in_valid && in_pair |-> in_perm[LAYERS-1] != in_perm[LAYERS-2]
+      && STREAM_CNT_W'(in_perm[LAYERS-1]) < in_tag.num_streams
+      && STREAM_CNT_W'(in_perm[LAYERS-2]) < in_tag.num_streams);
+
+  // Every stream of a pair record is soft in one of the vector's rotations.
+  pair_record_complete :
+  assert property (vector_end && in_pair |-> ((soft_seen | soft_now)
+      | ~ROTATIONS'((1 << in_tag.num_streams) - 1)) == '1);
 
   // HARD DECISION SIDE
-  assign in_hard = hard_bits(in_cand_valid, in_cand, in_metric, axis_bits(in_qam));
+  // The hard decision of a pair rotation is its first pair with the smallest D' over all slices.
+  assign in_any = in_cand_valid != '0;
   assign in_best = global_min(in_cand_valid, in_metric);
+  assign in_hard = {
+    hard_bits(in_cand_valid, in_cand2, in_metric, axis_bits(in_qam2)),
+    hard_bits(in_cand_valid, in_cand, in_metric, axis_bits(in_qam))
+  };
+  assign rot_taken = !(in_pair && in_slice != '0 && acc_any) || (in_any && in_best < acc_best);
+  assign rot_best = rot_taken ? in_best : acc_best;
+  assign rot_hard = rot_taken ? in_hard : acc_hard;
 
   always_ff @(posedge clk) begin
-    hard_q[1] <= in_hard;
-    best_q[1] <= in_best;
+    if (in_valid) begin
+      acc_any  <= (in_pair && in_slice != '0 && acc_any) || in_any;
+      acc_best <= rot_best;
+      acc_hard <= rot_hard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hard_q[1] <= rot_hard;
+    best_q[1] <= rot_best;
     for (int stage = 2; stage <= MIN_STAGE; stage++) begin
       hard_q[stage] <= hard_q[stage-1];
       best_q[stage] <= best_q[stage-1];
@@ -171,7 +271,7 @@ module gmd_min_tracker_chk
   // The minimum on the hard decision's side of every bit with both sides filled
   always_comb begin
     hard_side_ok = 1'b1;
-    for (int j = 0; j < SLOTS; j++) begin
+    for (int j = 0; j < SOFT_SLOTS; j++) begin
       if (min_found[0][j] && min_found[1][j]
           && min_value[j][hard_q[MIN_STAGE][j]] != best_q[MIN_STAGE]) begin
         hard_side_ok = 1'b0;
@@ -194,11 +294,13 @@ module gmd_min_tracker_chk
 
   always_comb begin
     one_side_ok = 1'b1;
-    for (int j = 0; j < SLOTS; j++) begin
-      case ({found_q[LLR_STAGE][1][j], found_q[LLR_STAGE][0][j]})
-        2'b01: if (rot_llr[j] != LLR_W'(127)) one_side_ok = 1'b0;
-        2'b10: if (rot_llr[j] != LLR_W'(-127)) one_side_ok = 1'b0;
-        2'b00: if (rot_llr[j] != '0) one_side_ok = 1'b0;
+    for (int j = 0; j < SOFT_SLOTS; j++) begin
+      case ({
+        found_q[LLR_STAGE][1][j], found_q[LLR_STAGE][0][j]
+      })
+        2'b01:   if (rot_llr[j] != LLR_W'(127)) one_side_ok = 1'b0;
+        2'b10:   if (rot_llr[j] != LLR_W'(-127)) one_side_ok = 1'b0;
+        2'b00:   if (rot_llr[j] != '0) one_side_ok = 1'b0;
         default: ;
       endcase
     end
@@ -220,7 +322,7 @@ module gmd_min_tracker_chk
   // A record that finds the queue empty leaves LATENCY cycles after its last rotation.
   half_0_delay :
   assert property (since_reset == COUNT_W'(LATENCY) && $past(
-      in_valid && in_last_rot, LATENCY
+      vector_end, LATENCY
   ) && $past(
       queue_count == '0
   ) |-> out_valid && !out_half);
@@ -232,7 +334,7 @@ module gmd_min_tracker_chk
   assert property (out_valid && out_half |-> $past(out_valid && !out_half));
   record_sideband :
   assert property (since_reset == COUNT_W'(LATENCY) && $past(
-      in_valid && in_last_rot, LATENCY
+      vector_end, LATENCY
   ) && $past(
       queue_count == '0
   ) |-> out_tag == $past(
@@ -248,6 +350,25 @@ module gmd_min_tracker_chk
   assert property (out_valid |-> !any_outside(out_llr, out_half, out_tag.qam, out_tag.num_streams));
   symmetric_saturation :
   assert property (out_valid |-> !any_min_code(out_llr));
+
+  // PAIR COVERAGE
+  always_comb begin
+    second_one_sided = 1'b0;
+    for (int j = SLOTS; j < SOFT_SLOTS; j++) begin
+      if (found_q[LLR_STAGE][0][j] != found_q[LLR_STAGE][1][j]) second_one_sided = 1'b1;
+    end
+  end
+
+  cover property (vector_end && in_pair && in_tag.num_streams == STREAM_CNT_W'(2));
+  cover property (vector_end && in_pair && in_tag.num_streams == STREAM_CNT_W'(3));
+  cover property (vector_end && in_pair && in_tag.num_streams == STREAM_CNT_W'(4));
+  cover property (rot_end && in_pair && in_prior2 != '0);
+  cover property (rot_end && in_pair && in_slice != '0 && in_any && in_best < acc_best && acc_any);
+  cover property (since_reset >= COUNT_W'(LLR_STAGE) && $past(
+      in_valid && in_tag.pair, LLR_STAGE
+  ) && second_one_sided);
+  cover property (vector_end && in_pair ##1 in_valid && in_pair && in_slice == '0);
+  cover property (in_valid && !vector_open && in_pair != open_pair);
 
 endmodule
 
@@ -268,9 +389,15 @@ bind gmd_min_tracker gmd_min_tracker_chk #(
     .in_cand_valid(metric.cand_valid),
     .in_cand      (metric.cand),
     .in_metric    (metric.metric),
-    .min_found    (found),
-    .min_value    (part_min),
-    .rot_llr      (rot_llr),
+    .in_perm      (metric.perm),
+    .in_slice     (metric.slice),
+    .in_last_slice(metric.last_slice),
+    .in_qam2      (metric.qam2),
+    .in_prior2    (metric.prior2),
+    .in_cand2     (metric.cand2),
+    .min_found    (rot_found),
+    .min_value    (rot_min),
+    .rot_llr      (slot_llr),
     .queue_count  (queue_count_q),
     .queue_push   (record_push),
     .queue_pop    (record_pop),
