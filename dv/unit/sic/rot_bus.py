@@ -21,6 +21,9 @@ UFLOAT_W = 22
 LLR_W = 8
 PRIOR_SLOTS = 6
 F_W = 60
+LAYER_IDX_W = 2
+SLICE_W = 2
+PAIR_SLICES = 4
 
 
 def slot_word(values):
@@ -33,7 +36,7 @@ def rot_word(rot, index, last_rot, lambda_inv, ill, prior=None, prior_scale=0):
     """rot_t pattern of one rotation dict in the model's naming, ill in bit 0.
 
     prior: per layer, the layer's stream's priors in record order (zero without PRIOR), and
-    prior_scale: f.
+    prior_scale: f. A rotation without "perm" gets layer i's stream as i.
     """
     prior = prior or [[]] * drsd.LAYERS
     fields = [
@@ -53,6 +56,7 @@ def rot_word(rot, index, last_rot, lambda_inv, ill, prior=None, prior_scale=0):
         (prior_scale, F_W),
         (pack_lanes([slot_word(layer) for layer in prior], PRIOR_SLOTS * LLR_W),
          drsd.LAYERS * PRIOR_SLOTS * LLR_W),
+        (perm_word(rot.get("perm", range(drsd.LAYERS))), drsd.LAYERS * LAYER_IDX_W),
     ]
     word = 0
     low = 0
@@ -60,6 +64,11 @@ def rot_word(rot, index, last_rot, lambda_inv, ill, prior=None, prior_scale=0):
         word |= (int(value) & ((1 << width) - 1)) << low
         low += width
     return word
+
+
+def perm_word(perm):
+    """Stream of layer i in bits 2i + 1 to 2i."""
+    return pack_lanes(list(perm), LAYER_IDX_W)
 
 
 def point_word(point):
@@ -72,3 +81,25 @@ def cand_words(cands, filler):
     points = list(cands) + list(filler)[:MAX_CANDS - len(cands)]
     valid = (1 << len(cands)) - 1
     return valid, pack_lanes([point_word(p) for p in points], POINT_W)
+
+
+def split_slices(rng, count, spread):
+    """Sizes of the PAIR_SLICES slices of a pair rotation with count pairs.
+
+    spread "even" fills the slices in turn, "front" fills each slice before the next, and
+    "random" draws the sizes, so that a slice may stay empty.
+    """
+    assert 1 <= count <= PAIR_SLICES * MAX_CANDS
+    if spread == "even":
+        return [count // PAIR_SLICES + (1 if k < count % PAIR_SLICES else 0) for k in range(PAIR_SLICES)]
+    if spread == "front":
+        sizes = []
+        for _ in range(PAIR_SLICES):
+            sizes.append(min(MAX_CANDS, count - sum(sizes)))
+        return sizes
+    sizes = [0] * PAIR_SLICES
+    weights = [rng.random() for _ in range(PAIR_SLICES)]
+    for _ in range(count):
+        open_slices = [k for k in range(PAIR_SLICES) if sizes[k] < MAX_CANDS]
+        sizes[rng.choices(open_slices, [weights[k] for k in open_slices])[0]] += 1
+    return sizes
