@@ -6,6 +6,10 @@ The SIC lane array ``gmd_sic_array`` computes the metric D' of every candidate o
 D' is D plus the prior terms of the candidate and of the hard decisions (DRSD section, Arithmetic, "Priors"), and equals D when every prior is zero.
 Both are pipelines without a stall, and both follow the DRSD detector section (SIC lanes, LLR, Arithmetic) bit for bit.
 
+In pair mode (DRSD pair mode section) a rotation has two soft streams and comes as four consecutive slices of up to 18 pairs.
+The lanes compute D' of every pair of a slice at the same latency as a one-stream rotation, and the minimum tracker forms the LLRs of both soft streams after the last slice.
+The one-stream form is unchanged, bit for bit and cycle for cycle.
+
 SIC lane array
 --------------
 
@@ -26,10 +30,10 @@ Ports
      - synchronous reset, active low, clears the valid pipeline and the sideband ring pointers
    * - ``cand``
      - ``gmd_cand_if.dst``
-     - one rotation and its candidates, valid candidates packed from slot 0
+     - one rotation or pair slice and its candidates, valid candidates packed from slot 0
    * - ``metric``
      - ``gmd_metric_if.src``
-     - D' of every candidate slot (46 bits), with the rotation's index, flags, soft constellation, 1 / lambda_D, tag, the soft stream's priors and the candidates
+     - D' of every candidate slot (46 bits), with the rotation's index, flags, soft constellation, 1 / lambda_D, tag, the soft stream's priors, the candidates, the layer order, the slice and, in pair mode, layer 2's constellation, priors and candidates
 
 The unit has no parameters.
 
@@ -55,6 +59,15 @@ Layer 3 takes the candidate as x_3 and z_3 as t_3, with z_0 to z_2 as its partia
 The partial sum of layer i - 1 leaves block i as t_(i-1) two cycles after the block's inputs, and the slicer turns it into x_(i-1) in one more cycle, so the layers start 3 cycles apart.
 The slicer counts the enabled thresholds s v that each component reaches (v even, |v| <= 2^c - 2) and gives 2 m - (2^c - 1), or 0 on an unused layer.
 A zero level makes every product of the layer zero, so an unused layer cancels nothing from the layers below.
+
+Pair mode
+~~~~~~~~~
+
+A pair slice brings x_b on ``cand`` and x_a on ``cand2`` for every slot.
+Layer 3 takes x_b as in the other form, and layer 2 takes x_a in place of its slicer output, so its block forms e_2 = sat_24(t_2 - g_2 x_a) from t_2 = z_2 - rho_23 x_b, the term and the prior pair of x_a's level, and cancels x_a from layers 1 and 0.
+Layers 1 and 0 are sliced as before.
+The lane holds ``cand2`` for 4 cycles, and ``gmd_sic_coef`` delays the tag's ``pair`` bit by the same amount, so the choice is made in the cycle where the slicer's level would be registered.
+The coefficient tables of a pair rotation are built again for each of its slices, and the lanes do not depend on the slice number.
 
 Shared tables
 ~~~~~~~~~~~~~
@@ -95,9 +108,9 @@ Timing
    * - 3 to 8
      - layer 3 steps 1 to 6, with t_2 from step 2 in cycle 4
    * - 4
-     - thresholds of layer 2
+     - thresholds of layer 2, pair flag
    * - 5
-     - x_2 from the slicer, tables of layer 2
+     - x_2 from the slicer or from ``cand2``, tables of layer 2
    * - 6 to 11
      - layer 2 steps 1 to 6
    * - 8, then 9 to 14
@@ -107,9 +120,12 @@ Timing
    * - 1 to 5, 4 to 8, 7 to 11, 10 to 14
      - prior tables of layers 3, 2, 1 and 0, each ready in the cycle of its mu table
 
-A rotation presented in cycle t leaves in cycle t + ``SIC_LATENCY`` = t + 17.
+A rotation or pair slice presented in cycle t leaves in cycle t + ``SIC_LATENCY`` = t + 17.
 Every multiply, table selection, complex add and accumulation has its own register stage.
-The sideband (rotation index, ``last_rot``, soft constellation, 1 / lambda_D, ``ill``, tag, the soft stream's six priors, ``cand_valid`` and the candidates, 316 bits) waits in a ring of 32 words on ``gmd_ram_1r1w`` because 17 stages of it pass the 4,096-bit flop limit.
+The sideband waits in a ring of 32 words on ``gmd_ram_1r1w`` because 17 stages of it pass the 4,096-bit flop limit.
+It holds the rotation index, ``last_rot``, soft constellation, 1 / lambda_D, ``ill``, tag, the soft stream's six priors, ``cand_valid``, the candidates, ``perm``, ``slice``, ``last_slice``, layer 2's constellation and priors and ``cand2``, 523 bits.
+Layer 2's constellation and priors are zeroed outside pair mode, and ``cand2`` is zero there by the interface's rule.
+By the wrapper's choice of macro the ring takes 12 ``fakeregfile_32x46`` tiles, where it took 7 before pair mode.
 The ring is written in every cycle, and its read address trails the write address by 16.
 
 The metric of an invalid slot is computed from whatever the slot holds and is not defined.
@@ -148,8 +164,15 @@ Partitions
 The soft stream has c bits per axis (``metric.qam`` of 1 to 3, any other code gives c = 0).
 Bit slot j of a candidate is bit c - 1 - j of the Gray label of its I level for j < c, and bit 2c - 1 - j of the label of its Q level for c <= j < 2c, with the level index (a + 2^c - 1) / 2.
 For each of the 6 slots and each bit value, a tree (``gmd_min_tracker_tree``) takes the minimum of D' over the valid candidates on that side, and reports whether the side has any.
-The 12 trees take 18 to 3 in their first stage and 3 to 1 in the second.
+Twelve more trees do the same for the 6 slots of layer 2's stream, from ``cand2`` and ``metric.qam2``.
+Outside pair mode ``qam2`` is zero, so these slots are empty and their LLRs are never used.
+The 24 trees take 18 to 3 in their first stage and 3 to 1 in the second.
 Slots at or above 2c have both sides empty.
+
+In pair mode the minima of a slice are merged with those of the earlier slices of its rotation in front of the difference stage (cycle 4).
+Slice 0 starts a rotation, a later slice keeps the smaller of its own minimum and the held one on each side, with the held one on a tie, and an empty side takes the other.
+So the difference stage of the last slice sees the minima over the whole rotation, and the LLRs of both soft streams leave after it at the latency of a one-stream rotation.
+The LLR stages are built for all 12 slots.
 
 LLR
 ~~~
@@ -164,9 +187,9 @@ LLR
    * - 2 and 3
      - partition trees, and w = m_lambda x ls in cycle 2
    * - 2
-     - b = 1 - 2 L_A for every slot, from ``metric.prior``
+     - b = 1 - 2 L_A for every slot, from ``metric.prior`` and ``metric.prior2``
    * - 4
-     - D'1 - D'0, 47 bits
+     - merge with the earlier slices in pair mode, D'1 - D'0, 47 bits
    * - 5
      - (D'1 - D'0) times the low and the high 12 bits of w
    * - 6
@@ -187,6 +210,11 @@ Record
 Rotations that are not the vector's last are kept in a table of four streams with a written flag each, and their ``ill`` bits are ORed.
 The last rotation (``last_rot``) completes the record: stream s gets the LLRs of rotation s when s is below ``tag.num_streams`` and the rotation has arrived, and zeros otherwise.
 The tracker relies on the front end's order: rotations 0 to N - 1 of a vector in turn, with N = ``tag.num_streams`` at most 4 and ``last_rot`` on rotation N - 1.
+
+A pair vector (``tag.pair``) has one or two rotations, and each completes on its last slice.
+A pair rotation writes the stream of layer 3 (``perm[3]``) and the stream of layer 2 (``perm[2]``) unless an earlier rotation of the vector gave that stream already, so every stream keeps the LLRs of the first rotation in which it is soft.
+At 3 streams rotation 1 therefore gives only the stream of its layer 2.
+The table is indexed by stream in both forms, and the record completes after the last slice of the rotation with ``last_rot``, with zeros for the streams at or above ``num_streams``.
 Lanes 6 to 9 of every stream and all streams from 4 up are zero.
 The record's ``ill`` is the OR over its rotations, and its tag is the last rotation's.
 
@@ -202,7 +230,7 @@ Latency and rate
 
    * - event
      - cycle
-   * - last rotation on ``metric``
+   * - last rotation on ``metric``, or its last slice in pair mode
      - t
    * - half 0 on ``llr``, queue empty
      - t + 9
@@ -212,6 +240,8 @@ Latency and rate
 A record that arrives while another is leaving starts right after that record's half 1.
 The queue overflows only when a third record completes while two are still in it.
 The DRSD rate of one vector every 4 cycles, with each vector's rotations on consecutive cycles, never does this, and the tests also run a record every 2 cycles.
+Pair vectors complete at most one record every 8 cycles.
+A change between the two forms comes only with the DRSD path drained, so a pair vector never shares the pipeline with a one-stream vector.
 
 Checkers
 --------
@@ -219,25 +249,35 @@ Checkers
 ``gmd_sic_array_chk`` is bound to every ``gmd_sic_array`` and asserts:
 
 * rotations starting at 0 and counting up to ``last_rot``, with rotation 3 always the last,
-* valid candidates packed from slot 0, and at least one,
+* valid candidates packed from slot 0, and at least one in a one-stream rotation and in a pair rotation as a whole,
+* ``slice`` 0, ``last_slice`` set and ``cand2`` zero in the one-stream form,
+* in pair mode, four slices of one rotation on consecutive cycles with ``last_slice`` on slice 3, at most two rotations with ``last_rot`` on rotation 1, and no one-stream rotation inside a pair vector or the reverse,
+* a change of form only after 17 cycles without input,
 * ``metric.valid`` exactly 17 cycles after ``cand.valid`` and in no other cycle, with an empty pipeline for 17 cycles after reset,
-* the rotation index, flags, soft constellation, 1 / lambda_D, ``ill``, tag, soft stream's priors, ``cand_valid`` and candidates equal to the input 17 cycles earlier.
+* the rotation index, flags, soft constellation, 1 / lambda_D, ``ill``, tag, soft stream's priors, ``cand_valid``, candidates, ``perm``, slice fields and ``cand2`` equal to the input 17 cycles earlier, and layer 2's constellation and priors equal to the input's in pair mode and zero otherwise.
+
+It covers pair vectors of 2, 3 and 4 streams, pair rotations with counter-hypotheses, with an empty slice and with priors on layer 2, back-to-back pair vectors and changes of form in both directions.
 
 ``gmd_min_tracker_chk`` is bound to every ``gmd_min_tracker`` and asserts:
 
-* the same rotation order and candidate packing on ``metric``,
-* for every bit of a rotation with both partitions non-empty, the tree minimum on the hard decision's side (the side of the first candidate with the smallest D') equal to the global minimum of D' over the rotation's candidates, computed by the checker from the input,
+* the same rotation order, candidate packing and pair slice rules on ``metric``, and zero pair fields in the one-stream form,
+* in pair mode, two different soft streams below ``num_streams`` in each rotation, and every stream of the record soft in one of its rotations,
+* for every bit of both soft streams of a rotation with both partitions non-empty, the minimum on the hard decision's side (the side of the first candidate with the smallest D', over all slices in pair mode) equal to the global minimum of D' over the rotation's candidates, computed by the checker from the input,
 * for every bit with candidates on one side only, the LLR +127 or -127 of that side whatever the prior, and 0 for a slot with none,
 * no push into a full record queue,
 * half 0 exactly 9 cycles after a last rotation that finds the queue empty, with that rotation's tag and the OR of the vector's ``ill`` bits,
 * no half without a queued or arriving record, half 1 right after half 0 with the same tag and ``ill``,
 * zero in every lane past 2c, in every stream at or above ``num_streams`` or 4, and no LLR of -128.
 
+It covers pair records of 2, 3 and 4 streams, pair priors on layer 2, a later slice that lowers the rotation's minimum, a one-sided bit of layer 2's stream, back-to-back pair vectors and changes of form.
+
 Verification
 ------------
 
 The unit tests compare every output bit with the reference model: ``gmd_model.drsd.lane`` for each candidate's D, ``drsd.prior_term``, ``drsd.level_tables`` and ``drsd.prior_metric`` for D', and ``gmd_model.drsd.rotation_llrs`` for each rotation's LLRs, with the soft stream's priors when there are any.
+Pair slices are checked against ``gmd_model.drsd_pair``: ``pair_lane`` for each pair's D, ``candidate_pairs`` and ``front_pair`` for the stimulus, ``pair_layer_perm`` and ``soft_rotation`` for the record, and ``detect_pair`` for whole records.
 Each output is also checked at its cycle.
+A pair rotation's pairs are spread over its slices evenly, slice by slice, or at random with empty slices allowed, because the spread is the candidate generator's choice.
 
 ``dv/unit/sic/test_sic.py`` drives ``gmd_sic_array``:
 
@@ -260,6 +300,18 @@ Each output is also checked at its cycle.
      - the same with zero priors and idle gaps, where the model's D' must equal D
    * - ``priors_at_rails``
      - 150 vectors of ``format_limits`` coefficients with f up to 2^60 - 1 and priors at +-127 or random, so that A saturates (more than 100 times) and D' leaves the 40 bits of D (more than 100 times)
+   * - ``pair_front_end_full_rate``
+     - pair slices of ``drsd_pair.front_pair`` and ``candidate_pairs`` on 12 random pair packets (2, 3 and 4 streams, all 64-QAM, all QPSK or mixed, counter-hypotheses on and off, 8 to 35 dB, rho 0 and 0.7), back to back
+   * - ``pair_random_gaps``
+     - the same kind of traffic with idle cycles between rotations
+   * - ``pair_priors_random_and_decisive``
+     - the same with a prior record per vector, random, at +-127, or agreeing with or opposing the best hypothesis of rotation 0, on every used layer
+   * - ``pair_zero_priors_equal_none``
+     - the same with zero priors and idle gaps
+   * - ``pair_format_limits``
+     - 120 pair vectors of ``format_limits`` coefficients with random layer orders and up to 72 random pairs, half of them with f up to 2^60 - 1 and priors at +-127 or random, so that e and A saturate (more than 100 times each)
+   * - ``form_changes_after_drain``
+     - one-stream and pair vectors in turn, the lanes drained at each change
 
 ``dv/unit/min_tracker/test_min_tracker.py`` drives ``gmd_min_tracker`` at ``NUM_STREAMS`` = 8 and 4 (``LANES`` 4 and 2):
 
@@ -286,8 +338,26 @@ Each output is also checked at its cycle.
      - 64-QAM with ``counter_hyp`` clear on corner estimates with large agreeing priors or priors at +-127
    * - ``priors_with_wide_metrics``
      - D' uniform over 46 bits and at its rails, near and tied, with priors at the rails, random, agreeing and opposing
+   * - ``pair_vectors_full_rate``
+     - 300 pair vectors, one every 8 cycles, 2 to 4 streams of mixed constellations and random V-BLAST orders, model, corner and random pair sets, the metric styles above, scales 0 to 255 and ``ill`` on single rotations
+   * - ``pair_priors_random_and_decisive``
+     - 300 pair vectors with both soft streams' priors random, at +-127, small, or agreeing with or opposing the best pair, junk past 2c
+   * - ``pair_zero_priors_equal_none``
+     - 150 pair vectors with zero priors, where the model's LLRs must equal those without priors
+   * - ``pair_empty_partitions``
+     - 160 pair vectors of 16-QAM and 64-QAM with ``counter_hyp`` clear on corner estimates of both streams, half with agreeing or rail priors
+   * - ``pair_model_packets``
+     - 64 vectors of 8 preprocessed pair packets (2 to 4 streams), metrics from ``drsd_pair.pair_lane`` with and without priors, each record against ``drsd_pair.detect_pair``
+   * - ``pair_wide_metrics_and_extremes``
+     - 200 pair vectors with D' uniform over 46 bits, at its rails, tied and uniform over 40 bits, half with priors
+   * - ``form_changes_after_drain``
+     - runs of one-stream and pair vectors in turn, drained before each change
+   * - ``pair_reset_in_traffic``
+     - resets inside a pair rotation with records pending, with half 1 pending and between vectors, then pair vectors from the first cycle after each reset
 
 All tests pass in both builds, and the checkers' assertions hold throughout.
+The pair tests of the tracker require more than 20 one-sided bits of each soft stream, saturated, zero, inner and tied LLRs, empty slices, and more than 50 vectors of each stream count.
+The one-stream tests of the tracker keep records at least 2 cycles apart, which the record queue needs.
 The tests require every LLR case to occur (empty partition, saturated, zero, inside the range and tied minima) and e to saturate on some but not all candidates.
 With priors they also require LLRs that the prior moves, bits whose LLR saturates without the prior but not with it (the clamp of L_D at 256), one-sided bits with a nonzero prior, A at its rails and D' beyond 40 bits.
 ``dv/unit/drsd_chain/test_drsd_chain.py`` runs the front end, the candidate generator, the SIC array and the minimum tracker together with all four checkers bound (``packets_with_priors``).
@@ -299,7 +369,7 @@ Coverage, formal proofs and a gate-level simulation have not been run.
 Synthesis
 ---------
 
-``make synth-unit UNIT=gmd_sic_array`` and ``make synth-unit UNIT=gmd_min_tracker`` (large build) at the slow corner against 2.78 ns give:
+``make synth-unit UNIT=gmd_sic_array`` and ``make synth-unit UNIT=gmd_min_tracker`` (large build) at the slow corner against 2.78 ns give, with pair mode:
 
 .. list-table::
    :header-rows: 1
@@ -308,28 +378,32 @@ Synthesis
      - ``gmd_sic_array``
      - ``gmd_min_tracker``
    * - area
-     - 88,198 um2, 29 % of it in registers
-     - 8,372 um2, 25 % of it in registers
+     - 87,114 um2, 30 % of it in registers
+     - 16,553 um2, 22 % of it in registers
    * - cells
-     - 643,003
-     - 61,771
+     - 631,629
+     - 122,573
    * - registers
-     - 87,383
-     - 7,161
+     - 88,407
+     - 12,735
    * - RAM macros
-     - 7 ``fakeregfile_32x46`` for the sideband ring
+     - 12 ``fakeregfile_32x46`` for the sideband ring
      - none
    * - worst setup slack, ideal clock
-     - +931.2 ps
-     - +1,300.4 ps
+     - +815.8 ps
+     - +1,068.6 ps
    * - period reached by the layout estimate
-     - 1,063 ps
-     - 1,396 ps
+     - 1,096 ps
+     - 1,454 ps
 
+Before pair mode the same targets gave 88,198 um2, 643,003 cells, 87,383 registers, 7 macros, +931.2 ps and 1,063 ps for the array, and 8,372 um2, 61,771 cells, 7,161 registers, +1,300.4 ps and 1,396 ps for the tracker.
 Before the priors the array measured 73,445 um2, 535,947 cells, 73,373 registers, 6 macros, +1,643.0 ps and 910 ps, and the tracker 7,302 um2, 53,993 cells, 6,213 registers, +1,255.8 ps and 1,253 ps.
 The priors add 14,010 registers to the array. By the widths in the RTL, about 8,600 of them are the stages of the four prior tables, about 4,400 the prior pairs and the wider running D' of the 72 layer blocks, and about 1,500 the waits of L_A and f.
-The array's worst slack is now on the products L_A x f of layer 3, whose priors come straight from the ``cand`` port and its 700 ps input delay, and the latest path of its estimate still runs from the sideband RAM's read register to the ``metric`` port.
-In the tracker the latest path of the estimate runs from the input register of the soft constellation into the first stage of a partition tree.
+
+Pair mode roughly doubles the tracker, which now has 24 partition trees and LLR stages for 12 slots.
+In the array it adds the second candidates held in each lane and five more sideband macros. The array's cells and area came out slightly below the earlier run although it gained 1,024 registers, and we have not looked into why.
+The array's worst slack is on the products L_A x f of layer 3, whose priors come straight from the ``cand`` port and its 700 ps input delay, and the latest path of its estimate runs from the sideband RAM's read register to the ``metric`` port.
+In the tracker the latest path of the estimate runs from the input register of the soft constellation into the first stage of a partition tree, and the slice merge in front of the difference stage is not on it.
 Both units have far more slack than they need, but the rule of one stage per multiply and per add sets their depth.
 An earlier version of the tracker, with three tree stages, measured 64,049 cells, 10,754 registers and 9,151 um2 by the same target.
 Hold timing, layout and an equivalence check have not been run.
