@@ -5,19 +5,25 @@ module gmd_min_tracker_legal
 #(
     localparam int unsigned LANES = 4  // NUM_STREAMS 8
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     metric_valid,
-    input logic     [          1:0] metric_rot,
-    input logic                     metric_last_rot,
-    input logic     [    QAM_W-1:0] metric_qam,
-    input ufloat_t                  metric_lambda_inv,
-    input logic                     metric_ill,
-    input vec_tag_t                 metric_tag,
-    input slot_prior_t              metric_prior,
-    input logic     [MAX_CANDS-1:0] metric_cand_valid,
-    input point_t   [MAX_CANDS-1:0] metric_cand,
-    input aug_metric_t [MAX_CANDS-1:0] metric_metric
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         metric_valid,
+    input logic        [          1:0]                  metric_rot,
+    input logic                                         metric_last_rot,
+    input logic        [    QAM_W-1:0]                  metric_qam,
+    input ufloat_t                                      metric_lambda_inv,
+    input logic                                         metric_ill,
+    input vec_tag_t                                     metric_tag,
+    input slot_prior_t                                  metric_prior,
+    input logic        [MAX_CANDS-1:0]                  metric_cand_valid,
+    input point_t      [MAX_CANDS-1:0]                  metric_cand,
+    input aug_metric_t [MAX_CANDS-1:0]                  metric_metric,
+    input logic        [   LAYERS-1:0][LAYER_IDX_W-1:0] metric_perm,
+    input logic        [  SLICE_W-1:0]                  metric_slice,
+    input logic                                         metric_last_slice,
+    input logic        [    QAM_W-1:0]                  metric_qam2,
+    input slot_prior_t                                  metric_prior2,
+    input point_t      [MAX_CANDS-1:0]                  metric_cand2
 );
 
   typedef logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] half_t;
@@ -48,6 +54,12 @@ module gmd_min_tracker_legal
       .metric_cand_valid(metric_cand_valid),
       .metric_cand      (metric_cand),
       .metric_metric    (metric_metric),
+      .metric_perm      (metric_perm),
+      .metric_slice     (metric_slice),
+      .metric_last_slice(metric_last_slice),
+      .metric_qam2      (metric_qam2),
+      .metric_prior2    (metric_prior2),
+      .metric_cand2     (metric_cand2),
       .llr_valid        (gold_valid),
       .llr_half         (gold_half),
       .llr_llr          (gold_llr),
@@ -69,6 +81,12 @@ module gmd_min_tracker_legal
       .metric_cand_valid(metric_cand_valid),
       .metric_cand      (metric_cand),
       .metric_metric    (metric_metric),
+      .metric_perm      (metric_perm),
+      .metric_slice     (metric_slice),
+      .metric_last_slice(metric_last_slice),
+      .metric_qam2      (metric_qam2),
+      .metric_prior2    (metric_prior2),
+      .metric_cand2     (metric_cand2),
       .llr_valid        (gate_valid),
       .llr_half         (gate_half),
       .llr_llr          (gate_llr),
@@ -88,20 +106,54 @@ module gmd_min_tracker_legal
   end
 
   // ROTATION RULES
-  // A vector of N streams brings rotations 0 to N - 1 in order, and the last one carries last_rot.
-  logic [1:0] next_rot;
+  // A one-stream vector of N streams brings rotations 0 to N - 1 in order, and the last one
+  // carries last_rot. A pair vector brings its one or two pair rotations in order, each as four
+  // consecutive slices, and its soft streams are used streams. A vector keeps its form.
+  logic                    pair;
+  logic                    rot_end;
+  logic [             1:0] next_rot;
+  logic [     SLICE_W-1:0] next_slice;
+  logic                    vector_open;
+  logic                    open_pair;
+  logic [STREAM_CNT_W-1:0] pair_rotations;
+
+  assign pair = metric_tag.pair;
+  assign rot_end = !pair || metric_last_slice;
+  assign pair_rotations = (metric_tag.num_streams == STREAM_CNT_W'(2)) ? STREAM_CNT_W'(1) : STREAM_CNT_W'(2);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) next_rot <= '0;
-    else if (metric_valid) next_rot <= metric_last_rot ? 2'd0 : metric_rot + 2'd1;
+    if (!rst_n) begin
+      next_rot    <= '0;
+      next_slice  <= '0;
+      vector_open <= 1'b0;
+      open_pair   <= 1'b0;
+    end else if (metric_valid) begin
+      if (rot_end) next_rot <= metric_last_rot ? 2'd0 : metric_rot + 2'd1;
+      next_slice  <= (pair && !metric_last_slice) ? metric_slice + 1'b1 : '0;
+      vector_open <= !(rot_end && metric_last_rot);
+      open_pair   <= pair;
+    end
   end
 
   always_comb begin
+    if (rst_n && next_slice != '0) assume (metric_valid);
     if (rst_n && metric_valid) begin
       assume (metric_rot == next_rot);
-      assume (STREAM_CNT_W'(metric_rot) < metric_tag.num_streams);
+      assume (metric_slice == next_slice);
       assume (metric_tag.num_streams <= STREAM_CNT_W'(ROTATIONS));
-      assume (metric_last_rot == (STREAM_CNT_W'(metric_rot) == metric_tag.num_streams - 1'b1));
+      if (vector_open) assume (pair == open_pair);
+      if (!pair) begin
+        assume (STREAM_CNT_W'(metric_rot) < metric_tag.num_streams);
+        assume (metric_last_rot == (STREAM_CNT_W'(metric_rot) == metric_tag.num_streams - 1'b1));
+        assume (metric_last_slice && metric_qam2 == '0 && metric_prior2 == '0 && metric_cand2 == '0);
+      end else begin
+        assume (metric_tag.num_streams >= STREAM_CNT_W'(2));
+        assume (metric_last_rot == (STREAM_CNT_W'(metric_rot) == pair_rotations - 1'b1));
+        assume (metric_last_slice == (metric_slice == SLICE_W'(PAIR_SLICES - 1)));
+        assume (metric_perm[LAYERS-1] != metric_perm[LAYERS-2]);
+        assume (STREAM_CNT_W'(metric_perm[LAYERS-1]) < metric_tag.num_streams);
+        assume (STREAM_CNT_W'(metric_perm[LAYERS-2]) < metric_tag.num_streams);
+      end
     end
   end
 
@@ -126,24 +178,30 @@ module gold
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  metric_valid,
-    input  logic     [          1:0]                              metric_rot,
-    input  logic                                                  metric_last_rot,
-    input  logic     [    QAM_W-1:0]                              metric_qam,
-    input  ufloat_t                                               metric_lambda_inv,
-    input  logic                                                  metric_ill,
-    input  vec_tag_t                                              metric_tag,
-    input  slot_prior_t                                           metric_prior,
-    input  logic     [MAX_CANDS-1:0]                              metric_cand_valid,
-    input  point_t   [MAX_CANDS-1:0]                              metric_cand,
-    input  aug_metric_t [MAX_CANDS-1:0]                           metric_metric,
-    output logic                                                  llr_valid,
-    output logic                                                  llr_half,
-    output logic     [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
-    output logic                                                  llr_ill,
-    output vec_tag_t                                              llr_tag
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     metric_valid,
+    input  logic        [          1:0]                              metric_rot,
+    input  logic                                                     metric_last_rot,
+    input  logic        [    QAM_W-1:0]                              metric_qam,
+    input  ufloat_t                                                  metric_lambda_inv,
+    input  logic                                                     metric_ill,
+    input  vec_tag_t                                                 metric_tag,
+    input  slot_prior_t                                              metric_prior,
+    input  logic        [MAX_CANDS-1:0]                              metric_cand_valid,
+    input  point_t      [MAX_CANDS-1:0]                              metric_cand,
+    input  aug_metric_t [MAX_CANDS-1:0]                              metric_metric,
+    input  logic        [   LAYERS-1:0][ LAYER_IDX_W-1:0]            metric_perm,
+    input  logic        [  SLICE_W-1:0]                              metric_slice,
+    input  logic                                                     metric_last_slice,
+    input  logic        [    QAM_W-1:0]                              metric_qam2,
+    input  slot_prior_t                                              metric_prior2,
+    input  point_t      [MAX_CANDS-1:0]                              metric_cand2,
+    output logic                                                     llr_valid,
+    output logic                                                     llr_half,
+    output logic        [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
+    output logic                                                     llr_ill,
+    output vec_tag_t                                                 llr_tag
 );
 endmodule
 
@@ -152,23 +210,29 @@ module gate
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  metric_valid,
-    input  logic     [          1:0]                              metric_rot,
-    input  logic                                                  metric_last_rot,
-    input  logic     [    QAM_W-1:0]                              metric_qam,
-    input  ufloat_t                                               metric_lambda_inv,
-    input  logic                                                  metric_ill,
-    input  vec_tag_t                                              metric_tag,
-    input  slot_prior_t                                           metric_prior,
-    input  logic     [MAX_CANDS-1:0]                              metric_cand_valid,
-    input  point_t   [MAX_CANDS-1:0]                              metric_cand,
-    input  aug_metric_t [MAX_CANDS-1:0]                           metric_metric,
-    output logic                                                  llr_valid,
-    output logic                                                  llr_half,
-    output logic     [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
-    output logic                                                  llr_ill,
-    output vec_tag_t                                              llr_tag
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     metric_valid,
+    input  logic        [          1:0]                              metric_rot,
+    input  logic                                                     metric_last_rot,
+    input  logic        [    QAM_W-1:0]                              metric_qam,
+    input  ufloat_t                                                  metric_lambda_inv,
+    input  logic                                                     metric_ill,
+    input  vec_tag_t                                                 metric_tag,
+    input  slot_prior_t                                              metric_prior,
+    input  logic        [MAX_CANDS-1:0]                              metric_cand_valid,
+    input  point_t      [MAX_CANDS-1:0]                              metric_cand,
+    input  aug_metric_t [MAX_CANDS-1:0]                              metric_metric,
+    input  logic        [   LAYERS-1:0][ LAYER_IDX_W-1:0]            metric_perm,
+    input  logic        [  SLICE_W-1:0]                              metric_slice,
+    input  logic                                                     metric_last_slice,
+    input  logic        [    QAM_W-1:0]                              metric_qam2,
+    input  slot_prior_t                                              metric_prior2,
+    input  point_t      [MAX_CANDS-1:0]                              metric_cand2,
+    output logic                                                     llr_valid,
+    output logic                                                     llr_half,
+    output logic        [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
+    output logic                                                     llr_ill,
+    output vec_tag_t                                                 llr_tag
 );
 endmodule
