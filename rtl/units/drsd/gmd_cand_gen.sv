@@ -1,4 +1,4 @@
-// Soft-layer candidates of a DRSD rotation, one rotation per cycle.
+// Soft-layer candidates of a DRSD rotation, or the candidate pairs of a pair rotation.
 module gmd_cand_gen
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
@@ -71,7 +71,7 @@ module gmd_cand_gen
   // VALID AND CARRY
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
-    else valid_q <= {valid_q[LATENCY-1:1], rot.valid};
+    else valid_q <= {valid_q[LATENCY-1:1], rot.valid && !rot.tag.pair};
   end
 
   always_ff @(posedge clk) begin
@@ -256,11 +256,42 @@ module gmd_cand_gen
     endcase
   end
 
+  // PAIR ROTATIONS
+  logic                   pair_valid;
+  logic   [SLICE_W-1:0]   pair_slice;
+  logic                   pair_last_slice;
+  rot_t                   pair_rot;
+  vec_tag_t               pair_tag;
+  logic   [MAX_CANDS-1:0] pair_cand_valid;
+  point_t [MAX_CANDS-1:0] pair_cand_b;
+  point_t [MAX_CANDS-1:0] pair_cand_a;
+
+  gmd_cand_pair u_pair (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (rot.valid && rot.tag.pair),
+      .in_rot        (rot.rot),
+      .in_tag        (rot.tag),
+      .out_valid     (pair_valid),
+      .out_slice     (pair_slice),
+      .out_last_slice(pair_last_slice),
+      .out_rot       (pair_rot),
+      .out_tag       (pair_tag),
+      .out_cand_valid(pair_cand_valid),
+      .out_cand_b    (pair_cand_b),
+      .out_cand_a    (pair_cand_a)
+  );
+
   // OUTPUT
-  assign cand.valid      = valid_q[LATENCY];
-  assign cand.rot        = carry_q[LATENCY].rot;
-  assign cand.tag        = carry_q[LATENCY].tag;
-  assign cand.cand_valid = cand_valid_q;
-  assign cand.cand       = cand_q;
+  // The sequencer lets no one-stream vector in before the pair records in flight have retired,
+  // so the two paths never drive the output in the same cycle.
+  assign cand.valid      = valid_q[LATENCY] || pair_valid;
+  assign cand.rot        = pair_valid ? pair_rot : carry_q[LATENCY].rot;
+  assign cand.tag        = pair_valid ? pair_tag : carry_q[LATENCY].tag;
+  assign cand.cand_valid = pair_valid ? pair_cand_valid : cand_valid_q;
+  assign cand.cand       = pair_valid ? pair_cand_b : cand_q;
+  assign cand.slice      = pair_valid ? pair_slice : '0;
+  assign cand.last_slice = pair_valid ? pair_last_slice : 1'b1;
+  assign cand.cand2      = pair_valid ? pair_cand_a : '0;
 
 endmodule
