@@ -79,9 +79,10 @@ module gmd_cand_pair
   // ROTATION RING
   // Pair rotations come at most once every 4 cycles, so at most six are in flight between input
   // and the output register, and the rotation and tag wait in a ring rather than a full pipeline.
-  rot_t     ring_rot[RING];
-  vec_tag_t ring_tag[RING];
-  logic [RING_W-1:0] write_ptr, read_ptr;
+  rot_t                  ring_rot  [RING];
+  vec_tag_t              ring_tag  [RING];
+  logic     [RING_W-1:0] write_ptr;
+  logic     [RING_W-1:0] read_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,10 +128,12 @@ module gmd_cand_pair
   end
 
   // EIGHT NEAREST OF b
-  logic   [PAIR_BASE-1:0] near_b_valid;
+  logic [PAIR_BASE-1:0] near_b_valid;
   point_t [PAIR_BASE-1:0] near_b_point;
-  logic [7:0][2:0] near_b_order_i, near_b_order_q;
-  logic [7:0] near_b_used_i, near_b_used_q;
+  logic [7:0][2:0] near_b_order_i;
+  logic [7:0][2:0] near_b_order_q;
+  logic [7:0] near_b_used_i;
+  logic [7:0] near_b_used_q;
   logic [QAM_W-1:0] code_b_q[1:NEAR_LATENCY];
   logic counter_hyp_b_q[1:NEAR_LATENCY];
 
@@ -226,7 +229,8 @@ module gmd_cand_pair
   point_t [ENGINES-1:0] est_point;
   rho_cplx_mult_t est_rho;
   stream_a_t est_stream;
-  logic signed [ESTIMATE_W-1:0] est_i[ENGINES], est_q[ENGINES];
+  logic signed [ESTIMATE_W-1:0] est_i[ENGINES];
+  logic signed [ESTIMATE_W-1:0] est_q[ENGINES];
   coef_t est_g;
   logic [QAM_W-1:0] est_code;
 
@@ -278,13 +282,15 @@ module gmd_cand_pair
   );
 
   // EIGHT NEAREST OF a
-  logic   [ENGINES-1:0][PAIR_BASE-1:0] near_a_valid;
+  logic [ENGINES-1:0][PAIR_BASE-1:0] near_a_valid;
   point_t [ENGINES-1:0][PAIR_BASE-1:0] near_a_point;
   // verilator lint_off UNUSEDSIGNAL
   // Only the first engine's orders are read, for the counter points of a.
-  logic [ENGINES-1:0][7:0][2:0] near_a_order_i, near_a_order_q;
+  logic [ENGINES-1:0][7:0][2:0] near_a_order_i;
+  logic [ENGINES-1:0][7:0][2:0] near_a_order_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ENGINES-1:0][7:0] near_a_used_i, near_a_used_q;
+  logic [ENGINES-1:0][7:0] near_a_used_i;
+  logic [ENGINES-1:0][7:0] near_a_used_q;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_near_a
     gmd_cand_pair_near #(
@@ -305,10 +311,12 @@ module gmd_cand_pair
   end
 
   // RESULTS
-  logic   [ESTIMATES-1:0][PAIR_BASE-1:0] result_valid_q;
+  logic [ESTIMATES-1:0][PAIR_BASE-1:0] result_valid_q;
   point_t [ESTIMATES-1:0][PAIR_BASE-1:0] result_point_q;
-  logic [PAIR_BASE-1:0][7:0] result_used_i_q, result_used_q_q;
-  logic [7:0][2:0] first_order_i_q, first_order_q_q;
+  logic [PAIR_BASE-1:0][7:0] result_used_i_q;
+  logic [PAIR_BASE-1:0][7:0] result_used_q_q;
+  logic [7:0][2:0] first_order_i_q;
+  logic [7:0][2:0] first_order_q_q;
 
   always_ff @(posedge clk) begin
     for (int phase = 0; phase < PAIR_SLICES; phase++) begin
@@ -334,8 +342,9 @@ module gmd_cand_pair
   // COUNTER POINTS OF a
   // The levels of a over the whole base set decide its constant slots, and the ranking given the
   // nearest point of b names the opposing points.
-  logic [7:0] union_i, union_q;
-  logic   [COUNTERS-1:0] counter_a_valid;
+  logic [7:0] union_i;
+  logic [7:0] union_q;
+  logic [COUNTERS-1:0] counter_a_valid;
   point_t [COUNTERS-1:0] counter_a_point;
 
   always_comb begin
@@ -365,9 +374,11 @@ module gmd_cand_pair
   // Base pair (k, j) takes position k A + j with A = min(8, M_a), and the counter pairs of b and
   // then of a follow the base set.
   logic [LIST_SLOTS-1:0] flat_valid;
-  point_t [LIST_SLOTS-1:0] flat_b, flat_a;
+  point_t [LIST_SLOTS-1:0] flat_b;
+  point_t [LIST_SLOTS-1:0] flat_a;
   logic [PAIR_SLICES-1:0][MAX_CANDS-1:0] list_valid_q;
-  point_t [PAIR_SLICES-1:0][MAX_CANDS-1:0] list_b_q, list_a_q;
+  point_t [PAIR_SLICES-1:0][MAX_CANDS-1:0] list_b_q;
+  point_t [PAIR_SLICES-1:0][MAX_CANDS-1:0] list_a_q;
 
   always_comb begin
     logic [POS_W-1:0] base_count;

@@ -54,7 +54,10 @@ module gmd_cand_pair_counter
 
   // FIRST POINT OPPOSING EACH CONSTANT SLOT
   // The first level in distance order whose slot differs, with the nearest level of the other
-  // axis, is the first point of the ranking that opposes the slot.
+  // axis, is the first point of the ranking that opposes the slot. No two slots name the same
+  // point, so none is removed: the levels in distance order grow as an interval, each new level
+  // differs from its neighbour in one label bit, and a point opposing an I slot keeps the nearest
+  // Q level, which a point opposing a Q slot does not.
   always_comb begin
     for (int axis = 0; axis < 2; axis++) begin
       logic [LEVELS-1:0][2:0] order;
@@ -93,13 +96,6 @@ module gmd_cand_pair_counter
           slot_point[axis*AXIS_BITS+j].i = level_of(in_order_i[0]);
           slot_point[axis*AXIS_BITS+j].q = level_of(first);
         end
-      end
-    end
-
-    // Two slots of one axis can name the same point.
-    for (int slot = 1; slot < SLOTS; slot++) begin
-      for (int other = 0; other < slot; other++) begin
-        if (slot_valid[other] && slot_point[other] == slot_point[slot]) slot_valid[slot] = 1'b0;
       end
     end
 

@@ -41,7 +41,10 @@ module gmd_cand_pair_est
 
   // PRODUCTS
   // rho x with both parts of x odd and at most 7 in magnitude is a selected multiple of rho.
-  product_t re_re_q[ENGINES], im_im_q[ENGINES], re_im_q[ENGINES], im_re_q[ENGINES];
+  product_t re_re_q[ENGINES];
+  product_t im_im_q[ENGINES];
+  product_t re_im_q[ENGINES];
+  product_t im_re_q[ENGINES];
   z_cplx_t z_q;
   coef_t g_q;
   logic [QAM_W-1:0] code_q;
@@ -61,16 +64,16 @@ module gmd_cand_pair_est
   // COMPLEX SUBTRACTION
   always_ff @(posedge clk) begin
     for (int engine = 0; engine < ENGINES; engine++) begin
-      out_est_i[engine] <= ESTIMATE_W'(z_q.re) - signed_term(
-          re_re_q[engine]
-      ) + signed_term(
-          im_im_q[engine]
-      );
-      out_est_q[engine] <= ESTIMATE_W'(z_q.im) - signed_term(
-          re_im_q[engine]
-      ) - signed_term(
-          im_re_q[engine]
-      );
+      logic signed [ESTIMATE_W-1:0] re_re;
+      logic signed [ESTIMATE_W-1:0] im_im;
+      logic signed [ESTIMATE_W-1:0] re_im;
+      logic signed [ESTIMATE_W-1:0] im_re;
+      re_re = signed_term(re_re_q[engine]);
+      im_im = signed_term(im_im_q[engine]);
+      re_im = signed_term(re_im_q[engine]);
+      im_re = signed_term(im_re_q[engine]);
+      out_est_i[engine] <= ESTIMATE_W'(z_q.re) - re_re + im_im;
+      out_est_q[engine] <= ESTIMATE_W'(z_q.im) - re_im - im_re;
     end
     out_g    <= g_q;
     out_code <= code_q;

@@ -50,10 +50,20 @@ module gmd_cand_pair_near
   endfunction
 
   // STAGE 1, MULTIPLES
-  logic signed [IN_W-1:0] z_i_q, z_q_q;
-  logic signed [Z_MULT_W-1:0] z3_i_q, z5_i_q, z7_i_q;
-  logic signed [Z_MULT_W-1:0] z3_q_q, z5_q_q, z7_q_q;
-  logic signed [G_W-1:0] g1_q, g3_q, g5_q, g9_q, g25_q, g49_q;
+  logic signed [IN_W-1:0] z_i_q;
+  logic signed [IN_W-1:0] z_q_q;
+  logic signed [Z_MULT_W-1:0] z3_i_q;
+  logic signed [Z_MULT_W-1:0] z5_i_q;
+  logic signed [Z_MULT_W-1:0] z7_i_q;
+  logic signed [Z_MULT_W-1:0] z3_q_q;
+  logic signed [Z_MULT_W-1:0] z5_q_q;
+  logic signed [Z_MULT_W-1:0] z7_q_q;
+  logic signed [G_W-1:0] g1_q;
+  logic signed [G_W-1:0] g3_q;
+  logic signed [G_W-1:0] g5_q;
+  logic signed [G_W-1:0] g9_q;
+  logic signed [G_W-1:0] g25_q;
+  logic signed [G_W-1:0] g49_q;
   logic [QAM_W-1:0] code_q[1:STAGES];
   logic g_zero_q[2:STAGES];
 
@@ -87,8 +97,10 @@ module gmd_cand_pair_near
   logic signed [G_W-1:0] square_g[LEVELS/2];  // g l^2 by |l| = 1, 3, 5, 7
   logic signed [Z_MULT_W-1:0] level_z_i[LEVELS/2];  // |l| z
   logic signed [Z_MULT_W-1:0] level_z_q[LEVELS/2];
-  logic [MIDPOINTS-1:0] nearer_low_i_q, nearer_low_q_q;
-  logic signed [W_W-1:0] w_i_q[LEVELS], w_q_q[LEVELS];
+  logic [MIDPOINTS-1:0] nearer_low_i_q;
+  logic [MIDPOINTS-1:0] nearer_low_q_q;
+  logic signed [W_W-1:0] w_i_q[LEVELS];
+  logic signed [W_W-1:0] w_q_q[LEVELS];
 
   always_comb begin
     multiple_g[0] = '0;
@@ -107,7 +119,8 @@ module gmd_cand_pair_near
   // going to the lower level.
   always_ff @(posedge clk) begin
     for (int m = MID_LOW; m <= -MID_LOW; m++) begin
-      logic signed [VERSUS_W-1:0] versus_i, versus_q;
+      logic signed [VERSUS_W-1:0] versus_i;
+      logic signed [VERSUS_W-1:0] versus_q;
       if (m < 0) begin
         versus_i = VERSUS_W'(z_i_q) + VERSUS_W'(multiple_g[-m]);
         versus_q = VERSUS_W'(z_q_q) + VERSUS_W'(multiple_g[-m]);
@@ -136,9 +149,12 @@ module gmd_cand_pair_near
 
   // STAGE 3, PER-AXIS ORDER
   logic [LEVELS-1:0] available;
-  logic [2:0] rank_i[LEVELS], rank_q[LEVELS];
-  logic [LEVELS-1:0][2:0] order_i_q[3:STAGES], order_q_q[3:STAGES];
-  logic signed [W_W-1:0] w_i3_q[LEVELS], w_q3_q[LEVELS];
+  logic [2:0] rank_i[LEVELS];
+  logic [2:0] rank_q[LEVELS];
+  logic [LEVELS-1:0][2:0] order_i_q[3:STAGES];
+  logic [LEVELS-1:0][2:0] order_q_q[3:STAGES];
+  logic signed [W_W-1:0] w_i3_q[LEVELS];
+  logic signed [W_W-1:0] w_q3_q[LEVELS];
 
   always_comb begin
     for (int a = 0; a < LEVELS; a++) begin
@@ -263,7 +279,8 @@ module gmd_cand_pair_near
   // STAGE 7, LIST POSITIONS AND USED LEVELS
   logic [LEVELS-1:0][SLOT_W-1:0] row_offset;
   logic [LEVELS-1:0][LEVELS-1:0][SLOT_W-1:0] slot_q;
-  logic [LEVELS-1:0] used_i_q, used_q_q;
+  logic [LEVELS-1:0] used_i_q;
+  logic [LEVELS-1:0] used_q_q;
 
   always_comb begin
     logic [SLOT_W-1:0] running;
