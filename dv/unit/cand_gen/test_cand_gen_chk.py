@@ -25,6 +25,13 @@ CASES = {
     "counter_hyp_shares_the_bit": (8, "out_counter_hyp_opposes"),
     "qpsk_out_of_order": (9, "out_full_set_in_index_order"),
     "level_outside_16qam": (10, "out_levels_legal"),
+    "pair_qpsk": (11, None),
+    "pair_counter_hyp_of_b": (12, None),
+    "pair_repeated": (13, "out_pair_distinct"),
+    "pair_level_outside_qpsk": (14, "out_pair_levels_legal"),
+    "pair_slot_unopposed": (15, "out_pair_counter_hyp_covers"),
+    "pair_extra_without_counter_hyp": (16, "out_pair_count"),
+    "pair_slice_early": (17, "out_pair_timing"),
 }
 
 
