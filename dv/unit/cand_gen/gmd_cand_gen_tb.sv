@@ -12,7 +12,10 @@ module gmd_cand_gen_tb
     output rot_t                           cand_rot,
     output vec_tag_t                       cand_tag,
     output logic     [MAX_CANDS-1:0]       cand_cand_valid,
-    output point_t   [MAX_CANDS-1:0]       cand_cand
+    output point_t   [MAX_CANDS-1:0]       cand_cand,
+    output logic     [SLICE_W-1:0]         cand_slice,
+    output logic                           cand_last_slice,
+    output point_t   [MAX_CANDS-1:0]       cand_cand2
 );
 
   gmd_rot_if rot_bus ();
@@ -34,5 +37,8 @@ module gmd_cand_gen_tb
   assign cand_tag        = cand_bus.tag;
   assign cand_cand_valid = cand_bus.cand_valid;
   assign cand_cand       = cand_bus.cand;
+  assign cand_slice      = cand_bus.slice;
+  assign cand_last_slice = cand_bus.last_slice;
+  assign cand_cand2      = cand_bus.cand2;
 
 endmodule

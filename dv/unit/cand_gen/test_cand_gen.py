@@ -27,6 +27,10 @@ SOURCES = [
     "rtl/if/gmd_cand_if.sv",
     "rtl/units/drsd/gmd_cand_gen_axis.sv",
     "rtl/units/drsd/gmd_cand_gen_member.sv",
+    "rtl/units/drsd/gmd_cand_pair_near.sv",
+    "rtl/units/drsd/gmd_cand_pair_counter.sv",
+    "rtl/units/drsd/gmd_cand_pair_est.sv",
+    "rtl/units/drsd/gmd_cand_pair.sv",
     "rtl/units/drsd/gmd_cand_gen.sv",
     "dv/checkers/gmd_cand_gen_chk.sv",
     "dv/unit/cand_gen/gmd_cand_gen_tb.sv",
@@ -47,7 +51,7 @@ def random_rotation(rng, z3, g3, code):
 
 def random_tag(rng, counter_hyp):
     values = {name: rng.getrandbits(width) for name, width in TAG_FIELDS}
-    values.update(counter_hyp=counter_hyp, qam=[rng.randint(0, 7) for _ in range(8)])
+    values.update(counter_hyp=counter_hyp, pair=0, qam=[rng.randint(0, 7) for _ in range(8)])
     return pack_fields(TAG_FIELDS, values)
 
 
