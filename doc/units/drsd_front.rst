@@ -130,7 +130,8 @@ Candidate generator
 
 ``gmd_cand_gen`` takes z_3, g_3 and the soft layer's code from each rotation and passes the rotation and tag on unchanged 8 cycles later, priors and f included, with the candidates packed from index 0 and marked by ``cand_valid``.
 QPSK and 16-QAM give every point in point index order n = 2^c i_I + i_Q.
-The rest of this section is about 64-QAM.
+The next five parts are about 64-QAM in the one-stream form, which drives ``slice`` = 0, ``last_slice`` = 1 and ``cand2`` = 0.
+A rotation with ``tag.pair`` set takes the pair path instead (Pair rotations below).
 
 Per-axis order
 ~~~~~~~~~~~~~~
@@ -198,6 +199,97 @@ A rotation on ``rot`` in cycle t appears on ``cand`` in cycle t + 8.
    * - 8
      - candidate list, output registers
 
+Pair rotations
+~~~~~~~~~~~~~~
+
+A pair rotation goes to ``gmd_cand_pair``, which lists the pairs (x_b, x_a) of the DRSD pair mode section with b on layer 3 and a on layer 2.
+Pair rotations come at most once every 4 cycles, and the one-stream path sees no valid for them.
+The sequencer lets no one-stream vector in while pair records are in flight, so the output takes whichever path is valid without arbitration.
+
+Eight nearest
+^^^^^^^^^^^^^
+
+``gmd_cand_pair_near`` gives the first min(8, M) points of the ranking of one estimate, one estimate per cycle, for QPSK, 16-QAM and 64-QAM alike.
+We index the levels of every constellation on the 64-QAM axis (grid index a for the level 2a - 7), so QPSK and 16-QAM use the middle indices and the midpoint of any two of their levels is m g with m from -6 to 6.
+The 13 midpoint comparisons of the one-stream path then give the per-axis order of any constellation, counting only its own levels.
+
+Over the points of one estimate d^2 = z^2 + g w, where w is the sum over both axes of g l^2 - 2 l z.
+For g > 0 the sums of w order the points exactly as d^2 does, and w takes only constant multiples of g and z, so the engine has no squarer.
+With g = 0 every distance ties, and every comparison gives way to the point index as the key demands.
+
+The eight nearest form a staircase in the rank grid, so only the 20 cells with (p + 1)(q + 1) <= 8 can be members, and cells past the constellation's own levels are masked.
+Membership comes from the dominated cells and 107 cross comparisons, as in the one-stream path.
+The engine returns the points (the nearest first, then row by row of the rank grid), both per-axis orders and the levels used on each axis.
+Estimates far outside the constellation, at full scale or with g = 0 need no special case.
+
+Conditional estimates
+^^^^^^^^^^^^^^^^^^^^^
+
+One engine ranks b.
+Its points and up to three counter points of b are then held for the rotation's 4 cycles, and in phase c (c = 0 to 3) the estimates 3c to 3c + 2 go to three engines for a.
+Estimates 0 to 7 belong to the base points of b and 8 to 10 to its counter points, so the last phase uses two engines at most.
+t = z_2 - rho_23 x_b is exact in 28 bits.
+rho_23 times 1, 3, 5 and 7 is formed once per rotation, one stage selects the multiple and sign of each of the four real products, and the next adds them to z_2.
+
+Counter-hypotheses of a pair
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``gmd_cand_pair_counter`` finds the constant bit slots of a stream from the levels used on each axis, and for each slot the first level of the per-axis order that opposes it, paired with the nearest level of the other axis.
+For b the levels are those of its eight points.
+For a they are the union over the base set, and the order is that of the estimate given x_b0 (estimate 0).
+With ``counter_hyp`` clear none are listed.
+
+No two slots of a stream name the same point.
+The levels in distance order grow as an interval and each new level differs from its neighbour in one label bit, so it is the first to oppose at most one constant slot.
+A point opposing an I slot keeps the nearest Q level, which a point opposing a Q slot never has.
+Each stream therefore has at most three counter points and no duplicates to remove.
+
+Slices
+^^^^^^
+
+The pairs fill a list of 72 entries: base pair (k, j) at k A + j with A = min(8, M_a), then the counter pairs of b, then those of a.
+Slice s carries entries 18 s to 18 s + 17, so every slice is packed from index 0.
+A slice can be empty, because a rotation can hold as few as 16 pairs (QPSK with QPSK, all in slice 0).
+Every slice carries the rotation and tag, which wait in a ring of 8 entries instead of a 24-stage pipeline, because at most six pair rotations are in flight.
+
+Pair latency
+^^^^^^^^^^^^
+
+A pair rotation on ``rot`` in cycle t puts slice s on ``cand`` in cycle t + 24 + s, ``CAND_PAIR_LATENCY`` + s with the constant of ``gmd_drsd_pkg``, so back-to-back rotations give slices without a gap.
+The table gives the cycle in which each register holds its result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t + 1
+     - multiples of g_3 and z_3
+   * - t + 2
+     - midpoint comparisons and level weights w of b
+   * - t + 3
+     - per-axis orders of b
+   * - t + 4, t + 5
+     - cell weights, cross comparisons
+   * - t + 6
+     - membership
+   * - t + 7
+     - list positions, used levels
+   * - t + 8
+     - the eight points of b
+   * - t + 9
+     - counter points of b, rho_23 multiples, the points held for phases 0 to 3
+   * - t + 10 + c
+     - the products rho_23 x_b of phase c
+   * - t + 11 + c
+     - the estimates of phase c enter the engines of a
+   * - t + 19 + c
+     - the eight points of a for the estimates of phase c
+   * - t + 23
+     - counter points of a, from the union of used levels at t + 22
+   * - t + 24 + s
+     - slice s on ``cand``
+
 Ports
 ~~~~~
 
@@ -218,13 +310,20 @@ Ports
      - one rotation per valid cycle from the front end
    * - ``cand``
      - ``gmd_cand_if.src``
-     - the rotation and tag with up to ``MAX_CANDS`` = 18 candidates
+     - the rotation and tag with up to ``MAX_CANDS`` = 18 candidates, or one slice of a pair rotation with up to 18 pairs (x_b on ``cand``, x_a on ``cand2``)
 
 ``gmd_cand_gen_chk`` asserts the 8-cycle latency of ``valid``, ``rot`` and ``tag``, the packing of ``cand_valid``, a soft constellation of QPSK to 64-QAM with g_3 >= 0, and the count: 4 for QPSK, 16 for 16-QAM, 16 to 18 for 64-QAM and exactly 16 with ``counter_hyp`` clear.
 It also checks the candidates themselves.
 Every level is odd and inside the soft constellation, and QPSK and 16-QAM come in point index order.
 At 64-QAM the 16 nearest are distinct and share at most two label bits, and the list holds at most one counter-hypothesis per shared bit.
 Every counter-hypothesis is new to the list and opposes a shared bit, and with ``counter_hyp`` set every shared bit is opposed by one of them.
+
+For pair rotations the checker asserts the input contract (at most one pair rotation in 4 cycles, both soft constellations QPSK to 64-QAM with g >= 0, a one-stream rotation no sooner than 20 cycles after a pair rotation) and the slices.
+Slice s comes exactly ``CAND_PAIR_LATENCY`` + s cycles after the rotation with its rotation and tag, and ``last_slice`` marks slice 3.
+Over the four slices it gathers the pairs and checks that every level lies inside its constellation and that no pair is listed twice.
+It also checks the count, min(8, M_b) min(8, M_a) with ``counter_hyp`` clear and at most 6 more and at most 70 with it set, and that exactly min(8, M_b) points of b appear more than once.
+With ``counter_hyp`` set every bit slot of both streams must take both values over the rotation.
+Cover points record every stream mix, counter-hypotheses of b and of a, and rotations with 11 conditional estimates.
 
 Verification
 ------------
@@ -254,10 +353,28 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
      - two values of g_3, z_3 on every quarter step from -10 g_3 to 10 g_3 on both axes and one step off every level and midpoint, which covers every cell, the edge and corner cells and the region past the outer levels, then one quadrant from 0 to 8.5 g_3 in steps of g_3 / 16
    * - ``reset_in_traffic``
      - reset with rotations in flight
+   * - ``dv/unit/cand_gen/test_cand_pair.py`` ``pair_random_mixes``
+     - 1,200 pair rotations of random z, g and rho_23, every stream mix with ``counter_hyp`` set and clear, 0 to 3 idle cycles between rotations
+   * - ``pair_real_rotations``
+     - the pair rotations of 36 packets preprocessed by the model on random channels, 2 to 4 streams, random constellations, 5, 15 and 30 dB
+   * - ``pair_dense_grid``
+     - z_3 on a grid from -10 g_3 to 10 g_3 (steps of g_3 / 2, or 5 g_3 / 4 for small g_3) and at five far points such as (19, 0), with rho_23 near a level step so that the estimates of a cross its cells, g_3 of 4096, 3, 1, 0 and 5 and g_2 of 4096, 5, 1, 7 and 0
+   * - ``pair_back_to_back``
+     - 600 pair rotations every 4 cycles with z_3 past the edges and corners, most of them with 11 conditional estimates, slices without a gap
+   * - ``pair_reset_in_traffic``
+     - reset with pair rotations in flight and a rotation in the first cycle after reset
+   * - ``dv/unit/cand_gen/test_cand_pair_near.py`` ``dense_grid``
+     - ``gmd_cand_pair_near`` alone, one estimate per cycle: 64-QAM on quarter steps of g from -11 g to 11 g on both axes (7,921 estimates), QPSK and 16-QAM on half steps from -8 g to 8 g, far points such as (19, 0), full-scale estimates with g of 0, 1 and the largest
+   * - ``small_and_zero_gain``
+     - g of 1, 2 and 3 with z on every integer from -(8 g + 3) to 8 g + 3 on both axes, and g = 0 with random z, all three constellations
+   * - ``random_estimates``
+     - 6,000 random estimates and gains over the whole input range
    * - ``dv/unit/cand_gen/test_cand_gen_chk.py``
      - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), each of which must fire its own assertion
 
 The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
+The pair tests compare the pairs of each rotation with ``drsd_pair.candidate_pairs`` as a set with its count, and check the slice numbers, ``last_slice``, the packing and the rotation and tag on every slice.
+The engine test compares the eight points (as a set, and the nearest first), both per-axis orders and the used levels with a ranking of every point written in the test itself.
 The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
 The other front end tests drive zero priors.
 No formal proof, coverage measurement or gate-level simulation has been run on these units.
