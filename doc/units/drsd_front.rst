@@ -407,7 +407,7 @@ The front end tests compare every field of ``rot_t``, ``perm`` included, and the
 The expected rotations of a pair vector come from ``drsd_pair.front_pair``.
 All eleven front end tests pass in both builds (``python3 -m pytest -q -n 2 dv/unit/drsd_front/test_drsd_front.py``) with the checker bound.
 A planted fault was run on a copy of the RTL at ``NUM_RX`` = 4. With pair rotation 1 selected 1 cycle after rotation 0 instead of 4, all five pair tests failed and the six others passed.
-The pair tests compare the pairs of each rotation with ``drsd_pair.candidate_pairs`` as a set with its count, and check the slice numbers, ``last_slice``, the packing and the rotation and tag on every slice.
+The candidate generator's pair tests compare the pairs of each rotation with ``drsd_pair.candidate_pairs`` as a set with its count, and check the slice numbers, ``last_slice``, the packing and the rotation and tag on every slice.
 The engine test compares the eight points (as a set, and the nearest first), both per-axis orders and the used levels with a ranking of every point written in the test itself.
 The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
 The front end tests that the table does not list with prior records drive zero priors.

@@ -39,6 +39,11 @@ module gmd_cand_pair
   localparam int unsigned ASSEMBLE = COUNTER_A + 1;
   localparam int unsigned LAST = ASSEMBLE + PAIR_SLICES;
 
+  if (PAIR_BASE * PAIR_BASE + 2 * COUNTERS != MAX_PAIR_CANDS || MAX_PAIR_CANDS > LIST_SLOTS)
+  begin : g_size_check
+    $error("gmd_cand_pair: the pair set does not fit the rotation's lane slots");
+  end
+
   if (ASSEMBLE + 1 != CAND_PAIR_LATENCY) begin : g_latency_check
     $error("gmd_cand_pair: the schedule does not match CAND_PAIR_LATENCY");
   end
