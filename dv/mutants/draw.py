@@ -57,6 +57,7 @@ TESTS = [
     ("rtl/units/drsd/gmd_perm_chol", "dv/unit/perm_chol"),
     ("rtl/units/drsd/gmd_drsd_front", "dv/unit/drsd_front"),
     ("rtl/units/drsd/gmd_cand_gen", "dv/unit/cand_gen"),
+    ("rtl/units/drsd/gmd_cand_pair", "dv/unit/cand_gen"),
     ("rtl/units/drsd/gmd_sic_", "dv/unit/sic"),
     ("rtl/units/drsd/gmd_min_tracker", "dv/unit/min_tracker"),
 ]
