@@ -25,6 +25,7 @@ WRAPPERS = {
     "gmd_perm_chol": ("gmd_perm_chol_tb", "dv/unit/perm_chol/gmd_perm_chol_tb.sv"),
     "gmd_min_tracker": ("gmd_min_tracker_tb", "dv/unit/min_tracker/gmd_min_tracker_tb.sv"),
     "gmd_soft_sym": ("gmd_soft_sym_tb", "dv/unit/soft_sym/gmd_soft_sym_tb.sv"),
+    "gmd_det_seq": ("gmd_det_seq_flat", "dv/mutants/gmd_det_seq_flat.sv"),
 }
 
 # Harnesses of units whose input rules the proof needs: top module and file
