@@ -3231,6 +3231,514 @@ On the 4x4 points alone SW leads further (NB 1.223, SW weak first 1.553, NB weak
 
 The provisional rule of the pair mode section stands: the strongest stream with the weakest, the stronger of the pair enumerated first.
 
+Sign agreement in pair mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bit-true pair model is compared with float64 pair DRSD on the points of the DRSD sign agreement grid: both channels, 10 to 35 dB, 2 to 4 streams, QPSK, 16-QAM and 64-QAM, one packet of 40 subcarriers and 5 symbols per point, with the packets, scaling and sign rule of the DRSD setup and ``COUNTER_HYP`` set.
+Both sides use the pairing rule above and the same candidate rule, so only the word lengths differ.
+The target is at least 99.5 % agreement at every point, 64-QAM included.
+Every one of the 108 points meets it, the worst with 99.92 % (i.i.d., 20 dB, 3 streams of 64-QAM).
+
+At 64-QAM we also compare with exhaustive float64 max-log on ``||y_n - H_n x||^2 / lambda_D``, over all 40 subcarriers at 2 and 3 streams and over the first 4 at 4 streams, as in the DRSD table.
+The two columns against max-log differ by at most 0.01 %, so the gap to max-log comes from the SIC and the pair candidate set.
+Against the one-stream DRSD table, pair mode agrees more often with max-log at 4 streams (92.85 % against 91.88 % on rho 0.7 channels, 97.19 % against 95.80 % on i.i.d. ones) and at 3 streams on rho 0.7 channels (94.77 % against 94.39 %).
+It agrees less often at 2 streams (97.10 % against 98.22 % on rho 0.7 channels, 99.44 % against 99.59 % on i.i.d. ones) and at 3 streams on i.i.d. channels (97.88 % against 98.37 %).
+We have not analysed these differences further.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - QAM
+     - streams
+     - worst point
+     - all points
+     - bit-true vs max-log
+     - float64 pair DRSD vs max-log
+     - bits
+     - flagged subcarriers
+   * - i.i.d.
+     - QPSK
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 4,800
+     - 0 of 240
+   * - i.i.d.
+     - QPSK
+     - 3
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 7,200
+     - 0 of 240
+   * - i.i.d.
+     - QPSK
+     - 4
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 9,600
+     - 0 of 240
+   * - rho 0.7
+     - QPSK
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 4,800
+     - 0 of 240
+   * - rho 0.7
+     - QPSK
+     - 3
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 7,200
+     - 1 of 240
+   * - rho 0.7
+     - QPSK
+     - 4
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 9,600
+     - 1 of 240
+   * - i.i.d.
+     - 16-QAM
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 9,600
+     - 0 of 240
+   * - i.i.d.
+     - 16-QAM
+     - 3
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 14,400
+     - 0 of 240
+   * - i.i.d.
+     - 16-QAM
+     - 4
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 19,200
+     - 0 of 240
+   * - rho 0.7
+     - 16-QAM
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 9,600
+     - 1 of 240
+   * - rho 0.7
+     - 16-QAM
+     - 3
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 14,400
+     - 2 of 240
+   * - rho 0.7
+     - 16-QAM
+     - 4
+     - 100.00 %
+     - 100.00 %
+     - 
+     - 
+     - 19,200
+     - 0 of 240
+   * - i.i.d.
+     - 64-QAM
+     - 2
+     - 100.00 %
+     - 100.00 %
+     - 99.44 %
+     - 99.44 %
+     - 14,400
+     - 0 of 240
+   * - i.i.d.
+     - 64-QAM
+     - 3
+     - 99.92 % (20 dB)
+     - 99.99 %
+     - 97.88 %
+     - 97.89 %
+     - 21,600
+     - 0 of 240
+   * - i.i.d.
+     - 64-QAM
+     - 4
+     - 99.96 % (20 dB)
+     - 99.99 %
+     - 97.19 %
+     - 97.19 %
+     - 28,800
+     - 0 of 240
+   * - rho 0.7
+     - 64-QAM
+     - 2
+     - 99.96 % (10 dB)
+     - 99.99 %
+     - 97.10 %
+     - 97.11 %
+     - 14,400
+     - 0 of 240
+   * - rho 0.7
+     - 64-QAM
+     - 3
+     - 99.94 % (25 dB)
+     - 99.99 %
+     - 94.77 %
+     - 94.78 %
+     - 21,600
+     - 0 of 240
+   * - rho 0.7
+     - 64-QAM
+     - 4
+     - 100.00 %
+     - 100.00 %
+     - 92.85 %
+     - 92.85 %
+     - 28,800
+     - 3 of 240
+
+
+The table comes from ``cd dv/model && python3 -m gmd_model.drsd_pair_study accuracy``.
+``make test`` asserts the target at each point in ``dv/model/test_drsd_pair_figures.py::test_sign_agreement_with_float_pair_drsd`` on the same packets, without the max-log columns.
+
+BER in pair mode
+~~~~~~~~~~~~~~~~
+
+We count uncoded bit errors on the grid of the DRSD BER section (rho 0.7, 4 streams and 4 antennas, QPSK to 64-QAM, 10 to 35 dB), on the same packets and with the same stopping rule (at least 200 MMSE bit errors, at most 64 packets).
+Pair mode and one-stream DRSD run bit-true at the LLR scale of 255 with ``COUNTER_HYP`` set, and MMSE slices its unbiased estimates.
+Exhaustive float64 max-log runs on the first packet of each point, at 64-QAM on its first 8 symbols only (512 vectors), and the max-log columns count MMSE on the same vectors.
+
+The targets are that pair mode is no worse than one-stream DRSD at every point, and no worse than MMSE wherever exhaustive max-log is no worse than MMSE.
+Since every detector sees the same bits, we judge "no worse" by the bits on which only one of the two detectors errs.
+With n_worse the bits that only the first gets wrong and n_better those that only the second gets wrong, z = (n_worse - n_better) / sqrt(n_worse + n_better) is close to a standard normal variable when both have the same error rate.
+The first detector counts as worse when z is above 3.
+This threshold was fixed before the runs. It keeps the chance that any of the 36 comparisons fails by chance near 5 %.
+The same rule decides whether max-log is no worse than MMSE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - QAM
+     - SNR (dB)
+     - vectors
+     - bits
+     - MMSE
+     - DRSD
+     - pair DRSD
+     - z, pair against DRSD
+     - z, pair against MMSE
+     - max-log vectors
+     - MMSE on them
+     - max-log
+     - z, max-log against MMSE
+     - pair <= DRSD
+     - pair <= MMSE
+   * - QPSK
+     - 10
+     - 1,024
+     - 8,192
+     - 1,119
+     - 703
+     - 637
+     - -4.9
+     - -15.1
+     - 1,024
+     - 1,119
+     - 630
+     - -15.5
+     - met
+     - met
+   * - QPSK
+     - 15
+     - 1,024
+     - 8,192
+     - 576
+     - 110
+     - 81
+     - -4.3
+     - -20.8
+     - 1,024
+     - 576
+     - 67
+     - -21.6
+     - met
+     - met
+   * - QPSK
+     - 20
+     - 1,024
+     - 8,192
+     - 209
+     - 4
+     - 3
+     - -1.0
+     - -14.3
+     - 1,024
+     - 209
+     - 3
+     - -14.3
+     - met
+     - met
+   * - QPSK
+     - 25
+     - 2,048
+     - 16,384
+     - 229
+     - 3
+     - 0
+     - -1.7
+     - -15.1
+     - 1,024
+     - 139
+     - 0
+     - -11.8
+     - met
+     - met
+   * - QPSK
+     - 30
+     - 8,192
+     - 65,536
+     - 226
+     - 0
+     - 0
+     - +0.0
+     - -15.0
+     - 1,024
+     - 41
+     - 0
+     - -6.4
+     - met
+     - met
+   * - QPSK
+     - 35
+     - 21,504
+     - 172,032
+     - 209
+     - 0
+     - 0
+     - +0.0
+     - -14.5
+     - 1,024
+     - 13
+     - 0
+     - -3.6
+     - met
+     - met
+   * - 16-QAM
+     - 10
+     - 1,024
+     - 16,384
+     - 4,241
+     - 4,646
+     - 4,491
+     - -4.3
+     - +4.6
+     - 1,024
+     - 4,241
+     - 4,484
+     - +4.6
+     - met
+     - not applied
+   * - 16-QAM
+     - 15
+     - 1,024
+     - 16,384
+     - 3,090
+     - 3,006
+     - 2,804
+     - -6.7
+     - -5.6
+     - 1,024
+     - 3,090
+     - 2,755
+     - -6.7
+     - met
+     - met
+   * - 16-QAM
+     - 20
+     - 1,024
+     - 16,384
+     - 2,100
+     - 1,068
+     - 811
+     - -11.9
+     - -28.6
+     - 1,024
+     - 2,100
+     - 699
+     - -31.4
+     - met
+     - met
+   * - 16-QAM
+     - 25
+     - 1,024
+     - 16,384
+     - 1,116
+     - 121
+     - 34
+     - -8.7
+     - -32.3
+     - 1,024
+     - 1,116
+     - 27
+     - -32.6
+     - met
+     - met
+   * - 16-QAM
+     - 30
+     - 1,024
+     - 16,384
+     - 414
+     - 7
+     - 2
+     - -1.7
+     - -20.2
+     - 1,024
+     - 414
+     - 0
+     - -20.3
+     - met
+     - met
+   * - 16-QAM
+     - 35
+     - 2,048
+     - 32,768
+     - 330
+     - 0
+     - 0
+     - +0.0
+     - -18.2
+     - 1,024
+     - 137
+     - 0
+     - -11.7
+     - met
+     - met
+   * - 64-QAM
+     - 10
+     - 1,024
+     - 24,576
+     - 8,281
+     - 8,572
+     - 8,423
+     - -2.5
+     - +2.0
+     - 512
+     - 4,155
+     - 4,286
+     - +2.4
+     - met
+     - met
+   * - 64-QAM
+     - 15
+     - 1,024
+     - 24,576
+     - 7,033
+     - 7,142
+     - 7,090
+     - -1.0
+     - +0.9
+     - 512
+     - 3,492
+     - 3,566
+     - +1.5
+     - met
+     - met
+   * - 64-QAM
+     - 20
+     - 1,024
+     - 24,576
+     - 5,460
+     - 5,540
+     - 5,380
+     - -3.7
+     - -1.3
+     - 512
+     - 2,738
+     - 2,673
+     - -1.4
+     - met
+     - met
+   * - 64-QAM
+     - 25
+     - 1,024
+     - 24,576
+     - 3,482
+     - 2,899
+     - 2,517
+     - -10.6
+     - -17.5
+     - 512
+     - 1,726
+     - 1,164
+     - -14.5
+     - met
+     - met
+   * - 64-QAM
+     - 30
+     - 1,024
+     - 24,576
+     - 1,868
+     - 466
+     - 293
+     - -10.1
+     - -37.3
+     - 512
+     - 977
+     - 114
+     - -28.2
+     - met
+     - met
+   * - 64-QAM
+     - 35
+     - 1,024
+     - 24,576
+     - 798
+     - 36
+     - 25
+     - -1.4
+     - -27.4
+     - 512
+     - 392
+     - 0
+     - -19.8
+     - met
+     - met
+
+
+Pair mode makes fewer bit errors than one-stream DRSD at every point that has errors, with z from -1.0 to -11.9, and ties at 0 errors at the three points where neither makes any.
+It is no worse than MMSE at every point where the target applies.
+
+* At 16-QAM 10 dB pair mode makes 5.9 % more errors than MMSE (z +4.6), and max-log makes 5.7 % more (z +4.6), so the MMSE target does not apply there. One-stream DRSD makes 9.6 % more.
+* At 64-QAM 10 and 15 dB pair mode makes 1.7 % and 0.8 % more errors than MMSE (z +2.0 and +0.9), which the rule above counts as no worse. Max-log makes 3.2 % and 2.1 % more than MMSE on its 512 vectors, with z +2.4 and +1.5, so the target applies at both. Under the count comparison of the one-stream grid (at most as many errors as MMSE) both points would miss.
+* At 64-QAM 20 dB, where one-stream DRSD misses the MMSE target, pair mode makes 1.5 % fewer errors than MMSE.
+
+The table comes from ``cd dv/model && python3 -m gmd_model.drsd_pair_study ber``, which ran for about 35 minutes on a shared machine, nearly all of it in the 64-QAM max-log columns.
+``make test`` runs the grid without max-log in ``dv/model/test_drsd_pair_figures.py::test_pair_ber_targets``, one item per point for both targets, and takes the points where max-log is worse than MMSE from a list in that file.
+``test_maxlog_against_mmse_is_the_listed_one`` measures that list again, at QPSK and 16-QAM in every run and at 64-QAM only with ``GMD_LONG=1``.
+
 Iterative detection and decoding
 --------------------------------
 

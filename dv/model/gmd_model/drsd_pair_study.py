@@ -188,7 +188,7 @@ def ber_packet(code, snr_db, index, maxlog=False):
     fixed, _ = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL)
     masks["DRSD"] = (fixed < 0) != (bits == 1)
     pair = pair_descriptor(desc)
-    pair_pre = packet.preprocess(pair, link.noise_port, link.h_port, SMALL)
+    pair_pre = packet.drsd_state(pair, pre.ingest, pre.gram, SMALL, packet.ILL_SHIFT_RESET)
     fixed, _ = packet.drsd_llrs(pair, pair_pre.words, link.y_port, SMALL)
     masks["pair"] = (fixed < 0) != (bits == 1)
     if maxlog:
