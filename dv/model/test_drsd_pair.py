@@ -59,6 +59,7 @@ def test_every_stream_is_soft_in_some_rotation(rule):
         for order in itertools.permutations(range(streams)):
             soft = drsd_pair.soft_rotation(streams, order, rule)
             assert sorted(soft) == list(range(streams))
+            assert drsd_pair.pair_rotations(streams) <= drsd_pair.PAIR_ROTATIONS
             for rot in range(drsd_pair.pair_rotations(streams)):
                 perm = drsd_pair.pair_layer_perm(order, streams, rot, rule)
                 assert sorted(perm) == [0, 1, 2, 3]
@@ -79,7 +80,8 @@ def test_candidate_set_sizes(code_b, code_a, counter_hyp):
             assert sorted(pairs) == sorted(itertools.product(drsd.all_points(1), drsd.all_points(1)))
             assert estimates == 0
             continue
-        assert base <= len(pairs) <= (base + 6 if counter_hyp else base) <= drsd_pair.MAX_PAIR_CANDS
+        assert base <= len(pairs) <= (base + drsd_pair.MAX_COUNTER_HYP if counter_hyp else base) \
+            <= drsd_pair.MAX_PAIR_CANDS
         assert min(8, size_b) <= estimates <= drsd_pair.PAIR_COND_EST
         if not counter_hyp:
             assert estimates == min(8, size_b)

@@ -22,7 +22,7 @@ NAMES = {
 }
 PAIRS_BY_NAME = {4: (("b", "a"), ("d", "c")), 3: (("b", "a"), ("a", "c")), 2: (("b", "a"),)}
 RULES = ("SW", "SW weak first", "NB", "NB weak first")
-PAIR_RULE = "SW"
+PAIR_RULE = "SW"  # the numerics study's choice
 
 
 def rule_pairs(num_streams, rule=PAIR_RULE):
