@@ -250,3 +250,33 @@ DR-30 to DR-32 are the review's budget findings on the MMSE path with priors.
      - A tanh table indexed by the 8-bit prior depends on the pass's LLR scale, and the soft symbols need about 90 real products per cycle at 1024-QAM.
      - The priors are brought to natural units by the reciprocal R_ls of the pass's scale, and constant tables of tanh, sech^2 and tanh^2 are indexed by the natural magnitude, exactly at a scale of 1.0. Mean and variance follow from the Gray code's product form with the variance a sum of non-negative terms, so zero priors give x_bar = 0 and v = 1.0 exactly (Soft-symbol unit).
      - soft-symbol unit tests ``every_constellation``, ``zero_priors``, ``saturated_priors`` and ``float_agreement`` at LLR scales 1, 16, 255 and random, model ``test_soft_sym.py``, linear detector unit test ``zero_priors_equal_no_priors``
+
+Pair mode review
+----------------
+
+The plan for DRSD pair mode (two soft streams per rotation) was reviewed before its specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-33
+     - high
+     - The in-flight rule counted both DRSD forms as one path, so nothing drained when a packet changed form. A pair vector followed by the next packet's one-stream vector then fails in two ways. When the pair latency is 1 to 7 cycles above the one-stream latency, the pair vector's second rotation and the one-stream vector are in the SIC lanes together and their minima mix. At 8 cycles or more the one-stream record leaves ahead of the pair record.
+     - The two DRSD forms are separate paths for the in-flight rule, so a change of form waits until the DRSD records in flight have retired (Detection sequencer, "Credits and paths"), and the formal ordering proof takes both forms.
+     - sequencer unit tests ``pair_slower_form_changes``, ``pair_faster_form_changes`` and ``pair_abort_mid_packet`` (``dv/unit/det_seq/test_det_seq.py``) at 8, 4 and 2 streams, with the checker's ``form_change_on_idle_path``; ``make formal`` task ``seq_kind`` (``take_on_idle_paths`` with the form of the DRSD records owed, ``output_tag`` with ``pair``) and ``seq_cover`` (``pair_waits_for_one_stream``, ``one_stream_after_pair``)
+   * - DR-34
+     - medium
+     - The plan assumed that the eight nearest points of a stream span two levels on each axis. At 64-QAM an estimate at (19, 0) takes the whole column I = +7, whose farthest point is at d^2 = 193 while the next point, (5, 1), is at 197. All three I bits of the stream then have one value, and with two counter-hypothesis slots per axis one of them is dropped and its bit gets a full-scale LLR.
+     - At most three bit slots of a stream, six of a pair, have one value over the base set, so a rotation has at most 6 counter-hypotheses and at most 70 pairs (``MAX_PAIR_CANDS``) (DRSD pair mode, "Candidates").
+     - model ``test_dr34_whole_column_of_b``, ``test_dr34_counter_hypotheses_of_b_only`` and ``test_candidate_set_sizes`` (``dv/model/test_drsd_pair.py``); candidate generator unit tests ``pair_dense_grid`` (far points such as (19, 0) with ``counter_hyp`` set) and ``pair_random_mixes`` (``dv/unit/cand_gen/test_cand_pair.py``) with the checker's ``out_pair_count`` and ``out_pair_counter_hyp_covers``; eight-nearest engine test ``dense_grid`` (``dv/unit/cand_gen/test_cand_pair_near.py``)
+   * - DR-35
+     - medium
+     - A counter-hypothesis for a bit of b needs the estimate of a given a point outside b's eight nearest. A 64-QAM estimate at (7.5, 4) keeps I in {5, 7} and Q in {1, 3, 5, 7}, which leaves three bits of b with one value, so a rotation needs 11 conditional estimates in its 4 cycles instead of 8.
+     - The candidate generator forms up to 11 conditional estimates per rotation (``PAIR_COND_EST``), three per cycle (DRSD front end and candidate generator, "Conditional estimates").
+     - model ``test_dr35_eleven_conditional_estimates`` (``dv/model/test_drsd_pair.py``); candidate generator unit tests ``pair_back_to_back`` (600 rotations every 4 cycles, most with 11 conditional estimates, slices without a gap) and ``pair_dense_grid`` (``dv/unit/cand_gen/test_cand_pair.py``)
