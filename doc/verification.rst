@@ -336,12 +336,12 @@ With the models as black boxes the check gives no warning.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 54 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it. Rows 53 to 60 were drawn over the soft-symbol unit, the inverter's coupling unit and the linear detector when the MMSE path took priors.
+The mutant table ``dv/mutants/mutants.tsv`` holds 69 deliberate test bugs on lines drawn with ``shuf`` across the units, each with its old and new text and the unit test that must catch it. Rows 53 to 60 were drawn over the soft-symbol unit, the inverter's coupling unit and the linear detector when the MMSE path took priors, and rows 65 to 76 over the units that pair mode changed (see "Pair mode rows").
 ``make mutants`` applies every row marked ``yes`` to a copy of ``rtl/`` and runs its test, and proves every row marked ``equiv`` equivalent to the original with ``dv/mutants/equiv.py``.
 A mutated copy must pass both front ends of ``make lint`` (Verilator and slang) before its test runs, so a mutant that is not legal SystemVerilog is reported as not building.
 A build error or a wall-clock time-out is never counted as a kill, while the simulated-time watchdog of the unit tests is.
 Only failed tests kill (pytest exit 1). An interrupt, an internal or usage error or an empty collection (exits 2 to 5) means that the test did not run, and the row fails.
-The two rows marked ``no`` are waived with their reasons in the table, and a row with any other mark than ``yes``, ``equiv`` or ``no`` fails the run.
+The rows marked ``no`` are waived with their reasons in the table, and a row with any other mark than ``yes``, ``equiv`` or ``no`` fails the run.
 
 ``make mutants`` runs ``MUTANT_JOBS`` rows at a time, by default half the cores that the process may use, because each row compiles its unit test on two (``GMD_BUILD_JOBS``).
 Rows start longest first, by the wall seconds per test in ``run.py``, and a test or proof that is not listed starts among the long ones.
@@ -375,22 +375,127 @@ Rows proved equivalent
 
    * - row
      - why the outputs cannot differ
-   * - 10, 17, 20
+   * - 10, 17, 20, 58, 72
      - the widened loop writes past the end of its array, which changes nothing
    * - 28
      - both branches give the largest exponent when it equals the limit
-   * - 39 (``gmd_min_tracker``, stream guard of the record)
-     - proved under the rotation rules of ``gmd_min_tracker_legal.sv``, see below
    * - 42 (``gmd_perm_chol``, normalization of the reciprocal input)
      - at beta = 30 both branches pass lambda_D on unshifted
 
-Row 39 lets the record take stream ``tag.num_streams`` as well.
-The front end sends rotations 0 to N - 1 in order with ``last_rot`` on rotation N - 1, so no rotation at or above the stream count is written or completes a record, and no legal stimulus can show the mutant.
-The harness assumes exactly these rules after each reset: rotations in order from 0, each below ``tag.num_streams``, at most 4 streams, and ``last_rot`` on rotation N - 1.
+Row 39 lets the record take stream ``tag.num_streams`` as well, and row 46 resets the tracker's half register to 1.
+The front end sends rotations 0 to N - 1 in order with ``last_rot`` on rotation N - 1, so no rotation at or above the stream count is written or completes a record, and no legal stimulus can show row 39.
+Before pair mode the harness assumed exactly these rules after each reset: rotations in order from 0, each below ``tag.num_streams``, at most 4 streams, and ``last_rot`` on rotation N - 1.
 Gaps, resets, data and stream counts that change between vectors stay free.
-Row 38, which the unit test catches, fails the same harness proof with a counterexample at step 14 (a wrong ``ill``), so the assumptions do let records through to the comparison.
+Row 38, which the unit test catches, failed the same harness proof with a counterexample at step 14 (a wrong ``ill``), so the assumptions did let records through to the comparison.
+The harness now also lets pair vectors through by the slice rules: four consecutive slices per rotation, one rotation at 2 streams and two otherwise with ``last_rot`` on the last, both soft streams distinct and below the stream count, and a vector that keeps its form.
+
+On the tracker with pair mode neither harness proof finishes, so rows 39 and 46 are waived.
+Each was run alone with ``python3 dv/mutants/run.py ID`` and the proof limit of 1,800 s, on the shared machine beside a coverage run and other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - Yosys preparation of the two copies, to the AIG
+     - PDR until the limit
+     - peak memory (sum over the row's processes, sampled every 5 s)
+   * - 39
+     - 1,166 s (965 s in the first step)
+     - 634 s without a verdict
+     - 12.2 GB
+   * - 46
+     - 1,015 s (813 s in the first step)
+     - 785 s without a verdict
+     - 12.3 GB
 
 Row 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D) is caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``.
+
+Pair mode rows
+~~~~~~~~~~~~~~
+
+Rows 65 to 76 were drawn with ``draw.py`` over the candidate pair files, the minimum tracker, the SIC lane and array, the sequencer, job control, the permuted Cholesky unit and the DRSD front end.
+No line of the SIC units, the permuted Cholesky unit or the front end was drawn.
+We ran them with ``python3 dv/mutants/run.py --jobs 2`` and ``GMD_BUILD_JOBS=1`` on the shared machine, beside a coverage run and other work at a load average of 6 to 15.
+The times include the mutated copy's lint and the test's compile, and they are longer than in ``make mutants`` with two build jobs per row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - test
+     - outcome
+     - wall time
+   * - 65
+     - ``gmd_det_seq``, credit count
+     - ``dv/unit/det_seq``
+     - killed
+     - 80 s
+   * - 66
+     - ``gmd_job_ctrl``, record count of the completion
+     - ``dv/unit/job_ctrl``
+     - killed
+     - 233 s
+   * - 67
+     - ``gmd_job_ctrl``, ``CHAIN_ERR`` status
+     - ``dv/unit/job_ctrl``
+     - killed
+     - 242 s
+   * - 68
+     - ``gmd_det_seq``, ``s_axis_vec_tready``
+     - ``dv/unit/det_seq``
+     - killed
+     - 84 s
+   * - 69
+     - ``gmd_min_tracker``, record queue bypass
+     - ``dv/unit/min_tracker``
+     - killed
+     - 176 s
+   * - 70
+     - ``gmd_cand_pair_near``, I distance term
+     - ``dv/unit/cand_gen``
+     - killed
+     - 348 s
+   * - 71
+     - ``gmd_det_seq``, streams of the prior record
+     - ``dv/unit/det_seq``
+     - survived, waived
+     - 267 s
+   * - 72
+     - ``gmd_det_seq``, LLR count of the record
+     - ``dv/unit/det_seq``
+     - survived, proved equivalent
+     - 266 s, proof 22 s
+   * - 73
+     - ``gmd_min_tracker``, reset of the output stage
+     - ``dv/unit/min_tracker``
+     - killed
+     - 179 s
+   * - 74
+     - ``gmd_cand_pair``, levels of a over the base set
+     - ``dv/unit/cand_gen``
+     - OUT74
+     - 443 s
+   * - 75
+     - ``gmd_cand_pair_est``, conditional estimate
+     - ``dv/unit/cand_gen``
+     - killed
+     - 371 s
+   * - 76
+     - ``gmd_cand_pair_near``, point list
+     - ``dv/unit/cand_gen``
+     - killed
+     - 337 s
+
+Row 71 widens the loop over the streams of a prior record to ``NUM_STREAMS``.
+At 8 streams it writes past the end of the record, and at 4 and 2 streams it fills stream ``NUM_STREAMS``, whose bit count is zero for every descriptor the registers accept, so each of its slots is cleared again.
+``equiv.py`` proves a unit at its default parameters only, which would cover just the 8-stream case, so the row is waived instead.
+Row 72 is proved through ``dv/mutants/gmd_det_seq_flat.sv``, which gives the sequencer flat ports. The same flow reports row 15 of that unit as not proved.
+ROW74TEXT
+
+The 17 older test rows on files that pair mode changed (rows 1, 3, 5, 8, 13, 15, 31, 32, 35 to 38, 43 to 45, 47 and 64) were run the same way, each found its line, and all were killed in 80 s to 168 s.
+Rows 43 and 45 name lines that now appear twice in ``gmd_job_chains.sv``, so they give the lines' new places, and row 31 follows the front end's last-rotation compare, which now uses the rotation count of the vector's form.
+The full ``make mutants`` has not been run on this RTL.
 
 A row left the table because its mutated file does not build under ``make lint``.
 It started the z delay loop of the DRSD front end two stages early, so the loop indexed outside ``z_q`` and wrote ``z_q[Z_STAGE]`` procedurally beside the output port of the rounding unit, and slang stops on both.
@@ -885,6 +990,49 @@ Hit counts are of an earlier ``make coverage`` run at ``JOBS=2``, large and smal
      - 178,315, 50,158, 4,249
 
 The other checkers hold 14 cover points. 13 of them were hit in that run, and ``buffer_nearly_full`` is the exclusion above.
+
+Pair mode points
+~~~~~~~~~~~~~~~~
+
+The checkers of the candidate generator, the sequencer, the front end, job control, the minimum tracker and the SIC array hold 45 cover points of pair mode, and ``gmd_top_cov.sv`` holds none.
+``make coverage`` has not been completed on the pair mode RTL. At ``JOBS=2`` on the shared machine, beside mutant proofs and other work, the two top-level models took about 22 minutes to build and the first two items about 40 minutes, so the run was stopped.
+The counts below are of the unit tests of the pair path alone: ``dv/unit/cand_gen``, ``det_seq``, ``min_tracker``, ``sic``, ``drsd_front``, ``perm_chol``, ``drsd_chain``, ``job_ctrl`` and ``llr_assembler`` with ``GMD_COVERAGE=1``, pytest ``-n 2``, 38 items passed in 517 s, judged by ``dv/coverage/report.py``.
+The report counts 56 points in the checkers that these tests bind, 39 of them of pair mode, and every one was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - pair points
+     - fewest hits
+   * - ``gmd_cand_gen_chk``
+     - 9 stream mixes, a single counter point, a counter point of a, three counter points of b
+     - 401 (three counter points of b)
+   * - ``gmd_det_seq_chk``
+     - ``pair_at_rate``, ``pair_waits_for_form``, ``pair_after_one_stream``, ``one_stream_after_pair``, ``pair_erasure``
+     - 12 (``one_stream_after_pair``)
+   * - ``gmd_drsd_front_chk``
+     - 7, from ``pair_vector_streams`` to ``pair_with_priors``
+     - 38 (``pair_after_one_stream``)
+   * - ``gmd_job_ctrl_chk``
+     - ``pair_pass_taken``, ``pair_repass_taken``, ``pair_refused``, ``repass_staged_pair_ignored``
+     - 9 (``pair_repass_taken``)
+   * - ``gmd_min_tracker_chk``
+     - 8, vectors of 2, 3 and 4 streams to a change of form
+     - 34 (change of form)
+   * - ``gmd_sic_array_chk``
+     - 9, vectors of 2, 3 and 4 streams to both changes of form
+     - 2 (one-stream after pair)
+
+Verilator merges the instances of a generate loop whose body holds a cover property, so the nine stream mixes of the candidate generator are counted as three points, one per constellation of a.
+A mix of b that no test sends would not show there, and ``pair_random_mixes`` asserts every mix itself.
+The same run covered 2,667 of 2,749 lines (97.0 %) and 2,695 of 2,780 branches (96.9 %) of the files these tests simulate. These are not the figures of the whole RTL.
+The branches missed in the files that pair mode changed are:
+
+* the constellation case items of ``axis_bits`` in ``gmd_cand_pair_counter`` and of ``axis_levels`` in ``gmd_cand_pair_near``, which are constant functions,
+* early returns of functions: the clamps of r in ``gmd_drsd_front`` (lines 93, 94, 102, 103), the guard saturation and the partition merge in ``gmd_min_tracker`` (96, 97, 103, 104) and the rotation count in ``gmd_perm_chol`` (135, 136),
+* the removal of a one-stream counter point that another bit already names, in ``gmd_cand_gen`` (189, 190),
+* the else branches at lines 367 and 368 of ``gmd_min_tracker``, where a pair rotation's stream was already written by an earlier rotation of the vector. The tracker's unit test sends 3-stream pair vectors (858 hits of that point) and still leaves both branches untaken, and the top-level tests were not run with coverage.
 
 Run time
 ~~~~~~~~

@@ -175,11 +175,12 @@ Targets are the requirements' figures. Each result names the make target that me
 | reset alone, in traffic and with a chain retained, each build: handshake outputs in reset and in the first cycle after `rst_n` rises, a transfer offered on every port in that cycle | every handshake output low in both, the transfers taken from the second cycle, the APB access answered with no wait state, everything after the reset bit-exact | as specified | `make test`, `dv/top/test_top.py` `reset_mid_traffic` and `reset_when_idle`, `dv/top/test_chain.py` `reset_mid_repass` and `reset_with_chain_retained`, `dv/top/test_drsd.py` `drsd_reset_mid_traffic` |
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
-| RTL line and branch coverage, unit and top-level tests, both builds | 4,827 of 4,992 lines (96.7 %) and 5,477 of 5,615 branches (97.5 %) | 90 % and 90 % | `make coverage` |
-| functional cover points hit | 173 of 173 | all | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 4,827 of 4,992 lines (96.7 %) and 5,477 of 5,615 branches (97.5 %), on the RTL before pair mode. Not completed on the pair mode RTL | 90 % and 90 % | `make coverage` |
+| functional cover points hit | 173 of 173, on the RTL before pair mode | all | `make coverage` |
+| pair mode cover points, the unit tests of the pair path alone with coverage | 39 of 39 as the report counts them (45 cover properties, the nine stream mixes merged into three), all 56 points of those tests' checkers hit, 38 items passed | all | `GMD_COVERAGE=1 pytest` of nine unit test folders, `dv/coverage/report.py` (verification section, "Pair mode points") |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `make mutants` |
+| deliberate one-line RTL faults (mutants) | on the pair mode RTL, 26 of 26 test rows run were killed (the 17 older rows on changed files and 9 of the 12 new ones), rows 17, 42 and 72 proved equivalent, 6 rows waived (27, 39, 46, 49, 71, 74). The full `make mutants` was not run on this RTL. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
@@ -212,6 +213,7 @@ Missed targets:
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
+- Six mutant rows are waived against the target of at most two. Rows 27 and 49 were waived before pair mode. The harness proofs of rows 39 and 46 on the minimum tracker with pair mode did not finish within the 1,800 s limit. Yosys took 1,166 s and 1,015 s to prepare them at up to 12.3 GB, and PDR gave no verdict in the rest. Row 71 changes only a stream beyond the build's stream count, which no accepted descriptor uses, and row 74 reads past the end of two arrays, and neither has a proof (verification section, "Pair mode rows").
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
 Limitations:
@@ -238,7 +240,7 @@ Weaknesses found by probes or by reasoning:
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones. Mutant rows are ordered the same way by the times per test and per proved module in `dv/mutants/run.py`.
-- The two harness proofs of the minimum tracker's mutants (rows 39 and 46) start together at the head of `make mutants` and held 5.5 GB each for several minutes while Yosys prepared them, the most memory of any CI step. With the two other proofs of the first wave they take about 14 GB beside the tail of the test run. On the shared machine the kernel once ended both for lack of memory when other work grew after they had started, which fails `make mutants` (verification section).
+- The harness proofs of the minimum tracker's mutants (rows 39 and 46) no longer run in `make mutants`, because they do not finish on the tracker with pair mode. Run alone, each held up to 12.3 GB while Yosys prepared it (verification section).
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top.
 - A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
