@@ -74,8 +74,10 @@ module gmd_top_chk
   localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
   // A taken vector's record has left within this many cycles of its take when tready was
   // high throughout: the 4-stream DRSD path's 83 cycles to the first beat, one more beat,
-  // and a margin for the output register.
+  // and a margin for the output register. A pair record of 3 or 4 streams takes 20 cycles more,
+  // from the 4-cycle rotation step and the pair candidate generator's 24 + 3 cycles in place of 8.
   localparam int unsigned PROGRESS_BOUND = 88;
+  localparam int unsigned PAIR_PROGRESS_BOUND = 108;
 
   typedef struct packed {
     logic [PKT_ID_W-1:0] pkt_id;
@@ -122,6 +124,8 @@ module gmd_top_chk
   logic       [  COUNT_W-1:0]   cycle;
   logic       [  COUNT_W-1:0]   ready_from;  // first cycle of the current run of tready high
   logic       [  COUNT_W-1:0]   take_cycle     [TAKE_QUEUE];
+  logic                         take_pair      [TAKE_QUEUE];
+  logic                         in_pair;  // the started packet is a DRSD pair packet
   logic       [TAKE_QUEUE_W-1:0] take_head;
   logic       [TAKE_QUEUE_W-1:0] take_tail;
   logic                         oldest_waiting;
@@ -161,6 +165,7 @@ module gmd_top_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_packet   <= 1'b0;
+      in_pair     <= 1'b0;
       pkt_head    <= '0;
       pkt_tail    <= '0;
       pkt_pending <= '0;
@@ -169,6 +174,7 @@ module gmd_top_chk
       if (det_head_take) begin
         in_packet <= 1'b1;
         in_pkt_id <= det_head_desc.pkt_id;
+        in_pair <= det_head_desc.mode == MODE_DRSD && det_head_desc.pair;
         in_expected <= COUNT_W'(det_head_desc.num_sc) * COUNT_W'(det_head_desc.num_sym);
         in_taken <= '0;
       end else if (vec_take) begin
@@ -211,6 +217,7 @@ module gmd_top_chk
       if (!m_axis_llr_tready) ready_from <= cycle + 1'b1;
       if (vec_take) begin
         take_cycle[take_tail] <= cycle;
+        take_pair[take_tail] <= in_pair;
         take_tail <= take_tail + 1'b1;
       end
       if (rec_end) take_head <= take_head + 1'b1;
@@ -226,7 +233,8 @@ module gmd_top_chk
   record_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    oldest_waiting && oldest_take >= ready_from
-                   |-> cycle - oldest_take <= COUNT_W'(PROGRESS_BOUND));
+                   |-> cycle - oldest_take <= COUNT_W'(take_pair[take_head] ?
+                                                       PAIR_PROGRESS_BOUND : PROGRESS_BOUND));
 
   // DETECTION PATHS
   assign drsd_vec_first = drsd_vec_valid && !drsd_vec_half;
