@@ -3224,10 +3224,10 @@ The table comes from ``cd dv/model && python3 -m gmd_model.drsd_pair_study rules
 The scores over all 33 points are 1.000 for SW, 1.013 for NB, 1.265 for SW weak first and 1.281 for NB weak first, so SW stays.
 On the 4x4 points alone SW leads further (NB 1.223, SW weak first 1.553, NB weak first 1.682).
 
-* Enumerating the stronger stream first is better wherever the order matters, by up to a factor of 9 at 4 streams of 16-QAM at 30 dB (36 against 321 errors). The weaker stream is then ranked given the better estimate of the stronger one. Only 64-QAM 20 dB at 4 streams (z -2.8, BER near 0.21) and 16-QAM 15 dB at 3 streams (z -0.6) go the other way, neither by a z of -3.
+* Enumerating the stronger stream first makes fewer errors at nearly every point where the order matters, up to 9 times fewer at 4 streams of 16-QAM at 30 dB (36 against 321 errors). Only 64-QAM 20 dB at 4 streams (z -2.8, BER near 0.21) and 16-QAM 15 dB at 3 streams (z -0.6) go the other way for SW, neither with a z of -3 or below.
 * At 4 streams NB makes more errors than SW at every point but 64-QAM 20 dB, with z of 3 or more at QPSK 15 dB, 16-QAM 20 to 30 dB and 64-QAM 30 and 35 dB, and up to 2.2 times as many at 64-QAM 35 dB.
 * At 3 streams NB is better than SW at 16-QAM from 20 dB and at 64-QAM from 25 dB (z from -3.2 to -13.6), with 15 % fewer errors by the score. A rule that pairs neighbours at 3 streams and keeps SW at 4 would take this gain, but it is none of the candidates, and we leave that choice to the design.
-* QPSK at 2 and 3 streams gives the same decisions under every rule. All 16 pairs are examined, and with one QPSK hard layer the slicer picks the nearest point, so the search is exhaustive and the signs are those of max-log.
+* QPSK at 2 and 3 streams gives the same decisions under every rule. All 16 pairs are examined, and at 3 streams the one hard layer is sliced by sign, which is its best point because every QPSK point has the same energy. The search is therefore exhaustive and the signs are those of max-log.
 
 The provisional rule of the pair mode section stands: the strongest stream with the weakest, the stronger of the pair enumerated first.
 
