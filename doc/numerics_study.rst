@@ -3737,7 +3737,7 @@ It is no worse than MMSE at every point where the target applies.
 
 The table comes from ``cd dv/model && python3 -m gmd_model.drsd_pair_study ber``, which ran for about 35 minutes on a shared machine, nearly all of it in the 64-QAM max-log columns.
 ``make test`` runs the grid without max-log in ``dv/model/test_drsd_pair_figures.py::test_pair_ber_targets``, one item per point for both targets, and takes the points where max-log is worse than MMSE from a list in that file.
-``test_maxlog_against_mmse_is_the_listed_one`` measures that list again, at QPSK and 16-QAM in every run and at 64-QAM only with ``GMD_LONG=1``.
+``test_maxlog_against_mmse_is_the_listed_one`` measures that list again, at QPSK and 16-QAM in every run and at 64-QAM only with ``GMD_LONG=1``, where its six items took 35 minutes with two workers on a shared machine.
 
 Iterative detection and decoding
 --------------------------------
