@@ -38,7 +38,7 @@ The hard streams of a rotation fill layer 1 and then layer 0 in V-BLAST order, s
 Unused streams take the remaining low layers in index order (at 3 streams stream 3 is layer 0, at 2 streams streams 2 and 3 are layers 0 and 1).
 Each stream takes its LLRs from the first rotation in which it is soft, so at 3 streams the LLRs of a come from rotation 0 and rotation 1 gives those of c only.
 
-The rule pairs the strongest stream with the weakest and enumerates the stronger stream of a pair first. The numerics study compared it with pairs of neighbours in the order and with the other order within a pair, and it made the fewest errors over the rho 0.7 BER grid at 2, 3 and 4 streams (Numerics study, "Pairing rule").
+The rule pairs the strongest stream with the weakest and enumerates the stronger stream of a pair first. Rotation 1 at 3 streams is the exception, because a stays the stream that both rotations enumerate, so the weaker stream o_2 goes first there. The numerics study compared it with pairs of neighbours in the order and with the other order within a pair, and it made the fewest errors over the rho 0.7 BER grid at 2, 3 and 4 streams (Numerics study, "Pairing rule").
 
 Preprocessing and state
 -----------------------
@@ -70,7 +70,7 @@ The candidate set of the rotation is a set of pairs (x_b, x_a):
 A pair that two slots name is listed once.
 A counter-hypothesis of b has x_b' outside B and one of a has an x_a that no base pair has, so neither repeats a base pair and the two kinds never meet.
 Eight nearest points leave at most three bit slots of a stream with one value (at 64-QAM an estimate at (19, 0) in grid units takes the whole column of I = 7), so a rotation has at most 6 counter-hypotheses and at most 70 pairs.
-A rotation needs the conditional estimates of the points in B and of up to three points x_b', at most 11.
+A rotation needs the conditional estimates of the points in B and of up to three points x_b', at most 11, and two QPSK streams need none.
 Bit slots follow the record order of the interface section, I axis MSB first, then Q.
 
 The order of the pairs and their spread over the rotation's 4 cycles are the candidate generator's, and nothing after it depends on them.
