@@ -102,6 +102,7 @@ rtl/units/drsd/gmd_drsd_front_rot.sv
 rtl/units/drsd/gmd_drsd_front.sv
 rtl/units/drsd/gmd_cand_gen_axis.sv
 rtl/units/drsd/gmd_cand_gen_member.sv
+rtl/units/drsd/gmd_cand_pair_shape.sv
 rtl/units/drsd/gmd_cand_pair_near.sv
 rtl/units/drsd/gmd_cand_pair_counter.sv
 rtl/units/drsd/gmd_cand_pair_est.sv

@@ -77,12 +77,19 @@ module gmd_cand_pair
   end
 
   // ROTATION RING
-  // Pair rotations come at most once every 4 cycles, so at most six are in flight between input
-  // and the output register, and the rotation and tag wait in a ring rather than a full pipeline.
-  rot_t                  ring_rot  [RING];
-  vec_tag_t              ring_tag  [RING];
-  logic     [RING_W-1:0] write_ptr;
-  logic     [RING_W-1:0] read_ptr;
+  // At most six pair rotations are in flight, because they come at most once every 4 cycles.
+  // Their rotations and tags wait in a ring of 8 words on a two-port RAM, because even that ring
+  // passes the flop limit. The word read in the cycle before slice 0 stays on the RAM output
+  // until the next read.
+  typedef struct packed {
+    rot_t     rot;
+    vec_tag_t tag;
+  } ring_word_t;
+
+  ring_word_t              ring_in;
+  ring_word_t              ring_out;
+  logic       [RING_W-1:0] write_ptr;
+  logic       [RING_W-1:0] read_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,12 +101,20 @@ module gmd_cand_pair
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      ring_rot[write_ptr] <= in_rot;
-      ring_tag[write_ptr] <= in_tag;
-    end
-  end
+  assign ring_in = '{rot: in_rot, tag: in_tag};
+
+  gmd_ram_1r1w #(
+      .WIDTH($bits(ring_word_t)),
+      .DEPTH(RING)
+  ) u_ring (
+      .clk  (clk),
+      .we   (in_valid),
+      .waddr(write_ptr),
+      .wdata(ring_in),
+      .re   (valid_q[ASSEMBLE]),
+      .raddr(read_ptr),
+      .rdata(ring_out)
+  );
 
   // STREAM FIELDS
   stream_a_t stream_a_q[1:HOLD+PAIR_SLICES-1];
@@ -444,16 +459,6 @@ module gmd_cand_pair
   end
 
   // OUTPUT
-  rot_t     out_rot_q;
-  vec_tag_t out_tag_q;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ASSEMBLE]) begin
-      out_rot_q <= ring_rot[read_ptr];
-      out_tag_q <= ring_tag[read_ptr];
-    end
-  end
-
   always_comb begin
     out_slice = '0;
     for (int slice = 0; slice < PAIR_SLICES; slice++) begin
@@ -463,8 +468,8 @@ module gmd_cand_pair
 
   assign out_valid      = |valid_q[LAST:ASSEMBLE+1];
   assign out_last_slice = valid_q[LAST];
-  assign out_rot        = out_rot_q;
-  assign out_tag        = out_tag_q;
+  assign out_rot        = ring_out.rot;
+  assign out_tag        = ring_out.tag;
   assign out_cand_valid = list_valid_q[0];
   assign out_cand_b     = list_b_q[0];
   assign out_cand_a     = list_a_q[0];

@@ -33,14 +33,13 @@ module gmd_cand_pair_counter
                                                      input logic [QAM_W-1:0] code);
     logic [2:0] index;
     logic [2:0] label;
-    logic [AXIS_BITS-1:0] bits;
     index = grid - 3'((LEVELS - (1 << axis_bits(code))) / 2);
     label = index ^ (index >> 1);
-    bits  = '0;
-    for (int j = 0; j < AXIS_BITS; j++) begin
-      if (j < axis_bits(code)) bits[j] = label[axis_bits(code)-1-j];
-    end
-    return bits;
+    case (code)
+      QAM_4:   return {2'b00, label[0]};
+      QAM_16:  return {1'b0, label[0], label[1]};
+      default: return {label[0], label[1], label[2]};
+    endcase
   endfunction
 
   function automatic logic signed [LEVEL_W-1:0] level_of(input logic [2:0] grid);

@@ -29,7 +29,6 @@ module gmd_cand_pair_near
   localparam int unsigned W_W = IN_W + 5;
   localparam int unsigned SUM_W = W_W + 1;
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned SLOT_W = 4;
 
   // Grid index a stands for the level 2a - 7 of the 64-QAM axis, so the smaller constellations
   // use the middle indices and every midpoint between two levels is a multiple m g.
@@ -237,7 +236,7 @@ module gmd_cand_pair_near
 
   // STAGE 6, MEMBERSHIP
   logic [COUNT_W-1:0] count[LEVELS][LEVELS];
-  logic [LEVELS-1:0][LEVELS-1:0] member_q[6:STAGES-1];
+  logic [LEVELS-1:0][LEVELS-1:0] member_q;
 
   always_comb begin
     for (int p = 0; p < LEVELS; p++) begin
@@ -268,58 +267,48 @@ module gmd_cand_pair_near
   always_ff @(posedge clk) begin
     for (int p = 0; p < LEVELS; p++) begin
       for (int q = 0; q < LEVELS; q++) begin
-        member_q[6][p][q] <= in_stair(p, q) && p < axis_levels(code_q[5]) &&
+        member_q[p][q] <= in_stair(p, q) && p < axis_levels(code_q[5]) &&
             q < axis_levels(code_q[5]) && count[p][q] < COUNT_W'(CUT);
       end
     end
   end
 
-  always_ff @(posedge clk) member_q[7] <= member_q[6];
-
-  // STAGE 7, LIST POSITIONS AND USED LEVELS
-  logic [LEVELS-1:0][SLOT_W-1:0] row_offset;
-  logic [LEVELS-1:0][LEVELS-1:0][SLOT_W-1:0] slot_q;
+  // STAGE 7, LIST SHAPE AND USED LEVELS
+  logic [CUT-1:0] shape_valid;
+  logic [CUT-1:0][2:0] shape_row;
+  logic [CUT-1:0][2:0] shape_column;
+  logic [CUT-1:0] slot_valid_q;
+  logic [CUT-1:0][2:0] slot_row_q;
+  logic [CUT-1:0][2:0] slot_column_q;
   logic [LEVELS-1:0] used_i_q;
   logic [LEVELS-1:0] used_q_q;
 
-  always_comb begin
-    logic [SLOT_W-1:0] running;
-    running = '0;
-    for (int p = 0; p < LEVELS; p++) begin
-      row_offset[p] = running;
-      for (int q = 0; q < LEVELS; q++) running = running + SLOT_W'(member_q[6][p][q]);
-    end
-  end
+  gmd_cand_pair_shape u_shape (
+      .member(member_q),
+      .valid (shape_valid),
+      .row   (shape_row),
+      .column(shape_column)
+  );
 
   always_ff @(posedge clk) begin
-    used_i_q <= '0;
-    used_q_q <= '0;
+    slot_valid_q  <= shape_valid;
+    slot_row_q    <= shape_row;
+    slot_column_q <= shape_column;
+    used_i_q      <= '0;
+    used_q_q      <= '0;
     for (int p = 0; p < LEVELS; p++) begin
-      for (int q = 0; q < LEVELS; q++) slot_q[p][q] <= row_offset[p] + SLOT_W'(q);
-      if (member_q[6][p][0]) used_i_q[order_i_q[6][p]] <= 1'b1;
-      if (member_q[6][0][p]) used_q_q[order_q_q[6][p]] <= 1'b1;
+      if (member_q[p][0]) used_i_q[order_i_q[6][p]] <= 1'b1;
+      if (member_q[0][p]) used_q_q[order_q_q[6][p]] <= 1'b1;
     end
   end
 
   // STAGE 8, POINT LIST
   always_ff @(posedge clk) begin
     for (int s = 0; s < CUT; s++) begin
-      point_t chosen;
-      logic   found;
-      chosen = '0;
-      found  = 1'b0;
-      for (int p = 0; p < LEVELS; p++) begin
-        for (int q = 0; q < LEVELS; q++) begin
-          if (member_q[7][p][q] && slot_q[p][q] == SLOT_W'(s)) begin
-            chosen.i = chosen.i | level_of(order_i_q[7][p]);
-            chosen.q = chosen.q | level_of(order_q_q[7][q]);
-            found    = 1'b1;
-          end
-        end
-      end
-      out_point[s] <= chosen;
-      out_valid[s] <= found;
+      out_point[s].i <= level_of(order_i_q[7][slot_row_q[s]]);
+      out_point[s].q <= level_of(order_q_q[7][slot_column_q[s]]);
     end
+    out_valid  <= slot_valid_q;
     out_used_i <= used_i_q;
     out_used_q <= used_q_q;
   end
