@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from common.watchdog import WATCHDOG
-from common.runner import run
+from common.runner import lib_files, run
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
 if str(MODEL) not in sys.path:
@@ -23,10 +23,12 @@ LATENCY = 8
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
+    *lib_files(),
     "rtl/if/gmd_rot_if.sv",
     "rtl/if/gmd_cand_if.sv",
     "rtl/units/drsd/gmd_cand_gen_axis.sv",
     "rtl/units/drsd/gmd_cand_gen_member.sv",
+    "rtl/units/drsd/gmd_cand_pair_shape.sv",
     "rtl/units/drsd/gmd_cand_pair_near.sv",
     "rtl/units/drsd/gmd_cand_pair_counter.sv",
     "rtl/units/drsd/gmd_cand_pair_est.sv",

@@ -79,7 +79,7 @@ def real_rotations(name, num_streams, qam, counter_hyp, num_sc=16, snr_db=20.0):
                 "ill": state["ill"], "lambda_inv": state["lambda_inv"], "mu": entry["mu"], "rho": entry["rho"],
                 "s": entry["s"], "g": entry["g"], "z": entry["z"], "layer_qam": entry["layer_qam"],
                 "layer_used": [int(u) for u in entry["layer_used"]], "last_rot": int(rot == len(entries) - 1),
-                "rot": rot})
+                "rot": rot, "perm": entry["perm"]})
     return out
 
 
@@ -190,9 +190,9 @@ class PairBench:
         assert not self.expected and self.current is None
 
 
-def level_grid_estimate(g, steps_i, steps_q, quarter):
-    """z on the grid of g / quarter steps."""
-    return (steps_i * g // quarter, steps_q * g // quarter)
+def grid_estimate(g, steps_i, steps_q, divisor):
+    """z on the grid of steps g / divisor."""
+    return (steps_i * g // divisor, steps_q * g // divisor)
 
 
 # TESTS
@@ -241,8 +241,8 @@ async def pair_real_rotations(dut):
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def pair_dense_grid(dut):
-    """z_3 over a grid of quarter steps of g_3 from -10 g_3 to 10 g_3 and one far point, with rho_23
-    so that the conditional estimates cross the grid of a, g small and g = 0."""
+    """z_3 on a grid from -10 g_3 to 10 g_3 (steps of g_3 / 2, or 5 g_3 / 4 for small g_3) and at far
+    points, rho_23 near a level step so that the estimates of a cross its cells, g small and g = 0."""
     rng = random.Random(47)
     bench = PairBench(dut)
     await bench.start()
@@ -255,8 +255,8 @@ async def pair_dense_grid(dut):
             for step_q in steps:
                 fields = random_layers(rng, code_b, code_a, g3=g3)
                 fields["g"][2] = g2
-                fields["z"][3] = level_grid_estimate(max(g3, 1), step_i, step_q, 4)
-                fields["z"][2] = level_grid_estimate(max(g2, 1), rng.randint(-40, 40), rng.randint(-40, 40), 4)
+                fields["z"][3] = grid_estimate(max(g3, 1), step_i, step_q, 4)
+                fields["z"][2] = grid_estimate(max(g2, 1), rng.randint(-40, 40), rng.randint(-40, 40), 4)
                 # rho of about a level step moves the estimates of a across its cells
                 fields["rho"][RHO_INDEX] = (rng.randint(-2, 2) * max(g2, 1) // 2 + rng.choice([0, 1, -1]),
                                             rng.randint(-2, 2) * max(g2, 1) // 2)

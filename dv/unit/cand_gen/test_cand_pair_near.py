@@ -13,6 +13,7 @@ from unit.drsd_front.rot_fields import unpack_points
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
+    "rtl/units/drsd/gmd_cand_pair_shape.sv",
     "rtl/units/drsd/gmd_cand_pair_near.sv",
     "dv/unit/cand_gen/gmd_cand_pair_near_tb.sv",
 ]
@@ -52,12 +53,28 @@ def grid(level):
     return (level + 7) // 2
 
 
+def shape_of(points, z, g, code):
+    """Row lengths of the points in the rank grid, longest first."""
+    order_i = axis_order(z[0], g, code)
+    rows = [0] * len(order_i)
+    for point in points:
+        rows[order_i.index(point[0])] += 1
+    return tuple(length for length in rows if length)
+
+
+# Staircase shapes that a scan of estimates on steps of 1/8 level out to 12 levels and on coarser
+# steps out to 300 levels reaches, per constellation. Seven of the 22 staircases of 8 cells (those
+# with a row of one below a longer row of one, such as 6, 1, 1) never occurred there.
+REACHED_SHAPES = {1: 1, 2: 7, 3: 15}
+
+
 # HARNESS
 class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.pending = deque()
         self.checked = 0
+        self.shapes = {code: set() for code in (1, 2, 3)}
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -78,6 +95,7 @@ class Bench:
         dut = self.dut
         context = f"z {z} g {g} code {code}"
         want = eight_nearest(z, g, code)
+        self.shapes[code].add(shape_of(want, z, g, code))
         flags = int(dut.out_valid.value)
         count = bin(flags).count("1")
         assert flags == (1 << count) - 1, f"{context}: valid {flags:#x} not packed"
@@ -125,12 +143,15 @@ async def dense_grid(dut):
         estimates += [((i * g // 2, q * g // 2), g, code) for i in range(-16, 17) for q in range(-16, 17)]
     # Far outside, such as (19, 0), on the axes, the diagonals and at full scale
     for code in (1, 2, 3):
-        for far in ((19, 0), (0, 19), (-19, 0), (0, -19), (19, 19), (-19, 19), (19, -1), (100, 3), (-1000, -7)):
+        for far in ((19, 0), (0, 19), (-19, 0), (0, -19), (19, 19), (-19, 19), (19, -1), (-1, 16), (16, 1),
+                    (100, 3), (-1000, -7)):
             estimates.append(((far[0] * g, far[1] * g), g, code))
         for z in ((Z_MAX, 0), (-Z_MAX - 1, Z_MAX), (Z_MAX, Z_MAX), (-Z_MAX - 1, -Z_MAX - 1)):
             estimates += [(z, G_MAX, code), (z, 1, code), (z, 0, code)]
     sent = await sweep(bench, estimates)
     assert bench.checked == sent
+    seen = {code: len(shapes) for code, shapes in bench.shapes.items()}
+    assert seen == REACHED_SHAPES, f"staircase shapes seen {seen}, expected {REACHED_SHAPES}"
 
 
 @cocotb.test(**WATCHDOG)
