@@ -219,6 +219,9 @@ With g = 0 every distance ties, and every comparison gives way to the point inde
 
 The eight nearest form a staircase in the rank grid, so only the 20 cells with (p + 1)(q + 1) <= 8 can be members, and cells past the constellation's own levels are masked.
 Membership comes from the dominated cells and 107 cross comparisons, as in the one-stream path.
+The members always fill a staircase of exactly 8 cells (4 at QPSK), so their shape is one of the 22 partitions of 8 or the 2 x 2 square.
+The constant table ``gmd_cand_pair_shape``, written by ``rtl/units/gen/gen_cand_pair_shape.py``, matches the 20 member bits against every shape and gives the rank grid cell of each list slot, which replaces a prefix count of the rows.
+A scan of estimates reaches 15 of the shapes at 64-QAM and 7 at 16-QAM, and the table holds all of them so that no input can miss it.
 The engine returns the points (the nearest first, then row by row of the rank grid), both per-axis orders and the levels used on each axis.
 Estimates far outside the constellation, at full scale or with g = 0 need no special case.
 
@@ -250,7 +253,10 @@ Slices
 The pairs fill a list of 72 entries: base pair (k, j) at k A + j with A = min(8, M_a), then the counter pairs of b, then those of a.
 Slice s carries entries 18 s to 18 s + 17, so every slice is packed from index 0.
 A slice can be empty, because a rotation can hold as few as 16 pairs (QPSK with QPSK, all in slice 0).
-Every slice carries the rotation and tag, which wait in a ring of 8 entries instead of a 24-stage pipeline, because at most six pair rotations are in flight.
+Every slice carries the rotation and tag.
+At most six pair rotations are in flight, so the rotations and tags wait in a ring of 8 words of 1,176 bits on ``gmd_ram_1r1w`` rather than in a 24-stage pipeline.
+Even the ring passes the 4,096-bit flop limit, so it is placed on register file macros.
+The word is read in the cycle before slice 0 and stays on the RAM output for the four slices.
 
 Pair latency
 ^^^^^^^^^^^^
@@ -274,7 +280,7 @@ The table gives the cycle in which each register holds its result.
    * - t + 6
      - membership
    * - t + 7
-     - list positions, used levels
+     - list shape, used levels
    * - t + 8
      - the eight points of b
    * - t + 9
@@ -425,6 +431,24 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 13,712
      - 1,205.9
      - 1,107
+   * - ``gmd_cand_gen``, with the pair path
+     - 26,632.8
+     - 167,785
+     - 33,593
+     - 12.4
+     - 2,553
+   * - ``gmd_cand_pair``
+     - 15,995.4
+     - 93,042
+     - 19,809
+     - 163.9
+     - 2,550
+   * - ``gmd_cand_pair_near``
+     - 3,121.0
+     - 23,513
+     - 2,737
+     - 1,408.0
+     - 796
 
 Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's (32.9 % with priors).
 The candidate generator's logic is the same with priors, and its 2,016 more registers are the 252 bits of priors and f in each of its 8 stages.
@@ -434,3 +458,11 @@ Its latest path of the estimate runs from the carried factor through a product c
 The priors add 4,942 registers to the front end: the ring with its read register (3,264), lambda_D and ``perm`` carried to the last stages, f and the layer-order priors.
 The worst slack is still on the rotation select at the entry of the side pipeline.
 The small build has not been synthesized.
+
+The last three rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2`` and the default area recovery margin.
+Area recovery then stops where the estimate reaches 92 % of the clock, so the estimated period of the two larger rows is that aim and not the depth of their logic.
+The engine alone keeps a period of 796 ps.
+The pair path adds 14,442.8 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
+One engine synthesized alone takes 3,121.0 um2, so the four engines make up most of the rest.
+The worst ideal-clock path of the whole unit is still in the one-stream membership (the cell sums of ``gmd_cand_gen_member``), and that of ``gmd_cand_pair`` is in an engine's cell weights.
+The largest run took 44 s and 572 MB.
