@@ -21,11 +21,7 @@ module gmd_cand_pair_counter
   localparam int unsigned SLOTS = 2 * AXIS_BITS;
 
   function automatic int unsigned axis_bits(input logic [QAM_W-1:0] code);
-    case (code)
-      QAM_4:   return 1;
-      QAM_16:  return 2;
-      default: return 3;
-    endcase
+    return code == QAM_4 ? 1 : code == QAM_16 ? 2 : 3;
   endfunction
 
   // Slot j of the axis, MSB first, in bit j of the result
@@ -35,11 +31,8 @@ module gmd_cand_pair_counter
     logic [2:0] label;
     index = grid - 3'((LEVELS - (1 << axis_bits(code))) / 2);
     label = index ^ (index >> 1);
-    case (code)
-      QAM_4:   return {2'b00, label[0]};
-      QAM_16:  return {1'b0, label[0], label[1]};
-      default: return {label[0], label[1], label[2]};
-    endcase
+    return code == QAM_4 ? {2'b00, label[0]} : code == QAM_16 ? {1'b0, label[0], label[1]}
+        : {label[0], label[1], label[2]};
   endfunction
 
   function automatic logic signed [LEVEL_W-1:0] level_of(input logic [2:0] grid);
@@ -75,19 +68,16 @@ module gmd_cand_pair_counter
       end
       for (int j = 0; j < AXIS_BITS; j++) begin
         logic [2:0] first;
-        logic       found;
+        // Ranks past the constellation's levels never win, because a level of the constellation
+        // opposes every constant slot at a lower rank.
         first = '0;
-        found = 1'b0;
         for (int p = LEVELS - 1; p >= 0; p--) begin
           logic [AXIS_BITS-1:0] bits;
           bits = slot_bits(order[p], in_code);
-          if (p < (1 << axis_bits(in_code)) && bits[j] != all_ones[j]) begin
-            first = order[p];
-            found = 1'b1;
-          end
+          if (bits[j] != all_ones[j]) first = order[p];
         end
         slot_valid[axis*AXIS_BITS+j] = in_enable && j < axis_bits(in_code) &&
-            all_ones[j] == any_one[j] && found;
+            all_ones[j] == any_one[j];
         if (axis == 0) begin
           slot_point[axis*AXIS_BITS+j].i = level_of(first);
           slot_point[axis*AXIS_BITS+j].q = level_of(in_order_q[0]);

@@ -37,11 +37,7 @@ module gmd_cand_pair_near
   endfunction
 
   function automatic int unsigned axis_levels(input logic [QAM_W-1:0] code);
-    case (code)
-      QAM_4:   return 2;
-      QAM_16:  return 4;
-      default: return 8;
-    endcase
+    return code == QAM_4 ? 2 : code == QAM_16 ? 4 : 8;
   endfunction
 
   function automatic logic signed [LEVEL_W-1:0] level_of(input logic [2:0] index);
