@@ -341,14 +341,17 @@ module gmd_cand_gen_chk
                    && ((a_ones_next & a_zeros_next) | ~slot_mask_a) == '1);
 
   // PAIR COVER POINTS
-  for (genvar code_b = 1; code_b <= 3; code_b++) begin : g_cover_b
-    for (genvar code_a = 1; code_a <= 3; code_a++) begin : g_cover_a
-      cover property (out_pair && out_last_slice && out_rot.layer_qam[SOFT] == QAM_W'(code_b)
-                      && out_rot.layer_qam[SOFT-1] == QAM_W'(code_a));
-    end
+  // The covers of the stream mixes stay unnamed in one flat loop, so that the coverage report
+  // names each by its loop index and keeps the nine apart.
+  for (genvar mix = 0; mix < 9; mix++) begin : g_cover_mix
+    cover property (out_pair && out_last_slice && out_rot.layer_qam[SOFT] == QAM_W'(mix / 3 + 1)
+                    && out_rot.layer_qam[SOFT-1] == QAM_W'(mix % 3 + 1));
   end
+  cover_counter_hyp_of_b :
   cover property (out_pair && out_last_slice && single_points > 0);
+  cover_counter_hyp_of_a :
   cover property (out_pair && out_last_slice && pair_count_next > base_count + single_points);
+  cover_eleven_estimates :
   cover property (out_pair && out_last_slice && base_points == PAIR_BASE && single_points == 3);
 
 endmodule
