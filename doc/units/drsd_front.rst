@@ -432,23 +432,23 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 1,205.9
      - 1,107
    * - ``gmd_cand_gen``, with the pair path
-     - 26,632.8
-     - 167,785
+     - 26,629.0
+     - 167,727
      - 33,593
-     - 12.4
-     - 2,553
+     - 13.6
+     - 2,555
    * - ``gmd_cand_pair``
-     - 15,995.4
-     - 93,042
+     - 15,974.0
+     - 92,577
      - 19,809
-     - 163.9
-     - 2,550
+     - 165.0
+     - 2,552
    * - ``gmd_cand_pair_near``
-     - 3,121.0
-     - 23,513
+     - 3,144.7
+     - 23,770
      - 2,737
-     - 1,408.0
-     - 796
+     - 1,417.6
+     - 777
 
 Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's (32.9 % with priors).
 The candidate generator's logic is the same with priors, and its 2,016 more registers are the 252 bits of priors and f in each of its 8 stages.
@@ -461,8 +461,8 @@ The small build has not been synthesized.
 
 The last three rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2`` and the default area recovery margin.
 Area recovery then stops where the estimate reaches 92 % of the clock, so the estimated period of the two larger rows is that aim and not the depth of their logic.
-The engine alone keeps a period of 796 ps.
-The pair path adds 14,442.8 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
-One engine synthesized alone takes 3,121.0 um2, so the four engines make up most of the rest.
-The worst ideal-clock path of the whole unit is still in the one-stream membership (the cell sums of ``gmd_cand_gen_member``), and that of ``gmd_cand_pair`` is in an engine's cell weights.
-The largest run took 44 s and 572 MB.
+The engine alone keeps a period of 777 ps.
+The pair path adds 14,439.0 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
+One engine synthesized alone takes 3,144.7 um2, so the four engines make up most of the rest.
+The worst ideal-clock path of the whole unit is on the one-stream path (the squared offsets of ``gmd_cand_gen_axis``), and that of ``gmd_cand_pair`` is in an engine's cell weights.
+The largest run took 29 s and 604 MB.
