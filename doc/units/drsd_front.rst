@@ -376,7 +376,7 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
    * - ``random_estimates``
      - 6,000 random estimates and gains over the whole input range
    * - ``dv/unit/cand_gen/test_cand_gen_chk.py``
-     - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), each of which must fire its own assertion
+     - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), then on two legal pair rotations (every QPSK pair, and 16-QAM b at the edge with QPSK a and the counter-hypothesis of b) and five broken ones (a repeated pair, a QPSK level outside the grid, an unopposed constant slot, an extra pair with ``counter_hyp`` clear, slices a cycle early), each of which must fire its own assertion
 
 The front end tests compare every field of ``rot_t`` and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4).
 The pair tests compare the pairs of each rotation with ``drsd_pair.candidate_pairs`` as a set with its count, and check the slice numbers, ``last_slice``, the packing and the rotation and tag on every slice.
