@@ -219,9 +219,9 @@ With g = 0 every distance ties, and every comparison gives way to the point inde
 
 The eight nearest form a staircase in the rank grid, so only the 20 cells with (p + 1)(q + 1) <= 8 can be members, and cells past the constellation's own levels are masked.
 Membership comes from the dominated cells and 107 cross comparisons, as in the one-stream path.
-The members always fill a staircase of exactly 8 cells (4 at QPSK), so their shape is one of the 22 partitions of 8 or the 2 x 2 square.
+The members always fill exactly 8 of these cells (4 at QPSK), so their shape is one of the 22 partitions of 8 or the 2 x 2 square.
 The constant table ``gmd_cand_pair_shape``, written by ``rtl/units/gen/gen_cand_pair_shape.py``, matches the 20 member bits against every shape and gives the rank grid cell of each list slot, which replaces a prefix count of the rows.
-A scan of estimates reaches 15 of the shapes at 64-QAM and 7 at 16-QAM, and the table holds all of them so that no input can miss it.
+The estimates of the engine test take 15 of the shapes at 64-QAM and 7 at 16-QAM, and the table holds all 23 so that no input can miss it.
 The engine returns the points (the nearest first, then row by row of the rank grid), both per-axis orders and the levels used on each axis.
 Estimates far outside the constellation, at full scale or with g = 0 need no special case.
 

@@ -62,9 +62,9 @@ def shape_of(points, z, g, code):
     return tuple(length for length in rows if length)
 
 
-# Staircase shapes that a scan of estimates on steps of 1/8 level out to 12 levels and on coarser
-# steps out to 300 levels reaches, per constellation. Seven of the 22 staircases of 8 cells (those
-# with a row of one below a longer row of one, such as 6, 1, 1) never occurred there.
+# Staircase shapes that dense_grid reaches, per constellation. A scan of estimates on steps of 1/8
+# level out to 12 levels and on coarser steps out to 300 levels reached no others, and seven of the
+# 22 staircases of 8 cells (such as rows of 6, 1 and 1) never occurred in it.
 REACHED_SHAPES = {1: 1, 2: 7, 3: 15}
 
 
