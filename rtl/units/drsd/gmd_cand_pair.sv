@@ -23,7 +23,7 @@ module gmd_cand_pair
   localparam int unsigned ENGINES = 3;
   localparam int unsigned COUNTERS = 3;
   localparam int unsigned ESTIMATES = PAIR_COND_EST;
-  localparam int unsigned NEAR_LATENCY = 8;
+  localparam int unsigned NEAR_LATENCY = 5;
   localparam int unsigned LIST_SLOTS = PAIR_SLICES * MAX_CANDS;
   localparam int unsigned POS_W = 7;
   localparam int unsigned RING = 8;

@@ -20,7 +20,7 @@ module gmd_cand_pair_near
     output logic        [LEVELS-1:0]      out_used_q
 );
 
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 5;
   localparam int unsigned MIDPOINTS = 2 * LEVELS - 3;  // m = -6 to 6
   localparam int signed MID_LOW = -(LEVELS - 2);
   localparam int unsigned G_W = COEF_W + 6;  // up to 49 g
@@ -59,8 +59,8 @@ module gmd_cand_pair_near
   logic signed [G_W-1:0] g9_q;
   logic signed [G_W-1:0] g25_q;
   logic signed [G_W-1:0] g49_q;
-  logic [QAM_W-1:0] code_q[1:STAGES];
-  logic g_zero_q[2:STAGES];
+  logic [QAM_W-1:0] code_q[1:3];
+  logic g_zero_q[2:3];
 
   always_ff @(posedge clk) begin
     z_i_q     <= in_z_i;
@@ -80,7 +80,7 @@ module gmd_cand_pair_near
     code_q[1] <= in_code;
   end
 
-  for (genvar stage = 2; stage <= STAGES; stage++) begin : g_code
+  for (genvar stage = 2; stage <= 3; stage++) begin : g_code
     always_ff @(posedge clk) code_q[stage] <= code_q[stage-1];
   end
 
@@ -138,18 +138,19 @@ module gmd_cand_pair_near
     g_zero_q[2] <= g1_q == '0;
   end
 
-  for (genvar stage = 3; stage <= STAGES; stage++) begin : g_zero
-    always_ff @(posedge clk) g_zero_q[stage] <= g_zero_q[stage-1];
-  end
+  always_ff @(posedge clk) g_zero_q[3] <= g_zero_q[2];
 
-  // STAGE 3, PER-AXIS ORDER
+  // STAGE 3, PER-AXIS ORDER AND CELL WEIGHTS
+  // Cell (p, q) of the rank grid holds the I level of I rank p and the Q level of Q rank q. The
+  // eight nearest form a staircase in it, so only cells with (p + 1)(q + 1) <= 8 can be members.
   logic [LEVELS-1:0] available;
   logic [2:0] rank_i[LEVELS];
   logic [2:0] rank_q[LEVELS];
+  logic [LEVELS-1:0][2:0] order_i;
+  logic [LEVELS-1:0][2:0] order_q;
   logic [LEVELS-1:0][2:0] order_i_q[3:STAGES];
   logic [LEVELS-1:0][2:0] order_q_q[3:STAGES];
-  logic signed [W_W-1:0] w_i3_q[LEVELS];
-  logic signed [W_W-1:0] w_q3_q[LEVELS];
+  logic signed [SUM_W-1:0] sum_q[LEVELS][LEVELS];
 
   always_comb begin
     for (int a = 0; a < LEVELS; a++) begin
@@ -170,19 +171,25 @@ module gmd_cand_pair_near
         end
       end
     end
+    for (int p = 0; p < LEVELS; p++) begin
+      order_i[p] = '0;
+      order_q[p] = '0;
+      for (int a = 0; a < LEVELS; a++) begin
+        if (available[a] && rank_i[a] == 3'(p)) order_i[p] = 3'(a);
+        if (available[a] && rank_q[a] == 3'(p)) order_q[p] = 3'(a);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
+    order_i_q[3] <= order_i;
+    order_q_q[3] <= order_q;
     for (int p = 0; p < LEVELS; p++) begin
-      order_i_q[3][p] <= '0;
-      order_q_q[3][p] <= '0;
-      for (int a = 0; a < LEVELS; a++) begin
-        if (available[a] && rank_i[a] == 3'(p)) order_i_q[3][p] <= 3'(a);
-        if (available[a] && rank_q[a] == 3'(p)) order_q_q[3][p] <= 3'(a);
+      for (int q = 0; q < LEVELS; q++) begin
+        if (in_stair(p, q)) sum_q[p][q] <= SUM_W'(w_i_q[order_i[p]]) + SUM_W'(w_q_q[order_q[q]]);
+        else sum_q[p][q] <= '0;
       end
     end
-    w_i3_q <= w_i_q;
-    w_q3_q <= w_q_q;
   end
 
   for (genvar stage = 4; stage <= STAGES; stage++) begin : g_order
@@ -192,68 +199,36 @@ module gmd_cand_pair_near
     end
   end
 
-  // STAGE 4, CELL WEIGHTS
-  // Cell (p, q) of the rank grid holds the I level of I rank p and the Q level of Q rank q. The
-  // eight nearest form a staircase in it, so only cells with (p + 1)(q + 1) <= 8 can be members.
-  logic signed [SUM_W-1:0] sum_q[LEVELS][LEVELS];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < LEVELS; p++) begin
-      for (int q = 0; q < LEVELS; q++) begin
-        if (in_stair(p, q)) begin
-          sum_q[p][q] <= SUM_W'(w_i3_q[order_i_q[3][p]]) + SUM_W'(w_q3_q[order_q_q[3][q]]);
-        end else begin
-          sum_q[p][q] <= '0;
-        end
-      end
-    end
-  end
-
-  // STAGE 5, CROSS COMPARISONS
+  // STAGE 4, CROSS COMPARISONS AND MEMBERSHIP
   // For A = (p, q) and B = (p2, q2) with p < p2 and q > q2, A comes first on equal distance,
   // because its I offset is not larger and, where equal, its I level is the lower one.
-  logic before_q[LEVELS][LEVELS][LEVELS][LEVELS];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < LEVELS; p++) begin
-      for (int q = 0; q < LEVELS; q++) begin
-        for (int p2 = 0; p2 < LEVELS; p2++) begin
-          for (int q2 = 0; q2 < LEVELS; q2++) begin
-            if (in_stair(p, q) && in_stair(p2, q2) && p < p2 && q > q2) begin
-              before_q[p][q][p2][q2] <= g_zero_q[4] || sum_q[p][q] <= sum_q[p2][q2];
-            end else begin
-              before_q[p][q][p2][q2] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // STAGE 6, MEMBERSHIP
+  logic ahead[LEVELS][LEVELS][LEVELS][LEVELS];
   logic [COUNT_W-1:0] count[LEVELS][LEVELS];
   logic [LEVELS-1:0][LEVELS-1:0] member_q;
 
   always_comb begin
     for (int p = 0; p < LEVELS; p++) begin
       for (int q = 0; q < LEVELS; q++) begin
+        for (int p2 = 0; p2 < LEVELS; p2++) begin
+          for (int q2 = 0; q2 < LEVELS; q2++) begin
+            logic crossing;
+            crossing = in_stair(p, q) && in_stair(p2, q2) && p < p2 && q > q2;
+            ahead[p][q][p2][q2] = crossing && (g_zero_q[3] || sum_q[p][q] <= sum_q[p2][q2]);
+          end
+        end
+      end
+    end
+    for (int p = 0; p < LEVELS; p++) begin
+      for (int q = 0; q < LEVELS; q++) begin
         count[p][q] = COUNT_W'((p + 1) * (q + 1) - 1);
         for (int p2 = 0; p2 < LEVELS; p2++) begin
           for (int q2 = 0; q2 < LEVELS; q2++) begin
-            if (in_stair(
-                    p2, q2
-                ) && p2 < p && q2 > q && q2 < axis_levels(
-                    code_q[5]
-                ) && before_q[p2][q2][p][q]) begin
-              count[p][q] = count[p][q] + 1'b1;
-            end
-            if (in_stair(
-                    p2, q2
-                ) && p2 > p && q2 < q && p2 < axis_levels(
-                    code_q[5]
-                ) && !before_q[p][q][p2][q2]) begin
-              count[p][q] = count[p][q] + 1'b1;
-            end
+            logic wins;
+            logic loses;
+            wins  = in_stair(p2, q2) && p2 < p && q2 > q && q2 < axis_levels(code_q[3]);
+            loses = in_stair(p2, q2) && p2 > p && q2 < q && p2 < axis_levels(code_q[3]);
+            if (wins && ahead[p2][q2][p][q]) count[p][q] = count[p][q] + 1'b1;
+            if (loses && !ahead[p][q][p2][q2]) count[p][q] = count[p][q] + 1'b1;
           end
         end
       end
@@ -263,21 +238,16 @@ module gmd_cand_pair_near
   always_ff @(posedge clk) begin
     for (int p = 0; p < LEVELS; p++) begin
       for (int q = 0; q < LEVELS; q++) begin
-        member_q[p][q] <= in_stair(p, q) && p < axis_levels(code_q[5]) &&
-            q < axis_levels(code_q[5]) && count[p][q] < COUNT_W'(CUT);
+        member_q[p][q] <= in_stair(p, q) && p < axis_levels(code_q[3]) &&
+            q < axis_levels(code_q[3]) && count[p][q] < COUNT_W'(CUT);
       end
     end
   end
 
-  // STAGE 7, LIST SHAPE AND USED LEVELS
+  // STAGE 5, LIST SHAPE, POINTS AND USED LEVELS
   logic [CUT-1:0] shape_valid;
   logic [CUT-1:0][2:0] shape_row;
   logic [CUT-1:0][2:0] shape_column;
-  logic [CUT-1:0] slot_valid_q;
-  logic [CUT-1:0][2:0] slot_row_q;
-  logic [CUT-1:0][2:0] slot_column_q;
-  logic [LEVELS-1:0] used_i_q;
-  logic [LEVELS-1:0] used_q_q;
 
   gmd_cand_pair_shape u_shape (
       .member(member_q),
@@ -287,26 +257,17 @@ module gmd_cand_pair_near
   );
 
   always_ff @(posedge clk) begin
-    slot_valid_q  <= shape_valid;
-    slot_row_q    <= shape_row;
-    slot_column_q <= shape_column;
-    used_i_q      <= '0;
-    used_q_q      <= '0;
-    for (int p = 0; p < LEVELS; p++) begin
-      if (member_q[p][0]) used_i_q[order_i_q[6][p]] <= 1'b1;
-      if (member_q[0][p]) used_q_q[order_q_q[6][p]] <= 1'b1;
-    end
-  end
-
-  // STAGE 8, POINT LIST
-  always_ff @(posedge clk) begin
     for (int s = 0; s < CUT; s++) begin
-      out_point[s].i <= level_of(order_i_q[7][slot_row_q[s]]);
-      out_point[s].q <= level_of(order_q_q[7][slot_column_q[s]]);
+      out_point[s].i <= level_of(order_i_q[4][shape_row[s]]);
+      out_point[s].q <= level_of(order_q_q[4][shape_column[s]]);
     end
-    out_valid  <= slot_valid_q;
-    out_used_i <= used_i_q;
-    out_used_q <= used_q_q;
+    out_valid  <= shape_valid;
+    out_used_i <= '0;
+    out_used_q <= '0;
+    for (int p = 0; p < LEVELS; p++) begin
+      if (member_q[p][0]) out_used_i[order_i_q[4][p]] <= 1'b1;
+      if (member_q[0][p]) out_used_q[order_q_q[4][p]] <= 1'b1;
+    end
   end
 
   assign out_order_i = order_i_q[STAGES];

@@ -19,7 +19,7 @@ package gmd_drsd_pkg;
   localparam int unsigned PAIR_BASE = 8;  // nearest points of each soft stream in the base set
   localparam int unsigned MAX_PAIR_CANDS = 70;  // 64 base pairs and 6 counter-hypotheses
   localparam int unsigned PAIR_COND_EST = 11;  // conditional estimates of a per rotation
-  localparam int unsigned CAND_PAIR_LATENCY = 24;  // pair rotation in to its slice 0 out
+  localparam int unsigned CAND_PAIR_LATENCY = 18;  // pair rotation in to its slice 0 out
 
   // STORED FORMATS
   localparam int unsigned R_MANT_W = 20;
