@@ -1,4 +1,5 @@
 import random
+import re
 from collections import deque
 from pathlib import Path
 
@@ -7,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from common.watchdog import WATCHDOG
-from common.runner import run
+from common.runner import REPO, run
 from unit.drsd_front.rot_fields import unpack_points
 
 SOURCES = [
@@ -17,7 +18,9 @@ SOURCES = [
     "rtl/units/drsd/gmd_cand_pair_near.sv",
     "dv/unit/cand_gen/gmd_cand_pair_near_tb.sv",
 ]
-LATENCY = 8
+# The engine's stage count, read from the RTL
+LATENCY = int(re.search(r"localparam int unsigned STAGES = (\d+);",
+                        (REPO / "rtl/units/drsd/gmd_cand_pair_near.sv").read_text()).group(1))
 IN_W = 28
 Z_MAX = (1 << (IN_W - 1)) - 1
 G_MAX = (1 << 22) - 1
