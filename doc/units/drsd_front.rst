@@ -254,14 +254,14 @@ The pairs fill a list of 72 entries: base pair (k, j) at k A + j with A = min(8,
 Slice s carries entries 18 s to 18 s + 17, so every slice is packed from index 0.
 A slice can be empty, because a rotation can hold as few as 16 pairs (QPSK with QPSK, all in slice 0).
 Every slice carries the rotation and tag.
-At most six pair rotations are in flight, so the rotations and tags wait in a ring of 8 words of 1,176 bits on ``gmd_ram_1r1w`` rather than in a 24-stage pipeline.
+At most five pair rotations are in flight, so the rotations and tags wait in a ring of 8 words of 1,176 bits on ``gmd_ram_1r1w`` rather than in an 18-stage pipeline.
 Even the ring passes the 4,096-bit flop limit, so it is placed on register file macros.
 The word is read in the cycle before slice 0 and stays on the RAM output for the four slices.
 
 Pair latency
 ^^^^^^^^^^^^
 
-A pair rotation on ``rot`` in cycle t puts slice s on ``cand`` in cycle t + 24 + s, ``CAND_PAIR_LATENCY`` + s with the constant of ``gmd_drsd_pkg``, so back-to-back rotations give slices without a gap.
+A pair rotation on ``rot`` in cycle t puts slice s on ``cand`` in cycle t + 18 + s, ``CAND_PAIR_LATENCY`` + s with the constant of ``gmd_drsd_pkg``, so back-to-back rotations give slices without a gap.
 The table gives the cycle in which each register holds its result.
 
 .. list-table::
@@ -274,26 +274,22 @@ The table gives the cycle in which each register holds its result.
    * - t + 2
      - midpoint comparisons and level weights w of b
    * - t + 3
-     - per-axis orders of b
-   * - t + 4, t + 5
-     - cell weights, cross comparisons
+     - per-axis orders and cell weights of b
+   * - t + 4
+     - cross comparisons and membership
+   * - t + 5
+     - list shape, the eight points of b and their levels on each axis
    * - t + 6
-     - membership
-   * - t + 7
-     - list shape, used levels
-   * - t + 8
-     - the eight points of b
-   * - t + 9
      - counter points of b, rho_23 multiples, the points held for phases 0 to 3
-   * - t + 10 + c
+   * - t + 7 + c
      - the products rho_23 x_b of phase c
-   * - t + 11 + c
+   * - t + 8 + c
      - the estimates of phase c enter the engines of a
-   * - t + 19 + c
+   * - t + 13 + c
      - the eight points of a for the estimates of phase c
-   * - t + 23
-     - counter points of a, from the union of used levels at t + 22
-   * - t + 24 + s
+   * - t + 17
+     - counter points of a, from the union of used levels at t + 16
+   * - t + 18 + s
      - slice s on ``cand``
 
 Ports
@@ -324,7 +320,7 @@ Every level is odd and inside the soft constellation, and QPSK and 16-QAM come i
 At 64-QAM the 16 nearest are distinct and share at most two label bits, and the list holds at most one counter-hypothesis per shared bit.
 Every counter-hypothesis is new to the list and opposes a shared bit, and with ``counter_hyp`` set every shared bit is opposed by one of them.
 
-For pair rotations the checker asserts the input contract (at most one pair rotation in 4 cycles, both soft constellations QPSK to 64-QAM with g >= 0, a one-stream rotation no sooner than 20 cycles after a pair rotation) and the slices.
+For pair rotations the checker asserts the input contract (at most one pair rotation in 4 cycles, both soft constellations QPSK to 64-QAM with g >= 0, a one-stream rotation no sooner than 14 cycles after a pair rotation) and the slices.
 Slice s comes exactly ``CAND_PAIR_LATENCY`` + s cycles after the rotation with its rotation and tag, and ``last_slice`` marks slice 3.
 Over the four slices it gathers the pairs and checks that every level lies inside its constellation and that no pair is listed twice.
 It also checks the count, min(8, M_b) min(8, M_a) with ``counter_hyp`` clear and at most 6 more and at most 70 with it set, and that exactly min(8, M_b) points of b appear more than once.
@@ -432,23 +428,29 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 1,205.9
      - 1,107
    * - ``gmd_cand_gen``, with the pair path
-     - 26,629.0
-     - 167,727
-     - 33,593
-     - 13.6
-     - 2,555
+     - 25,494.4
+     - 164,792
+     - 29,450
+     - -1.2
+     - 2,554
+   * - ``gmd_cand_gen``, with the pair path, ``SYNTH_AIM=0.9``
+     - 25,547.8
+     - 165,029
+     - 29,450
+     - 76.6
+     - 2,502
    * - ``gmd_cand_pair``
-     - 15,974.0
-     - 92,577
-     - 19,809
-     - 165.0
-     - 2,552
+     - 14,948.0
+     - 90,539
+     - 15,666
+     - 30.0
+     - 2,554
    * - ``gmd_cand_pair_near``
-     - 3,144.7
-     - 23,770
-     - 2,737
-     - 1,417.6
-     - 777
+     - 2,893.6
+     - 22,705
+     - 1,879
+     - 1,281.9
+     - 1,051
 
 Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's (32.9 % with priors).
 The candidate generator's logic is the same with priors, and its 2,016 more registers are the 252 bits of priors and f in each of its 8 stages.
@@ -459,10 +461,12 @@ The priors add 4,942 registers to the front end: the ring with its read register
 The worst slack is still on the rotation select at the entry of the side pipeline.
 The small build has not been synthesized.
 
-The last three rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2`` and the default area recovery margin.
-Area recovery then stops where the estimate reaches 92 % of the clock, so the estimated period of the two larger rows is that aim and not the depth of their logic.
-The engine alone keeps a period of 777 ps.
-The pair path adds 14,439.0 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
-One engine synthesized alone takes 3,144.7 um2, so the four engines make up most of the rest.
-The worst ideal-clock path of the whole unit is on the one-stream path (the squared offsets of ``gmd_cand_gen_axis``), and that of ``gmd_cand_pair`` is in an engine's cell weights.
-The largest run took 29 s and 604 MB.
+The last four rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2``, with the default area recovery margin except where the row gives ``SYNTH_AIM``.
+Area recovery then stops where the estimate reaches 92 % of the clock, so the estimated period of the larger rows is that aim and not the depth of their logic.
+The engine alone keeps a period of 1,051 ps.
+The pair path adds 13,304.4 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
+One engine synthesized alone takes 2,893.6 um2, so the four engines make up most of the rest.
+With the default margin the whole unit misses the ideal clock by 1.2 ps on the one-stream path (the squared offsets of ``gmd_cand_gen_axis``), whose RTL is unchanged, while its estimate meets with 226 ps to spare.
+With ``SYNTH_AIM=0.9`` it meets the ideal clock with 76.6 ps for 53.4 um2 more.
+The worst ideal-clock path of ``gmd_cand_pair`` is in an engine's cell weights, the stage that forms the per-axis order and the weighted sums.
+The largest run took 34 s and 582 MB.
