@@ -240,6 +240,9 @@ With g = 0 every distance ties, and every comparison gives way to the point inde
 
 The eight nearest form a staircase in the rank grid, so only the 20 cells with (p + 1)(q + 1) <= 8 can be members, and cells past the constellation's own levels are masked.
 Membership comes from the dominated cells and 107 cross comparisons, as in the one-stream path.
+The members always fill exactly 8 of these cells (4 at QPSK), so their shape is one of the 22 partitions of 8 or the 2 x 2 square.
+The constant table ``gmd_cand_pair_shape``, written by ``rtl/units/gen/gen_cand_pair_shape.py``, matches the 20 member bits against every shape and gives the rank grid cell of each list slot, which replaces a prefix count of the rows.
+The estimates of the engine test take 15 of the shapes at 64-QAM and 7 at 16-QAM, and the table holds all 23 so that no input can miss it.
 The engine returns the points (the nearest first, then row by row of the rank grid), both per-axis orders and the levels used on each axis.
 Estimates far outside the constellation, at full scale or with g = 0 need no special case.
 
@@ -271,12 +274,15 @@ Slices
 The pairs fill a list of 72 entries: base pair (k, j) at k A + j with A = min(8, M_a), then the counter pairs of b, then those of a.
 Slice s carries entries 18 s to 18 s + 17, so every slice is packed from index 0.
 A slice can be empty, because a rotation can hold as few as 16 pairs (QPSK with QPSK, all in slice 0).
-Every slice carries the rotation and tag, which wait in a ring of 8 entries instead of a 24-stage pipeline, because at most six pair rotations are in flight.
+Every slice carries the rotation and tag.
+At most five pair rotations are in flight, so the rotations and tags wait in a ring of 8 words of 1,176 bits on ``gmd_ram_1r1w`` rather than in an 18-stage pipeline.
+Even the ring passes the 4,096-bit flop limit, so it is placed on register file macros.
+The word is read in the cycle before slice 0 and stays on the RAM output for the four slices.
 
 Pair latency
 ^^^^^^^^^^^^
 
-A pair rotation on ``rot`` in cycle t puts slice s on ``cand`` in cycle t + 24 + s, ``CAND_PAIR_LATENCY`` + s with the constant of ``gmd_drsd_pkg``, so back-to-back rotations give slices without a gap.
+A pair rotation on ``rot`` in cycle t puts slice s on ``cand`` in cycle t + 18 + s, ``CAND_PAIR_LATENCY`` + s with the constant of ``gmd_drsd_pkg``, so back-to-back rotations give slices without a gap.
 The table gives the cycle in which each register holds its result.
 
 .. list-table::
@@ -289,26 +295,22 @@ The table gives the cycle in which each register holds its result.
    * - t + 2
      - midpoint comparisons and level weights w of b
    * - t + 3
-     - per-axis orders of b
-   * - t + 4, t + 5
-     - cell weights, cross comparisons
+     - per-axis orders and cell weights of b
+   * - t + 4
+     - cross comparisons and membership
+   * - t + 5
+     - list shape, the eight points of b and their levels on each axis
    * - t + 6
-     - membership
-   * - t + 7
-     - list positions, used levels
-   * - t + 8
-     - the eight points of b
-   * - t + 9
      - counter points of b, rho_23 multiples, the points held for phases 0 to 3
-   * - t + 10 + c
+   * - t + 7 + c
      - the products rho_23 x_b of phase c
-   * - t + 11 + c
+   * - t + 8 + c
      - the estimates of phase c enter the engines of a
-   * - t + 19 + c
+   * - t + 13 + c
      - the eight points of a for the estimates of phase c
-   * - t + 23
-     - counter points of a, from the union of used levels at t + 22
-   * - t + 24 + s
+   * - t + 17
+     - counter points of a, from the union of used levels at t + 16
+   * - t + 18 + s
      - slice s on ``cand``
 
 Ports
@@ -339,7 +341,7 @@ Every level is odd and inside the soft constellation, and QPSK and 16-QAM come i
 At 64-QAM the 16 nearest are distinct and share at most two label bits, and the list holds at most one counter-hypothesis per shared bit.
 Every counter-hypothesis is new to the list and opposes a shared bit, and with ``counter_hyp`` set every shared bit is opposed by one of them.
 
-For pair rotations the checker asserts the input contract (at most one pair rotation in 4 cycles, both soft constellations QPSK to 64-QAM with g >= 0, a one-stream rotation no sooner than 20 cycles after a pair rotation) and the slices.
+For pair rotations the checker asserts the input contract (at most one pair rotation in 4 cycles, both soft constellations QPSK to 64-QAM with g >= 0, a one-stream rotation no sooner than 14 cycles after a pair rotation) and the slices.
 Slice s comes exactly ``CAND_PAIR_LATENCY`` + s cycles after the rotation with its rotation and tag, and ``last_slice`` marks slice 3.
 Over the four slices it gathers the pairs and checks that every level lies inside its constellation and that no pair is listed twice.
 It also checks the count, min(8, M_b) min(8, M_a) with ``counter_hyp`` clear and at most 6 more and at most 70 with it set, and that exactly min(8, M_b) points of b appear more than once.
@@ -401,7 +403,7 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
    * - ``random_estimates``
      - 6,000 random estimates and gains over the whole input range
    * - ``dv/unit/cand_gen/test_cand_gen_chk.py``
-     - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), each of which must fire its own assertion
+     - ``gmd_cand_gen_chk`` alone on four legal lists and seven broken ones (a repeated counter-hypothesis, a member listed as one, an unopposed shared bit, a repeated member, a counter-hypothesis that keeps the shared bit, QPSK out of index order, a 16-QAM level outside the grid), then on two legal pair rotations (every QPSK pair, and 16-QAM b at the edge with QPSK a and the counter-hypothesis of b) and five broken ones (a repeated pair, a QPSK level outside the grid, an unopposed constant slot, an extra pair with ``counter_hyp`` clear, slices a cycle early), each of which must fire its own assertion
 
 The front end tests compare every field of ``rot_t``, ``perm`` included, and the tag on every rotation, in both builds (``NUM_RX`` 8 and 4), together with the cycle of every rotation.
 The expected rotations of a pair vector come from ``drsd_pair.front_pair``.
@@ -466,6 +468,30 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 13,712
      - 1,205.9
      - 1,107
+   * - ``gmd_cand_gen``, with the pair path
+     - 25,494.4
+     - 164,792
+     - 29,450
+     - -1.2
+     - 2,554
+   * - ``gmd_cand_gen``, with the pair path, ``SYNTH_AIM=0.9``
+     - 25,547.8
+     - 165,029
+     - 29,450
+     - 76.6
+     - 2,502
+   * - ``gmd_cand_pair``
+     - 14,948.0
+     - 90,539
+     - 15,666
+     - 30.0
+     - 2,554
+   * - ``gmd_cand_pair_near``
+     - 2,893.6
+     - 22,705
+     - 1,879
+     - 1,281.9
+     - 1,051
 
 Registers take 34.5 % of the front end's area (36.3 % with priors) and 30.2 % of the candidate generator's (32.9 % with priors).
 The candidate generator's logic is the same with priors, and its 2,016 more registers are the 252 bits of priors and f in each of its 8 stages.
@@ -477,3 +503,13 @@ The worst slack is still on the rotation select at the entry of the side pipelin
 The row with pair mode comes from ``make synth-unit UNIT=gmd_drsd_front SYNTH_THREADS=2``.
 Pair mode adds 47 registers, among them the pair sequence and ``perm`` carried to the output, and the latest path of the estimate still runs from the carried factor into a product of the substitution.
 The small build has not been synthesized.
+
+The last four rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2``, with the default area recovery margin except where the row gives ``SYNTH_AIM``.
+Area recovery then stops where the estimate reaches 92 % of the clock, so the estimated period of the larger rows is that aim and not the depth of their logic.
+The engine alone keeps a period of 1,051 ps.
+The pair path adds 13,304.4 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
+One engine synthesized alone takes 2,893.6 um2, so the four engines make up most of the rest.
+With the default margin the whole unit misses the ideal clock by 1.2 ps on the one-stream path (the squared offsets of ``gmd_cand_gen_axis``), whose RTL is unchanged, while its estimate meets with 226 ps to spare.
+With ``SYNTH_AIM=0.9`` it meets the ideal clock with 76.6 ps for 53.4 um2 more.
+The worst ideal-clock path of ``gmd_cand_pair`` is in an engine's cell weights, the stage that forms the per-axis order and the weighted sums.
+The largest run took 34 s and 582 MB.
