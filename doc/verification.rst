@@ -412,7 +412,7 @@ Five bound checkers carry the record and bank properties in every simulation.
      - at the last record of every packet, the packet's vectors have all been taken and number exactly its records, counted from the descriptor that the sequencer starts
    * - ``gmd_top_chk``
      - ``record_within_bound``
-     - with ``tready`` high since the oldest waiting vector was taken, its record has left within 88 cycles (83 cycles to the first beat of a 4-stream DRSD record, one more beat and a margin), and within 108 cycles for a vector of a DRSD pair packet (103 cycles to the first beat at 3 and 4 streams)
+     - with ``tready`` high since the oldest waiting vector was taken, its record has left within 88 cycles (83 cycles to the first beat of a 4-stream DRSD record, one more beat and a margin), and within 102 cycles for a vector of a DRSD pair packet (97 cycles to the first beat at 3 and 4 streams)
    * - ``gmd_job_ctrl_chk``
      - ``completion_counts_every_vector``
      - every completion reports as many records as its packet has vectors, erasures included, with packets completing in the order they started

@@ -74,10 +74,10 @@ module gmd_top_chk
   localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
   // A taken vector's record has left within this many cycles of its take when tready was
   // high throughout: the 4-stream DRSD path's 83 cycles to the first beat, one more beat,
-  // and a margin for the output register. A pair record of 3 or 4 streams takes 20 cycles more,
-  // from the 4-cycle rotation step and the pair candidate generator's 24 + 3 cycles in place of 8.
+  // and a margin for the output register. A pair record of 3 or 4 streams takes 14 cycles more,
+  // from the 4-cycle rotation step and the pair candidate generator's 18 + 3 cycles in place of 8.
   localparam int unsigned PROGRESS_BOUND = 88;
-  localparam int unsigned PAIR_PROGRESS_BOUND = 108;
+  localparam int unsigned PAIR_PROGRESS_BOUND = 102;
 
   typedef struct packed {
     logic [PKT_ID_W-1:0] pkt_id;
