@@ -42,6 +42,7 @@ class Packet:
     ill_shift: int = ILL_SHIFT_RESET
     mode: int = formats.MODE_MMSE
     counter_hyp: int = 0
+    pair: bool = False
     records: list = field(default_factory=list)
     junk_seed: int = None  # fill ignored lanes with noise
     ill: np.ndarray = None  # per subcarrier, from the model
@@ -93,11 +94,14 @@ class Packet:
         return gmd_model.record.record_llr_count(self.qam, self.num_streams)
 
     def descriptor(self):
-        return descriptor.Descriptor(
+        desc = descriptor.Descriptor(
             pkt_id=self.pkt_id, num_streams=self.num_streams, num_rx=self.num_rx, qam=self.qam,
             num_sc=self.num_sc, num_sym=self.num_sym, llr_scale=self.llr_scale, mode=self.mode,
             counter_hyp=self.counter_hyp, keep=int(self.keep), prior=int(self.prior),
             repass=int(self.repass), source_id=self.source_id)
+        # Set after construction, so that a refusal can be staged on a model without the field
+        desc.pair = int(self.pair)
+        return desc
 
     def staged(self):
         """The descriptor as software writes it, which for a repass may carry another shape."""
@@ -244,11 +248,24 @@ def record_of(beats):
                   last=bool(user["last"]))
 
 
+def model_has_pair():
+    """True when the reference model's descriptor carries PAIR and its pair form is present."""
+    fields = getattr(descriptor.Descriptor, "__dataclass_fields__", {})
+    try:
+        from gmd_model import drsd_pair  # noqa: F401
+    except ImportError:
+        return False
+    return "pair" in fields
+
+
 def run_model(packet):
     """Bit-true state, records and completion of a packet from the reference model.
 
     A repass runs on its first pass's channel and settings, with its own vectors.
     """
+    if packet.pair and not model_has_pair():
+        raise RuntimeError(f"packet {packet.pkt_id} has PAIR set, and the reference model has "
+                           "no pair form to give its records")
     first = packet.first_pass if packet.repass else packet
     priors = packet.effective_priors() if packet.prior else None
     pre, beats, completion = model_packet.run_packet(
@@ -291,7 +308,7 @@ def make_repass(first, pkt_id, keep=False, prior=False, priors=None, num_sym=Non
                     llr_scale=first.llr_scale if llr_scale is None else llr_scale,
                     reg_floor=first.reg_floor, ill_shift=first.ill_shift, mode=first.mode,
                     counter_hyp=first.counter_hyp if counter_hyp is None else counter_hyp,
-                    keep=keep, prior=prior, repass=True, source_id=first.pkt_id,
+                    pair=first.pair, keep=keep, prior=prior, repass=True, source_id=first.pkt_id,
                     first_pass=first, prior_fault=prior_fault)
     if prior:
         packet.priors = zero_priors(packet) if priors is None else np.asarray(priors)
@@ -317,14 +334,14 @@ def model_estimates(packet):
 def make_packet(name, pkt_id, build, num_rx=None, num_streams=None, qam=3, num_sc=16, num_sym=2,
                 snr_db=25.0, rho=0.0, peak=0.9, spread_db=0.0, sc_gain=None, llr_scale=None,
                 reg_floor=REG_FLOOR_RESET, ill_shift=ILL_SHIFT_RESET, model=True,
-                mode=MODE_MMSE, counter_hyp=0, keep=False):
+                mode=MODE_MMSE, counter_hyp=0, keep=False, pair=False):
     """A random packet on a seed named by name, with its expected records when model is set."""
     link = channels.make_link(name, num_rx or build.num_rx, num_streams or build.num_streams,
                               qam, num_sc, num_sym, snr_db, rho=rho, peak=peak,
                               spread_db=spread_db, sc_gain=sc_gain)
     packet = Packet(pkt_id, link, build, llr_scale=llr_scale or LLR_SCALE_ONE,
                     reg_floor=reg_floor, ill_shift=ill_shift, mode=mode, counter_hyp=counter_hyp,
-                    keep=keep)
+                    keep=keep, pair=pair)
     return run_model(packet) if model else packet
 
 
@@ -363,11 +380,12 @@ def packet_from_channel(name, pkt_id, build, h, noise_var, qam, num_sym, peak=0.
     return run_model(packet) if model else packet
 
 
-def twin(packet, pkt_id, mode, counter_hyp=None, model=True):
+def twin(packet, pkt_id, mode, counter_hyp=None, model=True, pair=False):
     """The same link, vectors and settings sent as another packet in the given mode."""
     other = Packet(pkt_id, packet.link, packet.build, llr_scale=packet.llr_scale,
                    reg_floor=packet.reg_floor, ill_shift=packet.ill_shift, mode=mode,
-                   counter_hyp=packet.counter_hyp if counter_hyp is None else counter_hyp)
+                   counter_hyp=packet.counter_hyp if counter_hyp is None else counter_hyp,
+                   pair=pair)
     return run_model(other) if model else other
 
 

@@ -180,7 +180,8 @@ def descriptor_words(regmap, desc):
     """DESC0 to DESC2 of a descriptor, packed by the header's fields."""
     desc0 = regmap.pack("DESC0", PKT_ID=desc.pkt_id, MODE=desc.mode, COUNTER_HYP=desc.counter_hyp,
                         KEEP=desc.keep, PRIOR=desc.prior, REPASS=desc.repass,
-                        STREAMS=desc.num_streams, ANTENNAS=desc.num_rx, LLR_SCALE=desc.llr_scale)
+                        PAIR=getattr(desc, "pair", 0), STREAMS=desc.num_streams,
+                        ANTENNAS=desc.num_rx, LLR_SCALE=desc.llr_scale)
     desc1 = regmap.pack("DESC1", SOURCE_ID=desc.source_id,
                         **{f"QAM{s}": code for s, code in enumerate(desc.qam)})
     desc2 = regmap.pack("DESC2", SUBCARRIERS=desc.num_sc, SYMBOLS=desc.num_sym)

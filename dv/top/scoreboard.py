@@ -259,6 +259,7 @@ class Shape:
     num_rx: int
     qam: tuple
     num_sc: int
+    pair: int = 0
 
 
 class ChainModel:
@@ -329,7 +330,8 @@ class ChainModel:
             shape = slot.shape if slot is not None else None
         else:
             slot = None
-            shape = Shape(desc.mode, desc.num_streams, desc.num_rx, tuple(desc.qam), desc.num_sc)
+            shape = Shape(desc.mode, desc.num_streams, desc.num_rx, tuple(desc.qam), desc.num_sc,
+                          getattr(desc, "pair", 0))
             if field_error(desc, self.build):
                 illegal = True
             opened = self.open_slots()
@@ -617,5 +619,7 @@ def field_error(desc, build):
     if any(code < 1 or code > 5 for code in used):
         return True
     if desc.num_sc == 0 or desc.num_sc > build.max_sc or desc.num_sym == 0:
+        return True
+    if getattr(desc, "pair", 0) and (desc.mode == 0 or desc.num_streams < 2):
         return True
     return desc.mode == 1 and (desc.num_streams > 4 or any(code > 3 for code in used))
