@@ -345,22 +345,29 @@ def make_packet(name, pkt_id, build, num_rx=None, num_streams=None, qam=3, num_s
     return run_model(packet) if model else packet
 
 
-def link_from_channel(name, h, noise_var, qam, num_sym, peak=0.9):
+def link_from_channel(name, h, noise_var, qam, num_sym, peak=0.9, bits=None):
     """A packet's link on a given channel (sc, rx, streams) and noise, in the model's formats.
 
     The scale to the ports follows the model's generator: the largest I or Q component of H
-    and y lands at peak of full scale, and the noise variances follow its square.
+    and y lands at peak of full scale, and the noise variances follow its square. bits, one
+    array (sym, sc, 2c) per stream, replaces the random symbols.
     """
     rng = channels.generator(name)
     num_sc, num_rx, num_streams = h.shape
     noise_var = np.asarray(noise_var, dtype=np.float64)
     qam = np.broadcast_to(np.asarray(qam, dtype=np.int64), (num_streams,)).copy()
     x = np.zeros((num_sym, num_sc, num_streams), dtype=np.complex128)
-    bits = []
-    for stream in range(num_streams):
-        symbols, stream_bits = constellation.random_symbols(rng, qam[stream], (num_sym, num_sc))
-        x[..., stream] = symbols
-        bits.append(stream_bits)
+    if bits is None:
+        bits = []
+        for stream in range(num_streams):
+            symbols, stream_bits = constellation.random_symbols(rng, qam[stream],
+                                                                (num_sym, num_sc))
+            x[..., stream] = symbols
+            bits.append(stream_bits)
+    else:
+        bits = [np.asarray(stream_bits, dtype=np.int8) for stream_bits in bits]
+        for stream, stream_bits in enumerate(bits):
+            x[..., stream] = constellation.map_bits(stream_bits, qam[stream])
     noise = channels.complex_normal(rng, (num_sym, num_sc, num_rx), noise_var)
     y = np.einsum("crs,ncs->ncr", h, x) + noise
     largest = max(np.abs(h.real).max(), np.abs(h.imag).max(), np.abs(y.real).max(),
@@ -374,9 +381,9 @@ def link_from_channel(name, h, noise_var, qam, num_sym, peak=0.9):
 
 
 def packet_from_channel(name, pkt_id, build, h, noise_var, qam, num_sym, peak=0.9, model=True,
-                        **options):
-    packet = Packet(pkt_id, link_from_channel(name, h, noise_var, qam, num_sym, peak), build,
-                    **options)
+                        bits=None, **options):
+    packet = Packet(pkt_id, link_from_channel(name, h, noise_var, qam, num_sym, peak, bits),
+                    build, **options)
     return run_model(packet) if model else packet
 
 

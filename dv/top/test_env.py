@@ -241,6 +241,11 @@ def test_header_packs_descriptors_like_the_model():
     assert flagged[1] == words[1] | 0x3C << 24 and flagged[2] == words[2]
     assert flagged == desc.words()
 
+    # PAIR in bit 13, packed whether or not the model's descriptor has the field
+    desc.pair = 1
+    paired = regs.descriptor_words(regmap, desc)
+    assert paired[0] == flagged[0] | 1 << 13 and paired[1:] == flagged[1:]
+
 
 # PACKET BUILDER
 
@@ -568,10 +573,33 @@ def test_chain_model_refusals():
     assert model.push(desc(9, keep=1)) == ["DESC_ERR", "CHAIN_ERR"]
 
 
+def test_chain_model_pair_refusals():
+    model = chain_model()
+
+    # PAIR needs DRSD and at least two streams
+    for mode, streams in ((0, 2), (0, 4), (1, 1)):
+        made = desc(20, mode=mode, num_streams=streams, qam=1)
+        made.pair = 1
+        assert model.push(made) == ["DESC_ERR"], (mode, streams)
+    for streams in (2, 3, 4):
+        made = desc(20 + streams, mode=1, num_streams=streams, qam=3)
+        made.pair = 1
+        assert model.push(made) == [], streams
+
+    # A repass keeps its chain's shape, so its own PAIR bit is not judged
+    model = chain_model()
+    first = desc(1, keep=1, mode=0, num_streams=1)
+    model.push(first)
+    staged = desc(2, repass=1, source_id=1, keep=1, mode=0, num_streams=1)
+    staged.pair = 1
+    assert model.push(staged) == []
+    assert model.slot_named(1).shape.pair == 0
+
+
 # PYTEST ITEMS
 @pytest.mark.parametrize("module_name", ["test_top", "test_drsd", "test_cover", "test_ill",
                                          "test_chain", "test_prior", "test_idd",
-                                         "test_prior_frame", "test_ill_count"])
+                                         "test_prior_frame", "test_ill_count", "test_pair"])
 def test_every_cocotb_test_is_a_pytest_item(module_name):
     module = importlib.import_module(f"top.{module_name}")
     made = sorted(value.name for value in vars(module).values() if hasattr(value, "generate_tests"))
