@@ -199,6 +199,27 @@ Top-level tests
    * - ``order_queue_full``
      - a packet whose vectors are held, then seven packets aborted by ABORT.DET while queued, then one more packet
      - ``STARTED`` reaches 8 and the last packet waits in the descriptor queue until the order drains, erasure records for the drained packets
+   * - ``pair_descriptor_rules``
+     - descriptors with ``PAIR`` and MMSE (2 and 4 streams, the build's stream count, with ``PRIOR``), with one DRSD stream (QPSK, 64-QAM, with ``KEEP``), with 256-QAM and, in the large build, with 5 streams, then 8-subcarrier pair packets of 2 to 4 streams in seven mixes of QPSK, 16-QAM and 64-QAM
+     - ``DESC_ERR`` and no other ``STATUS`` bit for each refusal with nothing queued, the mixes accepted and bit-exact against the model's pair form
+   * - ``pair_repass_takes_chain_form``
+     - repasses of a 3-stream pair chain that stage ``PAIR`` clear (one of them also an MMSE shape of one stream), and repasses of a one-stream DRSD chain and of a 1-stream MMSE chain that stage ``PAIR`` set
+     - every repass accepted and bit-exact in its chain's form, completions and chain state against the chain model
+   * - ``pair_bit_exact``
+     - 12 pair chains with 60 passes: 2, 3 and 4 streams of QPSK, 16-QAM, 64-QAM and mixes, ``COUNTER_HYP`` on and off, LLR scales 1, 16 and 255, first passes without priors or with random, saturated or agreeing priors, repasses with random, agreeing, disagreeing and saturated priors and new noise on every second one, random gaps on the output and the prior stream
+     - every record bit-exact against the model's pair form, and at each stream count some records that differ from the one-stream form of the same pass
+   * - ``pair_throughput``
+     - 4 streams of 64-QAM on i.i.d. channels at 22 dB, 2,048 vectors per packet (2 symbols of 1,024 subcarriers, 8 of 256 in the small build), one packet without priors and one with random priors back to back, output never stalled. Every point has one axis at level -7 or +7 and the other at any level, so that the estimates lie near the edges and corners of the constellation
+     - 8.000 cycles per vector, no output gap, one subcarrier per 8 cycles in preprocessing, no vector taken before its prior record, every record bit-exact, and at least 75 % of the zero-forcing estimates at or beyond level 6 on an axis
+   * - ``pair_mode_orders``
+     - pair, one-stream DRSD and MMSE first passes back to back in the order pair, DRSD, MMSE, DRSD, pair, MMSE, pair, which holds every ordered pair of the three kinds, some with priors, then the repasses of a pair chain between those of a one-stream DRSD chain and those of an MMSE chain between those of a pair chain, with and without priors, under random output gaps
+     - every record bit-exact and in order, completions and chain state against the chain model, the idle vector cycles at each change of kind logged
+   * - ``pair_abort_det_mid_packet``, ``pair_abort_pre_mid_packet``
+     - the aborts of ``drsd_abort_det_mid_packet`` and ``drsd_abort_pre_mid_packet`` on pair packets
+     - erasure records by the aborted packet's own counts, the other packets bit-exact
+   * - ``pair_abort_det_of_queued_repass``, ``pair_release_with_repass_queued``
+     - ABORT.DET of a queued pair repass with ``PRIOR`` ahead of one with ``KEEP``, and a release of a pair chain with its end queued behind a packet whose vectors are held
+     - the drained repasses as erasure records, the other passes bit-exact, completions (``OUTCOME``, ``RETAINED``, ``REPASS``), ``CHAINS``, ``LEVELS`` and ``STATUS`` against the chain model
 
 A full queue against a repass leaving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
