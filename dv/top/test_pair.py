@@ -99,6 +99,13 @@ def differing_records(packet):
     return sum(a.llrs != b.llrs for a, b in zip(packet.records, one_stream_form(packet)))
 
 
+def pair_form_problems(packet_list):
+    if any(differing_records(packet) for packet in packet_list):
+        return []
+    return [f"no record of packets {[p.pkt_id for p in packet_list]} differs from the "
+            "one-stream form"]
+
+
 async def push_status(env, desc):
     """Stage and push a descriptor, and return the STATUS bits it set, clearing them."""
     await env.write("STATUS", sum(env.map.field("STATUS", name).mask
@@ -156,6 +163,9 @@ async def pair_descriptor_rules(dut):
     levels = await env.levels()
     if levels["DESC_LEVEL"] or levels["STARTED"]:
         failures.append(f"levels after the refusals {levels}")
+
+    # A refusal taken as a packet would claim the beats of the packets below
+    assert not failures, " | ".join(failures)
 
     # Accepted at 2 to 4 streams in mixes, each one bit-exact
     shapes = [[1, 1], [3, 2], [2, 1, 3], [3, 3, 3], [1, 3, 2, 3], [2, 2, 2, 2], [3, 1, 1, 2]]
@@ -363,9 +373,10 @@ async def pair_throughput(dut):
     trace = env.trace
     env.trace = None
 
-    # Vector rate over both packets
+    # Vector rate over both packets, never faster than one pair vector per period
     vec_cycles = [cycle for cycle, vec, _, _, _ in trace if vec]
     interval = (vec_cycles[-1] - vec_cycles[0]) / (len(vec_cycles) - 1)
+    shortest = min(b - a for a, b in zip(vec_cycles, vec_cycles[1:]))
 
     # Output gaps with tready held high
     ends = [cycle for cycle, _, _, llr, last in trace if llr and last]
@@ -385,8 +396,8 @@ async def pair_throughput(dut):
              if vector < prior]
     dut._log.info(f"RESULT: pair detection at 4 streams of 64-QAM, {num_sym} symbols of "
                   f"{num_sc} subcarriers without and with priors: {interval:.3f} cycles per "
-                  f"vector over {len(vec_cycles)} vectors, {sum(gaps)} output stall cycles in "
-                  f"{len(gaps)} gaps")
+                  f"vector over {len(vec_cycles)} vectors, {shortest} cycles between vectors at "
+                  f"the least, {sum(gaps)} output stall cycles in {len(gaps)} gaps")
     dut._log.info("RESULT: pair preprocessing cycles per subcarrier: "
                   + ", ".join(f"{value:.3f}" for value in per_sc))
     for packet, (edge, corner, outside) in zip(packet_list, shares):
@@ -396,8 +407,10 @@ async def pair_throughput(dut):
     failures = []
     if any(edge < EDGE_SHARE for edge, _, _ in shares):
         failures.append(f"edge shares {shares}, the stimulus misses its edges")
-    if interval > PAIR_PERIOD:
-        failures.append(f"{interval:.3f} cycles per vector, target {PAIR_PERIOD}")
+    if round(interval, 3) != PAIR_PERIOD:
+        failures.append(f"{interval:.3f} cycles per vector, target {PAIR_PERIOD}.000")
+    if shortest < PAIR_PERIOD:
+        failures.append(f"two pair vectors taken {shortest} cycles apart")
     if gaps:
         failures.append(f"output gaps {gaps[:10]}")
     if max(per_sc) > PRE_PERIOD:
@@ -406,6 +419,11 @@ async def pair_throughput(dut):
     if len(watch.prior) != informed.vectors or early:
         failures.append(f"{len(watch.prior)} prior records for {len(prior_vectors)} vectors, "
                         f"vectors {early[:5]} taken before their priors")
+    moved = sum(differing_records(p) for p in packet_list)
+    dut._log.info(f"RESULT: pair rate packets: {moved} of {plain.vectors + informed.vectors} "
+                  "records differ from the one-stream form")
+    if not moved:
+        failures.append("no record differs from the one-stream form")
     failures += await completion_problems(env, [normal_completion(p) for p in packet_list])
     env.finish(*failures)
 
@@ -547,7 +565,7 @@ async def pair_abort_det_mid_packet(dut):
     env.finish(*await completion_problems(env, [
         (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, erased, victim.ill_count),
         normal_completion(after),
-    ]))
+    ]), *pair_form_problems([after]))
 
 
 @cocotb.test()
@@ -581,7 +599,7 @@ async def pair_abort_pre_mid_packet(dut):
         normal_completion(draining),
         (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, victim.vectors, None),
         normal_completion(after),
-    ]))
+    ]), *pair_form_problems([draining]))
 
 
 @cocotb.test()
@@ -611,7 +629,7 @@ async def pair_abort_det_of_queued_repass(dut):
     await state_check(env, "with the pair chain retained after the drain")
 
     await env.submit(end)
-    await finish(env, [first, other, victim, waiting, end])
+    await finish(env, [first, other, victim, waiting, end], pair_form_problems([first, waiting]))
 
 
 @cocotb.test()
@@ -637,7 +655,7 @@ async def pair_release_with_repass_queued(dut):
     await settle(env)
     await state_check(env, "after the release")
     env.vec.pause = False
-    await finish(env, [first, other, repass, waiting])
+    await finish(env, [first, other, repass, waiting], pair_form_problems([first, other]))
 
 
 # RUNNERS
