@@ -123,9 +123,12 @@ async def push_status(env, desc):
 # DESCRIPTOR RULES
 def refused_pair_descriptors(build):
     """(reason, packet) of descriptors with PAIR that the registers section refuses."""
+    pkt_ids = iter(range(1, 64))
+
     def refused(name, mode, qam, **options):
-        return make_packet(f"pair-refused-{name}", 5, build, num_streams=len(qam), qam=qam,
-                           mode=mode, pair=True, model=False, num_sc=8, num_sym=1, **options)
+        return make_packet(f"pair-refused-{name}", next(pkt_ids), build, num_streams=len(qam),
+                           qam=qam, mode=mode, pair=True, model=False, num_sc=8, num_sym=1,
+                           **options)
 
     cases = [
         ("MMSE at 2 streams", refused("mmse-2", MODE_MMSE, [1, 1])),
@@ -171,7 +174,7 @@ async def pair_descriptor_rules(dut):
     shapes = [[1, 1], [3, 2], [2, 1, 3], [3, 3, 3], [1, 3, 2, 3], [2, 2, 2, 2], [3, 1, 1, 2]]
     accepted = []
     for index, qam in enumerate(shapes):
-        packet = pair_packet(f"pair-accepted-{index}", 10 + index, build, qam,
+        packet = pair_packet(f"pair-accepted-{index}", 100 + index, build, qam,
                              counter_hyp=index % 2, num_sc=8, num_sym=2, snr_db=24.0,
                              num_rx=random.Random(index).randint(len(qam), build.num_rx))
         packet.junk_seed = index
@@ -186,9 +189,9 @@ async def pair_descriptor_rules(dut):
     failures += await completion_problems(env, [normal_completion(p) for p in accepted])
     moved = sum(differing_records(p) for p in accepted)
     dut._log.info(f"RESULT: PAIR refused with DESC_ERR alone in {len(refused)} cases, "
-                  f"accepted and bit-exact at "
-                  f"{len(accepted)} shapes of 2 to 4 streams, {moved} of "
-                  f"{sum(p.vectors for p in accepted)} records differ from the one-stream form")
+                  f"accepted at "
+                  f"{len(accepted)} shapes of 2 to 4 streams, {env.scoreboard.summary()}, "
+                  f"{moved} records differ from the one-stream form")
     if not moved:
         failures.append("no accepted record differs from the one-stream form")
     env.finish(*failures)
@@ -231,8 +234,8 @@ async def pair_repass_takes_chain_form(dut):
     await env.wait_records(budget(sent, slowdown=2))
 
     moved = sum(differing_records(p) for p in (paired, plain_stage, other_stage))
-    dut._log.info(f"RESULT: repasses staging another PAIR bit take their chain's form: "
-                  f"{len(sent) - 3} repasses bit-exact, {moved} pair records differ from the "
+    dut._log.info(f"RESULT: repasses staging another PAIR bit: {len(sent) - 3} repasses, "
+                  f"{env.scoreboard.summary()}, {moved} pair records differ from the "
                   "one-stream form")
     if not moved:
         failures.append("no pair repass record differs from the one-stream form")
@@ -294,8 +297,8 @@ async def pair_bit_exact(dut):
         count, total = moved.get(streams, (0, 0))
         moved[streams] = (count + sum(differing_records(p) for p in chain),
                           total + sum(p.vectors for p in chain))
-    dut._log.info(f"RESULT: pair passes bit-exact: {len(sent)} passes, "
-                  f"{sum(p.vectors for p in sent)} records, {len(chains)} chains; records that "
+    dut._log.info(f"RESULT: pair chains: {len(sent)} passes in {len(chains)} chains, "
+                  f"{env.scoreboard.summary()}; records that "
                   "differ from the one-stream form by stream count: "
                   + ", ".join(f"{streams}: {count} of {total}"
                               for streams, (count, total) in sorted(moved.items())))
@@ -528,7 +531,7 @@ async def pair_mode_orders(dut):
     covered = transitions(first_passes) | transitions(second_round) | transitions(third_round)
     gaps = vector_gaps(watch, sent)
     dut._log.info(f"RESULT: pair, DRSD and MMSE passes in every order: {len(sent)} passes, "
-                  f"{sum(p.vectors for p in sent)} records bit-exact and in order, "
+                  f"{env.scoreboard.summary()}, "
                   f"{len(covered)} ordered pairs of kinds, idle vector cycles at each change: "
                   + ", ".join(f"{a}-{b} {gap}" for a, b, gap in gaps if a != b))
     moved = sum(differing_records(p) for p in sent if p.pair)
@@ -560,8 +563,9 @@ async def pair_abort_det_mid_packet(dut):
 
     erased = env.scoreboard.tally[victim.pkt_id].erasures
     assert 0 < erased < victim.vectors, f"{erased} erasures after a mid-packet ABORT.DET"
-    dut._log.info(f"RESULT: pair ABORT.DET mid-packet: {victim.vectors - erased} records "
-                  f"bit-exact, then {erased} erasures, the next pair packet bit-exact")
+    dut._log.info(f"RESULT: pair ABORT.DET mid-packet: {victim.vectors - erased} records, "
+                  f"then {erased} erasures, then the next pair packet, "
+                  f"{env.scoreboard.summary()}")
     env.finish(*await completion_problems(env, [
         (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, erased, victim.ill_count),
         normal_completion(after),
