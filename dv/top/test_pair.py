@@ -227,7 +227,11 @@ async def pair_repass_takes_chain_form(dut):
     first_round = [paired, plain_stage, single, single_stage, other_stage]
     for packet in first_round:
         await env.submit(packet)
-    await wait_for_slot(env)
+
+    # The block frees a bank at the last state read, before the chain model sees the last
+    # record, so the MMSE chain starts only once both banks are free in both.
+    await env.wait_records(budget(first_round, slowdown=2))
+    await settle(env, 200)
     for packet in (linear, linear_stage):
         await env.submit(packet)
     sent = first_round + [linear, linear_stage]
@@ -517,15 +521,15 @@ async def pair_mode_orders(dut):
                     priors=prior_values("agreeing", pair_chain_2, "pair-order-42")),
     ]
 
+    # Each round starts with both banks free in the block and in the chain model
     watch = Handshakes(dut)
     sent = []
     for round_list in (first_passes, second_round, third_round):
         for packet in round_list:
-            if packet.keep and not packet.repass:
-                await wait_for_slot(env)
             await env.submit(packet)
         sent += round_list
-    await env.wait_records(budget(sent, slowdown=3))
+        await env.wait_records(budget(round_list, slowdown=3))
+        await settle(env, 200)
     watch.stop()
 
     covered = transitions(first_passes) | transitions(second_round) | transitions(third_round)
