@@ -72,6 +72,7 @@ def test_project_header():
     for name, address in expected.items():
         assert regmap.reg(name).address == address
     assert regmap.reg("ID").reset == 0x474D0102
+    assert regmap.field("DESC0", "PAIR").shift == 13
     assert regmap.field("DESC1", "QAM7").shift == 21
     assert regmap.field("CMPL0", "VALID").shift == 31
     assert regmap.field("STATUS", "CMPL_AVAIL").shift == 7
@@ -80,7 +81,6 @@ def test_project_header():
 
     # Chains, releases and the prior stream
     shifts = {("DESC0", "KEEP"): 10, ("DESC0", "PRIOR"): 11, ("DESC0", "REPASS"): 12,
-              ("DESC0", "PAIR"): 13,
               ("DESC1", "SOURCE_ID"): 24, ("LEVELS", "RETAINED"): 24, ("FRAME_ID", "PRIOR_ID"): 16,
               ("CMPL0", "RETAINED"): 10, ("CMPL0", "REPASS"): 11, ("CMPL0", "PRIOR_FRAME"): 12,
               ("RELEASE", "CHAIN_ID"): 0, ("STATUS", "PRIOR_FRAME"): 8, ("STATUS", "CHAIN_ERR"): 9,
