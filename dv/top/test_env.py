@@ -242,10 +242,11 @@ def test_header_packs_descriptors_like_the_model():
     assert flagged[1] == words[1] | 0x3C << 24 and flagged[2] == words[2]
     assert flagged == desc.words()
 
-    # PAIR in bit 13, packed whether or not the model's descriptor has the field
+    # PAIR in bit 13
     desc.pair = 1
     paired = regs.descriptor_words(regmap, desc)
     assert paired[0] == flagged[0] | 1 << 13 and paired[1:] == flagged[1:]
+    assert paired == desc.words()
 
 
 # PACKET BUILDER
