@@ -209,7 +209,7 @@ Top-level tests
      - 12 pair chains with 60 passes: 2, 3 and 4 streams of QPSK, 16-QAM, 64-QAM and mixes, ``COUNTER_HYP`` on and off, LLR scales 1, 16 and 255, first passes without priors or with random, saturated or agreeing priors, repasses with random, agreeing, disagreeing and saturated priors and new noise on every second one, random gaps on the output and the prior stream
      - every record bit-exact against the model's pair form, and at each stream count some records that differ from the one-stream form of the same pass
    * - ``pair_throughput``
-     - 4 streams of 64-QAM on i.i.d. channels at 22 dB, 2,048 vectors per packet (2 symbols of 1,024 subcarriers, 8 of 256 in the small build), one packet without priors and one with random priors back to back, output never stalled. Every point has one axis at level -7 or +7 and the other at any level, so that the estimates lie near the edges and corners of the constellation
+     - 4 streams of 64-QAM on i.i.d. channels at 22 dB, 2 symbols of 1,024 subcarriers per packet (4 of 256 in the small build), one packet without priors and one with random priors back to back, output never stalled. Every point has one axis at level -7 or +7 and the other at any level, so that the estimates lie near the edges and corners of the constellation
      - 8.000 cycles per vector, no output gap, one subcarrier per 8 cycles in preprocessing, no vector taken before its prior record, every record bit-exact, and at least 75 % of the zero-forcing estimates at or beyond level 6 on an axis
    * - ``pair_mode_orders``
      - pair, one-stream DRSD and MMSE first passes back to back in the order pair, DRSD, MMSE, DRSD, pair, MMSE, pair, which holds every ordered pair of the three kinds, some with priors, then the repasses of a pair chain between those of a one-stream DRSD chain and those of an MMSE chain between those of a pair chain, with and without priors, under random output gaps
@@ -433,7 +433,7 @@ Five bound checkers carry the record and bank properties in every simulation.
      - at the last record of every packet, the packet's vectors have all been taken and number exactly its records, counted from the descriptor that the sequencer starts
    * - ``gmd_top_chk``
      - ``record_within_bound``
-     - with ``tready`` high since the oldest waiting vector was taken, its record has left within 88 cycles (83 cycles to the first beat of a 4-stream DRSD record, one more beat and a margin)
+     - with ``tready`` high since the oldest waiting vector was taken, its record has left within 108 cycles (103 cycles to the first beat of a 4-stream pair record, 83 in the one-stream form, one more beat and a margin)
    * - ``gmd_job_ctrl_chk``
      - ``completion_counts_every_vector``
      - every completion reports as many records as its packet has vectors, erasures included, with packets completing in the order they started

@@ -73,9 +73,11 @@ module gmd_top_chk
   localparam int unsigned TAKE_QUEUE = 2 * CREDITS;  // more than the output buffer's credits
   localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
   // A taken vector's record has left within this many cycles of its take when tready was
-  // high throughout: the 4-stream DRSD path's 83 cycles to the first beat, one more beat,
-  // and a margin for the output register.
-  localparam int unsigned PROGRESS_BOUND = 88;
+  // high throughout: the 4-stream pair path's 103 cycles to the first beat, one more beat,
+  // and a margin for the output register. The pair path is the one-stream path's 83 cycles
+  // with 16 more in the pair candidate generator and its last slice 4 cycles after the last
+  // one-stream rotation.
+  localparam int unsigned PROGRESS_BOUND = 108;
 
   typedef struct packed {
     logic [PKT_ID_W-1:0] pkt_id;
