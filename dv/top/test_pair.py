@@ -47,8 +47,9 @@ EXACT_CHAINS = (
 REPASS_KINDS = ("random", "agreeing", "disagreeing", "saturated")
 EXACT_SCALES = (1, 16, 255)
 
-# Rate packets: subcarriers times symbols is the vector count of two 1,024-subcarrier symbols
-RATE_VECTORS = 2048
+# Rate packets: 2 symbols of 1,024 subcarriers, and 1,024 vectors at the least
+RATE_SYMBOLS = 2
+RATE_VECTORS = 1024
 RATE_SNR_DB = 22.0
 EDGE_LEVEL = 6  # grid units, the last decision boundary of 64-QAM
 EDGE_SHARE = 0.75
@@ -362,7 +363,7 @@ async def pair_throughput(dut):
     env = await start(dut, 74)
     build = build_of(env)
     num_sc = build.max_sc
-    num_sym = RATE_VECTORS // num_sc
+    num_sym = max(RATE_SYMBOLS, RATE_VECTORS // num_sc)
     plain = edge_packet("pair-rate-plain", 50, build, num_sc, num_sym)
     informed = edge_packet("pair-rate-prior", 51, build, num_sc, num_sym, model=False)
     with_priors(informed, priors.random_priors("pair-rate-prior",
