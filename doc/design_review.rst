@@ -269,7 +269,7 @@ The plan for DRSD pair mode (two soft streams per rotation) was reviewed before 
      - high
      - The in-flight rule counted both DRSD forms as one path, so nothing drained when a packet changed form. A pair vector followed by the next packet's one-stream vector then fails in two ways. When the pair latency is 1 to 7 cycles above the one-stream latency, the pair vector's second rotation and the one-stream vector are in the SIC lanes together and their minima mix. At 8 cycles or more the one-stream record leaves ahead of the pair record.
      - The two DRSD forms are separate paths for the in-flight rule, so a change of form waits until the DRSD records in flight have retired (Detection sequencer, "Credits and paths"), and the formal ordering proof takes both forms.
-     - sequencer unit tests ``pair_slower_form_changes``, ``pair_faster_form_changes`` and ``pair_abort_mid_packet`` (``dv/unit/det_seq/test_det_seq.py``) at 8, 4 and 2 streams, with the checker's ``form_change_on_idle_path``; ``make formal`` task ``seq_kind`` (``take_on_idle_paths`` with the form of the DRSD records owed, ``output_tag`` with ``pair``) and ``seq_cover`` (``pair_waits_for_one_stream``, ``one_stream_after_pair``)
+     - top-level ``pair_mode_orders`` in both builds (pair, one-stream DRSD and MMSE packets back to back in every order, with priors and repasses among them, every record bit-exact and in order, ``dv/top/test_pair.py``); sequencer unit tests ``pair_slower_form_changes``, ``pair_faster_form_changes`` and ``pair_abort_mid_packet`` (``dv/unit/det_seq/test_det_seq.py``) at 8, 4 and 2 streams, with the checker's ``form_change_on_idle_path``; ``make formal`` task ``seq_kind`` (``take_on_idle_paths`` with the form of the DRSD records owed, ``output_tag`` with ``pair``) and ``seq_cover`` (``pair_waits_for_one_stream``, ``one_stream_after_pair``)
    * - DR-34
      - medium
      - The plan assumed that the eight nearest points of a stream span two levels on each axis. At 64-QAM an estimate at (19, 0) takes the whole column I = +7, whose farthest point is at d^2 = 193 while the next point, (5, 1), is at 197. All three I bits of the stream then have one value, and with two counter-hypothesis slots per axis one of them is dropped and its bit gets a full-scale LLR.
@@ -279,4 +279,4 @@ The plan for DRSD pair mode (two soft streams per rotation) was reviewed before 
      - medium
      - A counter-hypothesis for a bit of b needs the estimate of a given a point outside b's eight nearest. A 64-QAM estimate at (7.5, 4) keeps I in {5, 7} and Q in {1, 3, 5, 7}, which leaves three bits of b with one value, so a rotation needs 11 conditional estimates in its 4 cycles instead of 8.
      - The candidate generator forms up to 11 conditional estimates per rotation (``PAIR_COND_EST``), three per cycle (DRSD front end and candidate generator, "Conditional estimates").
-     - model ``test_dr35_eleven_conditional_estimates`` (``dv/model/test_drsd_pair.py``); candidate generator unit tests ``pair_back_to_back`` (600 rotations every 4 cycles, most with 11 conditional estimates, slices without a gap) and ``pair_dense_grid`` (``dv/unit/cand_gen/test_cand_pair.py``)
+     - top-level ``pair_throughput`` in both builds (4 streams of 64-QAM with estimates near edges and corners, with and without priors, 8.000 cycles per vector, ``dv/top/test_pair.py``); model ``test_dr35_eleven_conditional_estimates`` (``dv/model/test_drsd_pair.py``); candidate generator unit tests ``pair_back_to_back`` (600 rotations every 4 cycles, most with 11 conditional estimates, slices without a gap) and ``pair_dense_grid`` (``dv/unit/cand_gen/test_cand_pair.py``)
