@@ -4,8 +4,8 @@ from pathlib import Path
 import pytest
 
 # Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine, and of the
-# chain, prior, prior framing and ill count tests in a run without coverage at 2 workers. The parallel
-# workers take items longest first, so that no long item starts near the end of a run.
+# chain, prior, prior framing, ill count and pair tests in a run without coverage at 2 workers. The
+# parallel workers take items longest first, so that no long item starts near the end of a run.
 SLOW_ITEMS = {
     "dv/top/test_drsd.py::test_drsd_large[drsd_accuracy]": 399,
     "dv/top/test_drsd.py::test_drsd_small[drsd_accuracy]": 245,
@@ -94,6 +94,24 @@ SLOW_ITEMS = {
     "dv/top/test_chain.py::test_chain_large[reset_with_chain_retained]": 1,
     "dv/top/test_top.py::test_top_large[reset_when_idle]": 2,
     "dv/top/test_top.py::test_top_small[reset_when_idle]": 2,
+    "dv/top/test_pair.py::test_pair_large[pair_throughput]": 271,
+    "dv/top/test_pair.py::test_pair_large[pair_bit_exact]": 119,
+    "dv/top/test_pair.py::test_pair_large[pair_mode_orders]": 92,
+    "dv/top/test_pair.py::test_pair_large[pair_abort_pre_mid_packet]": 56,
+    "dv/top/test_pair.py::test_pair_large[pair_abort_det_mid_packet]": 32,
+    "dv/top/test_pair.py::test_pair_large[pair_release_with_repass_queued]": 29,
+    "dv/top/test_pair.py::test_pair_large[pair_repass_takes_chain_form]": 24,
+    "dv/top/test_pair.py::test_pair_large[pair_abort_det_of_queued_repass]": 21,
+    "dv/top/test_pair.py::test_pair_large[pair_descriptor_rules]": 19,
+    "dv/top/test_pair.py::test_pair_small[pair_throughput]": 65,
+    "dv/top/test_pair.py::test_pair_small[pair_bit_exact]": 63,
+    "dv/top/test_pair.py::test_pair_small[pair_mode_orders]": 60,
+    "dv/top/test_pair.py::test_pair_small[pair_abort_pre_mid_packet]": 28,
+    "dv/top/test_pair.py::test_pair_small[pair_release_with_repass_queued]": 18,
+    "dv/top/test_pair.py::test_pair_small[pair_abort_det_mid_packet]": 17,
+    "dv/top/test_pair.py::test_pair_small[pair_abort_det_of_queued_repass]": 13,
+    "dv/top/test_pair.py::test_pair_small[pair_repass_takes_chain_form]": 10,
+    "dv/top/test_pair.py::test_pair_small[pair_descriptor_rules]": 8,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
