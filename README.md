@@ -138,6 +138,10 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD detection rate, 4 streams of 64-QAM, 9,216 vectors, output never stalled | 4.000 cycles per vector | 4 | `make test`, `dv/top/test_drsd.py` `drsd_throughput` (large build) |
 | DRSD output stall cycles across three back-to-back 3-symbol 1,024-subcarrier packets | 0 | no gap | same |
 | DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
+| DRSD pair detection rate, 4 streams of 64-QAM with every point on the constellation's edge, two packets of 2 symbols of 1,024 subcarriers back to back, without and with priors, output never stalled | 8.000 cycles per vector over 4,096 vectors, no two vectors closer than 8 cycles, no output stall (8.000 over 2,048 in the small build), on commit 20ed7d9 | 8 | `make test`, `dv/top/test_pair.py` `pair_throughput` |
+| DRSD pair preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
+| DRSD pair passes against the bit-true pair model: 12 chains of 60 passes, 2 to 4 streams of QPSK to 64-QAM and mixed, `COUNTER_HYP` on and off, LLR scales 1, 16 and 255, no priors and random, agreeing, disagreeing and saturated priors | 1,920 of 1,920 records bit-exact in each build, on commit 20ed7d9 | all | `make test`, `dv/top/test_pair.py` `pair_bit_exact` |
+| pair, one-stream DRSD and MMSE passes in every order of two kinds, with priors and repasses, idle vector cycles at a change of DRSD form | 2,560 of 2,560 records bit-exact and in order, 94 idle cycles from pair to one-stream and 80 back in both builds, on commit 20ed7d9 | in order, idle cycles reported only | `make test`, `dv/top/test_pair.py` `pair_mode_orders` |
 | DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 100.000 % (99.991 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
 | DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.97 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
