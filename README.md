@@ -32,7 +32,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
                |                                    matched filter, R^H z = b       |
                |                                              v                     |
                |                                  [ candidate generator ]           |
-               |                                    16 nearest points               |
+               |                                    16 nearest points, or pairs     |
                |                                              v                     |
                |                                  [ SIC lane array ]                |
                |                                    18 lanes, metric D              |
@@ -55,6 +55,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 - Linear detector with interference cancellation by the soft symbols of a priori LLRs, bias removal and a per-vector SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
 - DRSD: a DRSD floor on the noise term, a permuted Cholesky factor per soft-stream rotation, matched filter and forward substitution, the 16 nearest 64-QAM points plus counter-hypotheses, 18 SIC lanes and per-bit partition minima, one vector every 4 cycles.
 - Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags on a stream's noise enhancement, a clamped pivot or a binding DRSD floor.
+- DRSD pair mode (`PAIR`): two soft streams per rotation over the other streams' SIC, 2 to 4 streams of QPSK to 64-QAM, one vector every 8 cycles (below).
 - A priori input for iterative detection and decoding in both modes: retained chains of repasses over one channel state, a prior stream `s_axis_prior` with one prior record per vector, and extrinsic LLRs (below).
 
 ## Release 1.0
@@ -72,7 +73,7 @@ Since the previous closure the flag's first rule measures a stream's noise enhan
 ## A priori LLR input
 
 After release 1.0 the block takes a priori LLRs for iterative detection and decoding, so that a packet can be detected again after the decoder has seen it.
-The `ID` register reads 0x474D0101.
+With this input the `ID` register read 0x474D0101, and pair mode (next section) advanced it to 0x474D0102.
 
 - A first pass pushed with `KEEP` keeps its bank after detection and opens a retained chain named by its packet ID. A repass (`REPASS` with `SOURCE_ID`) is a detection-only pass of the chain with its own packet ID, symbol count, LLR scale and vectors, and no channel stream. The last repass has `KEEP` clear, or software ends the chain with `RELEASE`. At most two chains are open, one per bank, and a push that could leave the descriptor queue's head waiting forever for a bank is refused (registers, "Retained chains and repasses").
 - A pass with `PRIOR` takes one prior record per vector on `s_axis_prior`, in the layout of its LLR record and at its LLR scale. `tlast` is checked per pass with `STATUS.PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME`, and the stream realigns at the pass boundary (interface, "Prior stream").
@@ -80,6 +81,18 @@ The `ID` register reads 0x474D0101.
 - An MMSE pass with `PRIOR` turns each stream's priors into a soft mean and variance (soft-symbol unit), cancels the other streams' interference with the first-pass filter, z_k = [G y]_k + sum over j != k of lambda [P^-1]_kj x_bar_j, and demaps the unbiased estimate at its per-vector SINR. Stream k's own prior is not used, so its LLRs are extrinsic. To hold the coupling terms and each stream's filtered noise, the MMSE state has 12-bit G mantissas and no stored SINR (2,529 of the 2,560 bits per subcarrier), and every MMSE packet, with or without priors, uses this layout and datapath. Each stream's filtered noise N_k is formed in the inverter as the sum over antennas of \|G_kr\|^2 times that antenna's noise variance, which the ingest carries with the rows, so the per-vector variance is a sum of non-negative terms from the state to the demapper. A pass without priors equals one with zero priors bit for bit, and the first release's MMSE targets are measured again on it (results below).
 - The inverter registers its reset at its boundary, as it registers its data inputs, so every register has left reset one cycle after `rst_n` rises. The handshake outputs stay low for that cycle as well (`RESET_LATENCY`, interface, "Reset").
 - The testbench has an LDPC decoder model (a rate-1/2 (3,6)-regular code of 2,016 bits built on a fixed seed, sum-product decoding with extrinsic output) and runs the whole iterative loop on the RTL: encode, map, channel, first pass, decode, priors from the decoder's extrinsic LLRs at the packet's scale, a repass with `PRIOR`, decode again (`dv/top/test_idd.py`).
+
+## DRSD pair mode
+
+A DRSD descriptor with `PAIR` set enumerates two soft streams in each rotation, so the ordered SIC resolves only the others (DRSD pair mode section of the specification, after the DRSD chapter, Section 8.3.2.2).
+The `ID` register reads 0x474D0102.
+
+- The pairing rule takes the strongest stream with the weakest from the V-BLAST order, the stronger enumerated first. 4 streams make two rotations, each pair soft over the other pair's two hard layers, 3 streams two rotations, and 2 streams one rotation with no hard layer. The numerics study chose the rule from pairs of neighbours and both orders within a pair on float64 pair DRSD over the rho 0.7 BER grid (numerics study, "Pairing rule").
+- The permuted Cholesky unit stores one factor per rotation in the DRSD layout, so the state and preprocessing are unchanged (8 cycles per subcarrier, 2,560 bits per subcarrier).
+- The candidate generator lists, per rotation, all 16 pairs of two QPSK streams, or otherwise b's 8 nearest points with a's 8 nearest given each of them, from up to 11 conditional estimates of a at three per cycle, and with `COUNTER_HYP` one counter-hypothesis for every bit of the pair left with one value, at most 70 pairs in 4 cycles of the 18 SIC lanes. The 8 nearest points come from per-axis ranks and a generated constant table of staircase shapes, with no sort.
+- The lanes place both soft symbols as fixed layers, and the minimum tracker keeps 24 partition minima per rotation and returns the LLRs of both soft streams, extrinsic with `PRIOR`. Each stream takes its LLRs from the first rotation in which it is soft.
+- `PAIR` with MMSE or with one stream is refused with `DESC_ERR`, it is part of a retained chain's shape, and a repass copies it. Priors, repasses, drains, aborts and erasures work as for the other DRSD form.
+- The sequencer takes a pair vector at most once every 8 cycles, and the two DRSD forms are separate paths for its in-flight rule, so a change of form waits for the DRSD records in flight (94 idle vector cycles from pair to one-stream and 80 back, `pair_mode_orders`).
 
 ## Layout
 
@@ -140,6 +153,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
 | DRSD pair detection rate, 4 streams of 64-QAM with every point on the constellation's edge, two packets of 2 symbols of 1,024 subcarriers back to back, without and with priors, output never stalled | 8.000 cycles per vector over 4,096 vectors, no two vectors closer than 8 cycles, no output stall (8.000 over 2,048 in the small build), on commit 20ed7d9 | 8 | `make test`, `dv/top/test_pair.py` `pair_throughput` |
 | DRSD pair preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
+| DRSD pair LLR sign agreement of the bit-true model with float64 pair DRSD (same candidate rule), 108 points of the DRSD agreement grid (i.i.d. and rho 0.7, 10 to 35 dB, 2 to 4 streams, QPSK to 64-QAM) | worst 99.92 % (i.i.d., 20 dB, 3 streams of 64-QAM); at 64-QAM 92.85 % to 99.44 % agreement with exhaustive float64 max-log | 99.5 % | `make test`, `dv/model/test_drsd_pair_figures.py` |
+| DRSD pair uncoded BER on the rho 0.7 4x4 grid, QPSK to 64-QAM, 10 to 35 dB, at least 200 MMSE bit errors per point, bit-true model | fewer errors than one-stream DRSD at every point with errors (z -1.0 to -11.9 on the bits only one of them gets wrong), no worse than MMSE wherever max-log is (worse means z above 3); by count 1.7 % and 0.8 % more errors than MMSE at 64-QAM 10 and 15 dB (known issues) | no worse than one-stream DRSD, and than MMSE where max-log is | `make test`, `dv/model/test_drsd_pair_figures.py` |
 | DRSD pair passes against the bit-true pair model: 12 chains of 60 passes, 2 to 4 streams of QPSK to 64-QAM and mixed, `COUNTER_HYP` on and off, LLR scales 1, 16 and 255, no priors and random, agreeing, disagreeing and saturated priors | 1,920 of 1,920 records bit-exact in each build, on commit 20ed7d9 | all | `make test`, `dv/top/test_pair.py` `pair_bit_exact` |
 | pair, one-stream DRSD and MMSE passes in every order of two kinds, with priors and repasses, idle vector cycles at a change of DRSD form | 2,560 of 2,560 records bit-exact and in order, 94 idle cycles from pair to one-stream and 80 back in both builds, on commit 20ed7d9 | in order, idle cycles reported only | `make test`, `dv/top/test_pair.py` `pair_mode_orders` |
 | DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 100.000 % (99.991 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
@@ -213,6 +228,7 @@ None of them loses, duplicates or misplaces a record, mixes the state of two pac
 
 Missed targets:
 
+- DRSD pair mode makes 1.7 % and 0.8 % more uncoded bit errors than MMSE at 64-QAM 10 and 15 dB on the rho 0.7 4x4 grid, where exhaustive max-log is no worse than MMSE by the same test. The model test counts pair mode as worse only when z, over the bits that only one of the two gets wrong, is above 3, a threshold fixed before the runs, and these points have z of +2.0 and +0.9. Under the plain count of the one-stream grid both would miss (numerics study, "BER in pair mode").
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
@@ -237,6 +253,9 @@ Limitations:
 
 Weaknesses found by probes or by reasoning:
 
+- At 3 streams, pairing neighbours in the V-BLAST order made 15 % fewer errors than the pairing rule in the pairing study (z down to -13.6 at 16-QAM and 64-QAM). The rule was chosen over all stream counts by a weighing fixed before the runs, and a rule that pairs neighbours only at 3 streams was not among the candidates (numerics study, "Pairing rule").
+- The pair candidate generator holds each pair rotation and its tag in an 8-word ring on 26 register-file macros, because an 18-stage flop delay line would pass the 4,096-bit flop limit.
+- A change between the two DRSD forms drains the DRSD path, 94 idle vector cycles from pair to one-stream and 80 back (`pair_mode_orders`), and every take after a pair take, erasures included, waits 8 cycles.
 - The first rule of the ill-conditioning flag measures a stream's noise enhancement P_kk [P^-1]_kk. At the reset `ILL_SHIFT` (10) two equal columns are flagged once lambda is more than 33 dB below their energy, and the rho 0.7 8x8 grid at 35 dB is flagged on 3 % of its subcarriers (numerics study, ill-conditioning threshold). P's diagonal stays below 2^4 plus lambda, so the DRSD floor stays below 2^-12 and the third rule (the DRSD floor above lambda x 2^ILL_SHIFT) never fires at the reset values of `ILL_SHIFT` and `REG_FLOOR`, only with a lower `ILL_SHIFT` or a `REG_FLOOR` below about 2^-22. The DR-16 channels that the floor protects are flagged by the first rule instead, and with the floor active and no flag they keep every confident sign (`dr16_family_sweep`).
 - The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. The flag on both agrees with float64's.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
