@@ -270,7 +270,7 @@ Pair tests against faulty RTL
 
 The pair tests pass on the integrated RTL and must fail without pair mode, so we ran them on two copies of ``rtl/`` with ``GMD_RTL_ROOT`` pointing at the copy.
 
-* On the RTL of commit f43047a, before pair mode, which takes a ``PAIR`` descriptor as a plain DRSD one, all 18 items failed with the tests of commits 76eb6bd (small build) and daebc9f (large build), which differ from the current ones only in the rate test's packet size. The refusals were not raised, the records differed from the model's pair form (1,144 of 1,920 in ``pair_bit_exact`` in the small build and 1,007 in the large one), and ``pair_throughput`` measured 4.000 and 4.008 cycles per vector.
+* On the RTL of commit f43047a, before pair mode, which takes a ``PAIR`` descriptor as a plain DRSD one, all 18 items failed with the tests of commits 76eb6bd (small build) and daebc9f (large build), which differ from the current ones in the rate test's packet size and, for the small build, in the refused descriptors' packet IDs and the waits between rounds of chains. The refusals were not raised, the records differed from the model's pair form (1,144 of 1,920 in ``pair_bit_exact`` in the small build and 1,007 in the large one), and ``pair_throughput`` measured 4.000 and 4.008 cycles per vector.
 * With ``pair_layer_perm()`` changed so that rotation 1 at 4 streams enumerates the weaker stream of its pair first, ``pair_bit_exact`` fails on 444 of 1,920 records (the 4-stream chains) and ``pair_throughput`` on 1,901 of 2,048, in the small build.
 
 At 2 streams of QPSK or 16-QAM both DRSD forms give exact max-log LLRs, so these shapes cannot tell the forms apart. Every pair test therefore counts the records that differ from the one-stream form of the same pass, and fails when it has none.
