@@ -29,7 +29,7 @@ from gmd_model.packet import REG_FLOOR_RESET, preprocess  # noqa: E402
 
 # pre_tag_t fields, most significant first
 TAG_FIELDS = [("bank", 1), ("sc", 10), ("last", 1), ("e", 4), ("lambda", 38), ("num_streams", 4),
-              ("ill_shift", 4), ("drsd", 1)]
+              ("ill_shift", 4), ("drsd", 1), ("pair", 1)]
 ILL_SHIFT = 2
 SINR_LOSS_DB = 0.3
 INVERSE_ERROR = 2.0**-20  # times cond(P): the inverter's own error on lambda P^-1 and on G
@@ -147,7 +147,7 @@ def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None,
     for sc in range(num_sc):
         tag = {"bank": bank, "sc": sc, "last": int(sc == num_sc - 1), "e": int(pre.ingest["e"][sc]),
                "lambda": int(pre.ingest["lambda"][sc]), "num_streams": num_streams,
-               "ill_shift": ill_shift, "drsd": int(mode == MODE_DRSD)}
+               "ill_shift": ill_shift, "drsd": int(mode == MODE_DRSD), "pair": 0}
         p = pre.gram[sc]
         p_float = (p[..., 0] + 1j * p[..., 1]) / 2.0**P_FRAC
         entry = Subcarrier(h_fold=pre.ingest["h_fold"][sc], p=p, tag=tag, words=pre.words[sc],
