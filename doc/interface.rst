@@ -176,6 +176,7 @@ Every stream is framed by the descriptor's counts.
 A missing, early or late ``tlast`` sets the framing-error status with the packet ID and changes nothing else, so a fault upstream never makes the block consume another packet's beats.
 A descriptor that is rejected claims no beats, and software must not let the upstream send its packet.
 A DRSD packet (``MODE`` 1) must have 1 to 4 streams with QPSK, 16-QAM or 64-QAM on each, and any other DRSD descriptor is rejected with the descriptor error.
+With ``PAIR`` set it must have 2 to 4 streams, and its vectors are taken at most once every 8 cycles (DRSD pair mode).
 
 Channel stream
 ~~~~~~~~~~~~~~
