@@ -716,6 +716,59 @@ def state_tables(states, qam, num_streams, num_rx):
     return {name: table[index] for name, table in tables.items()}
 
 
+def batch_forward(b, perm, r, mant, exp):
+    """z (n, LAYERS, 2) of a batch from b (n, LAYERS, 2) and the rotation's substitution factor."""
+    count = b.shape[0]
+    b_layer = np.take_along_axis(b, perm[..., None], axis=1)
+    z = np.zeros((count, LAYERS, 2), dtype=np.int64)
+    z_hat = np.zeros((count, LAYERS, 2), dtype=np.int64)
+    for i in range(LAYERS):
+        num_re = b_layer[:, i, 0] << SUB_FRAC
+        num_im = b_layer[:, i, 1] << SUB_FRAC
+        for j in range(i):
+            a, c = r[:, j, i, 0], r[:, j, i, 1]
+            num_re = num_re - (a * z_hat[:, j, 0] + c * z_hat[:, j, 1])
+            num_im = num_im - (a * z_hat[:, j, 1] - c * z_hat[:, j, 0])
+        for part, num in ((0, num_re), (1, num_im)):
+            z_hat[:, i, part] = z_round(num, mant[:, i], 41 - exp[:, i], SUB_W)
+            z[:, i, part] = z_round(num, mant[:, i], 45 - exp[:, i], Z_W)
+    return z
+
+
+def batch_lanes(tab, rot, z, x, low, fixed):
+    """D (n, C) of the lanes of rotation rot, layers low to 3.
+
+    x is int64 (n, C, LAYERS, 2) with the top `fixed` layers already set (the candidates), and the
+    sliced levels of the layers below are written into it.
+    """
+    count, width = x.shape[:2]
+    metric = np.zeros((count, width), dtype=np.int64)
+    for i in range(LAYERS - 1, low - 1, -1):
+        t_re = np.repeat(z[:, None, i, 0], width, axis=1)
+        t_im = np.repeat(z[:, None, i, 1], width, axis=1)
+        for j in range(i + 1, LAYERS):
+            rho = tab["rho"][:, rot, PAIR_INDEX[(i, j)]]
+            t_re = t_re - (rho[:, None, 0] * x[:, :, j, 0] - rho[:, None, 1] * x[:, :, j, 1])
+            t_im = t_im - (rho[:, None, 0] * x[:, :, j, 1] + rho[:, None, 1] * x[:, :, j, 0])
+        if i < LAYERS - fixed:
+            levels = 1 << tab["codes"][:, rot, i]
+            scale = tab["s"][:, rot, i][:, None]
+            steps_re = np.zeros_like(t_re)
+            steps_im = np.zeros_like(t_im)
+            for v in range(-(2 ** MAX_CODE - 2), 2 ** MAX_CODE - 1, 2):
+                inside = (abs(v) <= levels - 2)[:, None]
+                steps_re += inside & (t_re >= scale * v)
+                steps_im += inside & (t_im >= scale * v)
+            x[:, :, i, 0] = 2 * steps_re - (levels - 1)[:, None]
+            x[:, :, i, 1] = 2 * steps_im - (levels - 1)[:, None]
+        gain = tab["g"][:, rot, i][:, None]
+        err_re = saturate(t_re - gain * x[:, :, i, 0], E_W)
+        err_im = saturate(t_im - gain * x[:, :, i, 1], E_W)
+        metric += (shift_round(err_re * err_re + err_im * err_im, 12)
+                   - tab["mu"][:, rot, i][:, None] * (x[:, :, i, 0] ** 2 + x[:, :, i, 1] ** 2))
+    return metric
+
+
 def detect_batch(states, y, desc_like, priors=None):
     """LLRs (n, bits) of n vectors, states[n] being unpack_state() dicts or (word0, word1) pairs.
 
@@ -742,58 +795,16 @@ def detect_batch(states, y, desc_like, priors=None):
     llrs = []
     for rot in range(num_streams):
         perm = tab["perm"][:, rot]
-        r = tab["r_sub"][:, rot]
-        mant = tab["r_inv"][:, rot, :, 0]
-        exp = tab["r_inv"][:, rot, :, 1]
-
-        # forward substitution
-        b_layer = np.take_along_axis(b, perm[..., None], axis=1)
-        z = np.zeros((count, LAYERS, 2), dtype=np.int64)
-        z_hat = np.zeros((count, LAYERS, 2), dtype=np.int64)
-        for i in range(LAYERS):
-            num_re = b_layer[:, i, 0] << SUB_FRAC
-            num_im = b_layer[:, i, 1] << SUB_FRAC
-            for j in range(i):
-                a, c = r[:, j, i, 0], r[:, j, i, 1]
-                num_re = num_re - (a * z_hat[:, j, 0] + c * z_hat[:, j, 1])
-                num_im = num_im - (a * z_hat[:, j, 1] - c * z_hat[:, j, 0])
-            for part, num in ((0, num_re), (1, num_im)):
-                z_hat[:, i, part] = z_round(num, mant[:, i], 41 - exp[:, i], SUB_W)
-                z[:, i, part] = z_round(num, mant[:, i], 45 - exp[:, i], Z_W)
 
         # candidates
         code = qam[rot]
-        g = tab["g"][:, rot]
-        cands, valid = candidate_sets(z[:, 3], g[:, 3], code, desc_like.counter_hyp)
-        width = cands.shape[1]
+        z = batch_forward(b, perm, tab["r_sub"][:, rot], tab["r_inv"][:, rot, :, 0], tab["r_inv"][:, rot, :, 1])
+        cands, valid = candidate_sets(z[:, 3], tab["g"][:, rot, 3], code, desc_like.counter_hyp)
 
         # lanes
-        x = np.zeros((count, width, LAYERS, 2), dtype=np.int64)
+        x = np.zeros((count, cands.shape[1], LAYERS, 2), dtype=np.int64)
         x[:, :, 3] = cands
-        metric = np.zeros((count, width), dtype=np.int64)
-        for i in range(LAYERS - 1, LAYERS - 1 - num_streams, -1):
-            t_re = np.repeat(z[:, None, i, 0], width, axis=1)
-            t_im = np.repeat(z[:, None, i, 1], width, axis=1)
-            for j in range(i + 1, LAYERS):
-                rho = tab["rho"][:, rot, PAIR_INDEX[(i, j)]]
-                t_re = t_re - (rho[:, None, 0] * x[:, :, j, 0] - rho[:, None, 1] * x[:, :, j, 1])
-                t_im = t_im - (rho[:, None, 0] * x[:, :, j, 1] + rho[:, None, 1] * x[:, :, j, 0])
-            if i < 3:
-                levels = 1 << tab["codes"][:, rot, i]
-                scale = tab["s"][:, rot, i][:, None]
-                steps_re = np.zeros_like(t_re)
-                steps_im = np.zeros_like(t_im)
-                for v in range(-(2 ** MAX_CODE - 2), 2 ** MAX_CODE - 1, 2):
-                    inside = (abs(v) <= levels - 2)[:, None]
-                    steps_re += inside & (t_re >= scale * v)
-                    steps_im += inside & (t_im >= scale * v)
-                x[:, :, i, 0] = 2 * steps_re - (levels - 1)[:, None]
-                x[:, :, i, 1] = 2 * steps_im - (levels - 1)[:, None]
-            gain = tab["g"][:, rot, i][:, None]
-            err_re = saturate(t_re - gain * x[:, :, i, 0], E_W)
-            err_im = saturate(t_im - gain * x[:, :, i, 1], E_W)
-            metric += (shift_round(err_re * err_re + err_im * err_im, 12)
-                       - tab["mu"][:, rot, i][:, None] * (x[:, :, i, 0] ** 2 + x[:, :, i, 1] ** 2))
+        metric = batch_lanes(tab, rot, z, x, LAYERS - num_streams, 1)
 
         # prior terms
         soft = None

@@ -1,7 +1,7 @@
 import numpy as np
 
 from . import drsd
-from .drsd import (E_W, LAYERS, MAX_CODE, PAIR_INDEX, SUB_FRAC, SUB_W, Z_W, all_points, coefficients,
+from .drsd import (E_W, LAYERS, MAX_CODE, PAIR_INDEX, SUB_W, all_points, coefficients,
                    matched_filter, point_bits, rnd, sat, slice_axis)
 from .formats import saturate, shift_round
 
@@ -312,55 +312,6 @@ def pair_sets(z3, g3, z2, g2, rho23, code_b, code_a, counter_hyp, full_set=False
 
 
 # BATCH DETECTION
-def batch_forward(b, perm, r, mant, exp):
-    """z (n, LAYERS, 2) of a batch from b (n, LAYERS, 2) and the rotation's substitution factor."""
-    count = b.shape[0]
-    b_layer = np.take_along_axis(b, perm[..., None], axis=1)
-    z = np.zeros((count, LAYERS, 2), dtype=np.int64)
-    z_hat = np.zeros((count, LAYERS, 2), dtype=np.int64)
-    for i in range(LAYERS):
-        num_re = b_layer[:, i, 0] << SUB_FRAC
-        num_im = b_layer[:, i, 1] << SUB_FRAC
-        for j in range(i):
-            a, c = r[:, j, i, 0], r[:, j, i, 1]
-            num_re = num_re - (a * z_hat[:, j, 0] + c * z_hat[:, j, 1])
-            num_im = num_im - (a * z_hat[:, j, 1] - c * z_hat[:, j, 0])
-        for part, num in ((0, num_re), (1, num_im)):
-            z_hat[:, i, part] = drsd.z_round(num, mant[:, i], 41 - exp[:, i], SUB_W)
-            z[:, i, part] = drsd.z_round(num, mant[:, i], 45 - exp[:, i], Z_W)
-    return z
-
-
-def batch_lanes(tab, rot, z, x, low):
-    """D (n, C) of the lanes with layers 3 and 2 already in x (n, C, LAYERS, 2); fills the hard levels."""
-    count, width = x.shape[:2]
-    metric = np.zeros((count, width), dtype=np.int64)
-    for i in range(LAYERS - 1, low - 1, -1):
-        t_re = np.repeat(z[:, None, i, 0], width, axis=1)
-        t_im = np.repeat(z[:, None, i, 1], width, axis=1)
-        for j in range(i + 1, LAYERS):
-            rho = tab["rho"][:, rot, PAIR_INDEX[(i, j)]]
-            t_re = t_re - (rho[:, None, 0] * x[:, :, j, 0] - rho[:, None, 1] * x[:, :, j, 1])
-            t_im = t_im - (rho[:, None, 0] * x[:, :, j, 1] + rho[:, None, 1] * x[:, :, j, 0])
-        if i < 2:
-            levels = 1 << tab["codes"][:, rot, i]
-            scale = tab["s"][:, rot, i][:, None]
-            steps_re = np.zeros_like(t_re)
-            steps_im = np.zeros_like(t_im)
-            for v in range(-(2 ** MAX_CODE - 2), 2 ** MAX_CODE - 1, 2):
-                inside = (abs(v) <= levels - 2)[:, None]
-                steps_re += inside & (t_re >= scale * v)
-                steps_im += inside & (t_im >= scale * v)
-            x[:, :, i, 0] = 2 * steps_re - (levels - 1)[:, None]
-            x[:, :, i, 1] = 2 * steps_im - (levels - 1)[:, None]
-        gain = tab["g"][:, rot, i][:, None]
-        err_re = saturate(t_re - gain * x[:, :, i, 0], E_W)
-        err_im = saturate(t_im - gain * x[:, :, i, 1], E_W)
-        metric += (shift_round(err_re * err_re + err_im * err_im, 12)
-                   - tab["mu"][:, rot, i][:, None] * (x[:, :, i, 0] ** 2 + x[:, :, i, 1] ** 2))
-    return metric
-
-
 def detect_pair_batch(states, y, desc_like, priors=None):
     """LLRs (n, bits) of n vectors in pair mode, bit for bit the same as detect_pair().
 
@@ -389,7 +340,7 @@ def detect_pair_batch(states, y, desc_like, priors=None):
     done = np.zeros((count, LAYERS), dtype=bool)
     for rot in range(pair_rotations(num_streams)):
         perm = tab["perm"][:, rot]
-        z = batch_forward(b, perm, tab["r_sub"][:, rot], tab["r_inv"][:, rot, :, 0], tab["r_inv"][:, rot, :, 1])
+        z = drsd.batch_forward(b, perm, tab["r_sub"][:, rot], tab["r_inv"][:, rot, :, 0], tab["r_inv"][:, rot, :, 1])
         codes = tab["codes"][:, rot]
 
         # Vectors whose soft pair has other constellations take their own candidate sets.
@@ -404,7 +355,7 @@ def detect_pair_batch(states, y, desc_like, priors=None):
             x = np.zeros((len(group), width, LAYERS, 2), dtype=np.int64)
             x[:, :, 3] = x_b
             x[:, :, 2] = x_a
-            metric = batch_lanes(sub, rot, zg, x, low)
+            metric = drsd.batch_lanes(sub, rot, zg, x, low, 2)
             if terms is not None:
                 used = perm[group] < num_streams
                 metric = metric + drsd.batch_prior_sum(terms[group], perm[group], codes[group], x, used)
