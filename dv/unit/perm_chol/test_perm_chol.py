@@ -176,6 +176,7 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.size = build_streams()
+        self.rx_total = 8 if self.size > 4 else 4
         self.cycle = 0
         self.events = {}  # cycle -> {"gram": entry, "order": entry, "reset": bool}
         self.seen = []  # (cycle, beat)
@@ -331,55 +332,89 @@ def spaced(rng, count, full_rate):
             for _ in range(count)]
 
 
-@cocotb.test(**WATCHDOG)
-async def random_traffic(dut):
-    """Mixed stream counts and channels with random gaps and lags."""
-    rng = random.Random(31)
+async def started(dut):
     bench = Bench(dut)
     await bench.start()
-    size = bench.size
-    entries = mixed_subcarriers(rng, 60, size, 8 if size > 4 else 4, order_of=random_order)
+    return bench
+
+
+async def drive(bench, entries, start, gaps, lag, label):
+    when = bench.place(entries, start, gaps, lag)
+    await bench.run(when + lag + LATENCY + 20)
+    bench.check(label)
+
+
+async def lagged_chunks(bench, rng, entries, label):
+    """Chunks of 15 orders at lags of 2 to 200 cycles with random gaps."""
     when = 5
     for lag in (2, 40, 90, 200):
         chunk, entries = entries[:15], entries[15:]
         when = bench.place(chunk, when, spaced(rng, len(chunk), False), lag) + lag + 10
     await bench.run(when + LATENCY + 20)
-    bench.check("random traffic")
+    bench.check(label)
+
+
+def full_rate_entries(rng, bench, stream_counts, pair):
+    entries = []
+    for n in stream_counts:
+        for snr in (0, 20, 40):
+            h, noise = random_channels(rng, 3, n, bench.rx_total, bench.size, bench.rx_total, snr, rho=0.5)
+            made = channel_subcarriers(h, noise, n, bench.rx_total)
+            entries += as_pair(made) if pair else made
+    return entries
+
+
+def check_float(entries, label):
+    worst = max(float_check(entry) for entry in entries)
+    cocotb.log.info(f"{label}: largest R^H R error {worst:.2e} of the largest diagonal")
+    assert worst < 2.0**-12, f"R^H R error {worst:.2e}"
+
+
+def gram_tag(n, lam, ill_shift, **extra):
+    return {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n, "ill_shift": ill_shift,
+            "drsd": 1, **extra}
+
+
+def loaded_gram(h, size, lam):
+    """P of H^H H scaled to a largest diagonal of 2^26, with lambda / 2 added to the diagonal."""
+    n = h.shape[1]
+    g = h.conj().T @ h
+    g *= (1 << 26) / np.abs(np.diag(g)).max()
+    p = np.zeros((size, size, 2), dtype=np.int64)
+    for i in range(n):
+        p[i, i, 0] = int(round(g[i, i].real)) + lam // 2
+        for j in range(i + 1, n):
+            p[i, j] = [int(round(g[i, j].real)), int(round(g[i, j].imag))]
+    return p
+
+
+@cocotb.test(**WATCHDOG)
+async def random_traffic(dut):
+    """Mixed stream counts and channels with random gaps and lags."""
+    rng = random.Random(31)
+    bench = await started(dut)
+    entries = mixed_subcarriers(rng, 60, bench.size, bench.rx_total, order_of=random_order)
+    await lagged_chunks(bench, rng, entries, "random traffic")
 
 
 @cocotb.test(**WATCHDOG)
 async def full_rate(dut):
     """An order every 8 cycles from V-BLAST-ordered channels, and a float64 check of R^H R."""
     rng = random.Random(32)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    rx_total = 8 if size > 4 else 4
-    entries = []
-    for n in (4, 1, 2, 3, 4):
-        for snr in (0, 20, 40):
-            h, noise = random_channels(rng, 3, n, rx_total, size, rx_total, snr, rho=0.5)
-            entries += channel_subcarriers(h, noise, n, rx_total)
-    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 77)
-    await bench.run(when + 77 + LATENCY + 20)
-    bench.check("full rate")
-    worst = max(float_check(entry) for entry in entries)
-    cocotb.log.info(f"full rate: largest R^H R error {worst:.2e} of the largest diagonal")
-    assert worst < 2.0**-12, f"R^H R error {worst:.2e}"
+    bench = await started(dut)
+    entries = full_rate_entries(rng, bench, (4, 1, 2, 3, 4), pair=False)
+    await drive(bench, entries, 4, [SC_PERIOD] * len(entries), 77, "full rate")
+    check_float(entries, "full rate")
 
 
 @cocotb.test(**WATCHDOG)
 async def odd_gaps(dut):
     """Orders 8 and 9 cycles apart in turn, so that back-to-back rotations change cycle parity."""
     rng = random.Random(35)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    entries = mixed_subcarriers(rng, 40, size, 8 if size > 4 else 4, order_of=random_order)
+    bench = await started(dut)
+    entries = mixed_subcarriers(rng, 40, bench.size, bench.rx_total, order_of=random_order)
     gaps = [SC_PERIOD + index % 2 for index in range(len(entries))]
-    when = bench.place(entries, 3, gaps, 1)
-    await bench.run(when + 1 + LATENCY + 20)
-    bench.check("odd gaps")
+    await drive(bench, entries, 3, gaps, 1, "odd gaps")
 
 
 def corner_cases(rng, size, rx_total):
@@ -449,15 +484,10 @@ def padded_live(entries, rng, size):
 async def corner_channels(dut):
     """Rank-deficient and duplicated columns, one loud antenna, lambda at its cap, DR-16's channel, live padding."""
     rng = random.Random(33)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    rx_total = 8 if size > 4 else 4
-    entries = corner_cases(rng, size, rx_total)
-    live = padded_live(mixed_subcarriers(rng, 12, size, rx_total), rng, size)
-    when = bench.place(entries + live, 4, spaced(rng, len(entries) + len(live), True), 30)
-    await bench.run(when + 30 + LATENCY + 20)
-    bench.check("corner channels")
+    bench = await started(dut)
+    entries = corner_cases(rng, bench.size, bench.rx_total)
+    live = padded_live(mixed_subcarriers(rng, 12, bench.size, bench.rx_total), rng, bench.size)
+    await drive(bench, entries + live, 4, spaced(rng, len(entries) + len(live), True), 30, "corner channels")
     flagged = [entry for entry in entries if entry.expected["ill"]]
     cocotb.log.info(f"corner channels: {len(flagged)} of {len(entries)} flagged by the model")
     assert flagged, "no corner case reached the flag"
@@ -476,8 +506,7 @@ def zero_floor_cases(rng, size):
                     p[i, j] = [rng.randint(-2000, 2000), rng.randint(-2000, 2000)]
 
             # Driven on the Gram tag, because the channel ingest never sends lambda below 2^-28.
-            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": 0, "num_streams": n,
-                   "ill_shift": rng.randint(0, 15), "drsd": 1}
+            tag = gram_tag(n, 0, rng.randint(0, 15))
             cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
@@ -486,12 +515,9 @@ def zero_floor_cases(rng, size):
 async def zero_floor(dut):
     """lambda and the floor both zero: 1 / lambda_D is stored as the largest ufloat."""
     rng = random.Random(36)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     entries = zero_floor_cases(rng, bench.size)
-    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
-    await bench.run(when + 12 + LATENCY + 20)
-    bench.check("zero floor")
+    await drive(bench, entries, 4, spaced(rng, len(entries), False), 12, "zero floor")
     assert all(entry.expected["lambda_d"] == 0 for entry in entries), "a case left lambda_D = 0"
     assert all(entry.expected["lambda_inv"] == drsd.UFLOAT_MAX for entry in entries)
 
@@ -509,8 +535,7 @@ def floor_edge_cases(rng, size):
                 p[i, i, 0] = rng.randint(lam, target << drsd.DRSD_FLOOR_SHIFT)
             top = rng.randrange(n)
             p[top, top, 0] = (target << drsd.DRSD_FLOOR_SHIFT) + rng.getrandbits(drsd.DRSD_FLOOR_SHIFT)
-            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
-                   "ill_shift": shift, "drsd": 1}
+            tag = gram_tag(n, lam, shift)
             cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
@@ -519,12 +544,9 @@ def floor_edge_cases(rng, size):
 async def floor_threshold_edges(dut):
     """The DRSD floor exactly at lambda x 2^ILL_SHIFT or one LSB above it, for ILL_SHIFT 0 to 15."""
     rng = random.Random(39)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     entries = floor_edge_cases(rng, bench.size)
-    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
-    await bench.run(when + 12 + LATENCY + 20)
-    bench.check("floor threshold edges")
+    await drive(bench, entries, 4, spaced(rng, len(entries), False), 12, "floor threshold edges")
     for entry in entries:
         lam, shift = entry.tag["lambda"], entry.tag["ill_shift"]
         above = entry.expected["lambda_d"] - (lam << shift)
@@ -539,16 +561,8 @@ def clamped_cases(rng, size):
         for _ in range(3):
             h = np.array([[complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(n)] for _ in range(n)])
             h[:, n - 1] = h[:, :n - 1] @ np.array([complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(n - 1)])
-            g = h.conj().T @ h
-            g *= (1 << 26) / np.abs(np.diag(g)).max()
-            p = np.zeros((size, size, 2), dtype=np.int64)
-            for i in range(n):
-                p[i, i, 0] = int(round(g[i, i].real)) + lam // 2
-                for j in range(i + 1, n):
-                    p[i, j] = [int(round(g[i, j].real)), int(round(g[i, j].imag))]
-            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
-                   "ill_shift": rng.randint(0, 15), "drsd": 1}
-            cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
+            tag = gram_tag(n, lam, rng.randint(0, 15))
+            cases.append(Subcarrier(p=loaded_gram(h, size, lam), tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
 
@@ -556,12 +570,9 @@ def clamped_cases(rng, size):
 async def clamped_pivots(dut):
     """A pivot below lambda_D is clamped and flags the subcarrier while the floor does not bind."""
     rng = random.Random(38)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     entries = clamped_cases(rng, bench.size)
-    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
-    await bench.run(when + 12 + LATENCY + 20)
-    bench.check("clamped pivots")
+    await drive(bench, entries, 4, spaced(rng, len(entries), False), 12, "clamped pivots")
     for entry in entries:
         want = entry.expected
         assert want["lambda_d"] == entry.tag["lambda"] and want["ill"] == 1
@@ -583,8 +594,7 @@ def zero_channel_cases(rng, size):
                         p[i, j] = [rng.randint(-2000, 2000), rng.randint(-2000, 2000)]
                 p[zero_stream, :] = 0
                 p[:, zero_stream] = 0
-            tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": 0, "num_streams": n,
-                   "ill_shift": rng.randint(0, 15), "drsd": 1}
+            tag = gram_tag(n, 0, rng.randint(0, 15))
             cases.append(Subcarrier(p=p, tag=tag, order=random_order(rng, n), order_ill=0))
     return cases
 
@@ -593,12 +603,9 @@ def zero_channel_cases(rng, size):
 async def zero_channel(dut):
     """lambda = 0 with an all-zero P, or a zero row of P: zero pivots, which lambda_D = 0 does not clamp."""
     rng = random.Random(37)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     entries = zero_channel_cases(rng, bench.size)
-    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
-    await bench.run(when + 12 + LATENCY + 20)
-    bench.check("zero channel")
+    await drive(bench, entries, 4, spaced(rng, len(entries), False), 12, "zero channel")
     for entry in entries:
         want = entry.expected
         n = entry.tag["num_streams"]
@@ -614,12 +621,9 @@ async def zero_channel(dut):
 async def reset_in_traffic(dut):
     """A reset with orders in flight, then a Gram packet and an order in the first cycle after it."""
     rng = random.Random(34)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    rx_total = 8 if size > 4 else 4
+    bench = await started(dut)
     lag = 20
-    before = mixed_subcarriers(rng, 12, size, rx_total, order_of=random_order)
+    before = mixed_subcarriers(rng, 12, bench.size, bench.rx_total, order_of=random_order)
     bench.place(before, 4, [SC_PERIOD] * len(before), lag)
 
     # The reset falls between the fourth order's last beat and the fifth order's first one.
@@ -633,10 +637,8 @@ async def reset_in_traffic(dut):
 
     # The last subcarrier written before the reset is ordered again in the first cycle after it.
     bench.events.setdefault(first, {})["order"] = before[-1]
-    after = mixed_subcarriers(rng, 12, size, rx_total)
-    when = bench.place(after, first, [SC_PERIOD] * len(after), 40)
-    await bench.run(when + 40 + LATENCY + 20)
-    bench.check("reset in traffic")
+    after = mixed_subcarriers(rng, 12, bench.size, bench.rx_total)
+    await drive(bench, after, first, [SC_PERIOD] * len(after), 40, "reset in traffic")
     assert len(bench.seen) == LAYERS * (4 + 1 + len(after))
 
 
@@ -667,59 +669,37 @@ def pair_checked(bench, entries):
 async def pair_random_traffic(dut):
     """Pair subcarriers of 2 to 4 streams with random orders, gaps and lags."""
     rng = random.Random(41)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    entries = pair_subcarriers(rng, 60, size, 8 if size > 4 else 4, order_of=random_order)
-    when = 5
-    for lag in (2, 40, 90, 200):
-        chunk, entries = entries[:15], entries[15:]
-        when = bench.place(chunk, when, spaced(rng, len(chunk), False), lag) + lag + 10
-    await bench.run(when + LATENCY + 20)
-    bench.check("pair random traffic")
+    bench = await started(dut)
+    entries = pair_subcarriers(rng, 60, bench.size, bench.rx_total, order_of=random_order)
+    await lagged_chunks(bench, rng, entries, "pair random traffic")
 
 
 @cocotb.test(**WATCHDOG)
 async def pair_full_rate(dut):
     """Pair subcarriers in V-BLAST order every 8 cycles, and a float64 check of R^H R."""
     rng = random.Random(42)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    rx_total = 8 if size > 4 else 4
-    entries = []
-    for n in (4, 2, 3, 4):
-        for snr in (0, 20, 40):
-            h, noise = random_channels(rng, 3, n, rx_total, size, rx_total, snr, rho=0.5)
-            entries += as_pair(channel_subcarriers(h, noise, n, rx_total))
-    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 77)
-    await bench.run(when + 77 + LATENCY + 20)
-    bench.check("pair full rate")
+    bench = await started(dut)
+    entries = full_rate_entries(rng, bench, (4, 2, 3, 4), pair=True)
+    await drive(bench, entries, 4, [SC_PERIOD] * len(entries), 77, "pair full rate")
     pair_checked(bench, entries)
-    worst = max(float_check(entry) for entry in entries)
-    cocotb.log.info(f"pair full rate: largest R^H R error {worst:.2e} of the largest diagonal")
-    assert worst < 2.0**-12, f"R^H R error {worst:.2e}"
+    check_float(entries, "pair full rate")
 
 
 @cocotb.test(**WATCHDOG)
 async def pair_every_order(dut):
     """Every order of the used streams at 2, 3 and 4 streams, so every stream takes every pair role."""
     rng = random.Random(44)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    rx_total = 8 if size > 4 else 4
+    bench = await started(dut)
+    rx_total = bench.rx_total
     entries = []
     for n in (2, 3, 4):
         for order in itertools.permutations(range(n)):
-            h, noise = random_channels(rng, 1, n, rx_total, size, rx_total, 25, rho=0.3)
+            h, noise = random_channels(rng, 1, n, rx_total, bench.size, rx_total, 25, rho=0.3)
             entry = channel_subcarriers(h, noise, n, rx_total)[0]
             entry.order = list(order) + list(range(n, LAYERS))
             entries.append(entry)
     as_pair(entries)
-    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 9)
-    await bench.run(when + 9 + LATENCY + 20)
-    bench.check("pair every order")
+    await drive(bench, entries, 4, [SC_PERIOD] * len(entries), 9, "pair every order")
     assert len(entries) == 2 + 6 + 24
 
 
@@ -742,16 +722,8 @@ def pair_clamped_cases(rng, size):
                 mix = np.array([complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in others])
                 mix *= 0.6 / np.linalg.norm(mix)
                 h[:, last] = h[:, others] @ mix
-                g = h.conj().T @ h
-                g *= (1 << 26) / np.abs(np.diag(g)).max()
-                p = np.zeros((size, size, 2), dtype=np.int64)
-                for i in range(n):
-                    p[i, i, 0] = int(round(g[i, i].real)) + lam // 2
-                    for j in range(i + 1, n):
-                        p[i, j] = [int(round(g[i, j].real)), int(round(g[i, j].imag))]
-                tag = {"bank": 0, "sc": 0, "last": 0, "e": 0, "lambda": lam, "num_streams": n,
-                       "ill_shift": rng.randint(0, 15), "drsd": 1, "pair": 1}
-                cases.append(Subcarrier(p=p, tag=tag, order=order, order_ill=0))
+                tag = gram_tag(n, lam, rng.randint(0, 15), pair=1)
+                cases.append(Subcarrier(p=loaded_gram(h, size, lam), tag=tag, order=order, order_ill=0))
     return cases
 
 
@@ -759,12 +731,9 @@ def pair_clamped_cases(rng, size):
 async def pair_clamped_pivots(dut):
     """Pair subcarriers whose layer-3 pivot of rotation 0 or 1 is clamped to lambda_D and flags them."""
     rng = random.Random(45)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     entries = pair_clamped_cases(rng, bench.size)
-    when = bench.place(entries, 4, spaced(rng, len(entries), False), 12)
-    await bench.run(when + 12 + LATENCY + 20)
-    bench.check("pair clamped pivots")
+    await drive(bench, entries, 4, spaced(rng, len(entries), False), 12, "pair clamped pivots")
     for entry in entries:
         want = entry.expected
         assert want["lambda_d"] == entry.tag["lambda"] and want["ill"] == 1
@@ -775,15 +744,12 @@ async def pair_clamped_pivots(dut):
 async def pair_floor_binding(dut):
     """The DRSD floor at lambda x 2^ILL_SHIFT or one LSB above it in the pair form, and lambda_D zero."""
     rng = random.Random(46)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     entries = [entry for entry in floor_edge_cases(rng, bench.size) + floor_edge_cases(rng, bench.size)
                if entry.tag["num_streams"] >= 2]
     zero = [entry for entry in zero_floor_cases(rng, bench.size) if entry.tag["num_streams"] >= 2]
     as_pair(entries + zero)
-    when = bench.place(entries + zero, 4, spaced(rng, len(entries) + len(zero), False), 12)
-    await bench.run(when + 12 + LATENCY + 20)
-    bench.check("pair floor binding")
+    await drive(bench, entries + zero, 4, spaced(rng, len(entries) + len(zero), False), 12, "pair floor binding")
     raised = [entry for entry in entries if entry.expected["lambda_d"] > entry.tag["lambda"]]
     flagged = [entry for entry in entries if entry.expected["ill"]]
     cocotb.log.info(f"pair floor binding: {len(raised)} of {len(entries)} raised, {len(flagged)} flagged")
@@ -795,16 +761,11 @@ async def pair_floor_binding(dut):
 async def mixed_forms(dut):
     """Pair and one-stream subcarriers back to back at one order every 8 cycles, in random turns."""
     rng = random.Random(48)
-    bench = Bench(dut)
-    await bench.start()
-    size = bench.size
-    rx_total = 8 if size > 4 else 4
-    entries = mixed_subcarriers(rng, 80, size, rx_total, order_of=random_order)
+    bench = await started(dut)
+    entries = mixed_subcarriers(rng, 80, bench.size, bench.rx_total, order_of=random_order)
     for entry in entries:
         entry.tag["pair"] = int(entry.tag["num_streams"] >= 2 and rng.random() < 0.5)
-    when = bench.place(entries, 4, [SC_PERIOD] * len(entries), 20)
-    await bench.run(when + 20 + LATENCY + 20)
-    bench.check("mixed forms")
+    await drive(bench, entries, 4, [SC_PERIOD] * len(entries), 20, "mixed forms")
     turns = sum(a.tag["pair"] != b.tag["pair"] for a, b in zip(entries, entries[1:]))
     assert turns >= 20, f"only {turns} changes of form"
 
