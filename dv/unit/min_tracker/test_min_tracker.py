@@ -287,19 +287,35 @@ class Bench:
             await self.step()
         assert not self.expected
 
+    async def reset(self):
+        """One cycle of reset, which drops every record in flight."""
+        self.dut.rst_n.value = 0
+        self.expected.clear()
+        self.free_cycle = 0
+        await self.step()
+        self.dut.rst_n.value = 1
+
+    def log_cases(self):
+        self.dut._log.info("LLR cases: %s", dict(self.seen))
+
+
+async def started(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
+
 
 # TESTS
 @cocotb.test(**WATCHDOG)
 async def mixed_vectors_full_rate(dut):
     """One vector every 4 cycles, 1 to 4 streams of mixed constellations, every LLR case."""
     rng = random.Random(41)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for _ in range(400):
         await bench.vector(Vector(rng), period=4)
     await bench.drain()
     assert bench.checked == 800
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert all(bench.seen[kind] > 20 for kind in ("empty", "saturated", "zero", "inner", "tie")), bench.seen
 
 
@@ -307,8 +323,7 @@ async def mixed_vectors_full_rate(dut):
 async def random_gaps_and_dense_records(dut):
     """Idle cycles between rotations, and short vectors with a record every 2 cycles."""
     rng = random.Random(42)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     count = 0
     for _ in range(200):
         await bench.vector(Vector(rng), rng, gap_chance=0.4)
@@ -324,15 +339,14 @@ async def random_gaps_and_dense_records(dut):
 async def empty_partitions_64qam(dut):
     """64-QAM without counter-hypotheses on corner estimates leaves bits with one side only."""
     rng = random.Random(43)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for _ in range(120):
         num_streams = rng.randint(1, 4)
         vec = Vector(rng, num_streams=num_streams, codes=[3] * num_streams, counter_hyp=0,
                      cand_style=rng.choice(["corner", "corner", "model"]))
         await bench.vector(vec, period=4)
     await bench.drain()
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert bench.seen["empty"] > 200, bench.seen
 
 
@@ -340,8 +354,7 @@ async def empty_partitions_64qam(dut):
 async def saturation_and_extremes(dut):
     """Metrics at the 40-bit rails, every LLR scale corner and 1 / lambda exponents end to end."""
     rng = random.Random(44)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for metric_style in ("rails", "full", "near"):
         for _ in range(60):
             vec = Vector(rng, metric_style=metric_style)
@@ -354,18 +367,13 @@ async def saturation_and_extremes(dut):
 async def reset_in_traffic(dut):
     """Reset with rotations and a pending half in flight drops them, and the first cycle after it counts."""
     rng = random.Random(45)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for stop in (LATENCY - 1, 3, 0):
         for _ in range(3):
             await bench.vector(Vector(rng, num_streams=4))
         for _ in range(stop):
             await bench.step()
-        dut.rst_n.value = 0
-        bench.expected.clear()
-        bench.free_cycle = 0
-        await bench.step()
-        dut.rst_n.value = 1
+        await bench.reset()
         checked = bench.checked
         for _ in range(3):
             await bench.vector(Vector(rng))
@@ -377,13 +385,12 @@ async def reset_in_traffic(dut):
 async def priors_random_and_decisive(dut):
     """Random, rail, agreeing and disagreeing priors on every metric style, scales 1 to 255."""
     rng = random.Random(46)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for _ in range(400):
         await bench.vector(Vector(rng, prior_style=["random", "rails", "agree", "disagree", "small"]), period=4)
     await bench.drain()
     assert bench.checked == 800
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert all(bench.seen[kind] > 20 for kind in ("saturated", "zero", "inner", "extrinsic_moved", "clamp_256")), \
         bench.seen
 
@@ -392,8 +399,7 @@ async def priors_random_and_decisive(dut):
 async def zero_priors_equal_none(dut):
     """Zero priors give the LLRs of the same rotation without priors, with gaps and dense records."""
     rng = random.Random(47)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for _ in range(200):
         await bench.vector(Vector(rng, prior_style=["zero"]), rng, gap_chance=0.3)
     for _ in range(100):
@@ -407,15 +413,14 @@ async def empty_partitions_with_agreeing_priors(dut):
     """64-QAM without counter-hypotheses on corner estimates and large agreeing priors: bits with one
     side only stay at +-127."""
     rng = random.Random(48)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for _ in range(120):
         num_streams = rng.randint(1, 4)
         vec = Vector(rng, num_streams=num_streams, codes=[3] * num_streams, counter_hyp=0,
                      cand_style=rng.choice(["corner", "corner", "model"]), prior_style=["agree", "rails"])
         await bench.vector(vec, period=4)
     await bench.drain()
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert bench.seen["prior_empty"] > 200, bench.seen
 
 
@@ -423,14 +428,13 @@ async def empty_partitions_with_agreeing_priors(dut):
 async def priors_with_wide_metrics(dut):
     """D' over its whole 46-bit range and at its rails, with priors at the rails and at random."""
     rng = random.Random(49)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for metric_style in ("wide", "near", "ties"):
         for _ in range(80):
             vec = Vector(rng, metric_style=metric_style, prior_style=["rails", "random", "agree", "disagree"])
             await bench.vector(vec, period=4)
     await bench.drain()
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert bench.seen["saturated"] > 50 and bench.seen["tie"] > 20, bench.seen
 
 
@@ -660,6 +664,16 @@ async def send_pair_vector(bench, vec, period=None):
         await bench.step()
 
 
+async def send_pairs(bench, vectors):
+    """One pair vector every 8 cycles, then a drain. Returns how many were sent."""
+    count = 0
+    for vec in vectors:
+        await send_pair_vector(bench, vec, period=8)
+        count += 1
+    await bench.drain()
+    return count
+
+
 def model_pair_vectors(rng, name, num_streams, qam, counter_hyp, prior_styles=None, num_sc=4, snr_db=20.0, rho=0.0):
     link = channels.make_link(name, 4, num_streams, qam, num_sc, 2, snr_db, rho=rho)
     scale = rng.choice([1, 16, 255, rng.randint(1, 255)])
@@ -692,13 +706,10 @@ def model_pair_vectors(rng, name, num_streams, qam, counter_hyp, prior_styles=No
 async def pair_vectors_full_rate(dut):
     """One pair vector every 8 cycles, 2 to 4 streams of mixed constellations, every LLR case."""
     rng = random.Random(61)
-    bench = Bench(dut)
-    await bench.start()
-    for _ in range(300):
-        await send_pair_vector(bench, PairVector(rng), period=8)
-    await bench.drain()
+    bench = await started(dut)
+    await send_pairs(bench, (PairVector(rng) for _ in range(300)))
     assert bench.checked == 600
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert all(bench.seen[kind] > 20 for kind in ("empty", "empty_second", "saturated", "zero", "inner", "tie",
                                                    "empty_slice")), bench.seen
     assert all(bench.seen[f"streams_{n}"] > 50 for n in (2, 3, 4)), bench.seen
@@ -708,14 +719,11 @@ async def pair_vectors_full_rate(dut):
 async def pair_priors_random_and_decisive(dut):
     """Pair vectors with random, rail, agreeing and disagreeing priors on both soft streams."""
     rng = random.Random(62)
-    bench = Bench(dut)
-    await bench.start()
-    for _ in range(300):
-        vec = PairVector(rng, prior_style=["random", "rails", "agree", "disagree", "small"])
-        await send_pair_vector(bench, vec, period=8)
-    await bench.drain()
+    bench = await started(dut)
+    styles = ["random", "rails", "agree", "disagree", "small"]
+    await send_pairs(bench, (PairVector(rng, prior_style=styles) for _ in range(300)))
     assert bench.checked == 600
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench.log_cases()
     assert all(bench.seen[kind] > 20 for kind in ("saturated", "zero", "inner", "extrinsic_moved")), bench.seen
 
 
@@ -723,11 +731,8 @@ async def pair_priors_random_and_decisive(dut):
 async def pair_zero_priors_equal_none(dut):
     """Zero priors on pair vectors give the LLRs without priors."""
     rng = random.Random(63)
-    bench = Bench(dut)
-    await bench.start()
-    for _ in range(150):
-        await send_pair_vector(bench, PairVector(rng, prior_style=["zero"]), period=8)
-    await bench.drain()
+    bench = await started(dut)
+    await send_pairs(bench, (PairVector(rng, prior_style=["zero"]) for _ in range(150)))
     assert bench.checked == 300
 
 
@@ -735,16 +740,17 @@ async def pair_zero_priors_equal_none(dut):
 async def pair_empty_partitions(dut):
     """64-QAM and 16-QAM pairs without counter-hypotheses on corner estimates, with and without priors."""
     rng = random.Random(64)
-    bench = Bench(dut)
-    await bench.start()
-    for index in range(160):
-        num_streams = rng.randint(2, 4)
-        vec = PairVector(rng, num_streams=num_streams, codes=[rng.choice([2, 3, 3]) for _ in range(num_streams)],
-                         counter_hyp=0, cand_style=rng.choice(["corner", "corner", "model"]),
-                         prior_style=["agree", "rails"] if index % 2 else None)
-        await send_pair_vector(bench, vec, period=8)
-    await bench.drain()
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench = await started(dut)
+
+    def vectors():
+        for index in range(160):
+            num_streams = rng.randint(2, 4)
+            yield PairVector(rng, num_streams=num_streams, codes=[rng.choice([2, 3, 3]) for _ in range(num_streams)],
+                             counter_hyp=0, cand_style=rng.choice(["corner", "corner", "model"]),
+                             prior_style=["agree", "rails"] if index % 2 else None)
+
+    await send_pairs(bench, vectors())
+    bench.log_cases()
     assert bench.seen["empty"] > 100 and bench.seen["empty_second"] > 100, bench.seen
 
 
@@ -752,17 +758,16 @@ async def pair_empty_partitions(dut):
 async def pair_model_packets(dut):
     """Pair metrics of preprocessed packets from the model's lanes, records against detect_pair."""
     rng = random.Random(65)
-    bench = Bench(dut)
-    await bench.start()
-    total = 0
-    for case_index, num_streams in enumerate((2, 3, 4, 2, 3, 4, 4, 3)):
-        qam = [rng.randint(1, 3) for _ in range(num_streams)]
-        styles = None if case_index < 3 else ["random", "rails", "zero"]
-        for vec in model_pair_vectors(rng, f"tracker pair {case_index}", num_streams, qam, case_index % 2, styles,
-                                      snr_db=rng.choice([8.0, 20.0, 35.0]), rho=rng.choice([0.0, 0.7])):
-            await send_pair_vector(bench, vec, period=8)
-            total += 1
-    await bench.drain()
+    bench = await started(dut)
+
+    def vectors():
+        for case_index, num_streams in enumerate((2, 3, 4, 2, 3, 4, 4, 3)):
+            qam = [rng.randint(1, 3) for _ in range(num_streams)]
+            styles = None if case_index < 3 else ["random", "rails", "zero"]
+            yield from model_pair_vectors(rng, f"tracker pair {case_index}", num_streams, qam, case_index % 2, styles,
+                                          snr_db=rng.choice([8.0, 20.0, 35.0]), rho=rng.choice([0.0, 0.7]))
+
+    total = await send_pairs(bench, vectors())
     assert bench.checked == 2 * total
 
 
@@ -770,15 +775,11 @@ async def pair_model_packets(dut):
 async def pair_wide_metrics_and_extremes(dut):
     """D' over its whole range, at its rails and tied, on pair vectors with and without priors."""
     rng = random.Random(66)
-    bench = Bench(dut)
-    await bench.start()
-    for metric_style in ("wide", "rails", "ties", "full"):
-        for index in range(50):
-            vec = PairVector(rng, metric_style=metric_style,
-                             prior_style=["rails", "random"] if index % 2 else None)
-            await send_pair_vector(bench, vec, period=8)
-    await bench.drain()
-    dut._log.info("LLR cases: %s", dict(bench.seen))
+    bench = await started(dut)
+    await send_pairs(bench, (PairVector(rng, metric_style=metric_style,
+                                        prior_style=["rails", "random"] if index % 2 else None)
+                             for metric_style in ("wide", "rails", "ties", "full") for index in range(50)))
+    bench.log_cases()
     assert bench.seen["saturated"] > 50 and bench.seen["tie"] > 20, bench.seen
 
 
@@ -786,8 +787,7 @@ async def pair_wide_metrics_and_extremes(dut):
 async def form_changes_after_drain(dut):
     """One-stream and pair vectors in turn, the tracker drained before each change of form."""
     rng = random.Random(67)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     count = 0
     for round_index in range(8):
         for _ in range(rng.randint(1, 6)):
@@ -805,8 +805,7 @@ async def pair_reset_in_traffic(dut):
     """Reset in the middle of a pair rotation, with records pending and between vectors, then a pair
     vector from the first cycle after it."""
     rng = random.Random(68)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     for stop in (None, LATENCY - 1, 2):
         for _ in range(2):
             await send_pair_vector(bench, PairVector(rng, num_streams=4), period=8)
@@ -830,15 +829,9 @@ async def pair_reset_in_traffic(dut):
         else:
             for _ in range(stop):
                 await bench.step()
-        bench.dut.rst_n.value = 0
-        bench.expected.clear()
-        bench.free_cycle = 0
-        await bench.step()
-        bench.dut.rst_n.value = 1
+        await bench.reset()
         checked = bench.checked
-        for _ in range(3):
-            await send_pair_vector(bench, PairVector(rng), period=8)
-        await bench.drain()
+        await send_pairs(bench, (PairVector(rng) for _ in range(3)))
         assert bench.checked == checked + 6
 
 
