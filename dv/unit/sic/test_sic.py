@@ -325,17 +325,39 @@ def channel_mix(rng):
     return cases
 
 
-async def run_channels(dut, seed, gap_chance):
-    rng = random.Random(seed)
+async def started(dut):
     bench = Bench(dut)
     await bench.start()
+    return bench
+
+
+async def run_mix(dut, seed, mix, make, label, gap_chance, **options):
+    """The vectors of every channel case of mix(rng), with idle gaps between rotations."""
+    rng = random.Random(seed)
+    bench = await started(dut)
     total = 0
-    for case_index, case in enumerate(channel_mix(rng)):
-        vectors = front_vectors(rng, f"sic {seed} {case_index}", **case)
+    for case_index, case in enumerate(mix(rng)):
+        vectors = make(rng, f"{label} {seed} {case_index}", **options, **case)
         total += sum(len(vector) for vector in vectors)
         await bench.vectors(vectors, rng, gap_chance)
     await bench.drain()
     assert bench.checked == total
+    return bench
+
+
+async def run_limits(dut, seed, make):
+    """The vectors of make(rng) with a 0.1 chance of a gap after each rotation."""
+    rng = random.Random(seed)
+    bench = await started(dut)
+    vectors = make(rng)
+    await bench.vectors(vectors, rng, 0.1)
+    await bench.drain()
+    assert bench.checked == sum(len(vector) for vector in vectors)
+    return bench
+
+
+async def run_channels(dut, seed, gap_chance):
+    bench = await run_mix(dut, seed, channel_mix, front_vectors, "sic", gap_chance)
     dut._log.info("%d rotations, %d candidates checked", bench.checked, bench.candidates)
     return bench
 
@@ -357,13 +379,7 @@ async def front_end_random_gaps(dut):
 @cocotb.test(**WATCHDOG)
 async def format_limits(dut):
     """Coefficients at the rails of their formats, which saturates e on many layers."""
-    rng = random.Random(33)
-    bench = Bench(dut)
-    await bench.start()
-    vectors = limit_vectors(rng, 150)
-    await bench.vectors(vectors, rng, 0.1)
-    await bench.drain()
-    assert bench.checked == sum(len(vector) for vector in vectors)
+    bench = await run_limits(dut, 33, lambda rng: limit_vectors(rng, 150))
     dut._log.info("format limits: %s over %d candidates", dict(bench.seen), bench.candidates)
     assert bench.seen["saturated"] > 100, bench.seen
     assert bench.seen["saturated"] < bench.candidates, bench.seen
@@ -373,8 +389,7 @@ async def format_limits(dut):
 async def reset_in_traffic(dut):
     """Reset drops the rotations in flight, and a rotation in the first cycle after it is exact."""
     rng = random.Random(34)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     await bench.vectors(limit_vectors(rng, 6))
     dut.rst_n.value = 0
     bench.expected.clear()
@@ -470,16 +485,7 @@ def prior_limit_vectors(rng, count):
 
 
 async def run_prior_channels(dut, seed, styles, gap_chance):
-    rng = random.Random(seed)
-    bench = Bench(dut)
-    await bench.start()
-    total = 0
-    for case_index, case in enumerate(channel_mix(rng)):
-        vectors = prior_front_vectors(rng, f"sic prior {seed} {case_index}", styles=styles, **case)
-        total += sum(len(vector) for vector in vectors)
-        await bench.vectors(vectors, rng, gap_chance)
-    await bench.drain()
-    assert bench.checked == total
+    bench = await run_mix(dut, seed, channel_mix, prior_front_vectors, "sic prior", gap_chance, styles=styles)
     dut._log.info("%d rotations, %d candidates checked, %s", bench.checked, bench.candidates, dict(bench.seen))
     return bench
 
@@ -500,13 +506,7 @@ async def zero_priors_equal_none(dut):
 @cocotb.test(**WATCHDOG)
 async def priors_at_rails(dut):
     """f up to 2^60 - 1 and priors at +-127 saturate A, with coefficients at their limits."""
-    rng = random.Random(37)
-    bench = Bench(dut)
-    await bench.start()
-    vectors = prior_limit_vectors(rng, 150)
-    await bench.vectors(vectors, rng, 0.1)
-    await bench.drain()
-    assert bench.checked == sum(len(vector) for vector in vectors)
+    bench = await run_limits(dut, 37, lambda rng: prior_limit_vectors(rng, 150))
     dut._log.info("prior limits: %s over %d candidates", dict(bench.seen), bench.candidates)
     assert bench.seen["a_saturated"] > 100, bench.seen
     assert bench.seen["wide"] > 100, bench.seen
@@ -618,16 +618,7 @@ def pair_limit_vectors(rng, count, priors=False):
 
 
 async def run_pair_channels(dut, seed, styles, gap_chance):
-    rng = random.Random(seed)
-    bench = Bench(dut)
-    await bench.start()
-    total = 0
-    for case_index, case in enumerate(pair_mix(rng)):
-        vectors = pair_front_vectors(rng, f"sic pair {seed} {case_index}", styles=styles, **case)
-        total += sum(len(vector) for vector in vectors)
-        await bench.vectors(vectors, rng, gap_chance)
-    await bench.drain()
-    assert bench.checked == total
+    bench = await run_mix(dut, seed, pair_mix, pair_front_vectors, "sic pair", gap_chance, styles=styles)
     dut._log.info("%d slices, %d pairs checked, %s", bench.checked, bench.candidates, dict(bench.seen))
     return bench
 
@@ -662,13 +653,8 @@ async def pair_zero_priors_equal_none(dut):
 @cocotb.test(**WATCHDOG)
 async def pair_format_limits(dut):
     """Pair slices on coefficients at their limits, with and without priors at the rails."""
-    rng = random.Random(55)
-    bench = Bench(dut)
-    await bench.start()
-    vectors = pair_limit_vectors(rng, 60) + pair_limit_vectors(rng, 60, priors=True)
-    await bench.vectors(vectors, rng, 0.1)
-    await bench.drain()
-    assert bench.checked == sum(len(vector) for vector in vectors)
+    bench = await run_limits(dut, 55,
+                             lambda rng: pair_limit_vectors(rng, 60) + pair_limit_vectors(rng, 60, priors=True))
     dut._log.info("pair format limits: %s over %d pairs", dict(bench.seen), bench.candidates)
     assert bench.seen["saturated"] > 100, bench.seen
     assert bench.seen["saturated"] < bench.candidates, bench.seen
@@ -679,8 +665,7 @@ async def pair_format_limits(dut):
 async def form_changes_after_drain(dut):
     """One-stream and pair vectors in turn, the lanes drained at each change of form."""
     rng = random.Random(56)
-    bench = Bench(dut)
-    await bench.start()
+    bench = await started(dut)
     total = 0
     for round_index in range(6):
         if round_index % 2:
