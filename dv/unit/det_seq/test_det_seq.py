@@ -693,6 +693,45 @@ async def run_until_idle(env, limit):
     assert env.idle(), f"not idle after {limit} cycles: {len(env.beats)} beats outstanding"
 
 
+async def run_with_abort(env, packets, limit):
+    """Runs the packets, hitting the one marked "abort" with ABORT.DET after its third take, and
+    returns that packet once the sequencer is idle."""
+    aborted = None
+    for _ in range(limit):
+        active = env.active
+        if aborted is None and active is not None and active.taken >= 3:
+            if any(packet is active and kind == "abort" for packet, kind in packets):
+                env.abort_at[env.cycle + 1] = active.pkt_id
+                aborted = active
+        await env.step()
+        if env.idle() and aborted is not None:
+            break
+    await run_until_idle(env, 100)
+    return aborted
+
+
+async def abort_at_fifth_take(env, packet):
+    """ABORT.DET for packet in the cycle after its fifth take, then a drain."""
+    placed = False
+    for _ in range(6000):
+        if not placed and env.active is packet and packet.taken == 5:
+            env.abort_at[env.cycle + 1] = packet.pkt_id
+            placed = True
+        await env.step()
+        if placed and env.idle():
+            break
+    await run_until_idle(env, 100)
+
+
+def check_steady(env, period):
+    """One take and one record every period cycles."""
+    takes = env.takes
+    assert all(b - a == period for a, b in zip(takes, takes[1:])), "input stalled"
+    cycles = env.valid_cycles
+    assert len(cycles) == len(takes)
+    assert all(b - a == period for a, b in zip(cycles, cycles[1:])), "output stalled"
+
+
 @cocotb.test(**WATCHDOG)
 async def packets_in_order(dut):
     """Random packets, constellations and stream counts under random and held backpressure."""
@@ -878,12 +917,8 @@ async def drsd_full_rate_never_stalls(dut):
     for pkt_id in range(4):
         env.push(Packet(pkt_id, streams, qam, 24, 5, 0x10, mode=DRSD, counter_hyp=1))
     await run_until_idle(env, 4000)
-    takes = env.takes
-    assert len(takes) == 4 * 24 * 5
-    assert all(b - a == VEC_PERIOD for a, b in zip(takes, takes[1:])), "input stalled"
-    cycles = env.valid_cycles
-    assert len(cycles) == len(takes)
-    assert all(b - a == VEC_PERIOD for a, b in zip(cycles, cycles[1:])), "output stalled"
+    assert len(env.takes) == 4 * 24 * 5
+    check_steady(env, VEC_PERIOD)
 
 
 @cocotb.test(**WATCHDOG)
@@ -902,17 +937,7 @@ async def path_changes_keep_order(dut):
         packets.append((packet, kind))
         env.push(packet)
 
-    aborted = None
-    for _ in range(12000):
-        active = env.active
-        if aborted is None and active is not None and active.taken >= 3:
-            if any(packet is active and kind == "abort" for packet, kind in packets):
-                env.abort_at[env.cycle + 1] = active.pkt_id
-                aborted = active
-        await env.step()
-        if env.idle() and aborted is not None:
-            break
-    await run_until_idle(env, 100)
+    aborted = await run_with_abort(env, packets, 12000)
     assert env.hits == 1 and env.misses == 0
     assert aborted.taken == aborted.vectors
     assert env.drained > 0 and env.path_wait_cycles > 0
@@ -930,15 +955,7 @@ async def drsd_abort_mid_packet(dut):
     after = Packet(0x71, env.streams, pad_qam([4] * env.streams), 4, 1, 0x18)
     env.push(packet)
     env.push(after)
-    placed = False
-    for _ in range(6000):
-        if not placed and env.active is packet and packet.taken == 5:
-            env.abort_at[env.cycle + 1] = packet.pkt_id
-            placed = True
-        await env.step()
-        if placed and env.idle():
-            break
-    await run_until_idle(env, 100)
+    await abort_at_fifth_take(env, packet)
     assert env.hits == 1
     first_erasure = env.take_paths.index(ERASE)
     assert env.take_paths[:first_erasure] == [DRSD] * first_erasure and first_erasure >= 5
@@ -1180,12 +1197,8 @@ async def pair_full_rate_never_stalls(dut):
         env.push(Packet(pkt_id, streams, pad_qam([3] * streams), 24, 5, 0x10, mode=DRSD,
                         counter_hyp=1, pair=1))
     await run_until_idle(env, 6000)
-    takes = env.takes
-    assert len(takes) == 4 * 24 * 5 and set(env.take_forms) == {"pair"}
-    assert all(b - a == PAIR_VEC_PERIOD for a, b in zip(takes, takes[1:])), "input stalled"
-    cycles = env.valid_cycles
-    assert len(cycles) == len(takes)
-    assert all(b - a == PAIR_VEC_PERIOD for a, b in zip(cycles, cycles[1:])), "output stalled"
+    assert len(env.takes) == 4 * 24 * 5 and set(env.take_forms) == {"pair"}
+    check_steady(env, PAIR_VEC_PERIOD)
 
 
 FORM_PLAN = [("drsd", ""), ("pair", ""), ("drsd", ""), ("pair", ""), ("mmse", ""), ("pair", ""),
@@ -1211,17 +1224,7 @@ async def form_changes(dut, seed, drsd_latency, pair_latency):
         packets.append((packet, kind))
         env.push(packet)
 
-    aborted = None
-    for _ in range(20000):
-        active = env.active
-        if aborted is None and active is not None and active.taken >= 3:
-            if any(packet is active and kind == "abort" for packet, kind in packets):
-                env.abort_at[env.cycle + 1] = active.pkt_id
-                aborted = active
-        await env.step()
-        if env.idle() and aborted is not None:
-            break
-    await run_until_idle(env, 100)
+    aborted = await run_with_abort(env, packets, 20000)
     assert env.hits == 1 and env.misses == 0
     assert aborted.taken == aborted.vectors and env.drained > 0
     assert len(env.takes) == sum(packet.vectors for packet, _ in packets)
@@ -1255,15 +1258,7 @@ async def pair_abort_mid_packet(dut):
     after = Packet(0x71, streams, pad_qam([1] * streams), 4, 1, 0x18, mode=DRSD)
     env.push(packet)
     env.push(after)
-    placed = False
-    for _ in range(6000):
-        if not placed and env.active is packet and packet.taken == 5:
-            env.abort_at[env.cycle + 1] = packet.pkt_id
-            placed = True
-        await env.step()
-        if placed and env.idle():
-            break
-    await run_until_idle(env, 100)
+    await abort_at_fifth_take(env, packet)
     assert env.hits == 1
     first_erasure = env.take_forms.index("erase")
     assert env.take_forms[:first_erasure] == ["pair"] * first_erasure and first_erasure >= 5
