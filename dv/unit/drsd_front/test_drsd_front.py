@@ -229,6 +229,22 @@ class Bench:
         while self.expected:
             await self.step()
 
+    async def reset(self):
+        """One cycle of reset, which drops the rotations not yet out."""
+        self.dut.rst_n.value = 0
+        self.expected = deque(e for e in self.expected if e["cycle"] <= self.cycle)
+        await self.step()
+        self.dut.rst_n.value = 1
+        self.last_half0 = -100
+        self.last_pair = None
+
+
+async def started(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    return bench
+
 
 async def random_traffic(bench, rng, count, gap_chance, extreme_chance, streams=(1, 2, 3, 4), pair=0,
                          prior_chance=0.0):
@@ -250,49 +266,52 @@ async def random_traffic(bench, rng, count, gap_chance, extreme_chance, streams=
     return rotations
 
 
+async def checked_traffic(dut, seed, count, **options):
+    """random_traffic() from a fresh bench, every rotation checked after the drain."""
+    rng = random.Random(seed)
+    bench = await started(dut)
+    rotations = await random_traffic(bench, rng, count, **options)
+    await bench.drain()
+    assert bench.checked == rotations
+    return bench
+
+
+async def channel_traffic(dut, seed, label, cases, pair=0, odd_priors=False):
+    """Model-preprocessed packets of 12 subcarriers, one per (num_streams, snr_db, rho) case, at the
+    form's full rate. With odd_priors every other packet carries random prior records."""
+    rng = random.Random(seed)
+    bench = await started(dut)
+    total = 0
+    for index, (num_streams, snr_db, rho) in enumerate(cases):
+        qam = random_qam(rng, num_streams)
+        vectors = channel_vectors(f"{label} {index}", bench.num_rx, num_streams, qam, 12, snr_db, rho, pair=pair)
+        for words, y in vectors:
+            prior = random_prior(rng) if odd_priors and index % 2 else None
+            await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam, pair), prior, pair)
+            await bench.gap(PAIR_PERIOD - 2 if pair else 2)
+            total += rotation_count(num_streams, pair)
+    await bench.drain()
+    assert bench.checked == total
+
+
 # TESTS
 @cocotb.test(**WATCHDOG)
 async def channels_full_rate(dut):
     """Preprocessed random channels of 1 to 4 streams, mixed constellations, one vector per 4 cycles."""
-    rng = random.Random(11)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
-    total = 0
-    for index, (num_streams, snr_db, rho) in enumerate([(4, 30.0, 0.0), (3, 20.0, 0.7), (2, 35.0, 0.0),
-                                                          (1, 15.0, 0.0), (4, 10.0, 0.7)]):
-        qam = random_qam(rng, num_streams)
-        vectors = channel_vectors(f"drsd front {index}", bench.num_rx, num_streams, qam, 12, snr_db, rho)
-        for words, y in vectors:
-            await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam))
-            await bench.gap(2)
-            total += num_streams
-    await bench.drain()
-    assert bench.checked == total
+    await channel_traffic(dut, 11, "drsd front",
+                          [(4, 30.0, 0.0), (3, 20.0, 0.7), (2, 35.0, 0.0), (1, 15.0, 0.0), (4, 10.0, 0.7)])
 
 
 @cocotb.test(**WATCHDOG)
 async def random_fields_full_rate(dut):
     """Random state fields back to back at one vector per 4 cycles."""
-    rng = random.Random(13)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
-    rotations = await random_traffic(bench, rng, 300, gap_chance=0.0, extreme_chance=0.1)
-    await bench.drain()
-    assert bench.checked == rotations
+    await checked_traffic(dut, 13, 300, gap_chance=0.0, extreme_chance=0.1)
 
 
 @cocotb.test(**WATCHDOG)
 async def gaps_and_extremes(dut):
     """Random gaps, block exponents and samples at the ends of their ranges; b and z saturate."""
-    rng = random.Random(17)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
-    rotations = await random_traffic(bench, rng, 300, gap_chance=0.5, extreme_chance=0.7)
-    await bench.drain()
-    assert bench.checked == rotations
+    bench = await checked_traffic(dut, 17, 300, gap_chance=0.5, extreme_chance=0.7)
     assert bench.saturated > 0, "no z reached saturation"
 
 
@@ -300,9 +319,7 @@ async def gaps_and_extremes(dut):
 async def saturated_matched_filter(dut):
     """Full-scale rows and samples at e = 15 drive b to both rails."""
     rng = random.Random(19)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     seen = set()
     for index in range(40):
         num_streams = 4
@@ -326,18 +343,11 @@ async def saturated_matched_filter(dut):
 async def reset_in_traffic(dut):
     """Reset with rotations in flight drops them, and a vector in the first cycle after reset is exact."""
     rng = random.Random(23)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     for cut in (3, 17, 33):
         await random_traffic(bench, rng, 6, gap_chance=0.0, extreme_chance=0.0)
         await bench.gap(cut % 7)
-        dut.rst_n.value = 0
-        bench.expected = deque(e for e in bench.expected if e["cycle"] <= bench.cycle)
-        await bench.step()
-        dut.rst_n.value = 1
-        bench.last_half0 = -100
-        bench.last_pair = None
+        await bench.reset()
         await random_traffic(bench, rng, 3, gap_chance=0.0, extreme_chance=0.0)
         await bench.drain()
     assert bench.checked > 0
@@ -365,9 +375,7 @@ async def priors_in_layer_order(dut):
     f = lambda_D R_ls.
     """
     rng = random.Random(29)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     total = 0
     for index, num_streams in enumerate([4, 3, 2, 1, 4]):
         qam = random_qam(rng, num_streams)
@@ -396,23 +404,9 @@ async def priors_in_layer_order(dut):
 @cocotb.test(**WATCHDOG)
 async def pair_channels_full_rate(dut):
     """Pair packets of 2 to 4 streams preprocessed by the model, one vector every 8 cycles."""
-    rng = random.Random(37)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
-    total = 0
-    for index, (num_streams, snr_db, rho) in enumerate([(4, 30.0, 0.0), (3, 20.0, 0.7), (2, 35.0, 0.0),
-                                                          (4, 10.0, 0.7), (3, 25.0, 0.0)]):
-        qam = random_qam(rng, num_streams)
-        vectors = channel_vectors(f"drsd front pair {index}", bench.num_rx, num_streams, qam, 12, snr_db, rho,
-                                  pair=1)
-        for words, y in vectors:
-            prior = random_prior(rng) if index % 2 else None
-            await bench.vector(words, y, num_streams, qam, random_tag(rng, num_streams, qam, 1), prior, 1)
-            await bench.gap(PAIR_PERIOD - 2)
-            total += rotation_count(num_streams, 1)
-    await bench.drain()
-    assert bench.checked == total
+    await channel_traffic(dut, 37, "drsd front pair",
+                          [(4, 30.0, 0.0), (3, 20.0, 0.7), (2, 35.0, 0.0), (4, 10.0, 0.7), (3, 25.0, 0.0)], pair=1,
+                          odd_priors=True)
 
 
 @cocotb.test(**WATCHDOG)
@@ -421,27 +415,15 @@ async def pair_random_fields_full_rate(dut):
 
     Rotations the vector does not make hold junk in the state and must not come out.
     """
-    rng = random.Random(41)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
-    rotations = await random_traffic(bench, rng, 300, gap_chance=0.0, extreme_chance=0.1, streams=(2, 3, 4),
-                                     pair=1, prior_chance=0.5)
-    await bench.drain()
-    assert bench.checked == rotations
+    await checked_traffic(dut, 41, 300, gap_chance=0.0, extreme_chance=0.1, streams=(2, 3, 4), pair=1,
+                          prior_chance=0.5)
 
 
 @cocotb.test(**WATCHDOG)
 async def pair_gaps_and_extremes(dut):
     """Pair vectors with random gaps past the 8-cycle period and extreme fields."""
-    rng = random.Random(43)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
-    rotations = await random_traffic(bench, rng, 200, gap_chance=0.5, extreme_chance=0.7, streams=(2, 3, 4),
-                                     pair=1, prior_chance=0.3)
-    await bench.drain()
-    assert bench.checked == rotations
+    bench = await checked_traffic(dut, 43, 200, gap_chance=0.5, extreme_chance=0.7, streams=(2, 3, 4),
+                                  pair=1, prior_chance=0.3)
     assert bench.saturated > 0, "no z reached saturation"
 
 
@@ -450,9 +432,7 @@ async def form_changes(dut):
     """Runs of one-stream vectors every 4 cycles and pair vectors every 8 cycles, each run started
     0 to 3 cycles after the front end has drained the other form."""
     rng = random.Random(47)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     rotations = 0
     changes = 0
     pair = rng.randint(0, 1)
@@ -473,18 +453,11 @@ async def form_changes(dut):
 async def pair_reset_in_traffic(dut):
     """Reset with pair rotations in flight, between a vector's two rotations included."""
     rng = random.Random(53)
-    bench = Bench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     for cut in (1, 5, 28, 29, 30):
         await random_traffic(bench, rng, 5, gap_chance=0.0, extreme_chance=0.0, streams=(3, 4), pair=1)
         await bench.gap(cut)
-        dut.rst_n.value = 0
-        bench.expected = deque(e for e in bench.expected if e["cycle"] <= bench.cycle)
-        await bench.step()
-        dut.rst_n.value = 1
-        bench.last_half0 = -100
-        bench.last_pair = None
+        await bench.reset()
         await random_traffic(bench, rng, 3, gap_chance=0.0, extreme_chance=0.0, streams=(2, 3, 4), pair=1)
         await bench.drain()
     assert bench.checked > 0
