@@ -5,8 +5,6 @@ from collections import Counter, deque
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
 from common.watchdog import WATCHDOG
 from common.runner import REPO, run
@@ -18,7 +16,7 @@ if str(MODEL) not in sys.path:
 from gmd_model import channels, drsd, drsd_pair, packet  # noqa: E402
 from gmd_model.descriptor import LARGE, Descriptor  # noqa: E402
 from gmd_model.formats import MODE_DRSD  # noqa: E402
-from unit.cand_gen.test_cand_gen import SOURCES  # noqa: E402
+from unit.cand_gen.test_cand_gen import SOURCES, Bench  # noqa: E402
 from unit.drsd_front.rot_fields import ROT_W, pack_rot, unpack_points, unpack_rot  # noqa: E402
 from unit.llr_assembler.tags import TAG_FIELDS, pack_fields  # noqa: E402
 
@@ -84,32 +82,16 @@ def real_rotations(name, num_streams, qam, counter_hyp, num_sc=16, snr_db=20.0):
 
 
 # HARNESS
-class PairBench:
+class PairBench(Bench):
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.expected = deque()
+        super().__init__(dut)
         self.current = None
-        self.checked = 0
         self.slices = 0
         self.mixes = Counter()
         self.estimates = Counter()
         self.counter_pairs = 0
         self.last_valid_cycle = None
         self.gaps = 0
-
-    async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
-        self.dut.rot_valid.value = 0
-        self.dut.rst_n.value = 0
-        for _ in range(3):
-            await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
-
-    async def step(self):
-        await FallingEdge(self.dut.clk)
-        self.cycle += 1
-        self.check()
 
     def check(self):
         dut = self.dut
@@ -172,9 +154,6 @@ class PairBench:
             "context": (f"z3 {fields['z'][3]} g3 {fields['g'][3]} z2 {fields['z'][2]} g2 {fields['g'][2]} "
                         f"rho {fields['rho'][RHO_INDEX]} codes {code_b}/{code_a} ch {counter_hyp} {context}")})
 
-    def idle(self):
-        self.dut.rot_valid.value = 0
-
     async def send(self, fields, counter_hyp, rng, gap=0, context=""):
         """One pair rotation, then idle so that the next one comes PERIOD + gap cycles later."""
         self.drive(fields, counter_hyp, rng, context)
@@ -195,14 +174,19 @@ def grid_estimate(g, steps_i, steps_q, divisor):
     return (steps_i * g // divisor, steps_q * g // divisor)
 
 
+async def started(dut):
+    bench = PairBench(dut)
+    await bench.start()
+    await bench.step()
+    return bench
+
+
 # TESTS
 @cocotb.test(**WATCHDOG)
 async def pair_random_mixes(dut):
     """Random soft-layer fields in every stream mix, counter_hyp set and clear, random gaps."""
     rng = random.Random(41)
-    bench = PairBench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     sent = 0
     for index in range(1200):
         code_b, code_a = MIXES[index % len(MIXES)]
@@ -223,9 +207,7 @@ async def pair_random_mixes(dut):
 async def pair_real_rotations(dut):
     """Pair rotations of packets preprocessed by the model on random channels, 2 to 4 streams."""
     rng = random.Random(43)
-    bench = PairBench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     sent = 0
     for index in range(36):
         num_streams = 2 + index % 3
@@ -244,9 +226,7 @@ async def pair_dense_grid(dut):
     """z_3 on a grid from -10 g_3 to 10 g_3 (steps of g_3 / 2, or 5 g_3 / 4 for small g_3) and at far
     points, rho_23 near a level step so that the estimates of a cross its cells, g small and g = 0."""
     rng = random.Random(47)
-    bench = PairBench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     sent = 0
     cases = [(3, 3, 1 << 12, 1 << 12), (2, 3, 3, 5), (3, 2, 1, 1), (3, 3, 0, 7), (3, 1, 5, 0)]
     for code_b, code_a, g3, g2 in cases:
@@ -279,9 +259,7 @@ async def pair_back_to_back(dut):
     """Pair rotations every 4 cycles with z_3 near edges and corners, so most need 11 conditional
     estimates, and no gap between their slices."""
     rng = random.Random(53)
-    bench = PairBench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     sent = 0
     for index in range(600):
         code_b, code_a = rng.choice([(3, 3), (3, 3), (3, 2), (3, 1), (2, 3)])
@@ -305,9 +283,7 @@ async def pair_back_to_back(dut):
 async def pair_reset_in_traffic(dut):
     """Reset drops pair rotations in flight, and a rotation in the first cycle after reset is exact."""
     rng = random.Random(59)
-    bench = PairBench(dut)
-    await bench.start()
-    await bench.step()
+    bench = await started(dut)
     sent = 0
     for cut in (3, 11, 26):
         for _ in range(4):
