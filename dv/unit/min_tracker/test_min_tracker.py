@@ -98,10 +98,11 @@ def prior_values(rng, style, bits):
     return [rng.randint(-127, 127) for _ in bits]
 
 
-class Vector:
-    def __init__(self, rng, num_streams=None, codes=None, counter_hyp=None, cand_style=None,
-                 metric_style=None, prior_style=None):
-        self.num_streams = num_streams or rng.randint(1, ROTATIONS)
+class RandomVector:
+    """Stream count, constellations, candidate rule, LLR scale and 1 / lambda of a random vector."""
+
+    def __init__(self, rng, fewest_streams, num_streams, codes, counter_hyp, prior_style):
+        self.num_streams = num_streams or rng.randint(fewest_streams, ROTATIONS)
         self.codes = codes or [rng.randint(1, 3) for _ in range(self.num_streams)]
         self.counter_hyp = rng.getrandbits(1) if counter_hyp is None else counter_hyp
         self.llr_scale = rng.choice([16, 16, 1, 255, 0, rng.randint(0, 255)])
@@ -110,12 +111,20 @@ class Vector:
             self.llr_scale = rng.choice([16, 1, 255, rng.randint(1, 255)])
         self.lambda_inv = (rng.randint(1 << 15, (1 << 16) - 1),
                            rng.choice([rng.randint(-32, 31), rng.randint(-8, 8)]))
-        self.ill = rng.getrandbits(1)
-        qam = list(self.codes) + [0] * (8 - self.num_streams)
+
+    def random_tag(self, rng, pair):
         values = {name: rng.getrandbits(width) for name, width in TAG_FIELDS}
-        values.update(num_streams=self.num_streams, qam=qam, counter_hyp=self.counter_hyp,
-                      llr_scale=self.llr_scale, erasure=0, pair=0)
-        self.tag = pack_fields(TAG_FIELDS, values)
+        values.update(num_streams=self.num_streams, qam=list(self.codes) + [0] * (8 - self.num_streams),
+                      counter_hyp=self.counter_hyp, llr_scale=self.llr_scale, erasure=0, pair=pair)
+        return pack_fields(TAG_FIELDS, values)
+
+
+class Vector(RandomVector):
+    def __init__(self, rng, num_streams=None, codes=None, counter_hyp=None, cand_style=None,
+                 metric_style=None, prior_style=None):
+        super().__init__(rng, 1, num_streams, codes, counter_hyp, prior_style)
+        self.ill = rng.getrandbits(1)
+        self.tag = self.random_tag(rng, 0)
         self.rotations = []
         for index in range(self.num_streams):
             code = self.codes[index]
@@ -466,7 +475,7 @@ def stream_llrs(points, metrics, code, lambda_inv, llr_scale, priors):
     return drsd.rotation_llrs(None, points, metrics, code, lambda_inv, llr_scale, priors or None)
 
 
-class PairVector:
+class PairVector(RandomVector):
     """A pair vector on the metric bus with the model's record.
 
     Each rotation holds its slices and the LLRs of both soft streams. Stream s takes the LLRs of
@@ -475,22 +484,12 @@ class PairVector:
 
     def __init__(self, rng, num_streams=None, codes=None, counter_hyp=None, cand_style=None, metric_style=None,
                  prior_style=None, spread=None):
-        self.num_streams = num_streams or rng.randint(2, ROTATIONS)
-        self.codes = codes or [rng.randint(1, 3) for _ in range(self.num_streams)]
-        self.counter_hyp = rng.getrandbits(1) if counter_hyp is None else counter_hyp
-        self.llr_scale = rng.choice([16, 16, 1, 255, 0, rng.randint(0, 255)])
-        if prior_style is not None:
-            self.llr_scale = rng.choice([16, 1, 255, rng.randint(1, 255)])
-        self.lambda_inv = (rng.randint(1 << 15, (1 << 16) - 1),
-                           rng.choice([rng.randint(-32, 31), rng.randint(-8, 8)]))
+        super().__init__(rng, 2, num_streams, codes, counter_hyp, prior_style)
         self.order = rng.sample(range(self.num_streams), self.num_streams)
         count = drsd_pair.pair_rotations(self.num_streams)
         self.ills = [rng.getrandbits(1) if rng.random() < 0.3 else 0 for _ in range(count)]
         self.ill = int(any(self.ills))
-        values = {name: rng.getrandbits(width) for name, width in TAG_FIELDS}
-        values.update(num_streams=self.num_streams, qam=list(self.codes) + [0] * (8 - self.num_streams),
-                      counter_hyp=self.counter_hyp, llr_scale=self.llr_scale, erasure=0, pair=1)
-        self.tag = pack_fields(TAG_FIELDS, values)
+        self.tag = self.random_tag(rng, 1)
         self.rotations = []
         for index in range(count):
             perm = drsd_pair.pair_layer_perm(self.order, self.num_streams, index)
