@@ -111,7 +111,7 @@ def packet_vectors(rng, name, num_streams, qam, counter_hyp, style, num_sc=12, s
     for sym in range(2):
         for sc in range(num_sc):
             tag_values = {field: rng.getrandbits(width) for field, width in TAG_FIELDS}
-            tag_values.update(num_streams=num_streams, qam=list(qam) + [0] * (8 - num_streams),
+            tag_values.update(num_streams=num_streams, qam=list(qam) + [0] * (8 - num_streams), pair=0,
                               counter_hyp=counter_hyp, erasure=0, llr_scale=scale, rec_llrs=count)
             tag = pack_fields(TAG_FIELDS, tag_values)
             y = [tuple(map(int, v)) for v in link.y_port[sym][sc]]
