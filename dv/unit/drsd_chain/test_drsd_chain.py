@@ -1,4 +1,5 @@
 import random
+import re
 from collections import Counter, deque
 from pathlib import Path
 
@@ -7,11 +8,11 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from common.runner import lib_files, run
+from common.runner import lib_files, resolve, run
 from common.watchdog import WATCHDOG
 from unit.llr_assembler.tags import MAX_SYM_BITS, TAG_FIELDS, pack_fields
 
-from gmd_model import channels, drsd, packet, priors  # noqa: E402  (path set up by tags)
+from gmd_model import channels, drsd, drsd_pair, packet, priors  # noqa: E402  (path set up by tags)
 from gmd_model.descriptor import LARGE, Descriptor  # noqa: E402
 from gmd_model.formats import CPLX_W, IQ_W, LLR_MAX, LLR_W, MODE_DRSD, pack_complex, pack_lanes  # noqa: E402
 
@@ -19,6 +20,13 @@ NUM_RX = 8
 LANES = 4
 # Half 0 in to half 0 out: front end 35 + N - 1, candidate generator 8, SIC array 17, tracker 9
 CHAIN_LATENCY = 68
+DET_FRONT_LATENCY = 35
+SIC_LATENCY = 17
+TRACKER_LATENCY = 9
+PAIR_ROTATION_STEP = 4
+PAIR_SLICES = 4
+VEC_PERIOD = 4
+PAIR_VEC_PERIOD = 8
 SOURCES = [
     "rtl/gmd_pkg.sv",
     "rtl/units/drsd/gmd_drsd_pkg.sv",
@@ -58,19 +66,21 @@ SOURCES = [
 class Vector:
     """One DRSD vector with its prior record and the model's record, stream-major lanes."""
 
-    def __init__(self, words, y, desc, tag, prior):
+    def __init__(self, words, y, desc, tag, prior, label=""):
+        self.label = label
         self.words = words
         self.y = y
         self.tag = tag
         self.prior = prior
         self.num_streams = desc.num_streams
+        self.pair = int(desc.pair)
         state = drsd.unpack_state(words[0], words[1], NUM_RX)
         self.ill = int(state["ill"])
-        self.llrs = drsd.detect(state, np.asarray(y, dtype=np.int64), desc,
-                                None if prior is None else list(prior))
+        detect = drsd_pair.detect_pair if self.pair else drsd.detect
+        self.llrs = detect(state, np.asarray(y, dtype=np.int64), desc, None if prior is None else list(prior))
         self.moved = 0
         if prior is not None:
-            plain = drsd.detect(state, np.asarray(y, dtype=np.int64), desc)
+            plain = detect(state, np.asarray(y, dtype=np.int64), desc)
             self.moved = sum(1 for a, b in zip(self.llrs, plain) if a != b)
             assert any(prior) or self.moved == 0, "zero priors changed the model's record"
         lanes = [[0] * MAX_SYM_BITS for _ in range(2 * LANES)]
@@ -87,12 +97,33 @@ class Vector:
             self.prior_word = priors.prior_rec_word(np.maximum(prior, -LLR_MAX), desc.qam, desc.num_streams)
 
 
-def packet_vectors(rng, name, num_streams, qam, counter_hyp, style, num_sc=12, snr_db=15.0, rho=0.0):
+    @property
+    def period(self):
+        return PAIR_VEC_PERIOD if self.pair else VEC_PERIOD
+
+    def latency(self):
+        """Half 0 on det to half 0 on llr."""
+        if not self.pair:
+            return CHAIN_LATENCY + self.num_streams
+        rotations = 1 if self.num_streams == 2 else 2
+        return (DET_FRONT_LATENCY + PAIR_ROTATION_STEP * (rotations - 1) + cand_pair_latency()
+                + PAIR_SLICES - 1 + SIC_LATENCY + TRACKER_LATENCY)
+
+
+def cand_pair_latency():
+    """CAND_PAIR_LATENCY as the DRSD package defines it."""
+    text = resolve("rtl/units/drsd/gmd_drsd_pkg.sv").read_text()
+    found = re.search(r"localparam\s+int\s+unsigned\s+CAND_PAIR_LATENCY\s*=\s*(\d+)\s*;", text)
+    assert found, "gmd_drsd_pkg has no CAND_PAIR_LATENCY"
+    return int(found.group(1))
+
+
+def packet_vectors(rng, name, num_streams, qam, counter_hyp, style, num_sc=12, snr_db=15.0, rho=0.0, pair=0):
     link = channels.make_link(name, NUM_RX, num_streams, qam, num_sc, 2, snr_db, rho=rho)
     scale = rng.choice([1, 16, 255, rng.randint(1, 255)])
     desc = Descriptor(pkt_id=rng.getrandbits(8), num_streams=num_streams, num_rx=NUM_RX, qam=list(qam),
                       num_sc=num_sc, num_sym=2, mode=MODE_DRSD, counter_hyp=counter_hyp, llr_scale=scale,
-                      prior=int(style != "none"))
+                      prior=int(style != "none"), pair=pair)
     pre = packet.preprocess(desc, link.noise_port, link.h_port, LARGE)
     bits = priors.transmitted_bits(link)
     count = bits.shape[-1]
@@ -111,12 +142,14 @@ def packet_vectors(rng, name, num_streams, qam, counter_hyp, style, num_sc=12, s
     for sym in range(2):
         for sc in range(num_sc):
             tag_values = {field: rng.getrandbits(width) for field, width in TAG_FIELDS}
-            tag_values.update(num_streams=num_streams, qam=list(qam) + [0] * (8 - num_streams), pair=0,
+            tag_values.update(num_streams=num_streams, qam=list(qam) + [0] * (8 - num_streams), pair=pair,
                               counter_hyp=counter_hyp, erasure=0, llr_scale=scale, rec_llrs=count)
             tag = pack_fields(TAG_FIELDS, tag_values)
             y = [tuple(map(int, v)) for v in link.y_port[sym][sc]]
             prior = None if style == "none" else [int(v) for v in values[sym, sc]]
-            vectors.append(Vector(pre.words[sc], y, desc, tag, prior))
+            label = f"{name}: {'pair' if pair else 'one-stream'} {num_streams} streams qam {list(qam)} " \
+                    f"counter_hyp {counter_hyp} priors {style} sym {sym} sc {sc}"
+            vectors.append(Vector(pre.words[sc], y, desc, tag, prior, label))
     return vectors
 
 
@@ -128,6 +161,9 @@ class Bench:
         self.expected = deque()
         self.checked = 0
         self.seen = Counter()
+        self.form = None  # form of the DRSD records in flight
+        self.last_take = None
+        self.last_period = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -154,7 +190,7 @@ class Bench:
             return
         assert self.expected, f"cycle {self.cycle}: a record half nobody sent"
         vec, half, due = self.expected.popleft()
-        where = f"cycle {self.cycle} half {half}"
+        where = f"cycle {self.cycle} half {half} ({vec.label})"
         assert self.cycle == due, f"{where}: expected in cycle {due}"
         assert int(dut.llr_half.value) == half, where
         assert int(dut.llr_tag.value) == vec.tag, where
@@ -168,10 +204,28 @@ class Bench:
             raise AssertionError(f"{where}: (stream, lane, got, expected) {bad[:6]}")
         self.checked += 1
 
-    async def vector(self, vec, gap):
+    async def retire(self, extra=0):
+        """Wait until every record in flight has left, as the sequencer does before a change of form."""
+        for _ in range(400):
+            if not self.expected:
+                break
+            await self.step()
+        assert not self.expected, f"cycle {self.cycle}: {len(self.expected)} halves never came"
+        for _ in range(extra):
+            await self.step()
+        self.form = None
+
+    async def vector(self, vec, gap, retire_extra=0):
         dut = self.dut
+        if self.form is not None and self.form != vec.pair:
+            await self.retire(retire_extra)
+            self.seen["form_changes"] += 1
+        assert self.last_take is None or self.cycle - self.last_take >= self.last_period, "stimulus too fast"
         y_word = pack_lanes([pack_complex(re, im, IQ_W) for re, im in vec.y], CPLX_W)
         start = self.cycle
+        self.last_take = start
+        self.last_period = vec.period
+        self.form = vec.pair
         for half in range(2):
             dut.det_valid.value = 1
             dut.det_half.value = half
@@ -179,7 +233,7 @@ class Bench:
             dut.det_state.value = vec.words[half]
             dut.det_tag.value = vec.tag
             dut.det_prior.value = vec.prior_word
-            self.expected.append((vec, half, start + CHAIN_LATENCY + vec.num_streams + half))
+            self.expected.append((vec, half, start + vec.latency() + half))
             await self.step()
         self.idle()
         for _ in range(gap):
@@ -188,6 +242,8 @@ class Bench:
         self.seen["llrs"] += len(vec.llrs)
         self.seen["saturated"] += saturated
         self.seen["moved_by_prior"] += vec.moved
+        if vec.pair:
+            self.seen[f"pair_{vec.num_streams}_streams"] += 1
 
     async def drain(self):
         for _ in range(120):
@@ -223,6 +279,70 @@ async def packets_with_priors(dut):
     assert bench.checked == total
     dut._log.info("%d halves checked, %s", bench.checked, dict(bench.seen))
     assert bench.seen["saturated"] > 0 and bench.seen["moved_by_prior"] > 500, bench.seen
+
+
+PAIR_CASES = [
+    (4, [3, 3, 3, 3], 1, "agree"), (4, [2, 2, 2, 2], 0, "none"), (3, [2, 3, 1], 1, "random"),
+    (2, [1, 1], 1, "none"), (2, [3, 3], 0, "saturated"), (4, [1, 2, 3, 2], 1, "disagree"),
+    (3, [3, 3, 3], 0, "zero"), (2, [3, 1], 1, "random"), (4, [3, 3, 3, 3], 0, "none"),
+    (3, [1, 1, 1], 0, "agree"), (2, [2, 3], 0, "disagree"), (4, [3, 1, 3, 1], 1, "saturated"),
+    (3, [3, 2, 2], 1, "none"), (4, [2, 3, 2, 3], 1, "random"),
+]
+
+# One-stream packets between the pair packets of the form test, each one packet
+ONE_STREAM_CASES = [
+    (4, [3, 3, 3, 3], 1, "random"), (1, [3], 0, "none"), (3, [2, 3, 1], 1, "agree"), (2, [3, 3], 0, "zero"),
+    (4, [1, 2, 3, 2], 0, "none"), (2, [1, 2], 1, "saturated"),
+]
+
+
+@cocotb.test(**WATCHDOG)
+async def pair_packets(dut):
+    """Pair packets of 2 to 4 streams, QPSK to 64-QAM and mixes, with and without counter-hypotheses
+    and priors, one vector every 8 cycles and with longer gaps. Every record must equal
+    drsd_pair.detect_pair with the same priors, at the pair latency after its half 0."""
+    rng = random.Random(52)
+    bench = Bench(dut)
+    await bench.start()
+    total = 0
+    for index, (num_streams, qam, counter_hyp, style) in enumerate(PAIR_CASES):
+        vectors = packet_vectors(rng, f"drsd chain pair {index}", num_streams, qam, counter_hyp, style,
+                                 snr_db=rng.choice([5.0, 15.0, 30.0]), rho=rng.choice([0.0, 0.7]), pair=1)
+        for vec in vectors:
+            await bench.vector(vec, rng.choice([6, 6, 6, 6, 7, 13]))
+            total += 2
+    await bench.drain()
+    assert bench.checked == total
+    dut._log.info("%d halves checked, %s", bench.checked, dict(bench.seen))
+    assert bench.seen["saturated"] > 0 and bench.seen["moved_by_prior"] > 500, bench.seen
+    assert all(bench.seen[f"pair_{n}_streams"] > 0 for n in (2, 3, 4)), bench.seen
+
+
+@cocotb.test(**WATCHDOG)
+async def form_changes(dut):
+    """Pair and one-stream packets in turn, each change of form as the sequencer makes it: the next
+    vector is taken only once every record of the other form has left, right after the last one or
+    some cycles later. Inside a packet the vectors come at the form's own full rate."""
+    rng = random.Random(53)
+    bench = Bench(dut)
+    await bench.start()
+    total = 0
+    pair_cases = PAIR_CASES[:]
+    rng.shuffle(pair_cases)
+    for index, pair_case in enumerate(pair_cases[:8]):
+        one_case = ONE_STREAM_CASES[index % len(ONE_STREAM_CASES)]
+        for (num_streams, qam, counter_hyp, style), pair in [(pair_case, 1), (one_case, 0)]:
+            vectors = packet_vectors(rng, f"drsd chain forms {index} {pair}", num_streams, qam, counter_hyp,
+                                     style, num_sc=4, snr_db=rng.choice([5.0, 15.0, 30.0]),
+                                     rho=rng.choice([0.0, 0.7]), pair=pair)
+            retire_extra = rng.choice([0, 0, 1, 3, 12])
+            for vec in vectors:
+                await bench.vector(vec, vec.period - 2, retire_extra)
+                total += 2
+    await bench.drain()
+    assert bench.checked == total
+    dut._log.info("%d halves checked, %s", bench.checked, dict(bench.seen))
+    assert bench.seen["form_changes"] == 15, bench.seen
 
 
 def test_drsd_chain():
