@@ -15,8 +15,9 @@ MAX_STREAMS = 8
 MAX_SYM_BITS = 10
 
 # vec_tag_t fields, low bits first
-TAG_FIELDS = (("rec_llrs", 7), ("llr_scale", 8), ("qam", 24), ("num_streams", 4), ("pair", 1), ("counter_hyp", 1),
-              ("erasure", 1), ("last", 1), ("first", 1), ("sc", 10), ("sym", 12), ("pkt_id", 8))
+TAG_FIELDS = (("rec_llrs", 7), ("llr_scale", 8), ("qam", 24), ("num_streams", 4), ("pair", 1),
+              ("counter_hyp", 1), ("erasure", 1), ("last", 1), ("first", 1), ("sc", 10), ("sym", 12),
+              ("pkt_id", 8))
 
 # desc_t fields, low bits first
 DESC_FIELDS = (("llr_scale", 8), ("num_sym", 12), ("num_sc", 11), ("qam", 24), ("num_rx", 4),
