@@ -2913,8 +2913,15 @@ The waterfall of a 2,016-bit code is steep, and the range spans only 1.5 to 2 dB
    * - DRSD 4x4 64-QAM
      - 25.5 dB 2.45e-2, 26 dB 9.93e-3, 26.5 dB 0
      - 26.0 dB
+   * - DRSD pair 4x4 16-QAM
+     - 15.5 dB 1.19e-1, 16 dB 9.05e-2, 16.5 dB 2.86e-2, 17 dB 1.33e-3, 17.5 dB 0
+     - 16.5 dB
+   * - DRSD pair 4x4 64-QAM
+     - 23 dB 1.02e-1, 23.5 dB 6.35e-2, 24 dB 2.48e-2, 24.5 dB 3.93e-3, 25 dB 0
+     - 24.0 dB
 
 The sweep is printed by ``cd dv/model && python3 test_ldpc.py`` (2 dB either side of each fixed SNR, about a minute).
+The pair points were swept with the pairing rule of the DRSD pair section (the strongest stream with the weakest, the stronger one enumerated first). Pair mode reaches the range 2 dB below one-stream DRSD, so the points differ from those of the other form.
 A change of the bit-true model can move these BERs, so the sweep must be run again after one and the table updated.
 
 Results on the model
@@ -2946,6 +2953,12 @@ DRSD runs in both builds with the same results.
      - 0, 0
    * - DRSD 4x4 64-QAM 26.0 dB
      - 9.93e-3, 5 of 32
+     - 0, 0
+   * - DRSD pair 4x4 16-QAM 16.5 dB
+     - 2.86e-2, 13 of 32
+     - 0, 0
+   * - DRSD pair 4x4 64-QAM 24.0 dB
+     - 2.48e-2, 11 of 32
      - 0, 0
 
 With 32 codewords a point counts at most 32,320 message bits, so a second-pass BER of 0 only bounds it below about 10^-4.

@@ -240,6 +240,7 @@ class IddPoint:
     rho: float = 0.7
     llr_scale: int = 32
     counter_hyp: int = 1
+    pair: int = 0
 
     @property
     def num_rx(self):
@@ -263,7 +264,7 @@ class IddPoint:
                           qam=[self.qam] * self.num_streams, num_sc=self.num_sc,
                           num_sym=self.num_sym, llr_scale=self.llr_scale, mode=self.mode,
                           counter_hyp=self.counter_hyp if self.mode == MODE_DRSD else 0,
-                          prior=int(prior))
+                          prior=int(prior), pair=self.pair)
 
 
 # First-pass SNRs chosen on the bit-true model, before any RTL run (see the numerics study)
@@ -276,6 +277,8 @@ IDD_POINTS = (
     IddPoint("idd mmse 4x4 64-QAM", SMALL, MODE_MMSE, 4, 3, 26.0),
     IddPoint("idd drsd 4x4 16-QAM", LARGE, MODE_DRSD, 4, 2, 18.5),
     IddPoint("idd drsd 4x4 64-QAM", LARGE, MODE_DRSD, 4, 3, 26.0),
+    IddPoint("idd pair 4x4 16-QAM", LARGE, MODE_DRSD, 4, 2, 16.5, pair=1),
+    IddPoint("idd pair 4x4 64-QAM", LARGE, MODE_DRSD, 4, 3, 24.0, pair=1),
 )
 
 
