@@ -18,17 +18,17 @@ formats = gmd_model.formats
 QAM_NAMES = gmd_model.constellation.QAM_NAMES
 
 
-def points_of(build, mode):
+def points_of(build, mode, pair=0):
     """The loop's points that run on a build: MMSE at the build's own size, DRSD at 4x4."""
     if mode == formats.MODE_MMSE:
         return [point for point in ldpc.IDD_POINTS
                 if point.mode == mode and point.build == build]
     return [dataclasses.replace(point, build=build) for point in ldpc.IDD_POINTS
-            if point.mode == mode and point.build == LARGE]
+            if point.mode == mode and point.pair == pair and point.build == LARGE]
 
 
 def describe(point):
-    mode = "MMSE" if point.mode == formats.MODE_MMSE else "DRSD"
+    mode = "MMSE" if point.mode == formats.MODE_MMSE else "DRSD pair" if point.pair else "DRSD"
     return (f"{mode} {point.num_streams}x{point.num_rx} {QAM_NAMES[point.qam]} rho {point.rho} "
             f"{point.snr_db} dB")
 
@@ -39,13 +39,13 @@ def rates(result):
 
 
 # LOOP
-async def idd_loop(dut, mode, seed):
+async def idd_loop(dut, mode, seed, pair=0):
     env = await start_chains(dut, seed)
     build = build_of(env)
     rng = random.Random(seed)
     env.set_output_pause(random_gaps(rng, 0.1))
     env.set_input_gaps(prior=random_gaps(rng, 0.1))
-    points = points_of(build, mode)
+    points = points_of(build, mode, pair)
     assert points, f"no IDD point for the {build} build"
 
     failures = []
@@ -55,7 +55,7 @@ async def idd_loop(dut, mode, seed):
         pkt_id = 10 + 2 * index
         first = run_model(Packet(pkt_id, frame.link, build, llr_scale=point.llr_scale,
                                  mode=point.mode, counter_hyp=point.descriptor().counter_hyp,
-                                 keep=True))
+                                 pair=bool(point.pair), keep=True))
         await wait_for_slot(env)
         await env.submit(first)
         await env.wait_records(budget([first]))
@@ -75,8 +75,11 @@ async def idd_loop(dut, mode, seed):
             failures.append(f"{name}: first-pass coded BER {first_pass.ber:.2e} outside "
                             f"{low:g} to {high:g}")
         if second_pass.bit_errors >= first_pass.bit_errors and first_pass.bit_errors:
-            dut._log.warning(f"RESULT: IDD {name}: known issue, the second pass does not "
-                             f"lower the coded BER")
+            if pair:
+                failures.append(f"{name}: the pass with priors does not lower the coded BER")
+            else:
+                dut._log.warning(f"RESULT: IDD {name}: known issue, the second pass does not "
+                                 f"lower the coded BER")
         moved = int(np.count_nonzero(arrival(env, second) != arrival(env, first)))
         if not moved:
             failures.append(f"{name}: the priors changed no LLR of the second pass")
@@ -92,6 +95,11 @@ async def idd_mmse(dut):
 @cocotb.test()
 async def idd_drsd(dut):
     await idd_loop(dut, formats.MODE_DRSD, 62)
+
+
+@cocotb.test()
+async def idd_pair(dut):
+    await idd_loop(dut, formats.MODE_DRSD, 63, pair=1)
 
 
 # RUNNERS
