@@ -252,6 +252,60 @@ for _code, _snr in BER_POINTS:
     globals()[f"drsd_ber_against_mmse_{_code}_{_snr}"] = ber_test(_code, _snr)
 
 
+# PAIR MODE BIT ERROR RATE
+# Points of the same grid where one-stream DRSD falls short of MMSE or of exhaustive max-log
+PAIR_BER_POINTS = ((2, 20), (3, 20), (3, 25))
+
+
+class PairShortfall(Exception):
+    """Pair mode made more uncoded bit errors than one-stream DRSD or MMSE on the same bits."""
+
+
+async def pair_ber(dut, code, snr):
+    env = await start(dut, 34)
+    build = build_of(env)
+    env.set_output_pause(never())
+    env.scoreboard.keep = True
+
+    # The packet of the one-stream BER test, sent in all three forms
+    name = gmd_model.constellation.QAM_NAMES[code]
+    linear = make_packet(f"drsd order {name} {snr} dB 0", 0, build, num_rx=4, num_streams=4, qam=code,
+                         num_sc=BER_SC, num_sym=BER_SYM, snr_db=float(snr), rho=0.7, llr_scale=BER_LLR_SCALE)
+    one_stream = packets.twin(linear, 1, MODE_DRSD, counter_hyp=1)
+    paired = packets.twin(linear, 2, MODE_DRSD, counter_hyp=1, pair=True)
+    sent = (linear, one_stream, paired)
+    for packet in sent:
+        await env.submit(packet)
+    await env.wait_records(budget(sent, slowdown=2))
+    env.finish(*await completion_problems(env, [normal_completion(packet) for packet in sent]))
+
+    errors = [packets.bit_errors(packet, arrival(env, packet))[0] for packet in sent]
+    bits = packets.bit_errors(paired, arrival(env, paired))[1]
+    mmse_errors, drsd_errors, pair_errors = errors
+    dut._log.info(f"RESULT: uncoded BER rho 0.7 4x4 {name} {snr} dB over {bits} bits: MMSE "
+                  f"{mmse_errors / bits:.2e} ({mmse_errors} errors), DRSD {drsd_errors / bits:.2e} "
+                  f"({drsd_errors} errors), DRSD pair {pair_errors / bits:.2e} ({pair_errors} errors)")
+    if pair_errors > min(mmse_errors, drsd_errors):
+        raise PairShortfall(f"{name} {snr} dB: pair {pair_errors} bit errors, DRSD {drsd_errors}, "
+                            f"MMSE {mmse_errors} of {bits}")
+
+
+def pair_ber_test_name(code, snr):
+    name = gmd_model.constellation.QAM_NAMES[code].lower().replace("-", "")
+    return f"pair_ber_against_drsd_{name}_{snr}db"
+
+
+def pair_ber_test(code, snr):
+    async def run(dut):
+        await pair_ber(dut, code, snr)
+
+    return cocotb.test(name=pair_ber_test_name(code, snr))(run)
+
+
+for _code, _snr in PAIR_BER_POINTS:
+    globals()[f"pair_ber_against_drsd_{_code}_{_snr}"] = pair_ber_test(_code, _snr)
+
+
 # DR-16 CHANNEL
 def dr16_channel(num_sc, lam):
     """Two columns h1 = h0 + delta with delta orthogonal to h0, on two antennas.
@@ -649,7 +703,8 @@ async def drsd_reset_mid_traffic(dut):
 # RUNNERS
 # The BER tests are made in a loop, which the source scan of cocotb_tests does not see, so they
 # are listed by name to become pytest items of their own.
-DRSD_TESTS = cocotb_tests(__file__) + [ber_test_name(code, snr) for code, snr in BER_POINTS]
+DRSD_TESTS = (cocotb_tests(__file__) + [ber_test_name(code, snr) for code, snr in BER_POINTS]
+              + [pair_ber_test_name(code, snr) for code, snr in PAIR_BER_POINTS])
 
 
 # The package name keeps the model's own test_drsd module from shadowing this one.
