@@ -86,6 +86,16 @@ class Vector:
         self.ill = int(state["ill"])
         detect = drsd_pair.detect_pair if self.pair else drsd.detect
         self.llrs = detect(state, np.asarray(y, dtype=np.int64), desc, None if prior is None else list(prior))
+        self.counter_pairs = 0
+        self.estimates = 0
+        if self.pair:
+            _, rotations = drsd_pair.detect_pair(state, np.asarray(y, dtype=np.int64), desc, details=True)
+            for rot in rotations:
+                stream_b, stream_a = rot["llrs"]
+                sizes = [min(drsd_pair.PAIR_BASE, 4 ** desc.qam[s]) for s in (stream_b, stream_a)]
+                if desc.qam[stream_b] != 1 or desc.qam[stream_a] != 1:
+                    self.counter_pairs += len(rot["pairs"]) - sizes[0] * sizes[1]
+                self.estimates = max(self.estimates, rot["estimates"])
         self.moved = 0
         if prior is not None:
             plain = detect(state, np.asarray(y, dtype=np.int64), desc)
@@ -252,6 +262,8 @@ class Bench:
         self.seen["moved_by_prior"] += vec.moved
         if vec.pair:
             self.seen[f"pair_{vec.num_streams}_streams"] += 1
+            self.seen["counter_pairs"] += vec.counter_pairs
+            self.seen["most_estimates"] = max(self.seen["most_estimates"], vec.estimates)
 
     async def drain(self):
         for _ in range(120):
@@ -307,8 +319,9 @@ ONE_STREAM_CASES = [
 @cocotb.test(**WATCHDOG)
 async def pair_packets(dut):
     """Pair packets of 2 to 4 streams, QPSK to 64-QAM and mixes, with and without counter-hypotheses
-    and priors, one vector every 8 cycles and with longer gaps. Every record must equal
-    drsd_pair.detect_pair with the same priors, at the pair latency after its half 0."""
+    and priors, one vector every 8 cycles and with longer gaps. Two of the vectors need all 11
+    conditional estimates. Every record must equal drsd_pair.detect_pair with the same priors, at the
+    pair latency after its half 0."""
     rng = random.Random(52)
     bench = Bench(dut)
     await bench.start()
@@ -324,6 +337,7 @@ async def pair_packets(dut):
     dut._log.info("%d halves checked, %s", bench.checked, dict(bench.seen))
     assert bench.seen["saturated"] > 0 and bench.seen["moved_by_prior"] > 500, bench.seen
     assert all(bench.seen[f"pair_{n}_streams"] > 0 for n in (2, 3, 4)), bench.seen
+    assert bench.seen["counter_pairs"] > 0 and bench.seen["most_estimates"] == drsd_pair.PAIR_COND_EST, bench.seen
 
 
 @cocotb.test(**WATCHDOG)
