@@ -294,7 +294,8 @@ All eleven front end tests pass in both builds (``python3 -m pytest -q -n 2 dv/u
 A planted fault was run on a copy of the RTL at ``NUM_RX`` = 4. With pair rotation 1 selected 1 cycle after rotation 0 instead of 4, all five pair tests failed and the six others passed.
 The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
 The front end tests that the table does not list with prior records drive zero priors.
-No formal proof, coverage measurement or gate-level simulation has been run on these units.
+One run of the front end test at ``NUM_RX`` = 4 was built with coverage (``GMD_COVERAGE=1``), and every pair cover point of the checker was hit, the changes of form 19 and 20 times.
+No formal proof, gate-level simulation or other coverage measurement has been run on these units.
 
 Synthesis
 ---------
@@ -330,6 +331,12 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 49,833
      - 1,142.3
      - 1,377
+   * - ``gmd_drsd_front``, with pair mode
+     - 40,884.3
+     - 292,650
+     - 49,880
+     - 1,240.5
+     - 1,338
    * - ``gmd_cand_gen``
      - 11,355.6
      - 83,825
@@ -350,4 +357,6 @@ The four reciprocal units and the wider substitution add 11,701 um2 (45 %) to th
 Its latest path of the estimate runs from the carried factor through a product conj(r'_ji) z'_j of the substitution.
 The priors add 4,942 registers to the front end: the ring with its read register (3,264), lambda_D and ``perm`` carried to the last stages, f and the layer-order priors.
 The worst slack is still on the rotation select at the entry of the side pipeline.
+The row with pair mode comes from ``make synth-unit UNIT=gmd_drsd_front SYNTH_THREADS=2``.
+Pair mode adds 47 registers, among them the pair sequence and ``perm`` carried to the output, and the latest path of the estimate still runs from the carried factor into a product of the substitution.
 The small build has not been synthesized.

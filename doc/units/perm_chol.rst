@@ -251,6 +251,7 @@ Checker
 * an all-zero ``factor`` for rotations the subcarrier does not make, from the stream count and ``pair`` that the checker keeps in its own copy of the ring,
 * a nonzero ``r_diag`` on every layer of a rotation made that holds a used stream, unless lambda_D is zero,
 * ``r_exp`` = -32 on a rotation made exactly when all its mantissas are zero,
+* 2 to 4 streams in a pair subcarrier, which job control refuses otherwise,
 * used streams in layers 3 and 2 of every pair rotation made,
 * different streams in layer 3 of the two rotations of a pair subcarrier.
 
@@ -302,7 +303,8 @@ The pair tests set ``pair`` on the Gram tag of subcarriers of 2 to 4 streams.
 All fifteen pass in both builds bit for bit (``python3 -m pytest -q -n 2 dv/unit/perm_chol/test_perm_chol.py``), and the checker's assertions hold throughout.
 A planted fault was run on a copy of the RTL at ``NUM_STREAMS`` = 4. With ``pair`` ignored where the layer order is formed, all six pair tests failed and the nine others passed.
 Coverage, formal proofs and a gate-level simulation have not been run.
-The preprocessing chain test ``dv/unit/pre_chain`` has no pair packet yet.
+The preprocessing chain test ``dv/unit/pre_chain`` adds ``pair_packets``, pair packets of 4, 3 and 2 streams between MMSE and one-stream DRSD packets, whose state words must equal those of ``packet.preprocess``.
+It needs the ingest to carry the descriptor's ``PAIR`` into the Gram tag, which is not on this branch, so it was run on a copy of the sources with that ingest change applied, where all six cases of the test passed in both builds.
 
 Synthesis
 ---------
@@ -310,6 +312,7 @@ Synthesis
 ``make synth-unit UNIT=gmd_perm_chol`` at the slow corner against 2.78 ns gives the figures below.
 The first column is the earlier pipeline, in which every stage took a rotation per cycle, and the second the two-beat pipeline that still formed 1 / r_jj, both measured by the same target.
 The third is the unit with 20-bit stored mantissas and without 1 / r_jj, synthesized by the same script with two threads.
+The fourth is the unit with pair mode, from ``make synth-unit UNIT=gmd_perm_chol SYNTH_THREADS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -318,34 +321,42 @@ The third is the unit with 20-bit stored mantissas and without 1 / r_jj, synthes
      - one rotation per cycle
      - two beats per rotation
      - 20-bit mantissas, no 1 / r_jj
+     - pair mode
    * - area
      - 45,050 um2, 46 % of it in registers
      - 31,549 um2, 45 % of it in registers
      - 31,908 um2, 43 % of it in registers
+     - 31,714 um2, 43 % of it in registers
    * - cells
      - 303,051
      - 209,504
      - 204,371
+     - 202,660
    * - registers
      - 70,944
      - 48,972
      - 46,665
+     - 46,774
    * - RAM macros
      - 15 ``fakeregfile_32x46`` for the ring
      - 15 ``fakeregfile_32x46`` for the ring
+     - 11 ``fakeregfile_64x64`` for the ring
      - 11 ``fakeregfile_64x64`` for the ring
    * - worst setup slack, ideal clock
      - +1,330.9 ps
      - +1,281.8 ps
      - +1,353.7 ps
+     - +1,310.7 ps
    * - period reached by the layout estimate
      - 1,137 ps
      - 1,250 ps
      - 1,174 ps
+     - 1,323 ps
 
 Sharing saves 13,501 um2 (30 %), net of the operand selects and the longer layer steps.
 Register area and logic area each fall by about 30 %, since the delay lines carry half a rotation per cycle and 20 multipliers are gone.
 
 The latest path of the estimate runs from the beat flag of the first layer's row taps, through an operand select, to a partial product of that layer's update.
+It is the same path with pair mode, so the pair layer order at the ring read is not on it.
 By the run's rough count, the delay lines that carry a rotation past the reciprocal square root still take about 30 % of the gates.
 Hold timing, layout and an equivalence check have not been run.
