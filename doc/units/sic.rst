@@ -360,10 +360,36 @@ The pair tests of the tracker require more than 20 one-sided bits of each soft s
 The one-stream tests of the tracker keep records at least 2 cycles apart, which the record queue needs.
 The tests require every LLR case to occur (empty partition, saturated, zero, inside the range and tied minima) and e to saturate on some but not all candidates.
 With priors they also require LLRs that the prior moves, bits whose LLR saturates without the prior but not with it (the clamp of L_D at 256), one-sided bits with a nonzero prior, A at its rails and D' beyond 40 bits.
-``dv/unit/drsd_chain/test_drsd_chain.py`` runs the front end, the candidate generator, the SIC array and the minimum tracker together with all four checkers bound (``packets_with_priors``).
-It takes 9 preprocessed packets of 1 to 4 streams with 12 subcarriers and 2 symbols each, one without ``PRIOR`` and the others with priors from ``gmd_model.priors`` (random, agreeing with or opposing the transmitted bits, at +-127, or zero), and compares every record half with ``drsd.detect`` of the same vector and priors.
-Half 0 of every record must leave 68 + N cycles after half 0 of its vector (35 + N - 1 in the front end, 8, 17 and 9), with or without priors.
-The priors move 1,677 of the 3,264 LLRs, and the test requires more than 500.
+``dv/unit/drsd_chain/test_drsd_chain.py`` runs the front end, the candidate generator, the SIC array and the minimum tracker together with all four checkers bound.
+Its three tests compare every record half, tag and ``ill`` bit with the bit-true model of the same vector and priors, and check the cycle in which it leaves.
+
+* ``packets_with_priors`` takes 9 preprocessed one-stream packets of 1 to 4 streams with 12 subcarriers and 2 symbols each, one without ``PRIOR`` and the others with priors from ``gmd_model.priors`` (random, agreeing with or opposing the transmitted bits, at +-127, or zero), against ``drsd.detect``.
+* ``pair_packets`` takes 14 pair packets of the same size, 2 to 4 streams of QPSK, 16-QAM, 64-QAM and mixes, with ``COUNTER_HYP`` set and clear and every kind of prior, against ``drsd_pair.detect_pair``. Vectors come every 8 cycles, with a longer gap now and then.
+* ``form_changes`` alternates 8 pair packets and 8 one-stream packets of 4 subcarriers and 2 symbols, each at its own full rate. The first vector of a new form is sent in the cycle after the last record half of the other form has left the tracker, or 1, 3 or 12 cycles later. The sequencer takes it no sooner than this, because it waits for that record to retire.
+
+Half 0 of a one-stream record must leave 68 + N cycles after half 0 of its vector (35 + N - 1 in the front end, 8, 17 and 9).
+Half 0 of a pair record must leave ``DET_FRONT_LATENCY`` + 4 (R - 1) + ``CAND_PAIR_LATENCY`` + 3 + 17 + 9 cycles after it, where R is the number of rotations, so 88 cycles at 2 streams and 92 at 3 and 4 with ``CAND_PAIR_LATENCY`` = 24.
+The test reads ``CAND_PAIR_LATENCY`` from ``gmd_drsd_pkg``, and the other terms are fixed in the test.
+Priors add no cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - record halves
+     - stimulus figures the test requires
+   * - ``packets_with_priors``
+     - 432
+     - 2,110 of 3,264 LLRs moved by the priors (more than 500), some saturated
+   * - ``pair_packets``
+     - 672 (48 vectors of 2 streams, 48 of 3, 72 of 4)
+     - 1,163 of 4,800 LLRs moved by the priors (more than 500), some saturated, 450 counter-hypothesis pairs, a rotation with 11 conditional estimates
+   * - ``form_changes``
+     - 256
+     - 15 changes of form
+
+All three pass on the units of pair mode (``python3 -m pytest -q -s dv/unit/drsd_chain/test_drsd_chain.py``).
+With the metric of one x_a point raised by 2^26 in the model's pair lanes, on a copy of the test, both pair tests failed on LLR mismatches, so the comparison is not vacuous. A change of 1 LSB in D was not seen by any record, since it moves no 8-bit LLR.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
 Synthesis
