@@ -382,7 +382,7 @@ Priors add no cycle.
      - 432
      - 2,110 of 3,264 LLRs moved by the priors (more than 500), some saturated
    * - ``pair_packets``
-     - 672 (48 vectors of 2 streams, 48 of 3, 72 of 4)
+     - 672 (96 vectors of 2 streams, 96 of 3, 144 of 4)
      - 1,163 of 4,800 LLRs moved by the priors (more than 500), some saturated, 450 counter-hypothesis pairs, a rotation with 11 conditional estimates
    * - ``form_changes``
      - 256
