@@ -73,9 +73,10 @@ module gmd_top_chk
   localparam int unsigned TAKE_QUEUE = 2 * CREDITS;  // more than the output buffer's credits
   localparam int unsigned TAKE_QUEUE_W = $clog2(TAKE_QUEUE);
   // A taken vector's record has left within this many cycles of its take when tready was
-  // high throughout: the 4-stream DRSD path's 83 cycles to the first beat, one more beat,
-  // and a margin for the output register.
-  localparam int unsigned PROGRESS_BOUND = 88;
+  // high throughout: the pair path's 103 cycles to the first beat at 3 and 4 streams (20 more
+  // than the one-stream 4-stream path's 83, from the pair rotation step and the candidate
+  // generator's 24 + 3 cycles in place of 8), one more beat, and a margin for the output register.
+  localparam int unsigned PROGRESS_BOUND = 108;
 
   typedef struct packed {
     logic [PKT_ID_W-1:0] pkt_id;
