@@ -368,7 +368,7 @@ Its three tests compare every record half, tag and ``ill`` bit with the bit-true
 * ``form_changes`` alternates 8 pair packets and 8 one-stream packets of 4 subcarriers and 2 symbols, each at its own full rate. The first vector of a new form is sent in the cycle after the last record half of the other form has left the tracker, or 1, 3 or 12 cycles later. The sequencer takes it no sooner than this, because it waits for that record to retire.
 
 Half 0 of a one-stream record must leave 68 + N cycles after half 0 of its vector (35 + N - 1 in the front end, 8, 17 and 9).
-Half 0 of a pair record must leave ``DET_FRONT_LATENCY`` + 4 (R - 1) + ``CAND_PAIR_LATENCY`` + 3 + 17 + 9 cycles after it, where R is the number of rotations, so 88 cycles at 2 streams and 92 at 3 and 4 with ``CAND_PAIR_LATENCY`` = 24.
+Half 0 of a pair record must leave ``DET_FRONT_LATENCY`` + 4 (R - 1) + ``CAND_PAIR_LATENCY`` + 3 + 17 + 9 cycles after it, where R is the number of rotations, so 82 cycles at 2 streams and 86 at 3 and 4 with ``CAND_PAIR_LATENCY`` = 18.
 The test reads ``CAND_PAIR_LATENCY`` from ``gmd_drsd_pkg``, and the other terms are fixed in the test.
 Priors add no cycle.
 
