@@ -90,6 +90,9 @@ Top-level tests
    * - ``drsd_ber_against_mmse_*``
      - one test per point on rho 0.7 4x4 channels, QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, the first packet (1,024 vectors) of the model's BER grid point sent once in each mode at LLR scale 255
      - DRSD makes no more uncoded bit errors than MMSE, with 16-QAM at 10 dB and 64-QAM at 10 and 20 dB as known failures
+   * - ``pair_ber_against_drsd_*``
+     - one test per point on rho 0.7 4x4 channels, 16-QAM at 20 dB and 64-QAM at 20 and 25 dB, the packet of ``drsd_ber_against_mmse_*`` at the same point sent as an MMSE, a one-stream DRSD and a pair packet
+     - records bit-exact, and pair mode makes no more uncoded bit errors than one-stream DRSD or MMSE
    * - ``dr16_channel_end_to_end``
      - the channel of review item DR-16 on 32 subcarriers, no noise, ``REG_FLOOR`` at reset
      - no LLR of the wrong sign on an unflagged subcarrier where the float64 LLR magnitude is above 2, against exhaustive max-log and against float64 DRSD
@@ -187,6 +190,9 @@ Top-level tests
    * - ``idd_mmse``, ``idd_drsd``
      - 32 LDPC codewords per point on rho 0.7 channels at 16-QAM and 64-QAM, MMSE 8x8 in the large build and 4x4 in the small one, DRSD 4x4 in both, at the SNRs of the numerics study, a first pass with ``KEEP`` and a repass whose priors are the decoder's feedback on the RTL's own first-pass records, random gaps on the output and the prior stream
      - records of both passes bit-exact, first-pass coded BER between 10^-3 and 10^-1, some LLR moved by the priors, completions and chain state. Coded BER and BLER of both passes are logged, and a second pass that does not lower the coded BER is logged as a known issue and does not fail the test
+   * - ``idd_pair``
+     - the loop of ``idd_drsd`` with pair packets, 4x4 16-QAM at 16.5 dB and 64-QAM at 24.0 dB, in both builds
+     - as ``idd_drsd``, and the pass with priors must make fewer coded bit errors than the first pass
    * - ``mmse_shapes``, ``drsd_shapes``
      - one 8-subcarrier packet for every legal pair of stream and antenna counts of the build in each mode, constellations in turn, ``COUNTER_HYP`` alternating in DRSD
      - records bit-exact, completions in order
