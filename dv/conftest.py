@@ -4,8 +4,9 @@ from pathlib import Path
 import pytest
 
 # Wall seconds of the slowest items in a coverage run at 4 workers on a shared machine, and of the
-# chain, prior, prior framing and ill count tests in a run without coverage at 2 workers. The parallel
-# workers take items longest first, so that no long item starts near the end of a run.
+# chain, prior, prior framing, ill count, pair IDD and pair BER tests in a run without coverage at
+# 2 workers. The parallel workers take items longest first, so that no long item starts near the
+# end of a run.
 SLOW_ITEMS = {
     "dv/top/test_drsd.py::test_drsd_large[drsd_accuracy]": 399,
     "dv/top/test_drsd.py::test_drsd_small[drsd_accuracy]": 245,
