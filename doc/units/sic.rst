@@ -388,7 +388,7 @@ Priors add no cycle.
      - 256
      - 15 changes of form
 
-All three pass on the units of pair mode (``python3 -m pytest -q -s dv/unit/drsd_chain/test_drsd_chain.py``).
+All three pass on commit 5b45d2b, whose units are those of main with pair mode (``python3 -m pytest -q -s dv/unit/drsd_chain/test_drsd_chain.py``, 137 s with the build).
 With the metric of one x_a point raised by 2^26 in the model's pair lanes, on a copy of the test, both pair tests failed on LLR mismatches, so the comparison is not vacuous. A change of 1 LSB in D was not seen by any record, since it moves no 8-bit LLR.
 Coverage, formal proofs and a gate-level simulation have not been run.
 
