@@ -327,9 +327,9 @@ The pair BER tests send the packet of the one-stream test at the same point a th
      - 2,899
      - 2,517
 
-The counts are bit errors of ``pair_ber_against_drsd_*`` in the small build on commit 5b45d2b, with every record bit-exact, and the bit-true model gives the same counts.
+The counts are bit errors of ``pair_ber_against_drsd_*`` on commit 5b45d2b, the same in both builds, with every record bit-exact, so the bit-true model gives the same counts.
 On these vectors pair mode has fewer errors than MMSE at 64-QAM 20 dB, where one-stream DRSD has more.
-The three tests took 51 s, 52 s and 60 s of wall time.
+The three tests took 51 s, 52 s and 60 s of wall time in the small build and 87 s, 87 s and 84 s in the large one.
 They are made in a loop, which the source scan that lists a module's cocotb tests does not see, so ``make test`` left them out until the runner of ``dv/top/test_drsd.py`` listed them by name.
 The first three runs of the run-time table below were made before that change.
 ``test_every_cocotb_test_is_a_pytest_item`` in ``dv/top/test_env.py`` now fails when a cocotb test of ``dv/top/test_top.py``, ``dv/top/test_drsd.py`` or ``dv/top/test_cover.py`` is not a pytest item of each build, and it failed on the runner before the change.
@@ -366,10 +366,10 @@ The first-pass range of 10^-3 to 10^-1 only checks that the SNR was fixed where 
    * - DRSD 4x4 64-QAM 26.0 dB, large and small
      - 9.93e-3 (321 of 32,320 bits), 5 of 32
      - 0, 0
-   * - DRSD pair 4x4 16-QAM 16.5 dB, small
+   * - DRSD pair 4x4 16-QAM 16.5 dB, large and small
      - 2.86e-2 (925 of 32,320 bits), 13 of 32
      - 0, 0
-   * - DRSD pair 4x4 64-QAM 24.0 dB, small
+   * - DRSD pair 4x4 64-QAM 24.0 dB, large and small
      - 2.48e-2 (800 of 32,320 bits), 11 of 32
      - 0, 0
 
@@ -377,7 +377,7 @@ Every point lowers the coded BER in the second pass, so the loop has no known is
 The figures come from ``dv/top/test_idd.py`` run alone in each build (pytest ``-n 0 -s``) on commit 24d2e97, which has the inverter, soft-symbol, linear detector and sequencer changes merged, and every record of both passes was bit-exact.
 ``idd_drsd`` simulates 160 us in each build, and ``idd_mmse`` 50 us in the large build and 85 us in the small one.
 The simulations took 89 s, 24 s, 56 s and 28 s of wall time in the same order.
-The pair rows come from ``idd_pair`` run alone in the small build on commit 5b45d2b, whose RTL is that of main with every unit of pair mode, and every record of both passes was bit-exact. It simulates 309 us and took 338 s of wall time. The model gives the same figures (``dv/model/test_ldpc.py``).
+The pair rows come from ``idd_pair`` run alone in each build on commit 5b45d2b, whose RTL is that of main with every unit of pair mode, and every record of both passes was bit-exact. It simulates 309 us in each build and took 338 s (small) and 617 s (large) of wall time. The model gives the same figures (``dv/model/test_ldpc.py``).
 Pair mode reaches the first-pass range about 2 dB below one-stream DRSD, so its points are not those of ``idd_drsd``.
 
 RAM wrappers
