@@ -32,7 +32,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
                |                                    matched filter, R^H z = b       |
                |                                              v                     |
                |                                  [ candidate generator ]           |
-               |                                    16 nearest points               |
+               |                                    16 nearest points, or pairs     |
                |                                              v                     |
                |                                  [ SIC lane array ]                |
                |                                    18 lanes, metric D              |
@@ -55,6 +55,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 - Linear detector with interference cancellation by the soft symbols of a priori LLRs, bias removal and a per-vector SINR, per-axis max-log demapper for QPSK to 1024-QAM, a constellation per stream.
 - DRSD: a DRSD floor on the noise term, a permuted Cholesky factor per soft-stream rotation, matched filter and forward substitution, the 16 nearest 64-QAM points plus counter-hypotheses, 18 SIC lanes and per-bit partition minima, one vector every 4 cycles.
 - Descriptor queue, detection-order queue, completion queue, aborts by packet ID, erasure records, framing checks, ill-conditioning flags on a stream's noise enhancement, a clamped pivot or a binding DRSD floor.
+- DRSD pair mode (`PAIR`): two soft streams per rotation over the other streams' SIC, 2 to 4 streams of QPSK to 64-QAM, one vector every 8 cycles (below).
 - A priori input for iterative detection and decoding in both modes: retained chains of repasses over one channel state, a prior stream `s_axis_prior` with one prior record per vector, and extrinsic LLRs (below).
 
 ## Release 1.0
@@ -72,7 +73,7 @@ Since the previous closure the flag's first rule measures a stream's noise enhan
 ## A priori LLR input
 
 After release 1.0 the block takes a priori LLRs for iterative detection and decoding, so that a packet can be detected again after the decoder has seen it.
-The `ID` register reads 0x474D0101.
+With this input the `ID` register read 0x474D0101, and pair mode (next section) advanced it to 0x474D0102.
 
 - A first pass pushed with `KEEP` keeps its bank after detection and opens a retained chain named by its packet ID. A repass (`REPASS` with `SOURCE_ID`) is a detection-only pass of the chain with its own packet ID, symbol count, LLR scale and vectors, and no channel stream. The last repass has `KEEP` clear, or software ends the chain with `RELEASE`. At most two chains are open, one per bank, and a push that could leave the descriptor queue's head waiting forever for a bank is refused (registers, "Retained chains and repasses").
 - A pass with `PRIOR` takes one prior record per vector on `s_axis_prior`, in the layout of its LLR record and at its LLR scale. `tlast` is checked per pass with `STATUS.PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME`, and the stream realigns at the pass boundary (interface, "Prior stream").
@@ -80,6 +81,18 @@ The `ID` register reads 0x474D0101.
 - An MMSE pass with `PRIOR` turns each stream's priors into a soft mean and variance (soft-symbol unit), cancels the other streams' interference with the first-pass filter, z_k = [G y]_k + sum over j != k of lambda [P^-1]_kj x_bar_j, and demaps the unbiased estimate at its per-vector SINR. Stream k's own prior is not used, so its LLRs are extrinsic. To hold the coupling terms and each stream's filtered noise, the MMSE state has 12-bit G mantissas and no stored SINR (2,529 of the 2,560 bits per subcarrier), and every MMSE packet, with or without priors, uses this layout and datapath. Each stream's filtered noise N_k is formed in the inverter as the sum over antennas of \|G_kr\|^2 times that antenna's noise variance, which the ingest carries with the rows, so the per-vector variance is a sum of non-negative terms from the state to the demapper. A pass without priors equals one with zero priors bit for bit, and the first release's MMSE targets are measured again on it (results below).
 - The inverter registers its reset at its boundary, as it registers its data inputs, so every register has left reset one cycle after `rst_n` rises. The handshake outputs stay low for that cycle as well (`RESET_LATENCY`, interface, "Reset").
 - The testbench has an LDPC decoder model (a rate-1/2 (3,6)-regular code of 2,016 bits built on a fixed seed, sum-product decoding with extrinsic output) and runs the whole iterative loop on the RTL: encode, map, channel, first pass, decode, priors from the decoder's extrinsic LLRs at the packet's scale, a repass with `PRIOR`, decode again (`dv/top/test_idd.py`).
+
+## DRSD pair mode
+
+A DRSD descriptor with `PAIR` set enumerates two soft streams in each rotation, so the ordered SIC resolves only the others (DRSD pair mode section of the specification, after the DRSD chapter, Section 8.3.2.2).
+The `ID` register reads 0x474D0102.
+
+- The pairing rule takes the strongest stream with the weakest from the V-BLAST order, the stronger enumerated first. 4 streams make two rotations, each pair soft over the other pair's two hard layers, 3 streams two rotations, and 2 streams one rotation with no hard layer. The numerics study chose the rule from pairs of neighbours and both orders within a pair on float64 pair DRSD over the rho 0.7 BER grid (numerics study, "Pairing rule").
+- The permuted Cholesky unit stores one factor per rotation in the DRSD layout, so the state and preprocessing are unchanged (8 cycles per subcarrier, 2,560 bits per subcarrier).
+- The candidate generator lists, per rotation, all 16 pairs of two QPSK streams, or otherwise b's 8 nearest points with a's 8 nearest given each of them, from up to 11 conditional estimates of a at three per cycle, and with `COUNTER_HYP` one counter-hypothesis for every bit of the pair left with one value, at most 70 pairs in 4 cycles of the 18 SIC lanes. The 8 nearest points come from per-axis ranks and a generated constant table of staircase shapes, with no sort.
+- The lanes place both soft symbols as fixed layers, and the minimum tracker keeps 24 partition minima per rotation and returns the LLRs of both soft streams, extrinsic with `PRIOR`. Each stream takes its LLRs from the first rotation in which it is soft.
+- `PAIR` with MMSE or with one stream is refused with `DESC_ERR`, it is part of a retained chain's shape, and a repass copies it. Priors, repasses, drains, aborts and erasures work as for the other DRSD form.
+- The sequencer takes a pair vector at most once every 8 cycles, and the two DRSD forms are separate paths for its in-flight rule, so a change of form waits for the DRSD records in flight (94 idle vector cycles from pair to one-stream and 80 back, `pair_mode_orders`).
 
 ## Layout
 
@@ -138,6 +151,12 @@ Targets are the requirements' figures. Each result names the make target that me
 | DRSD detection rate, 4 streams of 64-QAM, 9,216 vectors, output never stalled | 4.000 cycles per vector | 4 | `make test`, `dv/top/test_drsd.py` `drsd_throughput` (large build) |
 | DRSD output stall cycles across three back-to-back 3-symbol 1,024-subcarrier packets | 0 | no gap | same |
 | DRSD preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
+| DRSD pair detection rate, 4 streams of 64-QAM with every point on the constellation's edge, two packets of 2 symbols of 1,024 subcarriers back to back, without and with priors, output never stalled | 8.000 cycles per vector over 4,096 vectors, no two vectors closer than 8 cycles, no output stall (8.000 over 2,048 in the small build), on commit 20ed7d9 | 8 | `make test`, `dv/top/test_pair.py` `pair_throughput` |
+| DRSD pair preprocessing rate | 8.000 cycles per subcarrier (7.961 in the small build) | 8 | same |
+| DRSD pair LLR sign agreement of the bit-true model with float64 pair DRSD (same candidate rule), 108 points of the DRSD agreement grid (i.i.d. and rho 0.7, 10 to 35 dB, 2 to 4 streams, QPSK to 64-QAM) | worst 99.92 % (i.i.d., 20 dB, 3 streams of 64-QAM); at 64-QAM 92.85 % to 99.44 % agreement with exhaustive float64 max-log | 99.5 % | `make test`, `dv/model/test_drsd_pair_figures.py` |
+| DRSD pair uncoded BER on the rho 0.7 4x4 grid, QPSK to 64-QAM, 10 to 35 dB, at least 200 MMSE bit errors per point, bit-true model | fewer errors than one-stream DRSD at every point with errors (z -1.0 to -11.9 on the bits only one of them gets wrong), no worse than MMSE wherever max-log is (worse means z above 3); by count 1.7 % and 0.8 % more errors than MMSE at 64-QAM 10 and 15 dB (known issues) | no worse than one-stream DRSD, and than MMSE where max-log is | `make test`, `dv/model/test_drsd_pair_figures.py` |
+| DRSD pair passes against the bit-true pair model: 12 chains of 60 passes, 2 to 4 streams of QPSK to 64-QAM and mixed, `COUNTER_HYP` on and off, LLR scales 1, 16 and 255, no priors and random, agreeing, disagreeing and saturated priors | 1,920 of 1,920 records bit-exact in each build, on commit 20ed7d9 | all | `make test`, `dv/top/test_pair.py` `pair_bit_exact` |
+| pair, one-stream DRSD and MMSE passes in every order of two kinds, with priors and repasses, idle vector cycles at a change of DRSD form | 2,560 of 2,560 records bit-exact and in order, 94 idle cycles from pair to one-stream and 80 back in both builds, on commit 20ed7d9 | in order, idle cycles reported only | `make test`, `dv/top/test_pair.py` `pair_mode_orders` |
 | DRSD LLR sign agreement with the float64 DRSD model, worst of 20 QPSK and 16-QAM points (2 to 4 streams, i.i.d. and rho 0.7, 10 to 35 dB) | 100.000 % (99.991 % in the small build) | at least 99.5 % | `make test`, `dv/top/test_drsd.py` `drsd_accuracy` |
 | DRSD at 64-QAM (cut candidate set), 2 streams, rho 0.7, 30 dB, agreement with float64 DRSD and with exhaustive float64 max-log | 100.000 % and 100.000 % | reported only | same |
 | DRSD bit-true model against float64 DRSD, worst QPSK or 16-QAM point of the word-length study | 99.97 % | at least 99.5 % | `make test`, `dv/model/test_drsd_wordlength.py` |
@@ -177,11 +196,12 @@ Targets are the requirements' figures. Each result names the make target that me
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | DRSD pair mode on the RTL, the same packets at 16-QAM 20 dB and 64-QAM 20 and 25 dB, against one-stream DRSD and MMSE | 811, 5,380 and 2,517 bit errors, against 1,068, 5,540 and 2,899 (one-stream DRSD) and 2,092, 5,472 and 3,502 (MMSE), on commit 5b45d2b (both builds) | pair no worse than either | `make test`, `dv/top/test_drsd.py` `pair_ber_against_drsd_*` |
-| RTL line and branch coverage, unit and top-level tests, both builds | 4,827 of 4,992 lines (96.7 %) and 5,477 of 5,615 branches (97.5 %) | 90 % and 90 % | `make coverage` |
-| functional cover points hit | 173 of 173 | all | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 4,827 of 4,992 lines (96.7 %) and 5,477 of 5,615 branches (97.5 %), on the RTL before pair mode. Not completed on the pair mode RTL | 90 % and 90 % | `make coverage` |
+| functional cover points hit | 173 of 173, on the RTL before pair mode | all | `make coverage` |
+| pair mode cover points, the unit tests of the pair path alone with coverage | 39 of 39 as the report counts them (45 cover properties, the nine stream mixes merged into three), all 56 points of those tests' checkers hit, 38 items passed | all | `GMD_COVERAGE=1 pytest` of nine unit test folders, `dv/coverage/report.py` (verification section, "Pair mode points") |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `make mutants` |
+| deliberate one-line RTL faults (mutants) | on the pair mode RTL, 26 of 26 test rows run were killed (the 17 older rows on changed files and 9 of the 12 new ones), rows 17, 42 and 72 proved equivalent, 6 rows waived (27, 39, 46, 49, 71, 74). The full `make mutants` was not run on this RTL. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
@@ -210,10 +230,12 @@ None of them loses, duplicates or misplaces a record, mixes the state of two pac
 
 Missed targets:
 
+- DRSD pair mode makes 1.7 % and 0.8 % more uncoded bit errors than MMSE at 64-QAM 10 and 15 dB on the rho 0.7 4x4 grid, where exhaustive max-log is no worse than MMSE by the same test. The model test counts pair mode as worse only when z, over the bits that only one of the two gets wrong, is above 3, a threshold fixed before the runs, and these points have z of +2.0 and +0.9. Under the plain count of the one-stream grid both would miss (numerics study, "BER in pair mode").
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
+- Six mutant rows are waived against the target of at most two. Rows 27 and 49 were waived before pair mode. The harness proofs of rows 39 and 46 on the minimum tracker with pair mode did not finish within the 1,800 s limit. Yosys took 1,166 s and 1,015 s to prepare them at up to 12.3 GB, and PDR gave no verdict in the rest. Row 71 changes only a stream beyond the build's stream count, which no accepted descriptor uses, and row 74 reads past the end of two arrays, and neither has a proof (verification section, "Pair mode rows").
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
 Limitations:
@@ -233,6 +255,9 @@ Limitations:
 
 Weaknesses found by probes or by reasoning:
 
+- At 3 streams, pairing neighbours in the V-BLAST order made 15 % fewer errors than the pairing rule in the pairing study (z down to -13.6 at 16-QAM and 64-QAM). The rule was chosen over all stream counts by a weighing fixed before the runs, and a rule that pairs neighbours only at 3 streams was not among the candidates (numerics study, "Pairing rule").
+- The pair candidate generator holds each pair rotation and its tag in an 8-word ring on 26 register-file macros, because an 18-stage flop delay line would pass the 4,096-bit flop limit.
+- A change between the two DRSD forms drains the DRSD path, 94 idle vector cycles from pair to one-stream and 80 back (`pair_mode_orders`), and every take after a pair take, erasures included, waits 8 cycles.
 - The first rule of the ill-conditioning flag measures a stream's noise enhancement P_kk [P^-1]_kk. At the reset `ILL_SHIFT` (10) two equal columns are flagged once lambda is more than 33 dB below their energy, and the rho 0.7 8x8 grid at 35 dB is flagged on 3 % of its subcarriers (numerics study, ill-conditioning threshold). P's diagonal stays below 2^4 plus lambda, so the DRSD floor stays below 2^-12 and the third rule (the DRSD floor above lambda x 2^ILL_SHIFT) never fires at the reset values of `ILL_SHIFT` and `REG_FLOOR`, only with a lower `ILL_SHIFT` or a `REG_FLOOR` below about 2^-22. The DR-16 channels that the floor protects are flagged by the first rule instead, and with the floor active and no flag they keep every confident sign (`dr16_family_sweep`).
 - The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. The flag on both agrees with float64's.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
@@ -240,7 +265,7 @@ Weaknesses found by probes or by reasoning:
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones. Mutant rows are ordered the same way by the times per test and per proved module in `dv/mutants/run.py`.
-- The two harness proofs of the minimum tracker's mutants (rows 39 and 46) start together at the head of `make mutants` and held 5.5 GB each for several minutes while Yosys prepared them, the most memory of any CI step. With the two other proofs of the first wave they take about 14 GB beside the tail of the test run. On the shared machine the kernel once ended both for lack of memory when other work grew after they had started, which fails `make mutants` (verification section).
+- The harness proofs of the minimum tracker's mutants (rows 39 and 46) no longer run in `make mutants`, because they do not finish on the tracker with pair mode. Run alone, each held up to 12.3 GB while Yosys prepared it (verification section).
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top.
 - A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
