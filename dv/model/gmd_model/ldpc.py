@@ -277,6 +277,7 @@ IDD_POINTS = (
     IddPoint("idd mmse 4x4 64-QAM", SMALL, MODE_MMSE, 4, 3, 26.0),
     IddPoint("idd drsd 4x4 16-QAM", LARGE, MODE_DRSD, 4, 2, 18.5),
     IddPoint("idd drsd 4x4 64-QAM", LARGE, MODE_DRSD, 4, 3, 26.0),
+    # Pair points: first-pass coded BER 2.86e-2 at 16.5 dB and 2.48e-2 at 24.0 dB on the pair model
     IddPoint("idd pair 4x4 16-QAM", LARGE, MODE_DRSD, 4, 2, 16.5, pair=1),
     IddPoint("idd pair 4x4 64-QAM", LARGE, MODE_DRSD, 4, 3, 24.0, pair=1),
 )
