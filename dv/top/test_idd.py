@@ -75,11 +75,7 @@ async def idd_loop(dut, mode, seed, pair=0):
             failures.append(f"{name}: first-pass coded BER {first_pass.ber:.2e} outside "
                             f"{low:g} to {high:g}")
         if second_pass.bit_errors >= first_pass.bit_errors and first_pass.bit_errors:
-            if pair:
-                failures.append(f"{name}: the pass with priors does not lower the coded BER")
-            else:
-                dut._log.warning(f"RESULT: IDD {name}: known issue, the second pass does not "
-                                 f"lower the coded BER")
+            failures.append(f"{name}: the pass with priors does not lower the coded BER")
         moved = int(np.count_nonzero(arrival(env, second) != arrival(env, first)))
         if not moved:
             failures.append(f"{name}: the priors changed no LLR of the second pass")
