@@ -590,6 +590,46 @@ Areas include the macros.
      - 528,343
      - 217
      - 739,685.3
+   * - ``gmd_job_ctrl``
+     - 90466e3
+     - 972.7
+     - 1,252
+     - 12,149
+     - 2,584
+     - 0
+     - 1,717.1
+   * - ``gmd_det_seq``
+     - 90466e3
+     - 1,191.7
+     - 711
+     - 25,762
+     - 4,222
+     - 0
+     - 3,357.7
+   * - ``gmd_apb_regs``
+     - 90466e3
+     - 1,073.4
+     - 831
+     - 1,065
+     - 203
+     - 0
+     - 140.8
+   * - ``gmd_chan_ingest``
+     - 90466e3
+     - 1,133.7
+     - 1,172
+     - 51,014
+     - 6,492
+     - 9
+     - 8,970.6
+   * - ``gmd_llr_assembler``
+     - 90466e3
+     - 1,304.4
+     - 665
+     - 17,910
+     - 4,168
+     - 7
+     - 4,550.6
 
 Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
@@ -600,7 +640,13 @@ Commit d57f8aa raises the output buffer and the sequencer's credits to 128 beats
 Before the merge, ``gmd_job_ctrl``, ``gmd_inverter`` and ``make synth`` were run again on 3cc5f9c and gave the same figures as their earlier rows.
 Commit c749314 holds job control with MMSE passes with ``PRIOR`` legal, commits 8068437, 152d706 and e8269d5 hold the inverter with the coupling terms and the filtered noise, the linear detector with the soft-symbol unit inside it, and the soft-symbol unit, and 909bcd3 is the whole large build with the MMSE path with priors.
 The units of 909bcd3 differ from those rows in the axis steps of the soft-symbol unit inside ``gmd_linear_det`` (the unit's own row has them) and in three lines of the inverter's coupling unit, and were not synthesized alone again.
-Every unit meets the layout estimate when synthesized alone, and every unit also meets the ideal clock.
+Commit 90466e3 is the first integration of DRSD pair mode.
+We synthesized the units that pair mode changed and that have no synthesis of their own on it: job control, the sequencer, the register file ``gmd_apb_regs``, the ingest and the assembler, each with ``SYNTH_THREADS=1`` and the default margin.
+All five meet the ideal clock and the layout estimate.
+The permuted Cholesky unit, the DRSD front end, the SIC lane array and the minimum tracker were synthesized with pair mode in their own sections (Permuted Cholesky unit, DRSD front end and candidate generator, SIC lane array and minimum tracker), and their rows above are older.
+``make synth-unit UNIT=gmd_cand_gen`` stops on 90466e3 before mapping, because the rotation ring ``u_pair.ring_rot`` of the pair path is an inferred memory of 8,784 bits and synthesis refuses one above 4,096 bits (RAM macros above).
+The candidate generator therefore has no row for pair mode.
+Every other unit meets the layout estimate and the ideal clock when synthesized alone.
 The inverter of 8068437 missed the ideal clock by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, and its row now comes from e7fc5b0, which holds the filtered noise unit, the registered reset and the timing changes below (Timing of single units).
 Commit 43849c9 carries each antenna's noise variance on the rows and forms the filtered noise from it, on top of the LDL^H core's z sums registered in two parts.
 Its inverter meets the ideal clock with 21.3 ps to spare (worst endpoint in the core's ``u_solve``) and 2.78 ns by the estimate with 246 ps.
