@@ -727,6 +727,149 @@ The least hold slack of these rows is 5.2 ps, of ``gmd_inv_gnorm`` at the fast c
 The channel ingest now maps to 9 macros, where its row of 9517fdc has 12, and the cause was not looked into.
 A layout of the first ``gmd_inv_single.small`` run from b03a46b stopped in synthesis when the disk filled, and it counts as no attempt.
 
+Layouts with pair mode
+~~~~~~~~~~~~~~~~~~~~~~
+
+DRSD pair mode changed job control, the sequencer, the permuted Cholesky unit, the DRSD front end, the candidate generator, the SIC lanes and their coefficient tables, the minimum tracker and the ingest, and added a pair bit to the tag that the assembler receives but does not use.
+We laid these blocks out again with ``make pnr PNR_BLOCKS=<block> PNR_CORES=2``, one or two at a time, each under a cap of 4 to 6.5 GB on the resident memory of its process tree (``dv/common/memcap.py``), on a machine shared with other jobs.
+Main was merged before every run.
+Commit 90466e3 is the first integration of pair mode, and the later commits merged before these runs (up to c5dd820) changed no file under ``rtl/``, ``syn/``, ``pnr/`` or ``tools/``, so every row is given for 90466e3.
+Every block passed at its first attempt, with every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+     - equivalence
+   * - ``gmd_perm_chol``
+     - 90466e3
+     - 202,660
+     - 338,228
+     - 11
+     - 43,336.2
+     - 61.7
+     - 909.1
+     - 32.7
+     - 1,515.3
+     - 10.9
+     - proved
+   * - ``gmd_sic_lane``
+     - 90466e3
+     - 33,414
+     - 60,644
+     - 0
+     - 6,569.4
+     - 20.6
+     - 1,249.6
+     - 73.2
+     - 1,681.4
+     - 11.4
+     - proved
+   * - ``gmd_sic_coef``
+     - 90466e3
+     - 93,266
+     - 153,708
+     - 0
+     - 17,668.3
+     - 34.5
+     - 434.9
+     - 67.3
+     - 1,320.4
+     - 9.1
+     - proved
+   * - ``gmd_min_tracker``
+     - 90466e3
+     - 122,573
+     - 166,628
+     - 0
+     - 20,074.7
+     - 54.7
+     - 1,124.6
+     - 78.4
+     - 1,665.1
+     - 11.7
+     - proved
+   * - ``gmd_drsd_front``
+     - 90466e3
+     - 292,650
+     - 465,015
+     - 0
+     - 55,638.0
+     - 40.9
+     - 480.5
+     - 64.1
+     - 1,337.6
+     - 7.1
+     - proved
+   * - ``gmd_det_seq``
+     - 90466e3
+     - 25,762
+     - 53,870
+     - 0
+     - 5,417.8
+     - 8.1
+     - 484.9
+     - 50.0
+     - 939.9
+     - 13.1
+     - proved
+   * - ``gmd_job_ctrl``
+     - 90466e3
+     - 12,149
+     - 19,541
+     - 0
+     - 2,276.4
+     - 60.0
+     - 896.0
+     - 81.8
+     - 1,122.2
+     - 18.5
+     - proved
+   * - ``gmd_chan_ingest``
+     - 90466e3
+     - 51,014
+     - 71,690
+     - 9
+     - 10,554.7
+     - 52.9
+     - 900.1
+     - 45.3
+     - 1,146.7
+     - 9.5
+     - proved
+   * - ``gmd_llr_assembler``
+     - 90466e3
+     - 17,910
+     - 33,534
+     - 7
+     - 5,821.7
+     - 57.3
+     - 1,236.2
+     - 85.1
+     - 1,283.2
+     - 12.6
+     - proved
+
+The minimum tracker doubled with pair mode, from 61,771 to 122,573 cells after synthesis and from 10,492 to 20,075 um2 after layout (rows of commit c4b6d9b above).
+The area of every other block changed by at most 7 %, the most in job control (2,123 um2 to 2,276 um2 against the row of commit 909bcd3).
+The least setup slack, 434.9 ps at the slow corner, is that of ``gmd_sic_coef``, on a path from the input ``in_rot[1042]`` into a partial product register of ``g_layer[3]``.
+The least hold slack, 7.1 ps at the fast corner, is that of ``gmd_drsd_front``, between two stages of the carried factor (``u_rot.carry_q[1][175]`` to ``u_rot.carry_q[2][175]``).
+The front end took 25 minutes for the whole run at up to 4.8 GB, the minimum tracker 20 minutes at up to 2.4 GB and the Cholesky unit 18 minutes at up to 3.4 GB, and every other block took under 10 minutes.
+
+The candidate generator of 90466e3 does not synthesize, because its pair path keeps the rotation ring in an inferred memory of 8,784 bits, above the 4,096 bits that synthesis takes in flops.
+Commit 20ed7d9 puts that ring on register file macros and shortens the pair latency to 18 cycles.
+It also changes ``CAND_PAIR_LATENCY`` in ``gmd_drsd_pkg``, which only ``gmd_cand_pair`` reads, so the rows above stand for the other blocks of that commit as well.
+
 Gate-level reset
 ----------------
 
