@@ -12,7 +12,7 @@ Flow
 Each block goes through these steps, in ``build/pnr/<block>``:
 
 - Synthesis of the unit at the slow corner, as ``make synth-unit`` does, keeping the inner stages for the equivalence proof.
-  The margin of area recovery (``SYNTH_AIM``) reaches this step only when it is given on the ``make pnr`` command line, so by default the netlist is synthesized without it.
+  ``make pnr`` passes the margin of area recovery of ``make synth-unit`` (``SYNTH_AIM``, 0.92 unless the command line sets another) to this step, and each block records the margin of its last synthesis (``synth.stamp``).
 - The OpenROAD flow from floorplan to GDS with ``pnr/config.mk`` and the constraints of ``syn/layout.sdc``, timed at the slow (``WC``, 0.63 V, 100 C) and fast (``BC``, 0.77 V, 0 C) corners. The RAM macros come from the platform's ``fakeram7`` and ``fakeregfile`` LEF and Liberty files, and the macro placer sets them with a 2 um halo.
 - An equivalence proof of the routed netlist against the unit's RTL, with the macros compared at their pins. A proof that is not decided fails the block.
 - ``pnr/report.py``, which reads the flow's reports and fails on any miss or on a report that it cannot find or parse.
@@ -731,7 +731,7 @@ Layouts with pair mode
 ~~~~~~~~~~~~~~~~~~~~~~
 
 DRSD pair mode changed job control, the sequencer, the permuted Cholesky unit, the DRSD front end, the candidate generator, the SIC lanes and their coefficient tables, the minimum tracker and the ingest, and added a pair bit to the tag that the assembler receives but does not use.
-We laid these blocks out again with ``make pnr PNR_BLOCKS=<block> PNR_CORES=2``, one or two at a time, each under a cap of 4 to 6.5 GB on the resident memory of its process tree (``dv/common/memcap.py``), on a machine shared with other jobs.
+We laid these blocks out again with ``make pnr PNR_BLOCKS=<block> PNR_CORES=2`` at the default margin of 0.92, one or two at a time, each under a cap of 4 to 6.5 GB on the resident memory of its process tree (``dv/common/memcap.py``), on a machine shared with other jobs.
 Main was merged before every run.
 Commit 90466e3 is the first integration of pair mode, and the later commits merged before these runs (up to c5dd820) changed no file under ``rtl/``, ``syn/``, ``pnr/`` or ``tools/``, so every row is given for 90466e3.
 Every block passed at its first attempt, with every net routed, no DRC violation after detailed routing, and a routed netlist that the equivalence check proved equal to its RTL.
