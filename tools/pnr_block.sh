@@ -14,8 +14,8 @@ flow_home=${FLOW_HOME:-/opt/orfs/flow}
 mkdir -p "$dir"
 
 # SYNTHESIS
-# Layout synthesis keeps no area recovery margin unless SYNTH_AIM is given, because the flow's
-# own repair closes the timing and every recorded layout was made that way. gatesyn runs again
+# Layout synthesis takes the area recovery margin from SYNTH_AIM, which make pnr sets to that of
+# synth-unit, and keeps none when the script runs alone without it. gatesyn runs again
 # whenever the margin changed or a source, the synthesis constraints or the script is newer than
 # the last run, since an old netlist with the same function would pass eqcheck against the new RTL.
 aim=${SYNTH_AIM-}
