@@ -630,6 +630,46 @@ Areas include the macros.
      - 4,168
      - 7
      - 4,550.6
+   * - ``gmd_cand_gen``
+     - 20ed7d9
+     - -1.2
+     - 2,554
+     - 164,792
+     - 29,450
+     - 26
+     - 25,494.4
+   * - ``gmd_cand_pair``
+     - 20ed7d9
+     - 30.0
+     - 2,554
+     - 90,539
+     - 15,666
+     - 26
+     - 14,948.0
+   * - ``gmd_cand_pair_near``
+     - 20ed7d9
+     - 1,281.9
+     - 1,051
+     - 22,705
+     - 1,879
+     - 0
+     - 2,893.6
+   * - ``gmd_cand_pair_est``
+     - 20ed7d9
+     - 1,621.3
+     - 677
+     - 3,945
+     - 596
+     - 0
+     - 544.1
+   * - ``gmd_cand_pair_counter``
+     - 20ed7d9
+     - 1,598.7
+     - 649
+     - 686
+     - 27
+     - 0
+     - 75.8
 
 Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
@@ -645,7 +685,12 @@ We synthesized the units that pair mode changed and that have no synthesis of th
 All five meet the ideal clock and the layout estimate.
 The permuted Cholesky unit, the DRSD front end, the SIC lane array and the minimum tracker were synthesized with pair mode in their own sections (Permuted Cholesky unit, DRSD front end and candidate generator, SIC lane array and minimum tracker), and their rows above are older.
 ``make synth-unit UNIT=gmd_cand_gen`` stops on 90466e3 before mapping, because the rotation ring ``u_pair.ring_rot`` of the pair path is an inferred memory of 8,784 bits and synthesis refuses one above 4,096 bits (RAM macros above).
-The candidate generator therefore has no row for pair mode.
+Commit 20ed7d9 puts that ring on register file macros and changes no other unit's logic.
+With the default margin its candidate generator misses the ideal clock by 1.2 ps, with -1.6 ps of total negative slack on two endpoints, and meets the layout estimate with 226 ps to spare.
+Both endpoints are squared offsets of the one-stream path, whose RTL did not change (``u_axis_i.offset_q[6][0]`` to ``u_axis_i.out_sq[362]`` and ``[363]``).
+Before pair mode the same unit reached 1,067 ps by the estimate and met the ideal clock with 1,225.1 ps (row of 3cc5f9c), and the cause of the change on that path was not looked into.
+Its four pair modules meet both timings when synthesized alone, ``gmd_cand_pair`` with 30.0 ps to spare on the ideal clock.
+The rows of 20ed7d9 ran with ``SYNTH_THREADS=2`` for ``gmd_cand_gen`` and 1 for the others.
 Every other unit meets the layout estimate and the ideal clock when synthesized alone.
 The inverter of 8068437 missed the ideal clock by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, and its row now comes from e7fc5b0, which holds the filtered noise unit, the registered reset and the timing changes below (Timing of single units).
 Commit 43849c9 carries each antenna's noise variance on the rows and forms the filtered noise from it, on top of the LDL^H core's z sums registered in two parts.
@@ -678,6 +723,7 @@ We gave the late stages of several units narrower products, registered copies of
 
 The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
 With that margin every unit of the results table met both timings alone on commit 3cc5f9c, on commit b02d056 the inverter missed the ideal clock, and on fa98f8a every unit meets both again.
+With pair mode the candidate generator of commit 20ed7d9 misses the ideal clock by 1.2 ps on an unchanged square of its one-stream path (Results).
 Rows with ``SYNTH_AIM=`` (empty) were synthesized without the margin and show how much of each miss comes from area recovery.
 In the RTL column, 3cc5f9c is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, "flag merged" is the same without ``x_w`` registered, b02d056 adds the inverter's input registers, and fa98f8a adds the separate rounding stage of the elimination.
 The demapper and the LDL^H core are the same in 3cc5f9c and b02d056.
