@@ -869,6 +869,42 @@ The front end took 25 minutes for the whole run at up to 4.8 GB, the minimum tra
 The candidate generator of 90466e3 does not synthesize, because its pair path keeps the rotation ring in an inferred memory of 8,784 bits, above the 4,096 bits that synthesis takes in flops.
 Commit 20ed7d9 puts that ring on register file macros and shortens the pair latency to 18 cycles.
 It also changes ``CAND_PAIR_LATENCY`` in ``gmd_drsd_pkg``, which only ``gmd_cand_pair`` reads, so the rows above stand for the other blocks of that commit as well.
+We laid out ``gmd_cand_gen`` from our merge of that commit (1025402, the same RTL as 20ed7d9) in the same way, and it passes at the first attempt.
+Its 164,792 cells after synthesis are within what one layout takes, so it was laid out whole, and its 26 ``fakeregfile_32x46`` macros needed no hook.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+     - equivalence
+   * - ``gmd_cand_gen``
+     - 20ed7d9
+     - 164,792
+     - 264,767
+     - 26
+     - 34,230.5
+     - 59.4
+     - 56.2
+     - 79.7
+     - 1,107.5
+     - 12.1
+     - proved
+
+Its area after layout is twice that of its row of commit c4b6d9b (16,630 um2), and its setup margin at the slow corner is the least of the pair mode rows.
+The latest path starts at the input ``rot.rot[794]``, the imaginary part of z for soft stream b, which the first stage of ``u_pair.u_near_b`` multiplies by 7 with no register between the pin and the adder (``z7_q_q``).
+Hold repair put 20 buffers on that input net, which take 572 ps at the slow corner, because the pin's minimum input delay is 50 ps.
+The small inverter of commit 745cd6b missed setup on its rotation input for the same reason (above), and a register behind each input pin mended it there.
+The whole run, with synthesis and the equivalence proof, took 13.5 minutes with two threads at up to 3.5 GB, and the proof compared the 26 macros at their pins.
 
 Gate-level reset
 ----------------
