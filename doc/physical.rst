@@ -861,7 +861,7 @@ Every block passed at its first attempt, with every net routed, no DRC violation
      - proved
 
 The minimum tracker doubled with pair mode, from 61,771 to 122,573 cells after synthesis and from 10,492 to 20,075 um2 after layout (rows of commit c4b6d9b above).
-The area of every other block changed by at most 7 %, the most in job control (2,123 um2 to 2,276 um2 against the row of commit 909bcd3).
+The area of every other block changed by at most 7.2 %, the most in job control (2,123 um2 to 2,276 um2 against the row of commit 909bcd3).
 The least setup slack, 434.9 ps at the slow corner, is that of ``gmd_sic_coef``, on a path from the input ``in_rot[1042]`` into a partial product register of ``g_layer[3]``.
 The least hold slack, 7.1 ps at the fast corner, is that of ``gmd_drsd_front``, between two stages of the carried factor (``u_rot.carry_q[1][175]`` to ``u_rot.carry_q[2][175]``).
 The front end took 25 minutes for the whole run at up to 4.8 GB, the minimum tracker 20 minutes at up to 2.4 GB and the Cholesky unit 18 minutes at up to 3.4 GB, and every other block took under 10 minutes.
