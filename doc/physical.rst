@@ -902,7 +902,7 @@ Its 164,792 cells after synthesis are within what one layout takes, so it was la
 
 Its area after layout is twice that of its row of commit c4b6d9b (16,630 um2), and its setup margin at the slow corner is the least of the pair mode rows.
 The latest path starts at the input ``rot.rot[794]``, the imaginary part of z for soft stream b, which the first stage of ``u_pair.u_near_b`` multiplies by 7 with no register between the pin and the adder (``z7_q_q``).
-Hold repair put 20 buffers on that input net, which take 572 ps at the slow corner, because the pin's minimum input delay is 50 ps.
+Hold repair put 20 buffers in that input's path, which take 572 ps at the slow corner, because the pin's minimum input delay is 50 ps.
 The small inverter of commit 745cd6b missed setup on its rotation input for the same reason (above), and a register behind each input pin mended it there.
 The whole run, with synthesis and the equivalence proof, took 13.5 minutes with two threads at up to 3.5 GB, and the proof compared the 26 macros at their pins.
 
