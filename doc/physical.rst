@@ -907,7 +907,7 @@ The small inverter of commit 745cd6b missed setup on its rotation input for the 
 The whole run, with synthesis and the equivalence proof, took 13.5 minutes with two threads at up to 3.5 GB, and the proof compared the 26 macros at their pins.
 
 The flow keeps the database of every step in ``build/pnr/<block>/results``.
-The ten layouts of this section left 30 GB there (5.5 GB for ``gmd_cand_gen`` alone), which filled the shared disk until we deleted the databases, layouts and parasitics and kept the logs and reports.
+The ten layouts of this section left 30 GB there (5.5 GB for ``gmd_cand_gen`` alone), and the shared disk ran full while they were kept. We then deleted the databases, layouts and parasitics and kept the logs and reports.
 
 Gate-level reset
 ----------------
