@@ -670,6 +670,14 @@ Areas include the macros.
      - 27
      - 0
      - 75.8
+   * - ``make synth`` (``gmd_top``)
+     - 8e56266
+     - 702.2
+     - 1,771
+     - 3,705,616
+     - 563,419
+     - 247
+     - 778,553.7
 
 Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
@@ -692,6 +700,10 @@ Before pair mode the same unit reached 1,067 ps by the estimate and met the idea
 Its four pair modules meet both timings when synthesized alone, ``gmd_cand_pair`` with 30.0 ps to spare on the ideal clock.
 The rows of 20ed7d9 ran with ``SYNTH_THREADS=2`` for ``gmd_cand_gen`` and 1 for the others.
 Every other unit meets the layout estimate and the ideal clock when synthesized alone.
+``make synth`` of 8e56266, with every branch of pair mode merged, meets the ideal clock with 702.2 ps to spare, worst on a product term of the linear detector (``u_linear_det.cx_term_im``), and the estimate with 1,771 ps.
+The unchanged square that misses inside the candidate generator alone meets within the whole build.
+The build has 3.2 % more cells than that of b03a46b, and 31 more macros, the 26 register files of the candidate generator's ring among them.
+It ran with ``SYNTH_THREADS=3`` in 12.4 minutes and peaked at 11.75 GB of resident memory (12,029 MB by the tool's count).
 The inverter of 8068437 missed the ideal clock by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, and its row now comes from e7fc5b0, which holds the filtered noise unit, the registered reset and the timing changes below (Timing of single units).
 Commit 43849c9 carries each antenna's noise variance on the rows and forms the filtered noise from it, on top of the LDL^H core's z sums registered in two parts.
 Its inverter meets the ideal clock with 21.3 ps to spare (worst endpoint in the core's ``u_solve``) and 2.78 ns by the estimate with 246 ps.

@@ -207,6 +207,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
 | the same two figures with the MMSE path with priors (RTL of commit 909bcd3) | 1,730 ps and 865.7 ps, 3,489,401 cells, 739,685 um2, 800 s and 11.2 GB with `SYNTH_THREADS=3` | 2,780 ps and 0 | `make synth` |
 | the same two figures with the filtered noise from the antennas' variances, the registered reset and the split linear detector (RTL of commit b03a46b) | 1,846 ps and 594.1 ps, 3,589,152 cells, 755,416 um2, 19 minutes and 12.7 GB with `SYNTH_THREADS=4`, latest path in a SIC lane | 2,780 ps and 0 | `make synth` |
+| the same two figures with DRSD pair mode, every branch merged (RTL of commit 8e56266) | 1,771 ps and 702.2 ps, 3,705,616 cells, 778,554 um2, 247 macros, 12.4 minutes and 11.75 GB with `SYNTH_THREADS=3`, worst ideal-clock path in the linear detector | 2,780 ps and 0 | `make synth` |
 | units changed by the MMSE path with priors and its closing changes, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps before and after the split of its SINR stages (commit 6aa2fe5), `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_chan_ingest` +1,006.9 ps (commit 43849c9), `gmd_inverter` +32.8 ps with the filtered noise from the antennas' variances (commit b03a46b, 1,577,140 cells; -43.2 ps on 8068437 before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
@@ -236,7 +237,7 @@ Missed targets:
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
-- `gmd_cand_gen` with DRSD pair mode (commit 20ed7d9) synthesized alone at the default margin misses the ideal clock by 1.2 ps, on two squared offsets of its one-stream path (`u_axis_i.out_sq`), whose RTL did not change (`make synth-unit`). It meets the layout estimate with 226 ps to spare, and its layout passes at both corners (`make pnr`).
+- `gmd_cand_gen` with DRSD pair mode (commit 20ed7d9) synthesized alone at the default margin misses the ideal clock by 1.2 ps, on two squared offsets of its one-stream path (`u_axis_i.out_sq`), whose RTL did not change (`make synth-unit`). It meets the layout estimate with 226 ps to spare, its layout passes at both corners (`make pnr`), and in the whole large build of commit 8e56266 every endpoint meets the ideal clock (`make synth`).
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
 - Six mutant rows are waived against the target of at most two. Rows 27 and 49 were waived before pair mode. The harness proofs of rows 39 and 46 on the minimum tracker with pair mode did not finish within the 1,800 s limit. Yosys took 1,166 s and 1,015 s to prepare them at up to 12.3 GB, and PDR gave no verdict in the rest. Row 71 changes only a stream beyond the build's stream count, which no accepted descriptor uses, and row 74 reads past the end of two arrays, and neither has a proof (verification section, "Pair mode rows").
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
