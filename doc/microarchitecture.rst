@@ -374,9 +374,13 @@ The large build maps its arrays as follows.
    * - LLR output buffer (``u_buffer``)
      - 128 x 395
      - 7 ``fakeregfile_128x64``
+   * - candidate generator pair rotation ring (``u_pair.u_ring``)
+     - 8 x 1,176
+     - 26 ``fakeregfile_32x46``
 
 ``make synth`` counted 80 one-port macros and 136 register files before the rows carried their noise variances.
-The wider row arrays then took 9 and 18 register files in place of 12 and 16 (``make synth-unit`` of ``gmd_chan_ingest`` and ``gmd_inverter``), and ``make synth`` has not been run again.
+The wider row arrays then took 9 and 18 register files in place of 12 and 16 (``make synth-unit`` of ``gmd_chan_ingest`` and ``gmd_inverter``).
+With pair mode the SIC array's sideband takes 12 register files (SIC lane array and minimum tracker), and ``make synth`` of commit 8e56266 counts 80 one-port macros and 167 register files.
 
 Results
 ~~~~~~~
