@@ -114,16 +114,16 @@ It installs the Debian packages it uses when they are missing (make, g++, perl, 
 A failed lint stops CI. Every other step runs to its end, and a failure of any of them fails CI.
 The output of `test`, `formal` and `mutants` goes to `build/ci/<step>.log`, and the CI log shows each step's summary lines, or the last 60 lines of its log if it failed, and its wall time (`ci: STEP took N s`).
 The parallelism of every step is derived from the number of cores that the process may use (`nproc`), and no step assumes 8. The flow has not been run on 2 cores.
-The last full run of `.ci/run`, on a clean clone of commit c275ad8 with an empty HOME, passed in 44 minutes on 8 cores that it shared for most of its length with two layouts, the gate-level synthesis and an IDD run, so its test step took longer than on an idle machine. The table gives each step's wall time as `make ci` printed it. Half of the test's workers fell idle only in its last minute, so the proofs and mutants started then and ended 12 minutes after the test step. CI's time on an idle machine has not been measured.
+The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty HOME, passed in 58 minutes on 8 cores that it shared for 13 minutes with the synthesis of the whole large build, so its test step took longer than on an idle machine. The table gives each step's wall time as `make ci` printed it. Half of the test's workers fell idle only in its last minutes, so the proofs and mutants started then and ended about 14 minutes after the test step. CI's time on an idle machine has not been measured. After that run only documents, the mutant table's note of a waived row and the README changed.
 
 | target | what it runs | last full run |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds | 36 s |
-| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 1,841 s (with coverage): 1,275 passed, 4 skipped (two-beat prior records in the small build), 19 known failures |
-| `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 3 s |
-| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 19 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 297 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent, `MUTANT_JOBS` rows at a time (half the cores), longest first | 799 s |
+| `make lint` | Verilator `-Wall` and slang on the large and small builds | 27 s |
+| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 2,485 s (with coverage): 1,541 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 19 known failures
+| `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 13 s (judging the test run's files) |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 310 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent, `MUTANT_JOBS` rows at a time (half the cores), longest first | 848 s |
 | `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
@@ -196,12 +196,12 @@ Targets are the requirements' figures. Each result names the make target that me
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | DRSD pair mode on the RTL, the same packets at 16-QAM 20 dB and 64-QAM 20 and 25 dB, against one-stream DRSD and MMSE | 811, 5,380 and 2,517 bit errors, against 1,068, 5,540 and 2,899 (one-stream DRSD) and 2,092, 5,472 and 3,502 (MMSE), on commit 5b45d2b (both builds) | pair no worse than either | `make test`, `dv/top/test_drsd.py` `pair_ber_against_drsd_*` |
-| RTL line and branch coverage, unit and top-level tests, both builds | 4,827 of 4,992 lines (96.7 %) and 5,477 of 5,615 branches (97.5 %), on the RTL before pair mode. Not completed on the pair mode RTL | 90 % and 90 % | `make coverage` |
-| functional cover points hit | 173 of 173, on the RTL before pair mode | all | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 5,419 of 5,584 lines (97.0 %) and 6,141 of 6,285 branches (97.7 %) with pair mode (4,827 of 4,992 and 5,477 of 5,615 before it) | 90 % and 90 % | `make coverage` |
+| functional cover points hit | 218 of 218 with pair mode (173 of 173 before it) | all | `make coverage` |
 | pair mode cover points, the unit tests of the pair path alone with coverage | 39 of 39 as the report counts them (45 cover properties, the nine stream mixes merged into three), all 56 points of those tests' checkers hit, 38 items passed | all | `GMD_COVERAGE=1 pytest` of nine unit test folders, `dv/coverage/report.py` (verification section, "Pair mode points") |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | on the pair mode RTL, 26 of 26 test rows run were killed (the 17 older rows on changed files and 9 of the 12 new ones), rows 17, 42 and 72 proved equivalent, 6 rows waived (27, 39, 46, 49, 71, 74). The full `make mutants` was not run on this RTL. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
+| deliberate one-line RTL faults (mutants) | 63 rows run on the pair mode RTL: 56 test rows killed and 7 rows proved equivalent, none neither; 6 rows waived (27, 39, 46, 49, 71, 74), rows 65 to 76 drawn over the pair path. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
