@@ -249,7 +249,7 @@ Limitations:
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter unit by unit, and the top level not at all (`make pnr`). Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. `doc/physical.rst` gives the RTL commit of every row.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after their layouts before pair mode, not measured again on the pair mode layouts. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
-- `make gate-top` needs about 17 GB of memory for the small build's netlist (16.2 GB peak while it compiles on commit 909bcd3), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
+- `make gate-top` needs about 17 GB of memory for the small build's netlist (16.2 GB peak while it compiles on commit 909bcd3), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). It has not been run on the pair mode RTL, and its test list has no pair pass yet, so no pair vector has run on a netlist.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
 - The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
