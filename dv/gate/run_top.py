@@ -8,13 +8,16 @@ sys.path[:0] = [str(DV), str(DV / "model")]
 from common.runner import REPO, run_model  # noqa: E402
 from top.packets import SMALL  # noqa: E402
 
-# MMSE and DRSD tests of dv/top, each checking every record bit for bit against the model. The
-# two IDD tests run a first pass and a pass with priors in each mode.
+# MMSE, DRSD and pair-mode DRSD tests of dv/top, each checking every record bit for bit against the
+# model. The three IDD tests run a first pass and a pass with priors in each mode, and the pair-mode
+# test sends first passes and repasses with priors of 2 to 4 streams.
 TESTS = [
     ("test_top", "streams_and_constellations"),
     ("top.test_drsd", "drsd_streams_and_constellations"),
     ("top.test_idd", "idd_mmse"),
     ("top.test_idd", "idd_drsd"),
+    ("top.test_pair", "pair_bit_exact"),
+    ("top.test_idd", "idd_pair"),
 ]
 
 
