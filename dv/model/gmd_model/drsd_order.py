@@ -278,16 +278,21 @@ def main():
     import sys
     sections = sys.argv[1:] or ["grid", "bound"]
     if "grid" in sections:
-        columns = ["MMSE bit-true"] + [f"DRSD bit-true, {rule}" for rule in RULES] + [f"DRSD float64, {rule}"
-                                                                                     for rule in RULES]
+        lead = ["MMSE bit-true", "DRSD bit-true, full", "DRSD float64, full"]
+        others = [f"DRSD {kind}, {rule}" for kind in ("bit-true", "float64") for rule in RULES[1:]]
         rows = []
         for code in GRID_CODES:
             for snr_db in GRID_SNRS_DB:
                 result = grid_point(code, snr_db)
                 print(code, snr_db, result, flush=True)
+                passed = "yes" if result["DRSD bit-true, full"] <= result["MMSE bit-true"] else "no"
                 rows.append([QAM_NAME[code], snr_db, f"{result['vectors']:,}", f"{result['bits']:,}"]
-                            + [f"{result[key]:,}" for key in columns])
-        print(study.table(["QAM", "SNR (dB)", "vectors", "bits"] + columns, rows))
+                            + [f"{result[key]:,}" for key in lead] + [passed]
+                            + [f"{result[key]:,}" for key in others])
+        header = ["QAM", "SNR (dB)", "vectors", "bits", "MMSE bit-true", "DRSD bit-true", "DRSD float64",
+                  "DRSD <= MMSE", "bit-true, reduced order", "bit-true, sequential order", "float64, reduced order",
+                  "float64, sequential order"]
+        print(study.table(header, rows))
     if "every" in sections:
         rows = []
         for code, snr_db in EVERY_ORDER_POINTS:

@@ -517,7 +517,7 @@ def corner_counts(link, build, desc, shift=drsd.DRSD_FLOOR_SHIFT, ill_shift=ILL_
 def table(header, rows):
     lines = [".. list-table::", "   :header-rows: 1", ""]
     for row in [header] + rows:
-        lines += [f"   * - {row[0]}"] + [f"     - {cell}" for cell in row[1:]]
+        lines += [f"   * - {row[0]}"] + [f"     - {cell}".rstrip() for cell in row[1:]]
     return "\n".join(lines)
 
 
