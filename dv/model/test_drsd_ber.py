@@ -6,16 +6,16 @@ from gmd_model import drsd_order as order
 MAX_LOG = "exhaustive max-log also makes more errors than MMSE on the point's first vectors"
 SIC = "exhaustive max-log makes fewer errors than MMSE on the point's first vectors, so the SIC costs the difference"
 BIT_TRUE_FAILURES = {
-    (2, 10): f"16-QAM 10 dB: DRSD 4,647 bit errors, MMSE 4,240 of 16,384 bits, {MAX_LOG}",
-    (3, 10): f"64-QAM 10 dB: DRSD 8,574 bit errors, MMSE 8,283 of 24,576 bits, {MAX_LOG}",
-    (3, 15): f"64-QAM 15 dB: DRSD 7,142 bit errors, MMSE 7,030 of 24,576 bits, {MAX_LOG}",
-    (3, 20): f"64-QAM 20 dB: DRSD 5,540 bit errors, MMSE 5,459 of 24,576 bits, {SIC}",
+    (2, 10): f"16-QAM 10 dB: DRSD 4,646 bit errors, MMSE 4,241 of 16,384 bits, {MAX_LOG}",
+    (3, 10): f"64-QAM 10 dB: DRSD 8,572 bit errors, MMSE 8,281 of 24,576 bits, {MAX_LOG}",
+    (3, 15): f"64-QAM 15 dB: DRSD 7,142 bit errors, MMSE 7,033 of 24,576 bits, {MAX_LOG}",
+    (3, 20): f"64-QAM 20 dB: DRSD 5,540 bit errors, MMSE 5,460 of 24,576 bits, {SIC}",
 }
 FLOAT_FAILURES = {
-    (2, 10): f"16-QAM 10 dB: float64 DRSD 4,636 bit errors, MMSE 4,240 of 16,384 bits, {MAX_LOG}",
-    (3, 10): f"64-QAM 10 dB: float64 DRSD 8,486 bit errors, MMSE 8,283 of 24,576 bits, {MAX_LOG}",
-    (3, 15): f"64-QAM 15 dB: float64 DRSD 7,104 bit errors, MMSE 7,030 of 24,576 bits, {MAX_LOG}",
-    (3, 20): f"64-QAM 20 dB: float64 DRSD 5,546 bit errors, MMSE 5,459 of 24,576 bits, {SIC}",
+    (2, 10): f"16-QAM 10 dB: float64 DRSD 4,636 bit errors, MMSE 4,241 of 16,384 bits, {MAX_LOG}",
+    (3, 10): f"64-QAM 10 dB: float64 DRSD 8,486 bit errors, MMSE 8,281 of 24,576 bits, {MAX_LOG}",
+    (3, 15): f"64-QAM 15 dB: float64 DRSD 7,104 bit errors, MMSE 7,033 of 24,576 bits, {MAX_LOG}",
+    (3, 20): f"64-QAM 20 dB: float64 DRSD 5,546 bit errors, MMSE 5,460 of 24,576 bits, {SIC}",
 }
 
 

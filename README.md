@@ -193,7 +193,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | framing faults of two-beat MMSE prior records (8 streams of 1024-QAM and mixed): a record lost, a record added, `tlast` one beat early, `tlast` on the first beat of a record, alone and back to back under stream gaps | 4 of 4 tests pass in the large build, every record of the faulty pass and the next ones bit-exact with the priors the interface gives each vector, `PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME` as specified; skipped in the small build, which has no two-beat record | all | `make test`, `dv/top/test_prior_frame.py` |
 | `CMPL0.ILL_COUNT` of first passes drained by a release and aborted by ABORT.PRE or ABORT.DET, 16 of 48 subcarriers flagged by the model | 8 (the flagged subcarriers retired before the completion) with the channel stream held, 16 otherwise, as the model and the specification give, in both builds | as the model | `make test`, `dv/top/test_ill_count.py` |
 | reset alone, in traffic and with a chain retained, each build: handshake outputs in reset and in the first cycle after `rst_n` rises, a transfer offered on every port in that cycle | every handshake output low in both, the transfers taken from the second cycle, the APB access answered with no wait state, everything after the reset bit-exact | as specified | `make test`, `dv/top/test_top.py` `reset_mid_traffic` and `reset_when_idle`, `dv/top/test_chain.py` `reset_mid_repass` and `reset_with_chain_retained`, `dv/top/test_drsd.py` `drsd_reset_mid_traffic` |
-| uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.6 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
+| uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.5 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | DRSD pair mode on the RTL, the same packets at 16-QAM 20 dB and 64-QAM 20 and 25 dB, against one-stream DRSD and MMSE | 811, 5,380 and 2,517 bit errors, against 1,068, 5,540 and 2,899 (one-stream DRSD) and 2,092, 5,472 and 3,502 (MMSE), on commit 5b45d2b (both builds) | pair no worse than either | `make test`, `dv/top/test_drsd.py` `pair_ber_against_drsd_*` |
 | RTL line and branch coverage, unit and top-level tests, both builds | 5,419 of 5,584 lines (97.0 %) and 6,141 of 6,285 branches (97.7 %) with pair mode (4,827 of 4,992 and 5,477 of 5,615 before it) | 90 % and 90 % | `make coverage` |
