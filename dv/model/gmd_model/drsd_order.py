@@ -2,10 +2,10 @@ from itertools import permutations
 
 import numpy as np
 
-from . import constellation, drsd, packet
+from . import drsd, packet
 from . import drsd_study as study
 from .blockfloat import hermitian
-from .descriptor import SMALL, Descriptor
+from .descriptor import SMALL
 
 # ORDER RULES
 RULES = ("full", "reduced", "sequential")
@@ -108,22 +108,12 @@ def state_words(desc, pre, build, rule, ill_shift=packet.ILL_SHIFT_RESET):
 
 # ERROR COUNTS
 def mmse_errors(link, desc, bits):
-    return int(mmse_bit_errors(link, desc, bits).sum())
+    return int(study.mmse_wrong(link, desc, bits).sum())
 
 
 def mmse_bit_errors(link, desc, bits):
     """Bit errors (sym, sc) of the bit-true MMSE path slicing its unbiased estimates."""
-    mmse = Descriptor(pkt_id=1, num_streams=desc.num_streams, num_rx=desc.num_rx, qam=desc.qam[:desc.num_streams],
-                      num_sc=desc.num_sc, num_sym=desc.num_sym, llr_scale=study.LLR_SCALE)
-    words = packet.preprocess(mmse, link.noise_port, link.h_port, SMALL).words
-    est, _, _ = packet.estimates(words, link.y_port, SMALL)
-    hard = []
-    for s in range(desc.num_streams):
-        code = int(desc.qam[s])
-        table = constellation.level_bits(code)
-        levels = constellation.slice_levels(est[..., s, :] / 2.0**14, code)
-        hard.append(np.concatenate([table[levels[..., 0]], table[levels[..., 1]]], axis=-1))
-    return np.sum(np.concatenate(hard, axis=-1) != bits, axis=-1)
+    return np.sum(study.mmse_wrong(link, desc, bits), axis=-1)
 
 
 def wrong(llrs, bits):

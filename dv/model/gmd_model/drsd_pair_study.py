@@ -154,23 +154,6 @@ BER_SCALE = drsd_order.BIT_TRUE_SCALE
 MAXLOG_SYMBOLS = {1: drsd_order.PACKET_SYM, 2: drsd_order.PACKET_SYM, 3: 8}
 
 
-def mmse_wrong(link, desc, bits):
-    """Wrong bits (sym, sc, bits) of the bit-true MMSE path slicing its unbiased estimates."""
-    from . import constellation
-    from .descriptor import Descriptor
-    mmse = Descriptor(pkt_id=1, num_streams=desc.num_streams, num_rx=desc.num_rx, qam=desc.qam[:desc.num_streams],
-                      num_sc=desc.num_sc, num_sym=desc.num_sym, llr_scale=study.LLR_SCALE)
-    words = packet.preprocess(mmse, link.noise_port, link.h_port, SMALL).words
-    est, _, _ = packet.estimates(words, link.y_port, SMALL)
-    hard = []
-    for s in range(desc.num_streams):
-        code = int(desc.qam[s])
-        table = constellation.level_bits(code)
-        levels = constellation.slice_levels(est[..., s, :] / 2.0**14, code)
-        hard.append(np.concatenate([table[levels[..., 0]], table[levels[..., 1]]], axis=-1))
-    return np.concatenate(hard, axis=-1) != bits
-
-
 def ber_packet(code, snr_db, index, maxlog=False):
     """Wrong-bit masks of MMSE, one-stream and pair DRSD (bit-true) on a packet of the DRSD BER grid.
 
@@ -183,7 +166,7 @@ def ber_packet(code, snr_db, index, maxlog=False):
                                    drsd_order.RHO)
     desc.llr_scale = BER_SCALE
     bits = np.concatenate([link.bits[s] for s in range(streams)], axis=-1)
-    masks = {"MMSE": mmse_wrong(link, desc, bits)}
+    masks = {"MMSE": study.mmse_wrong(link, desc, bits)}
     pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
     fixed, _ = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL)
     masks["DRSD"] = (fixed < 0) != (bits == 1)

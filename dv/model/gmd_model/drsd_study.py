@@ -415,17 +415,23 @@ def ber_point(code, snr_db, num_sc=100, num_sym=10, streams=4, rho=0.7):
             wrong += int(np.sum((llrs < 0) != (bits[:, sc] == 1)))
         errors[label] = wrong
 
-    mmse = Descriptor(pkt_id=1, num_streams=streams, num_rx=streams, qam=desc.qam, num_sc=num_sc,
-                      num_sym=num_sym, llr_scale=LLR_SCALE)
+    errors["MMSE bit-true"] = int(mmse_wrong(link, desc, bits).sum())
+    return {"bits": int(bits.size), "errors": errors}
+
+
+def mmse_wrong(link, desc, bits):
+    """Wrong bits (sym, sc, bits) of the bit-true MMSE path slicing its unbiased estimates."""
+    mmse = Descriptor(pkt_id=1, num_streams=desc.num_streams, num_rx=desc.num_rx, qam=desc.qam[:desc.num_streams],
+                      num_sc=desc.num_sc, num_sym=desc.num_sym, llr_scale=LLR_SCALE)
     words = packet.preprocess(mmse, link.noise_port, link.h_port, SMALL).words
     est, _, _ = packet.estimates(words, link.y_port, SMALL)
-    table = constellation.level_bits(code)
     hard = []
-    for s in range(streams):
+    for s in range(desc.num_streams):
+        code = int(desc.qam[s])
+        table = constellation.level_bits(code)
         levels = constellation.slice_levels(est[..., s, :] / 2.0**14, code)
         hard.append(np.concatenate([table[levels[..., 0]], table[levels[..., 1]]], axis=-1))
-    errors["MMSE bit-true"] = int(np.sum(np.concatenate(hard, axis=-1) != bits))
-    return {"bits": int(bits.size), "errors": errors}
+    return np.concatenate(hard, axis=-1) != bits
 
 
 BER_COLUMNS = ("DRSD bit-true, unbiased", "DRSD float64, unbiased", "DRSD float64, biased",
