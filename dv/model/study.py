@@ -40,25 +40,6 @@ def make_point(name, size, channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, prio
     return link, desc, build
 
 
-def point_priors(link, kind, name):
-    """8-bit prior records (sym, sc, bits) of one of PRIOR_KINDS or VECTOR_PRIOR_KINDS."""
-    bits = priors.transmitted_bits(link)
-    if kind == "zero":
-        return np.zeros_like(bits)
-    if kind == "random":
-        return priors.random_priors(name, bits.shape)
-    if kind == "agreeing":
-        return priors.agreeing_priors(bits, name)
-    if kind == "disagreeing":
-        return priors.disagreeing_priors(bits, name)
-    if kind == "strong":
-        # large magnitudes with signs independent of the sent bits
-        return priors.agreeing_priors(priors.random_priors(name, bits.shape) & 1, f"{name} magnitude")
-    if kind == "saturated":
-        return priors.saturated_priors(name, bits.shape)
-    raise ValueError(f"unknown prior kind {kind}")
-
-
 def score(fixed_est, fixed_llrs, exact, exact_llrs, x):
     """Deviation of the bit-true SINR and sign agreement on confident bits."""
     sinr_fixed = theory.error_sinr(fixed_est, x)
@@ -88,7 +69,7 @@ def run_point(channel, snr_db, num_sc=NUM_SC, num_sym=NUM_SYM, size="8x8", kind=
     link, desc, build = make_point(name, size, channel, snr_db, num_sc, num_sym, prior=int(kind is not None),
                                    llr_scale=llr_scale, **link_options)
     qam = desc.qam[:desc.num_streams]
-    records = None if kind is None else point_priors(link, kind, f"{name} {kind}")
+    records = None if kind is None else priors.link_priors(link, kind, f"{name} {kind}")
 
     # bit-true estimates and LLRs
     pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
@@ -128,7 +109,7 @@ def vector_sinr_point(channel, snr_db, size, kind, num_sc=NUM_SC, num_sym=NUM_SY
     name = " ".join(words)
     link, desc, build = make_point(name, size, channel, snr_db, num_sc, num_sym, prior=1, **link_options)
     qam = desc.qam[:desc.num_streams]
-    records = point_priors(link, kind, f"{name} {kind}")
+    records = priors.link_priors(link, kind, f"{name} {kind}")
 
     pre = packet.preprocess(desc, link.noise_port, link.h_port, build)
     _, sinr, _ = packet.estimates(pre.words, link.y_port, build, desc, records)
@@ -222,7 +203,7 @@ def format_loss(channel, snr_db, size="8x8"):
         est = np.einsum("csr,ncr->ncs", quantize_rows(exact["g"], width), y) / exact["mu"]
         loss[f"g{width}"] = np.max(10.0 * np.log10(reference / theory.error_sinr(est, link.x)))
     for kind in PRIOR_KINDS:
-        records = point_priors(link, kind, f"{name} {kind}")
+        records = priors.link_priors(link, kind, f"{name} {kind}")
         est, _ = theory.mmse_with_priors(h, y, noise, records, qam, LLR_SCALE)
         rounded, _ = theory.mmse_with_priors(h, y, noise, records, qam, LLR_SCALE, quantize_coupling)
         loss[kind] = np.max(10.0 * np.log10(theory.error_sinr(est, link.x) / theory.error_sinr(rounded, link.x)))

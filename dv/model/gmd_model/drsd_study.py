@@ -105,24 +105,12 @@ def run_point(channel, snr_db, streams, code, num_sc=40, num_sym=5, exhaustive_s
 PRIOR_KINDS = ("random", "agreeing", "disagreeing")
 
 
-def pass_priors(link, kind, seed):
-    """8-bit prior records (sym, sc, bits) of one of PRIOR_KINDS for a link."""
-    bits = priors.transmitted_bits(link)
-    if kind == "random":
-        return priors.random_priors(seed, bits.shape)
-    if kind == "agreeing":
-        return priors.agreeing_priors(bits, seed)
-    if kind == "disagreeing":
-        return priors.disagreeing_priors(bits, seed)
-    raise ValueError(kind)
-
-
 def prior_point(channel, snr_db, streams, code, kind, num_sc=40, num_sym=5, exhaustive_sc=0):
     """Bit-true DRSD with priors against float64 DRSD with the same priors on one packet."""
     name = f"drsd priors {channel} {snr_db} dB {streams} {code} {kind}"
     link, desc = make_packet(name, streams, code, num_sc, num_sym, snr_db, CHANNELS[channel])
     pre = packet.preprocess(desc, link.noise_port, link.h_port, SMALL)
-    records = pass_priors(link, kind, name)
+    records = priors.link_priors(link, kind, name)
     fixed, ill = packet.drsd_llrs(desc, pre.words, link.y_port, SMALL, records)
     natural = priors.natural(records, desc.llr_scale)
     count = {"bits": 0, "agree": 0, "exh_bits": 0, "exh_agree": 0, "ill": int(ill.sum()), "subcarriers": num_sc,

@@ -52,6 +52,25 @@ def saturated_priors(seed, shape, bits=None, agree=True):
     return np.where((values < 0) & lowest, PRIOR_MIN, values).astype(np.int64)
 
 
+def link_priors(link, kind, seed):
+    """Prior records (sym, sc, bits) of a link: zero, random, agreeing, disagreeing, strong or saturated."""
+    bits = transmitted_bits(link)
+    if kind == "zero":
+        return np.zeros_like(bits)
+    if kind == "random":
+        return random_priors(seed, bits.shape)
+    if kind == "agreeing":
+        return agreeing_priors(bits, seed)
+    if kind == "disagreeing":
+        return disagreeing_priors(bits, seed)
+    if kind == "strong":
+        # large magnitudes with signs independent of the sent bits
+        return agreeing_priors(random_priors(seed, bits.shape) & 1, f"{seed} magnitude")
+    if kind == "saturated":
+        return saturated_priors(seed, bits.shape)
+    raise ValueError(f"unknown prior kind {kind}")
+
+
 def quantize_extrinsic(llrs, llr_scale):
     """Float extrinsic LLRs (natural log) at a pass's LLR scale: round(L ls / 16) clamped to +-127."""
     return np.clip(np.floor(np.asarray(llrs) * llr_scale / 16.0 + 0.5), -LLR_MAX, LLR_MAX).astype(np.int64)
