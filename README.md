@@ -60,7 +60,7 @@ It provides unbiased MMSE detection with max-log LLRs for QPSK to 1024-QAM at an
 
 ## Release 1.0
 
-Release 1.0 is cut from commit 434b84b, whose `ID` register reads 0x474D0100 (block 0x474D, version 1.0). The synthesis, layout and gate-level figures below that name no other commit were measured on its RTL. The test, coverage, proof and mutant figures come from the current RTL, which adds the a priori input of the next section and keeps every release figure of the tests.
+Release 1.0 is cut from commit 434b84b, whose `ID` register reads 0x474D0100 (block 0x474D, version 1.0). The synthesis, layout and gate-level figures below that name no other commit were measured on its RTL. The test, coverage, proof and mutant figures come from the current RTL, which adds the a priori input and DRSD pair mode of the next sections and keeps every release figure of the tests.
 
 It contains:
 
@@ -68,7 +68,7 @@ It contains:
 - DRSD with its permuted Cholesky unit, candidate generator, SIC lanes and minimum tracker,
 - aborts, the ill-conditioning flags and the small build, closed through layout (`make pnr`), equivalence of every routed block and the gate-level tests, except that the small build's inverter laid out from the release RTL missed setup by 6.3 ps on its reset input. The reset is now registered at the inverter's boundary, and the inverter is laid out unit by unit (measured results).
 
-Since the previous closure the flag's first rule measures a stream's noise enhancement with a 4-bit `ILL_SHIFT` that resets to 10, and the LDL^H core's elimination rounds in a stage of its own, so the inverter meets the clock alone with the default synthesis margin. The bank proof is unbounded. What the release does not meet is under "Known issues".
+In release 1.0 the flag's first rule measures a stream's noise enhancement with a 4-bit `ILL_SHIFT` that resets to 10, and the LDL^H core's elimination rounds in a stage of its own, so the inverter meets the clock alone with the default synthesis margin. The bank proof is unbounded. What the release does not meet is under "Known issues".
 
 ## A priori LLR input
 
@@ -99,7 +99,7 @@ The `ID` register reads 0x474D0102.
 | folder | contents |
 |---|---|
 | `rtl/` | `gmd_pkg`, interfaces (`rtl/if`), RAM wrappers and FIFO (`rtl/lib`), units (`rtl/units`), `gmd_top`, file lists `gmd_large.f` and `gmd_small.f` |
-| `dv/` | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/top`), bound checkers (`dv/checkers`), mutants (`dv/mutants`) |
+| `dv/` | reference model (`dv/model`), unit tests (`dv/unit`), top-level testbench (`dv/top`), bound checkers (`dv/checkers`), formal harnesses (`dv/formal`), coverage report (`dv/coverage`), gate-level testbenches (`dv/gate`), shared test helpers (`dv/common`), mutants (`dv/mutants`) |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst`, register header `doc/gmd_regs.h` |
 | `syn/` | timing constraints for synthesis (`gmd.sdc`) and layout (`layout.sdc`) |
 | `pnr/` | layout flow config, its hooks, block settings and the sign-off report reader |
@@ -114,7 +114,7 @@ It installs the Debian packages it uses when they are missing (make, g++, perl, 
 A failed lint stops CI. Every other step runs to its end, and a failure of any of them fails CI.
 The output of `test`, `formal` and `mutants` goes to `build/ci/<step>.log`, and the CI log shows each step's summary lines, or the last 60 lines of its log if it failed, and its wall time (`ci: STEP took N s`).
 The parallelism of every step is derived from the number of cores that the process may use (`nproc`), and no step assumes 8. The flow has not been run on 2 cores.
-The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty HOME, passed in 58 minutes on 8 cores that it shared for 13 minutes with the synthesis of the whole large build, so its test step took longer than on an idle machine. The table gives each step's wall time as `make ci` printed it. Half of the test's workers fell idle only in its last minutes, so the proofs and mutants started then and ended about 14 minutes after the test step. CI's time on an idle machine has not been measured. After that run only documents, the mutant table's note of a waived row and the README changed.
+The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty HOME, passed in 58 minutes on 8 cores that it shared for 13 minutes with the synthesis of the whole large build, so its test step took longer than on an idle machine. The table gives each step's wall time as `make ci` printed it. Half of the test's workers fell idle only in its last minutes, so the proofs and mutants started then and ended about 14 minutes after the test step. CI's time on an idle machine has not been measured. After that run the documents, the mutant table's note of a waived row, the gate-level test list, the reasons of the model BER test's known failures and two helpers shared by the model studies (the MMSE slicer and the prior records) changed. The model tests that use them were run again alone (`dv/model/test_drsd_ber.py`, `test_drsd_prior.py`, `test_vector_sinr.py`, `test_wordlength.py` and the BER items of `test_drsd_pair_figures.py`), and every one passed or failed as listed.
 
 | target | what it runs | last full run |
 |---|---|---|
@@ -129,10 +129,10 @@ The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
 | `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table | not in CI |
 | `make gate-reset` | the small build's synthesized netlist started from unknown values in the simulator, checking that every handshake and status output is known through reset and after it | not in CI |
-| `make gate-top` | one MMSE and one DRSD top-level test and the IDD loop of each mode (a first pass and a pass with priors) under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
+| `make gate-top` | one MMSE, one DRSD and one pair mode top-level test and the IDD loop of each of the three modes (a first pass and a pass with priors) under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
 
 The tool commands behind `elab`, `synth`, `synth-unit`, `test-event`, `pnr`, `gate-reset` and `gate-top` are in `tools/`, and `tools/README.rst` says which tool runs each step.
-`GMD_LONG=1` lengthens three top-level tests: `throughput` and `drsd_throughput` send five packets instead of three, and `back_to_back` sends four 3-symbol packets of up to 1,024 subcarriers.
+`GMD_LONG=1` lengthens three top-level tests: `throughput` and `drsd_throughput` send five packets instead of three, and `back_to_back` sends four 3-symbol packets of up to 1,024 subcarriers. It also runs the six 64-QAM items of `test_maxlog_against_mmse_is_the_listed_one` in `dv/model/test_drsd_pair_figures.py`, which are skipped without it.
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
 ## Measured results
@@ -189,7 +189,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same, MMSE 4x4 16-QAM 19.5 dB, 64-QAM 26 dB (small) | 9.13e-3 (5 of 32) to 0, and 4.49e-3 (2) to 1.83e-3 (1), on commit b03a46b (9.10e-3 (5) to 0 and 4.49e-3 (2) to 1.89e-3 (1) with the difference form) | same | same |
 | the same, DRSD 4x4 16-QAM 18.5 dB, 64-QAM 26 dB (both builds) | 1.54e-2 (8 of 32) to 0, and 9.93e-3 (5) to 0 | same | `make test`, `dv/top/test_idd.py` `idd_drsd` |
 | the same, DRSD pair 4x4 16-QAM 16.5 dB, 64-QAM 24 dB (both builds) | 2.86e-2 (13 of 32) to 0, and 2.48e-2 (11) to 0, on commit 5b45d2b | same | `make test`, `dv/top/test_idd.py` `idd_pair` |
-| chain sequences of the review (release, ABORT.PRE and ABORT.DET with repasses queued, release while a pass reads and then an abort, two chains open, refusals, prior records lost and added, reset mid-repass and with a chain retained, a push against a repass leaving a full descriptor queue and after a pop frees one) | 17 of 17 tests pass in both builds, every later packet bit-exact | all | `make test`, `dv/top/test_chain.py` |
+| chain sequences (release, ABORT.PRE and ABORT.DET with repasses queued, release while a pass reads and then an abort, two chains open, refusals, prior records lost and added, reset mid-repass and with a chain retained, a push against a repass leaving a full descriptor queue and after a pop frees one) | 17 of 17 tests pass in both builds, every later packet bit-exact | all | `make test`, `dv/top/test_chain.py` |
 | framing faults of two-beat MMSE prior records (8 streams of 1024-QAM and mixed): a record lost, a record added, `tlast` one beat early, `tlast` on the first beat of a record, alone and back to back under stream gaps | 4 of 4 tests pass in the large build, every record of the faulty pass and the next ones bit-exact with the priors the interface gives each vector, `PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME` as specified; skipped in the small build, which has no two-beat record | all | `make test`, `dv/top/test_prior_frame.py` |
 | `CMPL0.ILL_COUNT` of first passes drained by a release and aborted by ABORT.PRE or ABORT.DET, 16 of 48 subcarriers flagged by the model | 8 (the flagged subcarriers retired before the completion) with the channel stream held, 16 otherwise, as the model and the specification give, in both builds | as the model | `make test`, `dv/top/test_ill_count.py` |
 | reset alone, in traffic and with a chain retained, each build: handshake outputs in reset and in the first cycle after `rst_n` rises, a transfer offered on every port in that cycle | every handshake output low in both, the transfers taken from the second cycle, the APB access answered with no wait state, everything after the reset bit-exact | as specified | `make test`, `dv/top/test_top.py` `reset_mid_traffic` and `reset_when_idle`, `dv/top/test_chain.py` `reset_mid_repass` and `reset_with_chain_retained`, `dv/top/test_drsd.py` `drsd_reset_mid_traffic` |
@@ -249,7 +249,7 @@ Limitations:
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter unit by unit, and the top level not at all (`make pnr`). Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. `doc/physical.rst` gives the RTL commit of every row.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after their layouts before pair mode, not measured again on the pair mode layouts. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
-- `make gate-top` needs about 17 GB of memory for the small build's netlist (16.2 GB peak while it compiles on commit 909bcd3), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). It has not been run on the pair mode RTL, and its test list has no pair pass yet, so no pair vector has run on a netlist.
+- `make gate-top` needs about 17 GB of memory for the small build's netlist (16.2 GB peak while it compiles on commit 909bcd3), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). Its test list has held `pair_bit_exact` and `idd_pair` since commit ed790a4, but it has not been run on the pair mode RTL, so no pair vector has run on a netlist.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
 - The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
