@@ -724,7 +724,7 @@ The first layout of ``gmd_inv_hline`` left 1,908 DRC violations after detailed r
 ``pnr/blocks/gmd_inv_hline.mk`` turns on the same macro pin hook, and the second layout passes.
 ``gmd_cmat_mul`` took 18 minutes at up to 8.3 GB and ``gmd_inv_gnorm`` 12 minutes at up to 3.0 GB.
 The least hold slack of these rows is 5.2 ps, of ``gmd_inv_gnorm`` at the fast corner.
-The channel ingest now maps to 9 macros, where its row of 9517fdc has 12, and the cause was not looked into.
+The channel ingest now maps to 9 macros, where its row of 9517fdc has 12, because the wrapper picks ``fakeregfile_64x64`` for its row buffer now that the rows carry the noise variance (microarchitecture, "RAM macros").
 A layout of the first ``gmd_inv_single.small`` run from b03a46b stopped in synthesis when the disk filled, and it counts as no attempt.
 
 Layouts with pair mode
@@ -908,6 +908,11 @@ The whole run, with synthesis and the equivalence proof, took 13.5 minutes with 
 
 The flow keeps the database of every step in ``build/pnr/<block>/results``.
 The ten layouts of this section left 30 GB there (5.5 GB for ``gmd_cand_gen`` alone), and the shared disk ran full while they were kept. We then deleted the databases, layouts and parasitics and kept the logs and reports.
+
+The reports behind the three rows of ``gmd_chan_ingest`` (commits 9517fdc, b03a46b and 90466e3) were no longer on the machine, and no log excerpt covers them, so we laid the block out again from a copy of each commit, one at a time.
+The copy of 9517fdc ran the per-block step of ``make pnr`` alone without a margin, as its rows were made, and the other two ran ``make pnr PNR_BLOCKS=gmd_chan_ingest`` with the thread counts of their sections.
+Each layout gave the cells after synthesis and every figure of its row to the last digit, and the equivalence check proved each routed netlist equal to its RTL.
+Each run took under 4 minutes at up to 1.0 GB.
 
 Gate-level reset
 ----------------
