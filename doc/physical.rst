@@ -724,7 +724,7 @@ The first layout of ``gmd_inv_hline`` left 1,908 DRC violations after detailed r
 ``pnr/blocks/gmd_inv_hline.mk`` turns on the same macro pin hook, and the second layout passes.
 ``gmd_cmat_mul`` took 18 minutes at up to 8.3 GB and ``gmd_inv_gnorm`` 12 minutes at up to 3.0 GB.
 The least hold slack of these rows is 5.2 ps, of ``gmd_inv_gnorm`` at the fast corner.
-The channel ingest now maps to 9 macros, where its row of 9517fdc has 12, because the wrapper picks ``fakeregfile_64x64`` for its row buffer now that the rows carry the noise variance (microarchitecture, "RAM macros").
+The channel ingest now maps to 9 macros, where its row of 9517fdc has 12, because the wrapper tiles its row buffer, which now carries the noise variance, with 9 ``fakeregfile_64x64`` in place of 12 ``fakeregfile_32x46`` (microarchitecture, "RAM macros", and the synthesis logs of the layouts below).
 A layout of the first ``gmd_inv_single.small`` run from b03a46b stopped in synthesis when the disk filled, and it counts as no attempt.
 
 Layouts with pair mode
