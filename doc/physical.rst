@@ -910,7 +910,7 @@ The flow keeps the database of every step in ``build/pnr/<block>/results``.
 The ten layouts of this section left 30 GB there (5.5 GB for ``gmd_cand_gen`` alone), and the shared disk ran full while they were kept. We then deleted the databases, layouts and parasitics and kept the logs and reports.
 
 The reports behind the three rows of ``gmd_chan_ingest`` (commits 9517fdc, b03a46b and 90466e3) were no longer on the machine, and no log excerpt covers them, so we laid the block out again from a copy of each commit, one at a time.
-The copy of 9517fdc ran the per-block step of ``make pnr`` alone without a margin, as its rows were made, and the other two ran ``make pnr PNR_BLOCKS=gmd_chan_ingest`` with the thread counts of their sections.
+The copy of 9517fdc ran the per-block step of ``make pnr`` alone without a margin, as the layouts of its table were made, and the other two ran ``make pnr PNR_BLOCKS=gmd_chan_ingest`` with the thread counts of their sections.
 Each layout gave the cells after synthesis and every figure of its row to the last digit, and the equivalence check proved each routed netlist equal to its RTL.
 Each run took under 4 minutes at up to 1.0 GB.
 
