@@ -930,6 +930,61 @@ def float_llrs(metric, bits, valid, scale, priors=None):
     return np.stack(out, axis=-1)
 
 
+def float_system(h_n, y_n, lam_d):
+    """P with the DRSD floor and b = H^H y, both padded to LAYERS, for the float64 models."""
+    h_n = np.asarray(h_n, dtype=np.complex128)
+    num_streams = h_n.shape[1]
+    y = np.asarray(y_n, dtype=np.complex128)
+    y = y.reshape(-1, y.shape[-1])
+    p = np.eye(LAYERS, dtype=np.complex128)
+    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
+    b = np.zeros((y.shape[0], LAYERS), dtype=np.complex128)
+    b[:, :num_streams] = y @ np.conj(h_n)
+    return p, b
+
+
+def float_forward(b, r, perm):
+    """z of R^H z = b in the layer order perm."""
+    z = np.zeros((b.shape[0], LAYERS), dtype=np.complex128)
+    for i in range(LAYERS):
+        z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+    return z
+
+
+def float_sic(z, r, x, levels_of, top, low, codes, scale, lam_d, slicing="unbiased"):
+    """Metric (n, C) of the float64 SIC lanes.
+
+    x (n, C, LAYERS) holds the fixed layers above top. The hard layers top down to low are sliced
+    into x and levels_of.
+    """
+    for i in range(top, low - 1, -1):
+        t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+        diag = r[i, i].real
+        unbiased = max(diag - lam_d / diag, 0.0) if slicing == "unbiased" else diag
+        levels = 1 << codes[i]
+        steps_re = np.zeros(t.shape)
+        steps_im = np.zeros(t.shape)
+        for v in range(-(levels - 2), levels - 1, 2):
+            steps_re += t.real >= unbiased * scale[i] * v
+            steps_im += t.imag >= unbiased * scale[i] * v
+        levels_of[i] = np.stack([2 * steps_re - (levels - 1), 2 * steps_im - (levels - 1)],
+                                axis=-1).astype(np.int64)
+        x[:, :, i] = scale[i] * (levels_of[i][..., 0] + 1j * levels_of[i][..., 1])
+    metric = np.zeros(x.shape[:2])
+    for i in range(low, LAYERS):
+        t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
+        metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
+    return metric
+
+
+def float_prior_terms(metric, levels_of, codes, perm, low, stream_priors, lam_d):
+    """The metric with the prior terms of every layer of the whole hypothesis added."""
+    for i in range(low, LAYERS):
+        bits = level_bits(levels_of[i], codes[i])
+        metric = metric + lam_d * np.einsum("ncb,nb->nc", bits, stream_priors[perm[i]])
+    return metric
+
+
 def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", exhaustive=False,
                  details=False, full_set=False, rotation_orders=None, priors=None):
     """Float64 DRSD LLRs (..., bits) of the vectors y_n (..., rx) on one channel h_n (rx, N).
@@ -941,18 +996,11 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
     extrinsic. They change neither the candidates nor the hard decisions.
     """
     from .constellation import k_mod
-    h_n = np.asarray(h_n, dtype=np.complex128)
-    num_streams = h_n.shape[1]
-    y = np.asarray(y_n, dtype=np.complex128)
-    lead = y.shape[:-1]
-    y = y.reshape(-1, y.shape[-1])
-    count = y.shape[0]
+    num_streams = np.shape(h_n)[1]
+    lead = np.shape(y_n)[:-1]
+    p, b = float_system(h_n, y_n, lam_d)
+    count = b.shape[0]
     qam = [int(code) for code in qam]
-
-    p = np.eye(LAYERS, dtype=np.complex128)
-    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
-    b = np.zeros((count, LAYERS), dtype=np.complex128)
-    b[:, :num_streams] = y @ np.conj(h_n)
 
     stream_priors = None if priors is None else split_priors(priors, qam, num_streams, count)
     llrs = []
@@ -963,13 +1011,11 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
         info["clamped"] |= clamped
         info["flagged"] |= flagged
 
-        # forward substitution
-        z = np.zeros((count, LAYERS), dtype=np.complex128)
-        for i in range(LAYERS):
-            z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+        z = float_forward(b, r, perm)
         low = LAYERS - num_streams
         code = qam[rot]
-        scale = [k_mod(qam[perm[i]]) if i >= low else 0.0 for i in range(LAYERS)]
+        codes = [qam[perm[i]] if i >= low else 0 for i in range(LAYERS)]
+        scale = [k_mod(codes[i]) if i >= low else 0.0 for i in range(LAYERS)]
 
         if exhaustive:
             layers = list(range(LAYERS - 1, low - 1, -1))
@@ -991,33 +1037,12 @@ def float_detect(h_n, y_n, lam_d, qam, counter_hyp, order, slicing="unbiased", e
                 cands, valid = candidate_sets(z3, gain, code, counter_hyp)
 
             # SIC lanes
-            width = cands.shape[1]
-            x = np.zeros((count, width, LAYERS), dtype=np.complex128)
+            x = np.zeros((count, cands.shape[1], LAYERS), dtype=np.complex128)
             x[:, :, 3] = scale[3] * (cands[..., 0] + 1j * cands[..., 1])
             levels_of = {3: np.asarray(cands, dtype=np.int64)}
-            for i in range(2, low - 1, -1):
-                t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
-                diag = r[i, i].real
-                unbiased = max(diag - lam_d / diag, 0.0) if slicing == "unbiased" else diag
-                levels = 1 << qam[perm[i]]
-                steps_re = np.zeros(t.shape)
-                steps_im = np.zeros(t.shape)
-                for v in range(-(levels - 2), levels - 1, 2):
-                    steps_re += t.real >= unbiased * scale[i] * v
-                    steps_im += t.imag >= unbiased * scale[i] * v
-                x[:, :, i] = scale[i] * (2 * steps_re - (levels - 1) + 1j * (2 * steps_im - (levels - 1)))
-                levels_of[i] = np.stack([2 * steps_re - (levels - 1), 2 * steps_im - (levels - 1)],
-                                        axis=-1).astype(np.int64)
-            metric = np.zeros((count, width))
-            for i in range(low, LAYERS):
-                t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
-                metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
-
-            # prior terms of the whole hypothesis
+            metric = float_sic(z, r, x, levels_of, 2, low, codes, scale, lam_d, slicing)
             if priors is not None:
-                for i in range(low, LAYERS):
-                    bits = level_bits(levels_of[i], qam[perm[i]])
-                    metric = metric + lam_d * np.einsum("ncb,nb->nc", bits, stream_priors[perm[i]])
+                metric = float_prior_terms(metric, levels_of, codes, perm, low, stream_priors, lam_d)
         soft = None if priors is None else stream_priors[rot]
         llrs.append(float_llrs(metric, level_bits(np.asarray(cands, dtype=np.int64), code), valid, lam_d, soft))
     out = np.concatenate(llrs, axis=-1).reshape(lead + (-1,))

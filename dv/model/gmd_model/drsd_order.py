@@ -184,23 +184,11 @@ def bound_errors(code, snr_db, num_sc=PACKET_SC, num_sym=PACKET_SYM):
 def sic_metrics(z, r, x3, low, qam, perm, lam_d):
     """Metric (n, C) of the float64 SIC lanes with the soft layer fixed to x3 (n, C)."""
     from .constellation import k_mod
-    count, width = x3.shape
-    x = np.zeros((count, width, drsd.LAYERS), dtype=np.complex128)
+    codes = [qam[perm[i]] if i >= low else 0 for i in range(drsd.LAYERS)]
+    scale = [k_mod(code) if code else 0.0 for code in codes]
+    x = np.zeros(x3.shape + (drsd.LAYERS,), dtype=np.complex128)
     x[:, :, 3] = x3
-    for i in range(2, low - 1, -1):
-        t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
-        diag = r[i, i].real
-        unbiased = max(diag - lam_d / diag, 0.0)
-        scale = k_mod(qam[perm[i]])
-        levels = 1 << qam[perm[i]]
-        steps_re = sum((t.real >= unbiased * scale * v).astype(int) for v in range(-(levels - 2), levels - 1, 2))
-        steps_im = sum((t.imag >= unbiased * scale * v).astype(int) for v in range(-(levels - 2), levels - 1, 2))
-        x[:, :, i] = scale * (2 * steps_re - (levels - 1) + 1j * (2 * steps_im - (levels - 1)))
-    metric = np.zeros((count, width))
-    for i in range(low, drsd.LAYERS):
-        t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
-        metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
-    return metric
+    return drsd.float_sic(z, r, x, {}, 2, low, codes, scale, lam_d)
 
 
 def every_order_llrs(h_n, y_n, lam_d, qam, lam, every=True):
@@ -210,14 +198,10 @@ def every_order_llrs(h_n, y_n, lam_d, qam, lam, every=True):
     every=False only the shipped order runs, which is float_detect().
     """
     from .constellation import k_mod
-    num_streams = h_n.shape[1]
-    y = np.asarray(y_n, dtype=np.complex128)
-    count = y.shape[0]
+    num_streams = np.shape(h_n)[1]
+    p, b = drsd.float_system(h_n, y_n, lam_d)
+    count = b.shape[0]
     qam = [int(code) for code in qam]
-    p = np.eye(drsd.LAYERS, dtype=np.complex128)
-    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
-    b = np.zeros((count, drsd.LAYERS), dtype=np.complex128)
-    b[:, :num_streams] = y @ np.conj(h_n)
     low = drsd.LAYERS - num_streams
     single = drsd.float_order(h_n, lam)
     llrs = []
@@ -227,9 +211,7 @@ def every_order_llrs(h_n, y_n, lam_d, qam, lam, every=True):
         for index, hard_order in enumerate(permutations(hard) if every else [hard]):
             perm = drsd.layer_perm(list(hard_order) + [rot], num_streams, rot)
             r = drsd.float_factor(p, perm, num_streams, lam_d)[0]
-            z = np.zeros((count, drsd.LAYERS), dtype=np.complex128)
-            for i in range(drsd.LAYERS):
-                z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+            z = drsd.float_forward(b, r, perm)
             if index == 0:
                 z3 = np.stack([z[:, 3].real, z[:, 3].imag], axis=-1)
                 gain = np.full(count, r[3, 3].real * k_mod(qam[rot]))

@@ -385,19 +385,12 @@ def float_detect_pair(h_n, y_n, lam_d, qam, counter_hyp, order, rule=PAIR_RULE, 
     extrinsic and change neither the candidates nor the hard decisions.
     """
     from .constellation import k_mod
-    h_n = np.asarray(h_n, dtype=np.complex128)
-    num_streams = h_n.shape[1]
-    y = np.asarray(y_n, dtype=np.complex128)
-    lead = y.shape[:-1]
-    y = y.reshape(-1, y.shape[-1])
-    count = y.shape[0]
+    num_streams = np.shape(h_n)[1]
+    lead = np.shape(y_n)[:-1]
+    p, b = drsd.float_system(h_n, y_n, lam_d)
+    count = b.shape[0]
     qam = [int(code) for code in qam]
     low = LAYERS - num_streams
-
-    p = np.eye(LAYERS, dtype=np.complex128)
-    p[:num_streams, :num_streams] = np.conj(h_n.T) @ h_n + lam_d * np.eye(num_streams)
-    b = np.zeros((count, LAYERS), dtype=np.complex128)
-    b[:, :num_streams] = y @ np.conj(h_n)
     stream_priors = None if priors is None else drsd.split_priors(priors, qam, num_streams, count)
 
     llrs = {}
@@ -408,10 +401,7 @@ def float_detect_pair(h_n, y_n, lam_d, qam, counter_hyp, order, rule=PAIR_RULE, 
         info["clamped"] |= clamped
         info["flagged"] |= flagged
 
-        # forward substitution
-        z = np.zeros((count, LAYERS), dtype=np.complex128)
-        for i in range(LAYERS):
-            z[:, i] = (b[:, perm[i]] - z[:, :i] @ np.conj(r[:i, i])) / r[i, i].real
+        z = drsd.float_forward(b, r, perm)
         codes = [qam[perm[i]] if i >= low else 0 for i in range(LAYERS)]
         scale = [k_mod(code) if code else 0.0 for code in codes]
 
@@ -426,34 +416,13 @@ def float_detect_pair(h_n, y_n, lam_d, qam, counter_hyp, order, rule=PAIR_RULE, 
                                        full_set)
 
         # SIC lanes
-        width = x_b.shape[1]
-        x = np.zeros((count, width, LAYERS), dtype=np.complex128)
+        x = np.zeros((count, x_b.shape[1], LAYERS), dtype=np.complex128)
         x[:, :, 3] = scale[3] * (x_b[..., 0] + 1j * x_b[..., 1])
         x[:, :, 2] = scale[2] * (x_a[..., 0] + 1j * x_a[..., 1])
         levels_of = {3: np.asarray(x_b, dtype=np.int64), 2: np.asarray(x_a, dtype=np.int64)}
-        for i in range(1, low - 1, -1):
-            t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
-            diag = r[i, i].real
-            unbiased = max(diag - lam_d / diag, 0.0)
-            levels = 1 << codes[i]
-            steps_re = np.zeros(t.shape)
-            steps_im = np.zeros(t.shape)
-            for v in range(-(levels - 2), levels - 1, 2):
-                steps_re += t.real >= unbiased * scale[i] * v
-                steps_im += t.imag >= unbiased * scale[i] * v
-            levels_of[i] = np.stack([2 * steps_re - (levels - 1), 2 * steps_im - (levels - 1)],
-                                    axis=-1).astype(np.int64)
-            x[:, :, i] = scale[i] * (levels_of[i][..., 0] + 1j * levels_of[i][..., 1])
-        metric = np.zeros((count, width))
-        for i in range(low, LAYERS):
-            t = z[:, None, i] - x[:, :, i + 1:] @ r[i, i + 1:]
-            metric += np.abs(t - r[i, i].real * x[:, :, i]) ** 2 - lam_d * np.abs(x[:, :, i]) ** 2
-
-        # prior terms of the whole hypothesis
+        metric = drsd.float_sic(z, r, x, levels_of, 1, low, codes, scale, lam_d)
         if priors is not None:
-            for i in range(low, LAYERS):
-                bits = drsd.level_bits(levels_of[i], codes[i])
-                metric = metric + lam_d * np.einsum("ncb,nb->nc", bits, stream_priors[perm[i]])
+            metric = drsd.float_prior_terms(metric, levels_of, codes, perm, low, stream_priors, lam_d)
 
         # minimum tracker, first rotation of each stream only
         for layer in (3, 2):
