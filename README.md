@@ -114,7 +114,7 @@ It installs the Debian packages it uses when they are missing (make, g++, perl, 
 A failed lint stops CI. Every other step runs to its end, and a failure of any of them fails CI.
 The output of `test`, `formal` and `mutants` goes to `build/ci/<step>.log`, and the CI log shows each step's summary lines, or the last 60 lines of its log if it failed, and its wall time (`ci: STEP took N s`).
 The parallelism of every step is derived from the number of cores that the process may use (`nproc`), and no step assumes 8. The flow has not been run on 2 cores.
-The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty HOME, passed in 58 minutes on 8 cores that it shared for 13 minutes with the synthesis of the whole large build, so its test step took longer than on an idle machine. The table gives each step's wall time as `make ci` printed it. Half of the test's workers fell idle only in its last minutes, so the proofs and mutants started then and ended about 14 minutes after the test step. CI's time on an idle machine has not been measured. After that run the documents, the mutant table's note of a waived row, the gate-level test list, the reasons of the model BER test's known failures and two helpers shared by the model studies (the MMSE slicer and the prior records) changed. The model tests that use them were run again alone (`dv/model/test_drsd_ber.py`, `test_drsd_prior.py`, `test_vector_sinr.py`, `test_wordlength.py` and the BER items of `test_drsd_pair_figures.py`), and every one passed or failed as listed.
+The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty HOME, passed in 58 minutes on 8 cores that it shared for 13 minutes with the synthesis of the whole large build, so its test step took longer than on an idle machine. The table gives each step's wall time as `make ci` printed it. Half of the test's workers fell idle only in its last minutes, so the proofs and mutants started then and ended about 14 minutes after the test step. CI's time on an idle machine has not been measured. After that run the documents, the mutant table's note of a waived row, the gate-level test list and the reasons of the model BER test's known failures changed, and the model studies and the float64 DRSD models now share their MMSE slicer, prior records and SIC steps. The float64 models give the same LLRs as before, bit for bit, on 320 random cases, and the model tests that use the shared code were run again alone (`dv/model/test_drsd.py`, `test_drsd_pair.py`, `test_drsd_order.py`, `test_drsd_prior.py`, `test_drsd_ber.py`, `test_drsd_pair_figures.py`, `test_drsd_wordlength.py`, `test_drsd_flag_and_candidates.py`, `test_vector_sinr.py` and `test_wordlength.py`), each passing or failing as listed. The top-level tests that call the float64 models were not run again.
 
 | target | what it runs | last full run |
 |---|---|---|
