@@ -17,7 +17,7 @@ TAIL_LINES = 60
 def summary(name, lines):
     """Lines of a passing step's log that go to the CI log."""
     if name == "test":
-        closing = [line for line in lines if re.search(r"\d+ (passed|failed)", line)][-1:]
+        closing = [line for line in lines if re.match(r"=*\s*\d+ (passed|failed)\b.* in \d", line)]
         return [line for line in lines if line.startswith("built ")] + closing
     return [line for line in lines if line.startswith(f"{name}:")]
 
