@@ -152,7 +152,7 @@ gate-reset: $(GATE_DIR)/synth/$(TOP).v
 # The build and the tests run under a cap on resident memory, because the simulator reserves
 # far more address space than it uses and a limit on virtual memory stops it early.
 GATE_TOP_DIR = $(GATE_DIR)/top
-GATE_TOP_MEMORY ?= 18
+GATE_TOP_MEMORY ?= 21
 GATE_TOP_JOBS ?= 2
 COCOTB_SHARE = $(shell cocotb-config --share)
 COCOTB_LIBS = $(shell cocotb-config --lib-dir)

@@ -926,6 +926,7 @@ A copy of the testbench with ``rst_n`` never asserted fails on unknown ``tready`
 
 The netlist passed again after the inverter's input registers were merged (60 s, 2.7 GB of resident memory), again on the RTL of release 1.0 (commit 434b84b, 2,055,881 cells), and on the RTL with the MMSE path with priors (commit 909bcd3, 2,420,670 cells), where the testbench also drives the prior stream's ports idle and checks that ``s_axis_prior_tready`` is known and low in reset.
 
-``make gate-top`` runs one MMSE and one DRSD top-level test and the IDD loop of each mode on the same netlist under cocotb (verification section).
+``make gate-top`` runs one MMSE, one DRSD and one pair mode top-level test and the IDD loop of each mode on the same netlist under cocotb (verification section).
 On the netlist of release 1.0 the first two passed, with every record bit-exact, after a build that peaked at 14.4 GB of resident memory, in 158 s in all.
 On the netlist of commit 909bcd3 the build peaked at 16.2 GB, the first two and ``idd_mmse`` passed, and ``idd_drsd`` in 822 s.
+On the netlist of the pair mode RTL (commit ed790a4, 2,674,757 cells) ``make gate-reset`` passed, the build of ``make gate-top`` peaked at 18.9 GB, and all six of its tests passed, among them a pair mode packet with repasses and priors and the pair mode IDD loop.

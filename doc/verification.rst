@@ -631,17 +631,18 @@ A planted assertion that fails after three records stopped ``back_to_back`` ther
 Top-level tests on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-top`` runs ``streams_and_constellations`` of ``dv/top/test_top.py``, ``drsd_streams_and_constellations`` of ``dv/top/test_drsd.py`` and ``idd_mmse`` and ``idd_drsd`` of ``dv/top/test_idd.py`` (a first pass and a pass with priors in each mode) under cocotb on the netlist that ``make gate-reset`` synthesizes.
+``make gate-top`` runs ``streams_and_constellations`` of ``dv/top/test_top.py``, ``drsd_streams_and_constellations`` of ``dv/top/test_drsd.py``, ``pair_bit_exact`` of ``dv/top/test_pair.py`` (first passes and repasses with priors in pair mode) and ``idd_mmse``, ``idd_drsd`` and ``idd_pair`` of ``dv/top/test_idd.py`` (a first pass and a pass with priors in each mode) under cocotb on the netlist that ``make gate-reset`` synthesizes.
 Between them they send every constellation and stream count of the build in both modes with random output backpressure, and they compare every record bit for bit with the bit-true model and every completion with the model's.
 The netlist is compiled with the platform's cell models and the RAM macros' models in ``rtl/lib/macros``, and every flop starts from a random value.
 Only the ports of ``gmd_top`` are visible, so no checker is bound and the tests that read internal signals cannot run on it.
 The build parameters reach the testbench as plusargs.
 The target reads the results file of each test and fails unless both ran and passed.
 
-The build and the tests run under a cap on resident memory (``GATE_TOP_MEMORY``, 18 GB by default), which also stops them when the machine runs low.
+The build and the tests run under a cap on resident memory (``GATE_TOP_MEMORY``, 21 GB by default, because the build of the pair mode netlist peaked at 18.9 GB), which also stops them when the machine runs low.
 The small build's netlist of the RTL of commit 3f82c8e (2,112,491 cells) passes.
 With the machine otherwise idle, ``make gate-top GATE_TOP_MEMORY=20`` compiled it in about 2 minutes at a peak of 14.6 GB, and ``streams_and_constellations`` and ``drsd_streams_and_constellations`` passed in 5 s and 7 s.
 On the netlist of commit 909bcd3 (2,420,670 cells), ``make gate-top GATE_TOP_MEMORY=21`` compiled at a peak of 16.2 GB (a cap of 16 GB had stopped it). ``streams_and_constellations`` and ``drsd_streams_and_constellations`` passed in 25 s and 39 s, ``idd_mmse`` in 431 s and ``idd_drsd`` in 822 s, every record bit-exact against the model.
+On the netlist of the pair mode RTL (commit ed790a4, 2,674,757 cells), ``make gate-top GATE_TOP_MEMORY=21`` compiled at a peak of 18.9 GB and all six tests passed with every record bit-exact: the first two in 15 s and 23 s, ``idd_mmse`` in 338 s, ``idd_drsd`` in 686 s, ``pair_bit_exact`` (1,920 records of 12 chains) in 186 s and ``idd_pair`` in 1,275 s, whose coded BER went from 2.86e-2 to 0 at 16-QAM and from 2.48e-2 to 0 at 64-QAM as on the RTL. The simulation held under 1 GB, and the whole target took 44 minutes.
 Under a cap of 12 GB, while other jobs shared the machine, the compile was stopped after 90 s, and the simulator's event-driven mode under cocotb passed the same cap before the first clock edge (``tools/README.rst`` has the measurements).
 The same compiled netlist with the large build's plusargs fails ``streams_and_constellations``, so a mismatch between the netlist and the model fails the target.
 
@@ -1220,4 +1221,4 @@ Not yet run
 
 * The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation only.
 * The long runs (``GMD_LONG=1``) are made by hand, so a later change is not checked by them until they are run again.
-* Four top-level tests run on the small build's netlist (``make gate-top``), without checkers, and no test runs on a routed netlist.
+* Six top-level tests run on the small build's netlist (``make gate-top``), without checkers, and no test runs on a routed netlist.

@@ -221,6 +221,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 | the same two and the IDD loop of each mode (a first pass and a pass with priors) on the small build's netlist of commit 909bcd3 | 4 of 4 pass, every record bit-exact (`idd_mmse` 431 s, `idd_drsd` 822 s) | all pass | `make gate-top` |
+| the same four, a pair mode packet (`pair_bit_exact`: 12 chains of 60 first passes and repasses with priors, 2 to 4 streams) and the pair mode IDD loop (`idd_pair`) on the small build's netlist of the pair mode RTL (commit ed790a4, 2,674,757 cells) | 6 of 6 pass, every record bit-exact (`pair_bit_exact` 1,920 records in 186 s, `idd_pair` in 1,275 s with the same coded BER as the RTL, 16-QAM 2.86e-2 to 0 and 64-QAM 2.48e-2 to 0) | all pass | `make gate-top` |
+| handshake and status outputs of the same netlist from unknown values through reset | all known, all but `pslverr` low during reset and in the first cycle after `rst_n` rises | known | `make gate-reset` |
 | handshake and status outputs of the small build's netlist of commit 909bcd3, with the prior stream's ports, from unknown values through reset | all known, all but `pslverr` low during reset | known | `make gate-reset` |
 | the same on the netlist of commit b03a46b (2,429,028 cells), with the inverter's registered reset | all known, all but `pslverr` low during reset and in the first cycle after `rst_n` rises | known | `make gate-reset` |
 
@@ -249,7 +251,7 @@ Limitations:
 - The SIC lane array is laid out as its coefficient tables and one lane, the inverter unit by unit, and the top level not at all (`make pnr`). Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. `doc/physical.rst` gives the RTL commit of every row.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
 - Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after their layouts before pair mode, not measured again on the pair mode layouts. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
-- `make gate-top` needs about 17 GB of memory for the small build's netlist (16.2 GB peak while it compiles on commit 909bcd3), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). Its test list has held `pair_bit_exact` and `idd_pair` since commit ed790a4, but it has not been run on the pair mode RTL, so no pair vector has run on a netlist.
+- `make gate-top` needs about 19 GB of memory for the small build's netlist (18.9 GB peak while it compiles on commit ed790a4, where the simulation itself takes under 1 GB), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
 - The sequencer holds at most two prior records ahead of their vectors and takes the next pass's priors only once the pass before it has all of its own, so the upstream must offer the vector and prior streams side by side (interface, "Prior stream").
