@@ -24,10 +24,10 @@ module gmd_perm_chol_chk
   localparam int unsigned LAST_BEAT = CHOL_LATENCY + ROT_PERIOD * (ROTATIONS - 1);
 
   // STREAM AND ROTATION COUNTS, KEPT LIKE THE UNIT'S RING
-  logic [CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
-  logic [CHOL_RING-1:0][STREAM_CNT_W-1:0] rotations_at;
-  logic [CHOL_RING-1:0]                   pair_at;
-  logic [STREAM_CNT_W-1:0]                gram_rotations;
+  logic [   CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
+  logic [   CHOL_RING-1:0][STREAM_CNT_W-1:0] rotations_at;
+  logic [   CHOL_RING-1:0]                   pair_at;
+  logic [STREAM_CNT_W-1:0]                   gram_rotations;
 
   always_comb begin
     if (!gram_pair) gram_rotations = gram_streams;
@@ -47,24 +47,26 @@ module gmd_perm_chol_chk
   assign unused_sc = ^gram_sc[SC_W-1:RING_AW-1];
 
   // ORDER HISTORY
-  logic [  LAST_BEAT:1]                   order_age;
-  logic [  LAST_BEAT:1][        SC_W-1:0] order_sc_age;
-  logic [  LAST_BEAT:1][STREAM_CNT_W-1:0] order_streams_age;
-  logic [  LAST_BEAT:1][STREAM_CNT_W-1:0] order_rotations_age;
-  logic [  LAST_BEAT:1]                   order_pair_age;
-  logic [SC_PERIOD-1:1]                   recent;
-  logic [STREAM_CNT_W-1:0]                streams;
-  logic [STREAM_CNT_W-1:0]                rotations;
-  logic                                   pair;
+  logic [     LAST_BEAT:1]                   order_age;
+  logic [     LAST_BEAT:1][        SC_W-1:0] order_sc_age;
+  logic [     LAST_BEAT:1][STREAM_CNT_W-1:0] order_streams_age;
+  logic [     LAST_BEAT:1][STREAM_CNT_W-1:0] order_rotations_age;
+  logic [     LAST_BEAT:1]                   order_pair_age;
+  logic [   SC_PERIOD-1:1]                   recent;
+  logic [STREAM_CNT_W-1:0]                   streams;
+  logic [STREAM_CNT_W-1:0]                   rotations;
+  logic                                      pair;
 
   always_ff @(posedge clk) begin
     if (!rst_n) order_age <= '0;
     else order_age <= {order_age[LAST_BEAT-1:1], order_valid};
     order_sc_age <= {order_sc_age[LAST_BEAT-1:1], order_sc};
-    order_streams_age <= {order_streams_age[LAST_BEAT-1:1],
-                          streams_at[{order_bank, order_sc[RING_AW-2:0]}]};
-    order_rotations_age <= {order_rotations_age[LAST_BEAT-1:1],
-                            rotations_at[{order_bank, order_sc[RING_AW-2:0]}]};
+    order_streams_age <= {
+      order_streams_age[LAST_BEAT-1:1], streams_at[{order_bank, order_sc[RING_AW-2:0]}]
+    };
+    order_rotations_age <= {
+      order_rotations_age[LAST_BEAT-1:1], rotations_at[{order_bank, order_sc[RING_AW-2:0]}]
+    };
     order_pair_age <= {order_pair_age[LAST_BEAT-1:1], pair_at[{order_bank, order_sc[RING_AW-2:0]}]};
   end
 
@@ -78,16 +80,16 @@ module gmd_perm_chol_chk
   always_comb begin
     beat_due = 1'b0;
     beat_rot = '0;
-    beat_sc  = '0;
-    streams  = '0;
+    beat_sc = '0;
+    streams = '0;
     rotations = '0;
     pair = 1'b0;
     for (int r = 0; r < int'(ROTATIONS); r++) begin
       if (order_age[CHOL_LATENCY+ROT_PERIOD*r]) begin
         beat_due = 1'b1;
         beat_rot = 2'(r);
-        beat_sc  = order_sc_age[CHOL_LATENCY+ROT_PERIOD*r];
-        streams  = order_streams_age[CHOL_LATENCY+ROT_PERIOD*r];
+        beat_sc = order_sc_age[CHOL_LATENCY+ROT_PERIOD*r];
+        streams = order_streams_age[CHOL_LATENCY+ROT_PERIOD*r];
         rotations = order_rotations_age[CHOL_LATENCY+ROT_PERIOD*r];
         pair = order_pair_age[CHOL_LATENCY+ROT_PERIOD*r];
       end
@@ -154,19 +156,19 @@ module gmd_perm_chol_chk
 endmodule
 
 bind gmd_perm_chol gmd_perm_chol_chk u_perm_chol_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .gram_valid  (gram.valid),
-    .gram_bank   (gram.tag.bank),
-    .gram_sc     (gram.tag.sc),
-    .gram_streams(gram.tag.num_streams),
-    .gram_pair   (gram.tag.pair),
-    .order_valid (order.valid),
-    .order_bank  (order.bank),
-    .order_sc    (order.sc),
-    .chol_valid  (chol.valid),
-    .chol_rot    (chol.rot),
-    .chol_sc     (chol.sc),
-    .chol_factor (chol.factor),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .gram_valid   (gram.valid),
+    .gram_bank    (gram.tag.bank),
+    .gram_sc      (gram.tag.sc),
+    .gram_streams (gram.tag.num_streams),
+    .gram_pair    (gram.tag.pair),
+    .order_valid  (order.valid),
+    .order_bank   (order.bank),
+    .order_sc     (order.sc),
+    .chol_valid   (chol.valid),
+    .chol_rot     (chol.rot),
+    .chol_sc      (chol.sc),
+    .chol_factor  (chol.factor),
     .chol_lambda_d(chol.lambda_d)
 );
