@@ -3,25 +3,28 @@ module gmd_perm_chol_chk
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          gram_valid,
-    input logic                          gram_bank,
-    input logic       [        SC_W-1:0] gram_sc,
-    input logic       [STREAM_CNT_W-1:0] gram_streams,
-    input logic                          gram_pair,
-    input logic                          order_valid,
-    input logic                          order_bank,
-    input logic       [        SC_W-1:0] order_sc,
-    input logic                          chol_valid,
-    input logic       [             1:0] chol_rot,
-    input logic       [        SC_W-1:0] chol_sc,
-    input rot_state_t                    chol_factor,
-    input logic       [         P_W-1:0] chol_lambda_d
+    input logic clk,
+    input logic rst_n,
+    input logic gram_valid,
+    input logic gram_bank,
+    input logic [SC_W-1:0] gram_sc,
+    input logic [STREAM_CNT_W-1:0] gram_streams,
+    input logic gram_pair,
+    input logic order_valid,
+    input logic order_bank,
+    input logic [SC_W-1:0] order_sc,
+    input logic [LAYERS-1:0][LAYER_IDX_W-1:0] order_order,  // used streams strongest first
+    input logic chol_valid,
+    input logic [1:0] chol_rot,
+    input logic [SC_W-1:0] chol_sc,
+    input rot_state_t chol_factor,
+    input logic [P_W-1:0] chol_lambda_d
 );
 
   localparam int unsigned RING_AW = $clog2(CHOL_RING);
   localparam int unsigned LAST_BEAT = CHOL_LATENCY + ROT_PERIOD * (ROTATIONS - 1);
+
+  typedef logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm_t;
 
   // STREAM AND ROTATION COUNTS, KEPT LIKE THE UNIT'S RING
   logic [   CHOL_RING-1:0][STREAM_CNT_W-1:0] streams_at;
@@ -47,15 +50,17 @@ module gmd_perm_chol_chk
   assign unused_sc = ^gram_sc[SC_W-1:RING_AW-1];
 
   // ORDER HISTORY
-  logic [     LAST_BEAT:1]                   order_age;
-  logic [     LAST_BEAT:1][        SC_W-1:0] order_sc_age;
-  logic [     LAST_BEAT:1][STREAM_CNT_W-1:0] order_streams_age;
-  logic [     LAST_BEAT:1][STREAM_CNT_W-1:0] order_rotations_age;
-  logic [     LAST_BEAT:1]                   order_pair_age;
-  logic [   SC_PERIOD-1:1]                   recent;
-  logic [STREAM_CNT_W-1:0]                   streams;
-  logic [STREAM_CNT_W-1:0]                   rotations;
-  logic                                      pair;
+  logic  [     LAST_BEAT:1]                   order_age;
+  logic  [     LAST_BEAT:1][        SC_W-1:0] order_sc_age;
+  logic  [     LAST_BEAT:1][STREAM_CNT_W-1:0] order_streams_age;
+  logic  [     LAST_BEAT:1][STREAM_CNT_W-1:0] order_rotations_age;
+  logic  [     LAST_BEAT:1]                   order_pair_age;
+  perm_t [     LAST_BEAT:1]                   order_list_age;
+  logic  [   SC_PERIOD-1:1]                   recent;
+  logic  [STREAM_CNT_W-1:0]                   streams;
+  logic  [STREAM_CNT_W-1:0]                   rotations;
+  logic                                       pair;
+  perm_t                                      beat_order;
 
   always_ff @(posedge clk) begin
     if (!rst_n) order_age <= '0;
@@ -68,6 +73,7 @@ module gmd_perm_chol_chk
       order_rotations_age[LAST_BEAT-1:1], rotations_at[{order_bank, order_sc[RING_AW-2:0]}]
     };
     order_pair_age <= {order_pair_age[LAST_BEAT-1:1], pair_at[{order_bank, order_sc[RING_AW-2:0]}]};
+    order_list_age <= {order_list_age[LAST_BEAT-1:1], order_order};
   end
 
   assign recent = order_age[SC_PERIOD-1:1];
@@ -84,6 +90,7 @@ module gmd_perm_chol_chk
     streams = '0;
     rotations = '0;
     pair = 1'b0;
+    beat_order = '0;
     for (int r = 0; r < int'(ROTATIONS); r++) begin
       if (order_age[CHOL_LATENCY+ROT_PERIOD*r]) begin
         beat_due = 1'b1;
@@ -92,6 +99,7 @@ module gmd_perm_chol_chk
         streams = order_streams_age[CHOL_LATENCY+ROT_PERIOD*r];
         rotations = order_rotations_age[CHOL_LATENCY+ROT_PERIOD*r];
         pair = order_pair_age[CHOL_LATENCY+ROT_PERIOD*r];
+        beat_order = order_list_age[CHOL_LATENCY+ROT_PERIOD*r];
       end
     end
   end
@@ -139,6 +147,55 @@ module gmd_perm_chol_chk
       chol_factor.perm[LAYERS-1], ROT_PERIOD
   ));
 
+  // Pairing rule: b and a of the rotation in layers 3 and 2, the hard streams from layer 1 down
+  // in V-BLAST order, the unused streams from layer 0 up in index order.
+  function automatic perm_t pair_rule(input perm_t order, input logic [STREAM_CNT_W-1:0] count,
+                                      input logic [1:0] rot);
+    perm_t perm;
+    int    soft_b;
+    int    soft_a;
+    int    layer;
+    case (count)
+      STREAM_CNT_W'(4): begin
+        soft_b = (rot == 2'd0) ? int'(order[0]) : int'(order[1]);
+        soft_a = (rot == 2'd0) ? int'(order[3]) : int'(order[2]);
+      end
+      STREAM_CNT_W'(3): begin
+        soft_b = (rot == 2'd0) ? int'(order[0]) : int'(order[2]);
+        soft_a = (rot == 2'd0) ? int'(order[2]) : int'(order[1]);
+      end
+      default: begin
+        soft_b = int'(order[0]);
+        soft_a = int'(order[1]);
+      end
+    endcase
+    perm = '0;
+    perm[LAYERS-1] = LAYER_IDX_W'(soft_b);
+    perm[LAYERS-2] = LAYER_IDX_W'(soft_a);
+    layer = LAYERS - 3;
+    for (int k = 0; k < LAYERS; k++) begin
+      if (k < int'(count) && int'(order[k]) != soft_b && int'(order[k]) != soft_a) begin
+        perm[layer] = order[k];
+        layer--;
+      end
+    end
+    layer = 0;
+    for (int stream = 0; stream < LAYERS; stream++) begin
+      if (stream >= int'(count)) begin
+        perm[layer] = LAYER_IDX_W'(stream);
+        layer++;
+      end
+    end
+    return perm;
+  endfunction
+
+  pair_layer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chol_valid && pair && STREAM_CNT_W'(chol_rot) < rotations
+      |-> chol_factor.perm == pair_rule(
+      beat_order, streams, chol_rot
+  ));
+
   // A used layer's pivot is at least lambda_D, so only a zero lambda_D leaves a zero r_ii.
   for (genvar i = 0; i < LAYERS; i++) begin : g_layer
     used_layer_diagonal :
@@ -166,6 +223,7 @@ bind gmd_perm_chol gmd_perm_chol_chk u_perm_chol_chk (
     .order_valid  (order.valid),
     .order_bank   (order.bank),
     .order_sc     (order.sc),
+    .order_order  (order.order),
     .chol_valid   (chol.valid),
     .chol_rot     (chol.rot),
     .chol_sc      (chol.sc),
