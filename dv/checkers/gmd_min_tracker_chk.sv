@@ -284,6 +284,78 @@ module gmd_min_tracker_chk
       in_valid, MIN_STAGE
   ) |-> hard_side_ok);
 
+  // PARTITION MINIMA
+  // Every one of the 24 minima is rebuilt from the candidates: slot j of layer 3 while j < 2 c_b,
+  // slot j of layer 2 while j < 2 c_a, over all slices of a pair rotation.
+  typedef logic [1:0][SOFT_SLOTS-1:0] side_found_t;
+  typedef aug_metric_t [1:0][SOFT_SLOTS-1:0] side_value_t;
+
+  side_found_t part_found_new;
+  side_value_t part_value_new;
+  side_found_t part_found_acc;
+  side_value_t part_value_acc;
+  side_found_t part_found_q   [1:MIN_STAGE];
+  side_value_t part_value_q   [1:MIN_STAGE];
+  logic        partition_ok;
+
+  always_comb begin
+    logic                  carry;
+    logic [SOFT_SLOTS-1:0] bits;
+    logic [SOFT_SLOTS-1:0] live;
+    carry = in_pair && in_slice != '0;
+    part_found_new = carry ? part_found_acc : '0;
+    part_value_new = part_value_acc;
+    for (int j = 0; j < SLOTS; j++) begin
+      live[j]       = j < 2 * int'(axis_bits(in_qam));
+      live[SLOTS+j] = j < 2 * int'(axis_bits(in_qam2));
+    end
+    for (int k = 0; k < MAX_CANDS; k++) begin
+      bits = {
+        label_bits(in_cand2[k], axis_bits(in_qam2)), label_bits(in_cand[k], axis_bits(in_qam))
+      };
+      for (int j = 0; j < SOFT_SLOTS; j++) begin
+        if (in_cand_valid[k] && live[j] && (!part_found_new[bits[j]][j] || $signed(
+                in_metric[k]
+            ) < $signed(
+                part_value_new[bits[j]][j]
+            ))) begin
+          part_found_new[bits[j]][j] = 1'b1;
+          part_value_new[bits[j]][j] = in_metric[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      part_found_acc <= part_found_new;
+      part_value_acc <= part_value_new;
+    end
+    part_found_q[1] <= part_found_new;
+    part_value_q[1] <= part_value_new;
+    for (int stage = 2; stage <= MIN_STAGE; stage++) begin
+      part_found_q[stage] <= part_found_q[stage-1];
+      part_value_q[stage] <= part_value_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    partition_ok = 1'b1;
+    for (int j = 0; j < SOFT_SLOTS; j++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (min_found[p][j] != part_found_q[MIN_STAGE][p][j]) partition_ok = 1'b0;
+        if (part_found_q[MIN_STAGE][p][j] && min_value[j][p] != part_value_q[MIN_STAGE][p][j]) begin
+          partition_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  partition_minima :
+  assert property (since_reset >= COUNT_W'(MIN_STAGE) && $past(
+      in_valid, MIN_STAGE
+  ) |-> partition_ok);
+
   // ONE-SIDED BITS
   // A bit with candidates on one side only gets the full-scale LLR of that side, whatever its
   // prior, and a slot with none gets zero.
