@@ -263,9 +263,7 @@ module gmd_drsd_front
       end
     end
 
-    if (!entry_pair) entry_count = vec_q.tag.num_streams;
-    else if (vec_q.tag.num_streams > STREAM_CNT_W'(2)) entry_count = STREAM_CNT_W'(PAIR_ROTATIONS);
-    else entry_count = STREAM_CNT_W'(1);
+    entry_count = rotations_made(entry_pair, vec_q.tag.num_streams);
 
     entry_state = vec_q.rots[entry_rot];
 

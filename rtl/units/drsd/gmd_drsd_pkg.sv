@@ -150,6 +150,14 @@ package gmd_drsd_pkg;
     return k * (32 * num_rx + 6);
   endfunction
 
+  // Rotations of a vector: one per stream, or in pair mode one per soft pair
+  function automatic logic [STREAM_CNT_W-1:0] rotations_made(
+      input logic pair, input logic [STREAM_CNT_W-1:0] num_streams);
+    if (!pair) return num_streams;
+    if (num_streams > STREAM_CNT_W'(2)) return STREAM_CNT_W'(PAIR_ROTATIONS);
+    return STREAM_CNT_W'(1);
+  endfunction
+
   // Layer order of pair rotation rot (DRSD pair mode, "Pairs and layers"). order holds the used
   // streams strongest first.
   function automatic logic [LAYERS-1:0][LAYER_IDX_W-1:0] pair_layer_perm(

@@ -129,14 +129,6 @@ module gmd_perm_chol
     return perm;
   endfunction
 
-  // A pair subcarrier makes one rotation per soft pair, the other form one per stream.
-  function automatic logic [STREAM_CNT_W-1:0] rotations_made(
-      input logic pair, input logic [STREAM_CNT_W-1:0] num_streams);
-    if (!pair) return num_streams;
-    if (num_streams > STREAM_CNT_W'(2)) return STREAM_CNT_W'(PAIR_ROTATIONS);
-    return STREAM_CNT_W'(1);
-  endfunction
-
   logic [LAYERS-1:0] read_used;
   logic [   P_W-1:0] read_max;
 
