@@ -57,19 +57,19 @@ module gmd_drsd_front
   } vec_t;
 
   typedef struct packed {
-    logic [1:0]                   rot;
-    logic                         last_rot;
-    logic [LAYERS-1:0]            layer_used;
-    logic [LAYERS-1:0][QAM_W-1:0] layer_qam;
+    logic [1:0]                         rot;
+    logic                               last_rot;
+    logic [LAYERS-1:0]                  layer_used;
+    logic [LAYERS-1:0][QAM_W-1:0]       layer_qam;
     logic [LAYERS-1:0][LAYER_IDX_W-1:0] perm;
-    coef_t [LAYERS-1:0]           r_diag;
-    coef_cplx_t [OFF_PAIRS-1:0]   r_off;
-    sub_r_cplx_t [OFF_PAIRS-1:0]  r_sub;
-    logic [P_W-1:0]               lambda;
-    ufloat_t                      lambda_inv;
-    logic                         ill;
-    vec_tag_t                     tag;
-    logic [PRIOR_ADDR_W-1:0]      prior_slot;
+    coef_t [LAYERS-1:0]                 r_diag;
+    coef_cplx_t [OFF_PAIRS-1:0]         r_off;
+    sub_r_cplx_t [OFF_PAIRS-1:0]        r_sub;
+    logic [P_W-1:0]                     lambda;
+    ufloat_t                            lambda_inv;
+    logic                               ill;
+    vec_tag_t                           tag;
+    logic [PRIOR_ADDR_W-1:0]            prior_slot;
   } side_t;
 
   // Factor entry mant x 2^(r_exp + offset), rounded half up
@@ -113,50 +113,50 @@ module gmd_drsd_front
     return length;
   endfunction
 
-  logic    [  WORD_W-1:0]                          word0_q;
-  logic    [2*WORD_W-1:0]                          full_state;
-  vec_t                                            vec_q;
-  logic    [ROTATIONS-1:0]                         seq_q;
-  logic    [PAIR_SPAN-1:0]                         pair_seq_q;
-  logic    [       1:0]                            entry_rot;
-  logic                                            entry_live;
-  logic                                            entry_pair;
-  logic    [STREAM_CNT_W-1:0]                      entry_count;  // rotations of the vector
-  rot_state_t                                      entry_state;
-  side_t                                           entry;
+  logic [WORD_W-1:0] word0_q;
+  logic [2*WORD_W-1:0] full_state;
+  vec_t vec_q;
+  logic [ROTATIONS-1:0] seq_q;
+  logic [PAIR_SPAN-1:0] pair_seq_q;
+  logic [1:0] entry_rot;
+  logic entry_live;
+  logic entry_pair;
+  logic [STREAM_CNT_W-1:0] entry_count;  // rotations of the vector
+  rot_state_t entry_state;
+  side_t entry;
 
   // Fields that are no longer needed downstream are dropped by synthesis.
   // verilator lint_off UNUSEDSIGNAL
-  side_t                                           side_q         [0:OUT_STAGE];
+  side_t side_q[0:OUT_STAGE];
   // verilator lint_on UNUSEDSIGNAL
-  logic    [ OUT_STAGE:0]                          valid_q;
+  logic [OUT_STAGE:0] valid_q;
 
-  logic    [    LAYERS-1:0][NUM_RX-1:0][CPLX_W-1:0] mf_rows;
-  logic    [    LAYERS-1:0][HW_EXP_W-1:0]          mf_hw_exp;
-  logic                                            mf_valid;
-  logic    [LAYER_IDX_W-1:0]                       mf_stream;
-  sub_cplx_t                                       mf_b;
-  sub_cplx_t [  LAYERS-2:0]                        b_early_q;
-  sub_cplx_t [  LAYERS-1:0]                        b_q;
-  sub_cplx_t [  LAYERS-1:0]                        b_layer_q;
-  sub_cplx_t [  LAYERS-1:0]                        b_rot;
-  rinv_t   [    LAYERS-1:0]                        r_inv_q;
+  logic [LAYERS-1:0][NUM_RX-1:0][CPLX_W-1:0] mf_rows;
+  logic [LAYERS-1:0][HW_EXP_W-1:0] mf_hw_exp;
+  logic mf_valid;
+  logic [LAYER_IDX_W-1:0] mf_stream;
+  sub_cplx_t mf_b;
+  sub_cplx_t [LAYERS-2:0] b_early_q;
+  sub_cplx_t [LAYERS-1:0] b_q;
+  sub_cplx_t [LAYERS-1:0] b_layer_q;
+  sub_cplx_t [LAYERS-1:0] b_rot;
+  rinv_t [LAYERS-1:0] r_inv_q;
 
-  z_cplx_t [    LAYERS-1:0]                        rot_z;
-  coef_t   [    LAYERS-1:0]                        rot_g;
-  coef_t   [    LAYERS-1:0]                        rot_s;
-  coef_cplx_t [OFF_PAIRS-1:0]                      rot_rho;
-  logic    [    LAYERS-1:0][MU_W-1:0]              rot_mu;
+  z_cplx_t [LAYERS-1:0] rot_z;
+  coef_t [LAYERS-1:0] rot_g;
+  coef_t [LAYERS-1:0] rot_s;
+  coef_cplx_t [OFF_PAIRS-1:0] rot_rho;
+  logic [LAYERS-1:0][MU_W-1:0] rot_mu;
 
-  slot_prior_t [ROTATIONS-1:0]                     prior_in;
-  slot_prior_t [ROTATIONS-1:0]                     prior_vec;
-  slot_prior_t [ROTATIONS-1:0]                     prior_ring     [PRIOR_DEPTH];
-  logic    [PRIOR_ADDR_W-1:0]                      prior_waddr;
-  slot_prior_t [LAYERS-1:0]                        rot_prior;
-  logic    [R_LS_W-1:0]                            r_ls_q;
-  logic    [LAMBDA_HALF+R_LS_W-1:0]                scale_lo_q;
-  logic    [LAMBDA_HALF+R_LS_W-1:0]                scale_hi_q;
-  logic    [F_W-1:0]                               rot_scale;
+  slot_prior_t [ROTATIONS-1:0] prior_in;
+  slot_prior_t [ROTATIONS-1:0] prior_vec;
+  slot_prior_t [ROTATIONS-1:0] prior_ring[PRIOR_DEPTH];
+  logic [PRIOR_ADDR_W-1:0] prior_waddr;
+  slot_prior_t [LAYERS-1:0] rot_prior;
+  logic [R_LS_W-1:0] r_ls_q;
+  logic [LAMBDA_HALF+R_LS_W-1:0] scale_lo_q;
+  logic [LAMBDA_HALF+R_LS_W-1:0] scale_hi_q;
+  logic [F_W-1:0] rot_scale;
 
   // STATE WORDS
   always_ff @(posedge clk) begin
@@ -263,9 +263,9 @@ module gmd_drsd_front
       end
     end
 
-    entry_count = rotations_made(entry_pair, vec_q.tag.num_streams);
+    entry_count      = rotations_made(entry_pair, vec_q.tag.num_streams);
 
-    entry_state = vec_q.rots[entry_rot];
+    entry_state      = vec_q.rots[entry_rot];
 
     entry.rot        = entry_rot;
     entry.last_rot   = {2'b00, entry_rot} == entry_count - 1'b1;
@@ -281,16 +281,30 @@ module gmd_drsd_front
       entry.r_diag[i]     = scale_r($signed({1'b0, entry_state.r_diag[i]}), entry_state.r_exp);
     end
     for (int m = 0; m < OFF_PAIRS; m++) begin
-      entry.r_off[m].re = scale_r($signed({entry_state.r_off[m][R_MANT_W-1], entry_state.r_off[m][R_MANT_W-1:0]}),
-                                  entry_state.r_exp);
-      entry.r_off[m].im = scale_r($signed({entry_state.r_off[m][2*R_MANT_W-1],
-                                           entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}),
-                                  entry_state.r_exp);
-      entry.r_sub[m].re = scale_sub($signed({entry_state.r_off[m][R_MANT_W-1], entry_state.r_off[m][R_MANT_W-1:0]}),
-                                    entry_state.r_exp);
-      entry.r_sub[m].im = scale_sub($signed({entry_state.r_off[m][2*R_MANT_W-1],
-                                             entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}),
-                                    entry_state.r_exp);
+      entry.r_off[m].re = scale_r(
+        $signed(
+            {entry_state.r_off[m][R_MANT_W-1], entry_state.r_off[m][R_MANT_W-1:0]}
+        ),
+        entry_state.r_exp
+      );
+      entry.r_off[m].im = scale_r(
+        $signed(
+            {entry_state.r_off[m][2*R_MANT_W-1], entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}
+        ),
+        entry_state.r_exp
+      );
+      entry.r_sub[m].re = scale_sub(
+        $signed(
+            {entry_state.r_off[m][R_MANT_W-1], entry_state.r_off[m][R_MANT_W-1:0]}
+        ),
+        entry_state.r_exp
+      );
+      entry.r_sub[m].im = scale_sub(
+        $signed(
+            {entry_state.r_off[m][2*R_MANT_W-1], entry_state.r_off[m][2*R_MANT_W-1:R_MANT_W]}
+        ),
+        entry_state.r_exp
+      );
     end
   end
 
@@ -298,14 +312,14 @@ module gmd_drsd_front
   // 1 / r_ii comes from the stored r_ii by the inverter's Newton-Raphson reciprocal. A mantissa
   // that is a power of two skips it, because the reciprocal of exactly 0.5 saturates.
   for (genvar i = 0; i < LAYERS; i++) begin : g_recip
-    logic [BETA_W-1:0]                beta;
-    logic [R_MANT_W-1:0]              norm;
-    logic [R_MANT_W-1:0]              recip_x;
-    logic signed [RINV_EXP_W-1:0]     recip_exp;
-    logic [1:0]                       recip_kind;  // {zero, power of two}
-    logic signed [RINV_EXP_W-1:0]     done_exp;
-    logic [1:0]                       done_kind;
-    logic [RINV_W-1:0]                recip_y;
+    logic        [    BETA_W-1:0] beta;
+    logic        [  R_MANT_W-1:0] norm;
+    logic        [  R_MANT_W-1:0] recip_x;
+    logic signed [RINV_EXP_W-1:0] recip_exp;
+    logic        [           1:0] recip_kind;  // {zero, power of two}
+    logic signed [RINV_EXP_W-1:0] done_exp;
+    logic        [           1:0] done_kind;
+    logic        [    RINV_W-1:0] recip_y;
 
     assign beta = bitlen(entry_state.r_diag[i]);
     assign norm = entry_state.r_diag[i] << (BETA_W'(R_MANT_W) - beta);
@@ -407,21 +421,21 @@ module gmd_drsd_front
   end
 
   // OUTPUT
-  assign rot.valid             = valid_q[OUT_STAGE];
-  assign rot.tag               = side_q[OUT_STAGE].tag;
-  assign rot.rot.perm          = side_q[OUT_STAGE].perm;
-  assign rot.rot.rot           = side_q[OUT_STAGE].rot;
-  assign rot.rot.last_rot      = side_q[OUT_STAGE].last_rot;
-  assign rot.rot.layer_used    = side_q[OUT_STAGE].layer_used;
-  assign rot.rot.layer_qam     = side_q[OUT_STAGE].layer_qam;
-  assign rot.rot.z             = rot_z;
-  assign rot.rot.g             = rot_g;
-  assign rot.rot.s             = rot_s;
-  assign rot.rot.rho           = rot_rho;
-  assign rot.rot.mu            = rot_mu;
-  assign rot.rot.lambda_inv    = side_q[OUT_STAGE].lambda_inv;
-  assign rot.rot.ill           = side_q[OUT_STAGE].ill;
-  assign rot.rot.prior         = rot_prior;
-  assign rot.rot.prior_scale   = rot_scale;
+  assign rot.valid           = valid_q[OUT_STAGE];
+  assign rot.tag             = side_q[OUT_STAGE].tag;
+  assign rot.rot.perm        = side_q[OUT_STAGE].perm;
+  assign rot.rot.rot         = side_q[OUT_STAGE].rot;
+  assign rot.rot.last_rot    = side_q[OUT_STAGE].last_rot;
+  assign rot.rot.layer_used  = side_q[OUT_STAGE].layer_used;
+  assign rot.rot.layer_qam   = side_q[OUT_STAGE].layer_qam;
+  assign rot.rot.z           = rot_z;
+  assign rot.rot.g           = rot_g;
+  assign rot.rot.s           = rot_s;
+  assign rot.rot.rho         = rot_rho;
+  assign rot.rot.mu          = rot_mu;
+  assign rot.rot.lambda_inv  = side_q[OUT_STAGE].lambda_inv;
+  assign rot.rot.ill         = side_q[OUT_STAGE].ill;
+  assign rot.rot.prior       = rot_prior;
+  assign rot.rot.prior_scale = rot_scale;
 
 endmodule

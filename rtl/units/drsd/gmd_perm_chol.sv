@@ -142,7 +142,7 @@ module gmd_perm_chol
 
   perm_t [ROTATIONS-1:0] read_perm;
 
-  // Pair rotations 2 and 3 are never made, so they keep the other form's order.
+  // Pair rotations 2 and 3 are never made and leave as zero factors, so their order is unused.
   always_comb begin
     for (int r = 0; r < int'(ROTATIONS); r++) begin
       if (ring_rdata.pair && r < int'(PAIR_ROTATIONS)) begin
@@ -367,7 +367,9 @@ module gmd_perm_chol
       value.im = '0;
     end else begin
       // Pairs by case, so the pair index never leaves the six entries
-      unique case ({a < b ? a : b, a < b ? b : a})
+      unique case ({
+        a < b ? a : b, a < b ? b : a
+      })
         4'b0001: entry = off[0];
         4'b0010: entry = off[1];
         4'b0011: entry = off[2];
@@ -401,8 +403,8 @@ module gmd_perm_chol
       diag_stream[i]         = issue_second ? rot_perm[BEATS*i+1] : rot_perm[BEATS*i];
       issue_next.acc_diag[i] = acc_t'(hold_diag[diag_stream[i]]) <<< (ACC_FRAC - P_FRAC);
     end
-    issue_next.lambda_d  = hold_lambda_d;
-    issue_next.second    = issue_second;
+    issue_next.lambda_d = hold_lambda_d;
+    issue_next.second   = issue_second;
   end
 
   always_ff @(posedge clk) issue_beat <= issue_next;
