@@ -383,6 +383,100 @@ module gmd_min_tracker_chk
       in_valid, LLR_STAGE
   ) |-> one_side_ok);
 
+  // RECORD ASSEMBLY
+  // Stream r of a one-stream vector takes rotation r's LLRs. A stream of a pair vector takes them
+  // from the first rotation that has it in layer 3 or 2. Streams past the packet's count are zero.
+  localparam int unsigned EXPECT_DEPTH = 4;
+
+  typedef logic [SLOTS-1:0][LLR_W-1:0] stream_llr_t;
+  typedef stream_llr_t [ROTATIONS-1:0] expect_t;
+
+  logic    [  LLR_STAGE:1]                              end_q;
+  logic    [  LLR_STAGE:1]                              end_pair_q;
+  logic    [  LLR_STAGE:1]                              end_last_q;
+  logic    [  LLR_STAGE:1][             1:0]            end_rot_q;
+  logic    [  LLR_STAGE:1][ LAYER_IDX_W-1:0]            end_stream3_q;
+  logic    [  LLR_STAGE:1][ LAYER_IDX_W-1:0]            end_stream2_q;
+  logic    [  LLR_STAGE:1][STREAM_CNT_W-1:0]            end_streams_q;
+  expect_t                                              build_llr;
+  logic    [ROTATIONS-1:0]                              build_done;
+  expect_t                                              next_llr;
+  logic    [ROTATIONS-1:0]                              next_done;
+  expect_t                                              expect_q      [EXPECT_DEPTH];
+  logic    [          2:0]                              expect_count;
+  logic    [          1:0]                              expect_head;
+  logic                                                 expect_push;
+  logic                                                 expect_pop;
+  logic    [    LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] expect_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_q <= '0;
+    end else begin
+      end_q <= {end_q[LLR_STAGE-1:1], rot_end};
+    end
+    end_pair_q    <= {end_pair_q[LLR_STAGE-1:1], in_pair};
+    end_last_q    <= {end_last_q[LLR_STAGE-1:1], in_last_rot};
+    end_rot_q     <= {end_rot_q[LLR_STAGE-1:1], in_rot};
+    end_stream3_q <= {end_stream3_q[LLR_STAGE-1:1], in_perm[LAYERS-1]};
+    end_stream2_q <= {end_stream2_q[LLR_STAGE-1:1], in_perm[LAYERS-2]};
+    end_streams_q <= {end_streams_q[LLR_STAGE-1:1], in_tag.num_streams};
+  end
+
+  always_comb begin
+    next_llr  = build_llr;
+    next_done = build_done;
+    if (!end_pair_q[LLR_STAGE]) begin
+      next_llr[end_rot_q[LLR_STAGE]]  = rot_llr[SLOTS-1:0];
+      next_done[end_rot_q[LLR_STAGE]] = 1'b1;
+    end else begin
+      if (!next_done[end_stream3_q[LLR_STAGE]]) begin
+        next_llr[end_stream3_q[LLR_STAGE]]  = rot_llr[SLOTS-1:0];
+        next_done[end_stream3_q[LLR_STAGE]] = 1'b1;
+      end
+      if (!next_done[end_stream2_q[LLR_STAGE]]) begin
+        next_llr[end_stream2_q[LLR_STAGE]]  = rot_llr[SOFT_SLOTS-1:SLOTS];
+        next_done[end_stream2_q[LLR_STAGE]] = 1'b1;
+      end
+    end
+    for (int stream = 0; stream < ROTATIONS; stream++) begin
+      if (stream >= int'(end_streams_q[LLR_STAGE])) next_llr[stream] = '0;
+    end
+  end
+
+  assign expect_push = end_q[LLR_STAGE] && end_last_q[LLR_STAGE];
+  assign expect_pop  = out_valid && out_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      build_done   <= '0;
+      expect_count <= '0;
+      expect_head  <= '0;
+    end else begin
+      if (end_q[LLR_STAGE]) build_done <= end_last_q[LLR_STAGE] ? '0 : next_done;
+      expect_count <= expect_count + 3'(expect_push) - 3'(expect_pop);
+      if (expect_pop) expect_head <= expect_head + 1'b1;
+    end
+    if (end_q[LLR_STAGE]) build_llr <= next_llr;
+    if (expect_push) expect_q[expect_head+expect_count[1:0]] <= next_llr;
+  end
+
+  always_comb begin
+    expect_half = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int stream;
+      stream = lane + (out_half ? LANES : 0);
+      for (int j = 0; j < SLOTS; j++) begin
+        if (stream < ROTATIONS) expect_half[lane][j] = expect_q[expect_head][stream][j];
+      end
+    end
+  end
+
+  expected_records_bound :
+  assert property (expect_count <= 3'(EXPECT_DEPTH) && !(expect_pop && expect_count == '0));
+  record_llrs_placed :
+  assert property (out_valid |-> expect_count != '0 && out_llr == expect_half);
+
   // RECORD QUEUE
   // Two halves leave per record, so at most one record may wait behind the one leaving.
   queue_never_overflows :
