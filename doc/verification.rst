@@ -1215,6 +1215,91 @@ The long ``throughput`` measured 2.000 cycles per vector over 25,600 vectors in 
 Preprocessing took 8.000 cycles per subcarrier in the large build and 7.961 in the small one, for every packet of both tests.
 The simulated times are equal, so the longer wall time of the second run comes from the shared machine, on which ``drsd_accuracy`` of the small build took 461 s against 150 s in the first.
 
+Pair mode code review
+---------------------
+
+We read the RTL that pair mode added or changed as a whole and held it against the DRSD pair mode section and the DRSD section.
+The reading covered ``gmd_cand_pair`` and its engines, counter unit, estimate unit and generated shape table with its generator, the pair paths of ``gmd_min_tracker``, ``gmd_sic_array``, ``gmd_sic_lane`` and ``gmd_sic_coef``, ``gmd_perm_chol``, ``gmd_drsd_front``, ``gmd_det_seq``, the ``PAIR`` rule and chain shape in job control and the register file, the two packages and the bound checkers of these units.
+The RTL of ``gmd_sic_layer``, ``gmd_min_tracker_tree`` and ``gmd_perm_chol_layer``, which pair mode did not change, was not read again.
+
+We looked in particular at 2 and 3 streams, mixed constellations, ``COUNTER_HYP`` clear with a missing partition, saturated priors, an abort or a drain between the two rotations of a vector and output back-pressure during a change of form.
+None of them gave a fault.
+
+* At 3 streams the tracker takes a's LLRs from rotation 0 and only c's from rotation 1, and streams past the packet's count stay zero.
+* A bit with one empty partition gets +127 or -127 whatever its prior, and a prior of -128 is read as -127 before the front end (``in_prior_no_min_code``).
+* An abort or a drain turns only later takes into erasures, so a pair vector already taken finishes both rotations, and an erasure waits until the DRSD records in flight have retired.
+* The in-flight count of a record drops when the assembler writes it into the output buffer, so a change of form does not wait on ``m_axis_llr`` and back-pressure only holds the credits.
+* The widths of the pair path hold their worst values. The conditional estimate of a stays below 2^26.5 in 28 signed bits, the multiples of rho_23 below 2^24.9 in 26, the level weights of the eight-nearest engine below 2^30.5 in 33, and the sequencer's hold counter needs 3 bits for 7.
+
+No bug was found, that is, nothing by which a record or a completion can be wrong or the block can hang.
+The table lists the findings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - finding
+     - kind
+     - action
+     - covered by
+   * - ``gmd_min_tracker_chk.sv``
+     - Of the 24 partition minima of a rotation only the one on the hard decision's side was asserted, so a wrong minimum on the other side went unseen by the checker.
+     - missing property
+     - ``partition_minima`` rebuilds every minimum from the candidates over all slices of a rotation (slot j of layer 3 below 2 c_b, of layer 2 below 2 c_a).
+     - ``dv/unit/min_tracker`` at 4 and 8 streams passes with it. It fires on a copy of the tracker that also counts slot 2 c_a of layer 2, which the hard-side assertion lets through.
+   * - ``gmd_min_tracker_chk.sv``
+     - Which rotation's LLRs a stream takes, and where they go in the record, was asserted nowhere below the top-level model.
+     - missing property
+     - ``record_llrs_placed`` builds each record from the rotations' LLRs (stream r from rotation r, or in pair mode from the first rotation with the stream in layer 3 or 2) and compares both halves.
+     - ``dv/unit/min_tracker`` at 4 and 8 streams passes with it. It fires on a copy whose record takes a stream from the latest rotation that has it in layer 3.
+   * - ``gmd_perm_chol_chk.sv``
+     - The layer order of a pair rotation was checked only for used soft layers and two different rotations, not against the pairing rule.
+     - missing property
+     - ``pair_layer_order`` derives the order of each pair rotation from the subcarrier's V-BLAST order and the pairing table.
+     - ``dv/unit/perm_chol`` at 4 and 8 streams passes with it. It fires on a copy that swaps the two hard layers of rotation 0 at 4 streams.
+   * - ``gmd_perm_chol.sv``, ``gmd_drsd_front.sv``
+     - The number of rotations a vector makes was written out in both units, which must agree on it.
+     - risk
+     - One function ``rotations_made`` in ``gmd_drsd_pkg`` serves both.
+     - ``dv/unit/perm_chol``, ``dv/unit/drsd_front``, ``dv/top/test_pair.py`` (small build)
+   * - ``gmd_cand_gen.sv``
+     - The output gives the pair path priority without a check, so a one-stream rotation meeting a pair slice would be lost silently. The sequencer's wait at a change of form prevents this.
+     - risk
+     - None in the RTL.
+     - ``in_form_change`` (``gmd_cand_gen_chk``) and ``form_change_on_idle_path`` (``gmd_det_seq_chk``)
+   * - ``gmd_cand_pair.sv``, ``gmd_drsd_front.sv``
+     - The rotation ring, the estimate phases and the front end's held vector depend on pair vectors at least 8 cycles apart.
+     - risk
+     - None in the RTL.
+     - ``pair_take_spacing``, ``in_pair_rate`` and ``in_pair_spacing``
+   * - ``gmd_cand_pair.sv``
+     - The test ``position < LIST_SLOTS`` is always true (base positions reach 63 of 72), and the tag's ``counter_hyp`` is delayed twice, in ``counter_hyp_b_q`` and in ``rot_code_q``.
+     - style
+     - Left, because synthesis removes the test and merges the lines.
+     - none
+   * - ``gmd_perm_chol.sv``
+     - Pair rotations 2 and 3 get the one-stream layer order, which is never used because they leave as zero factors. The comment said they keep that order.
+     - style
+     - Comment corrected.
+     - ``dv/unit/perm_chol``
+   * - ``gmd_drsd_front.sv``, ``gmd_perm_chol.sv``
+     - Not in Verible's format.
+     - style
+     - Formatted, and the mutant rows on both files follow their lines.
+     - ``dv/unit/drsd_front``, ``dv/unit/perm_chol``, ``make lint``
+   * - ``gmd_det_seq.sv``, ``gmd_job_ctrl.sv``, ``gmd_pkg.sv``, ``gmd_chan_ingest.sv``, ``gmd_cand_gen.sv``
+     - Not in Verible's format, mostly from before pair mode. The sequencer's ``PAIR_W`` counts LLR pairs and has nothing to do with pair mode.
+     - style
+     - Left, because formatting would move many lines that other work changes.
+     - none
+
+Every file of the pair path stays below 600 lines of logic, holds one module, connects its ports by name and keeps its multiplies in stages of their own.
+
+Each new assertion was run against a copy of ``rtl/`` outside the repository with one line changed, through ``GMD_RTL_ROOT``, and fired there.
+The unit test's own scoreboard sees a misplaced record half a cycle before ``record_llrs_placed`` does and ends the test, so that assertion was run on its copy with a test that only logs the scoreboard's mismatches.
+With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
+The large-build items of ``dv/top/test_pair.py`` and the rest of ``make test`` were not run on them.
+
 Not yet run
 -----------
 
