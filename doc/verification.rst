@@ -1243,12 +1243,12 @@ The table lists the findings.
      - action
      - covered by
    * - ``gmd_min_tracker_chk.sv``
-     - Of the 24 partition minima of a rotation only the one on the hard decision's side was asserted, so a wrong minimum on the other side went unseen by the checker.
+     - Of the 24 partition minima of a rotation the checker asserted only those on each bit's hard-decision side, so a wrong minimum on the other side went unseen.
      - missing property
      - ``partition_minima`` rebuilds every minimum from the candidates over all slices of a rotation (slot j of layer 3 below 2 c_b, of layer 2 below 2 c_a).
      - ``dv/unit/min_tracker`` at 4 and 8 streams passes with it. It fires on a copy of the tracker that also counts slot 2 c_a of layer 2, which the hard-side assertion lets through.
    * - ``gmd_min_tracker_chk.sv``
-     - Which rotation's LLRs a stream takes, and where they go in the record, was asserted nowhere below the top-level model.
+     - No checker asserted which rotation's LLRs a stream takes or where they go in the record. Only the scoreboards of the tests compared records with the model.
      - missing property
      - ``record_llrs_placed`` builds each record from the rotations' LLRs (stream r from rotation r, or in pair mode from the first rotation with the stream in layer 3 or 2) and compares both halves.
      - ``dv/unit/min_tracker`` at 4 and 8 streams passes with it. It fires on a copy whose record takes a stream from the latest rotation that has it in layer 3.
@@ -1297,6 +1297,15 @@ Every file of the pair path stays below 600 lines of logic, holds one module, co
 
 Each new assertion was run against a copy of ``rtl/`` outside the repository with one line changed, through ``GMD_RTL_ROOT``, and fired there.
 The unit test's own scoreboard sees a misplaced record half a cycle before ``record_llrs_placed`` does and ends the test, so that assertion was run on its copy with a test that only logs the scoreboard's mismatches.
+We also ran the nine items of ``dv/top/test_pair.py`` once in the event-driven simulator (small build, every checker bound, ``make test-event``'s command with the pair test module).
+Eight passed and ``pair_descriptor_rules`` failed with 64 of 112 records wrong.
+The fault is not in pair mode.
+A DRSD packet of either form with fewer antennas than the build (2 streams of QPSK on 3 of 4 antennas, 8 subcarriers, 2 symbols) gives unknown LLRs there, and with 4 antennas both forms pass.
+A probe bound to the front end showed the ``hw`` entries of the unused antenna unknown in state word 0 (bits 96 to 127 and 230 to 261), where the ingest section counts the rows of unused antennas as zero.
+The unknown value reaches the candidate generator (``out_pair_slice``, ``out_pair_levels_legal``) and the records, while under Verilator, whose flops start from random values, every record matches the model.
+``gmd_inv_gnorm_chk`` also reports an unknown result (``result_known``) on these subcarriers.
+The cause was not traced further.
+
 With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
 The large-build items of ``dv/top/test_pair.py`` and the rest of ``make test`` were not run on them.
 
