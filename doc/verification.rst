@@ -1301,10 +1301,11 @@ We also ran the nine items of ``dv/top/test_pair.py`` once in the event-driven s
 Eight passed and ``pair_descriptor_rules`` failed with 64 of 112 records wrong.
 The fault is not in pair mode.
 A DRSD packet of either form with fewer antennas than the build (2 streams of QPSK on 3 of 4 antennas, 8 subcarriers, 2 symbols) gives unknown LLRs there, and with 4 antennas both forms pass.
-A probe bound to the front end showed the ``hw`` entries of the unused antenna unknown in state word 0 (bits 96 to 127 and 230 to 261), where the ingest section counts the rows of unused antennas as zero.
-The unknown value reaches the candidate generator (``out_pair_slice``, ``out_pair_levels_legal``) and the records, while under Verilator, whose flops start from random values, every record matches the model.
-``gmd_inv_gnorm_chk`` also reports an unknown result (``result_known``) on these subcarriers.
-The cause was not traced further.
+Probes bound for that run outside the repository traced it back to the ingest.
+The padded row of the unused antenna leaves ``gmd_chan_ingest`` with an unknown ``h_fold``, because ``e_fold_prod`` multiplies the zeroed ``e_norm_2`` of that row by ``e_white_2``, which is read from a RAM slot that the packet never wrote, and zero times an unknown value stays unknown in a four-state simulator.
+The row reaches the inverter's row delay line, ``gmd_inv_gnorm_chk`` reports an unknown result (``result_known``), and the front end receives state word 0 with the ``hw`` entries of that antenna unknown (bits 96 to 127 and 230 to 261), where the ingest section counts such rows as zero.
+From there the unknown value reaches the candidate generator (``out_pair_slice``, ``out_pair_levels_legal``) and the records.
+In two-state simulation and in hardware the product is zero, and under Verilator every record matches the model.
 
 With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
 The large-build items of ``dv/top/test_pair.py`` and the rest of ``make test`` were not run on them.
