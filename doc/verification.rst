@@ -1298,7 +1298,7 @@ Every file of the pair path stays below 600 lines of logic, holds one module, co
 Each new assertion was run against a copy of ``rtl/`` outside the repository with one line changed, through ``GMD_RTL_ROOT``, and fired there.
 The unit test's own scoreboard sees a misplaced record half a cycle before ``record_llrs_placed`` does and ends the test, so that assertion was run on its copy with a test that only logs the scoreboard's mismatches.
 We also ran the nine items of ``dv/top/test_pair.py`` once in the event-driven simulator (small build, every checker bound, ``make test-event``'s command with the pair test module).
-Eight passed and ``pair_descriptor_rules`` failed with 64 of 112 records wrong.
+Eight passed, with the three new assertions holding, and ``pair_descriptor_rules`` failed with 64 of 112 records wrong.
 The fault is not in pair mode.
 A DRSD packet of either form with fewer antennas than the build (2 streams of QPSK on 3 of 4 antennas, 8 subcarriers, 2 symbols) gives unknown LLRs there, and with 4 antennas both forms pass.
 Probes bound for that run outside the repository traced it back to the ingest.
