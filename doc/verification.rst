@@ -1307,7 +1307,7 @@ The row reaches the inverter's row delay line, ``gmd_inv_gnorm_chk`` reports an 
 From there the unknown value reaches the candidate generator (``out_pair_slice``, ``out_pair_levels_legal``) and the records.
 In two-state simulation and in hardware the product is zero, and under Verilator every record matches the model.
 
-With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
+With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain``, ``dv/unit/sic``, ``test_cand_gen`` and ``test_cand_pair`` of ``dv/unit/cand_gen``, the small build's ``pair_packets`` of ``dv/unit/pre_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
 The large-build items of ``dv/top/test_pair.py`` and the rest of ``make test`` were not run on them.
 
 Not yet run
