@@ -18,13 +18,14 @@ SYNTH_UNIT_CMD = $(SYNTH_ENV) gatesyn tools/synth.tcl $(UNIT) build/synth/$(UNIT
 # The Makefile appends the build name (large or small).
 SYNTH_CMD = $(SYNTH_ENV) gatesyn tools/synth.tcl $(TOP) build/synth/$(TOP)
 
-# make test-event: the top-level testbench in Poppy, small build, every checker bound.
+# make test-event: a top-level test module (EVENT_SIM_MODULE) in Poppy, small build, every checker bound.
 # cocotb reaches Poppy through its Icarus VPI library. A failed cocotb test still exits 0 under
 # Poppy, so the results file is read afterwards, and a failure or an empty run fails the target.
 EVENT_SIM_DIR = build/event
 EVENT_SIM_FILTER ?= .*
+EVENT_SIM_MODULE ?= test_top
 EVENT_SIM_PARAMS = NUM_RX=4 NUM_STREAMS=4 MAX_SUBCARRIERS=256
-EVENT_SIM_ENV = COCOTB_TEST_MODULES=test_top COCOTB_TOPLEVEL=gmd_top TOPLEVEL_LANG=verilog \
+EVENT_SIM_ENV = COCOTB_TEST_MODULES=$(EVENT_SIM_MODULE) COCOTB_TOPLEVEL=gmd_top TOPLEVEL_LANG=verilog \
   COCOTB_RANDOM_SEED=1 COCOTB_TEST_FILTER='$(EVENT_SIM_FILTER)' \
   COCOTB_RESULTS_FILE=$(CURDIR)/$(EVENT_SIM_DIR)/results.xml \
   PYGPI_PYTHON_BIN=$$(command -v $(PYTHON)) \
