@@ -52,6 +52,23 @@ module gmd_chan_ingest_chk
     input logic                    c3_slot
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   logic first_row;
   logic [AXIS_W:0] beat;
 
@@ -60,38 +77,38 @@ module gmd_chan_ingest_chk
 
   // CHANNEL HANDSHAKE
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready);
+  assert property (@(posedge clk) clocked && !rst_n |-> !s_axis_chan_tready);
   beat_is_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       s_axis_chan_tvalid && s_axis_chan_tready |-> head_valid || pkt_active);
   // The upstream, not ingest, must hold a beat that is not taken.
   upstream_holds_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       s_axis_chan_tvalid && !s_axis_chan_tready |=> s_axis_chan_tvalid && $stable(
       beat
   ));
   start_after_noise :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> noise_ready);
+  assert property (@(posedge clk) disable iff (!armed) start |-> noise_ready);
 
   // ROW EMISSION
   rows_start_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !$past(row_valid && !row_last) |-> row_index == '0);
+  assert property (@(posedge clk) disable iff (!armed) row_valid && !$past(row_valid && !row_last) |-> row_index == '0);
   rows_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !row_last |=> row_valid && row_index == $past(
+  assert property (@(posedge clk) disable iff (!armed) row_valid && !row_last |=> row_valid && row_index == $past(
       row_index
   ) + 1'b1 && row_tag == $past(
       row_tag
   ));
   last_on_last_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> row_last == (row_index == ROW_W'(NUM_RX - 1)));
+  assert property (@(posedge clk) disable iff (!armed) row_valid |-> row_last == (row_index == ROW_W'(NUM_RX - 1)));
   subcarrier_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) first_row |=> !first_row [* (SC_PERIOD - 1)]);
+  assert property (@(posedge clk) disable iff (!armed) first_row |=> !first_row [* (SC_PERIOD - 1)]);
   issue_with_first_row :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_issue == first_row);
+  assert property (@(posedge clk) disable iff (!armed) sc_issue == first_row);
 
   // SLOTS
   ready_implies_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_ready & ~slot_busy) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (slot_ready & ~slot_busy) == '0);
 
   // The write slot follows the read slot by the finished slots, and the slot under fill holds
   // the packet's bank. The newer slot belongs to the packet in progress whenever the older does.
@@ -100,14 +117,14 @@ module gmd_chan_ingest_chk
   assign filling = pkt_active && !pkt_discard && row_count != '0;
 
   slots_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_busy[rd_slot] || !slot_busy[!rd_slot]) &&
+  assert property (@(posedge clk) disable iff (!armed) (slot_busy[rd_slot] || !slot_busy[!rd_slot]) &&
                    wr_slot == (rd_slot ^ (^slot_busy) ^ filling) &&
                    (!slot_busy[!rd_slot] || slot_bank[rd_slot] != pkt_bank || slot_bank[!rd_slot] == pkt_bank));
   slot_under_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       filling |-> slot_busy[wr_slot] && !slot_ready[wr_slot] && slot_bank[wr_slot] == pkt_bank);
   stages_in_busy_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) (!a_valid || slot_busy[a_slot]) &&
+  assert property (@(posedge clk) disable iff (!armed) (!a_valid || slot_busy[a_slot]) &&
                    (!b_valid || slot_busy[b_slot]) &&
                    (!c1_valid || (slot_busy[c1_slot] && !slot_ready[c1_slot])) &&
                    (!c2_valid || (slot_busy[c2_slot] && !slot_ready[c2_slot])) &&
@@ -115,14 +132,14 @@ module gmd_chan_ingest_chk
 
   // PACKET STATE
   counts_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_active ? (STREAM_CNT_W'(row_count) < pkt_num_rx &&
+  assert property (@(posedge clk) disable iff (!armed) pkt_active ? (STREAM_CNT_W'(row_count) < pkt_num_rx &&
                    pkt_num_rx <= STREAM_CNT_W'(NUM_RX) && SC_CNT_W'(sc_count) < pkt_num_sc &&
                    pkt_num_sc <= SC_CNT_W'(MAX_SUBCARRIERS)) : row_count == '0);
   no_noise_during_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pkt_active |-> !noise_pending && !noise_ready && !whiten_busy && !whiten_done);
   noise_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n) (!noise_ready || noise_pending) &&
+  assert property (@(posedge clk) disable iff (!armed) (!noise_ready || noise_pending) &&
                    (!(whiten_busy || whiten_done) || (noise_pending && !noise_ready)));
 
 endmodule

@@ -75,6 +75,23 @@ module gmd_det_seq_chk
     input logic [PKT_ID_W-1:0]                   pkt_id
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned TAKE_TO_OUTPUT = 4;
 
   logic det_first;
@@ -93,51 +110,51 @@ module gmd_det_seq_chk
   assert property (@(posedge clk) !rst_n |-> !tready);
 
   tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!armed) tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tlast
   ));
 
   no_take_between_halves :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take);
+  assert property (@(posedge clk) disable iff (!armed) take |=> !take);
 
   // PACKETS
   head_take_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> !active);
+  assert property (@(posedge clk) disable iff (!armed) head_take |-> !active);
 
   // ONE OUTPUT PER TAKEN VECTOR
   take_yields_output :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> ##TAKE_TO_OUTPUT out_first_half);
+  assert property (@(posedge clk) disable iff (!armed) take |-> ##TAKE_TO_OUTPUT out_first_half);
 
   output_has_take :
-  assert property (@(posedge clk) disable iff (!rst_n) out_first_half |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) out_first_half |-> $past(
       take, TAKE_TO_OUTPUT
   ));
 
   one_path_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({det_valid, drsd_valid, erase_valid}));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0({det_valid, drsd_valid, erase_valid}));
 
   output_on_take_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_first_half |-> $past(take_path, TAKE_TO_OUTPUT) ==
       (drsd_first ? PATH_DRSD : erase_first ? PATH_ERASE : PATH_MMSE));
 
   det_halves_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) det_first |=> det_valid && det_half);
+  assert property (@(posedge clk) disable iff (!armed) det_first |=> det_valid && det_half);
 
   drsd_halves_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) drsd_first |=> drsd_valid && drsd_half);
+  assert property (@(posedge clk) disable iff (!armed) drsd_first |=> drsd_valid && drsd_half);
 
   erase_halves_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) erase_first |=> erase_valid && erase_half);
+  assert property (@(posedge clk) disable iff (!armed) erase_first |=> erase_valid && erase_half);
 
   // DRSD RATE
   drsd_take_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) drsd_take |=> !take [* VEC_PERIOD - 1]);
+  assert property (@(posedge clk) disable iff (!armed) drsd_take |=> !take [* VEC_PERIOD - 1]);
 
   drsd_output_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       drsd_first |=> !drsd_first [* VEC_PERIOD - 1]);
 
   // PAIR FORM
@@ -160,28 +177,28 @@ module gmd_det_seq_chk
   end
 
   pair_take_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_take |=> !take [* PAIR_VEC_PERIOD - 1]);
+  assert property (@(posedge clk) disable iff (!armed) pair_take |=> !take [* PAIR_VEC_PERIOD - 1]);
 
   pair_output_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       drsd_first && drsd_tag_pair |=> !drsd_first [* PAIR_VEC_PERIOD - 1]);
 
   drsd_form_on_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       drsd_first |-> drsd_tag_pair == $past(take_pair, TAKE_TO_OUTPUT));
 
   // Records of the two DRSD forms have different latencies, so a change of form must find the DRSD
   // path empty.
   form_change_on_idle_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       drsd_take && drsd_owed != '0 |-> take_pair == drsd_owed_pair);
 
   drsd_owed_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) drsd_owed == inflight[PATH_DRSD]);
+  assert property (@(posedge clk) disable iff (!armed) drsd_owed == inflight[PATH_DRSD]);
 
   // STATE READS
   word1_follows_word0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rd_req && !rd_word |=> rd_req && rd_word && $stable(
       rd_sc
   ) && $stable(
@@ -189,67 +206,67 @@ module gmd_det_seq_chk
   ));
 
   response_matches_line :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == (line_valid && !line_erase));
+  assert property (@(posedge clk) disable iff (!armed) rsp_valid == (line_valid && !line_erase));
 
   one_release_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(abort_release && last_read_release));
+  assert property (@(posedge clk) disable iff (!armed) !(abort_release && last_read_release));
 
   // ABORT ANSWER
   abort_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> abort_hit != abort_miss);
+  assert property (@(posedge clk) disable iff (!armed) abort |=> abort_hit != abort_miss);
 
   answer_needs_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_hit || abort_miss |-> $past(abort));
+  assert property (@(posedge clk) disable iff (!armed) abort_hit || abort_miss |-> $past(abort));
 
   // CREDITS AND PATHS
   credits_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(CREDITS));
+  assert property (@(posedge clk) disable iff (!armed) credits <= CREDIT_W'(CREDITS));
 
   one_path_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       {inflight[2] != '0, inflight[1] != '0, inflight[0] != '0}
   ));
 
   // Records of different paths can never pass each other when every take finds the other
   // paths empty.
   take_on_idle_paths :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       take |-> (take_path == PATH_MMSE || inflight[PATH_MMSE] == '0) &&
       (take_path == PATH_DRSD || inflight[PATH_DRSD] == '0) &&
       (take_path == PATH_ERASE || inflight[PATH_ERASE] == '0));
 
   record_has_vector :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> inflight[rec_path] != '0);
+  assert property (@(posedge clk) disable iff (!armed) rec_done |-> inflight[rec_path] != '0);
 
   // PRIOR HANDSHAKE
   prior_tready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !prior_tready);
 
   prior_tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) prior_tvalid && !prior_tready |=> prior_tvalid
+  assert property (@(posedge clk) disable iff (!armed) prior_tvalid && !prior_tready |=> prior_tvalid
       && $stable(prior_tdata) && $stable(prior_tlast));
 
   // PAIRING
   take_with_record :
-  assert property (@(posedge clk) disable iff (!rst_n) take && need_prior |-> rec_ready);
+  assert property (@(posedge clk) disable iff (!armed) take && need_prior |-> rec_ready);
 
   pop_only_with_take :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> take && need_prior);
+  assert property (@(posedge clk) disable iff (!armed) rec_pop |-> take && need_prior);
 
   // A record is written only into a slot that holds nothing still to be delivered, and the prior
   // side never waits while it has room, so a slow prior stream can only hold back tready.
   write_into_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) data_take && !beat |-> full != 2'd2);
+  assert property (@(posedge clk) disable iff (!armed) data_take && !beat |-> full != 2'd2);
 
   popped_slot_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_pop && data_take |-> wr_slot != rd_slot);
+  assert property (@(posedge clk) disable iff (!armed) rec_pop && data_take |-> wr_slot != rd_slot);
 
   ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_open && !discard && (beat || full != 2'd2) |-> prior_tready);
 
   full_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) full <= 2'd2);
+  assert property (@(posedge clk) disable iff (!armed) full <= 2'd2);
 
   // Beats taken into records are kept here in order, and every vector of a pass with priors takes
   // one record's worth, stopping after a tlast. Its expected priors are unpacked by walking the
@@ -322,18 +339,18 @@ module gmd_det_seq_chk
   assign expect_out = expect_line[DELAY-1];
 
   beats_before_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       take && need_prior |-> beat_count >= (BEAT_QUEUE_W + 1)'(pop_beats));
 
   beat_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= (BEAT_QUEUE_W + 1)'(5));
+  assert property (@(posedge clk) disable iff (!armed) beat_count <= (BEAT_QUEUE_W + 1)'(5));
 
   half0_priors :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (det_valid || drsd_valid) && !det_half |-> det_prior == expect_out);
 
   half1_priors :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (det_valid || drsd_valid) && det_half |-> det_prior == expect_half1);
 
   // PRIOR COUNT PER PASS
@@ -354,77 +371,77 @@ module gmd_det_seq_chk
   end
 
   pass_ends_at_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_end |-> pass_beats + 1'b1 == pass_expected);
 
   early_before_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       early |-> prior_tlast && pass_beats + 1'b1 < pass_expected);
 
   beats_only_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n) data_take |-> pass_open);
+  assert property (@(posedge clk) disable iff (!armed) data_take |-> pass_open);
 
   // Job control marks the started packet, so the fault names it.
   prior_err_of_started_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       prior_frame_err |-> prior_frame_err_id == pkt_id);
 
   // COVER POINTS
   prior_fault_held :
-  cover property (@(posedge clk) disable iff (!rst_n) prior_frame_err && $past(head_take));
+  cover property (@(posedge clk) disable iff (!armed) prior_frame_err && $past(head_take));
 
   prior_cut_early :
-  cover property (@(posedge clk) disable iff (!rst_n) early);
+  cover property (@(posedge clk) disable iff (!armed) early);
 
   prior_cut_in_record :
-  cover property (@(posedge clk) disable iff (!rst_n) early && !rec_end);
+  cover property (@(posedge clk) disable iff (!armed) early && !rec_end);
 
   prior_discard_ends :
-  cover property (@(posedge clk) disable iff (!rst_n) discard && prior_tvalid && prior_tready && prior_tlast);
+  cover property (@(posedge clk) disable iff (!armed) discard && prior_tvalid && prior_tready && prior_tlast);
 
   prior_opened_ahead :
-  cover property (@(posedge clk) disable iff (!rst_n) pass_open && on_head && data_take);
+  cover property (@(posedge clk) disable iff (!armed) pass_open && on_head && data_take);
 
   prior_waits_for_stream :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && active && need_prior && !rec_ready);
+  cover property (@(posedge clk) disable iff (!armed) tvalid && active && need_prior && !rec_ready);
 
   abort_hit_seen :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_hit);
+  cover property (@(posedge clk) disable iff (!armed) abort_hit);
 
   abort_with_take :
-  cover property (@(posedge clk) disable iff (!rst_n) abort && take);
+  cover property (@(posedge clk) disable iff (!armed) abort && take);
 
   waiting_for_credits :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && active && credits < CREDIT_W'(2));
+  cover property (@(posedge clk) disable iff (!armed) tvalid && active && credits < CREDIT_W'(2));
 
   erasure_soon_after_mmse :
-  cover property (@(posedge clk) disable iff (!rst_n) erase_valid && $past(det_valid, 8));
+  cover property (@(posedge clk) disable iff (!armed) erase_valid && $past(det_valid, 8));
 
   drsd_after_mmse :
-  cover property (@(posedge clk) disable iff (!rst_n) drsd_take && $past(rec_done && rec_path == PATH_MMSE));
+  cover property (@(posedge clk) disable iff (!armed) drsd_take && $past(rec_done && rec_path == PATH_MMSE));
 
   mmse_after_drsd :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       take && take_path == PATH_MMSE && $past(rec_done && rec_path == PATH_DRSD));
 
   pair_at_rate :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_take && $past(pair_take, PAIR_VEC_PERIOD));
+  cover property (@(posedge clk) disable iff (!armed) pair_take && $past(pair_take, PAIR_VEC_PERIOD));
 
   pair_waits_for_form :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       tvalid && active && !tready && drsd_owed != '0 && drsd_owed_pair != take_pair &&
       take_path == PATH_DRSD);
 
   pair_after_one_stream :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       pair_take && $past(rec_done && rec_path == PATH_DRSD && !drsd_owed_pair));
 
   one_stream_after_pair :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       drsd_take && !take_pair && $past(rec_done && rec_path == PATH_DRSD && drsd_owed_pair));
 
   pair_erasure :
-  cover property (@(posedge clk) disable iff (!rst_n) take && take_path == PATH_ERASE && take_pair);
+  cover property (@(posedge clk) disable iff (!armed) take && take_path == PATH_ERASE && take_pair);
 
 endmodule
 

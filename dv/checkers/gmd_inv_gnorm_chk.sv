@@ -14,6 +14,23 @@ module gmd_inv_gnorm_chk
     input ufloat_t [DIM-1:0]                               out_noise
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned SPACING = 4;
 
   // CALL HISTORY
@@ -28,13 +45,13 @@ module gmd_inv_gnorm_chk
   // Every pipeline register holds one call until the next, so a closer call would overwrite the
   // rows or the noise before they leave.
   call_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) in_en |=> !in_en [* (SPACING - 1)]);
+  assert property (@(posedge clk) disable iff (!armed) in_en |=> !in_en [* (SPACING - 1)]);
 
   result_matches_call :
-  assert property (@(posedge clk) disable iff (!rst_n) out_en == en_history[GNORM_LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!armed) out_en == en_history[GNORM_LATENCY-1]);
 
   result_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_en |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) out_en |-> !$isunknown(
       {out_g, out_exp, out_noise}
   ));
 

@@ -17,6 +17,23 @@ module gmd_inv_post_chk #(
     input logic [      TAG_W-1:0]                            out_tag
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   // INPUT HISTORY
   logic [LATENCY-1:0]            valid_history;
   logic [LATENCY-1:0][TAG_W-1:0] tag_history;
@@ -31,17 +48,17 @@ module gmd_inv_post_chk #(
   // The lanes take the streams of one input over several cycles, so a closer input would
   // overwrite results before they are read.
   input_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid [* (SPACING - 1)]);
+  assert property (@(posedge clk) disable iff (!armed) in_valid |=> !in_valid [* (SPACING - 1)]);
 
   result_matches_input :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!armed) out_valid == valid_history[LATENCY-1]);
 
   result_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_valid |-> out_tag == tag_history[LATENCY-1]);
 
   result_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) out_valid |-> !$isunknown(
       {out_bias, out_sinr, out_order, out_ill, out_tag}
   ));
 

@@ -32,6 +32,23 @@ module gmd_inverter_chk
     input logic               state_ill
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   // HISTORY
   // Properties that look back across a reset only start once the history is clean.
   localparam bit BLOCK = (NUM_STREAMS > DIM);
@@ -67,11 +84,11 @@ module gmd_inverter_chk
 
   // INPUT CONTRACT
   gram_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) gram_valid |-> since_gram >= 4'd8);
+  assert property (@(posedge clk) disable iff (!armed) gram_valid |-> since_gram >= 4'd8);
 
   // SCHEDULE
   launch_on_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> phase == PHASE_W'(PERIOD - 1));
+  assert property (@(posedge clk) disable iff (!armed) launch |-> phase == PHASE_W'(PERIOD - 1));
 
   // CORE HANDSHAKE
   // Requests are replayed through a delay line of the core's latency.
@@ -85,23 +102,23 @@ module gmd_inverter_chk
   end
 
   core_request_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !(|sent_valid[2:0]));
+  assert property (@(posedge clk) disable iff (!armed) req_valid |-> !(|sent_valid[2:0]));
 
   core_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+  assert property (@(posedge clk) disable iff (!armed || !settled)
       rsp_valid == sent_valid[LDL_LATENCY-1]);
 
   core_tag_returned :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+  assert property (@(posedge clk) disable iff (!armed || !settled)
       rsp_valid |-> rsp_tag == sent_tag[LDL_LATENCY-1]);
 
   // POST-PROCESSING READY BEFORE THE WORDS
   post_before_words :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> post_fresh && post_sc_q == wr_sc);
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> post_fresh && post_sc_q == wr_sc);
 
   // STATE WORD ORDER
   word_one_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) $past(
+  assert property (@(posedge clk) disable iff (!armed || !settled) $past(
       state_valid && !state_word, 4
   ) |-> state_valid && state_word && state_sc == $past(
       state_sc, 4
@@ -110,13 +127,13 @@ module gmd_inverter_chk
   ));
 
   word_zero_precedes :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+  assert property (@(posedge clk) disable iff (!armed || !settled)
       state_valid && state_word |-> $past(
       state_valid && !state_word, 4
   ));
 
   ill_with_word_one :
-  assert property (@(posedge clk) disable iff (!rst_n) state_valid && state_ill |-> state_word);
+  assert property (@(posedge clk) disable iff (!armed) state_valid && state_ill |-> state_word);
 
   // ONE WRITE OFFSET IN BOTH MODES
   // A requests are replayed through a delay line of the fixed write offset.
@@ -130,11 +147,11 @@ module gmd_inverter_chk
   // Two paths of different length would put two words into one cycle, and the port would lose
   // one of them silently, so the spacing of the writes is checked instead.
   one_write_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled)
+  assert property (@(posedge clk) disable iff (!armed || !settled)
       state_valid |-> !$past(state_valid, 1) && !$past(state_valid, 2) && !$past(state_valid, 3));
 
   word_zero_at_fixed_offset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (state_valid && !state_word) == a_sent[T_FIXED-1]);
 
   // PERMUTED CHOLESKY HANDSHAKE
@@ -160,15 +177,15 @@ module gmd_inverter_chk
   end
 
   rotation_zero_after_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (chol_valid && chol_rot == 2'd0) == order_sent[CHOL_LATENCY-1]);
 
   rotation_zero_of_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && chol_rot == 2'd0 |-> chol_sc == order_sent_sc[CHOL_LATENCY-1]);
 
   rotations_in_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && chol_rot != 2'd0 |-> chol_rot == last_rot + 2'd1 &&
       32'(since_rot_zero) <= ROT_SPREAD);
 

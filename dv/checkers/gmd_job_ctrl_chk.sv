@@ -107,14 +107,31 @@ module gmd_job_ctrl_chk
     input logic [CHAINS-1:0]                chain_close
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed);
 
   // APB
   pready_low_after_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !pready);
+  assert property (disable iff (1'b0) clocked && !rst_n |=> !pready);
   setup_then_access :
   assert property (psel && !penable |=> psel && penable);
   access_holds_until_ready :

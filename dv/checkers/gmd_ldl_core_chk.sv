@@ -17,6 +17,23 @@ module gmd_ldl_core_chk
     input logic        [    TAG_W-1:0]                   rsp_tag
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   // REQUEST HISTORY
   logic [LATENCY-1:0]            valid_history;
   logic [LATENCY-1:0][TAG_W-1:0] tag_history;
@@ -51,24 +68,24 @@ module gmd_ldl_core_chk
   // The core shares its multipliers between the cycles of one request, so a closer request
   // would corrupt the one before it.
   request_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid [* (SPACING - 1)]);
+  assert property (@(posedge clk) disable iff (!armed) req_valid |=> !req_valid [* (SPACING - 1)]);
 
   response_follows_request :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##LATENCY rsp_valid);
+  assert property (@(posedge clk) disable iff (!armed) req_valid |-> ##LATENCY rsp_valid);
 
   response_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == valid_history[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!armed) rsp_valid == valid_history[LATENCY-1]);
 
   response_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rsp_valid |-> rsp_tag == tag_history[LATENCY-1]);
 
   response_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rsp_valid |-> within_range && magnitude_or >= INV_MANT_W'((1 << (NORM_BITS - 1)) - 1));
 
   response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) rsp_valid |-> !$isunknown(
       {rsp_inv, rsp_exp, rsp_ill, rsp_tag}
   ));
 

@@ -16,6 +16,23 @@ module gmd_linear_det_chk
     input vec_tag_t out_tag
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
 
   logic [COUNT_W-1:0] since_reset;
@@ -23,7 +40,7 @@ module gmd_linear_det_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed);
 
   // HALF ORDER
   in_half_one_follows :

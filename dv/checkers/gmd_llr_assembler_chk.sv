@@ -30,6 +30,23 @@ module gmd_llr_assembler_chk
     input logic                  tlast
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   logic                       in_valid;
   logic                       in_half;
   logic      [           1:0] in_port;
@@ -116,25 +133,25 @@ module gmd_llr_assembler_chk
 
   // INPUT
   one_port_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({demap_valid, drsd_valid, erase_valid}));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0({demap_valid, drsd_valid, erase_valid}));
 
   half1_on_half0_port :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_half |-> in_port == open_port);
+  assert property (@(posedge clk) disable iff (!armed) in_valid && in_half |-> in_port == open_port);
 
   // RECORD PATH
   path_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> rec_path != 2'd3);
+  assert property (@(posedge clk) disable iff (!armed) rec_done |-> rec_path != 2'd3);
 
   erasure_on_erase_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_done |-> rec_erasure == (rec_path == PATH_ERASE));
 
   half0_then_half1 :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half == half0_open);
+  assert property (@(posedge clk) disable iff (!armed) in_valid |-> in_half == half0_open);
 
   // BUFFER
   no_write_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       buffer_write |-> (PTR_W + 1)'(wr_ptr - rd_ptr) < (PTR_W + 1)'(DEPTH));
 
   // OUTPUT HANDSHAKE
@@ -142,7 +159,7 @@ module gmd_llr_assembler_chk
   assert property (@(posedge clk) !rst_n |-> !tvalid);
 
   beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!armed) tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tkeep
@@ -154,52 +171,52 @@ module gmd_llr_assembler_chk
 
   // RECORD SHAPE
   keep_is_low_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       tvalid |-> tkeep != '0 && (tkeep & (tkeep + 1'b1)) == '0);
 
   full_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep);
+  assert property (@(posedge clk) disable iff (!armed) tvalid && !tlast |-> &tkeep);
 
   lanes_outside_keep_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> (tdata & ~keep_bits) == '0);
+  assert property (@(posedge clk) disable iff (!armed) tvalid |-> (tdata & ~keep_bits) == '0);
 
   // RECORD ORDER
   first_record_at_origin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       tvalid && !in_record && user.first |-> user.sc == '0 && user.sym == '0);
 
   records_in_vector_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       tvalid && !in_record && have_prev && !user.first && user.pkt_id == prev_pkt_id |->
       (user.sym == prev_sym && user.sc == prev_sc + 1'b1) ||
       (user.sym == prev_sym + 1'b1 && user.sc == '0));
 
   // One record leaves for every record that came in, in the order they came in.
   rec_queue_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_held < (REC_QUEUE_W + 1)'(REC_QUEUE));
+  assert property (@(posedge clk) disable iff (!armed) rec_held < (REC_QUEUE_W + 1)'(REC_QUEUE));
 
   beat_has_record :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> rec_held != '0);
+  assert property (@(posedge clk) disable iff (!armed) tvalid |-> rec_held != '0);
 
   record_leaves_in_input_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       tvalid |-> user.pkt_id == rec_queue[rec_head].pkt_id && user.sym == rec_queue[rec_head].sym
       && user.sc == rec_queue[rec_head].sc && user.first == rec_queue[rec_head].first
       && user.last == rec_queue[rec_head].last);
 
   // COVER POINTS
   drsd_record :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_done && rec_path == PATH_DRSD);
+  cover property (@(posedge clk) disable iff (!armed) rec_done && rec_path == PATH_DRSD);
 
   buffer_nearly_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       (PTR_W + 1)'(wr_ptr - rd_ptr) >= (PTR_W + 1)'(DEPTH - 2));
 
   two_beat_record :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast);
+  cover property (@(posedge clk) disable iff (!armed) tvalid && !tlast);
 
   erasure_record :
-  cover property (@(posedge clk) disable iff (!rst_n) tvalid && user.erasure);
+  cover property (@(posedge clk) disable iff (!armed) tvalid && user.erasure);
 
 endmodule
 

@@ -41,6 +41,23 @@ module gmd_min_tracker_chk
     input vec_tag_t out_tag
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
   localparam logic [LLR_W-1:0] LLR_MIN_CODE = {1'b1, {(LLR_W - 1) {1'b0}}};
 
@@ -150,7 +167,7 @@ module gmd_min_tracker_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed);
 
   always_ff @(posedge clk) begin
     if (!rst_n) since_reset <= '0;

@@ -20,6 +20,23 @@ module gmd_perm_chol_chk
     input logic       [         P_W-1:0] chol_lambda_d
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned RING_AW = $clog2(CHOL_RING);
   localparam int unsigned LAST_BEAT = CHOL_LATENCY + ROT_PERIOD * (ROTATIONS - 1);
 
@@ -96,18 +113,18 @@ module gmd_perm_chol_chk
 
   // INPUT CONTRACT
   order_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> !(|recent));
+  assert property (@(posedge clk) disable iff (!armed) order_valid |-> !(|recent));
 
   // BEAT PATTERN
   beats_at_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) chol_valid == beat_due);
+  assert property (@(posedge clk) disable iff (!armed) chol_valid == beat_due);
 
   beat_of_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid |-> chol_rot == beat_rot && chol_sc == beat_sc);
 
   rotations_count_up :
-  assert property (@(posedge clk) disable iff (!rst_n) chol_valid && chol_rot != 2'd0 |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) chol_valid && chol_rot != 2'd0 |-> $past(
       chol_valid, ROT_PERIOD
   ) && $past(
       chol_rot, ROT_PERIOD
@@ -115,23 +132,23 @@ module gmd_perm_chol_chk
 
   // FACTOR CONTENTS
   unused_rotation_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && STREAM_CNT_W'(chol_rot) >= rotations |-> chol_factor == '0);
 
   // Both soft layers of a pair rotation hold used streams, and the two rotations enumerate
   // different streams first.
   pair_soft_layers_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && pair && STREAM_CNT_W'(chol_rot) < rotations
       |-> STREAM_CNT_W'(chol_factor.perm[LAYERS-1]) < streams
       && STREAM_CNT_W'(chol_factor.perm[LAYERS-2]) < streams);
 
   pair_stream_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && pair |-> streams inside {[2 : 4]});
 
   pair_rotations_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && pair && chol_rot == 2'd1 && rotations == STREAM_CNT_W'(PAIR_ROTATIONS)
       |-> chol_factor.perm[LAYERS-1] != $past(
       chol_factor.perm[LAYERS-1], ROT_PERIOD
@@ -140,14 +157,14 @@ module gmd_perm_chol_chk
   // A used layer's pivot is at least lambda_D, so only a zero lambda_D leaves a zero r_ii.
   for (genvar i = 0; i < LAYERS; i++) begin : g_layer
     used_layer_diagonal :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         chol_valid && STREAM_CNT_W'(chol_rot) < rotations && STREAM_CNT_W'(chol_factor.perm[i]) < streams
         && chol_lambda_d != '0 |-> chol_factor.r_diag[i] != '0);
   end
 
   // The smallest exponent marks an all-zero factor and nothing else.
   zero_factor_exponent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       chol_valid && STREAM_CNT_W'(chol_rot) < rotations
       |-> (chol_factor.r_exp == R_EXP_MIN) == (chol_factor.r_diag == '0 && chol_factor.r_off == '0));
 

@@ -16,6 +16,23 @@ module gmd_soft_sym_chk
     input logic       [NUM_STREAMS-1:0][   VAR_W-1:0] out_variance
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned COUNT_W = $clog2(LATENCY + 1);
   localparam logic [VAR_W-1:0] VAR_ONE = VAR_W'(1) << VAR_FRAC;
   localparam logic [VAR_W-1:0] VAR_LIMIT = VAR_W'(3) << VAR_FRAC;  // 3 (M - 1) / (M + 1) < 3
@@ -30,7 +47,7 @@ module gmd_soft_sym_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed);
 
   // HALF ORDER AND SPACING
   in_half_one_follows :
@@ -89,17 +106,17 @@ module gmd_soft_sym_chk
 
   // COVER POINTS
   soft_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) out_valid ##2 out_valid);
+  cover property (@(posedge clk) disable iff (!armed) out_valid ##2 out_valid);
 
   soft_silent_stream :
-  cover property (@(posedge clk) disable iff (!rst_n) out_valid && |silent_q[LATENCY-1]);
+  cover property (@(posedge clk) disable iff (!armed) out_valid && |silent_q[LATENCY-1]);
 
   soft_zero_priors :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   out_valid && |(zero_q[LATENCY-1] & ~silent_q[LATENCY-1]));
 
   soft_vector_after_reset :
-  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_half && $past(!rst_n));
+  cover property (@(posedge clk) disable iff (!armed) in_valid && !in_half && $past(!rst_n));
 
 endmodule
 

@@ -19,50 +19,67 @@ module gmd_state_mem_chk
     input logic                    ram_read_bank
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned STATE_RD_LAT = 3;
 
   // BANK EXCLUSIVITY
   no_write_while_draining :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       wr_valid && !bank_squash[wr_bank] |-> bank_state[wr_bank] != BANK_DRAINING);
 
   no_read_while_filling :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rd_req |-> bank_state[rd_bank] != BANK_FILLING);
 
   // Preprocessing writes only the bank it fills and detection reads only the bank it drains,
   // so no bank is ever written while it is read.
   write_only_filling :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       wr_valid && !bank_squash[wr_bank] |-> bank_state[wr_bank] == BANK_FILLING);
 
   read_only_draining :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rd_req |-> bank_state[rd_bank] == BANK_DRAINING);
 
   no_write_while_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ram_write && ram_read |-> ram_write_bank != ram_read_bank);
 
   // LATENCIES
   read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> ##STATE_RD_LAT rsp_valid);
+  assert property (@(posedge clk) disable iff (!armed) rd_req |-> ##STATE_RD_LAT rsp_valid);
 
   no_response_without_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(rd_req, STATE_RD_LAT));
+  assert property (@(posedge clk) disable iff (!armed) rsp_valid |-> $past(rd_req, STATE_RD_LAT));
 
   retire_after_word1 :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_word |=> retire);
+  assert property (@(posedge clk) disable iff (!armed) wr_valid && wr_word |=> retire);
 
   retire_only_after_word1 :
-  assert property (@(posedge clk) disable iff (!rst_n) retire |-> $past(wr_valid && wr_word));
+  assert property (@(posedge clk) disable iff (!armed) retire |-> $past(wr_valid && wr_word));
 
   // COVER POINTS
   write_and_read_together :
-  cover property (@(posedge clk) disable iff (!rst_n) ram_write && ram_read);
+  cover property (@(posedge clk) disable iff (!armed) ram_write && ram_read);
 
   squashed_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && bank_squash[wr_bank]);
+  cover property (@(posedge clk) disable iff (!armed) wr_valid && bank_squash[wr_bank]);
 
 endmodule
 

@@ -65,6 +65,23 @@ module gmd_top_chk
     input desc_t                        queue_head
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned DRSD_QUEUE = 2 * CREDITS;  // more than the DRSD vectors the credits let in
   localparam int unsigned QUEUE_W = $clog2(DRSD_QUEUE);
@@ -192,15 +209,15 @@ module gmd_top_chk
   end
 
   vector_in_started_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_take |-> in_packet);
+  assert property (@(posedge clk) disable iff (!armed) vec_take |-> in_packet);
 
   packet_queue_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_pending < COUNT_W'(PKT_QUEUE));
+  assert property (@(posedge clk) disable iff (!armed) pkt_pending < COUNT_W'(PKT_QUEUE));
 
   // At the last record of every packet, that packet's vectors must all be taken and must
   // number exactly its records, so a lost or repeated record stops the test there.
   records_per_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    packet_rec_end |-> pkt_pending != '0
                    && user.pkt_id == pkt_queue[pkt_head].pkt_id
                    && out_records + 1'b1 == pkt_queue[pkt_head].vectors);
@@ -228,10 +245,10 @@ module gmd_top_chk
   assign oldest_take = take_cycle[take_head];
 
   take_queue_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) vectors - records < COUNT_W'(TAKE_QUEUE));
+  assert property (@(posedge clk) disable iff (!armed) vectors - records < COUNT_W'(TAKE_QUEUE));
 
   record_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    oldest_waiting && oldest_take >= ready_from
                    |-> cycle - oldest_take <= COUNT_W'(take_pair[take_head] ?
                                                        PAIR_PROGRESS_BOUND : PROGRESS_BOUND));
@@ -261,41 +278,41 @@ module gmd_top_chk
   end
 
   drsd_vector_rate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    drsd_vec_first |=> !drsd_vec_first [* VEC_PERIOD - 1]);
 
   drsd_record_has_vector :
-  assert property (@(posedge clk) disable iff (!rst_n) drsd_rec_end |-> drsd_open != '0);
+  assert property (@(posedge clk) disable iff (!armed) drsd_rec_end |-> drsd_open != '0);
 
   drsd_records_in_vector_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    drsd_rec_end |-> drsd_rec_pos == drsd_queue[drsd_head]);
 
   drsd_queue_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) drsd_open < COUNT_W'(DRSD_QUEUE));
+  assert property (@(posedge clk) disable iff (!armed) drsd_open < COUNT_W'(DRSD_QUEUE));
 
   mmse_record_has_vector :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    mmse_rec_valid && mmse_rec_half |-> mmse_open != '0);
 
   // The sequencer feeds one path at a time, so the MMSE and DRSD datapaths never hold
   // records at once.
   one_datapath_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) mmse_open == '0 || drsd_open == '0);
+  assert property (@(posedge clk) disable iff (!armed) mmse_open == '0 || drsd_open == '0);
 
   drsd_record_seen :
-  cover property (@(posedge clk) disable iff (!rst_n) drsd_rec_end);
+  cover property (@(posedge clk) disable iff (!armed) drsd_rec_end);
 
   mmse_after_drsd :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   mmse_vec_valid && !mmse_vec_half && $past(drsd_rec_end, 8));
 
   // RESET
   // The outputs must already be low at the first edge that samples rst_n low, because a
   // transfer taken at that edge would be taken by logic in reset.
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_chan_tready && !s_axis_vec_tready && !pready
-                                             && !m_axis_llr_tvalid && !irq && !s_axis_prior_tready);
+  assert property (@(posedge clk) clocked && !rst_n |-> !s_axis_chan_tready && !s_axis_vec_tready
+                                  && !pready && !m_axis_llr_tvalid && !irq && !s_axis_prior_tready);
 
   // They stay low for RESET_LATENCY cycles after rst_n rises, while the inverter is still in reset.
   logic [RESET_LATENCY-1:0] reset_seen;  // bit i: rst_n was low i + 1 edges ago
@@ -303,7 +320,7 @@ module gmd_top_chk
   always_ff @(posedge clk) reset_seen <= RESET_LATENCY'({reset_seen, !rst_n});
 
   quiet_after_reset :
-  assert property (@(posedge clk) rst_n && |reset_seen |-> !s_axis_chan_tready && !s_axis_vec_tready
+  assert property (@(posedge clk) armed && |reset_seen |-> !s_axis_chan_tready && !s_axis_vec_tready
                                   && !pready && !m_axis_llr_tvalid && !irq && !s_axis_prior_tready);
 
   // PRIOR STREAM
@@ -319,21 +336,21 @@ module gmd_top_chk
 
   // The upstream holds an offered prior beat until it is taken.
   prior_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    s_axis_prior_tvalid && !s_axis_prior_tready |=> s_axis_prior_tvalid
                    && $stable(s_axis_prior_tdata) && $stable(s_axis_prior_tlast));
 
   // No prior beat is taken after reset before a packet with PRIOR reaches the head.
   prior_needs_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    s_axis_prior_tvalid && s_axis_prior_tready |-> prior_pass_seen);
 
   prior_taken_seen :
-  cover property (@(posedge clk) disable iff (!rst_n) s_axis_prior_tvalid && s_axis_prior_tready);
+  cover property (@(posedge clk) disable iff (!armed) s_axis_prior_tvalid && s_axis_prior_tready);
 
   // OUTPUT HANDSHAKE
   llr_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
                    && $stable(
       m_axis_llr_tdata
@@ -347,23 +364,23 @@ module gmd_top_chk
 
   // BEAT SHAPE
   keep_from_lane_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid |-> m_axis_llr_tkeep[0]
                    && ((m_axis_llr_tkeep & (m_axis_llr_tkeep + 1'b1)) == '0));
 
   full_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid && !m_axis_llr_tlast |-> &m_axis_llr_tkeep && !in_record);
 
   for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
     unused_lane_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
                      m_axis_llr_tvalid && !m_axis_llr_tkeep[lane]
                      |-> m_axis_llr_tdata[lane*LLR_W+:LLR_W] == '0);
   end
 
   second_beat_same_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    llr_take && !m_axis_llr_tlast |=> !m_axis_llr_tvalid
                    || $stable(
       m_axis_llr_tuser
@@ -373,24 +390,24 @@ module gmd_top_chk
   // One record per vector, never ahead of its vector, and the records of a packet are
   // contiguous and step through subcarriers before symbols.
   no_record_before_vector :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    llr_take && m_axis_llr_tlast |-> records < vectors);
 
   first_at_origin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid && user.first |-> user.sym == '0 && user.sc == '0);
 
   first_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid && !seen_record |-> user.first);
 
   packet_starts_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid && !in_record && seen_record
                    |-> user.first == prev_user.last);
 
   packet_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
                    m_axis_llr_tvalid && !in_record && seen_record && !prev_user.last
                    |-> user.pkt_id == prev_user.pkt_id
                    && ((user.sym == prev_user.sym && user.sc == prev_user.sc + 1'b1)
@@ -400,25 +417,25 @@ module gmd_top_chk
   // Job control's packet in channel input is ingest's, and a squashed bank keeps no ingest
   // slot and sees rows only from an emission begun before the abort.
   input_matches_ingest :
-  assert property (@(posedge clk) disable iff (!rst_n) input_active == (pkt_active || chan_done) &&
+  assert property (@(posedge clk) disable iff (!armed) input_active == (pkt_active || chan_done) &&
                    (!input_active || (pkt_bank == input_bank && pkt_discard == bank_squash[input_bank] &&
                    bank_state[input_bank] == BANK_FILLING && !bank_input_done[input_bank])));
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     squashed_bank_no_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_busy[s] |-> !bank_squash[slot_bank[s]]);
+    assert property (@(posedge clk) disable iff (!armed) slot_busy[s] |-> !bank_squash[slot_bank[s]]);
   end
 
   // Ingest keeps the fields of the queue head whose noise beat it took, and that head stays
   // until the packet starts.
   noise_of_queue_head :
-  assert property (@(posedge clk) disable iff (!rst_n) noise_pending |-> queue_head_valid &&
+  assert property (@(posedge clk) disable iff (!armed) noise_pending |-> queue_head_valid &&
                    next_pkt_id == queue_head.pkt_id && next_num_rx == queue_head.num_rx &&
                    next_num_streams == queue_head.num_streams &&
                    next_drsd == (queue_head.mode == MODE_DRSD) && next_num_sc == queue_head.num_sc);
 
   squashed_rows_within_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       row_valid && bank_squash[row_bank] |-> squash_age[row_bank] < 5'(2 * SC_PERIOD));
 
 endmodule

@@ -93,6 +93,23 @@ module gmd_top_cov
     input prior_rec_t          drsd_det_prior
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   localparam logic [LLR_W-1:0] LLR_TOP = LLR_W'(127);
   localparam logic [LLR_W-1:0] LLR_BOTTOM = LLR_W'(-127);
 
@@ -161,10 +178,10 @@ module gmd_top_cov
   end
 
   counter_hyp_on :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   start && desc_head.mode == MODE_DRSD && drsd_has_64 && desc_head.counter_hyp);
   counter_hyp_off :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   start && desc_head.mode == MODE_DRSD && drsd_has_64 && !desc_head.counter_hyp);
 
   // DESCRIPTOR ERRORS
@@ -187,54 +204,54 @@ module gmd_top_cov
   end
 
   err_streams_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && staged_desc.num_streams == '0);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && staged_desc.num_streams == '0);
   err_streams_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.num_streams > STREAM_CNT_W'(NUM_STREAMS));
   err_rx_below_streams :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.num_rx < staged_desc.num_streams);
   err_rx_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.num_rx > STREAM_CNT_W'(NUM_RX));
   err_qam_none :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && staged_qam_none);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && staged_qam_none);
   err_qam_over :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && staged_qam_over);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && staged_qam_over);
   err_sc_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && staged_desc.num_sc == '0);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && staged_desc.num_sc == '0);
   err_sc_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.num_sc > SC_CNT_W'(MAX_SUBCARRIERS));
   err_sym_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && staged_desc.num_sym == '0);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && staged_desc.num_sym == '0);
   err_drsd_streams :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.mode == MODE_DRSD
                   && staged_desc.num_streams > STREAM_CNT_W'(DRSD_MAX_STREAMS));
   err_drsd_qam :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.mode == MODE_DRSD && staged_drsd_qam);
   err_dup_queued :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && desc_dup_hit);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && desc_dup_hit);
   err_dup_started :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && order_dup_hit);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && order_dup_hit);
   err_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && desc_full && !start);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && desc_full && !start);
 
   // QUEUES
   desc_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) desc_full);
+  cover property (@(posedge clk) disable iff (!armed) desc_full);
   desc_queue_empties :
-  cover property (@(posedge clk) disable iff (!rst_n) !desc_empty ##1 desc_empty);
+  cover property (@(posedge clk) disable iff (!armed) !desc_empty ##1 desc_empty);
   order_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) started == LEVEL_W'(DESC_DEPTH));
+  cover property (@(posedge clk) disable iff (!armed) started == LEVEL_W'(DESC_DEPTH));
   order_queue_empties :
-  cover property (@(posedge clk) disable iff (!rst_n) started != '0 ##1 started == '0);
+  cover property (@(posedge clk) disable iff (!armed) started != '0 ##1 started == '0);
   cmpl_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) cmpl_full);
+  cover property (@(posedge clk) disable iff (!armed) cmpl_full);
   cmpl_queue_empties :
-  cover property (@(posedge clk) disable iff (!rst_n) !cmpl_empty ##1 cmpl_empty);
+  cover property (@(posedge clk) disable iff (!armed) !cmpl_empty ##1 cmpl_empty);
 
   // ABORTS
   // The phase is that of the named packet when the abort write acts.
@@ -268,25 +285,25 @@ module gmd_top_cov
 
   // BANKS AND OUTPUT
   bank_swap_other_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   head_take && !head_drain && bank_state[!head_bank] != BANK_FREE);
   output_held_at_limit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   !credit_ok && m_axis_llr_tvalid && !m_axis_llr_tready);
 
   // RECORD FLAGS AND CLIPPED LLRS
   mmse_ill_record :
-  cover property (@(posedge clk) disable iff (!rst_n) mmse_valid && mmse_ill);
+  cover property (@(posedge clk) disable iff (!armed) mmse_valid && mmse_ill);
   drsd_ill_record :
-  cover property (@(posedge clk) disable iff (!rst_n) drsd_valid && drsd_ill);
+  cover property (@(posedge clk) disable iff (!armed) drsd_valid && drsd_ill);
   mmse_llr_top :
-  cover property (@(posedge clk) disable iff (!rst_n) mmse_valid && has_llr(mmse_llr, LLR_TOP));
+  cover property (@(posedge clk) disable iff (!armed) mmse_valid && has_llr(mmse_llr, LLR_TOP));
   mmse_llr_bottom :
-  cover property (@(posedge clk) disable iff (!rst_n) mmse_valid && has_llr(mmse_llr, LLR_BOTTOM));
+  cover property (@(posedge clk) disable iff (!armed) mmse_valid && has_llr(mmse_llr, LLR_BOTTOM));
   drsd_llr_top :
-  cover property (@(posedge clk) disable iff (!rst_n) drsd_valid && has_llr(drsd_llr, LLR_TOP));
+  cover property (@(posedge clk) disable iff (!armed) drsd_valid && has_llr(drsd_llr, LLR_TOP));
   drsd_llr_bottom :
-  cover property (@(posedge clk) disable iff (!rst_n) drsd_valid && has_llr(drsd_llr, LLR_BOTTOM));
+  cover property (@(posedge clk) disable iff (!armed) drsd_valid && has_llr(drsd_llr, LLR_BOTTOM));
 
   // DRSD CANDIDATES
   covergroup cg_top_cands with function sample (int count);
@@ -302,70 +319,70 @@ module gmd_top_cov
 
   // CHAINS
   repass_start :
-  cover property (@(posedge clk) disable iff (!rst_n) order_alloc && alloc_desc.repass);
+  cover property (@(posedge clk) disable iff (!armed) order_alloc && alloc_desc.repass);
   retained_take :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   head_take && !head_drain && head_desc.repass);
   release_idle_chain :
-  cover property (@(posedge clk) disable iff (!rst_n) release_hit && !release_running);
+  cover property (@(posedge clk) disable iff (!armed) release_hit && !release_running);
   release_running_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) release_hit && release_running);
+  cover property (@(posedge clk) disable iff (!armed) release_hit && release_running);
   release_queued_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) release_hit && release_queued);
+  cover property (@(posedge clk) disable iff (!armed) release_hit && release_queued);
   release_by_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_release);
+  cover property (@(posedge clk) disable iff (!armed) abort_release);
   release_by_drained_end :
-  cover property (@(posedge clk) disable iff (!rst_n) drained_end);
+  cover property (@(posedge clk) disable iff (!armed) drained_end);
   release_missed :
-  cover property (@(posedge clk) disable iff (!rst_n) release_miss);
+  cover property (@(posedge clk) disable iff (!armed) release_miss);
   retained_bank_freed :
-  cover property (@(posedge clk) disable iff (!rst_n) |unretain);
+  cover property (@(posedge clk) disable iff (!armed) |unretain);
   completion_drained :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   cmpl_push && cmpl_entry.outcome == OUTCOME_DRAINED);
   completion_retained :
-  cover property (@(posedge clk) disable iff (!rst_n) cmpl_push && cmpl_entry.retained);
+  cover property (@(posedge clk) disable iff (!armed) cmpl_push && cmpl_entry.retained);
 
   // CHAIN REFUSALS
   refuse_open_name :
-  cover property (@(posedge clk) disable iff (!rst_n) push_cmd && chain_err && name_hit);
+  cover property (@(posedge clk) disable iff (!armed) push_cmd && chain_err && name_hit);
   refuse_repass_no_chain :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && chain_err && staged_desc.repass && !source_found);
   refuse_repass_released :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && chain_err && staged_desc.repass && source_found && source_released);
   refuse_repass_end :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && chain_err && staged_desc.repass && source_found && source_end);
   refuse_keep_two_chains :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && chain_err && !staged_desc.repass && staged_desc.keep && both_open);
   refuse_first_two_chains :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && chain_err && !staged_desc.repass && both_open && !way_out);
   refuse_prior_scale_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   push_cmd && staged_desc.prior && staged_desc.llr_scale == '0);
 
 
   // PRIOR STREAM
   prior_mmse_first_pass :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   order_alloc && alloc_desc.prior && !alloc_desc.repass && alloc_desc.mode == MODE_MMSE);
   prior_mmse_repass :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
                   order_alloc && alloc_desc.prior && alloc_desc.repass && alloc_desc.mode == MODE_MMSE);
   prior_one_beat_record :
-  cover property (@(posedge clk) disable iff (!rst_n) vec_take && need_prior && !two_beats);
+  cover property (@(posedge clk) disable iff (!armed) vec_take && need_prior && !two_beats);
   prior_two_beat_record :
-  cover property (@(posedge clk) disable iff (!rst_n) vec_take && need_prior && two_beats);
+  cover property (@(posedge clk) disable iff (!armed) vec_take && need_prior && two_beats);
   prior_early_tlast :
-  cover property (@(posedge clk) disable iff (!rst_n) prior_early);
+  cover property (@(posedge clk) disable iff (!armed) prior_early);
   prior_missing_tlast :
-  cover property (@(posedge clk) disable iff (!rst_n) prior_missing);
+  cover property (@(posedge clk) disable iff (!armed) prior_missing);
   drsd_nonzero_prior :
-  cover property (@(posedge clk) disable iff (!rst_n) drsd_det_valid && drsd_det_prior != '0);
+  cover property (@(posedge clk) disable iff (!armed) drsd_det_valid && drsd_det_prior != '0);
 
 endmodule
 
@@ -459,6 +476,23 @@ module gmd_min_tracker_cov #(
     input logic [SLOTS-1:0][BIAS_W-1:0]       bias
 );
 
+  // ARMING
+  // Properties start only after an edge past the first has sampled rst_n low. At 0 ns the copy of
+  // clk in one module can rise from its random start value while another's does not, so the first
+  // edge sees start values that the rest of the block never clocked. Both initializers are needed.
+  /* verilator lint_off PROCASSINIT */
+  logic clocked = 1'b0;  // an edge came before this one
+  logic reset_sampled = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+    if (clocked && !rst_n) reset_sampled <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_sampled;
+
   // The bias is 1 - 2 L_A, so any other value than 1 is a non-zero prior.
   logic empty_with_prior;
 
@@ -469,7 +503,7 @@ module gmd_min_tracker_cov #(
   end
 
   empty_partition_with_prior :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && empty_with_prior);
+  cover property (@(posedge clk) disable iff (!armed) valid && empty_with_prior);
 
 endmodule
 
