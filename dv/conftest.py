@@ -102,6 +102,9 @@ SLOW_ITEMS = {
     "dv/top/test_chain.py::test_chain_large[reset_with_chain_retained]": 1,
     "dv/top/test_top.py::test_top_large[reset_when_idle]": 2,
     "dv/top/test_top.py::test_top_small[reset_when_idle]": 2,
+    # The same simulation as reset_when_idle, at another seed
+    "dv/top/test_seed.py::test_second_seed_large": 2,
+    "dv/top/test_seed.py::test_second_seed_small": 2,
     "dv/top/test_pair.py::test_pair_large[pair_throughput]": 271,
     "dv/top/test_pair.py::test_pair_large[pair_bit_exact]": 119,
     "dv/top/test_pair.py::test_pair_large[pair_mode_orders]": 92,

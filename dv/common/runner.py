@@ -137,7 +137,8 @@ def run_model(name, build_dir, toplevel, test_module, test_dir, seed=1, plusargs
     """Run test_module on a model already built in build_dir, and fail unless every test ran
     and passed."""
     cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
-    label = f"{test_module.rsplit('.', 1)[-1]}.{'+'.join(cases) or 'all'}"
+    # The seed is part of the label, so the same test at two seeds keeps two coverage files.
+    label = f"{test_module.rsplit('.', 1)[-1]}.{'+'.join(cases) or 'all'}.seed{seed}"
     coverage_file = build_dir / f"coverage.{label}.dat"
     results_file = build_dir / f"results.{label}.xml"
     if COVERAGE:
