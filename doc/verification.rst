@@ -45,6 +45,61 @@ Levels
 Every simulation starts its flops from random values (``--x-initial unique``) and checks assertions.
 Channels, symbols and noise come from generators seeded by readable names, so every run is repeatable.
 
+Start values and seeds
+~~~~~~~~~~~~~~~~~~~~~~
+
+``GMD_SEED`` sets the seed of the random flop start values and of cocotb (1 by default).
+The stimulus keeps its named seeds, so another seed changes only the state the block starts from.
+
+Every bound checker ignores its first clock edge and starts judging once a later edge has sampled its own ``rst_n`` low.
+The simulator keeps a separate copy of ``clk`` in some modules, each with a random start value.
+At 0 ns such a copy can rise in one module while the others do not, so that module takes an edge on start values that the rest of the block never clocked.
+The inverter's checkers also see the inverter's registered reset, which holds a random value until the first edge of the running clock.
+Arming on the first edge that samples ``rst_n`` low was not enough, because with seeds 2 and 10 a checker armed on its lone edge at 0 ns and then judged the first edge of the running clock.
+
+Once armed, a checker judges every edge with ``rst_n`` high, as before.
+The properties that check reset itself (``quiet_in_reset``, ``pready_low_after_reset``, ``ready_low_in_reset``) skip only the first edge.
+A testbench must therefore start with ``rst_n`` low for at least two edges, the interface minimum, or its checkers never arm.
+Every unit testbench and the top-level environment hold it for three edges or more.
+
+``dv/top/test_seed.py`` runs ``reset_when_idle`` at seed 5 in both builds as part of ``make test``, so a second seed is exercised in every CI run.
+The other items run at ``GMD_SEED``.
+
+We ran the following without coverage, each row as its pytest items with ``GMD_SEED`` set (for example ``GMD_SEED=5 python3 -m pytest -q "dv/top/test_top.py::test_top_small[reset_when_idle]"``).
+The rows before the change ran the same cocotb tests on models built from the checkers as they were.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - seeds
+     - result
+   * - ``reset_when_idle`` in the small build, checkers before the change
+     - 1 to 10
+     - 3 passed (1, 6, 9), 7 failed on a checker at 0 ns or at the first edge after it, in ``gmd_ldl_core_chk``, ``gmd_inv_post_chk``, ``gmd_llr_assembler_chk``, ``gmd_job_ctrl_chk`` and ``gmd_fifo_chk``
+   * - ``dv/unit/ldl_core``, checkers before the change
+     - 1 to 10
+     - 9 passed, seed 10 failed on ``response_tag`` at 0 ns
+   * - ``reset_when_idle`` in each build
+     - 1 to 10
+     - 20 of 20 passed
+   * - ``dv/unit/ldl_core``
+     - 1 to 10
+     - 10 of 10 passed
+   * - ``descriptor_errors``, ``framing``, ``reset_mid_traffic``, ``abort_det_mid_packet``, ``drsd_short_packets``, ``drsd_reset_mid_traffic``, ``reset_mid_repass``, ``pair_descriptor_rules`` and ``mmse_prior_bit_exact`` in each build
+     - 5 and 9
+     - 36 of 36 passed, 18 items at each seed
+   * - ``dv/unit`` items of ``cand_gen`` (checker harness), ``fifo``, ``inv_gnorm``, ``inv_post``, ``job_ctrl`` (small), ``state_mem``, ``llr_assembler`` (4), ``ingest``, ``gram`` and ``demapper`` (4)
+     - 1
+     - 35 of 35 passed
+   * - ``make test-event`` (``dv/top/test_top.py``, small build, event-driven simulator)
+     - cocotb seed 1
+     - 17 of 17 passed
+
+To show that the armed checkers still fire after reset, we ran two faults on copies of ``rtl/``.
+With ``rsp_valid`` of ``gmd_ldl_core`` taken one stage early, ``dv/unit/ldl_core`` at seed 5 stopped on ``response_matches_request`` after its first request.
+With the reset of ``pready`` in ``gmd_apb_regs`` removed, ``dv/unit/job_ctrl`` in the small build at seed 5 stopped on ``pready_low_after_reset`` during its first reset.
+
 Top-level tests
 ---------------
 
@@ -1174,7 +1229,6 @@ Long runs
 ``GMD_LONG=1`` lengthens three tests and leaves the others as they are.
 ``back_to_back`` sends four 3-symbol packets of up to 1,024 subcarriers instead of three 2-symbol packets of 128, and ``throughput`` and ``drsd_throughput`` send five packets instead of three.
 It is not part of ``make test`` or CI.
-``GMD_SEED`` sets the seed of the random flop start values and of cocotb (1 by default), while the stimulus keeps its named seeds.
 
 We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers, twice after them, at seeds 1 and 7, and once on the RTL of release 1.0.
 Every item passed, with the listed known failures (``one_antenna_corner`` until release 1.0, and three BER points per build) failing as expected.

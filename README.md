@@ -119,7 +119,7 @@ The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty
 | target | what it runs | last full run |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds | 27 s |
-| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first | 2,485 s (with coverage): 1,541 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 19 known failures
+| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first, and `reset_when_idle` of both builds again at seed 5 | 2,485 s (with coverage): 1,541 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 19 known failures
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
 | `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 13 s (judging the test run's files) |
 | `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 310 s |
@@ -132,6 +132,7 @@ The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty
 | `make gate-top` | one MMSE and one DRSD top-level test and the IDD loop of each mode (a first pass and a pass with priors) under cocotb on the netlist of `make gate-reset`, every record compared bit for bit with the model | not in CI |
 
 The tool commands behind `elab`, `synth`, `synth-unit`, `test-event`, `pnr`, `gate-reset` and `gate-top` are in `tools/`, and `tools/README.rst` says which tool runs each step.
+`GMD_SEED=N` sets the seed of the random flop start values (1 by default).
 `GMD_LONG=1` lengthens three top-level tests: `throughput` and `drsd_throughput` send five packets instead of three, and `back_to_back` sends four 3-symbol packets of up to 1,024 subcarriers.
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
@@ -285,4 +286,5 @@ Weaknesses found by probes or by reasoning:
 - The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - Prior framing faults of two-beat records are tested at the top in the large build only, because the small build's records hold at most 40 LLRs (`dv/top/test_prior_frame.py`, skipped there with that reason).
-- With `GMD_SEED=5` every top-level test that was tried fails at 0 ns, before any stimulus, on the LDL^H core checker's `response_matches_request`. Driving `rst_n` low before the clock starts did not change it, and the cause has not been found. CI runs seed 1, and seeds 3 and 7 pass the tests that were tried with them.
+- The bound checkers ignore each module's first clock edge and arm only when a later edge samples `rst_n` low, because at 0 ns the simulator's copy of `clk` in one module can rise on random start values that the rest of the block never clocked. A testbench that starts with `rst_n` low for fewer than two edges leaves its checkers unarmed and silent. Every current testbench holds it for three or more (verification section, "Start values and seeds").
+- CI runs every test at seed 1 and only `reset_when_idle` of both builds again at seed 5 (`dv/top/test_seed.py`). By hand, `reset_when_idle` passed at seeds 1 to 10 in both builds and a sample of nine top-level tests per build at seeds 5 and 9. The rest of the suite has not run at another seed since the checkers changed.
