@@ -1361,6 +1361,8 @@ The padded row of the unused antenna leaves ``gmd_chan_ingest`` with an unknown 
 The row reaches the inverter's row delay line, ``gmd_inv_gnorm_chk`` reports an unknown result (``result_known``), and the front end receives state word 0 with the ``hw`` entries of that antenna unknown (bits 96 to 127 and 230 to 261), where the ingest section counts such rows as zero.
 From there the unknown value reaches the candidate generator (``out_pair_slice``, ``out_pair_levels_legal``) and the records.
 In two-state simulation and in hardware the product is zero, and under Verilator every record matches the model.
+The ingest now clears ``e_white_2`` on a padded row, as it already cleared the row's noise variance, which changes no bit in two-state simulation.
+With that change ``pair_descriptor_rules`` passes in the event-driven simulator (``make test-event EVENT_SIM_MODULE=test_pair EVENT_SIM_FILTER=pair_descriptor_rules``), and the same command on the ingest without it fails, and ``dv/unit/ingest`` passes.
 
 With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain``, ``dv/unit/sic``, ``test_cand_gen`` and ``test_cand_pair`` of ``dv/unit/cand_gen``, the small build's ``pair_packets`` of ``dv/unit/pre_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
 The large-build items of ``dv/top/test_pair.py`` and the rest of ``make test`` were not run on them.

@@ -569,7 +569,7 @@ module gmd_chan_ingest
 
   // Round to Q1.15
   always_ff @(posedge clk) begin
-    e_white_2 <= e_white_1;
+    e_white_2 <= e_zero[1] ? '0 : e_white_1;
     e_var[2]  <= e_zero[1] ? '0 : e_var[1];
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < 2; c++) begin

@@ -262,7 +262,6 @@ Limitations:
 
 Weaknesses found by probes or by reasoning:
 
-- In the event-driven simulator a DRSD packet of either form with fewer antennas than the build gives unknown LLRs (2 streams of QPSK on 3 of the small build's 4 antennas). The ingest multiplies the zeroed padded row of the unused antenna by a whitening factor read from a RAM slot that the packet never wrote (`e_fold_prod`), and zero times an unknown value stays unknown there, so the `hw` entries of that antenna reach the state words unknown, where the ingest section counts such rows as zero. In two-state simulation and in hardware the product is zero, and under Verilator every record of such packets matches the model. `pair_descriptor_rules` of `dv/top/test_pair.py` fails this way in the event-driven simulator (64 of 112 records), and `make test-event`, which runs only `dv/top/test_top.py`, does not show it (verification section, "Pair mode code review").
 - At 3 streams, pairing neighbours in the V-BLAST order made 15 % fewer errors than the pairing rule in the pairing study (z down to -13.6 at 16-QAM and 64-QAM). The rule was chosen over all stream counts by a weighing fixed before the runs, and a rule that pairs neighbours only at 3 streams was not among the candidates (numerics study, "Pairing rule").
 - The pair candidate generator holds each pair rotation and its tag in an 8-word ring on 26 register-file macros, because an 18-stage flop delay line would pass the 4,096-bit flop limit.
 - A change between the two DRSD forms drains the DRSD path, 94 idle vector cycles from pair to one-stream and 80 back (`pair_mode_orders`), and every take after a pair take, erasures included, waits 8 cycles.
