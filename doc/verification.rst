@@ -62,7 +62,7 @@ The properties that check reset itself (``quiet_in_reset``, ``pready_low_after_r
 A testbench must therefore start with ``rst_n`` low for at least two edges, the interface minimum, or its checkers never arm.
 Every unit testbench and the top-level environment hold it for three edges or more.
 
-``dv/top/test_seed.py`` runs ``reset_when_idle`` at seed 5 in both builds as part of ``make test``, so a second seed is exercised in every CI run.
+``dv/top/test_seed.py`` runs ``reset_when_idle`` at seeds 2, 5 and 10 in both builds as part of ``make test``, so other seeds are exercised in every CI run.
 The other items run at ``GMD_SEED``.
 
 We ran the following without coverage, each row as its pytest items with ``GMD_SEED`` set (for example ``GMD_SEED=5 python3 -m pytest -q "dv/top/test_top.py::test_top_small[reset_when_idle]"``).

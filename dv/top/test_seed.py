@@ -6,22 +6,24 @@ from common.runner import run
 from top.packets import LARGE, SMALL
 from top.test_top import top_model
 
-# Seed 5 made the bound checkers judge the random start values at the first clock edge until they
-# were armed by reset, so it stays as the second seed.
-SECOND_SEED = 5
+# Seeds 2, 5 and 10 made the bound checkers judge the random start values at the first clock edge
+# until they were armed by reset, and 2 and 10 still did with an arming on any low sample of rst_n.
+OTHER_SEEDS = (2, 5, 10)
 TESTCASE = "reset_when_idle"
 
 
-def run_second_seed(build, name):
+def run_other_seed(build, name, seed):
     model_name, sources, parameters = top_model(build, name)
     plusargs = [f"+{key}={value}" for key, value in parameters.items()] + ["+GMD_LONG=0"]
     run(model_name, "gmd_top", sources, "test_top", Path(__file__).parent, parameters=parameters,
-        seed=SECOND_SEED, plusargs=plusargs, testcase=TESTCASE)
+        seed=seed, plusargs=plusargs, testcase=TESTCASE)
 
 
-def test_second_seed_large():
-    run_second_seed(LARGE, "large")
+@pytest.mark.parametrize("seed", OTHER_SEEDS)
+def test_other_seed_large(seed):
+    run_other_seed(LARGE, "large", seed)
 
 
-def test_second_seed_small():
-    run_second_seed(SMALL, "small")
+@pytest.mark.parametrize("seed", OTHER_SEEDS)
+def test_other_seed_small(seed):
+    run_other_seed(SMALL, "small", seed)

@@ -289,4 +289,4 @@ Weaknesses found by probes or by reasoning:
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - Prior framing faults of two-beat records are tested at the top in the large build only, because the small build's records hold at most 40 LLRs (`dv/top/test_prior_frame.py`, skipped there with that reason).
 - The bound checkers ignore each module's first clock edge and arm only when a later edge samples `rst_n` low, because at 0 ns the simulator's copy of `clk` in one module can rise on random start values that the rest of the block never clocked. A testbench that starts with `rst_n` low for fewer than two edges leaves its checkers unarmed and silent. Every current testbench holds it for three or more (verification section, "Start values and seeds").
-- CI runs every test at seed 1 and only `reset_when_idle` of both builds again at seed 5 (`dv/top/test_seed.py`). By hand, `reset_when_idle` passed at seeds 1 to 10 in both builds and a sample of nine top-level tests per build at seeds 5 and 9. The rest of the suite has not run at another seed since the checkers changed.
+- CI runs every test at seed 1 and only `reset_when_idle` of both builds again at seeds 2, 5 and 10 (`dv/top/test_seed.py`). By hand, `reset_when_idle` passed at seeds 1 to 10 in both builds and a sample of nine top-level tests per build at seeds 5 and 9. The rest of the suite has not run at another seed since the checkers changed.
