@@ -658,11 +658,32 @@ def pair_subcarriers(rng, count, size, rx_total, order_of=None):
     return as_pair(result[:count])
 
 
+# Soft pair of each rotation as V-BLAST positions, layer 3 first, from the pairs and layers
+# table of the pair mode section
+PAIR_TABLE = {2: ((0, 1),), 3: ((0, 2), (2, 1)), 4: ((0, 3), (1, 2))}
+
+
+def table_perm(order, n, rot):
+    """Stream of every layer of a pair rotation, layer 0 first, by the table alone."""
+    used = [k for k in order if k < n]
+    layer3, layer2 = (used[position] for position in PAIR_TABLE[n][rot])
+    hard = [k for k in used if k not in (layer3, layer2)]
+    return list(range(n, LAYERS)) + hard[::-1] + [layer2, layer3]
+
+
 def pair_checked(bench, entries):
-    """Every pair subcarrier gave its rotations, and the 3- and 4-stream ones two different ones."""
+    """Every pair subcarrier gave its rotations in the table's layer order, and the 3- and
+    4-stream ones two different ones."""
     for entry in entries:
+        n = entry.tag["num_streams"]
         made = [rot for rot in entry.expected["rot"] if rot["r_diag"] != [0] * LAYERS or rot["perm"] != [0] * LAYERS]
-        assert len(made) == entry.rotations(), f"sc {entry.tag['sc']}: model made {len(made)} rotations"
+        where = f"sc {entry.tag['sc']}, order {entry.order[:n]}"
+        assert len(made) == entry.rotations(), f"{where}: model made {len(made)} rotations"
+        perms = [list(rot["perm"]) for rot in entry.expected["rot"][:entry.rotations()]]
+        for rot, perm in enumerate(perms):
+            assert perm == table_perm(entry.order, n, rot), f"{where}: rotation {rot} has layers {perm}"
+        if n >= 3:
+            assert perms[0] != perms[1], f"{where}: both rotations have layers {perms[0]}"
 
 
 @cocotb.test(**WATCHDOG)
@@ -672,6 +693,7 @@ async def pair_random_traffic(dut):
     bench = await started(dut)
     entries = pair_subcarriers(rng, 60, bench.size, bench.rx_total, order_of=random_order)
     await lagged_chunks(bench, rng, entries, "pair random traffic")
+    pair_checked(bench, entries)
 
 
 @cocotb.test(**WATCHDOG)
@@ -701,6 +723,7 @@ async def pair_every_order(dut):
     as_pair(entries)
     await drive(bench, entries, 4, [SC_PERIOD] * len(entries), 9, "pair every order")
     assert len(entries) == 2 + 6 + 24
+    pair_checked(bench, entries)
 
 
 def pair_clamped_cases(rng, size):
