@@ -234,6 +234,7 @@ class Pass:
     squashed: bool = False
     retired: bool = False
     hit: bool = False  # ABORT.DET passed to the sequencer
+    ended: bool = False  # the sequencer has released the bank after the pass
     retained: bool = False
     prior_frame: bool = False
     ill_count: int = None
@@ -536,6 +537,11 @@ class ChainModel:
                 item.aborted = item.hit = True
                 item.erasures = item.vectors if item.drain else None
                 answer = "ABORTED"
+                # The sequencer releases the bank at the hit, before the erasures of the
+                # remaining vectors reach the output
+                if not item.drain:
+                    self.end(item)
+                    item.ended = True
         self.status.add(answer)
         return answer
 
@@ -563,7 +569,7 @@ class ChainModel:
                 item.state = STARTED
             self.take(item)
         if record.last:
-            if not item.drain:
+            if not item.drain and not item.ended:
                 self.end(item)
             self.complete(item)
 
