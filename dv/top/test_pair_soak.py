@@ -42,6 +42,8 @@ FAR_UNDERREPORT_DB = 20.0  # the noise beat claims this much less noise than the
 FAR_LEVEL = 9  # grid units, two levels beyond the last point of 64-QAM
 FAR_SHARE = 0.25  # of the layer-3 estimates, on either axis
 
+ZERO_EVERY = 3  # every third subcarrier has an all-zero channel
+
 
 # STIMULUS
 def random_shape(rng, build, kind):
@@ -486,6 +488,47 @@ async def pair_far_outside(dut):
                             f"level {FAR_LEVEL}, the stimulus misses its target")
         if counter_hyp and widest <= 64:
             failures.append(f"packet {packet.pkt_id}: no rotation with a counter-hypothesis")
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
+# ZERO SUBCARRIERS
+def zero_pair_packet(name, pkt_id, build, qam):
+    """Pair packet whose every third subcarrier has an all-zero channel, the noise beat at zero."""
+    h = channels.channel_matrices(channels.generator(name), 24, build.num_rx, len(qam))
+    h[::ZERO_EVERY] = 0.0
+    link = packets.link_from_channel(name, h, np.zeros(build.num_rx), qam, 2)
+    link.noise_port = np.zeros(build.num_rx, dtype=np.int64)
+    return run_model(Packet(pkt_id, link, build, mode=MODE_DRSD, counter_hyp=1, reg_floor=0,
+                            pair=True))
+
+
+@cocotb.test()
+async def pair_zero_subcarriers(dut):
+    env = await start_chains(dut, 83)
+    build = build_of(env)
+    env.set_output_pause(random_gaps(random.Random(183), 0.1))
+    sent = [zero_pair_packet(f"pair-zero-{index}", 60 + index, build, qam)
+            for index, qam in enumerate(([2, 3, 1, 3], [3, 1, 2], [3, 3], [1, 1]))]
+    await env.write("REG_FLOOR", 0)
+    for packet in sent:
+        await env.submit(packet)
+    await env.wait_records(budget(sent, slowdown=2))
+
+    # Every pair of a zero subcarrier has the same metric, and COUNTER_HYP fills every
+    # partition, so each LLR must be zero whatever the ranking's ties
+    failures = []
+    for packet in sent:
+        zero = np.arange(packet.num_sc) % ZERO_EVERY == 0
+        records = env.scoreboard.kept.get(packet.pkt_id, [])
+        nonzero = sum(any(record.llrs) for record in records if zero[record.sc])
+        flagged = sum(record.ill for record in records if zero[record.sc])
+        dut._log.info(f"RESULT: pair zero subcarriers, streams {packet.qam[:packet.num_streams]}:"
+                      f" {nonzero} records of zero subcarriers with a nonzero LLR, {flagged} "
+                      "flagged")
+        if nonzero or flagged:
+            failures.append(f"packet {packet.pkt_id}: {nonzero} records of zero subcarriers "
+                            f"with a nonzero LLR, {flagged} flagged")
     failures += await chain_problems(env)
     env.finish(*failures)
 
