@@ -212,17 +212,19 @@ async def records_out(env, limit=200000):
 
 
 async def passes_done(env, limit=400000):
-    """Wait until every pass pushed so far has completed in the chain model.
+    """Wait until every pass pushed so far has completed and its channel stream is in.
 
     A chain's first pass is pushed only then, so it takes the bank that the block takes. The
     model frees a bank at the last record and the block at the last state read, and with two
-    frees close together the two can pick different banks for a waiting pass.
+    frees close together the two can pick different banks for a waiting pass. A pass drained
+    by ABORT.PRE completes before its channel stream ends, and the block frees its bank only
+    some cycles after the last beat, so the wait covers the channel stream too.
     """
     for _ in range(limit // 32):
         env.chains.channel_taken(env.chan_taken)
         env.chains.advance(env.vectors_taken)
-        if not env.chains.passes:
-            await settle(env, 100)
+        if not env.chains.passes and env.chan_taken >= env.chains.chan_claimed:
+            await settle(env, HOLD_SETTLE)
             return
         await ClockCycles(env.dut.clk, 32)
     raise AssertionError(f"passes {[item.pkt_id for item in env.chains.passes]} never completed")
@@ -329,6 +331,11 @@ def round_gaps(rng):
 @cocotb.test()
 async def pair_soak(dut):
     env = await start_chains(dut, 81)
+
+    # The chain model learns the channel beats taken only when asked. A first pass drained by
+    # ABORT.PRE frees its bank at its last beat, so the model is brought up to date before
+    # each record, or the next pass's first record would find it still waiting for a bank.
+    env.scoreboard.listeners.insert(0, lambda record: env.chains.channel_taken(env.chan_taken))
     build = build_of(env)
     rng = random.Random(SOAK_SEED)
     rounds = SOAK_ROUNDS_LONG if env.long else SOAK_ROUNDS
