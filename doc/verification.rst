@@ -226,6 +226,15 @@ Top-level tests
    * - ``pair_abort_det_of_queued_repass``, ``pair_release_with_repass_queued``
      - ABORT.DET of a queued pair repass with ``PRIOR`` ahead of one with ``KEEP``, and a release of a pair chain with its end queued behind a packet whose vectors are held
      - the drained repasses as erasure records, the other passes bit-exact, completions (``OUTCOME``, ``RETAINED``, ``REPASS``), ``CHAINS``, ``LEVELS`` and ``STATUS`` against the chain model
+   * - ``pair_soak``
+     - two rounds (eight with ``GMD_LONG=1``) of 14 random steps on a seed (``GMD_SOAK_SEED``, 1 by default): pair, one-stream DRSD and MMSE first passes in the ratio 2:1:1, 2 to 4 streams of QPSK to 64-QAM mixed per stream in both DRSD forms and 1 to the build's streams of QPSK to 1,024-QAM in MMSE, square channels half of the time, i.i.d. or rho 0.7, 8 to 32 subcarriers, random ``COUNTER_HYP`` and LLR scales, priors on 40 % of the first passes and 75 % of the repasses (random, agreeing, disagreeing, saturated or decoder-like), chains of 1 to 3 repasses ended by a repass without ``KEEP`` or by a release, one or two ABORT.DET or ABORT.PRE part way through a first pass, ``ILL_SHIFT`` 10, 2, 3 and 4 by round, random gaps on the three inputs and random gaps or long holds on the output
+     - every record bit-exact and in order against the model, completions, ``CHAINS``, ``LEVELS`` and ``STATUS`` against the chain model after every round, the answer of every abort and release, records and then erasures after an ABORT.DET, the ``ill`` bits of every pair first pass equal to those of its one-stream form, and a stimulus that reached pair records differing from the one-stream form, flagged pair records, saturated priors, repasses, releases, aborts and a change between pair mode and another kind
+   * - ``pair_far_outside``
+     - a 1-symbol pair packet of ``MAX_SUBCARRIERS`` subcarriers, 4 streams of 64-QAM with ``COUNTER_HYP`` on a square i.i.d. channel, every point on an edge of the grid, 5 dB SNR with the noise beat 20 dB below the channel's noise, so that the estimates spread far beyond the grid. ``GMD_LONG=1`` adds 3 streams without ``COUNTER_HYP``, 4 streams without it and the noise beat 30 dB low, and 2 streams with the true noise beat
+     - every record bit-exact, at least 25 % of the layer-3 estimates (from the model's front end) beyond level 9 on an axis, a rotation with a counter-hypothesis, completions and chain state
+   * - ``pair_zero_subcarriers``
+     - pair packets of 4, 3 and 2 streams (QPSK with QPSK among them) with ``COUNTER_HYP``, ``REG_FLOOR`` at 0, the noise beat at 0 and every third subcarrier with an all-zero channel
+     - records bit-exact, every LLR of a zero subcarrier zero and none of them flagged, by the rule that equal metrics over full partitions give a zero LLR, completions and chain state
 
 A full queue against a repass leaving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -280,6 +289,48 @@ The pair tests pass on the integrated RTL and must fail without pair mode, so we
 * With ``pair_layer_perm()`` changed so that rotation 1 at 4 streams enumerates the weaker stream of its pair first, ``pair_bit_exact`` fails on 444 of 1,920 records (the 4-stream chains) and ``pair_throughput`` on 1,901 of 2,048, in the small build.
 
 At 2 streams of QPSK or 16-QAM both DRSD forms give exact max-log LLRs, so these shapes cannot tell the forms apart. Every pair test therefore counts the records that differ from the one-stream form of the same pass, and fails when it has none.
+
+Pair soak
+~~~~~~~~~
+
+``dv/top/test_pair_soak.py`` draws every pass, its shape, its priors and the points of its aborts and releases from one seed, so a failing round is reproduced by running the item again with the same ``GMD_SOAK_SEED``.
+The soak compares every record with the bit-true model and every completion and the chain state with the chain model, so it has to keep the chain model in step with the block:
+
+* An abort or a release is written with the vector stream held and every record of the vectors taken at the output, because the chain model moves a bank at the last record of a pass and the block at its last state read. ABORT.PRE holds the channel stream in the middle of the victim's beats instead, and waits until the chain model has started the victim.
+* A chain's first pass is pushed only once every earlier pass has completed and the channel stream is in. Without the first wait ``CHAINS.BANK1`` of a closed slot read 1 against 0 in the chain model (seed 3 in the small build). A debug print showed that the chain which had used the slot started in bank 1 in the block and in bank 0 in the model, which we put down to two banks going free close together, at different times in the two. Without the second, seed 2 of the large build failed the same way on ``CHAINS.BANK0``, because a pass drained by ABORT.PRE completes before its channel stream ends, and the model frees its bank at the last beat while the block frees it only once no subcarrier of the pass is left in flight. The other passes still follow each other without a pause.
+* The chain model learns the channel beats taken only when a push, an abort, a release or a state check asks for them. In the large build at seed 2 the first record of a pass behind a pass drained by ABORT.PRE reached the model while the model still had it waiting for a bank, and the model stopped on an error. The soak now brings the model up to date before every record.
+* The chain model freed the bank of a pass hit by ABORT.DET only at its last erasure record, while the registers section has the sequencer release it at the hit. The first run failed on ``CHAINS.BANK0`` of a chain whose first pass had waited for such a bank, which we read as that pass starting earlier in the block than in the model. The chain model now frees the bank at the hit, and the run passed. We ran the tests that abort a pass with the chain model on again: all 17 items of ``dv/top/test_chain.py``, ``chain_rule_corners``, ``pair_abort_det_of_queued_repass``, ``pair_release_with_repass_queued`` and ``pair_mode_orders`` in the small build (21 passed), and ``release_during_pass_then_abort``, ``abort_det_repass_while_other_bank_fills`` and ``drained_end_closes_chain`` in the large one (3 passed).
+
+No record, completion or chain state of the design differed from the models in these runs, and the soak has no known failure.
+The ``ill`` bits of every pair first pass equal those of its one-stream form, as both forms flag on the inverter's rule and the DRSD floor and differ only by a clamped pivot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``python3 -m pytest -s dv/top/test_pair_soak.py::test_pair_soak_small`` (seed 1)
+     - 3 passed. ``pair_soak`` sent 30 passes with 952 records, 576 of them pair records (417 differ from the one-stream form and 96 are flagged), 15 repasses, 2 releases and 3 aborts. In ``pair_far_outside`` 76.0 % of the layer-3 estimates of the 256 subcarriers lay at or beyond level 6 and 45.3 % beyond level 9, the farthest at 26.2, with up to 69 pairs in a rotation. ``pair_zero_subcarriers`` saw no nonzero LLR and no flag on a zero subcarrier
+   * - ``python3 -m pytest -s dv/top/test_pair_soak.py::test_pair_soak_large`` (seed 1)
+     - 3 passed. ``pair_soak`` sent 31 passes with 704 records, 296 of them pair records (244 differ and 45 are flagged), 13 repasses, 4 releases and 3 aborts. In ``pair_far_outside`` 76.1 % of the estimates of the 1,024 subcarriers lay at or beyond level 6 and 45.8 % beyond level 9, the farthest at 37.0, with up to 69 pairs in a rotation. ``pair_zero_subcarriers`` saw no nonzero LLR and no flag on a zero subcarrier
+   * - ``pair_soak`` of the small build at seeds 2 to 8
+     - 7 passed, with 27 to 33 passes and 556 to 904 records per seed
+   * - ``GMD_LONG=1``, small build
+     - ``pair_soak`` passed in 276 s with 8 rounds of 122 passes and 3,080 records, 1,608 of them pair records (1,152 differ and 467 are flagged), 42 repasses, 8 releases and 10 aborts. ``pair_far_outside`` passed in 59 s with four packets, and the estimates reached 50.8 grid units with the noise beat 30 dB low
+   * - ``GMD_LONG=1``, large build
+     - ``pair_soak`` passed in 780 s with 8 rounds of 114 passes and 3,232 records, 1,612 of them pair records (1,313 differ and 481 are flagged), 38 repasses, 10 releases and 11 aborts. ``pair_far_outside`` passed with four packets of 1,024 subcarriers in 720 s, 47.1 % of the estimates beyond level 9 and the farthest at 70.1 grid units with the noise beat 30 dB low, and 39.5 % at or beyond level 6 with the true noise beat at 2 streams
+   * - ``python3 -m pytest -n 2 dv/unit/perm_chol/test_perm_chol.py``
+     - 2 passed in 75 s
+
+The wall times depend on the load of the shared machine, and none of the runs had coverage. At a load average of about 10 the three items took 49 s, 19 s and 22 s in the small build, and ``pair_soak`` and ``pair_far_outside`` took 78 s and 131 s in the large one. The seed 1 runs of the table, at a load average of 16 to 19, took 134 s, 44 s and 28 s in the small build and 224 s, 215 s and 26 s in the large one.
+The file therefore keeps to about 2 minutes only in the small build on a lightly loaded machine.
+The large build's far packet alone needs about 17,000 cycles, 8 per subcarrier to preprocess and 8 per vector to detect, and the simulator runs that build at about 80 to 130 cycles a second here, so the far test cannot be made shorter at ``MAX_SUBCARRIERS``.
+With ``GMD_LONG=1`` the soak runs eight rounds and the far test four packets.
+The first long runs were made before the last two changes to the soak's waits. The one of the large build stopped in round 4 of the soak on the chain model error above, so the soak of both builds was run again alone with the waits as they are, and the far tests come from the first runs.
+
+The permuted Cholesky unit test compares the layer order of every pair rotation that the model gives with the pairs and layers table of the pair mode section, written out in the test, and checks that the two rotations of a 3- or 4-stream subcarrier differ.
+It does so in ``pair_full_rate``, ``pair_random_traffic`` and ``pair_every_order``, the last of which sends every order of 2, 3 and 4 streams.
+The table written out in the test disagrees with every other pairing rule of the numerics study on at least 56 of its 62 rotations, so a rule changed in the model would fail there.
 
 Accuracy measurement
 --------------------
