@@ -127,6 +127,9 @@ SLOW_ITEMS = {
     "dv/top/test_pair.py::test_pair_small[pair_abort_det_of_queued_repass]": 13,
     "dv/top/test_pair.py::test_pair_small[pair_repass_takes_chain_form]": 10,
     "dv/top/test_pair.py::test_pair_small[pair_descriptor_rules]": 8,
+    # Pair soak items of the large build, without coverage at a load average of about 10
+    "dv/top/test_pair_soak.py::test_pair_soak_large[pair_far_outside]": 131,
+    "dv/top/test_pair_soak.py::test_pair_soak_large[pair_soak]": 78,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
