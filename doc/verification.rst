@@ -1278,8 +1278,8 @@ The last row is the only run with 8 workers, as ``make ci`` takes them, and its 
 Long runs
 ~~~~~~~~~
 
-``GMD_LONG=1`` lengthens three tests and leaves the others as they are.
-``back_to_back`` sends four 3-symbol packets of up to 1,024 subcarriers instead of three 2-symbol packets of 128, and ``throughput`` and ``drsd_throughput`` send five packets instead of three.
+``GMD_LONG=1`` lengthens five top-level tests and leaves the others as they are.
+``back_to_back`` sends four 3-symbol packets of up to 1,024 subcarriers instead of three 2-symbol packets of 128, ``throughput`` and ``drsd_throughput`` send five packets instead of three, and in ``dv/top/test_pair_soak.py`` the soak runs eight rounds instead of two and the far test four packets instead of one.
 It is not part of ``make test`` or CI.
 
 We ran all of ``dv/top`` with it in both builds (``GMD_LONG=1 python3 -m pytest -n 2 dv/top`` after ``dv/top/build_models.py``), once on the RTL before the inverter's input registers, twice after them, at seeds 1 and 7, and once on the RTL of release 1.0.
@@ -1414,6 +1414,7 @@ From there the unknown value reaches the candidate generator (``out_pair_slice``
 In two-state simulation and in hardware the product is zero, and under Verilator every record matches the model.
 The ingest now clears ``e_white_2`` on a padded row, as it already cleared the row's noise variance, which changes no bit in two-state simulation.
 With that change ``pair_descriptor_rules`` passes in the event-driven simulator (``make test-event EVENT_SIM_MODULE=test_pair EVENT_SIM_FILTER=pair_descriptor_rules``), and the same command on the ingest without it fails, and ``dv/unit/ingest`` passes.
+All nine items of ``dv/top/test_pair.py`` then passed in the event-driven simulator with every checker bound (``make test-event EVENT_SIM_MODULE=test_pair``).
 
 With the changes of the review, ``dv/unit/min_tracker``, ``dv/unit/perm_chol`` and ``dv/unit/drsd_front`` at 4 and 8 streams, ``dv/unit/drsd_chain``, ``dv/unit/sic``, ``test_cand_gen`` and ``test_cand_pair`` of ``dv/unit/cand_gen``, the small build's ``pair_packets`` of ``dv/unit/pre_chain`` and the nine small-build items of ``dv/top/test_pair.py`` passed, and ``make lint`` and ``make elab`` were clean.
 The large-build items of ``dv/top/test_pair.py`` and the rest of ``make test`` were not run on them.

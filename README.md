@@ -133,7 +133,7 @@ The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty
 
 The tool commands behind `elab`, `synth`, `synth-unit`, `test-event`, `pnr`, `gate-reset` and `gate-top` are in `tools/`, and `tools/README.rst` says which tool runs each step.
 `GMD_SEED=N` sets the seed of the random flop start values (1 by default).
-`GMD_LONG=1` lengthens three top-level tests: `throughput` and `drsd_throughput` send five packets instead of three, and `back_to_back` sends four 3-symbol packets of up to 1,024 subcarriers. It also runs the six 64-QAM items of `test_maxlog_against_mmse_is_the_listed_one` in `dv/model/test_drsd_pair_figures.py`, which are skipped without it.
+`GMD_LONG=1` lengthens five top-level tests: `throughput` and `drsd_throughput` send five packets instead of three, `back_to_back` sends four 3-symbol packets of up to 1,024 subcarriers, and the pair soak runs eight rounds and its far test four packets (`dv/top/test_pair_soak.py`). It also runs the six 64-QAM items of `test_maxlog_against_mmse_is_the_listed_one` in `dv/model/test_drsd_pair_figures.py`, which are skipped without it.
 The specification starts at `doc/index.rst`. `doc/interface.rst` is what is seen at the ports and registers, and software includes `doc/gmd_regs.h`.
 
 ## Measured results
@@ -290,3 +290,5 @@ Weaknesses found by probes or by reasoning:
 - Prior framing faults of two-beat records are tested at the top in the large build only, because the small build's records hold at most 40 LLRs (`dv/top/test_prior_frame.py`, skipped there with that reason).
 - The bound checkers ignore each module's first clock edge and arm only when a later edge samples `rst_n` low, because at 0 ns the simulator's copy of `clk` in one module can rise on random start values that the rest of the block never clocked. A testbench that starts with `rst_n` low for fewer than two edges leaves its checkers unarmed and silent. Every current testbench holds it for three or more (verification section, "Start values and seeds").
 - CI runs every test at seed 1 and only `reset_when_idle` of both builds again at seeds 2, 5 and 10 (`dv/top/test_seed.py`). By hand, `reset_when_idle` passed at seeds 1 to 10 in both builds and a sample of nine top-level tests per build at seeds 5 and 9. The rest of the suite has not run at another seed since the checkers changed.
+- The testbench's chain model can start a waiting first pass in a different bank than the block when two banks free close together, so its `CHAINS.BANKn` then disagrees with the block's. It was seen in the pair soak at two seeds and its cause is inferred from a debug print, not traced in full. The soak opens a chain only once every pass has completed and the channel stream is in, which avoids it (`dv/top/test_pair_soak.py`, verification section).
+- The large build's `pair_far_outside` takes 131 s at a load average of about 10 and about 466 s for the whole large soak file at 16 to 19, because its packet needs about 17,000 cycles at the largest subcarrier count.
