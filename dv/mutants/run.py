@@ -76,7 +76,8 @@ def expected_gigabytes(row):
     if row["ci"] != "equiv":
         return TEST_GIGABYTES
     from equiv import HARNESSES
-    return HARNESS_GIGABYTES if Path(row["file"]).stem in HARNESSES else PROOF_GIGABYTES
+    harnessed = row["id"] in HARNESSES or Path(row["file"]).stem in HARNESSES
+    return HARNESS_GIGABYTES if harnessed else PROOF_GIGABYTES
 
 
 def available_gigabytes():
