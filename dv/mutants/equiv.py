@@ -38,6 +38,7 @@ WRAPPERS = {
 # port shells, which are cleared before the flattened copies replace the shells
 HARNESSES = {
     "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv"),
+    "gmd_job_banks": ("gmd_job_banks_legal", "dv/mutants/gmd_job_banks_legal.sv"),
 }
 
 # Harnesses whose two copies start every register without a reset at 0, because the PDR search would

@@ -47,6 +47,7 @@ PROOF_SECONDS = {
     "gmd_perm_chol": 362,
     "gmd_soft_sym": 221,
     "gmd_demap_stream": 80,
+    "gmd_job_banks": 85,
     "gmd_chan_ingest": 40,
     "gmd_inv_gnorm": 5,
     "gmd_cmat_norm": 5,
