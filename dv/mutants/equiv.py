@@ -46,7 +46,7 @@ HARNESSES = {
 SAME_START = set()
 
 # Units proved by merging the two copies
-MERGED = set()
+MERGED = {"gmd_sic_coef"}
 
 # Parameter sets of units whose rows must hold in both builds
 LARGE = {"NUM_RX": 8, "NUM_STREAMS": 8, "MAX_SUBCARRIERS": 1024}

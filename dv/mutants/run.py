@@ -51,6 +51,7 @@ PROOF_SECONDS = {
     "gmd_chan_ingest": 40,
     "gmd_inv_gnorm": 5,
     "gmd_cmat_norm": 5,
+    "gmd_sic_coef": 6,
 }
 NEW_SECONDS = 300
 
