@@ -39,11 +39,13 @@ WRAPPERS = {
 HARNESSES = {
     "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv"),
     "gmd_job_banks": ("gmd_job_banks_legal", "dv/mutants/gmd_job_banks_legal.sv"),
+    "71": ("gmd_det_seq_legal", "dv/mutants/gmd_det_seq_legal.sv",
+           ("NUM_RX", "NUM_STREAMS", "MAX_SUBCARRIERS", "WORD_W", "AXIS_W", "HALF")),
 }
 
 # Harnesses whose two copies start every register without a reset at 0, because the PDR search would
 # otherwise start them apart and compare data that neither copy has written yet
-SAME_START = set()
+SAME_START = {"gmd_det_seq_legal"}
 
 # Units proved by merging the two copies
 MERGED = {"gmd_sic_coef"}
@@ -51,7 +53,7 @@ MERGED = {"gmd_sic_coef"}
 # Parameter sets of units whose rows must hold in both builds
 LARGE = {"NUM_RX": 8, "NUM_STREAMS": 8, "MAX_SUBCARRIERS": 1024}
 SMALL = {"NUM_RX": 4, "NUM_STREAMS": 4, "MAX_SUBCARRIERS": 256}
-SIZES = {}
+SIZES = {"71": (LARGE, SMALL)}
 
 
 def sources(root):
