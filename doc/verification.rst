@@ -438,6 +438,20 @@ The harness instantiates the original and the mutant, resets both in the first c
 SBY proves the assertions with ABC's PDR for every input sequence that keeps the rules, resets included.
 Before the proof the two copies are mapped to single-bit cells and merged, so the solver sees one copy of the logic they share.
 
+The job bank harness (``dv/mutants/gmd_job_banks_legal.sv``) assumes one rule, that a retire event names a filling bank.
+This is the retire position of ``helper_position_filling`` in the bank proof, and every other input of the banks stays free.
+``ill_inc`` is compared outside reset only, because a retire still held in the state memory can reach the first reset cycle, and the order unit clears an entry's count when it allocates the entry again.
+
+A unit listed under ``MERGED`` in ``equiv.py`` is proved without a solver.
+Both copies are read with ``--no-implicit-memories``, so that every unpacked array is a set of plain registers, and joined into one miter with shared inputs.
+``opt -fast`` then merges every cell of the mutant that has the type, parameters and inputs of a cell of the original, registers included.
+The row is proved when the miter's trigger output is left as the constant 0, so every output of the mutant is driven by the same cell as the original's.
+A register pair merges only once its inputs have, so the proof holds for both copies started from the same register values, which ``equiv_induct`` assumes too.
+For row 49 the two netlists merged completely in 5 s at 90 MB.
+A copy with the loop started at ``a = 1`` and one that reads the other axis in ``part_lo`` each left the trigger driven, so the row was not proved on either.
+
+``equiv.py --params NAME=VALUE,...`` proves a row at other parameters than the defaults, and ``SIZES`` lists the parameter sets at which a row must hold.
+
 Rows proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -446,12 +460,39 @@ Rows proved equivalent
 
    * - row
      - why the outputs cannot differ
-   * - 10, 17, 20, 58, 72
+   * - 10, 17, 20, 49, 58, 72
      - the widened loop writes past the end of its array, which changes nothing
+   * - 27 (``gmd_job_banks``, link cleared at the last retire)
+     - ``linked`` is read only by a retire, a retire reaches only a filling bank, and a bank fills again only after a start has set ``linked``
    * - 28
      - both branches give the largest exponent when it equals the limit
    * - 42 (``gmd_perm_chol``, normalization of the reciprocal input)
      - at beta = 30 both branches pass lambda_D on unshifted
+
+Rows 27 and 49 were proved after pair mode, each run alone with ``python3 dv/mutants/run.py ID`` under ``/usr/bin/time -v`` on the shared machine.
+The peak is the largest resident set of any one process of the row.
+Each proof was also run on a copy with a fault that changes an output, and failed there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - proof
+     - wall time
+     - peak memory
+     - copy with a real fault
+   * - 27
+     - job bank harness, PDR
+     - 52 s
+     - 0.31 GB
+     - a start that leaves ``linked`` at 0 (line 112) fails ``ill_inc`` at step 2
+   * - 49
+     - merging
+     - 5 s
+     - 0.09 GB
+     - the loop started at ``a = 1`` leaves the trigger driven
+
+Row 27 was drawn on the clear of ``linked`` at the last retire, then line 119. The file now holds that text twice, so ``run.py`` reported the line as gone until the row named line 125.
 
 Row 39 lets the record take stream ``tag.num_streams`` as well, and row 46 resets the tracker's half register to 1.
 The front end sends rotations 0 to N - 1 in order with ``last_rot`` on rotation N - 1, so no rotation at or above the stream count is written or completes a record, and no legal stimulus can show row 39.
@@ -545,7 +586,7 @@ The times include the mutated copy's lint and the test's compile, and they are l
    * - 74
      - ``gmd_cand_pair``, levels of a over the base set
      - ``dv/unit/cand_gen``
-     - OUT74
+     - survived, waived
      - 443 s
    * - 75
      - ``gmd_cand_pair_est``, conditional estimate
@@ -559,10 +600,29 @@ The times include the mutated copy's lint and the test's compile, and they are l
      - 337 s
 
 Row 71 widens the loop over the streams of a prior record to ``NUM_STREAMS``.
-At 8 streams it writes past the end of the record, and at 4 and 2 streams it fills stream ``NUM_STREAMS``, whose bit count is zero for every descriptor the registers accept, so each of its slots is cleared again.
-``equiv.py`` proves a unit at its default parameters only, which would cover just the 8-stream case, so the row is waived instead.
+At 8 streams it writes past the end of the record, and at 4 streams it fills stream 4, whose bit count is zero for every descriptor that the registers accept, so each of its slots is cleared again.
+The plain proof of ``equiv.py`` holds at the large build's parameters in 26 s.
+At the small build's parameters the row needs the descriptor rule, so it has a harness of its own, ``dv/mutants/gmd_det_seq_legal.sv``, run at both builds' parameters (``SIZES``).
+It assumes two rules and leaves every other input free:
+
+* the head descriptor has at most ``NUM_STREAMS`` streams,
+* a state read returns 3 cycles after its request unless a reset comes in between, as the state memory does.
+
+With every register free at the start, PDR found a trace at the large build's parameters in which the prior outputs differed at step 7, also with every ``x`` taken as 0.
+Registers without a reset start apart in the two copies, which cannot happen in the block itself, so both copies now start those registers at 0 (``SAME_START``), and reads past an array end stay free in every cycle. We did not trace which register carried the difference.
+With that start PDR gave no verdict in the 1,800 s limit at the small build's parameters (at a peak of 0.38 GB), and none in 32 minutes at the large build's (the same script run by hand without the limit), where it had reached frame 63 with 3 of its 28 outputs proved.
+ABC's ``scorr``, which could merge the duplicated registers, did not finish in 400 s on the large model (8,383 latches), so the row stays waived.
+
 Row 72 is proved through ``dv/mutants/gmd_det_seq_flat.sv``, which gives the sequencer flat ports. The same flow reports row 15 of that unit as not proved.
-ROW74TEXT
+
+Row 74 widens the loop that gathers the levels of a over the base set, so it also reads ``valid[8]`` of the base points of b and the used levels of a ninth estimate, past the end of both packed arrays.
+In four-state simulation both reads return ``x``, and an ``if`` on an unknown condition takes no branch, so the union of levels and every output stay as in the original.
+We ran ``gmd_cand_pair`` alone in the event-driven simulator for 4,000 cycles of random rotations and tags, once as the original and once as the mutant.
+Both gave 2,682 outputs without an unknown bit and the same digest of every candidate list, and 557 of them held counter points of a.
+No simulation test can therefore kill the row.
+Synthesis may give the ``x`` either value, and with ``valid[8]`` taken as 1 the union gains the ninth estimate's levels, which can remove counter points of a with ``COUNTER_HYP``.
+A proof that leaves the ``x`` free cannot hold for that reason, so the row stays waived.
+This last step was read from the RTL. Neither such a proof nor a synthesis of the mutant was run.
 
 The 17 older test rows on files that pair mode changed (rows 1, 3, 5, 8, 13, 15, 31, 32, 35 to 38, 43 to 45, 47 and 64) were run the same way, each found its line, and all were killed in 80 s to 168 s.
 Rows 43 and 45 name lines that now appear twice in ``gmd_job_chains.sv``, so they give the lines' new places, and row 31 follows the front end's last-rotation compare, which now uses the rotation count of the vector's form.
