@@ -47,9 +47,11 @@ PROOF_SECONDS = {
     "gmd_perm_chol": 362,
     "gmd_soft_sym": 221,
     "gmd_demap_stream": 80,
+    "gmd_job_banks": 85,
     "gmd_chan_ingest": 40,
     "gmd_inv_gnorm": 5,
     "gmd_cmat_norm": 5,
+    "gmd_sic_coef": 6,
 }
 NEW_SECONDS = 300
 
@@ -76,7 +78,8 @@ def expected_gigabytes(row):
     if row["ci"] != "equiv":
         return TEST_GIGABYTES
     from equiv import HARNESSES
-    return HARNESS_GIGABYTES if Path(row["file"]).stem in HARNESSES else PROOF_GIGABYTES
+    harnessed = row["id"] in HARNESSES or Path(row["file"]).stem in HARNESSES
+    return HARNESS_GIGABYTES if harnessed else PROOF_GIGABYTES
 
 
 def available_gigabytes():
