@@ -33,40 +33,38 @@ module gmd_cand_gen
     return index ^ (index >> 1);
   endfunction
 
-  logic   [LATENCY:1]                         valid_q;
-  carry_t                                     carry_q     [1:LATENCY];
+  logic        [        LATENCY:1]                         valid_q;
+  carry_t                                                  carry_q       [1:LATENCY];
 
-  z_comp_t                                    z_i_q;
-  z_comp_t                                    z_q_q;
-  coef_t                                      g_q;
-  logic signed [MULT_W-1:0]                   g3_q;
-  logic signed [MULT_W-1:0]                   g5_q;
-  logic signed [MULT_W-1:0]                   g7_q;
+  coef_t                                                   g_q;
+  logic signed [       MULT_W-1:0]                         g3_q;
+  logic signed [       MULT_W-1:0]                         g5_q;
+  logic signed [       MULT_W-1:0]                         g7_q;
 
-  logic   [LEVELS-1:0][2:0]                   order_i;
-  logic   [LEVELS-1:0][2:0]                   order_q;
-  logic   [LEVELS-1:0][SQ_W-1:0]              sq_i;
-  logic   [LEVELS-1:0][SQ_W-1:0]              sq_q;
-  logic   [LEVELS-1:0][2:0]                   order_i_q   [4:7];
-  logic   [LEVELS-1:0][2:0]                   order_q_q   [4:7];
-  logic   [LEVELS-1:0][LEVELS-1:0]            member;
+  logic        [       LEVELS-1:0][       2:0]             order_i;
+  logic        [       LEVELS-1:0][       2:0]             order_q;
+  logic        [       LEVELS-1:0][  SQ_W-1:0]             sq_i;
+  logic        [       LEVELS-1:0][  SQ_W-1:0]             sq_q;
+  logic        [       LEVELS-1:0][       2:0]             order_i_q     [      4:7];
+  logic        [       LEVELS-1:0][       2:0]             order_q_q     [      4:7];
+  logic        [       LEVELS-1:0][LEVELS-1:0]             member;
 
-  logic   [LEVELS-1:0][3:0]                   row_length;
-  logic   [LEVELS-1:0][SLOT_W-1:0]            row_offset;
-  logic   [SLOT_W-1:0]                        running;
-  logic   [3:0]                               rows_i;
-  logic   [2*AXIS_BITS-1:0]                   counter_valid;
-  point_t [2*AXIS_BITS-1:0]                   counter_point;
+  logic        [       LEVELS-1:0][       3:0]             row_length;
+  logic        [       LEVELS-1:0][SLOT_W-1:0]             row_offset;
+  logic        [       SLOT_W-1:0]                         running;
+  logic        [              3:0]                         rows_i;
+  logic        [  2*AXIS_BITS-1:0]                         counter_valid;
+  point_t      [  2*AXIS_BITS-1:0]                         counter_point;
 
-  logic   [LEVELS-1:0][LEVELS-1:0]            member_q;
-  logic   [LEVELS-1:0][LEVELS-1:0][SLOT_W-1:0] slot_q;
-  logic   [COUNTER_SLOTS-1:0]                 extra_valid;
-  point_t [COUNTER_SLOTS-1:0]                 extra_point;
-  logic   [COUNTER_SLOTS-1:0]                 extra_valid_q;
-  point_t [COUNTER_SLOTS-1:0]                 extra_point_q;
+  logic        [       LEVELS-1:0][LEVELS-1:0]             member_q;
+  logic        [       LEVELS-1:0][LEVELS-1:0][SLOT_W-1:0] slot_q;
+  logic        [COUNTER_SLOTS-1:0]                         extra_valid;
+  point_t      [COUNTER_SLOTS-1:0]                         extra_point;
+  logic        [COUNTER_SLOTS-1:0]                         extra_valid_q;
+  point_t      [COUNTER_SLOTS-1:0]                         extra_point_q;
 
-  logic   [MAX_CANDS-1:0]                     cand_valid_q;
-  point_t [MAX_CANDS-1:0]                     cand_q;
+  logic        [    MAX_CANDS-1:0]                         cand_valid_q;
+  point_t      [    MAX_CANDS-1:0]                         cand_q;
 
   // VALID AND CARRY
   always_ff @(posedge clk) begin
@@ -85,19 +83,18 @@ module gmd_cand_gen
 
   // MULTIPLES OF g
   always_ff @(posedge clk) begin
-    z_i_q <= rot.rot.z[SOFT].re;
-    z_q_q <= rot.rot.z[SOFT].im;
-    g_q   <= rot.rot.g[SOFT];
-    g3_q  <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(3);
-    g5_q  <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(5);
-    g7_q  <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(7);
+    g_q  <= rot.rot.g[SOFT];
+    g3_q <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(3);
+    g5_q <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(5);
+    g7_q <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(7);
   end
 
   // PER-AXIS ORDER
   gmd_cand_gen_axis u_axis_i (
       .clk      (clk),
-      .in_z     (z_i_q),
-      .in_g     (g_q),
+      .in_z     (rot.rot.z[SOFT].re),
+      .in_g     (rot.rot.g[SOFT]),
+      .in_g1    (g_q),
       .in_g3    (g3_q),
       .in_g5    (g5_q),
       .in_g7    (g7_q),
@@ -107,8 +104,9 @@ module gmd_cand_gen
 
   gmd_cand_gen_axis u_axis_q (
       .clk      (clk),
-      .in_z     (z_q_q),
-      .in_g     (g_q),
+      .in_z     (rot.rot.z[SOFT].im),
+      .in_g     (rot.rot.g[SOFT]),
+      .in_g1    (g_q),
       .in_g3    (g3_q),
       .in_g5    (g5_q),
       .in_g7    (g7_q),
@@ -163,7 +161,7 @@ module gmd_cand_gen
         int                     first;
         logic [LEVELS-1:0][2:0] order;
         logic [LEVELS-1:0][2:0] label;
-        logic [3:0]             rows;
+        logic [       3:0]      rows;
         slot  = axis * AXIS_BITS + (AXIS_BITS - 1 - b);
         order = (axis == 0) ? order_i_q[6] : order_q_q[6];
         rows  = (axis == 0) ? rows_i : row_length[0];
@@ -257,14 +255,14 @@ module gmd_cand_gen
   end
 
   // PAIR ROTATIONS
-  logic                   pair_valid;
-  logic   [SLICE_W-1:0]   pair_slice;
-  logic                   pair_last_slice;
-  rot_t                   pair_rot;
-  vec_tag_t               pair_tag;
-  logic   [MAX_CANDS-1:0] pair_cand_valid;
-  point_t [MAX_CANDS-1:0] pair_cand_b;
-  point_t [MAX_CANDS-1:0] pair_cand_a;
+  logic                     pair_valid;
+  logic     [  SLICE_W-1:0] pair_slice;
+  logic                     pair_last_slice;
+  rot_t                     pair_rot;
+  vec_tag_t                 pair_tag;
+  logic     [MAX_CANDS-1:0] pair_cand_valid;
+  point_t   [MAX_CANDS-1:0] pair_cand_b;
+  point_t   [MAX_CANDS-1:0] pair_cand_a;
 
   gmd_cand_pair u_pair (
       .clk           (clk),
