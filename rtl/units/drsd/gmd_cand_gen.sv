@@ -13,7 +13,8 @@ module gmd_cand_gen
   localparam int unsigned LEVELS = 8;
   localparam int unsigned CUT = 16;
   localparam int unsigned MULT_W = COEF_W + 3;
-  localparam int unsigned SQ_W = 2 * (Z_W + 1) - 2;
+  localparam int unsigned SQUARE_W = COEF_W + 6;
+  localparam int unsigned W_W = Z_W + 5;
   localparam int unsigned AXIS_BITS = 3;
   localparam int unsigned SOFT = LAYERS - 1;
   localparam int unsigned SLOT_W = 5;
@@ -33,38 +34,43 @@ module gmd_cand_gen
     return index ^ (index >> 1);
   endfunction
 
-  logic        [        LATENCY:1]                         valid_q;
-  carry_t                                                  carry_q       [1:LATENCY];
+  logic        [        LATENCY:1]                           valid_q;
+  carry_t                                                    carry_q       [1:LATENCY];
 
-  coef_t                                                   g_q;
-  logic signed [       MULT_W-1:0]                         g3_q;
-  logic signed [       MULT_W-1:0]                         g5_q;
-  logic signed [       MULT_W-1:0]                         g7_q;
+  z_comp_t                                                   z_i_q;
+  z_comp_t                                                   z_q_q;
+  coef_t                                                     g_q;
+  logic signed [       MULT_W-1:0]                           g3_q;
+  logic signed [       MULT_W-1:0]                           g5_q;
+  logic signed [       MULT_W-1:0]                           g7_q;
+  logic        [     LEVELS/2-1:0][SQUARE_W-1:0]             square_g_q;
+  logic                                                      g_zero_q;
+  logic                                                      g_negative_q;
 
-  logic        [       LEVELS-1:0][       2:0]             order_i;
-  logic        [       LEVELS-1:0][       2:0]             order_q;
-  logic        [       LEVELS-1:0][  SQ_W-1:0]             sq_i;
-  logic        [       LEVELS-1:0][  SQ_W-1:0]             sq_q;
-  logic        [       LEVELS-1:0][       2:0]             order_i_q     [      4:7];
-  logic        [       LEVELS-1:0][       2:0]             order_q_q     [      4:7];
-  logic        [       LEVELS-1:0][LEVELS-1:0]             member;
+  logic        [       LEVELS-1:0][         2:0]             order_i;
+  logic        [       LEVELS-1:0][         2:0]             order_q;
+  logic        [       LEVELS-1:0][     W_W-1:0]             w_i;
+  logic        [       LEVELS-1:0][     W_W-1:0]             w_q;
+  logic        [       LEVELS-1:0][         2:0]             order_i_q     [      4:7];
+  logic        [       LEVELS-1:0][         2:0]             order_q_q     [      4:7];
+  logic        [       LEVELS-1:0][  LEVELS-1:0]             member;
 
-  logic        [       LEVELS-1:0][       3:0]             row_length;
-  logic        [       LEVELS-1:0][SLOT_W-1:0]             row_offset;
-  logic        [       SLOT_W-1:0]                         running;
-  logic        [              3:0]                         rows_i;
-  logic        [  2*AXIS_BITS-1:0]                         counter_valid;
-  point_t      [  2*AXIS_BITS-1:0]                         counter_point;
+  logic        [       LEVELS-1:0][         3:0]             row_length;
+  logic        [       LEVELS-1:0][  SLOT_W-1:0]             row_offset;
+  logic        [       SLOT_W-1:0]                           running;
+  logic        [              3:0]                           rows_i;
+  logic        [  2*AXIS_BITS-1:0]                           counter_valid;
+  point_t      [  2*AXIS_BITS-1:0]                           counter_point;
 
-  logic        [       LEVELS-1:0][LEVELS-1:0]             member_q;
-  logic        [       LEVELS-1:0][LEVELS-1:0][SLOT_W-1:0] slot_q;
-  logic        [COUNTER_SLOTS-1:0]                         extra_valid;
-  point_t      [COUNTER_SLOTS-1:0]                         extra_point;
-  logic        [COUNTER_SLOTS-1:0]                         extra_valid_q;
-  point_t      [COUNTER_SLOTS-1:0]                         extra_point_q;
+  logic        [       LEVELS-1:0][  LEVELS-1:0]             member_q;
+  logic        [       LEVELS-1:0][  LEVELS-1:0][SLOT_W-1:0] slot_q;
+  logic        [COUNTER_SLOTS-1:0]                           extra_valid;
+  point_t      [COUNTER_SLOTS-1:0]                           extra_point;
+  logic        [COUNTER_SLOTS-1:0]                           extra_valid_q;
+  point_t      [COUNTER_SLOTS-1:0]                           extra_point_q;
 
-  logic        [    MAX_CANDS-1:0]                         cand_valid_q;
-  point_t      [    MAX_CANDS-1:0]                         cand_q;
+  logic        [    MAX_CANDS-1:0]                           cand_valid_q;
+  point_t      [    MAX_CANDS-1:0]                           cand_q;
 
   // VALID AND CARRY
   always_ff @(posedge clk) begin
@@ -83,35 +89,51 @@ module gmd_cand_gen
 
   // MULTIPLES OF g
   always_ff @(posedge clk) begin
-    g_q  <= rot.rot.g[SOFT];
-    g3_q <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(3);
-    g5_q <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(5);
-    g7_q <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(7);
+    z_i_q <= rot.rot.z[SOFT].re;
+    z_q_q <= rot.rot.z[SOFT].im;
+    g_q   <= rot.rot.g[SOFT];
+    g3_q  <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(3);
+    g5_q  <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(5);
+    g7_q  <= MULT_W'(rot.rot.g[SOFT]) * MULT_W'(7);
+  end
+
+  // g a^2 for |a| = 1, 3, 5, 7
+  always_ff @(posedge clk) begin
+    square_g_q[0] <= SQUARE_W'(g_q);
+    square_g_q[1] <= (SQUARE_W'(g3_q) <<< 1) + SQUARE_W'(g3_q);
+    square_g_q[2] <= (SQUARE_W'(g5_q) <<< 2) + SQUARE_W'(g5_q);
+    square_g_q[3] <= (SQUARE_W'(g7_q) <<< 3) - SQUARE_W'(g7_q);
+    g_zero_q      <= g_q == '0;
+    g_negative_q  <= g_q < 0;
   end
 
   // PER-AXIS ORDER
   gmd_cand_gen_axis u_axis_i (
-      .clk      (clk),
-      .in_z     (rot.rot.z[SOFT].re),
-      .in_g     (rot.rot.g[SOFT]),
-      .in_g1    (g_q),
-      .in_g3    (g3_q),
-      .in_g5    (g5_q),
-      .in_g7    (g7_q),
-      .out_order(order_i),
-      .out_sq   (sq_i)
+      .clk          (clk),
+      .in_z         (z_i_q),
+      .in_g         (g_q),
+      .in_g3        (g3_q),
+      .in_g5        (g5_q),
+      .in_g7        (g7_q),
+      .in_square_g  (square_g_q),
+      .in_g_zero    (g_zero_q),
+      .in_g_negative(g_negative_q),
+      .out_order    (order_i),
+      .out_w        (w_i)
   );
 
   gmd_cand_gen_axis u_axis_q (
-      .clk      (clk),
-      .in_z     (rot.rot.z[SOFT].im),
-      .in_g     (rot.rot.g[SOFT]),
-      .in_g1    (g_q),
-      .in_g3    (g3_q),
-      .in_g5    (g5_q),
-      .in_g7    (g7_q),
-      .out_order(order_q),
-      .out_sq   (sq_q)
+      .clk          (clk),
+      .in_z         (z_q_q),
+      .in_g         (g_q),
+      .in_g3        (g3_q),
+      .in_g5        (g5_q),
+      .in_g7        (g7_q),
+      .in_square_g  (square_g_q),
+      .in_g_zero    (g_zero_q),
+      .in_g_negative(g_negative_q),
+      .out_order    (order_q),
+      .out_w        (w_q)
   );
 
   always_ff @(posedge clk) begin
@@ -125,13 +147,13 @@ module gmd_cand_gen
 
   // NEAREST SIXTEEN
   gmd_cand_gen_member #(
-      .SQ_W(SQ_W)
+      .W_W(W_W)
   ) u_member (
       .clk       (clk),
       .in_order_i(order_i),
-      .in_sq_i   (sq_i),
+      .in_w_i    (w_i),
       .in_order_q(order_q),
-      .in_sq_q   (sq_q),
+      .in_w_q    (w_q),
       .out_member(member)
   );
 

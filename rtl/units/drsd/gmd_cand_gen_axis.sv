@@ -1,53 +1,43 @@
-// Distance order and squared offsets of the eight 64-QAM levels on one axis.
+// Distance order and level weights of the eight 64-QAM levels on one axis.
 module gmd_cand_gen_axis
   import gmd_drsd_pkg::*;
 #(
     localparam int unsigned LEVELS = 8,
     localparam int unsigned MULT_W = COEF_W + 3,  // up to 7 g
+    localparam int unsigned SQUARE_W = COEF_W + 6,  // up to 49 g
     localparam int unsigned OFFSET_W = Z_W + 1,
-    localparam int unsigned SQ_W = 2 * OFFSET_W - 2
+    localparam int unsigned Z_MULT_W = Z_W + 3,  // up to 7 z
+    localparam int unsigned W_W = Z_W + 5
 ) (
     input logic clk,
-    input z_comp_t in_z,  // from the rotation
+    input z_comp_t in_z,
     input coef_t in_g,
-    input coef_t in_g1,  // g and its multiples, one stage later
     input logic signed [MULT_W-1:0] in_g3,
     input logic signed [MULT_W-1:0] in_g5,
     input logic signed [MULT_W-1:0] in_g7,
-    output logic [LEVELS-1:0][2:0] out_order,  // level of each distance rank, three stages later
-    output logic [LEVELS-1:0][SQ_W-1:0] out_sq  // by level
+    input logic [LEVELS/2-1:0][SQUARE_W-1:0] in_square_g,  // g a^2 for |a| = 1, 3, 5, 7
+    input logic in_g_zero,  // these three a stage after in_g
+    input logic in_g_negative,
+    output logic [LEVELS-1:0][2:0] out_order,  // level of each distance rank, two stages later
+    output logic [LEVELS-1:0][W_W-1:0] out_w  // by level
 );
 
   localparam int unsigned MIDPOINTS = 2 * LEVELS - 3;  // k = -6 to 6
   localparam int signed MID_LOW = -(LEVELS - 2);
-  localparam int unsigned LOW_W = 13;  // low part of an offset, unsigned
-  localparam int unsigned HIGH_W = OFFSET_W - LOW_W;  // high part, signed
-  localparam int unsigned PART_SQ_W = 2 * LOW_W;
-  localparam int unsigned CROSS_W = HIGH_W + LOW_W + 1;
 
-  z_comp_t                     z_q;
   logic signed [   MULT_W-1:0] multiple     [   LEVELS];
   logic signed [ OFFSET_W-1:0] versus_mid   [MIDPOINTS];
   logic        [MIDPOINTS-1:0] nearer_low_q;
-  logic signed [ OFFSET_W-1:0] z_wide;
-  logic signed [ OFFSET_W-1:0] g_wide;
-  logic signed [ OFFSET_W-1:0] offset_q     [   LEVELS];
-  logic signed [   HIGH_W-1:0] high         [   LEVELS];
-  logic        [    LOW_W-1:0] low          [   LEVELS];
-  logic        [PART_SQ_W-1:0] high_sq_q    [   LEVELS];  // high^2
-  logic        [PART_SQ_W-1:0] low_sq_q     [   LEVELS];  // low^2
-  logic signed [  CROSS_W-1:0] cross_q      [   LEVELS];  // high x low
+  logic signed [ Z_MULT_W-1:0] level_z_q    [ LEVELS/2];  // |a| z
   logic        [          2:0] rank         [   LEVELS];
-
-  always_ff @(posedge clk) z_q <= in_z;
 
   // MULTIPLES OF g
   always_comb begin
     multiple[0] = '0;
-    multiple[1] = MULT_W'(in_g1);
-    multiple[2] = MULT_W'(in_g1) <<< 1;
+    multiple[1] = MULT_W'(in_g);
+    multiple[2] = MULT_W'(in_g) <<< 1;
     multiple[3] = in_g3;
-    multiple[4] = MULT_W'(in_g1) <<< 2;
+    multiple[4] = MULT_W'(in_g) <<< 2;
     multiple[5] = in_g5;
     multiple[6] = in_g3 <<< 1;
     multiple[7] = in_g7;
@@ -60,50 +50,23 @@ module gmd_cand_gen_axis
   // g is never negative, because r_33 and K_c are not.
   always_comb begin
     for (int k = MID_LOW; k <= -MID_LOW; k++) begin
-      if (k < 0) versus_mid[k-MID_LOW] = OFFSET_W'(z_q) + OFFSET_W'(multiple[-k]);
-      else versus_mid[k-MID_LOW] = OFFSET_W'(z_q) - OFFSET_W'(multiple[k]);
+      if (k < 0) versus_mid[k-MID_LOW] = OFFSET_W'(in_z) + OFFSET_W'(multiple[-k]);
+      else versus_mid[k-MID_LOW] = OFFSET_W'(in_z) - OFFSET_W'(multiple[k]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < MIDPOINTS; k++) begin
-      nearer_low_q[k] <= in_g1 == '0 || versus_mid[k] <= 0;
+      nearer_low_q[k] <= in_g == '0 || versus_mid[k] <= 0;
     end
   end
 
-  // LEVEL OFFSETS
-  // z - g a_i with a_i = 2i - 7, each a sum of three terms of z and g. They are formed a stage
-  // ahead of the midpoint comparisons, so the square can be split over two stages.
-  assign z_wide = OFFSET_W'(in_z);
-  assign g_wide = OFFSET_W'(in_g);
-
+  // MULTIPLES OF z
   always_ff @(posedge clk) begin
-    offset_q[0] <= z_wide + (g_wide <<< 3) - g_wide;
-    offset_q[1] <= z_wide + (g_wide <<< 2) + g_wide;
-    offset_q[2] <= z_wide + (g_wide <<< 1) + g_wide;
-    offset_q[3] <= z_wide + g_wide;
-    offset_q[4] <= z_wide - g_wide;
-    offset_q[5] <= z_wide - (g_wide <<< 1) - g_wide;
-    offset_q[6] <= z_wide - (g_wide <<< 2) - g_wide;
-    offset_q[7] <= z_wide - (g_wide <<< 3) + g_wide;
-  end
-
-  // PARTIAL SQUARES
-  // With x = 2^13 high + low, x^2 = 2^26 high^2 + 2^14 high low + low^2. An offset stays below
-  // 15 x 2^22 in magnitude, so high^2 and low^2 each fit in 26 bits.
-  always_comb begin
-    for (int i = 0; i < LEVELS; i++) begin
-      high[i] = offset_q[i][OFFSET_W-1:LOW_W];
-      low[i]  = offset_q[i][LOW_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < LEVELS; i++) begin
-      high_sq_q[i] <= PART_SQ_W'((2 * HIGH_W)'(high[i]) * (2 * HIGH_W)'(high[i]));
-      low_sq_q[i]  <= low[i] * low[i];
-      cross_q[i]   <= CROSS_W'(high[i]) * $signed(CROSS_W'(low[i]));
-    end
+    level_z_q[0] <= Z_MULT_W'(in_z);
+    level_z_q[1] <= (Z_MULT_W'(in_z) <<< 1) + Z_MULT_W'(in_z);
+    level_z_q[2] <= (Z_MULT_W'(in_z) <<< 2) + Z_MULT_W'(in_z);
+    level_z_q[3] <= (Z_MULT_W'(in_z) <<< 3) - Z_MULT_W'(in_z);
   end
 
   // RANKS
@@ -126,10 +89,28 @@ module gmd_cand_gen_axis
     end
   end
 
-  // SQUARES
+  // LEVEL WEIGHTS
+  // (z - g a)^2 = z^2 + g w with w = g a^2 - 2 a z, so for g > 0 the weight sums of two cells
+  // compare as their d^2 do, without a squarer. With g = 0 every weight is zero, so every pair
+  // ties as its d^2 does. The weights are negated for g < 0, which never occurs, so the list
+  // stays that of the squared offsets for every input.
   always_ff @(posedge clk) begin
     for (int i = 0; i < LEVELS; i++) begin
-      out_sq[i] <= {high_sq_q[i], low_sq_q[i]} + (SQ_W'(cross_q[i]) <<< (LOW_W + 1));
+      logic signed [W_W-1:0] g_part;
+      logic signed [W_W-1:0] z_part;
+      if (i < LEVELS / 2) begin
+        g_part = W_W'(signed'(in_square_g[LEVELS/2-1-i]));
+        z_part = W_W'(level_z_q[LEVELS/2-1-i]) <<< 1;
+        if (in_g_zero) out_w[i] <= '0;
+        else if (in_g_negative) out_w[i] <= -g_part - z_part;
+        else out_w[i] <= g_part + z_part;
+      end else begin
+        g_part = W_W'(signed'(in_square_g[i-LEVELS/2]));
+        z_part = W_W'(level_z_q[i-LEVELS/2]) <<< 1;
+        if (in_g_zero) out_w[i] <= '0;
+        else if (in_g_negative) out_w[i] <= z_part - g_part;
+        else out_w[i] <= g_part - z_part;
+      end
     end
   end
 

@@ -1,18 +1,18 @@
 // Membership of the 16 nearest 64-QAM points, decided on the staircase of per-axis ranks.
 module gmd_cand_gen_member #(
-    parameter  int unsigned SQ_W = 52,
+    parameter int unsigned W_W = 31,
     localparam int unsigned LEVELS = 8
 ) (
-    input  logic                                  clk,
-    input  logic [LEVELS-1:0][     2:0]           in_order_i,  // level of each I rank
-    input  logic [LEVELS-1:0][SQ_W-1:0]           in_sq_i,     // squared offset by I level
-    input  logic [LEVELS-1:0][     2:0]           in_order_q,
-    input  logic [LEVELS-1:0][SQ_W-1:0]           in_sq_q,
-    output logic [LEVELS-1:0][LEVELS-1:0]         out_member   // [I rank][Q rank], three stages later
+    input  logic                          clk,
+    input  logic [LEVELS-1:0][       2:0] in_order_i,  // level of each I rank
+    input  logic [LEVELS-1:0][   W_W-1:0] in_w_i,      // signed weight by I level
+    input  logic [LEVELS-1:0][       2:0] in_order_q,
+    input  logic [LEVELS-1:0][   W_W-1:0] in_w_q,
+    output logic [LEVELS-1:0][LEVELS-1:0] out_member   // [I rank][Q rank], three stages later
 );
 
   localparam int unsigned CUT = 16;
-  localparam int unsigned SUM_W = SQ_W + 1;
+  localparam int unsigned SUM_W = W_W + 1;
   localparam int unsigned COUNT_W = 6;
 
   // The 16 nearest form a staircase in the rank grid, so only cells with (p + 1)(q + 1) <= 16
@@ -21,16 +21,21 @@ module gmd_cand_gen_member #(
     return (p + 1) * (q + 1) <= CUT;
   endfunction
 
-  logic [SUM_W-1:0] sum_q    [LEVELS][LEVELS];
-  logic             before_q [LEVELS][LEVELS][LEVELS][LEVELS];
-  logic [COUNT_W-1:0] count  [LEVELS][LEVELS];
+  logic signed [  SUM_W-1:0] sum_q   [LEVELS][LEVELS];
+  logic                      before_q[LEVELS][LEVELS] [LEVELS][LEVELS];
+  logic        [COUNT_W-1:0] count   [LEVELS][LEVELS];
 
-  // CELL DISTANCES
+  // CELL WEIGHTS
+  // A cell's d^2 is z_I^2 + z_Q^2 plus g times the sum of its two level weights, so the sums
+  // order the cells as d^2 does.
   always_ff @(posedge clk) begin
     for (int p = 0; p < LEVELS; p++) begin
       for (int q = 0; q < LEVELS; q++) begin
-        if (in_stair(p, q)) sum_q[p][q] <= SUM_W'(in_sq_i[in_order_i[p]]) + SUM_W'(in_sq_q[in_order_q[q]]);
-        else sum_q[p][q] <= '0;
+        if (in_stair(p, q)) begin
+          sum_q[p][q] <= SUM_W'(signed'(in_w_i[in_order_i[p]])) + SUM_W'(signed'(in_w_q[in_order_q[q]]));
+        end else begin
+          sum_q[p][q] <= '0;
+        end
       end
     end
   end
