@@ -642,6 +642,14 @@ Areas include the macros.
      - 29,450
      - 26
      - 25,494.4
+   * - ``gmd_cand_gen``
+     - 9e7d367
+     - 42.3
+     - 2,556
+     - 143,821
+     - 28,339
+     - 26
+     - 22,590.4
    * - ``gmd_cand_pair``
      - 20ed7d9
      - 30.0
@@ -698,14 +706,17 @@ All five meet the ideal clock and the layout estimate.
 The permuted Cholesky unit, the DRSD front end, the SIC lane array and the minimum tracker were synthesized with pair mode in their own sections (Permuted Cholesky unit, DRSD front end and candidate generator, SIC lane array and minimum tracker), and their rows above are older.
 ``make synth-unit UNIT=gmd_cand_gen`` stops on 90466e3 before mapping, because the rotation ring ``u_pair.ring_rot`` of the pair path is an inferred memory of 8,784 bits and synthesis refuses one above 4,096 bits (RAM macros above).
 Commit 20ed7d9 puts that ring on register file macros and changes no other unit's logic.
-With the default margin its candidate generator misses the ideal clock by 1.2 ps, with -1.6 ps of total negative slack on two endpoints, and meets the layout estimate with 226 ps to spare.
-Both endpoints are squared offsets of the one-stream path, whose RTL did not change (``u_axis_i.offset_q[6][0]`` to ``u_axis_i.out_sq[362]`` and ``[363]``).
-Before pair mode the same unit reached 1,067 ps by the estimate and met the ideal clock with 1,225.1 ps (row of 3cc5f9c), and the cause of the change on that path was not looked into.
+With the default margin its candidate generator missed the ideal clock by 1.2 ps, with -1.6 ps of total negative slack on two endpoints, and met the layout estimate with 226 ps to spare.
+Both endpoints were squared offsets of the one-stream path, whose RTL did not change (``u_axis_i.offset_q[6][0]`` to ``u_axis_i.out_sq[362]`` and ``[363]``).
+Before pair mode the same unit reached 1,067 ps by the estimate and met the ideal clock with 1,225.1 ps (row of 3cc5f9c).
+With the pair path the estimate of the whole unit reaches the 92 % aim, so synthesis built the 27 x 27 squarers in their small form as well. The failing path runs from an offset register with 24 loads through a chain of 23 full adders, where the ideal clock is the more pessimistic timing.
+Commit 9e7d367 orders the one-stream cells by level weights in place of the squared offsets (Timing of single units below), and the unit meets the ideal clock with 42.3 ps to spare and the estimate with 224 ps.
+Its ten worst endpoints are then weight sums of the pair engines, whose RTL did not change.
 Its four pair modules meet both timings when synthesized alone, ``gmd_cand_pair`` with 30.0 ps to spare on the ideal clock.
 The rows of 20ed7d9 ran with ``SYNTH_THREADS=2`` for ``gmd_cand_gen`` and 1 for the others.
 Every other unit meets the layout estimate and the ideal clock when synthesized alone.
 ``make synth`` of 8e56266, with every branch of pair mode merged, meets the ideal clock with 702.2 ps to spare, worst on a product term of the linear detector (``u_linear_det.cx_term_im``), and the estimate with 1,771 ps.
-The unchanged square that misses inside the candidate generator alone meets within the whole build.
+The square that missed in the candidate generator alone met within the whole build.
 The build has 3.2 % more cells than that of b03a46b, and 31 more macros, the 26 register files of the candidate generator's ring among them.
 It ran with ``SYNTH_THREADS=3`` in 12.4 minutes and peaked at 11.75 GB of resident memory (12,029 MB by the tool's count).
 The inverter of 8068437 missed the ideal clock by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, and its row now comes from e7fc5b0, which holds the filtered noise unit, the registered reset and the timing changes below (Timing of single units).
@@ -736,10 +747,11 @@ We gave the late stages of several units narrower products, registered copies of
 - ``gmd_ldl_vdv``: the rounded sum of a row of z is registered in two parts, which are added in front of the saturation, in the stage that writes z.
 - ``gmd_inv_gnoise``: the product L s_k has registered operands and four partial products, which takes one of the spare cycles of ``GNOISE_LATENCY``.
 - ``gmd_inv_cpl``: the product L m has four partial products.
+- ``gmd_cand_gen``: the one-stream cells are ordered by the sums of the level weights g a^2 - 2 a z, as in the pair engines, in place of the sums of the squared offsets (z - g a)^2. The 27 x 27 squarers go, and the cell sums and cross comparisons narrow from 53 to 32 bits. A first attempt split each square over two stages, with the offsets formed a stage earlier from the rotation inputs. It met the ideal clock with 117.1 ps on 3fe6ab3, but its worst paths were the new three-term sums behind the input pins, which the layout delays with hold buffers (physical design section), and it was not laid out.
 
 The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
 With that margin every unit of the results table met both timings alone on commit 3cc5f9c, on commit b02d056 the inverter missed the ideal clock, and on fa98f8a every unit meets both again.
-With pair mode the candidate generator of commit 20ed7d9 misses the ideal clock by 1.2 ps on an unchanged square of its one-stream path (Results).
+With pair mode the candidate generator of commit 20ed7d9 missed the ideal clock by 1.2 ps on a square of its one-stream path, and with the level weights of 9e7d367 it meets it with 42.3 ps to spare (Results).
 Rows with ``SYNTH_AIM=`` (empty) were synthesized without the margin and show how much of each miss comes from area recovery.
 In the RTL column, 3cc5f9c is the merged sources with the clamped-pivot flag of the LDL^H core, the flag of weak streams in ``gmd_inv_post`` and the registered ``x_w``, "flag merged" is the same without ``x_w`` registered, b02d056 adds the inverter's input registers, and fa98f8a adds the separate rounding stage of the elimination.
 The demapper and the LDL^H core are the same in 3cc5f9c and b02d056.

@@ -160,7 +160,7 @@ Per-axis order
 On one axis, of two levels i < j the lower one is not farther from z / g exactly when z <= g (i + j - 7), and a tie goes to the lower level.
 The 13 comparisons for i + j - 7 = -6 to 6 give every pair, and the rank of each level is the count of levels before it, so ``gmd_cand_gen_axis`` has the distance order of the 8 levels without sorting anything.
 With g = 0 every distance is equal and the order is the index order, as the ranking key demands.
-The same module forms the squared offsets (z - g a_i)^2 of the 8 levels.
+The same module forms the weight w_i = g a_i^2 - 2 a_i z of each of the 8 levels, so that (z - g a_i)^2 = z^2 + g w_i.
 
 Nearest sixteen
 ~~~~~~~~~~~~~~~
@@ -169,8 +169,12 @@ A cell (p, q) of the rank grid is the point with the I level of I rank p and the
 The key orders the cells of one row by their Q rank and the cells of one column by their I rank, ties included, so the 16 nearest points form a staircase and a member satisfies (p + 1)(q + 1) <= 16.
 Only 34 cells can therefore be members.
 
-``gmd_cand_gen_member`` forms d^2 of the 34 cells and compares every pair of them that neither dominates the other (309 pairs).
+``gmd_cand_gen_member`` forms the weight sum W = w_I + w_Q of the 34 cells and compares every pair of them that neither dominates the other (309 pairs).
 For such a pair A = (p, q) and B = (p2, q2) with p < p2 and q > q2, A comes first when d^2(A) <= d^2(B), because on equal d^2 the I offset of A is not larger and, if it is equal, A has the lower point index.
+A cell's d^2 is z_I^2 + z_Q^2 + g W, so for g > 0 the comparison of W gives that of d^2 exactly, and no squarer is needed.
+With g = 0 every weight is set to zero, so every pair ties as its d^2 does.
+The weights are negated for g < 0, which the rotation never carries, so the membership follows d^2 for every input.
+The weights take 31 bits and their sums 32.
 A cell is a member when fewer than 16 cells come before it, counting the (p + 1)(q + 1) - 1 cells it dominates and the cross pairs it loses.
 This is exact, because every point before a member is itself a member and all 16 members are among the 34 cells.
 
@@ -206,11 +210,11 @@ A rotation on ``rot`` in cycle t appears on ``cand`` in cycle t + 8.
    * - 1
      - 3 g, 5 g and 7 g
    * - 2
-     - midpoint comparisons and level offsets, both axes
+     - midpoint comparisons, |a| z on both axes, g a^2
    * - 3
-     - ranks and distance order, squared offsets
+     - ranks and distance order, level weights
    * - 4
-     - d^2 of the 34 cells
+     - weight sums of the 34 cells
    * - 5
      - 309 cross comparisons
    * - 6
@@ -480,6 +484,12 @@ The slack is the worst setup slack with an ideal clock and unbuffered wires, and
      - 29,450
      - 76.6
      - 2,502
+   * - ``gmd_cand_gen``, with the pair path and the level weights
+     - 22,590.4
+     - 143,821
+     - 28,339
+     - 42.3
+     - 2,556
    * - ``gmd_cand_pair``
      - 14,948.0
      - 90,539
@@ -504,12 +514,15 @@ The row with pair mode comes from ``make synth-unit UNIT=gmd_drsd_front SYNTH_TH
 Pair mode adds 47 registers, among them the pair sequence and ``perm`` carried to the output, and the latest path of the estimate still runs from the carried factor into a product of the substitution.
 The small build has not been synthesized.
 
-The last four rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2``, with the default area recovery margin except where the row gives ``SYNTH_AIM``.
+The last five rows were synthesized from the pair path's RTL with ``make synth-unit UNIT=<unit> SYNTH_THREADS=2``, with the default area recovery margin except where the row gives ``SYNTH_AIM``.
 Area recovery then stops where the estimate reaches 92 % of the clock, so the estimated period of the larger rows is that aim and not the depth of their logic.
 The engine alone keeps a period of 1,051 ps.
 The pair path adds 13,304.4 um2 to the candidate generator, of which 2,142.7 um2 are the 26 register file macros (``fakeregfile_32x46``) of the rotation ring, before their placement halos.
 One engine synthesized alone takes 2,893.6 um2, so the four engines make up most of the rest.
-With the default margin the whole unit misses the ideal clock by 1.2 ps on the one-stream path (the squared offsets of ``gmd_cand_gen_axis``), whose RTL is unchanged, while its estimate meets with 226 ps to spare.
-With ``SYNTH_AIM=0.9`` it meets the ideal clock with 76.6 ps for 53.4 um2 more.
+With the default margin the whole unit of commit 20ed7d9 missed the ideal clock by 1.2 ps on the one-stream path (the squared offsets of ``gmd_cand_gen_axis``), while its estimate met with 226 ps to spare.
+With ``SYNTH_AIM=0.9`` it met the ideal clock with 76.6 ps for 53.4 um2 more.
+Commit 9e7d367 orders the cells by the level weights, which removes the sixteen 27 x 27 squarers and narrows the cell sums and cross comparisons from 53 to 32 bits.
+At the default margin the unit then meets the ideal clock with 42.3 ps to spare and the estimate with 224 ps, and its ten worst endpoints are all weight sums of the pair engines (``u_pair.u_near_b`` and ``u_pair.g_near_a[2]``).
+It has 12.7 % fewer cells and 11.4 % less area than on 20ed7d9.
 The worst ideal-clock path of ``gmd_cand_pair`` is in an engine's cell weights, the stage that forms the per-axis order and the weighted sums.
 The largest run took 34 s and 582 MB.
