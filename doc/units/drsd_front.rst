@@ -388,6 +388,8 @@ The unit tests run under the simulator with the checkers bound, against ``gmd_mo
      - 4,000 rotations of random z_3 and g_3 (g_3 = 0 included), all three constellations, ``counter_hyp`` set and clear
    * - ``sweep_64qam``
      - two values of g_3, z_3 on every quarter step from -10 g_3 to 10 g_3 on both axes and one step off every level and midpoint, which covers every cell, the edge and corner cells and the region past the outer levels, then one quadrant from 0 to 8.5 g_3 in steps of g_3 / 16
+   * - ``full_scale``
+     - z_3 on both rails and near the centre on both axes with g_3 of 2^22 - 1, 2^22 - 2, 12,288, 1 and 0, where the level weights are widest, then z_3 on and one step off every level and midpoint at the two largest g_3
    * - ``reset_in_traffic``
      - reset with rotations in flight
    * - ``dv/unit/cand_gen/test_cand_pair.py`` ``pair_random_mixes``

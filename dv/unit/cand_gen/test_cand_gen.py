@@ -200,6 +200,37 @@ async def sweep_64qam(dut):
 
 
 @cocotb.test(**WATCHDOG)
+async def full_scale(dut):
+    """Full-scale z against the largest g, where the level weights are widest, and exact ties there."""
+    rng = random.Random(41)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    sent = 0
+    edges = [-Z_MAX - 1, -Z_MAX, -(1 << 24), -1, 0, 1, 1 << 24, Z_MAX - 1, Z_MAX]
+    for g3 in (G_MAX, G_MAX - 1, 3 << 12, 1, 0):
+        for z_i in edges:
+            for z_q in edges:
+                bench.drive((z_i, z_q), g3, 3, sent % 2, rng)
+                sent += 1
+                await bench.step()
+
+    # On and next to every level and midpoint at the largest gains
+    for g3 in (G_MAX, G_MAX - 1):
+        for k in range(-8, 9):
+            for delta in (-1, 0, 1):
+                z = max(-Z_MAX - 1, min(Z_MAX, k * g3 + delta))
+                bench.drive((z, rng.choice(edges)), g3, 3, 1, rng)
+                sent += 1
+                await bench.step()
+                bench.drive((rng.choice(edges), z), g3, 3, 1, rng)
+                sent += 1
+                await bench.step()
+    await bench.drain()
+    assert bench.checked == sent
+
+
+@cocotb.test(**WATCHDOG)
 async def reset_in_traffic(dut):
     """Reset drops rotations in flight, and a rotation in the first cycle after reset is exact."""
     rng = random.Random(37)
