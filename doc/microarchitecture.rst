@@ -747,7 +747,7 @@ We gave the late stages of several units narrower products, registered copies of
 - ``gmd_ldl_vdv``: the rounded sum of a row of z is registered in two parts, which are added in front of the saturation, in the stage that writes z.
 - ``gmd_inv_gnoise``: the product L s_k has registered operands and four partial products, which takes one of the spare cycles of ``GNOISE_LATENCY``.
 - ``gmd_inv_cpl``: the product L m has four partial products.
-- ``gmd_cand_gen``: the one-stream cells are ordered by the sums of the level weights g a^2 - 2 a z, as in the pair engines, in place of the sums of the squared offsets (z - g a)^2. The 27 x 27 squarers go, and the cell sums and cross comparisons narrow from 53 to 32 bits. A first attempt split each square over two stages, with the offsets formed a stage earlier from the rotation inputs. It met the ideal clock with 117.1 ps on 3fe6ab3, but its worst paths were the new three-term sums behind the input pins, which the layout delays with hold buffers (physical design section), and it was not laid out.
+- ``gmd_cand_gen``: the one-stream cells are ordered by the sums of the level weights g a^2 - 2 a z, as in the pair engines, in place of the sums of the squared offsets (z - g a)^2. The 27 x 27 squarers go, and the cell sums and cross comparisons narrow from 53 to 32 bits. A first attempt split each square over two stages, with the offsets formed a stage earlier from the rotation inputs. It met the ideal clock with 117.1 ps on 3fe6ab3, but its worst paths were the new three-term sums behind the pins of z_3, and the layout of 20ed7d9 had put 572 ps of hold buffers on one of those pins (physical design section), so it was not laid out.
 
 The synthesis script keeps 8 % of the period out of area recovery by default (``SYNTH_AIM=0.92``, ``tools/README.rst``).
 With that margin every unit of the results table met both timings alone on commit 3cc5f9c, on commit b02d056 the inverter missed the ideal clock, and on fa98f8a every unit meets both again.

@@ -906,6 +906,57 @@ Hold repair put 20 buffers in that input's path, which take 572 ps at the slow c
 The small inverter of commit 745cd6b missed setup on its rotation input for the same reason (above), and a register behind each input pin mended it there.
 The whole run, with synthesis and the equivalence proof, took 13.5 minutes with two threads at up to 3.5 GB, and the proof compared the 26 macros at their pins.
 
+Commit 9e7d367 orders the one-stream cells of the candidate generator by level weights instead of squared offsets (synthesis section of the microarchitecture), and we laid the unit out again from it with ``make pnr PNR_BLOCKS=gmd_cand_gen``.
+The first layout missed setup at the slow corner by 9.3 ps, on a path from the input ``rot.rot[767]``, a bit of z_3, through 12 hold buffers of 307 ps into the 7 z adder of the pair engine (``u_pair.u_near_b.z7_i_q[29]``), the path that set the least slack of 20ed7d9 as well.
+Its equivalence check was stopped before a verdict, because the second layout replaced it.
+For the second layout the block's own file keeps 60 ps of setup slack aside during hold repair (``HOLD_REPAIR_SETUP_MARGIN``), as for the small inverter above.
+Placement and the clock tree of the two layouts are the same, so the margin alone moved the slack to +57.1 ps.
+The second layout passes at both corners, with every net routed, no DRC violation and the routed netlist proved equal to the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+     - equivalence
+   * - ``gmd_cand_gen``, first layout
+     - 9e7d367
+     - 143,821
+     - 234,113
+     - 26
+     - 30,668.1
+     - 59.9
+     - -9.3
+     - 52.2
+     - 1,084.9
+     - 7.2
+     - not finished
+   * - ``gmd_cand_gen``, hold repair keeping 60 ps of setup slack aside
+     - 9e7d367
+     - 143,821
+     - 232,991
+     - 26
+     - 30,546.5
+     - 59.6
+     - 57.1
+     - 50.8
+     - 1,112.9
+     - 4.0
+     - proved
+
+The area after layout is 10.8 % below that of 20ed7d9 (34,230.5 um2).
+Its worst setup path at the slow corner is still the 7 z adder of the pair engine behind the hold buffers of a pin of z_3 (``rot.rot[794]`` to ``u_pair.u_near_b.z7_q_q[29]``), and its 4.0 ps of hold slack at the fast corner is the least of the pair mode rows.
+The second run took 10 minutes with three threads, synthesis reused, and its largest process peaked at 3.2 GB.
+
 The flow keeps the database of every step in ``build/pnr/<block>/results``.
 The ten layouts of this section left 30 GB there (5.5 GB for ``gmd_cand_gen`` alone), and the shared disk ran full while they were kept. We then deleted the databases, layouts and parasitics and kept the logs and reports.
 

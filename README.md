@@ -217,7 +217,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | blocks changed by the a priori input laid out again (`gmd_job_ctrl`, `gmd_det_seq`, `gmd_llr_assembler`, `gmd_soft_sym`, `gmd_linear_det.small`, `gmd_min_tracker`, `gmd_cand_gen`, `gmd_drsd_front`, `gmd_sic_coef`, `gmd_sic_lane`) | 10 of 10 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 47.7 ps (`gmd_linear_det.small`, 63.7 ps when laid out again after the split of its SINR stages, commit 6aa2fe5), least hold slack 5.5 ps (`gmd_drsd_front`) | all | `make pnr` |
 | the inverter's units that changed since release 1.0 or had no layout of their own, its row delay line and the ingest, laid out from the integrated RTL (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack` on commits with the same RTL; `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`, `gmd_inv_hline`, `gmd_cmat_mul`, `gmd_inv_front`, `gmd_chan_ingest` on b03a46b; `gmd_inv_block` not laid out) | 11 of 11 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 5.2 ps (`gmd_inv_gnorm`). `gmd_inv_single.small` and `gmd_inv_hline` pass at the second attempt, with a 35 ps hold margin and the macro pin hook | all | `make pnr` |
 | units changed by DRSD pair mode, synthesized alone: ideal-clock slack | `gmd_job_ctrl` +972.7 ps, `gmd_det_seq` +1,191.7 ps, `gmd_apb_regs` +1,073.4 ps, `gmd_chan_ingest` +1,133.7 ps and `gmd_llr_assembler` +1,304.4 ps on commit 90466e3. `gmd_cand_gen` with its rotation ring on register files missed by 1.2 ps on commit 20ed7d9 (164,792 cells) and meets with 42.3 ps on commit 9e7d367 (143,821 cells), where level weights replace the squared offsets of its one-stream path. Its four pair modules alone meet with 30.0 ps or more. Every one meets the layout estimate. The Cholesky unit, the front end, the SIC array and the tracker were measured in their own sections | 0 | `make synth-unit` |
-| blocks changed by DRSD pair mode laid out again (`gmd_perm_chol`, `gmd_sic_lane`, `gmd_sic_coef`, `gmd_min_tracker`, `gmd_drsd_front`, `gmd_det_seq`, `gmd_job_ctrl`, `gmd_chan_ingest` and `gmd_llr_assembler` on 90466e3, `gmd_cand_gen` on 20ed7d9) | 10 of 10 pass at both corners at the first attempt, with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 56.2 ps (`gmd_cand_gen`), least hold slack 7.1 ps (`gmd_drsd_front`) | all | `make pnr` |
+| blocks changed by DRSD pair mode laid out again (`gmd_perm_chol`, `gmd_sic_lane`, `gmd_sic_coef`, `gmd_min_tracker`, `gmd_drsd_front`, `gmd_det_seq`, `gmd_job_ctrl`, `gmd_chan_ingest` and `gmd_llr_assembler` on 90466e3, `gmd_cand_gen` on 20ed7d9) | 10 of 10 pass at both corners at the first attempt, with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 56.2 ps (`gmd_cand_gen`), least hold slack 7.1 ps (`gmd_drsd_front`). `gmd_cand_gen` of commit 9e7d367, with level weights, missed setup by 9.3 ps at the first attempt and passes at both corners with its hold repair keeping 60 ps of setup slack aside (`pnr/blocks/gmd_cand_gen.mk`): setup 57.1 ps, hold 4.0 ps at the fast corner, every net routed, no DRC violation, proved equal | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 | the same two and the IDD loop of each mode (a first pass and a pass with priors) on the small build's netlist of commit 909bcd3 | 4 of 4 pass, every record bit-exact (`idd_mmse` 431 s, `idd_drsd` 822 s) | all pass | `make gate-top` |
