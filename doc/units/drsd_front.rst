@@ -420,7 +420,7 @@ The engine test compares the eight points (as a set, and the nearest first), bot
 The expected priors are the record's slots in the layer order of ``drsd.front``, and the expected f is ``drsd.prior_factor``, or 0 at ls = 0.
 The front end tests that the table does not list with prior records drive zero priors.
 One run of the front end test at ``NUM_RX`` = 4 was built with coverage (``GMD_COVERAGE=1``), and every pair cover point of the checker was hit, the changes of form 19 and 20 times.
-On commit 9e7d367, with the level weights, the four candidate generator tests, the checker test, ``dv/unit/drsd_chain`` and the small build's top-level items ``drsd_streams_and_constellations``, ``drsd_short_packets``, ``drsd_corner_channels``, ``mode_changes`` and ``pair_bit_exact`` pass, and mutant row 33 is still killed.
+On commit 9e7d367, with the level weights, the four candidate generator tests, the pair and engine tests, the checker test, ``dv/unit/drsd_chain`` and the small build's top-level items ``drsd_streams_and_constellations``, ``drsd_short_packets``, ``drsd_corner_channels``, ``mode_changes`` and ``pair_bit_exact`` pass, and mutant row 33 is still killed.
 No formal proof, gate-level simulation or other coverage measurement has been run on these units.
 
 Synthesis
