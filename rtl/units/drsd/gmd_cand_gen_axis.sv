@@ -1,30 +1,35 @@
-// Distance order and squared offsets of the eight 64-QAM levels on one axis.
+// Distance order and level weights of the eight 64-QAM levels on one axis.
 module gmd_cand_gen_axis
   import gmd_drsd_pkg::*;
 #(
     localparam int unsigned LEVELS = 8,
     localparam int unsigned MULT_W = COEF_W + 3,  // up to 7 g
+    localparam int unsigned SQUARE_W = COEF_W + 6,  // up to 49 g
     localparam int unsigned OFFSET_W = Z_W + 1,
-    localparam int unsigned SQ_W = 2 * OFFSET_W - 2
+    localparam int unsigned Z_MULT_W = Z_W + 3,  // up to 7 z
+    localparam int unsigned W_W = Z_W + 5
 ) (
-    input  logic                                      clk,
-    input  z_comp_t                                   in_z,
-    input  coef_t                                     in_g,
-    input  logic signed [        MULT_W-1:0]          in_g3,
-    input  logic signed [        MULT_W-1:0]          in_g5,
-    input  logic signed [        MULT_W-1:0]          in_g7,
-    output logic        [LEVELS-1:0][       2:0]      out_order,  // level of each distance rank, two stages later
-    output logic        [LEVELS-1:0][  SQ_W-1:0]      out_sq      // by level
+    input logic clk,
+    input z_comp_t in_z,
+    input coef_t in_g,
+    input logic signed [MULT_W-1:0] in_g3,
+    input logic signed [MULT_W-1:0] in_g5,
+    input logic signed [MULT_W-1:0] in_g7,
+    input logic [LEVELS/2-1:0][SQUARE_W-1:0] in_square_g,  // g a^2 for |a| = 1, 3, 5, 7
+    input logic in_g_zero,  // these three a stage after in_g
+    input logic in_g_negative,
+    output logic [LEVELS-1:0][2:0] out_order,  // level of each distance rank, two stages later
+    output logic [LEVELS-1:0][W_W-1:0] out_w  // by level
 );
 
   localparam int unsigned MIDPOINTS = 2 * LEVELS - 3;  // k = -6 to 6
   localparam int signed MID_LOW = -(LEVELS - 2);
 
-  logic signed [  MULT_W-1:0] multiple [LEVELS];
-  logic signed [OFFSET_W-1:0] versus_mid [MIDPOINTS];
+  logic signed [   MULT_W-1:0] multiple     [   LEVELS];
+  logic signed [ OFFSET_W-1:0] versus_mid   [MIDPOINTS];
   logic        [MIDPOINTS-1:0] nearer_low_q;
-  logic signed [OFFSET_W-1:0] offset_q [LEVELS];
-  logic        [         2:0] rank     [LEVELS];
+  logic signed [ Z_MULT_W-1:0] level_z_q    [ LEVELS/2];  // |a| z
+  logic        [          2:0] rank         [   LEVELS];
 
   // MULTIPLES OF g
   always_comb begin
@@ -56,12 +61,12 @@ module gmd_cand_gen_axis
     end
   end
 
-  // LEVEL OFFSETS
+  // MULTIPLES OF z
   always_ff @(posedge clk) begin
-    for (int i = 0; i < LEVELS; i++) begin
-      if (i < LEVELS / 2) offset_q[i] <= OFFSET_W'(in_z) + OFFSET_W'(multiple[LEVELS-1-2*i]);
-      else offset_q[i] <= OFFSET_W'(in_z) - OFFSET_W'(multiple[2*i-(LEVELS-1)]);
-    end
+    level_z_q[0] <= Z_MULT_W'(in_z);
+    level_z_q[1] <= (Z_MULT_W'(in_z) <<< 1) + Z_MULT_W'(in_z);
+    level_z_q[2] <= (Z_MULT_W'(in_z) <<< 2) + Z_MULT_W'(in_z);
+    level_z_q[3] <= (Z_MULT_W'(in_z) <<< 3) - Z_MULT_W'(in_z);
   end
 
   // RANKS
@@ -84,10 +89,28 @@ module gmd_cand_gen_axis
     end
   end
 
-  // SQUARES
+  // LEVEL WEIGHTS
+  // (z - g a)^2 = z^2 + g w with w = g a^2 - 2 a z, so for g > 0 the weight sums of two cells
+  // compare as their d^2 do, without a squarer. With g = 0 every weight is zero, so every pair
+  // ties as its d^2 does. The weights are negated for g < 0, which never occurs, so the list
+  // stays that of the squared offsets for every input.
   always_ff @(posedge clk) begin
     for (int i = 0; i < LEVELS; i++) begin
-      out_sq[i] <= SQ_W'((2 * OFFSET_W)'(offset_q[i]) * (2 * OFFSET_W)'(offset_q[i]));
+      logic signed [W_W-1:0] g_part;
+      logic signed [W_W-1:0] z_part;
+      if (i < LEVELS / 2) begin
+        g_part = W_W'(signed'(in_square_g[LEVELS/2-1-i]));
+        z_part = W_W'(level_z_q[LEVELS/2-1-i]) <<< 1;
+        if (in_g_zero) out_w[i] <= '0;
+        else if (in_g_negative) out_w[i] <= -g_part - z_part;
+        else out_w[i] <= g_part + z_part;
+      end else begin
+        g_part = W_W'(signed'(in_square_g[i-LEVELS/2]));
+        z_part = W_W'(level_z_q[i-LEVELS/2]) <<< 1;
+        if (in_g_zero) out_w[i] <= '0;
+        else if (in_g_negative) out_w[i] <= z_part - g_part;
+        else out_w[i] <= g_part - z_part;
+      end
     end
   end
 
