@@ -85,6 +85,30 @@ def long_holds(rng, probability, hold, period=1500):
             yield True
 
 
+# RATE MEASUREMENT
+def trace_rates(trace, packet_list, period):
+    """Cycles per vector, vector count, output gaps and preprocessing cycles per subcarrier.
+
+    A gap is the time between two records' last beats beyond the record period. The first
+    channel beat of each packet is left out of its preprocessing rate.
+    """
+    vec_cycles = [cycle for cycle, vec, _, _, _ in trace if vec]
+    vectors = len(vec_cycles)
+    vector_interval = (vec_cycles[-1] - vec_cycles[0]) / (vectors - 1)
+
+    ends = [cycle for cycle, _, _, llr, last in trace if llr and last]
+    gaps = [b - a - period for a, b in zip(ends, ends[1:]) if b - a > period]
+
+    chan_cycles = [cycle for cycle, _, chan, _, _ in trace if chan]
+    per_sc = []
+    position = 0
+    for packet in packet_list:
+        rows = chan_cycles[position + 1:position + 1 + packet.num_sc * packet.num_rx]
+        position += 1 + packet.num_sc * packet.num_rx
+        per_sc.append((rows[-1] - rows[0] + 1) / packet.num_sc)
+    return vector_interval, vectors, gaps, per_sc
+
+
 class TopEnv:
 
     def __init__(self, dut):
@@ -434,6 +458,17 @@ class TopEnv:
                     f"{reason} after {waited} cycles: {self.scoreboard.summary()}, "
                     f"{self.vectors_taken} vectors taken, {self.chan_taken} channel beats taken")
             await ClockCycles(self.dut.clk, 64)
+
+    async def traced_run(self, packet_list, timeout_cycles):
+        """Submit the packets with the output never paused and return the handshake trace."""
+        self.set_output_pause(never())
+        self.trace = []
+        for packet in packet_list:
+            await self.submit(packet)
+        await self.wait_records(timeout_cycles)
+        trace = self.trace
+        self.trace = None
+        return trace
 
     def set_output_pause(self, generator):
         self.llr.set_pause_generator(generator)

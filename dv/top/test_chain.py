@@ -145,20 +145,30 @@ async def abort_det_of_queued_repass(dut):
     waiting = make_repass(first, 33, keep=True, vector_seed=3)
     end = make_repass(first, 34, num_sym=1)
     await retained_first_pass(env, first)
+    await drain_queued_repass(env, other, victim, waiting, budget([other, victim, waiting]),
+                              "repass", "chain")
 
+    await env.submit(end)
+    await finish(env, [first, other, victim, waiting, end])
+
+
+async def drain_queued_repass(env, other, victim, waiting, timeout_cycles, repass_name,
+                              chain_name):
+    """Make the queued victim repass a drain with ABORT.DET while the vectors are held.
+
+    The state is checked after the abort and once the chain is retained again. The names go
+    into the messages of those checks.
+    """
     env.vec.pause = True
     for packet in (other, victim, waiting):
         await env.submit(packet)
     await settle(env)
     assert await env.abort(victim.pkt_id, "DET") == "ABORTED"
-    await state_check(env, "after ABORT.DET of the queued repass")
+    await state_check(env, f"after ABORT.DET of the queued {repass_name}")
     env.vec.pause = False
-    await env.wait_records(budget([other, victim, waiting]))
+    await env.wait_records(timeout_cycles)
     await settle(env, 100)
-    await state_check(env, "with the chain retained after the drain")
-
-    await env.submit(end)
-    await finish(env, [first, other, victim, waiting, end])
+    await state_check(env, f"with the {chain_name} retained after the drain")
 
 
 @cocotb.test(**WATCHDOG)

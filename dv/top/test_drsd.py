@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from common.runner import cocotb_tests
 from top import packets
-from top.env import long_holds, never, random_gaps
+from top.env import long_holds, never, random_gaps, trace_rates
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, gmd_model,
                          make_packet, packet_from_channel)
 from top.test_top import (BANK_DRAINING, BANK_FILLING, OUTCOME_ABORTED, build_of,
@@ -102,31 +102,8 @@ async def drsd_throughput(dut):
                     num_sc=num_sc, num_sym=3, snr_db=30.0)
         for index in range(count)
     ]
-    env.set_output_pause(never())
-    env.trace = []
-    for packet in packet_list:
-        await env.submit(packet)
-    await env.wait_records(budget(packet_list))
-    trace = env.trace
-    env.trace = None
-
-    # Vector rate
-    vec_cycles = [cycle for cycle, vec, _, _, _ in trace if vec]
-    vectors = len(vec_cycles)
-    vector_interval = (vec_cycles[-1] - vec_cycles[0]) / (vectors - 1)
-
-    # Output gaps
-    ends = [cycle for cycle, _, _, llr, last in trace if llr and last]
-    gaps = [b - a - DRSD_PERIOD for a, b in zip(ends, ends[1:]) if b - a > DRSD_PERIOD]
-
-    # Preprocessing rate
-    chan_cycles = [cycle for cycle, _, chan, _, _ in trace if chan]
-    per_sc = []
-    position = 0
-    for packet in packet_list:
-        rows = chan_cycles[position + 1:position + 1 + packet.num_sc * packet.num_rx]
-        position += 1 + packet.num_sc * packet.num_rx
-        per_sc.append((rows[-1] - rows[0] + 1) / packet.num_sc)
+    trace = await env.traced_run(packet_list, budget(packet_list))
+    vector_interval, vectors, gaps, per_sc = trace_rates(trace, packet_list, DRSD_PERIOD)
 
     dut._log.info(f"RESULT: DRSD detection at 4 streams of 64-QAM: {vector_interval:.3f} cycles "
                   f"per vector over {vectors} vectors")
@@ -583,26 +560,37 @@ async def drsd_abort_pre_mid_packet(dut):
                          num_sym=2, model=False)
     victim.records = erasure_records(victim)
     after = mmse_packet("drsd-abort-pre-c", 162, build, num_sc=16, num_sym=2)
+    timeout = budget([draining, victim, after])
+    env.finish(*await abort_pre_mid_packet(env, draining, victim, after, timeout))
 
+
+async def abort_pre_mid_packet(env, draining, victim, after, timeout_cycles):
+    """Abort the victim's preprocessing halfway while the draining packet is detected.
+
+    The victim's channel stream is held at half its subcarriers with the banks filling and
+    draining, then ABORT.PRE is asserted and the packet after it runs. Returns the completion
+    problems of the three packets.
+    """
     # Victim preprocessing while the first packet drains
     await env.submit(draining)
     await hold_after(env, env.vec, "vectors_taken", draining.vectors // 2)
-    chan_target = 1 + num_sc * build.num_rx + 1 + (num_sc // 2) * build.num_rx
+    chan_target = (1 + draining.num_sc * draining.num_rx + 1
+                   + (victim.num_sc // 2) * victim.num_rx)
     await env.submit(victim)
     await hold_after(env, env.chan, "chan_taken", chan_target)
-    await ClockCycles(dut.clk, 50)
+    await ClockCycles(env.dut.clk, 50)
     await wait_bank_pair(env, (BANK_FILLING, BANK_DRAINING))
 
     assert await env.abort(victim.pkt_id, "PRE") == "ABORTED"
     env.chan.pause = False
     env.vec.pause = False
     await env.submit(after)
-    await env.wait_records(budget([draining, victim, after]))
-    env.finish(*await completion_problems(env, [
+    await env.wait_records(timeout_cycles)
+    return await completion_problems(env, [
         normal_completion(draining),
         (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, victim.vectors, None),
         normal_completion(after),
-    ]))
+    ])
 
 
 # DESCRIPTOR ERRORS

@@ -4,7 +4,6 @@ import random
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles
 
 from common.runner import cocotb_tests
 from top import packets
@@ -12,8 +11,9 @@ from top.env import never, random_gaps
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, gmd_model,
                          make_packet, make_repass, with_priors)
 from top.scoreboard import field_error
-from top.test_chain import drained, finish, retained_first_pass, settle, state_check
-from top.test_drsd import wait_bank_pair
+from top.test_chain import (drain_queued_repass, drained, finish, retained_first_pass, settle,
+                             state_check)
+from top.test_drsd import abort_pre_mid_packet, wait_bank_pair
 from top.test_prior import Handshakes, chain_problems, prior_values, start_chains, wait_for_slot
 from top.test_top import (BANK_DRAINING, BANK_FILLING, OUTCOME_ABORTED, build_of,
                           completion_problems, hold_after, normal_completion, run_build, start)
@@ -589,26 +589,9 @@ async def pair_abort_pre_mid_packet(dut):
                          num_sym=2, model=False)
     victim.records = erasure_records(victim)
     after = drsd_packet("pair-abort-pre-c", 162, build, [3, 3], num_sc=16, num_sym=2)
-
-    # Victim preprocessing while the first packet drains
-    await env.submit(draining)
-    await hold_after(env, env.vec, "vectors_taken", draining.vectors // 2)
-    chan_target = 1 + num_sc * build.num_rx + 1 + (num_sc // 2) * build.num_rx
-    await env.submit(victim)
-    await hold_after(env, env.chan, "chan_taken", chan_target)
-    await ClockCycles(dut.clk, 50)
-    await wait_bank_pair(env, (BANK_FILLING, BANK_DRAINING))
-
-    assert await env.abort(victim.pkt_id, "PRE") == "ABORTED"
-    env.chan.pause = False
-    env.vec.pause = False
-    await env.submit(after)
-    await env.wait_records(budget([draining, victim, after]))
-    env.finish(*await completion_problems(env, [
-        normal_completion(draining),
-        (victim.pkt_id, OUTCOME_ABORTED, victim.vectors, victim.vectors, None),
-        normal_completion(after),
-    ]), *pair_form_problems([draining]))
+    timeout = budget([draining, victim, after])
+    env.finish(*await abort_pre_mid_packet(env, draining, victim, after, timeout),
+               *pair_form_problems([draining]))
 
 
 @cocotb.test()
@@ -626,16 +609,8 @@ async def pair_abort_det_of_queued_repass(dut):
     await retained_first_pass(env, first)
 
     # The repass is made a drain while it waits behind a packet with held vectors
-    env.vec.pause = True
-    for packet in (other, victim, waiting):
-        await env.submit(packet)
-    await settle(env)
-    assert await env.abort(victim.pkt_id, "DET") == "ABORTED"
-    await state_check(env, "after ABORT.DET of the queued pair repass")
-    env.vec.pause = False
-    await env.wait_records(budget([other, victim, waiting]))
-    await settle(env, 100)
-    await state_check(env, "with the pair chain retained after the drain")
+    await drain_queued_repass(env, other, victim, waiting, budget([other, victim, waiting]),
+                              "pair repass", "pair chain")
 
     await env.submit(end)
     await finish(env, [first, other, victim, waiting, end], pair_form_problems([first, waiting]))

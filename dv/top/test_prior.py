@@ -712,35 +712,50 @@ async def mmse_prior_accuracy(dut):
         await env.submit(packet)
     await env.wait_records(budget(packet_list))
 
+    labels = []
+    for (snr, rho), packet in zip(points, packet_list):
+        channel = "iid" if rho == 0 else f"rho {rho}"
+        labels.append((f"{channel} {snr} dB",
+                       f"MMSE with priors {packet.num_streams}x{packet.num_rx} {channel} {snr} dB"))
+    failures, worst_gap, worst_share = mmse_prior_grades(env, store, packet_list, labels)
+    dut._log.info(f"RESULT: MMSE with priors over {len(points)} points: worst SINR gap "
+                  f"{worst_gap:.3f} dB, worst hard-decision agreement {worst_share:.3f}%")
+    failures += await chain_problems(env)
+    env.finish(*failures)
+
+
+def mmse_prior_grades(env, store, packet_list, labels):
+    """Grade each MMSE prior packet against float64 MMSE with the same priors.
+
+    store holds the estimates of every packet in turn, and labels gives each packet's name in
+    the failures and the head of its RESULT line. Returns the failures, the worst SINR gap and
+    the worst hard-decision agreement.
+    """
     failures = []
     offset = 0
     worst_gap, worst_share = 0.0, 100.0
-    for (snr, rho), packet in zip(points, packet_list):
+    for (label, head), packet in zip(labels, packet_list):
         rtl_estimates = store[offset:offset + packet.vectors]
         offset += packet.vectors
         gap, agree, confident, differ = prior_accuracy_of(packet, rtl_estimates,
                                                           arrival(env, packet))
-        channel = "iid" if rho == 0 else f"rho {rho}"
         worst = int(np.argmax(np.abs(gap)))
         share = 100.0 * agree / confident
         worst_gap, worst_share = max(worst_gap, abs(gap[worst])), min(worst_share, share)
-        dut._log.info(f"RESULT: MMSE with priors {packet.num_streams}x{packet.num_rx} {channel} "
-                      f"{snr} dB: SINR gap to float64 MMSE with priors max "
-                      f"{abs(gap[worst]):.3f} dB (stream {worst}), hard decisions agree on "
-                      f"{share:.3f}% of {confident} bits with |LLR| > {CONFIDENT:g}, estimates "
-                      f"off the bit-true model in {differ} of {packet.vectors} vectors")
+        env.dut._log.info(f"RESULT: {head}: SINR gap to float64 MMSE with priors max "
+                          f"{abs(gap[worst]):.3f} dB (stream {worst}), hard decisions agree on "
+                          f"{share:.3f}% of {confident} bits with |LLR| > {CONFIDENT:g}, "
+                          f"estimates off the bit-true model in {differ} of {packet.vectors} "
+                          "vectors")
         if abs(gap[worst]) > MMSE_SINR_GAP_DB:
-            failures.append(f"{channel} {snr} dB: SINR gap {gap[worst]:.3f} dB")
+            failures.append(f"{label}: SINR gap {gap[worst]:.3f} dB")
         if share < MMSE_AGREEMENT:
-            failures.append(f"{channel} {snr} dB: hard-decision agreement {share:.3f}%")
+            failures.append(f"{label}: hard-decision agreement {share:.3f}%")
         if differ:
-            failures.append(f"{channel} {snr} dB: {differ} vectors with estimates off the model")
-    dut._log.info(f"RESULT: MMSE with priors over {len(points)} points: worst SINR gap "
-                  f"{worst_gap:.3f} dB, worst hard-decision agreement {worst_share:.3f}%")
+            failures.append(f"{label}: {differ} vectors with estimates off the model")
     if len(store) != offset:
         failures.append(f"{len(store)} estimates for {offset} vectors")
-    failures += await chain_problems(env)
-    env.finish(*failures)
+    return failures, worst_gap, worst_share
 
 
 
@@ -769,33 +784,13 @@ async def mmse_prior_kinds_accuracy(dut):
         await env.submit(packet)
     await env.wait_records(budget(packet_list))
 
-    failures = []
-    offset = 0
-    worst_gap, worst_share = 0.0, 100.0
+    labels = []
     for (kind, snr, rho), packet in zip(points, packet_list):
-        rtl_estimates = store[offset:offset + packet.vectors]
-        offset += packet.vectors
-        gap, agree, confident, differ = prior_accuracy_of(packet, rtl_estimates,
-                                                          arrival(env, packet))
         label = f"{kind} priors, {'iid' if rho == 0 else f'rho {rho}'} {snr} dB"
-        worst = int(np.argmax(np.abs(gap)))
-        share = 100.0 * agree / confident
-        worst_gap, worst_share = max(worst_gap, abs(gap[worst])), min(worst_share, share)
-        dut._log.info(f"RESULT: MMSE with {label}, {packet.num_streams}x{packet.num_rx}: SINR gap to "
-                      f"float64 MMSE with priors max {abs(gap[worst]):.3f} dB (stream {worst}), hard "
-                      f"decisions agree on {share:.3f}% of {confident} bits with |LLR| > "
-                      f"{CONFIDENT:g}, estimates off the bit-true model in {differ} of "
-                      f"{packet.vectors} vectors")
-        if abs(gap[worst]) > MMSE_SINR_GAP_DB:
-            failures.append(f"{label}: SINR gap {gap[worst]:.3f} dB")
-        if share < MMSE_AGREEMENT:
-            failures.append(f"{label}: hard-decision agreement {share:.3f}%")
-        if differ:
-            failures.append(f"{label}: {differ} vectors with estimates off the model")
+        labels.append((label, f"MMSE with {label}, {packet.num_streams}x{packet.num_rx}"))
+    failures, worst_gap, worst_share = mmse_prior_grades(env, store, packet_list, labels)
     dut._log.info(f"RESULT: MMSE with {', '.join(MMSE_KINDS)} priors over {len(points)} points: worst "
                   f"SINR gap {worst_gap:.3f} dB, worst hard-decision agreement {worst_share:.3f}%")
-    if len(store) != offset:
-        failures.append(f"{len(store)} estimates for {offset} vectors")
     failures += await chain_problems(env)
     env.finish(*failures)
 

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from common.runner import checker_files, cocotb_tests, rtl_files, run
 from top import packets
-from top.env import TopEnv, long_holds, never, random_gaps
+from top.env import TopEnv, long_holds, never, random_gaps, trace_rates
 from top.packets import (LARGE, SMALL, erasure_records, gmd_model, make_packet,
                          packet_from_channel)
 
@@ -130,32 +130,9 @@ async def throughput(dut):
                     snr_db=30.0)
         for index in range(count)
     ]
-    env.set_output_pause(never())
-    env.trace = []
-    for packet in packet_list:
-        await env.submit(packet)
-    await env.wait_records(budget(packet_list))
-    trace = env.trace
-    env.trace = None
-
-    # Vector rate
-    vec_cycles = [cycle for cycle, vec, _, _, _ in trace if vec]
-    vectors = len(vec_cycles)
-    vector_interval = (vec_cycles[-1] - vec_cycles[0]) / (vectors - 1)
-
-    # Record spacing at the output
-    ends = [cycle for cycle, _, _, llr, last in trace if llr and last]
-    gaps = [b - a - 2 for a, b in zip(ends, ends[1:]) if b - a > 2]
+    trace = await env.traced_run(packet_list, budget(packet_list))
+    vector_interval, vectors, gaps, per_sc = trace_rates(trace, packet_list, 2)
     idle = sum(gaps)
-
-    # Preprocessing rate
-    chan_cycles = [cycle for cycle, _, chan, _, _ in trace if chan]
-    per_sc = []
-    position = 0
-    for packet in packet_list:
-        rows = chan_cycles[position + 1:position + 1 + packet.num_sc * packet.num_rx]
-        position += 1 + packet.num_sc * packet.num_rx
-        per_sc.append((rows[-1] - rows[0] + 1) / packet.num_sc)
 
     streams = build.num_streams
     dut._log.info(f"RESULT: MMSE detection at {streams} streams of 1024-QAM: "
