@@ -1,6 +1,7 @@
 // Coupling terms lambda [P^-1]_kj and their shift.
 module gmd_inv_cpl
   import gmd_pkg::*;
+  import gmd_ldl_pkg::bitlen;
   import gmd_inv_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 8,
@@ -26,7 +27,7 @@ module gmd_inv_cpl
   localparam int unsigned SH_MAX = 2 ** CPL_SH_W - 1;
   localparam int unsigned W_SHIFT = LM_FRAC - CPL_W - SH_MAX - 1;  // keeps one rounding bit
   localparam int unsigned W_W = CPL_W + SH_MAX + 1;
-  localparam int unsigned LEN_W = 7;
+  localparam int unsigned LEN_W = gmd_ldl_pkg::SHIFT_W;
   localparam int unsigned SHIFT_W = INV_EXP_W + 2;
   localparam int unsigned T_STORE = 4;  // lane result written, group c at T_STORE + c
   localparam int unsigned T_FINAL = PERIOD + T_STORE;
@@ -39,15 +40,6 @@ module gmd_inv_cpl
 
   typedef logic [LEN_W-1:0] len_t;
   typedef logic signed [W_W-1:0] store_t;
-
-  function automatic len_t bitlen(input logic [127:0] value);
-    len_t length;
-    length = '0;
-    for (int b = 0; b < 128; b++) begin
-      if (value[b]) length = LEN_W'(b + 1);
-    end
-    return length;
-  endfunction
 
   // SLOT TIMING
   logic [LAST:0] slot;

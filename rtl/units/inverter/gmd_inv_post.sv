@@ -1,6 +1,7 @@
 // Bias, SINR, V-BLAST order and weak-stream flag from the diagonals of P and P^-1.
 module gmd_inv_post
   import gmd_pkg::*;
+  import gmd_ldl_pkg::bitlen;
 #(
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned TAG_W       = 8
@@ -35,7 +36,7 @@ module gmd_inv_post
   localparam int unsigned KEY_EXP_W = 9;
   localparam int unsigned KEY_MANT_W = INV_MANT_W - 1;
   localparam int unsigned KEY_W = 1 + KEY_EXP_W + KEY_MANT_W;
-  localparam int unsigned LEN_W = 7;
+  localparam int unsigned LEN_W = gmd_ldl_pkg::SHIFT_W;
   localparam int unsigned T_SHIFT = 12;  // 52 fraction bits of lambda m, less T_FRAC
   localparam int unsigned LIMIT_W = INV_EXP_W + 2;
   localparam int unsigned WEAK_BASE = 53;  // P_kk m 2^(x - 52) is the noise enhancement
@@ -51,15 +52,6 @@ module gmd_inv_post
   localparam ufloat_t UF_ONE = '{exp: 6'sd0, mant: 16'h8000};
 
   typedef logic [LEN_W-1:0] len_t;
-
-  function automatic len_t bitlen(input logic [127:0] value);
-    len_t length;
-    length = '0;
-    for (int b = 0; b < 128; b++) begin
-      if (value[b]) length = LEN_W'(b + 1);
-    end
-    return length;
-  endfunction
 
   // SLOT TIMING
   // Slot s feeds streams LANES s to LANES s + LANES - 1 into the lanes s cycles after in_valid.
