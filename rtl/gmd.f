@@ -37,6 +37,7 @@ rtl/lib/macros/fakeregfile_128x64.sv
 rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
 // Library
+rtl/lib/gmd_ram_pkg.sv
 rtl/lib/gmd_ram_1p_macro.sv
 rtl/lib/gmd_ram_1r1w_macro.sv
 rtl/lib/gmd_ram_1p.sv

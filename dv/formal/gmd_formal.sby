@@ -22,11 +22,11 @@ banks_kind: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-seq: read_slang --top gmd_formal_seq gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-assembler: read_slang --top gmd_formal_assembler gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-banks_kind: read_slang --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-banks_cover: read_slang -D BANK_COVERS --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
-chains_cover: read_slang -D COVER_STIMULUS -D CHAIN_COVERS --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+seq: read_slang --top gmd_formal_seq gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_pkg.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+assembler: read_slang --top gmd_formal_assembler gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_pkg.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+banks_kind: read_slang --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_pkg.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+banks_cover: read_slang -D BANK_COVERS --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_pkg.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
+chains_cover: read_slang -D COVER_STIMULUS -D CHAIN_COVERS --no-implicit-memories --top gmd_formal_banks gmd_pkg.sv gmd_job_pkg.sv gmd_drsd_pkg.sv gmd_pre_ctrl_if.sv gmd_row_if.sv gmd_state_wr_if.sv gmd_bank_if.sv gmd_det_ctrl_if.sv gmd_state_rd_if.sv gmd_det_if.sv gmd_llr_if.sv gmd_credit_if.sv gmd_cmpl_if.sv gmd_ram_pkg.sv gmd_ram_1p_macro.sv gmd_ram_1r1w_macro.sv gmd_ram_1p.sv gmd_ram_1r1w.sv gmd_fifo.sv gmd_apb_regs.sv gmd_chan_ingest.sv gmd_chan_whiten.sv gmd_rsqrt.sv gmd_rsqrt_seed.sv gmd_job_banks.sv gmd_job_chains.sv gmd_job_ctrl.sv gmd_job_desc_queue.sv gmd_job_order.sv gmd_state_mem.sv gmd_det_prior.sv gmd_det_seq.sv gmd_llr_assembler.sv gmd_formal_pkg.sv gmd_formal_pre.sv gmd_formal_seq.sv gmd_formal_assembler.sv gmd_formal_banks.sv
 seq: prep -top gmd_formal_seq
 assembler: prep -top gmd_formal_assembler
 banks: prep -top gmd_formal_banks
@@ -52,6 +52,7 @@ opt_clean -purge
 ../../rtl/if/gmd_llr_if.sv
 ../../rtl/if/gmd_credit_if.sv
 ../../rtl/if/gmd_cmpl_if.sv
+../../rtl/lib/gmd_ram_pkg.sv
 ../../rtl/lib/gmd_ram_1p_macro.sv
 ../../rtl/lib/gmd_ram_1r1w_macro.sv
 ../../rtl/lib/gmd_ram_1p.sv

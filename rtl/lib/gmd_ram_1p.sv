@@ -1,66 +1,23 @@
 // One-port synchronous RAM wrapper, in flops or tiled onto the platform's one-port macros.
-module gmd_ram_1p #(
+module gmd_ram_1p
+  import gmd_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 1280,
     parameter int unsigned DEPTH = 2048,
     // Copies of the controls, each driving every ADDR_COPIES-th macro column
     parameter int unsigned ADDR_COPIES = 1
 ) (
-    input  logic                                        clk,
-    input  logic [ADDR_COPIES-1:0]                      en,
-    input  logic [ADDR_COPIES-1:0]                      we,
+    input  logic                                      clk,
+    input  logic [ADDR_COPIES-1:0]                    en,
+    input  logic [ADDR_COPIES-1:0]                    we,
     input  logic [ADDR_COPIES-1:0][$clog2(DEPTH)-1:0] addr,
-    input  logic [      WIDTH-1:0]                      wdata,
-    output logic [      WIDTH-1:0]                      rdata
+    input  logic [      WIDTH-1:0]                    wdata,
+    output logic [      WIDTH-1:0]                    rdata
 );
 
   // MACRO CHOICE
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned x_nm;
-    int unsigned y_nm;
-  } macro_t;
-
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned HALO_NM = 10000;
-  localparam int unsigned MACRO_KINDS = 9;
-  localparam macro_t MACROS[MACRO_KINDS] = '{
-      '{depth: 64, width: 21, x_nm: 5510, y_nm: 11200},
-      '{depth: 64, width: 25, x_nm: 13110, y_nm: 6000},
-      '{depth: 64, width: 28, x_nm: 14630, y_nm: 6000},
-      '{depth: 64, width: 256, x_nm: 33250, y_nm: 46800},
-      '{depth: 128, width: 64, x_nm: 16720, y_nm: 21600},
-      '{depth: 256, width: 32, x_nm: 8360, y_nm: 42000},
-      '{depth: 256, width: 34, x_nm: 8930, y_nm: 42000},
-      '{depth: 256, width: 256, x_nm: 33250, y_nm: 84000},
-      '{depth: 2048, width: 39, x_nm: 20330, y_nm: 166600}
-  };
-
-  function automatic int unsigned tiles(int unsigned size, int unsigned tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  // The macro is chosen by the area that its tiles take with their placement halos, so a few
-  // large macros win over many small ones of the same bit area.
-  function automatic int unsigned pick_macro();
-    longint unsigned best_area = '1;
-    int unsigned best = 0;
-    for (int unsigned m = 0; m < MACRO_KINDS; m++) begin
-      longint unsigned columns = longint'(tiles(WIDTH, MACROS[m].width));
-      longint unsigned rows = longint'(tiles(DEPTH, MACROS[m].depth));
-      int unsigned x_nm = MACROS[m].x_nm + 2 * HALO_NM;
-      int unsigned y_nm = MACROS[m].y_nm + 2 * HALO_NM;
-      longint unsigned area = columns * rows * longint'(x_nm) * longint'(y_nm);
-      if (area < best_area) begin
-        best_area = area;
-        best = m;
-      end
-    end
-    return best;
-  endfunction
-
   localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_MAX_BITS;
-  localparam macro_t MACRO = MACROS[pick_macro()];
+  localparam ram_macro_t MACRO = pick_macro(1'b0, WIDTH, DEPTH);
 
   if (!USE_MACRO) begin : g_flops
 

@@ -1,61 +1,24 @@
 // Two-port RAM wrapper, one read and one write port, in flops or tiled onto register file macros.
-module gmd_ram_1r1w #(
+module gmd_ram_1r1w
+  import gmd_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 64,
     // Copies of the read controls, each driving every RADDR_COPIES-th macro column
     parameter int unsigned RADDR_COPIES = 1
 ) (
-    input  logic                                         clk,
-    input  logic                                         we,
-    input  logic [      $clog2(DEPTH)-1:0]               waddr,
-    input  logic [              WIDTH-1:0]               wdata,
-    input  logic [       RADDR_COPIES-1:0]               re,
-    input  logic [RADDR_COPIES-1:0][$clog2(DEPTH)-1:0] raddr,
-    output logic [              WIDTH-1:0]               rdata
+    input  logic                                        clk,
+    input  logic                                        we,
+    input  logic [$clog2(DEPTH)-1:0]                    waddr,
+    input  logic [        WIDTH-1:0]                    wdata,
+    input  logic [ RADDR_COPIES-1:0]                    re,
+    input  logic [ RADDR_COPIES-1:0][$clog2(DEPTH)-1:0] raddr,
+    output logic [        WIDTH-1:0]                    rdata
 );
 
   // MACRO CHOICE
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned x_nm;
-    int unsigned y_nm;
-  } macro_t;
-
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned HALO_NM = 10000;
-  localparam int unsigned MACRO_KINDS = 3;
-  localparam macro_t MACROS[MACRO_KINDS] = '{
-      '{depth: 32, width: 46, x_nm: 6080, y_nm: 16800},
-      '{depth: 64, width: 64, x_nm: 8360, y_nm: 28000},
-      '{depth: 128, width: 64, x_nm: 8360, y_nm: 33600}
-  };
-
-  function automatic int unsigned tiles(int unsigned size, int unsigned tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  // The macro is chosen by the area that its tiles take with their placement halos, so a few
-  // large macros win over many small ones of the same bit area.
-  function automatic int unsigned pick_macro();
-    longint unsigned best_area = '1;
-    int unsigned best = 0;
-    for (int unsigned m = 0; m < MACRO_KINDS; m++) begin
-      longint unsigned columns = longint'(tiles(WIDTH, MACROS[m].width));
-      longint unsigned rows = longint'(tiles(DEPTH, MACROS[m].depth));
-      int unsigned x_nm = MACROS[m].x_nm + 2 * HALO_NM;
-      int unsigned y_nm = MACROS[m].y_nm + 2 * HALO_NM;
-      longint unsigned area = columns * rows * longint'(x_nm) * longint'(y_nm);
-      if (area < best_area) begin
-        best_area = area;
-        best = m;
-      end
-    end
-    return best;
-  endfunction
-
   localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_MAX_BITS;
-  localparam macro_t MACRO = MACROS[pick_macro()];
+  localparam ram_macro_t MACRO = pick_macro(1'b1, WIDTH, DEPTH);
 
   if (!USE_MACRO) begin : g_flops
 
