@@ -85,6 +85,7 @@ rtl/units/inverter/gmd_inv_single.sv
 rtl/units/inverter/gmd_inv_drsd_pack.sv
 rtl/units/inverter/gmd_inverter.sv
 rtl/units/inverter/gmd_ldl_cdot.sv
+rtl/units/inverter/gmd_ldl_cmul.sv
 rtl/units/inverter/gmd_ldl_core.sv
 rtl/units/inverter/gmd_ldl_delay.sv
 rtl/units/inverter/gmd_ldl_elim.sv

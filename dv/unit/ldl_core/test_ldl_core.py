@@ -341,6 +341,7 @@ SOURCES = [
     "rtl/if/gmd_ldl_if.sv",
     "rtl/units/inverter/gmd_ldl_pkg.sv",
     "rtl/units/inverter/gmd_ldl_mul.sv",
+    "rtl/units/inverter/gmd_ldl_cmul.sv",
     "rtl/units/inverter/gmd_ldl_delay.sv",
     "rtl/units/inverter/gmd_recip_iter.sv",
     "rtl/units/inverter/gmd_recip.sv",

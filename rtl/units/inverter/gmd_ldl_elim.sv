@@ -90,19 +90,15 @@ module gmd_ldl_elim
       );
     end
 
-    for (genvar c = 0; c < 4; c++) begin : g_cross
-      gmd_ldl_mul #(
-          .A_W    (S_W),
-          .B_W    (S_W),
-          .IN_REG (1'b1),
-          .SPLIT_A(1'b1)
-      ) u_mul_cross (
-          .clk    (clk),
-          .a      (row_i[c/2]),
-          .b      (row_k[(c==1||c==2)?1 : 0]),
-          .product(cross_part[c])
-      );
-    end
+    gmd_ldl_cmul #(
+        .A_W(S_W),
+        .B_W(S_W)
+    ) u_cross (
+        .clk (clk),
+        .a   (row_i),
+        .b   (row_k),
+        .part(cross_part)
+    );
 
     // p s - conj(s_Ji) s_Jk
     // Summed without a register of its own in the cycle the products arrive, so that the

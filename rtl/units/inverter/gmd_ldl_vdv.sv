@@ -197,19 +197,15 @@ module gmd_ldl_vdv
       end
     end
 
-    for (genvar c = 0; c < 4; c++) begin : g_part
-      gmd_ldl_mul #(
-          .A_W    (ZW),
-          .B_W    (VW),
-          .IN_REG (1'b1),
-          .SPLIT_A(1'b1)
-      ) u_mul (
-          .clk    (clk),
-          .a      (a_operand[c/2]),
-          .b      (v_operand[(c==1||c==2)?1 : 0]),
-          .product(part[p][c])
-      );
-    end
+    gmd_ldl_cmul #(
+        .A_W(ZW),
+        .B_W(VW)
+    ) u_cmul (
+        .clk (clk),
+        .a   (a_operand),
+        .b   (v_operand),
+        .part(part[p])
+    );
   end
 
   // ROUNDED SUMS, ONE LANE PER ROW
