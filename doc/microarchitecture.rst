@@ -322,7 +322,7 @@ RAM macros
 
 An array of up to 4,096 bits stays in flops.
 A larger one is tiled onto the platform's macros: one-port ``fakeram7_*`` macros for ``gmd_ram_1p`` and ``fakeregfile_*`` register files, with one read and one write port, for ``gmd_ram_1r1w``.
-The wrapper picks the macro at elaboration from ``WIDTH`` and ``DEPTH``.
+The wrapper picks the macro at elaboration from ``WIDTH`` and ``DEPTH``, out of the candidate table of ``gmd_ram_pkg``, which both wrappers share.
 It takes the candidate whose tiles cover the array in the least area, counting the platform's 10 um placement halo on every side, because many small macros cost more floorplan than a few large ones of the same bit count.
 Tiles form columns across the word and rows across the addresses, and the upper address bits select the row.
 The top bits of the last column are written as zero, and the register file write mask is tied high.
