@@ -7,7 +7,7 @@ import pytest
 
 from common.runner import cocotb_tests
 from top import packets
-from top.env import never, random_gaps
+from top.env import never, random_gaps, trace_rates
 from top.packets import (LARGE, MODE_DRSD, MODE_MMSE, SMALL, erasure_records, gmd_model,
                          make_packet, make_repass, with_priors)
 from top.scoreboard import field_error
@@ -382,22 +382,9 @@ async def pair_throughput(dut):
     env.trace = None
 
     # Vector rate over both packets, never faster than one pair vector per period
+    interval, _, gaps, per_sc = trace_rates(trace, packet_list, PAIR_PERIOD)
     vec_cycles = [cycle for cycle, vec, _, _, _ in trace if vec]
-    interval = (vec_cycles[-1] - vec_cycles[0]) / (len(vec_cycles) - 1)
     shortest = min(b - a for a, b in zip(vec_cycles, vec_cycles[1:]))
-
-    # Output gaps with tready held high
-    ends = [cycle for cycle, _, _, llr, last in trace if llr and last]
-    gaps = [b - a - PAIR_PERIOD for a, b in zip(ends, ends[1:]) if b - a > PAIR_PERIOD]
-
-    # Preprocessing rate
-    chan_cycles = [cycle for cycle, _, chan, _, _ in trace if chan]
-    per_sc = []
-    position = 0
-    for packet in packet_list:
-        rows = chan_cycles[position + 1:position + 1 + packet.num_sc * packet.num_rx]
-        position += 1 + packet.num_sc * packet.num_rx
-        per_sc.append((rows[-1] - rows[0] + 1) / packet.num_sc)
 
     prior_vectors = watch.vec[plain.vectors:]
     early = [index for index, (vector, prior) in enumerate(zip(prior_vectors, watch.prior))
