@@ -82,6 +82,7 @@ rtl/units/inverter/gmd_inv_mdelay.sv
 rtl/units/inverter/gmd_inv_pack.sv
 rtl/units/inverter/gmd_inv_post.sv
 rtl/units/inverter/gmd_inv_single.sv
+rtl/units/inverter/gmd_inv_stages.sv
 rtl/units/inverter/gmd_inv_drsd_pack.sv
 rtl/units/inverter/gmd_inverter.sv
 rtl/units/inverter/gmd_ldl_cdot.sv

@@ -88,36 +88,28 @@ module gmd_inv_single
         (ldl.rsp_valid && ldl.rsp_ill && (phase == phase_of(T_A_RSP)));
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live <= '0;
-      ill  <= '0;
-    end else if (shift) begin
-      live <= {live[STAGES-2:0], launch};
-      ill  <= {ill_next[STAGES-2:0], 1'b0};
-    end else begin
-      ill <= ill_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (shift) begin
-      tags[0] <= tag;
-      for (int unsigned k = 1; k < STAGES; k++) tags[k] <= tags[k-1];
-    end
-  end
-
   // P's diagonal is read only by the post-processing, so its pipe ends at that stage.
   localparam int unsigned DIAG_STAGES = T_POST / PERIOD + 1;
 
   logic [NUM_STREAMS-1:0][P_W-1:0] p_diags[DIAG_STAGES];
 
-  always_ff @(posedge clk) begin
-    if (shift) begin
-      p_diags[0] <= p_diag;
-      for (int unsigned k = 1; k < DIAG_STAGES; k++) p_diags[k] <= p_diags[k-1];
-    end
-  end
+  gmd_inv_stages #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .STAGES     (STAGES),
+      .DIAG_STAGES(DIAG_STAGES)
+  ) u_stages (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .shift   (shift),
+      .launch  (launch),
+      .ill_next(ill_next),
+      .tag     (tag),
+      .p_diag  (p_diag),
+      .live    (live),
+      .ill     (ill),
+      .tags    (tags),
+      .p_diags (p_diags)
+  );
 
   function automatic logic due(input logic [PHASE_W-1:0] now, input logic [STAGES-1:0] alive,
                                input int unsigned offset);
