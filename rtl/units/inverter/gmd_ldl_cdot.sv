@@ -41,19 +41,15 @@ module gmd_ldl_cdot #(
   logic signed [TERMS-1:0][3:0][PROD_W-1:0] part;  // rr, ri, ii, ir
 
   for (genvar t = 0; t < TERMS; t++) begin : g_term
-    for (genvar c = 0; c < 4; c++) begin : g_part
-      gmd_ldl_mul #(
-          .A_W    (A_W),
-          .B_W    (B_W),
-          .IN_REG (1'b1),
-          .SPLIT_A(1'b1)
-      ) u_mul (
-          .clk    (clk),
-          .a      (a[t][c/2]),
-          .b      (b[t][(c==1||c==2)?1 : 0]),
-          .product(part[t][c])
-      );
-    end
+    gmd_ldl_cmul #(
+        .A_W(A_W),
+        .B_W(B_W)
+    ) u_cmul (
+        .clk (clk),
+        .a   (a[t]),
+        .b   (b[t]),
+        .part(part[t])
+    );
   end
 
   // SUM AND ROUND
