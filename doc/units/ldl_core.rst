@@ -247,7 +247,7 @@ Every multiply of the core outside the reciprocal takes three stages in ``gmd_ld
 3. the partial products are summed.
 
 A source register then drives only the operand copies, and every partial product starts at a register of its own multiplier.
-The elimination's cross products and the products of V D^-1 each take the four real products of a complex pair (rr, ri, ii and ir) from ``gmd_ldl_cmul``, which holds one such multiplier for each.
+The elimination's cross products, the products of V D^-1 and each term of ``gmd_ldl_cdot`` take the four real products of a complex pair (rr, ri, ii and ir) from ``gmd_ldl_cmul``, which holds one such multiplier for each.
 The core keeps the stage offsets of a two-stage multiply, because the cycle of the operand registers is taken back after the products:
 
 * The complex sums that follow the products are not registered on their own. In ``gmd_ldl_cdot`` and in the products of z they go into the rounded sum, and in the elimination R_ik is held and its magnitude enters the block exponent in the cycle of its products.
