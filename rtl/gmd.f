@@ -37,6 +37,7 @@ rtl/lib/macros/fakeregfile_128x64.sv
 rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
 // Library
+rtl/lib/gmd_ram_pkg.sv
 rtl/lib/gmd_ram_1p_macro.sv
 rtl/lib/gmd_ram_1r1w_macro.sv
 rtl/lib/gmd_ram_1p.sv
@@ -81,9 +82,11 @@ rtl/units/inverter/gmd_inv_mdelay.sv
 rtl/units/inverter/gmd_inv_pack.sv
 rtl/units/inverter/gmd_inv_post.sv
 rtl/units/inverter/gmd_inv_single.sv
+rtl/units/inverter/gmd_inv_stages.sv
 rtl/units/inverter/gmd_inv_drsd_pack.sv
 rtl/units/inverter/gmd_inverter.sv
 rtl/units/inverter/gmd_ldl_cdot.sv
+rtl/units/inverter/gmd_ldl_cmul.sv
 rtl/units/inverter/gmd_ldl_core.sv
 rtl/units/inverter/gmd_ldl_delay.sv
 rtl/units/inverter/gmd_ldl_elim.sv
