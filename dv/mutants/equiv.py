@@ -7,11 +7,15 @@ ports is read through the flat wrapper of its unit test.
 A unit with a harness in this folder is instead proved only for the traffic that its input rules allow: the harness
 drives the original and the mutant from a reset, assumes the rules and asserts that the outputs agree, and SBY
 proves the assertions with ABC's PDR.
+A harness may name a register at which both copies are cut. The logic in front of it is first proved equal in the
+original and the mutant by the register-by-register passes, and the proof then drives the register of both copies
+from one free input of the harness, so only the logic behind it is doubled.
 """
 
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -28,7 +32,8 @@ WRAPPERS = {
     "gmd_det_seq": ("gmd_det_seq_flat", "dv/mutants/gmd_det_seq_flat.sv"),
 }
 
-# Harnesses of units whose input rules the proof needs: top module and file
+# Harnesses of units whose input rules the proof needs: top module, file and, optionally, the flattened
+# name of the register at which both copies are cut
 HARNESSES = {
     "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv"),
 }
@@ -48,10 +53,34 @@ def read(top, root, name, extra=""):
             f"flatten\nopt_clean\nrename {top} {name}\ndesign -save {name}_design\n")
 
 
+EQUIV_PASSES = ("equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct -icells -fwonly $mux -fwonly $pmux\n"
+                "equiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n")
+
+
+def both(top, extra, root):
+    return read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra) + "design -reset\n"
+
+
+def cone_script(top, extra, root, cut):
+    """Yosys script that proves the cut register and the logic in front of it equal in the original and the mutant."""
+    return (both(top, extra, root) + "design -copy-from gold_design -as gold gold\n"
+            "design -copy-from gate_design -as gate gate\n"
+            f"select -assert-count 1 gold/w:{cut}\nselect -assert-count 1 gate/w:{cut}\n"
+            f"delete -output gold/o:* gate/o:*\nexpose gold/w:{cut} gate/w:{cut}\nopt_clean\n" + EQUIV_PASSES)
+
+
 def harness_script(top, extra, root, harness):
     """Yosys script of the harness with the flattened original as gold and the mutant as gate."""
-    harness_top, harness_file = harness
-    script = read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra) + "design -reset\n"
+    harness_top, harness_file = harness[:2]
+    cut = harness[2] if len(harness) > 2 else None
+    script = both(top, extra, root)
+    if cut:
+        # The register becomes an input port named as in the unit, which the harness's shells declare.
+        port = cut.rsplit(".", 1)[-1]
+        for name in ("gold", "gate"):
+            script += (f"design -load {name}_design\nselect -assert-count 1 {name}/w:{cut}\n"
+                       f"expose -input {name}/w:{cut}\ncd {name}\nrename {cut} {port}\n"
+                       f"cd ..\nopt_clean\ndesign -save {name}_design\ndesign -reset\n")
     script += (f"read_slang --top {harness_top} {sources(REPO)} {REPO / harness_file}\n"
                f"hierarchy -top {harness_top}\nproc\n"
                "design -copy-from gold_design -as gold gold\ndesign -copy-from gate_design -as gate gate\n"
@@ -63,13 +92,23 @@ def harness_script(top, extra, root, harness):
 
 
 def prove_harness(row, root, top, extra, harness):
+    start = time.monotonic()
+    if len(harness) > 2 and harness[2]:
+        script = root / "cone.ys"
+        script.write_text(cone_script(top, extra, root, harness[2]))
+        try:
+            result = bounded(["yosys", "-q", "-l", str(root / "cone.log"), str(script)], TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            return row, "not proved (time-out in front of the cut)"
+        if result.returncode != 0:
+            return row, "not proved (the logic in front of the cut differs)"
     work = root / "proof"
     shutil.rmtree(work, ignore_errors=True)
     config = root / "proof.sby"
     config.write_text("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
                       + harness_script(top, extra, root, harness))
     try:
-        result = bounded(["sby", "-f", "-d", str(work), str(config)], TIMEOUT_S)
+        result = bounded(["sby", "-f", "-d", str(work), str(config)], max(1, TIMEOUT_S - (time.monotonic() - start)))
     except subprocess.TimeoutExpired:
         return row, "not proved (time-out)"
     (root / "proof.log").write_text(result.stdout + result.stderr)
@@ -88,9 +127,7 @@ def prove(row):
     script = root / "equiv.ys"
     script.write_text(
         read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra)
-        + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n"
-        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct -icells -fwonly $mux -fwonly $pmux\n"
-        "equiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n")
+        + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n" + EQUIV_PASSES)
     try:
         result = bounded(["yosys", "-q", "-l", str(root / "equiv.log"), str(script)], TIMEOUT_S)
     except subprocess.TimeoutExpired:
