@@ -35,7 +35,7 @@ WRAPPERS = {
 # Harnesses of units whose input rules the proof needs: top module, file and, optionally, the flattened
 # name of the register at which both copies are cut
 HARNESSES = {
-    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv"),
+    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv", "u_min_tracker.slot_llr"),
 }
 
 

@@ -3,27 +3,29 @@ module gmd_min_tracker_legal
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
 #(
-    localparam int unsigned LANES = 4  // NUM_STREAMS 8
+    localparam int unsigned LANES      = 4,  // NUM_STREAMS 8
+    localparam int unsigned SOFT_SLOTS = 12  // both soft streams of a pair rotation
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         metric_valid,
-    input logic        [          1:0]                  metric_rot,
-    input logic                                         metric_last_rot,
-    input logic        [    QAM_W-1:0]                  metric_qam,
-    input ufloat_t                                      metric_lambda_inv,
-    input logic                                         metric_ill,
-    input vec_tag_t                                     metric_tag,
-    input slot_prior_t                                  metric_prior,
-    input logic        [MAX_CANDS-1:0]                  metric_cand_valid,
-    input point_t      [MAX_CANDS-1:0]                  metric_cand,
-    input aug_metric_t [MAX_CANDS-1:0]                  metric_metric,
-    input logic        [   LAYERS-1:0][LAYER_IDX_W-1:0] metric_perm,
-    input logic        [  SLICE_W-1:0]                  metric_slice,
-    input logic                                         metric_last_slice,
-    input logic        [    QAM_W-1:0]                  metric_qam2,
-    input slot_prior_t                                  metric_prior2,
-    input point_t      [MAX_CANDS-1:0]                  metric_cand2
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          metric_valid,
+    input logic        [           1:0]                  metric_rot,
+    input logic                                          metric_last_rot,
+    input logic        [     QAM_W-1:0]                  metric_qam,
+    input ufloat_t                                       metric_lambda_inv,
+    input logic                                          metric_ill,
+    input vec_tag_t                                      metric_tag,
+    input slot_prior_t                                   metric_prior,
+    input logic        [ MAX_CANDS-1:0]                  metric_cand_valid,
+    input point_t      [ MAX_CANDS-1:0]                  metric_cand,
+    input aug_metric_t [ MAX_CANDS-1:0]                  metric_metric,
+    input logic        [    LAYERS-1:0][LAYER_IDX_W-1:0] metric_perm,
+    input logic        [   SLICE_W-1:0]                  metric_slice,
+    input logic                                          metric_last_slice,
+    input logic        [     QAM_W-1:0]                  metric_qam2,
+    input slot_prior_t                                   metric_prior2,
+    input point_t      [ MAX_CANDS-1:0]                  metric_cand2,
+    input logic        [SOFT_SLOTS-1:0][      LLR_W-1:0] slot_llr
 );
 
   typedef logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] half_t;
@@ -40,6 +42,9 @@ module gmd_min_tracker_legal
   vec_tag_t gate_tag;
 
   // ORIGINAL AND MUTANT
+  // Both copies take their LLR register from the shared input slot_llr. equiv.py cuts them there
+  // once it has proved the logic in front of the register equal in both, so the trees and the
+  // multipliers stay out of the proof.
   gold u_gold (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -60,6 +65,7 @@ module gmd_min_tracker_legal
       .metric_qam2      (metric_qam2),
       .metric_prior2    (metric_prior2),
       .metric_cand2     (metric_cand2),
+      .slot_llr         (slot_llr),
       .llr_valid        (gold_valid),
       .llr_half         (gold_half),
       .llr_llr          (gold_llr),
@@ -87,6 +93,7 @@ module gmd_min_tracker_legal
       .metric_qam2      (metric_qam2),
       .metric_prior2    (metric_prior2),
       .metric_cand2     (metric_cand2),
+      .slot_llr         (slot_llr),
       .llr_valid        (gate_valid),
       .llr_half         (gate_half),
       .llr_llr          (gate_llr),
@@ -108,13 +115,15 @@ module gmd_min_tracker_legal
   // ROTATION RULES
   // A one-stream vector of N streams brings rotations 0 to N - 1 in order, and the last one
   // carries last_rot. A pair vector brings its one or two pair rotations in order, each as four
-  // consecutive slices, and its soft streams are used streams. A vector keeps its form.
+  // consecutive slices, and its soft streams are used streams. A vector keeps its form and its
+  // stream count, because every rotation carries the vector's tag.
   logic                    pair;
   logic                    rot_end;
   logic [             1:0] next_rot;
   logic [     SLICE_W-1:0] next_slice;
   logic                    vector_open;
   logic                    open_pair;
+  logic [STREAM_CNT_W-1:0] open_streams;
   logic [STREAM_CNT_W-1:0] pair_rotations;
 
   assign pair = metric_tag.pair;
@@ -127,11 +136,13 @@ module gmd_min_tracker_legal
       next_slice  <= '0;
       vector_open <= 1'b0;
       open_pair   <= 1'b0;
+      open_streams <= '0;
     end else if (metric_valid) begin
       if (rot_end) next_rot <= metric_last_rot ? 2'd0 : metric_rot + 2'd1;
-      next_slice  <= (pair && !metric_last_slice) ? metric_slice + 1'b1 : '0;
+      next_slice <= (pair && !metric_last_slice) ? metric_slice + 1'b1 : '0;
       vector_open <= !(rot_end && metric_last_rot);
-      open_pair   <= pair;
+      open_pair <= pair;
+      open_streams <= metric_tag.num_streams;
     end
   end
 
@@ -141,7 +152,7 @@ module gmd_min_tracker_legal
       assume (metric_rot == next_rot);
       assume (metric_slice == next_slice);
       assume (metric_tag.num_streams <= STREAM_CNT_W'(ROTATIONS));
-      if (vector_open) assume (pair == open_pair);
+      if (vector_open) assume (pair == open_pair && metric_tag.num_streams == open_streams);
       if (!pair) begin
         assume (STREAM_CNT_W'(metric_rot) < metric_tag.num_streams);
         assume (metric_last_rot == (STREAM_CNT_W'(metric_rot) == metric_tag.num_streams - 1'b1));
@@ -172,7 +183,8 @@ module gmd_min_tracker_legal
 
 endmodule
 
-// Port shells of gmd_min_tracker_tb, replaced by the flattened original and mutant before the proof
+// Port shells of gmd_min_tracker_tb with the cut LLR register as an input, replaced by the
+// flattened original and mutant before the proof
 (* blackbox *)
 module gold
   import gmd_pkg::*;
@@ -197,6 +209,7 @@ module gold
     input  logic        [    QAM_W-1:0]                              metric_qam2,
     input  slot_prior_t                                              metric_prior2,
     input  point_t      [MAX_CANDS-1:0]                              metric_cand2,
+    input  logic        [         11:0][       LLR_W-1:0]            slot_llr,
     output logic                                                     llr_valid,
     output logic                                                     llr_half,
     output logic        [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
@@ -229,6 +242,7 @@ module gate
     input  logic        [    QAM_W-1:0]                              metric_qam2,
     input  slot_prior_t                                              metric_prior2,
     input  point_t      [MAX_CANDS-1:0]                              metric_cand2,
+    input  logic        [         11:0][       LLR_W-1:0]            slot_llr,
     output logic                                                     llr_valid,
     output logic                                                     llr_half,
     output logic        [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
