@@ -7,9 +7,9 @@ ports is read through the flat wrapper of its unit test.
 A unit with a harness in this folder is instead proved only for the traffic that its input rules allow: the harness
 drives the original and the mutant from a reset, assumes the rules and asserts that the outputs agree, and SBY
 proves the assertions with ABC's PDR.
-A harness may name a register at which both copies are cut. The logic in front of it is first proved equal in the
-original and the mutant by the register-by-register passes, and the proof then drives the register of both copies
-from one free input of the harness, so only the logic behind it is doubled.
+A harness may name registers at which both copies are cut. The logic in front of them is first proved equal in the
+original and the mutant by the register-by-register passes, and the proof then drives each of them in both copies
+from one free input of the harness, so only the logic behind them is doubled.
 """
 
 import shutil
@@ -33,9 +33,9 @@ WRAPPERS = {
 }
 
 # Harnesses of units whose input rules the proof needs: top module, file and, optionally, the flattened
-# name of the register at which both copies are cut
+# names of the registers at which both copies are cut
 HARNESSES = {
-    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv", "u_min_tracker.slot_llr"),
+    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv", ("u_min_tracker.slot_llr",)),
 }
 
 
@@ -61,26 +61,36 @@ def both(top, extra, root):
     return read(top, REPO, "gold", extra) + "design -reset\n" + read(top, root, "gate", extra) + "design -reset\n"
 
 
-def cone_script(top, extra, root, cut):
-    """Yosys script that proves the cut register and the logic in front of it equal in the original and the mutant."""
-    return (both(top, extra, root) + "design -copy-from gold_design -as gold gold\n"
-            "design -copy-from gate_design -as gate gate\n"
-            f"select -assert-count 1 gold/w:{cut}\nselect -assert-count 1 gate/w:{cut}\n"
-            f"delete -output gold/o:* gate/o:*\nexpose gold/w:{cut} gate/w:{cut}\nopt_clean\n" + EQUIV_PASSES)
+def cone_script(top, extra, root, cuts):
+    """Yosys script that proves the cut registers and the logic in front of them equal in both copies."""
+    script = both(top, extra, root) + ("design -copy-from gold_design -as gold gold\n"
+                                       "design -copy-from gate_design -as gate gate\n")
+    for cut in cuts:
+        script += f"select -assert-count 1 gold/w:{cut}\nselect -assert-count 1 gate/w:{cut}\n"
+    script += "delete -output gold/o:* gate/o:*\n"
+    for cut in cuts:
+        script += f"expose gold/w:{cut} gate/w:{cut}\n"
+    return script + "opt_clean\n" + EQUIV_PASSES
+
+
+def port_name(cut):
+    """Port of a cut register in the harness's shells: its name in the unit, with an index as a suffix."""
+    return cut.rsplit(".", 1)[-1].replace("[", "_").replace("]", "")
 
 
 def harness_script(top, extra, root, harness):
     """Yosys script of the harness with the flattened original as gold and the mutant as gate."""
     harness_top, harness_file = harness[:2]
-    cut = harness[2] if len(harness) > 2 else None
+    cuts = harness[2] if len(harness) > 2 else ()
     script = both(top, extra, root)
-    if cut:
-        # The register becomes an input port named as in the unit, which the harness's shells declare.
-        port = cut.rsplit(".", 1)[-1]
+    if cuts:
+        # Each register becomes an input port, which the harness's shells declare.
         for name in ("gold", "gate"):
-            script += (f"design -load {name}_design\nselect -assert-count 1 {name}/w:{cut}\n"
-                       f"expose -input {name}/w:{cut}\ncd {name}\nrename {cut} {port}\n"
-                       f"cd ..\nopt_clean\ndesign -save {name}_design\ndesign -reset\n")
+            script += f"design -load {name}_design\n"
+            for cut in cuts:
+                script += (f"select -assert-count 1 {name}/w:{cut}\nexpose -input {name}/w:{cut}\n"
+                           f"cd {name}\nrename {cut} {port_name(cut)}\ncd ..\n")
+            script += f"opt_clean\ndesign -save {name}_design\ndesign -reset\n"
     script += (f"read_slang --top {harness_top} {sources(REPO)} {REPO / harness_file}\n"
                f"hierarchy -top {harness_top}\nproc\n"
                "design -copy-from gold_design -as gold gold\ndesign -copy-from gate_design -as gate gate\n"
