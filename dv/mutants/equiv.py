@@ -35,7 +35,9 @@ WRAPPERS = {
 # Harnesses of units whose input rules the proof needs: top module, file and, optionally, the flattened
 # names of the registers at which both copies are cut
 HARNESSES = {
-    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv", ("u_min_tracker.slot_llr",)),
+    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv",
+                        ("u_min_tracker.slot_llr", "u_min_tracker.rec_llr[0]", "u_min_tracker.rec_llr[1]",
+                         "u_min_tracker.rec_llr[2]", "u_min_tracker.rec_llr[3]")),
 }
 
 
