@@ -181,14 +181,14 @@ module gmd_min_tracker_legal
   // assumed on the rotations as they reach the record stage, RECORD_STAGE cycles after the input,
   // which allows every input sequence that keeps it. The delay line merges with the tracker's own
   // pipeline, so the solver relates the rule directly to the record table.
-  logic [  RECORD_STAGE:1] late_valid;
-  logic [  RECORD_STAGE:1] late_pair;
-  logic [  RECORD_STAGE:1] late_last_slice;
-  logic [  RECORD_STAGE:1] late_last_rot;
-  logic [STREAM_CNT_W-1:0] late_streams    [1:RECORD_STAGE];
-  logic                    late_end;
-  logic                    record_open;
-  logic [STREAM_CNT_W-1:0] record_streams;
+  logic [  RECORD_STAGE:1]                   late_valid;
+  logic [  RECORD_STAGE:1]                   late_pair;
+  logic [  RECORD_STAGE:1]                   late_last_slice;
+  logic [  RECORD_STAGE:1]                   late_last_rot;
+  logic [  RECORD_STAGE:1][STREAM_CNT_W-1:0] late_streams;
+  logic                                      late_end;
+  logic                                      record_open;
+  logic [STREAM_CNT_W-1:0]                   record_streams;
 
   always_ff @(posedge clk) begin
     if (!rst_n) late_valid <= '0;
@@ -199,10 +199,7 @@ module gmd_min_tracker_legal
     late_pair       <= {late_pair[RECORD_STAGE-1:1], pair};
     late_last_slice <= {late_last_slice[RECORD_STAGE-1:1], metric_last_slice};
     late_last_rot   <= {late_last_rot[RECORD_STAGE-1:1], metric_last_rot};
-    late_streams[1] <= metric_tag.num_streams;
-    for (int stage = 2; stage <= RECORD_STAGE; stage++) begin
-      late_streams[stage] <= late_streams[stage-1];
-    end
+    late_streams    <= {late_streams[RECORD_STAGE-1:1], metric_tag.num_streams};
   end
 
   assign late_end = (!late_pair[RECORD_STAGE] || late_last_slice[RECORD_STAGE])
