@@ -438,6 +438,13 @@ The harness instantiates the original and the mutant, resets both in the first c
 SBY proves the assertions with ABC's PDR for every input sequence that keeps the rules, resets included.
 Before the proof the two copies are mapped to single-bit cells and merged, so the solver sees one copy of the logic they share.
 
+A harness can also name registers at which both copies are cut.
+``equiv.py`` first proves those registers and the logic in front of them equal in the original and the mutant with the register-by-register passes above, and a mutant that changes that logic is not proved there unless it is equivalent.
+On row 32 of the tracker, which changes a partial product in front of the cut, this step had not ended after 24 minutes when we stopped it, so such a row ends as a time-out and not as a pass.
+The proof then drives each cut register in both copies from one free input of the harness.
+A free input can take any value in every cycle, so the proof holds for whatever the registers could hold, and only the logic behind the cut is doubled.
+As in the proofs without a harness, the first step compares the two copies from a common state.
+
 Rows proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -452,6 +459,10 @@ Rows proved equivalent
      - both branches give the largest exponent when it equals the limit
    * - 42 (``gmd_perm_chol``, normalization of the reciprocal input)
      - at beta = 30 both branches pass lambda_D on unshifted
+   * - 39 (``gmd_min_tracker``, streams of the record)
+     - under the tracker's input rules no stream at or above the stream count is in the table when a record completes
+   * - 46 (``gmd_min_tracker``, reset of the half register)
+     - the half register is read only while ``llr.valid`` is high, and by then it has taken its value from the queue
 
 Row 39 lets the record take stream ``tag.num_streams`` as well, and row 46 resets the tracker's half register to 1.
 The front end sends rotations 0 to N - 1 in order with ``last_rot`` on rotation N - 1, so no rotation at or above the stream count is written or completes a record, and no legal stimulus can show row 39.
@@ -460,24 +471,43 @@ Gaps, resets, data and stream counts that change between vectors stay free.
 Row 38, which the unit test catches, failed the same harness proof with a counterexample at step 14 (a wrong ``ill``), so the assumptions did let records through to the comparison.
 The harness now also lets pair vectors through by the slice rules: four consecutive slices per rotation, one rotation at 2 streams and two otherwise with ``last_rot`` on the last, both soft streams distinct and below the stream count, and a vector that keeps its form.
 
-On the tracker with pair mode neither harness proof finishes, so rows 39 and 46 are waived.
-Each was run alone with ``python3 dv/mutants/run.py ID`` and the proof limit of 1,800 s, on the shared machine beside a coverage run and other work.
+With pair mode the harness also needs the rule that a vector keeps its stream count, which holds because every rotation carries the vector's tag.
+Without it, the proof of row 39 fails at step 23 on a pair vector whose first rotation ends with 4 streams and writes stream 3 into the table, and whose last rotation carries 3 streams, so the mutant puts stream 3 into the record.
+The harness assumes this rule on the rotations as they reach the record stage, 8 cycles after the input, through a delay line that merges with the tracker's own pipeline.
+That allows every input sequence that keeps the rule at the input, and it lets the solver relate the rule to the record table directly.
+
+The full harness proofs of the tracker with pair mode did not finish.
+Yosys took 1,166 s and 1,015 s to prepare the two complete copies, at up to 12.3 GB, and PDR gave no verdict in the rest of the 1,800 s.
+A flattened copy of the tracker has 10,571 cells, and 8,355 of them, all 457 multipliers among them, lie in front of the LLR register ``slot_llr``.
+The harness therefore cuts both copies at ``slot_llr`` and at the four streams of the record table (``rec_llr``), so the trees, the multipliers and the data of the table stay out of the proof.
+We ran ``equiv.py`` on the way there. With ``slot_llr`` cut alone, row 46 was proved in 499 s and row 39 was not proved within the 1,800 s limit, both at 0.55 GB. With both cuts but the stream count rule taken at the input, PDR had no verdict on row 39 after 12 minutes, when we stopped it.
+
+Each row was run with ``/usr/bin/time -v python3 dv/mutants/run.py ID`` on the shared machine, beside one other proof and other work at a load average of about 17 on its 8 cores.
+The peak is the largest resident set of a single process of the row.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - Yosys preparation of the two copies, to the AIG
-     - PDR until the limit
-     - peak memory (sum over the row's processes, sampled every 5 s)
+     - proof of the logic in front of the cut
+     - harness proof (SBY, PDR)
+     - wall time of the row
+     - peak memory
    * - 39
-     - 1,166 s (965 s in the first step)
-     - 634 s without a verdict
-     - 12.2 GB
+     - 87 s, 0.54 GB
+     - 160 s
+     - 248 s
+     - 0.56 GB
    * - 46
-     - 1,015 s (813 s in the first step)
-     - 785 s without a verdict
-     - 12.3 GB
+     - 77 s, 0.54 GB
+     - 179 s
+     - 258 s
+     - 0.56 GB
+
+The same harness fails on copies of the two lines that do change a record, each run through ``equiv.py`` like a row.
+Line 345 with the last stream dropped (``s < num_streams - 1``) and line 426 with the half inverted (``out_half_q <= !queue_half_q``) both fail at step 10.
+Rows 38, 69 and 73, which the unit test catches and which change the tracker behind the cut, fail it too: row 38 at step 12 (a wrong ``ill``), row 69 at step 10 (wrong LLRs and tag) and row 73 at step 1 (``llr.valid``).
+The proof covers ``NUM_STREAMS`` = 8, the parameter of the flat wrapper. The small build's tracker (``NUM_STREAMS`` = 4) was not proved.
 
 Row 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D) is caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``.
 

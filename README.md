@@ -201,7 +201,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | pair mode cover points, the unit tests of the pair path alone with coverage | 39 of 39 as the report counts them (45 cover properties, the nine stream mixes merged into three), all 56 points of those tests' checkers hit, 38 items passed | all | `GMD_COVERAGE=1 pytest` of nine unit test folders, `dv/coverage/report.py` (verification section, "Pair mode points") |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | 63 rows run on the pair mode RTL: 56 test rows killed and 7 rows proved equivalent, none neither; 6 rows waived (27, 39, 46, 49, 71, 74), rows 65 to 76 drawn over the pair path. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
+| deliberate one-line RTL faults (mutants) | 65 rows run on the pair mode RTL: 56 test rows killed and 9 rows proved equivalent, none neither; 4 rows waived (27, 49, 71, 74), rows 65 to 76 drawn over the pair path. Rows 39 and 46 were proved through the tracker's harness, cut at its LLR register and record table, each run alone. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
@@ -239,7 +239,7 @@ Missed targets:
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
 - `gmd_cand_gen` with DRSD pair mode (commit 20ed7d9) synthesized alone at the default margin misses the ideal clock by 1.2 ps, on two squared offsets of its one-stream path (`u_axis_i.out_sq`), whose RTL did not change (`make synth-unit`). It meets the layout estimate with 226 ps to spare, its layout passes at both corners (`make pnr`), and in the whole large build of commit 8e56266 every endpoint meets the ideal clock (`make synth`).
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
-- Six mutant rows are waived against the target of at most two. Rows 27 and 49 were waived before pair mode. The harness proofs of rows 39 and 46 on the minimum tracker with pair mode did not finish within the 1,800 s limit. Yosys took 1,166 s and 1,015 s to prepare them at up to 12.3 GB, and PDR gave no verdict in the rest. Row 71 changes only a stream beyond the build's stream count, which no accepted descriptor uses, and row 74 reads past the end of two arrays, and neither has a proof (verification section, "Pair mode rows").
+- Four mutant rows are waived against the target of at most two. Rows 27 and 49 were waived before pair mode. Row 71 changes only a stream beyond the build's stream count, which no accepted descriptor uses, and row 74 reads past the end of two arrays, and neither has a proof (verification section, "Pair mode rows").
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
 Limitations:
@@ -269,7 +269,7 @@ Weaknesses found by probes or by reasoning:
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones. Mutant rows are ordered the same way by the times per test and per proved module in `dv/mutants/run.py`.
-- The harness proofs of the minimum tracker's mutants (rows 39 and 46) no longer run in `make mutants`, because they do not finish on the tracker with pair mode. Run alone, each held up to 12.3 GB while Yosys prepared it (verification section).
+- The harness proofs of the minimum tracker's mutants (rows 39 and 46) cover the large build's tracker (`NUM_STREAMS` = 8) only. They have not yet run inside a whole `make mutants` (verification section).
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top.
 - A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
