@@ -113,7 +113,7 @@ def prove_harness(row, root, top, extra, harness):
         except subprocess.TimeoutExpired:
             return row, "not proved (time-out in front of the cut)"
         if result.returncode != 0:
-            return row, "not proved (the logic in front of the cut differs)"
+            return row, "not proved (the cut or the logic in front of it, cone.log)"
     work = root / "proof"
     shutil.rmtree(work, ignore_errors=True)
     config = root / "proof.sby"
