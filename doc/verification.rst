@@ -440,10 +440,10 @@ Before the proof the two copies are mapped to single-bit cells and merged, so th
 
 A harness can also name registers at which both copies are cut.
 ``equiv.py`` first proves those registers and the logic in front of them equal in the original and the mutant with the register-by-register passes above, and a mutant that changes that logic is not proved there unless it is equivalent.
-On row 32 of the tracker, which changes a partial product in front of the cut, this step had not ended after 24 minutes when we stopped it, so such a row ends as a time-out and not as a pass.
 The proof then drives each cut register in both copies from one free input of the harness.
 A free input can take any value in every cycle, so the proof holds for whatever the registers could hold, and only the logic behind the cut is doubled.
 As in the proofs without a harness, the first step compares the two copies from a common state.
+On row 32 of the tracker, which changes a partial product in front of the cut, this step had not ended after 24 minutes when we stopped it, so such a row ends as a time-out and not as a pass.
 
 Rows proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -480,7 +480,9 @@ The full harness proofs of the tracker with pair mode did not finish.
 Yosys took 1,166 s and 1,015 s to prepare the two complete copies, at up to 12.3 GB, and PDR gave no verdict in the rest of the 1,800 s.
 A flattened copy of the tracker has 10,571 cells, and 8,355 of them, all 457 multipliers among them, lie in front of the LLR register ``slot_llr``.
 The harness therefore cuts both copies at ``slot_llr`` and at the four streams of the record table (``rec_llr``), so the trees, the multipliers and the data of the table stay out of the proof.
-We ran ``equiv.py`` on the way there. With ``slot_llr`` cut alone, row 46 was proved in 499 s and row 39 was not proved within the 1,800 s limit, both at 0.55 GB. With both cuts but the stream count rule taken at the input, PDR had no verdict on row 39 after 12 minutes, when we stopped it.
+Two earlier forms of the harness were run with ``equiv.py``.
+With ``slot_llr`` cut alone, row 46 was proved in 499 s and row 39 was not proved within the 1,800 s limit, both at 0.55 GB.
+With both cuts but the stream count rule taken at the input, PDR had no verdict on row 39 after 12 minutes, when we stopped it.
 
 Each row was run with ``/usr/bin/time -v python3 dv/mutants/run.py ID`` on the shared machine, beside one other proof and other work at a load average of about 17 on its 8 cores.
 The peak is the largest resident set of a single process of the row.
@@ -507,7 +509,7 @@ The peak is the largest resident set of a single process of the row.
 The same harness fails on copies of the two lines that do change a record, each run through ``equiv.py`` like a row.
 Line 345 with the last stream dropped (``s < num_streams - 1``) and line 426 with the half inverted (``out_half_q <= !queue_half_q``) both fail at step 10.
 Rows 38, 69 and 73, which the unit test catches and which change the tracker behind the cut, fail it too: row 38 at step 12 (a wrong ``ill``), row 69 at step 10 (wrong LLRs and tag) and row 73 at step 1 (``llr.valid``).
-The proof covers ``NUM_STREAMS`` = 8, the parameter of the flat wrapper. The small build's tracker (``NUM_STREAMS`` = 4) was not proved.
+The proof covers ``NUM_STREAMS`` = 8, the parameter of the flat wrapper, and the small build's tracker (``NUM_STREAMS`` = 4) was not proved.
 
 Row 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D) is caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``.
 
