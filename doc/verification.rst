@@ -443,7 +443,7 @@ A harness can also name registers at which both copies are cut.
 The proof then drives each cut register in both copies from one free input of the harness.
 A free input can take any value in every cycle, so the proof holds for whatever the registers could hold, and only the logic behind the cut is doubled.
 As in the proofs without a harness, the first step compares the two copies from a common state.
-On row 32 of the tracker, which changes a partial product in front of the cut, this step had not ended after 24 minutes when we stopped it, so such a row ends as a time-out and not as a pass.
+On row 32 of the tracker, which changes a partial product in front of the cut, this step run on its own had not ended after 24 minutes when we stopped it, so such a row ends as a time-out and not as a pass.
 
 Rows proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~
