@@ -509,7 +509,10 @@ The peak is the largest resident set of a single process of the row.
 The same harness fails on copies of the two lines that do change a record, each run through ``equiv.py`` like a row.
 Line 345 with the last stream dropped (``s < num_streams - 1``) and line 426 with the half inverted (``out_half_q <= !queue_half_q``) both fail at step 10.
 Rows 38, 69 and 73, which the unit test catches and which change the tracker behind the cut, fail it too: row 38 at step 12 (a wrong ``ill``), row 69 at step 10 (wrong LLRs and tag) and row 73 at step 1 (``llr.valid``).
-The proof covers ``NUM_STREAMS`` = 8, the parameter of the flat wrapper, and the small build's tracker (``NUM_STREAMS`` = 4) was not proved.
+``make mutants`` proves the rows at ``NUM_STREAMS`` = 8, the parameter of the flat wrapper.
+For the small build's tracker we ran ``equiv.py`` once by hand with the wrapper at ``NUM_STREAMS`` = 4 (``read_slang -G``) and a copy of the harness with 2 lanes per half.
+Rows 39 and 46 were proved in 383 s and 371 s at 0.56 GB, and the two copies of lines 345 and 426 above both failed at step 10.
+That copy of the harness is not in the repository.
 
 Row 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D) is caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``.
 

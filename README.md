@@ -269,7 +269,7 @@ Weaknesses found by probes or by reasoning:
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
 - `zero_subcarriers` no longer sees a flagged subcarrier, because P = lambda I has a noise enhancement of 1. Lines 97 and 98 and one branch of `gmd_inv_pkg` are covered only because the four DRSD corner tests run in one simulation and the later ones start from state the earlier ones left.
 - The order in which parallel workers take the tests comes from a table of measured times in `dv/conftest.py`, which must be refreshed when slow tests change. A test missing from it is scheduled among the long ones. Mutant rows are ordered the same way by the times per test and per proved module in `dv/mutants/run.py`.
-- The harness proofs of the minimum tracker's mutants (rows 39 and 46) cover the large build's tracker (`NUM_STREAMS` = 8) only. They have not yet run inside a whole `make mutants` (verification section).
+- `make mutants` proves rows 39 and 46 on the large build's tracker (`NUM_STREAMS` = 8) only. The small build's tracker was proved once by hand, and the two rows have not yet run inside a whole `make mutants` (verification section).
 - The top-level chain model compares bank states and levels only while the streams are idle or held, so the rows of "Requests in the same cycle" for chains are tested in the job control unit tests and the bank proof, not at the top.
 - A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
