@@ -486,6 +486,7 @@ With both cuts but the stream count rule taken at the input, PDR had no verdict 
 
 Each row was run with ``/usr/bin/time -v python3 dv/mutants/run.py ID`` on the shared machine, beside one other proof and other work at a load average of about 17 on its 8 cores.
 The peak is the largest resident set of a single process of the row.
+Run together with ``python3 dv/mutants/run.py --jobs 2 39 46``, the two rows took 302 s and 313 s, in 313 s of wall time at the same peak.
 
 .. list-table::
    :header-rows: 1
