@@ -557,6 +557,12 @@ For row 49 the two netlists merged completely in 5 s at 90 MB.
 A copy with the loop started at ``a = 1`` and one that reads the other axis in ``part_lo`` each left the trigger driven, so the row was not proved on either.
 
 ``equiv.py --params NAME=VALUE,...`` proves a row at other parameters than the defaults, and ``SIZES`` lists the parameter sets at which a row must hold.
+A harness can also name registers at which both copies are cut.
+``equiv.py`` first proves those registers and the logic in front of them equal in the original and the mutant with the register-by-register passes above, and a mutant that changes that logic is not proved there unless it is equivalent.
+The proof then drives each cut register in both copies from one free input of the harness.
+A free input can take any value in every cycle, so the proof holds for whatever the registers could hold, and only the logic behind the cut is doubled.
+As in the proofs without a harness, the first step compares the two copies from a common state.
+On row 32 of the tracker, which changes a partial product in front of the cut, this step run on its own had not ended after 24 minutes when we stopped it, so such a row ends as a time-out and not as a pass.
 
 Rows proved equivalent
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -574,6 +580,10 @@ Rows proved equivalent
      - both branches give the largest exponent when it equals the limit
    * - 42 (``gmd_perm_chol``, normalization of the reciprocal input)
      - at beta = 30 both branches pass lambda_D on unshifted
+   * - 39 (``gmd_min_tracker``, streams of the record)
+     - under the tracker's input rules no stream at or above the stream count is in the table when a record completes
+   * - 46 (``gmd_min_tracker``, reset of the half register)
+     - the half register is read only while ``llr.valid`` is high, and by then it has taken its value from the queue
 
 Rows 27 and 49 were proved after pair mode, each run alone with ``python3 dv/mutants/run.py ID`` under ``/usr/bin/time -v`` on the shared machine.
 The peak is the largest resident set of any one process of the row.
@@ -607,24 +617,49 @@ Gaps, resets, data and stream counts that change between vectors stay free.
 Row 38, which the unit test catches, failed the same harness proof with a counterexample at step 14 (a wrong ``ill``), so the assumptions did let records through to the comparison.
 The harness now also lets pair vectors through by the slice rules: four consecutive slices per rotation, one rotation at 2 streams and two otherwise with ``last_rot`` on the last, both soft streams distinct and below the stream count, and a vector that keeps its form.
 
-On the tracker with pair mode neither harness proof finishes, so rows 39 and 46 are waived.
-Each was run alone with ``python3 dv/mutants/run.py ID`` and the proof limit of 1,800 s, on the shared machine beside a coverage run and other work.
+With pair mode the harness also needs the rule that a vector keeps its stream count, which holds because every rotation carries the vector's tag.
+Without it, the proof of row 39 fails at step 23 on a pair vector whose first rotation ends with 4 streams and writes stream 3 into the table, and whose last rotation carries 3 streams, so the mutant puts stream 3 into the record.
+The harness assumes this rule on the rotations as they reach the record stage, 8 cycles after the input, through a delay line that merges with the tracker's own pipeline.
+That allows every input sequence that keeps the rule at the input, and it lets the solver relate the rule to the record table directly.
+
+The full harness proofs of the tracker with pair mode did not finish.
+Yosys took 1,166 s and 1,015 s to prepare the two complete copies, at up to 12.3 GB, and PDR gave no verdict in the rest of the 1,800 s.
+A flattened copy of the tracker has 10,571 cells, and 8,355 of them, all 457 multipliers among them, lie in front of the LLR register ``slot_llr``.
+The harness therefore cuts both copies at ``slot_llr`` and at the four streams of the record table (``rec_llr``), so the trees, the multipliers and the data of the table stay out of the proof.
+Two earlier forms of the harness were run with ``equiv.py``.
+With ``slot_llr`` cut alone, row 46 was proved in 499 s and row 39 was not proved within the 1,800 s limit, both at 0.55 GB.
+With both cuts but the stream count rule taken at the input, PDR had no verdict on row 39 after 12 minutes, when we stopped it.
+
+Each row was run with ``/usr/bin/time -v python3 dv/mutants/run.py ID`` on the shared machine, beside one other proof and other work at a load average of about 17 on its 8 cores.
+The peak is the largest resident set of a single process of the row.
+Run together with ``python3 dv/mutants/run.py --jobs 2 39 46``, the two rows took 302 s and 313 s, in 313 s of wall time at the same peak.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - Yosys preparation of the two copies, to the AIG
-     - PDR until the limit
-     - peak memory (sum over the row's processes, sampled every 5 s)
+     - proof of the logic in front of the cut
+     - harness proof (SBY, PDR)
+     - wall time of the row
+     - peak memory
    * - 39
-     - 1,166 s (965 s in the first step)
-     - 634 s without a verdict
-     - 12.2 GB
+     - 87 s, 0.54 GB
+     - 160 s
+     - 248 s
+     - 0.56 GB
    * - 46
-     - 1,015 s (813 s in the first step)
-     - 785 s without a verdict
-     - 12.3 GB
+     - 77 s, 0.54 GB
+     - 179 s
+     - 258 s
+     - 0.56 GB
+
+The same harness fails on copies of the two lines that do change a record, each run through ``equiv.py`` like a row.
+Line 345 with the last stream dropped (``s < num_streams - 1``) and line 426 with the half inverted (``out_half_q <= !queue_half_q``) both fail at step 10.
+Rows 38, 69 and 73, which the unit test catches and which change the tracker behind the cut, fail it too: row 38 at step 12 (a wrong ``ill``), row 69 at step 10 (wrong LLRs and tag) and row 73 at step 1 (``llr.valid``).
+``make mutants`` proves the rows at ``NUM_STREAMS`` = 8, the parameter of the flat wrapper.
+For the small build's tracker we ran ``equiv.py`` once by hand with the wrapper at ``NUM_STREAMS`` = 4 (``read_slang -G``) and a copy of the harness with 2 lanes per half.
+Rows 39 and 46 were proved in 383 s and 371 s at 0.56 GB, and the two copies of lines 345 and 426 above both failed at step 10.
+That copy of the harness is not in the repository.
 
 Row 36 (``gmd_perm_chol``, 1 / lambda_D of a zero lambda_D) is caught by ``zero_floor`` in ``dv/unit/perm_chol/test_perm_chol.py``.
 

@@ -12,12 +12,16 @@ every cell of the mutant with the type, parameters and inputs of a cell of the o
 row holds when the miter's trigger is left as the constant 0.
 HARNESSES and SIZES take a row ID as well as a unit, and the row's own entry comes first. A row listed under SIZES
 is proved at each parameter set given there, and --params replaces that list by one set.
+A harness may name registers at which both copies are cut. The logic in front of them is first proved equal in the
+original and the mutant by the register-by-register passes, and the proof then drives each of them in both copies
+from one free input of the harness, so only the logic behind them is doubled.
 """
 
 import json
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -34,13 +38,16 @@ WRAPPERS = {
     "gmd_det_seq": ("gmd_det_seq_flat", "dv/mutants/gmd_det_seq_flat.sv"),
 }
 
-# Harnesses of units or rows whose input rules the proof needs: top module, file and the parameters of its
-# port shells, which are cleared before the flattened copies replace the shells
+# Harnesses of units or rows whose input rules the proof needs: top module, file, the parameters of its
+# port shells, which are cleared before the flattened copies replace the shells, and the flattened names of
+# the registers at which both copies are cut
 HARNESSES = {
-    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv"),
-    "gmd_job_banks": ("gmd_job_banks_legal", "dv/mutants/gmd_job_banks_legal.sv"),
+    "gmd_min_tracker": ("gmd_min_tracker_legal", "dv/mutants/gmd_min_tracker_legal.sv", (),
+                        ("u_min_tracker.slot_llr", "u_min_tracker.rec_llr[0]", "u_min_tracker.rec_llr[1]",
+                         "u_min_tracker.rec_llr[2]", "u_min_tracker.rec_llr[3]")),
+    "gmd_job_banks": ("gmd_job_banks_legal", "dv/mutants/gmd_job_banks_legal.sv", (), ()),
     "71": ("gmd_det_seq_legal", "dv/mutants/gmd_det_seq_legal.sv",
-           ("NUM_RX", "NUM_STREAMS", "MAX_SUBCARRIERS", "WORD_W", "AXIS_W", "HALF")),
+           ("NUM_RX", "NUM_STREAMS", "MAX_SUBCARRIERS", "WORD_W", "AXIS_W", "HALF"), ()),
 }
 
 # Harnesses whose two copies start every register without a reset at 0, because the PDR search would
@@ -80,14 +87,47 @@ def read_plain(top, root, name, extra="", params=None):
             f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nrename {top} {name}\ndesign -save {name}_design\n")
 
 
+EQUIV_PASSES = ("equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct -icells -fwonly $mux -fwonly $pmux\n"
+                "equiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n")
+
+
+def both(top, extra, root, params):
+    return (read(top, REPO, "gold", extra, params) + "design -reset\n" + read(top, root, "gate", extra, params)
+            + "design -reset\n")
+
+
+def cone_script(top, extra, root, cuts, params):
+    """Yosys script that proves the cut registers and the logic in front of them equal in both copies."""
+    script = both(top, extra, root, params) + ("design -copy-from gold_design -as gold gold\n"
+                                               "design -copy-from gate_design -as gate gate\n")
+    for cut in cuts:
+        script += f"select -assert-count 1 gold/w:{cut}\nselect -assert-count 1 gate/w:{cut}\n"
+    script += "delete -output gold/o:* gate/o:*\n"
+    for cut in cuts:
+        script += f"expose gold/w:{cut} gate/w:{cut}\n"
+    return script + "opt_clean\n" + EQUIV_PASSES
+
+
+def port_name(cut):
+    """Port of a cut register in the harness's shells: its name in the unit, with an index as a suffix."""
+    return cut.rsplit(".", 1)[-1].replace("[", "_").replace("]", "")
+
+
 def harness_script(top, extra, root, harness, params, same_start):
     """Yosys script of the harness with the flattened original as gold and the mutant as gate."""
-    harness_top, harness_file, *shell = harness
-    script = (read(top, REPO, "gold", extra, params) + "design -reset\n" + read(top, root, "gate", extra, params)
-              + "design -reset\n")
+    harness_top, harness_file, shell, cuts = harness
+    script = both(top, extra, root, params)
+    if cuts:
+        # Each register becomes an input port, which the harness's shells declare.
+        for name in ("gold", "gate"):
+            script += f"design -load {name}_design\n"
+            for cut in cuts:
+                script += (f"select -assert-count 1 {name}/w:{cut}\nexpose -input {name}/w:{cut}\n"
+                           f"cd {name}\nrename {cut} {port_name(cut)}\ncd ..\n")
+            script += f"opt_clean\ndesign -save {name}_design\ndesign -reset\n"
     script += (f"read_slang --top {harness_top}{overrides(params)} {sources(REPO)} {REPO / harness_file}\n"
                f"hierarchy -top {harness_top}\nproc\n"
-               + "".join(f"setparam -unset {name} t:gold t:gate\n" for name in (shell[0] if shell else ()))
+               + "".join(f"setparam -unset {name} t:gold t:gate\n" for name in shell)
                + "design -copy-from gold_design -as gold gold\ndesign -copy-from gate_design -as gate gate\n"
                f"hierarchy -top {harness_top}\nflatten\nopt_clean\n")
 
@@ -102,13 +142,24 @@ def harness_script(top, extra, root, harness, params, same_start):
 
 
 def prove_harness(root, top, extra, harness, params, tag, same_start):
+    start = time.monotonic()
+    cuts = harness[3]
+    if cuts:
+        script = root / f"cone{tag}.ys"
+        script.write_text(cone_script(top, extra, root, cuts, params))
+        try:
+            result = bounded(["yosys", "-q", "-l", str(root / f"cone{tag}.log"), str(script)], TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            return "not proved (time-out in front of the cut)"
+        if result.returncode != 0:
+            return f"not proved (the cut or the logic in front of it, cone{tag}.log)"
     work = root / f"proof{tag}"
     shutil.rmtree(work, ignore_errors=True)
     config = root / f"proof{tag}.sby"
     config.write_text("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
                       + harness_script(top, extra, root, harness, params, same_start))
     try:
-        result = bounded(["sby", "-f", "-d", str(work), str(config)], TIMEOUT_S)
+        result = bounded(["sby", "-f", "-d", str(work), str(config)], max(1, TIMEOUT_S - (time.monotonic() - start)))
     except subprocess.TimeoutExpired:
         return "not proved (time-out)"
     (root / f"proof{tag}.log").write_text(result.stdout + result.stderr)
@@ -140,9 +191,7 @@ def prove_plain(root, top, extra, params, tag):
     script = root / f"equiv{tag}.ys"
     script.write_text(
         read(top, REPO, "gold", extra, params) + "design -reset\n" + read(top, root, "gate", extra, params)
-        + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n"
-        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct -icells -fwonly $mux -fwonly $pmux\n"
-        "equiv_simple -seq 2\nequiv_induct\nequiv_status -assert\n")
+        + "design -load gold_design\ndesign -copy-from gate_design -as gate gate\n" + EQUIV_PASSES)
     try:
         result = bounded(["yosys", "-q", "-l", str(root / f"equiv{tag}.log"), str(script)], TIMEOUT_S)
     except subprocess.TimeoutExpired:

@@ -3,27 +3,32 @@ module gmd_min_tracker_legal
   import gmd_pkg::*;
   import gmd_drsd_pkg::*;
 #(
-    localparam int unsigned LANES = 4  // NUM_STREAMS 8
+    localparam int unsigned LANES        = 4,   // NUM_STREAMS 8
+    localparam int unsigned SOFT_SLOTS   = 12,  // both soft streams of a pair rotation
+    localparam int unsigned SLOTS        = 6,   // LLRs of one soft stream
+    localparam int unsigned RECORD_STAGE = 8    // LLR_STAGE of the tracker
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         metric_valid,
-    input logic        [          1:0]                  metric_rot,
-    input logic                                         metric_last_rot,
-    input logic        [    QAM_W-1:0]                  metric_qam,
-    input ufloat_t                                      metric_lambda_inv,
-    input logic                                         metric_ill,
-    input vec_tag_t                                     metric_tag,
-    input slot_prior_t                                  metric_prior,
-    input logic        [MAX_CANDS-1:0]                  metric_cand_valid,
-    input point_t      [MAX_CANDS-1:0]                  metric_cand,
-    input aug_metric_t [MAX_CANDS-1:0]                  metric_metric,
-    input logic        [   LAYERS-1:0][LAYER_IDX_W-1:0] metric_perm,
-    input logic        [  SLICE_W-1:0]                  metric_slice,
-    input logic                                         metric_last_slice,
-    input logic        [    QAM_W-1:0]                  metric_qam2,
-    input slot_prior_t                                  metric_prior2,
-    input point_t      [MAX_CANDS-1:0]                  metric_cand2
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     metric_valid,
+    input logic        [           1:0]                             metric_rot,
+    input logic                                                     metric_last_rot,
+    input logic        [     QAM_W-1:0]                             metric_qam,
+    input ufloat_t                                                  metric_lambda_inv,
+    input logic                                                     metric_ill,
+    input vec_tag_t                                                 metric_tag,
+    input slot_prior_t                                              metric_prior,
+    input logic        [ MAX_CANDS-1:0]                             metric_cand_valid,
+    input point_t      [ MAX_CANDS-1:0]                             metric_cand,
+    input aug_metric_t [ MAX_CANDS-1:0]                             metric_metric,
+    input logic        [    LAYERS-1:0][LAYER_IDX_W-1:0]            metric_perm,
+    input logic        [   SLICE_W-1:0]                             metric_slice,
+    input logic                                                     metric_last_slice,
+    input logic        [     QAM_W-1:0]                             metric_qam2,
+    input slot_prior_t                                              metric_prior2,
+    input point_t      [ MAX_CANDS-1:0]                             metric_cand2,
+    input logic        [SOFT_SLOTS-1:0][      LLR_W-1:0]            slot_llr,
+    input logic        [ ROTATIONS-1:0][      SLOTS-1:0][LLR_W-1:0] rec_llr
 );
 
   typedef logic [LANES-1:0][MAX_SYM_BITS-1:0][LLR_W-1:0] half_t;
@@ -40,6 +45,10 @@ module gmd_min_tracker_legal
   vec_tag_t gate_tag;
 
   // ORIGINAL AND MUTANT
+  // Both copies take their LLR register and the four streams of their record table from the
+  // shared inputs slot_llr and rec_llr. equiv.py cuts them there once it has proved the logic in
+  // front of these registers equal in both, so the trees, the multipliers and the table's data
+  // stay out of the proof.
   gold u_gold (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -60,6 +69,11 @@ module gmd_min_tracker_legal
       .metric_qam2      (metric_qam2),
       .metric_prior2    (metric_prior2),
       .metric_cand2     (metric_cand2),
+      .slot_llr         (slot_llr),
+      .rec_llr_0        (rec_llr[0]),
+      .rec_llr_1        (rec_llr[1]),
+      .rec_llr_2        (rec_llr[2]),
+      .rec_llr_3        (rec_llr[3]),
       .llr_valid        (gold_valid),
       .llr_half         (gold_half),
       .llr_llr          (gold_llr),
@@ -87,6 +101,11 @@ module gmd_min_tracker_legal
       .metric_qam2      (metric_qam2),
       .metric_prior2    (metric_prior2),
       .metric_cand2     (metric_cand2),
+      .slot_llr         (slot_llr),
+      .rec_llr_0        (rec_llr[0]),
+      .rec_llr_1        (rec_llr[1]),
+      .rec_llr_2        (rec_llr[2]),
+      .rec_llr_3        (rec_llr[3]),
       .llr_valid        (gate_valid),
       .llr_half         (gate_half),
       .llr_llr          (gate_llr),
@@ -157,6 +176,51 @@ module gmd_min_tracker_legal
     end
   end
 
+  // STREAM COUNT RULE
+  // A vector keeps its stream count, because every rotation carries the vector's tag. The rule is
+  // assumed on the rotations as they reach the record stage, RECORD_STAGE cycles after the input,
+  // which allows every input sequence that keeps it. The delay line merges with the tracker's own
+  // pipeline, so the solver relates the rule directly to the record table.
+  logic [  RECORD_STAGE:1]                   late_valid;
+  logic [  RECORD_STAGE:1]                   late_pair;
+  logic [  RECORD_STAGE:1]                   late_last_slice;
+  logic [  RECORD_STAGE:1]                   late_last_rot;
+  logic [  RECORD_STAGE:1][STREAM_CNT_W-1:0] late_streams;
+  logic                                      late_end;
+  logic                                      record_open;
+  logic [STREAM_CNT_W-1:0]                   record_streams;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) late_valid <= '0;
+    else late_valid <= {late_valid[RECORD_STAGE-1:1], metric_valid};
+  end
+
+  always_ff @(posedge clk) begin
+    late_pair       <= {late_pair[RECORD_STAGE-1:1], pair};
+    late_last_slice <= {late_last_slice[RECORD_STAGE-1:1], metric_last_slice};
+    late_last_rot   <= {late_last_rot[RECORD_STAGE-1:1], metric_last_rot};
+    late_streams    <= {late_streams[RECORD_STAGE-1:1], metric_tag.num_streams};
+  end
+
+  assign late_end = (!late_pair[RECORD_STAGE] || late_last_slice[RECORD_STAGE])
+      && late_last_rot[RECORD_STAGE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_open    <= 1'b0;
+      record_streams <= '0;
+    end else if (late_valid[RECORD_STAGE]) begin
+      record_open    <= !late_end;
+      record_streams <= late_streams[RECORD_STAGE];
+    end
+  end
+
+  always_comb begin
+    if (rst_n && late_valid[RECORD_STAGE] && record_open) begin
+      assume (late_streams[RECORD_STAGE] == record_streams);
+    end
+  end
+
   // RECORDS
   always_comb begin
     if (reset_seen) begin
@@ -172,7 +236,8 @@ module gmd_min_tracker_legal
 
 endmodule
 
-// Port shells of gmd_min_tracker_tb, replaced by the flattened original and mutant before the proof
+// Port shells of gmd_min_tracker_tb with the cut LLR register as an input, replaced by the
+// flattened original and mutant before the proof
 (* blackbox *)
 module gold
   import gmd_pkg::*;
@@ -197,6 +262,11 @@ module gold
     input  logic        [    QAM_W-1:0]                              metric_qam2,
     input  slot_prior_t                                              metric_prior2,
     input  point_t      [MAX_CANDS-1:0]                              metric_cand2,
+    input  logic        [         11:0][       LLR_W-1:0]            slot_llr,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_0,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_1,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_2,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_3,
     output logic                                                     llr_valid,
     output logic                                                     llr_half,
     output logic        [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
@@ -229,6 +299,11 @@ module gate
     input  logic        [    QAM_W-1:0]                              metric_qam2,
     input  slot_prior_t                                              metric_prior2,
     input  point_t      [MAX_CANDS-1:0]                              metric_cand2,
+    input  logic        [         11:0][       LLR_W-1:0]            slot_llr,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_0,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_1,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_2,
+    input  logic        [          5:0][       LLR_W-1:0]            rec_llr_3,
     output logic                                                     llr_valid,
     output logic                                                     llr_half,
     output logic        [          3:0][MAX_SYM_BITS-1:0][LLR_W-1:0] llr_llr,
