@@ -119,12 +119,12 @@ The last full run of `.ci/run`, on a clean clone of commit 8e56266 with an empty
 | target | what it runs | last full run |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds | 27 s |
-| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first, and `reset_when_idle` of both builds again at seed 5 | 2,485 s (with coverage): 1,541 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 19 known failures
+| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first, and `reset_when_idle` of both builds again at seeds 2, 5 and 10 | 2,485 s (with coverage): 1,541 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 19 known failures
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
 | `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 13 s (judging the test run's files) |
 | `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 310 s |
 | `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent, `MUTANT_JOBS` rows at a time (half the cores), longest first | 848 s |
-| `make test-event` | `dv/top/test_top.py` in the event-driven simulator, small build, every checker bound | not in CI |
+| `make test-event [EVENT_SIM_MODULE=...]` | a top-level test module (`test_top` unless named) in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
 | `make pnr [PNR_BLOCKS=...]` | layout of each block to GDS at the slow and fast corners, equivalence of each routed netlist with its RTL, and the sign-off table | not in CI |
