@@ -690,6 +690,14 @@ Areas include the macros.
      - 563,419
      - 247
      - 778,553.7
+   * - ``make synth`` (``gmd_top``)
+     - a82de01
+     - 679.1
+     - 1,834
+     - 3,676,965
+     - 562,308
+     - not counted
+     - 773,369.0
 
 Every row was measured with the script's default margin of 8 % of the period kept out of area recovery, with ``SYNTH_THREADS=2`` except the inverter's row, which ran with ``SYNTH_THREADS=3``.
 Commit 3cc5f9c holds the flags and the registered ``x_w`` of the post-processing, and commit b02d056 adds the inverter's input registers (inverter section) without changing the RTL of any other unit.
@@ -718,6 +726,7 @@ Every other unit meets the layout estimate and the ideal clock when synthesized 
 ``make synth`` of 8e56266, with every branch of pair mode merged, meets the ideal clock with 702.2 ps to spare, worst on a product term of the linear detector (``u_linear_det.cx_term_im``), and the estimate with 1,771 ps.
 The square that missed in the candidate generator alone met within the whole build.
 The build has 3.2 % more cells than that of b03a46b, and 31 more macros, the 26 register files of the candidate generator's ring among them.
+``make synth`` of a82de01, with the level weights of the candidate generator, the cleared whitening factor of padded ingest rows and the shared multiplier and stage modules of the inverter, meets the ideal clock with 679.1 ps to spare, worst on the Gram array's products of the ingest's output, and the estimate with 1,834 ps, whose latest path is in the inverter's block multiplier. It took 10 minutes and 12.2 GB with ``SYNTH_THREADS=4``.
 It ran with ``SYNTH_THREADS=3`` in 12.4 minutes and peaked at 11.75 GB of resident memory (12,029 MB by the tool's count).
 The inverter of 8068437 missed the ideal clock by 43.2 ps on three sums of products in the LDL^H core's ``u_vdv``, and its row now comes from e7fc5b0, which holds the filtered noise unit, the registered reset and the timing changes below (Timing of single units).
 Commit 43849c9 carries each antenna's noise variance on the rows and forms the filtered noise from it, on top of the LDL^H core's z sums registered in two parts.

@@ -209,6 +209,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same two figures with the MMSE path with priors (RTL of commit 909bcd3) | 1,730 ps and 865.7 ps, 3,489,401 cells, 739,685 um2, 800 s and 11.2 GB with `SYNTH_THREADS=3` | 2,780 ps and 0 | `make synth` |
 | the same two figures with the filtered noise from the antennas' variances, the registered reset and the split linear detector (RTL of commit b03a46b) | 1,846 ps and 594.1 ps, 3,589,152 cells, 755,416 um2, 19 minutes and 12.7 GB with `SYNTH_THREADS=4`, latest path in a SIC lane | 2,780 ps and 0 | `make synth` |
 | the same two figures with DRSD pair mode, every branch merged (RTL of commit 8e56266) | 1,771 ps and 702.2 ps, 3,705,616 cells, 778,554 um2, 247 macros, 12.4 minutes and 11.75 GB with `SYNTH_THREADS=3`, worst ideal-clock path in the linear detector | 2,780 ps and 0 | `make synth` |
+| the same on the RTL of commit a82de01 (candidate generator on level weights, inverter with shared modules) | 1,834 ps and 679.1 ps, 3,676,965 cells, 773,369 um2, 10 minutes and 12.2 GB with `SYNTH_THREADS=4`, worst ideal-clock path in the Gram array | 2,780 ps and 0 | `make synth` |
 | units changed by the MMSE path with priors and its closing changes, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps before and after the split of its SINR stages (commit 6aa2fe5), `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_chan_ingest` +1,006.9 ps (commit 43849c9), `gmd_inverter` +32.8 ps with the filtered noise from the antennas' variances (commit b03a46b, 1,577,140 cells; -43.2 ps on 8068437 before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
