@@ -59,6 +59,7 @@ Arming on the first edge that samples ``rst_n`` low was not enough, because with
 
 Once armed, a checker judges every edge with ``rst_n`` high, as before.
 The properties that check reset itself (``quiet_in_reset``, ``pready_low_after_reset``, ``ready_low_in_reset``) skip only the first edge.
+The arming block is written out in each of the 22 checkers, so that it counts the edges of the clock that the checker's own blocks see. A shared submodule was not tried, because its copy of the clock could start apart from the checker's in the same way.
 A testbench must therefore start with ``rst_n`` low for at least two edges, the interface minimum, or its checkers never arm.
 Every unit testbench and the top-level environment hold it for three edges or more.
 
