@@ -119,7 +119,11 @@ With (n_m, n_e) the ``noise`` of stream k, v_j the U2.14 soft variance, and T = 
 
 The exponent follows from beta_k^2 V_k = x 2^(q + 2 b_e + p - 124).
 An exponent above 31 gives the largest ``ufloat_t`` and one below -32 gives zero, as in the post-processing.
-A zero ``bias`` mantissa gives an SINR of zero, and otherwise V = 0 gives the largest ``ufloat_t``.
+A stream whose G row in the state is zero (every mantissa of ``g``) has no gain, as from a zero channel column or an all-zero channel matrix.
+In exact arithmetic its mu_k, V_k and SINR are all zero, but lambda [P^-1]_kk can round to a little below 1 in the inverter, which leaves a large ``bias`` beside V = 0.
+Such a stream, and one with a zero ``bias`` mantissa, gets an SINR of zero, with or without priors, and x is formed as above.
+Otherwise V = 0 gives the largest ``ufloat_t``.
+A stream with gain reaches that only when its N_k falls below the ``ufloat_t`` range in the inverter and T is zero.
 n_e is at most -2 in any state the inverter writes, since N_k <= 1/4, so the noise term needs no more than 50 bits.
 
 Sideband
@@ -325,7 +329,7 @@ Random records fill every slot of all eight streams, with -128 among the values,
      - c_sh of 0 and 15 with coupling mantissas of -512, -511, 0 and 511
      - pass at all three sizes
    * - ``sinr_limits``
-     - N_k = 0 with zero coupling or full-confidence priors (V = 0, largest SINR), and a zero ``bias`` (zero SINR and x)
+     - N_k = 0 with zero coupling or full-confidence priors (V = 0, largest SINR), a zero ``bias`` (zero SINR and x), and a zero G row with V = 0 and a large ``bias`` (zero SINR)
      - pass at all three sizes
    * - ``ill_follows_word_one``
      - alternating ``ill`` with the opposite value planted at the same bit of word 0
