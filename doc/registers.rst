@@ -706,7 +706,7 @@ Requests in the same cycle
    * - an ABORT.DET answer and a release of the chain of the hit pass
      - Cannot meet, because the answer comes in the second cycle after the abort's access cycle, a release acts in the cycle after its own, and two access cycles are at least two cycles apart. A release that acts while the hit pass still runs frees the bank when the hit pass's bank release comes.
    * - the sequencer taking a drained end and releasing the bank after the pass before it
-     - Both happen, and the bank goes free.
+     - Both happen. The bank goes free, and the pass before it completes with ``RETAINED`` clear.
    * - an ill-conditioned retire and the completion of a packet aborted before detection
      - The retire is counted in ``STATUS.ILL`` but not in the completion entry.
 

@@ -101,7 +101,7 @@ Each lane takes one candidate c as x_3 and back-substitutes the used hard layers
 For layer i:
 
 1. t_i = z_i - sum over j > i of r_ij x_j
-2. the soft estimate is t_i x (1 / r_ii)
+2. the unbiased estimate is t_i / (r_ii - lambda_D / r_ii) (Slicing, below)
 3. x_i is that estimate sliced per axis to the nearest level of the layer's own constellation, with a value on a decision boundary going to the higher level
 4. the metric term is ``|t_i - r_ii x_i|^2 - lambda |x_i|^2``
 
