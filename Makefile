@@ -117,13 +117,17 @@ synth:
 	$(SYNTH_CMD) large
 
 # LAYOUT
-# Blocks are laid out one at a time, each whole or at the small build's size (UNIT.small). The
-# SIC lane array is laid out as its coefficient tables and one of its identical lanes. The
-# inverter is laid out unit by unit, because its small build alone is past the machine's memory.
+# The list holds the blocks whose layouts the physical design notes give as current, each whole or
+# at the small build's size (UNIT.small). The large build's linear detector (355,920 cells with its
+# soft-symbol unit) is not laid out, and gmd_linear_det.small and gmd_soft_sym stand for it. The
+# SIC lane array is laid out as its coefficient tables and one of its identical lanes. The inverter
+# is laid out unit by unit, because its small build alone is past the machine's memory, and its
+# large schedule gmd_inv_block is not laid out.
 PNR_BLOCKS ?= gmd_det_seq gmd_job_ctrl gmd_llr_assembler gmd_state_mem gmd_chan_ingest \
-  gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_linear_det gmd_drsd_front gmd_perm_chol \
-  gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inv_cpl gmd_inv_post gmd_inv_pack \
-  gmd_inv_gnorm gmd_inv_gnoise gmd_inv_single.small gmd_inv_hline gmd_cmat_mul gmd_inv_front
+  gmd_min_tracker gmd_cand_gen gmd_gram_array gmd_soft_sym gmd_linear_det.small gmd_drsd_front \
+  gmd_perm_chol gmd_sic_coef gmd_sic_lane gmd_demapper gmd_ldl_core gmd_inv_cpl gmd_inv_post \
+  gmd_inv_pack gmd_inv_gnorm gmd_inv_gnoise gmd_inv_single.small gmd_inv_hline gmd_cmat_mul \
+  gmd_inv_front
 
 pnr:
 	@status=0; \
