@@ -40,6 +40,15 @@ Constraints
    * - false path from ``rst_n``
      - floorplan and global placement only
 
+The port delays are referred to the ideal clock edge, because neither constraint file gives the ports a clock latency.
+After clock tree synthesis the registers are timed on the propagated clock, which reaches them about 370 ps after the clock pin at the fast corner (the small inverter from commit 745cd6b, below).
+These notes give no such figure for the slow corner.
+Each input's hold check therefore asks for the insertion delay in extra path delay, and hold repair pads the input's net with it.
+Each input's setup check takes the data from the ideal edge but captures it on the late register clock.
+A neighbour on the same clock tree would launch the data that much late as well, so the input setup slack of every layout is too large by about the insertion delay.
+For the same reason the output setup slack is too small by it and the output hold slack too large.
+The requirements ask for no negative setup or hold slack at both corners with separate minimum and maximum delays on every port, and the port slack of these layouts does not show that target met.
+
 The false path is the only timing exception.
 The synchronous reset fans out to every register, and synthesis leaves its buffers to layout.
 Before they exist the reset's delay means nothing, so its paths are left out of the floorplan repair and timing-driven global placement.
@@ -50,11 +59,138 @@ The flow's own repair stops at a buffer count of a fifth of the design, which le
 The margin covers what routed wires take from short register-to-register paths, which was up to 8 ps in ``gmd_det_seq`` without it.
 ``gmd_inverter.small`` sets 35 ps in its own file (``pnr/blocks/gmd_inverter.small.mk``), because the routed wires of its tag delay line took 26 ps with the 20 ps margin, and ``gmd_inv_single.small`` sets the same for its A^-1 delay line.
 
+Hold repair has two kinds of work.
+It pads short register-to-register paths, whose delay must cover the skew of the clock tree and the 50 ps uncertainty, which applies to hold as well.
+It also pads every input path by about the clock insertion delay against the ideal port clock (above), and a padded input net takes that delay from the setup slack of the logic behind it.
+
 Pass marks
 ----------
 
 A block passes when every net is routed, the router reports no DRC violation, and setup and hold slack are zero or more at both corners.
 The slack comes from the final step's extracted parasitics, per corner (``pnr/signoff.tcl``).
+
+Blocks
+------
+
+The default ``PNR_BLOCKS`` of ``make pnr`` holds the 25 blocks of the table below, each named with the section that gives its current row.
+Every unit of the large build is laid out whole, except these:
+
+- The linear detector is laid out at the small build's size (``gmd_linear_det.small``), and its soft-symbol unit ``gmd_soft_sym`` whole. The large build's ``gmd_linear_det`` is not laid out. Its last layout, from commit 4deed7b with 141,298 cells after synthesis, predates the soft-symbol unit, and with that unit it has 355,920 cells after ``make synth-unit``.
+- The SIC lane array is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
+- The inverter is laid out unit by unit (Inverter unit by unit). Its single-block schedule is laid out at the small build's size (``gmd_inv_single.small``), and the large build's schedule ``gmd_inv_block`` is not laid out, nor is the inverter's own module around its units. The LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core.
+- The top level, which only connects the units, is not laid out.
+
+A row is older than its RTL where the block's sources changed after the row's commit, and the last column gives those changes.
+We read them from the history and did not lay these blocks out again.
+Package constants and functions that a block does not use are not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - current row
+     - RTL commit
+     - changes since the row's commit
+   * - ``gmd_det_seq``
+     - Layouts with pair mode
+     - 90466e3
+     - none
+   * - ``gmd_job_ctrl``
+     - Layouts with pair mode
+     - 90466e3
+     - none
+   * - ``gmd_llr_assembler``
+     - Layouts with pair mode
+     - 90466e3
+     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_state_mem``
+     - Results
+     - 9517fdc
+     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_chan_ingest``
+     - Layouts with pair mode
+     - 90466e3
+     - whitening factor of a padded row cleared, RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_min_tracker``
+     - Layouts with pair mode
+     - 90466e3
+     - none
+   * - ``gmd_cand_gen``
+     - Layouts with pair mode, second layout of 9e7d367
+     - 9e7d367
+     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_gram_array``
+     - Results
+     - 9517fdc
+     - tag with a 4-bit ``ILL_SHIFT`` and the pair bit, noise variance on the row input
+   * - ``gmd_soft_sym``
+     - Layouts with a priori input
+     - 909bcd3
+     - none
+   * - ``gmd_linear_det.small``
+     - Layouts with a priori input
+     - 6aa2fe5
+     - tag with the pair bit
+   * - ``gmd_drsd_front``
+     - Layouts with pair mode
+     - 90466e3
+     - rotation count from a function of ``gmd_drsd_pkg``, formatting
+   * - ``gmd_perm_chol``
+     - Layouts with pair mode
+     - 90466e3
+     - rotation count from a function of ``gmd_drsd_pkg``, formatting, RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_sic_coef``
+     - Layouts with pair mode
+     - 90466e3
+     - none
+   * - ``gmd_sic_lane``
+     - Layouts with pair mode
+     - 90466e3
+     - none
+   * - ``gmd_demapper``
+     - Results
+     - 9517fdc
+     - tag with the pair bit
+   * - ``gmd_ldl_core``
+     - Inverter unit by unit
+     - 79f59c0
+     - products from the shared complex multiplier ``gmd_ldl_cmul``
+   * - ``gmd_inv_cpl``
+     - Inverter unit by unit
+     - e7fc5b0
+     - bit length function from ``gmd_ldl_pkg``
+   * - ``gmd_inv_post``
+     - Inverter unit by unit
+     - e7fc5b0
+     - bit length function from ``gmd_ldl_pkg``
+   * - ``gmd_inv_pack``
+     - Inverter unit by unit
+     - 80bebaa
+     - none
+   * - ``gmd_inv_gnorm``
+     - Inverter unit by unit
+     - b03a46b
+     - none
+   * - ``gmd_inv_gnoise``
+     - Inverter unit by unit
+     - b03a46b
+     - none
+   * - ``gmd_inv_single.small``
+     - Inverter unit by unit
+     - b03a46b
+     - stage pipes in ``gmd_inv_stages``, tag with the pair bit, RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_inv_hline``
+     - Inverter unit by unit
+     - b03a46b
+     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+   * - ``gmd_cmat_mul``
+     - Inverter unit by unit
+     - b03a46b
+     - none
+   * - ``gmd_inv_front``
+     - Inverter unit by unit
+     - b03a46b
+     - tag with the pair bit
 
 Results
 -------
@@ -280,12 +416,8 @@ The widths that changed in ``gmd_drsd_pkg`` are used only by the DRSD front end,
      - 1,220.8
      - 16.4
 
-The blocks cover every unit of the large build except two:
-
-- The SIC lane array (514,474 cells after ``make synth-unit``) is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
-- The inverter (1,358,212 cells after ``make synth-unit``) was laid out at the small build's size, ``gmd_inverter.small``, and is now laid out unit by unit (Inverter unit by unit). Its LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core.
-
-The top level, which only connects the units, is not laid out.
+These blocks covered every unit of the large build but the top level, with the SIC lane array as ``gmd_sic_coef`` and ``gmd_sic_lane`` and the inverter at the small build's size.
+Blocks gives what is laid out now.
 
 Before the timing changes, synthesis alone reported ideal-clock misses in ``gmd_demapper`` (191.1 ps) and ``gmd_ldl_core`` (142.0 ps).
 The demapper of commit 9517fdc meets the ideal clock in the synthesis step of ``make pnr`` with 223.7 ps to spare, and the slow corner after layout with 732.8 ps.
@@ -373,7 +505,7 @@ The worst path of each miss, from the final report of the flow:
      - -6.0
 
 The setup path starts at the 700 ps input delay and passes 67 hold buffers, which take 2,206 ps at the slow corner.
-Hold repair put them on the port's net, which selects the rotation that ``rots_in`` writes, because the port's minimum input delay is 50 ps and the clock reaches the registers at the fast corner about 370 ps after the clock pin.
+Hold repair put them on the port's net, which selects the rotation that ``rots_in`` writes, because the port's 50 ps minimum input delay is referred to the ideal clock edge while the clock reaches the registers at the fast corner about 370 ps after the clock pin (Constraints).
 The hold miss is one step of the tag delay line in ``gmd_inv_single``, where the routed wires took more than the 20 ps repair margin.
 We kept the clock and the pass marks and changed the RTL instead.
 Every input bit that the inverter uses, other than the clock and the reset, now drives a single register pin, so the hold buffers on an input net delay only that register, and the rotations are written from registered per-rotation enables.
@@ -407,17 +539,17 @@ Every net is routed, the router reports no DRC violation, and the equivalence ch
      - proved
 
 In both the failing path runs from ``rst_n``, with its 700 ps input delay, through a chain of hold buffers into ``u_front.valid_q``, and no register-to-register path misses.
-Hold repair pads the reset net because its minimum input delay is 50 ps while the clock reaches the registers several hundred picoseconds after the clock pin at the fast corner, the same cause as the rotation input of commit 745cd6b above.
+Hold repair pads the reset net for the same reason as the rotation input of commit 745cd6b above: its 50 ps minimum input delay is referred to the ideal clock edge, while the clock reaches the registers several hundred picoseconds after the clock pin at the fast corner.
 The second layout's repair found 36,378 hold misses and inserted 73,252 buffers, and keeping setup slack aside during that repair did not keep it after routing.
 The flow took 40 minutes with three threads, at up to 11.9 GB of memory.
-The cure that worked for the data inputs, a single register behind each input pin, would apply to ``rst_n`` too, at the cost of a cycle of reset latency inside the unit, and we have not made it.
+The cure that worked for the data inputs, a single register behind each input pin, applies to ``rst_n`` too, at the cost of a cycle of reset latency inside the unit, and the inverter now has it (Inverter unit by unit).
 The table above keeps the passing layout of commit 3f82c8e, whose RTL precedes these two changes.
 
-Hold repair costs area in the blocks with many short register-to-register paths.
+Hold repair costs area.
 In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.
 These are the instances that hold repair named in the routed netlist of ``make pnr``, at their slow-corner Liberty areas.
 In an earlier layout of ``gmd_state_mem`` with the same figures, repair buffers took 6,942 um2.
-The 50 ps clock uncertainty of the synthesis constraints applies to hold as well, and we kept it.
+The counts hold the buffers of both kinds of hold work (Constraints), those of short register-to-register paths against the 50 ps uncertainty and those of input paths against the ideal port clock, and we did not count the two apart.
 
 Layouts with a priori input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -425,7 +557,7 @@ Layouts with a priori input
 The retained chains, the prior stream, DRSD with priors and the MMSE path with priors changed job control, the sequencer, the assembler, the linear detector, the inverter and the DRSD units, and added the soft-symbol unit.
 We laid out the changed blocks again with ``make pnr PNR_BLOCKS=<block>``, one or two at a time with two threads each and a 12 GB address-space limit, on a machine shared with other jobs.
 The DRSD units of commit c4b6d9b are equal, file for file and with the same packages, to those of commit 909bcd3, which holds the MMSE path with priors.
-The linear detector, which now contains the soft-symbol unit (355,920 cells after ``make synth-unit``), is laid out at the small build's size, and the soft-symbol unit whole at the large build's.
+The linear detector, which now contains the soft-symbol unit, was laid out at the small build's size, and the soft-symbol unit whole at the large build's (Blocks).
 The linear detector's row comes from commit 6aa2fe5, which moves its residual variance and SINR stages into ``gmd_lindet_sinr`` with the same arithmetic and latency, laid out with ``make pnr PNR_BLOCKS=gmd_linear_det.small PNR_CORES=3``.
 Synthesis gave the same 150,086 cells as the layout from commit 909bcd3. The placement differs, and the slow corner's setup slack rose from 47.7 ps to 63.7 ps while the fast corner's hold slack fell from 13.8 ps to 10.4 ps.
 
@@ -541,8 +673,8 @@ Every one has every net routed, no DRC violation after detailed routing, and a r
 ``gmd_llr_assembler`` with its 128-beat buffer was laid out again as well, with a hook for its new register file macros, and its row and the note on it are in the table of the previous section.
 ``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
 
-The files of the state memory, ingest, the Gram array, the demapper, the Cholesky unit and the LDL^H core did not change since release 1.0, and the packages gained fields and constants around them, so their layouts of the release stand but were not repeated.
-The LDL^H core changed later, with its sums of z in two registered parts, and was laid out again with the inverter's units below.
+The state memory, the Gram array and the demapper were not laid out again, so their rows of commit 9517fdc stay current (Blocks).
+The ingest, the Cholesky unit and the LDL^H core changed later and were laid out again in the sections below.
 
 Inverter unit by unit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -563,7 +695,7 @@ The inverter's own module ``gmd_inverter``, with the schedule phase, the input a
 ``gmd_inverter.small`` leaves ``PNR_BLOCKS``, and its row above stays as the record of commit 3f82c8e.
 
 The inverter's ``rst_n`` is now registered at its boundary (Block Hermitian inverter, "Input registers"), so in the whole unit the reset pin drives one register and no reset path runs through the hold buffers of the pin.
-A unit laid out alone still takes its reset from a pin with the 50 ps minimum input delay, and none of the blocks below misses on it.
+A unit laid out alone still takes its reset from a pin, which hold repair pads against the ideal port clock, and none of the blocks below misses on it.
 
 We ran the blocks one or two at a time with three threads each (``PNR_CORES=3``), each from a copy of the sources of its commit.
 The rows of commit b03a46b are the integrated RTL with the filtered noise from each antenna's variance, and they replace the earlier rows of ``gmd_inv_gnorm``, ``gmd_inv_gnoise`` and ``gmd_inv_single.small`` from e7fc5b0, whose filtered noise was formed otherwise.
@@ -902,7 +1034,7 @@ Its 164,792 cells after synthesis are within what one layout takes, so it was la
 
 Its area after layout is twice that of its row of commit c4b6d9b (16,630 um2), and its setup margin at the slow corner is the least of the pair mode rows.
 The latest path starts at the input ``rot.rot[794]``, the imaginary part of z for soft stream b, which the first stage of ``u_pair.u_near_b`` multiplies by 7 with no register between the pin and the adder (``z7_q_q``).
-Hold repair put 20 buffers in that input's path, which take 572 ps at the slow corner, because the pin's minimum input delay is 50 ps.
+Hold repair put 20 buffers in that input's path, which take 572 ps at the slow corner, because the pin's 50 ps minimum input delay is referred to the ideal clock edge (Constraints).
 The small inverter of commit 745cd6b missed setup on its rotation input for the same reason (above), and a register behind each input pin mended it there.
 The whole run, with synthesis and the equivalence proof, took 13.5 minutes with two threads at up to 3.5 GB, and the proof compared the 26 macros at their pins.
 

@@ -5,7 +5,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
 # Neighbouring units on the same clock take up to a quarter of the period on each side of a
-# port, and at least 50 ps.
+# port, and at least 50 ps. The delays are referred to the ideal clock edge, as no clock latency is
+# set at the ports, while the registers are timed on the propagated clock after clock tree
+# synthesis. Input setup slack is therefore overstated by the clock insertion delay, and input
+# hold is padded by it.
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
 set_input_delay -max 700 -clock clk $data_inputs
 set_input_delay -min 50 -clock clk $data_inputs

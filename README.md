@@ -213,8 +213,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | units changed by the MMSE path with priors and its closing changes, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps before and after the split of its SINR stages (commit 6aa2fe5), `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_chan_ingest` +1,006.9 ps (commit 43849c9), `gmd_inverter` +32.8 ps with the filtered noise from the antennas' variances (commit b03a46b, 1,577,140 cells; -43.2 ps on 8068437 before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
-| blocks laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passed and `gmd_inverter.small` missed setup at the slow corner by 6.3 ps on its reset input, which is now registered, and the inverter is now laid out unit by unit (row below) | all | `make pnr` |
-| least setup and hold slack of the passing blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
+| blocks of release 1.0 laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passed and `gmd_inverter.small` missed setup at the slow corner by 6.3 ps on its reset input, which is now registered, and the inverter is now laid out unit by unit (row below) | all | `make pnr` |
+| least setup and hold slack of those blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
 | routed netlists proved equal to their RTL, macros at their pins | 16 of 16, and the release layouts of `gmd_ldl_core` and `gmd_inverter.small` (both layouts) | all | `make pnr` |
 | blocks changed by the a priori input laid out again (`gmd_job_ctrl`, `gmd_det_seq`, `gmd_llr_assembler`, `gmd_soft_sym`, `gmd_linear_det.small`, `gmd_min_tracker`, `gmd_cand_gen`, `gmd_drsd_front`, `gmd_sic_coef`, `gmd_sic_lane`) | 10 of 10 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 47.7 ps (`gmd_linear_det.small`, 63.7 ps when laid out again after the split of its SINR stages, commit 6aa2fe5), least hold slack 5.5 ps (`gmd_drsd_front`) | all | `make pnr` |
 | the inverter's units that changed since release 1.0 or had no layout of their own, its row delay line and the ingest, laid out from the integrated RTL (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack` on commits with the same RTL; `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`, `gmd_inv_hline`, `gmd_cmat_mul`, `gmd_inv_front`, `gmd_chan_ingest` on b03a46b; `gmd_inv_block` not laid out) | 11 of 11 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 5.2 ps (`gmd_inv_gnorm`). `gmd_inv_single.small` and `gmd_inv_hline` pass at the second attempt, with a 35 ps hold margin and the macro pin hook | all | `make pnr` |
@@ -242,6 +242,7 @@ Missed targets:
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
+- The port timing of every layout is measured against an ideal clock at the ports. The requirements ask for no negative setup or hold slack at both corners with separate minimum and maximum delays on all ports, and the layout constraints give those delays (700 ps maximum, 50 ps minimum) against the ideal clock edge with no clock latency, while after clock tree synthesis the registers are timed on the propagated clock. That clock reaches the registers about 370 ps after the clock pin at the fast corner in the small inverter's layout, the one figure that the physical design notes give, and none is given for the slow corner. Input setup slack is therefore too large by about the clock insertion delay, output setup slack too small by it and output hold slack too large, and hold repair pads every input path by about that delay: 67 buffers of 2,206 ps at the slow corner on the small inverter's rotation input (commit 745cd6b), a chain on `rst_n` in both release layouts of the small inverter, whose second repair inserted 73,252 buffers in all, and 12 to 20 buffers on the candidate generator's `rot` inputs. The least setup slack of the candidate generator (57.1 ps) and of the pair mode coefficient tables (434.9 ps) lie on input paths. The constraints have not been changed (`make pnr`, physical design notes, "Constraints").
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
@@ -249,9 +250,9 @@ Limitations:
 
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
-- The SIC lane array is laid out as its coefficient tables and one lane, the inverter unit by unit, and the top level not at all (`make pnr`). Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. `doc/physical.rst` gives the RTL commit of every row.
+- `make pnr` lays out every unit of the large build whole except the linear detector, the SIC lane array, the inverter and the top level. The linear detector is laid out at the small build's size (`gmd_linear_det.small`) beside its soft-symbol unit whole, and the large build's `gmd_linear_det` (355,920 cells after `make synth-unit`) is not laid out. The SIC lane array is laid out as its coefficient tables and one lane, and the inverter unit by unit. Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. The inverter's own module around its units, the lane array's side memory and valid pipeline and the top level are not laid out. The physical design notes ("Blocks") give the current row of every block with its RTL commit and the rows that are older than their RTL.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
-- Hold repair with the 50 ps clock uncertainty adds many buffers: 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after their layouts before pair mode, not measured again on the pair mode layouts. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
+- Hold repair adds many buffers, on short register-to-register paths against the 50 ps clock uncertainty and on every input path against the ideal port clock (missed targets above): 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after their layouts before pair mode, with the two kinds not counted apart, and not measured again on the pair mode layouts. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - `make gate-top` needs about 19 GB of memory for the small build's netlist (18.9 GB peak while it compiles on commit ed790a4, where the simulation itself takes under 1 GB), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section).
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
@@ -277,7 +278,7 @@ Weaknesses found by probes or by reasoning:
 - A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
 - DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of these tests are synthetic (quantized noisy LLRs of the sent bits). The decoder is in the loop only in `dv/top/test_idd.py`.
-- The pair engine of the candidate generator forms the multiples of z for soft stream b straight from the `rot` input. Hold repair puts its buffers for that input in the adder's path, and the layout keeps 56.2 ps of setup slack at the slow corner, the least of the blocks changed by pair mode (`make pnr`, physical design notes).
+- The pair engine of the candidate generator forms the multiples of z for soft stream b straight from the `rot` input. Hold repair puts the buffers that the ideal port clock asks for on that input in the adder's path, and the layout of commit 9e7d367 keeps 57.1 ps of setup slack at the slow corner with 60 ps of setup slack kept aside during hold repair (`make pnr`, physical design notes).
 - The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
 - The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
 - The filtered noise unit forms 32 exact products of a_ki (34 bits) by X_i' (32 bits) per call, one multiplier for each row and antenna, and the inverter now has 246,779 um2, 7.5 % more than the last recorded row (`make synth-unit UNIT=gmd_inverter`). Sharing the multipliers over the 4 cycles between calls was not tried.
