@@ -299,6 +299,7 @@ The comparisons are bit-true:
 Rules 1 and 2 in the inverter use the same values in both modes.
 On the same channel with at most 4 streams, an MMSE packet and a DRSD packet are therefore flagged alike on every subcarrier where lambda_D = lambda and no Cholesky pivot is clamped.
 The reset value of ``ILL_SHIFT`` and the number of subcarriers it flags are in the numerics study, section "Ill-conditioning threshold".
+The accuracy figures hold on the channels of the targets (i.i.d. and rho 0.7 correlated, 10 to 35 dB), and elsewhere nothing is promised of an unflagged subcarrier, since strongly correlated or nearly dependent columns at high SNR can leave one unflagged at the reset ``ILL_SHIFT`` with confident wrong signs in both modes.
 
 Constellations and bit order
 ----------------------------

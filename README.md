@@ -268,6 +268,7 @@ Weaknesses found by probes or by reasoning:
 - A change between the two DRSD forms drains the DRSD path, 94 idle vector cycles from pair to one-stream and 80 back (`pair_mode_orders`), and every take after a pair take, erasures included, waits 8 cycles.
 - The first rule of the ill-conditioning flag measures a stream's noise enhancement P_kk [P^-1]_kk. At the reset `ILL_SHIFT` (10) two equal columns are flagged once lambda is more than 33 dB below their energy, and the rho 0.7 8x8 grid at 35 dB is flagged on 3 % of its subcarriers (numerics study, ill-conditioning threshold). P's diagonal stays below 2^4 plus lambda, so the DRSD floor stays below 2^-12 and the third rule (the DRSD floor above lambda x 2^ILL_SHIFT) never fires at the reset values of `ILL_SHIFT` and `REG_FLOOR`, only with a lower `ILL_SHIFT` or a `REG_FLOOR` below about 2^-22. The DR-16 channels that the floor protects are flagged by the first rule instead, and with the floor active and no flag they keep every confident sign (`dr16_family_sweep`).
 - The numerics study states that the 8x8 inverse keeps max |P P^-1 - I| below 2^-16 cond(P), measured on the accuracy grid (cond(P) up to 23,833). On 8x8 channels with cond(P) near 2^20 to 2^23 (a subcarrier of the `ill_threshold_sweep` channel and one of the duplicated-column corner) the bit-true inverse, in the model and the RTL alike, is far outside that bound, and its diagonal is up to 2^17 too large. The flag on both agrees with float64's.
+- Outside the channels of the targets an unflagged subcarrier can carry confident wrong signs (interface, "Ill-conditioning flag"). A probe of the bit-true model by hand, on rho 0.8 to 0.99 channels, duplicated and nearly duplicated columns and one dominant antenna at 35 to 50 dB, and on i.i.d. and rho 0.7 channels at 38 to 50 dB (1,350 points of 250 subcarriers, 8x8, 4x4 and 4 streams on 8 antennas), found bits whose float64 LLR exceeds 2 in magnitude with the other sign on subcarriers left unflagged at the reset `ILL_SHIFT` in both modes: 1,619 MMSE bits in 55 of 450 points, and 6, 99 and 487 DRSD bits at QPSK, 16-QAM and 64-QAM. These subcarriers had cond(P) of 10^3 to 10^4 with noise enhancements below 2^10. With `ILL_SHIFT` at 5 or less the probe found none, and only 5 to 7 % of those subcarriers stayed unflagged. The probe's script is not part of the project, and no test checks LLR signs outside the target channels or at another `ILL_SHIFT` than the reset value.
 - The stored SINR and bias fields deviate from float64 by up to 2.1 % and 0.44 % on single subcarriers whose P has a condition number above 10^4 (rho 0.7 at 30 to 35 dB). LLR signs are not affected.
 - The demapper's grid value has 10 fraction bits of a grid step, so a QPSK LLR near a decision boundary at a post-detection SINR near 39 dB can round to zero. It never takes the wrong sign.
 - The cover point `buffer_nearly_full` of the assembler's checker asks for 126 beats in the output buffer, which the sequencer's 128 credits never allow (125 at most), so `make coverage` leaves it out with that reason (verification section).
