@@ -176,6 +176,7 @@ Implementation notes
 * The sums over antennas and over the other streams are eight terms wide with zero padding in every build, so the latency does not depend on the build.
 * The noise term clamps its shift at 50, and both it and the shifted T clamp at 2^50 before the sum, which keeps min(2^50 - 1, ...) exact with a 52-bit adder.
 * Besides the multipliers listed above, the SINR uses S real multipliers for b_m^2 and S for b_m^2 V_m, and each of the S reciprocals has two Newton-Raphson steps with two multipliers each.
+* The flag of a zero G row is formed from the lane's mantissas in the input stage and enters the bias delay line beside ``bias``, one bit per lane. It joins the zero flag of the bias mantissa at stage 27.
 
 Stage n is the register that holds a half n cycles after it was on ``det``.
 The columns give what each stage holds on the estimate path, on the SINR path and for the coupling terms.
@@ -269,6 +270,7 @@ SINR block
 ``gmd_lindet_sinr`` holds the SINR column of the stage table above from the first sum level on, with the noise delay line, the reciprocals and the register of ``est.sinr``.
 The variance products stay in the unit's product stage beside the cancellation products, so the latest path of the unit (above) does not cross into the block.
 The bias runs through the unit's delay line, which the estimate uses as well, and the block takes it at two stages instead of keeping a copy.
+The zero G row flag comes with it at the later stage.
 Its parameters are ``NUM_STREAMS``, ``PROD_W`` (the product width, 36), ``NOISE_LEAD`` (16) and ``LATENCY`` (23, from the products to ``out_sinr``), and it fails elaboration when its stage count does not match ``LATENCY``.
 
 .. list-table::
@@ -292,6 +294,9 @@ Its parameters are ``NUM_STREAMS``, ``PROD_W`` (the product width, 36), ``NOISE_
    * - ``in_bias_late``
      - 25
      - the same ``bias``, for the exponent and the zero flag
+   * - ``in_row_zero``
+     - 25
+     - lanes whose G row is zero, for the zero flag
    * - ``out_sinr``
      - 40
      - ``est.sinr``
@@ -346,4 +351,5 @@ Checker
 * half 1 directly after half 0, on both ports,
 * ``est.valid``, ``est.half`` and ``est.tag`` equal to the input ``LIN_LATENCY`` cycles earlier, with an empty pipeline for that many cycles after reset,
 * ``valid`` of the soft-symbol unit exactly ``SOFT_LATENCY`` cycles after each half 0, because half 0 takes the soft symbols from the port and half 1 from the held copy,
-* the same ``est.ill`` on both halves of a vector.
+* the same ``est.ill`` on both halves of a vector,
+* an ``est.sinr`` of zero ``LIN_LATENCY`` cycles after a half, on every lane whose G mantissas in that half's state word are all zero.

@@ -13,6 +13,7 @@ module gmd_lindet_sinr
     input  logic    [     CPL_SH_W-1:0] in_sh,                                     // cycle 3
     input  ufloat_t [NUM_STREAMS/2-1:0] in_bias,                                   // cycle 6
     input  ufloat_t [NUM_STREAMS/2-1:0] in_bias_late,                              // cycle 8
+    input  logic    [NUM_STREAMS/2-1:0] in_row_zero,                               // cycle 8
     output ufloat_t [NUM_STREAMS/2-1:0] out_sinr
 );
 
@@ -81,6 +82,7 @@ module gmd_lindet_sinr
   // STATE FIELDS
   ufloat_t [LANES-1:0] noise_v;
   ufloat_t [LANES-1:0] bias_x;
+  logic    [LANES-1:0] row_zero_x;
 
   gmd_ldl_delay #(
       .W    (LANES * UFLOAT_W),
@@ -91,7 +93,10 @@ module gmd_lindet_sinr
       .out_data(noise_v)
   );
 
-  always_ff @(posedge clk) bias_x <= in_bias_late;
+  always_ff @(posedge clk) begin
+    bias_x     <= in_bias_late;
+    row_zero_x <= in_row_zero;
+  end
 
   // RESIDUAL VARIANCE
   logic [       V_W:0] noise_term[LANES];  // clamped to 2^50
@@ -184,7 +189,7 @@ module gmd_lindet_sinr
   // SINR EXPONENT AND SPECIAL CASES
   // Flags of stage ST_RECIP_IN + 1, delayed alongside the reciprocal
   typedef struct packed {
-    logic                         zero;     // zero bias mantissa, SINR zero
+    logic                         zero;     // zero G row or bias mantissa, SINR zero
     logic                         largest;  // V = 0
     logic signed [SINR_EXP_W-1:0] exp;
   } sinr_side_t;
@@ -214,13 +219,15 @@ module gmd_lindet_sinr
     );
   end
 
+  // A lane without gain is zero even beside V = 0, because lambda [P^-1]_kk can round to a little
+  // below 1 in the inverter and leave a large bias.
   for (genvar l = 0; l < LANES; l++) begin : g_lane_sinr_side
     logic signed [SINR_EXP_W-1:0] bias_exp_twice;
 
     assign bias_exp_twice = SINR_EXP_W'($signed(bias_x[l].exp)) <<< 1;
 
     always_ff @(posedge clk) begin
-      sinr_side[l].zero <= (bias_x[l].mant == '0);
+      sinr_side[l].zero <= row_zero_x[l] || (bias_x[l].mant == '0);
       sinr_side[l].largest <= v_zero_x[l];
       sinr_side[l].exp <= SINR_EXP_W'(SINR_EXP_OFFSET) - SINR_EXP_W'(w_len[l]) - bias_exp_twice
           - SINR_EXP_W'(v_len_x[l]);

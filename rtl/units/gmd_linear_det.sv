@@ -218,6 +218,18 @@ module gmd_linear_det
     end
   end
 
+  // LANES WITHOUT GAIN
+  logic [LANES-1:0] row_zero;  // every G mantissa of the lane zero
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      row_zero[l] = 1'b1;
+      for (int j = 0; j < NUM_RX; j++) begin
+        if (in_g_re[l][j] != '0 || in_g_im[l][j] != '0) row_zero[l] = 1'b0;
+      end
+    end
+  end
+
   // G Y PRODUCTS
   logic signed [G_PROD_W-1:0] gy_rr[LANES][NUM_RX];
   logic signed [G_PROD_W-1:0] gy_ii[LANES][NUM_RX];
@@ -523,19 +535,24 @@ module gmd_linear_det
   ufloat_t [LANES-1:0] bias_v;
   ufloat_t [LANES-1:0] bias_z;
   ufloat_t [LANES-1:0] bias_p;
+  logic    [LANES-1:0] row_zero_v;
+  logic    [LANES-1:0] row_zero_z;
+  logic    [LANES-1:0] row_zero_p;
 
   gmd_ldl_delay #(
-      .W    (LANES * UFLOAT_W),
+      .W    (LANES * (UFLOAT_W + 1)),
       .DEPTH(ST_R - 1)
   ) u_bias_delay (
       .clk     (clk),
-      .in_data (bias_q),
-      .out_data(bias_v)
+      .in_data ({row_zero, bias_q}),
+      .out_data({row_zero_v, bias_v})
   );
 
   always_ff @(posedge clk) begin
-    bias_z <= bias_v;
-    bias_p <= bias_z;
+    bias_z     <= bias_v;
+    bias_p     <= bias_z;
+    row_zero_z <= row_zero_v;
+    row_zero_p <= row_zero_z;
   end
 
   // RESIDUAL VARIANCE AND SINR
@@ -553,6 +570,7 @@ module gmd_linear_det
       .in_sh       (sh_t),
       .in_bias     (bias_v),
       .in_bias_late(bias_p),
+      .in_row_zero (row_zero_p),
       .out_sinr    (est_sinr)
   );
 
