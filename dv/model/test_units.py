@@ -155,7 +155,8 @@ def test_vector_sinr_matches_float():
     coupling = rng.integers(-512, 512, (count, 8, 8, 2)) * (1 - np.eye(8, dtype=np.int64))[..., None]
     c_sh = rng.integers(0, 16, count)
     variance = rng.integers(0, 1 << 16, (count, 8))
-    mant, exp = linear_det.vector_sinr(noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance)
+    g = np.ones((count, 8, 8, 2), dtype=np.int64)
+    mant, exp = linear_det.vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance)
     power = ((coupling[..., 0] ** 2 + coupling[..., 1] ** 2) * np.exp2(-20.0 - 2 * c_sh)[:, None, None])
     residual = noise_mant * np.exp2(noise_exp - 15.0) + (power * variance[:, None, :] / 2**14).sum(axis=-1)
     beta = bias_mant * np.exp2(bias_exp - 15.0)
@@ -171,11 +172,13 @@ def test_vector_sinr_matches_float():
 def test_vector_sinr_limits():
     zero_pairs = np.zeros((4, 2, 2, 2), dtype=np.int64)
     variance = np.full((4, 2), 1 << 14)
+    g = np.zeros((4, 2, 3, 2), dtype=np.int64)
+    g[..., 2, 1] = -1
     noise_mant = np.array([[0, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 0]])
     noise_exp = np.array([[0, 31], [-32, -32], [-2, -2], [0, 0]])
     bias_mant = np.array([[1 << 15, 1 << 15], [1 << 15, 1 << 15], [0, 1 << 15], [1 << 15, 0]])
     bias_exp = np.array([[0, 31], [0, 0], [0, 0], [0, 0]])
-    mant, exp = linear_det.vector_sinr(noise_mant, noise_exp, bias_mant, bias_exp, zero_pairs,
+    mant, exp = linear_det.vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, zero_pairs,
                                        np.zeros(4, dtype=np.int64), variance)
     assert (mant[0, 0], exp[0, 0]) == (65535, 31)  # V = 0
     assert (mant[0, 1], exp[0, 1]) == (0, 0)  # far below the range
@@ -183,3 +186,28 @@ def test_vector_sinr_limits():
     assert (mant[2, 0], exp[2, 0]) == (0, 0)  # zero bias
     assert (mant[3, 1], exp[3, 1]) == (0, 0)  # zero bias with V = 0
     assert ufloat_value(mant[2, 1], exp[2, 1]) == pytest.approx(4.0, rel=2.0**-14)
+
+
+def test_vector_sinr_of_a_zero_g_row():
+    # lanes 0 to 2 have V = 0 at the largest, a large and a unit bias, lane 3 a zero bias,
+    # and lanes 4 and 5 have V > 0 from the noise and from a coupling term
+    noise_mant = np.array([0, 0, 0, 0, 1 << 15, 0])
+    noise_exp = np.array([0, 0, 0, 0, -2, 0])
+    bias_mant = np.array([65535, 40000, 1 << 15, 0, 1 << 15, 1 << 15])
+    bias_exp = np.array([31, 20, 0, 0, 0, 0])
+    variance = np.full((2, 6), 1 << 14)
+    pairs = np.zeros((2, 6, 6, 2), dtype=np.int64)
+    pairs[:, 5, 4] = pairs[:, 4, 5] = (-512, 511)
+    g = np.zeros((2, 6, 4, 2), dtype=np.int64)
+    g[0, :, 3, 0] = 1
+    mant, exp = linear_det.vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, pairs,
+                                       np.zeros(2, dtype=np.int64), variance)
+
+    # with gain
+    assert [(mant[0, k], exp[0, k]) for k in range(4)] == [(65535, 31)] * 3 + [(0, 0)]
+    coupling = (512**2 + 511**2) / 2.0**20
+    assert ufloat_value(mant[0, 4], exp[0, 4]) == pytest.approx(1 / (0.25 + coupling), rel=2.0**-13)
+    assert ufloat_value(mant[0, 5], exp[0, 5]) == pytest.approx(1 / coupling, rel=2.0**-13)
+
+    # without gain every lane is zero, whatever V and the bias hold
+    assert not mant[1].any() and not exp[1].any()

@@ -79,8 +79,11 @@ def noise_term(noise_mant, noise_exp):
     return np.where(over, 1 << V_W, value)
 
 
-def vector_sinr(noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance):
-    """Per-vector SINR 1 / (beta_k^2 V_k) as ufloat_t (mant, exp), int64 arrays (..., S)."""
+def vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance):
+    """Per-vector SINR 1 / (beta_k^2 V_k) as ufloat_t (mant, exp), int64 arrays (..., S).
+
+    g: int64 (..., S, rx, 2) G row mantissas, which only tell whether the stream has gain.
+    """
     bias_mant = np.asarray(bias_mant, dtype=np.int64)
     bias_exp = np.asarray(bias_exp, dtype=np.int64)
 
@@ -103,7 +106,10 @@ def vector_sinr(noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, vari
     high = (v == 0) | (exp > EXP_MAX)
     mant = np.where(high, MANT_MAX, np.where(exp < EXP_MIN, 0, mant))
     exp = np.where(high, EXP_MAX, np.where(exp < EXP_MIN, 0, exp))
-    zero = bias_mant == 0
+
+    # A zero G row leaves a large bias beside V = 0, which is no gain rather than no noise.
+    gain = np.any(np.asarray(g, dtype=np.int64) != 0, axis=(-2, -1))
+    zero = (bias_mant == 0) | ~gain
     return np.where(zero, 0, mant), np.where(zero, 0, exp)
 
 
@@ -125,8 +131,9 @@ def detect(fields, y, xbar, variance):
     """Estimates (..., S, 2) and SINR (mant, exp) (..., S) from state_arrays() fields, broadcast over y."""
     est, _ = linear_det(fields["g"], fields["g_exp"], fields["bias"][..., 0], fields["bias"][..., 1],
                         y[..., None, :, :], fields["coupling"], fields["c_sh"], xbar)
-    mant, exp = vector_sinr(fields["noise"][..., 0], fields["noise"][..., 1], fields["bias"][..., 0],
-                            fields["bias"][..., 1], fields["coupling"], fields["c_sh"], variance)
+    mant, exp = vector_sinr(fields["g"], fields["noise"][..., 0], fields["noise"][..., 1],
+                            fields["bias"][..., 0], fields["bias"][..., 1], fields["coupling"],
+                            fields["c_sh"], variance)
     return est, mant, exp
 
 

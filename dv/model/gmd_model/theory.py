@@ -16,7 +16,7 @@ def mmse(h, noise_var):
     """Float64 MMSE of every subcarrier of h, shape (..., rx, streams).
 
     Returns G (on the raw received vector), diag(P^-1), the bias mu and the post-detection
-    SINR, with lambda = sigma^2 of the whitened system.
+    SINR, with lambda = sigma^2 of the whitened system, and which streams have gain.
     """
     h_white, weights, sigma2 = whiten(h, noise_var)
     streams = h.shape[-1]
@@ -24,10 +24,21 @@ def mmse(h, noise_var):
     p_inv = np.linalg.inv(gram)
     g = p_inv @ np.conj(np.swapaxes(h_white, -1, -2)) * weights
     p_inv_diag = np.real(np.diagonal(p_inv, axis1=-2, axis2=-1))
-    mu = 1.0 - sigma2 * p_inv_diag
-    sinr = 1.0 / (sigma2 * p_inv_diag) - 1.0
+
+    # A zero column has mu = [P^-1 H^H H]_kk = 0 exactly, where 1 - lambda [P^-1]_kk only rounds
+    # near it, so such a stream gets mu and SINR of zero.
+    gain = np.any(h_white != 0, axis=-2)
+    mu = np.where(gain, 1.0 - sigma2 * p_inv_diag, 0.0)
+    sinr = np.where(gain, 1.0 / (sigma2 * p_inv_diag) - 1.0, 0.0)
     return {"g": g, "p_inv": p_inv, "p_inv_diag": p_inv_diag, "mu": mu, "sinr": sinr,
-            "sigma2": sigma2}
+            "sigma2": sigma2, "gain": gain}
+
+
+def divide_with_gain(numerator, denominator, gain):
+    """numerator / denominator on streams with gain, zero without, and no 0 / 0 on the way."""
+    numerator, denominator, gain = np.broadcast_arrays(numerator, denominator, gain)
+    out = np.zeros(numerator.shape, dtype=np.result_type(numerator, denominator))
+    return np.divide(numerator, denominator, out=out, where=gain)
 
 
 def unbiased_estimates(h, y, noise_var):
@@ -37,7 +48,7 @@ def unbiased_estimates(h, y, noise_var):
     """
     result = mmse(h, noise_var)
     biased = np.einsum("csr,ncr->ncs", result["g"], y)
-    return biased / result["mu"], result["sinr"]
+    return divide_with_gain(biased, result["mu"], result["gain"]), result["sinr"]
 
 
 def mmse_with_priors(h, y, noise_var, priors, qam, llr_scale, coupling_format=None):
@@ -71,7 +82,8 @@ def mmse_with_priors(h, y, noise_var, priors, qam, llr_scale, coupling_format=No
 
     biased = np.einsum("csr,ncr->ncs", result["g"], y) + np.einsum("ckj,ncj->nck", coupling, xbar)
     residual = noise + np.einsum("ckj,ncj->nck", np.abs(coupling) ** 2, variance)
-    return biased / result["mu"], result["mu"] ** 2 / residual
+    return (divide_with_gain(biased, result["mu"], result["gain"]),
+            divide_with_gain(result["mu"] ** 2, residual, result["gain"]))
 
 
 def error_sinr(estimates, x):

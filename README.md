@@ -285,6 +285,7 @@ Weaknesses found by probes or by reasoning:
 - N_k is the sum over antennas of \|G_kr\|^2 X_r' with each antenna's floored variance (inverter section), so a noise spread no longer raises the per-vector SINR. With a 20 dB noise spread two 8x8 rho 0.7 points of the bit-true model miss 0.3 dB, 0.310 dB at 35 dB with zero priors and 0.306 dB at 30 dB with saturated priors, each on one subcarrier and stream where cond(P) is near 3,000, N_k is 3.4 to 3.8 % high and the bias 0.9 to 1.7 % off (listed known failures of `dv/model/test_vector_sinr.py`). With a 10 dB spread the worst is 0.207 dB. The spreads are outside the channels of the accuracy targets, they are measured at 30 and 35 dB with zero and saturated priors only, and only on the bit-true model (numerics study, Stored fields, "Noise spread").
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
+- With one zero channel column at 40 dB, the 8x8 inverter gives the other streams G rows up to 4.9 % off float64 in direction, against 0.09 % on 8x8 subcarriers with every column present, so their LLR signs agree with float64 on 99.38 % of the confident bits without priors and 99.37 % with random priors, below the 99.9 % of the accuracy targets (listed known failures of `dv/model/test_zero_gain.py`). At 30 dB the rows stay within 0.07 %, and the 4x4 and two-stream shapes meet the sign target at every SNR from 5 to 40 dB. The streams without gain give zero LLRs throughout. A zero column is outside the channels of the accuracy targets, and the step of the inverter that loses the precision was not traced.
 - The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - Prior framing faults of two-beat records are tested at the top in the large build only, because the small build's records hold at most 40 LLRs (`dv/top/test_prior_frame.py`, skipped there with that reason).
