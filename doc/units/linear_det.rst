@@ -257,10 +257,9 @@ The columns give what each stage holds on the estimate path, on the SINR path an
      - ``est.sinr``
      -
 
-``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 244 ps to spare by the layout estimate and with 51 ps of worst slack on the ideal clock.
-It has 355,920 cells, 58,897 of them registers, in 52,641 um2.
-We ran it again with ``SYNTH_THREADS=3`` on commit 6aa2fe5, which places the SINR stages in ``gmd_lindet_sinr``, and it gave the same cells, registers and area, 244 ps by the layout estimate and 51.3 ps on the ideal clock.
-The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 218,000 cells, 44,000 registers and 33,600 um2.
+``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 285 ps to spare by the layout estimate and with 70.0 ps of worst slack on the ideal clock (commit 777f9c3, ``SYNTH_THREADS=3``).
+It has 353,495 cells, 59,037 of them registers, in 52,474 um2. The zero G row flag accounts for 100 of the registers and 58 um2, against a run of its parent commit at the same settings.
+The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 215,000 cells, 44,000 registers and 33,400 um2.
 The latest path runs from the soft-symbol valid, which selects between the port and the held copy for every term, into the variance products.
 Most registers are delay lines: the sideband and the state fields run for up to 39 stages, s waits 15 stages for the cancellation, and x waits 12 for the SINR.
 
