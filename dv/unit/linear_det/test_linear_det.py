@@ -390,9 +390,24 @@ async def coupling_shift_ends(dut):
     await bench.drain()
 
 
+def has_gain(entry):
+    return any(pair != (0, 0) for pair in entry.g)
+
+
+def without_gain(rng, state, streams):
+    """Zero G rows, N_k and coupling terms of streams, as a zero channel column leaves them, with a large bias."""
+    for stream in streams:
+        entry = state.streams[stream]
+        entry.g = [(0, 0)] * len(entry.g)
+        entry.noise = 0
+        entry.bias = rng.choice([UFLOAT_MAX, ufloat_pack(rng.randint(1 << 15, (1 << 16) - 1), rng.randint(8, 30))])
+    state.coupling = {pair: value for pair, value in state.coupling.items() if not set(pair) & set(streams)}
+
+
 @cocotb.test(**WATCHDOG)
 async def sinr_limits(dut):
-    """N_k = 0 with V = 0 gives the largest SINR, and a zero bias gives zero SINR and estimate."""
+    """N_k = 0 with V = 0 gives the largest SINR, a zero bias gives zero SINR and estimate, and a zero G row
+    gives zero SINR beside its V = 0 and large bias."""
     rng = random.Random(23)
     bench = Bench(dut)
     await bench.start()
@@ -401,6 +416,7 @@ async def sinr_limits(dut):
         used = bench.num_streams
         qam = random_qam(rng, bench.num_streams, invalid_chance=0.0)
         state = random_state(rng, bench.num_rx, bench.num_streams, used)
+        assert all(has_gain(entry) for entry in state.streams)
         for entry in state.streams:
             entry.noise = 0
         case = index % 3
@@ -421,6 +437,33 @@ async def sinr_limits(dut):
             assert all(value == UFLOAT_MAX for value in sinr if value != 0), "V is not zero"
         else:
             assert sinr[zeroed] == 0 and not np.any(est[zeroed])
+
+    # zero G rows: one stream as from a zero column, or every stream as from a zero channel, with
+    # and without priors, beside streams with gain whose V is zero in every second vector
+    for index in range(60):
+        used = bench.num_streams
+        qam = random_qam(rng, bench.num_streams, invalid_chance=0.0)
+        state = random_state(rng, bench.num_rx, bench.num_streams, used)
+        quiet = index % 2 == 0
+        if quiet:
+            state.coupling = {}
+            for entry in state.streams:
+                entry.noise = 0
+        zeroed = list(range(used)) if index % 5 == 4 else [rng.randrange(used)]
+        without_gain(rng, state, zeroed)
+        style = index % 3
+        if style == 0:
+            prior = random_prior(rng, "zero")
+        elif style == 1:
+            prior = random_prior(rng, "uniform")
+        else:
+            prior = [[rng.choice([-127, 127]) for _ in range(MAX_SYM_BITS)] for _ in range(MAX_STREAMS)]
+        words = layout.pack_words(state, bench.num_rx, bench.num_streams)
+        tag = pack_tag(qam, llr_scale=16, num_streams=used, pkt_id=index)
+        _, sinr = await bench.vector(words, random_y(rng, bench.num_rx), tag, prior)
+        assert all(sinr[stream] == 0 for stream in zeroed)
+        if quiet:
+            assert all(sinr[k] == UFLOAT_MAX for k in range(used) if k not in zeroed and state.streams[k].bias)
     await bench.drain()
     assert bench.sinr_max > 0 and bench.sinr_zero > 0
 
