@@ -30,7 +30,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes), ``dv/top/test_zero_gain_drsd.py`` (zero-gain streams in both DRSD forms)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -291,6 +291,12 @@ Top-level tests
    * - ``pair_zero_subcarriers``
      - pair packets of 4, 3 and 2 streams (QPSK with QPSK among them) with ``COUNTER_HYP``, ``REG_FLOOR`` at 0, the noise beat at 0 and every third subcarrier with an all-zero channel
      - records bit-exact, every LLR of a zero subcarrier zero and none of them flagged, by the rule that equal metrics over full partitions give a zero LLR, completions and chain state
+   * - ``zero_column``, ``zero_column_prior``
+     - one channel column at zero with random other columns (8 subcarriers, 2 symbols), at every position of 2 to 4 streams in both DRSD forms, every stream count with an all-zero channel, lambda from noise at 5 to 40 dB or from ``REG_FLOOR`` 0x12345 and 0x3000000 (never a power of two), ``REG_FLOOR`` 0x1 and 0x400 as well, LLR scales 16, 40 and 255, ``COUNTER_HYP`` on and off, two passes at 60 dB where the DRSD floor binds, then retained chains of a first pass and a repass on new noise, both with random priors, under random output gaps. The zero-gain stream takes a full candidate set: QPSK or 16-QAM in one-stream DRSD, or 64-QAM with ``COUNTER_HYP`` and no priors, and in pair mode a QPSK pair with a raised column that leads the order
+     - records bit-exact, completions and chain state, every zero-gain LLR within 1 of zero (exhaustive float64 max-log gives zero where it is run, up to 4,096 hypotheses), no confident wrong sign against float64 DRSD on the other streams' full candidate sets, the zero-gain stream seen on layer 3 and a hard layer in one-stream DRSD and on layers 3 and 2 and a hard layer in pair mode
+   * - ``zero_column_empty_partition``, ``zero_column_cut_set``
+     - the same kind of packets with a zero-gain stream in a cut candidate set: ``COUNTER_HYP`` clear at one-stream 64-QAM and pair 16-QAM and 64-QAM, and ``COUNTER_HYP`` set at one-stream 64-QAM with priors and in pairs other than two QPSK streams, with and without priors
+     - the checks of ``zero_column``, and every zero-gain LLR beyond 1 of zero given by the rule under test (known failures, below)
 
 A full queue against a repass leaving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -330,7 +336,15 @@ No top-level test of the flags or the DRSD corners is a known failure.
 At the reset value of 10 these subcarriers are flagged, and the test sends 8 symbols per packet so that at least 10,000 confident unflagged bits are still checked (11,874 in the small build and 29,342 in the large one), none of the wrong sign.
 ``dr16_family_sweep`` sends 8 symbols per point for the same reason (7,168 bits per reference in each build).
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
-The BER points below are the only known failures of the top-level tests.
+The BER points below and the two zero-gain tests that follow are the only known failures of the top-level tests.
+
+A stream whose channel column is zero has an LLR of zero in exact max-log, with and without priors, and ``zero_column`` and ``zero_column_prior`` find exactly zero on every zero-gain LLR of a full candidate set in both builds.
+The DRSD rules give other values where the set is cut, and ``zero_column_empty_partition`` and ``zero_column_cut_set`` fail on those values alone in both builds:
+
+* With ``COUNTER_HYP`` clear, the candidates of a zero-gain stream are the points nearest its estimate of zero. The 16 inner points of 64-QAM all have the middle bit of each axis at 1, and the 8 nearest points of a pair leave the low I bit of 16-QAM and three bits of 64-QAM with one value. These bits get -127 by the missing-partition rule (DRSD detector, "LLR" and "Priors", and DRSD pair mode, "SIC lanes and LLRs"), 336 of the test's zero-gain LLRs in each build.
+* With ``COUNTER_HYP`` set, a cut set is not a product over the stream's bits. Because the candidates stay prior-free (DRSD detector, "Priors"), priors move the partition minima of the zero-gain stream apart, so that 39 to 51 of the 96 zero-gain LLRs of a one-stream 64-QAM pass lie beyond 1 of zero, up to 127. In pair mode this happens also without priors, because a counter-hypothesis of the zero-gain stream meets only b's first point (DRSD pair mode, "Candidates", rule 4) while its other partition takes the minimum over all of B, up to 32 at an LLR scale of 255. The test finds 253 such LLRs in the small build and 266 in the large one.
+
+Each of these values equals the full-scale value of the missing partition, or float64 DRSD with the same candidate rule within 1, and every record is bit-exact with the model, so the design follows the specification here and the rules themselves give a confident LLR where the channel carries no information.
 
 A prior record takes two beats only above 40 LLRs, which the small build never reaches, so the items of ``dv/top/test_prior_frame.py`` run in the large build only and the small build's items are skipped with that reason, which the pytest summary lists.
 The registers section states that ``ILL_COUNT`` stops at the completion only for a packet aborted before detection took it.

@@ -130,6 +130,13 @@ SLOW_ITEMS = {
     # Pair soak items of the large build, without coverage at a load average of about 10
     "dv/top/test_pair_soak.py::test_pair_soak_large[pair_far_outside]": 131,
     "dv/top/test_pair_soak.py::test_pair_soak_large[pair_soak]": 78,
+    # Zero-gain items, without coverage at 2 workers
+    "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_large[zero_column_prior]": 51,
+    "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_large[zero_column]": 50,
+    "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_large[zero_column_cut_set]": 27,
+    "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_large[zero_column_empty_partition]": 22,
+    "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_small[zero_column_prior]": 27,
+    "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_small[zero_column]": 20,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.

@@ -293,4 +293,5 @@ Weaknesses found by probes or by reasoning:
 - Two mutant rows stay waived, within the target of two. Row 71 is proved at the large build's parameters, but its harness proof at the small build's gave no verdict in 1,800 s. Row 74 reads past the end of two packed arrays in a condition, which four-state simulation takes as false and synthesis may take either way, so neither a test nor a proof with the unknown free can decide it (verification section, "Pair mode rows").
 - The harness proofs of rows 39 and 46 and the merge proof of row 49 compare the logic in front of a cut, or the whole unit, from a common start state of the original and the mutant, as the proofs without a harness do.
 - The testbench's chain model can start a waiting first pass in a different bank than the block when two banks free close together, so its `CHAINS.BANKn` then disagrees with the block's. It was seen in the pair soak at two seeds and its cause is inferred from a debug print, not traced in full. The soak opens a chain only once every pass has completed and the channel stream is in, which avoids it (`dv/top/test_pair_soak.py`, verification section).
+- A stream whose channel column is zero, as an estimator leaves an erased subcarrier, gets LLRs of exactly zero from DRSD wherever its candidate set is full, in both builds: QPSK and 16-QAM in one-stream DRSD and two QPSK streams in pair mode, with and without priors, and 64-QAM with `COUNTER_HYP` and no priors. Where the set is cut, the DRSD rules give it confident LLRs: -127 on the bits that its nearest points share with `COUNTER_HYP` clear (missing-partition rule), and with `COUNTER_HYP` set extrinsic LLRs up to 127 under priors, because the candidates stay prior-free, and in pair mode up to 32 without priors, because a counter-hypothesis of the zero-gain stream meets only the other stream's first point. The records equal the model's and float64 DRSD gives the same values, so this is the specification and not the RTL (listed known failures `zero_column_empty_partition` and `zero_column_cut_set` of `dv/top/test_zero_gain_drsd.py`, verification section, "Known failures").
 - The large build's `pair_far_outside` takes 131 s at a load average of about 10 and about 466 s for the whole large soak file at 16 to 19, because its packet needs about 17,000 cycles at the largest subcarrier count.
