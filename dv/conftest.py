@@ -130,6 +130,9 @@ SLOW_ITEMS = {
     # Pair soak items of the large build, without coverage at a load average of about 10
     "dv/top/test_pair_soak.py::test_pair_soak_large[pair_far_outside]": 131,
     "dv/top/test_pair_soak.py::test_pair_soak_large[pair_soak]": 78,
+    # Zero-gain sweeps of the large build, without coverage at 2 workers
+    "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_prior_sweep]": 29,
+    "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_sweep]": 23,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
