@@ -137,6 +137,8 @@ SLOW_ITEMS = {
     "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_large[zero_column_empty_partition]": 22,
     "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_small[zero_column_prior]": 27,
     "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_small[zero_column]": 20,
+    "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_prior_sweep]": 29,
+    "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_sweep]": 23,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
