@@ -30,7 +30,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes), ``dv/top/test_zero_gain_drsd.py`` (zero-gain streams in both DRSD forms)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes), ``dv/top/test_zero_gain.py`` (MMSE streams without gain), ``dv/top/test_zero_gain_drsd.py`` (zero-gain streams in both DRSD forms)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -185,6 +185,12 @@ Top-level tests
    * - ``zero_subcarriers``
      - ``REG_FLOOR`` at 0, every noise variance at 0 and every third subcarrier with an all-zero H, MMSE at every stream count of the build and at 2 streams, DRSD at 4 and 2 streams
      - records bit-exact, no zero subcarrier flagged and all their LLRs zero, completions and ``ILL_COUNT``, no assertion
+   * - ``reported_case``
+     - an MMSE packet of 2 streams of 16-QAM on 4 antennas (8 in the large build) whose stream 1 has a zero channel column, with the noise beat at 0.01 so that lambda is not a power of two, and the same packet with every row beat zero
+     - records bit-exact, every LLR of a stream without gain within 1 of zero, stream 0's signs against float64 MMSE and max-log on bits above 2 in magnitude
+   * - ``zero_gain_sweep``, ``zero_gain_prior_sweep``
+     - MMSE passes for each ``REG_FLOOR`` of 0x1, 0x400, 0x12345 and 0x3000000, each with one zero column, a zero column beside two equal columns and an all-zero matrix, QPSK to 1,024-QAM on the zero-gain stream, 8x8, 4x4, 3 streams on 8 antennas and 2 on 6 (4x4, 2x2, 3 on 4 and 2 on 3 in the small build), SNR from 5 to 40 dB across the subcarriers, under output backpressure, without priors, and as a first pass with ``PRIOR`` and ``KEEP`` followed by a repass with ``PRIOR`` (random priors)
+     - records bit-exact, the ``ill`` bits, completions and chain state, every LLR of a stream without gain within 1 of zero, no lambda of a zero-column subcarrier a power of two
    * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_flag_equality_low_shift``, ``ill_shift_register``
      - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, the packets of ``flag_equality`` at ``ILL_SHIFT`` 2, and writes of 15, 0 and all ones to ``CONFIG``
      - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), equal flags in both modes where lambda_D = lambda and no Cholesky pivot is clamped with 10 to 90 % of those subcarriers flagged, ``CONFIG`` reading its reset value after reset and 4 bits back

@@ -182,6 +182,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same comparison with random, large agreeing, large disagreeing and saturated priors, i.i.d. and rho 0.7 at 10, 25 and 35 dB | worst SINR deviation 0.018 dB (large) and 0.037 dB (small), 100.000 % agreement, estimates equal to the bit-true model in every vector, on commit 43849c9 | within 0.3 dB, at least 99.9 % | `make test`, `dv/top/test_prior.py` `mmse_prior_kinds_accuracy` |
 | MMSE detection rate with priors, 8 streams of 1024-QAM (two prior beats per vector) | 2.000 cycles per vector over 25,600 vectors, no output stall (2.000 over 6,400 at 4 streams in the small build) | 2 | `make test`, `dv/top/test_prior.py` `mmse_prior_throughput` |
 | MMSE prior passes against the bit-true model: 1 to 8 streams, QPSK to 1024-QAM and both in one packet, first passes and repasses, priors random, large and agreeing, large and disagreeing, saturated | 2,016 records of 62 passes (large) and 1,056 of 32 (small) bit-exact | all | `make test`, `dv/top/test_prior.py` `mmse_prior_bit_exact` |
+| MMSE streams without gain (a zero channel column at a lambda that is not a power of two, beside equal columns, and all-zero matrices), four `REG_FLOOR` values, 5 to 40 dB, QPSK to 1024-QAM, without priors and as first passes and repasses with random priors | 436 (small) and 440 (large) records bit-exact, every LLR of a stream without gain 0 | 0, as float64 | `make test`, `dv/top/test_zero_gain.py` |
+| DRSD and pair mode streams with a zero channel column at every layer and pair position, and all-zero matrices, with full candidate sets, without and with priors | 1,600 records bit-exact in each build, every LLR of a zero-gain stream 0, no confident wrong sign on the other streams against float64 DRSD; with cut candidate sets the DRSD rules give such a stream confident LLRs (known issues) | 0, as exhaustive max-log | `make test`, `dv/top/test_zero_gain_drsd.py` |
 | MMSE passes with every prior at 0 against the same pass without `PRIOR` | equal bit for bit, LLRs and `ill`, in both builds | equal | `make test`, `dv/top/test_prior.py` `mmse_prior_zero` |
 | bit-true model with the new MMSE layout against float64 MMSE, 8x8 and 4x4, i.i.d. and rho 0.7, 10 to 35 dB; with random, agreeing and disagreeing priors against float64 MMSE with priors | worst stream deviation 0.015 dB and 100.000 % agreement without priors; 0.016 dB and at least 99.998 % with priors | within 0.3 dB, at least 99.9 % | `make test`, `dv/model/test_wordlength.py` |
 | per-vector SINR given to the demapper by the bit-true model against float64 MMSE with priors, every vector of the same 24 points with random, agreeing, disagreeing, strong and saturated priors | 23 of 24 points within 0.3 dB, worst 0.449 dB (8x8, rho 0.7, 30 dB, known issues), 0.209 dB at every other point. With the difference form of N_k 22 of 24, worst 0.551 dB | within 0.3 dB | `make test`, `dv/model/test_vector_sinr.py` `test_vector_sinr_tracks_float` |
