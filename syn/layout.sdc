@@ -5,15 +5,16 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
 # Neighbouring units on the same clock take up to a quarter of the period on each side of a
-# port, and at least 50 ps. The delays are referred to the ideal clock edge, as no clock latency is
-# set at the ports, while the registers are timed on the propagated clock after clock tree
-# synthesis. Input setup slack is therefore overstated by the clock insertion delay, and input
-# hold is padded by it.
+# port, and at least 50 ps. Their registers hang on the same clock tree, so the delays are
+# referred to the clock pin of one of the block's own registers. Before the tree is built that
+# pin sees the ideal edge, and after it the pin's propagated arrival at each corner stands for
+# the neighbour's launch and capture clock.
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max 700 -clock clk $data_inputs
-set_input_delay -min 50 -clock clk $data_inputs
-set_output_delay -max 700 -clock clk [all_outputs]
-set_output_delay -min 50 -clock clk [all_outputs]
+set clock_reference [lindex [all_registers -clock_pins] 0]
+set_input_delay -max 700 -clock clk -reference_pin $clock_reference $data_inputs
+set_input_delay -min 50 -clock clk -reference_pin $clock_reference $data_inputs
+set_output_delay -max 700 -clock clk -reference_pin $clock_reference [all_outputs]
+set_output_delay -min 50 -clock clk -reference_pin $clock_reference [all_outputs]
 
 # EXCEPTIONS
 # The synchronous reset fans out to every register, and synthesis leaves its buffers to layout.
