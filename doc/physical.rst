@@ -34,20 +34,24 @@ Constraints
    * - clock ``clk``
      - 2.78 ns, 50 ps uncertainty for setup and for hold
    * - input delay, every input but ``clk``
-     - 700 ps maximum, 50 ps minimum
+     - 700 ps maximum, 50 ps minimum, after the reference pin's clock
    * - output delay, every output
-     - 700 ps maximum, 50 ps minimum
+     - 700 ps maximum, 50 ps minimum, before the reference pin's clock
+   * - reference pin of the port delays
+     - clock pin of the first register that ``all_registers -clock_pins`` returns
    * - false path from ``rst_n``
      - floorplan and global placement only
 
-The port delays are referred to the ideal clock edge, because neither constraint file gives the ports a clock latency.
-After clock tree synthesis the registers are timed on the propagated clock, which reaches them about 370 ps after the clock pin at the fast corner (the small inverter from commit 745cd6b, below).
-These notes give no such figure for the slow corner.
-Each input's hold check therefore asks for the insertion delay in extra path delay, and hold repair pads the input's net with it.
-Each input's setup check takes the data from the ideal edge but captures it on the late register clock.
-A neighbour on the same clock tree would launch the data that much late as well, so the input setup slack of every layout is too large by about the insertion delay.
-For the same reason the output setup slack is too small by it and the output hold slack too large.
-The requirements ask for no negative setup or hold slack at both corners with separate minimum and maximum delays on every port, and the port slack of these layouts does not show that target met.
+The port delays stand for neighbouring units on the same clock, which take up to a quarter of the period on each side of a port.
+Those units hang on the same clock tree, so the delays are referred to the clock pin of one of the block's own registers (``-reference_pin``).
+Before clock tree synthesis the pin sees the ideal edge.
+After it, every port path starts or ends at the pin's propagated arrival at the corner being timed, which stands for the neighbour's launch or capture clock, so port paths see the same insertion delay as register-to-register paths.
+The pin is picked when the constraints are first read, and every step writes its name into the constraints that it passes on.
+
+The timer gives an input path no credit for the part of the clock tree that the reference pin shares with the capturing register, as it does for register-to-register and output paths.
+An input's hold check therefore sets the early arrival at the reference pin against the late arrival at the capturing register, so hold repair must cover the difference on the input as well, about 26 ps at the slow corner and 17 ps at the fast corner in ``gmd_linear_det.small``.
+
+A block without registers has no reference pin, and reading the constraints stops with an error (``gmd_inv_pack`` in Layouts with port delays on a register clock pin).
 
 The false path is the only timing exception.
 The synchronous reset fans out to every register, and synthesis leaves its buffers to layout.
@@ -56,12 +60,10 @@ The hook ``pnr/time_reset.tcl`` takes the exception back at every later placemen
 
 Hold is repaired after clock tree synthesis to 20 ps above zero (``HOLD_SLACK_MARGIN``) by ``pnr/hold_repair.tcl`` with no cap on the buffer count.
 The flow's own repair stops at a buffer count of a fifth of the design, which left ``gmd_det_seq`` with 645 hold misses at the fast corner.
-The margin covers what routed wires take from short register-to-register paths, which was up to 8 ps in ``gmd_det_seq`` without it.
-``gmd_inverter.small`` sets 35 ps in its own file (``pnr/blocks/gmd_inverter.small.mk``), because the routed wires of its tag delay line took 26 ps with the 20 ps margin, and ``gmd_inv_single.small`` sets the same for its A^-1 delay line.
-
-Hold repair has two kinds of work.
-It pads short register-to-register paths, whose delay must cover the skew of the clock tree and the 50 ps uncertainty, which applies to hold as well.
-It also pads every input path by about the clock insertion delay against the ideal port clock (above), and a padded input net takes that delay from the setup slack of the logic behind it.
+Most of the buffers pad short register-to-register paths, whose delay must cover the skew of the clock tree and the 50 ps uncertainty, which applies to hold as well.
+The margin covers what routed wires take from such paths, which was up to 8 ps in ``gmd_det_seq`` without it.
+A block's own file raises the margin where routed wires took more (``pnr/blocks/<block>.mk``, with the reason in each file).
+A block's file can also keep setup slack aside while hold is padded (``HOLD_REPAIR_SETUP_MARGIN``).
 
 Pass marks
 ----------
@@ -80,8 +82,7 @@ Every unit of the large build is laid out whole, except these:
 - The inverter is laid out unit by unit (Inverter unit by unit). Its single-block schedule is laid out at the small build's size (``gmd_inv_single.small``), and the large build's schedule ``gmd_inv_block`` is not laid out, nor is the inverter's own module around its units. The LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core.
 - The top level, which only connects the units, is not laid out.
 
-A row is older than its RTL where the block's sources changed after the row's commit, and the last column gives those changes.
-We read them from the history and did not lay these blocks out again.
+A row is older than its RTL where the block's sources changed after the row's commit, and the last column gives those changes, read from the history.
 Package constants and functions that a block does not use are not counted.
 
 .. list-table::
@@ -92,105 +93,107 @@ Package constants and functions that a block does not use are not counted.
      - RTL commit
      - changes since the row's commit
    * - ``gmd_det_seq``
-     - Layouts with pair mode
-     - 90466e3
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_job_ctrl``
-     - Layouts with pair mode
-     - 90466e3
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_llr_assembler``
-     - Layouts with pair mode
-     - 90466e3
-     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_state_mem``
      - Results
      - 9517fdc
      - RAM wrapper's macro table moved into ``gmd_ram_pkg``
    * - ``gmd_chan_ingest``
-     - Layouts with pair mode
-     - 90466e3
-     - whitening factor of a padded row cleared, RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_min_tracker``
-     - Layouts with pair mode
-     - 90466e3
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_cand_gen``
-     - Layouts with pair mode, second layout of 9e7d367
-     - 9e7d367
-     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_gram_array``
-     - Results
-     - 9517fdc
-     - tag with a 4-bit ``ILL_SHIFT`` and the pair bit, noise variance on the row input
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_soft_sym``
-     - Layouts with a priori input
-     - 909bcd3
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_linear_det.small``
-     - Layouts with a priori input
-     - 6aa2fe5
-     - tag with the pair bit
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_drsd_front``
-     - Layouts with pair mode
-     - 90466e3
-     - rotation count from a function of ``gmd_drsd_pkg``, formatting
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_perm_chol``
-     - Layouts with pair mode
-     - 90466e3
-     - rotation count from a function of ``gmd_drsd_pkg``, formatting, RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_sic_coef``
-     - Layouts with pair mode
-     - 90466e3
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_sic_lane``
-     - Layouts with pair mode
-     - 90466e3
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_demapper``
-     - Results
-     - 9517fdc
-     - tag with the pair bit
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_ldl_core``
-     - Inverter unit by unit
-     - 79f59c0
-     - products from the shared complex multiplier ``gmd_ldl_cmul``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_inv_cpl``
-     - Inverter unit by unit
-     - e7fc5b0
-     - bit length function from ``gmd_ldl_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_inv_post``
-     - Inverter unit by unit
-     - e7fc5b0
-     - bit length function from ``gmd_ldl_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_inv_pack``
      - Inverter unit by unit
      - 80bebaa
      - none
    * - ``gmd_inv_gnorm``
-     - Inverter unit by unit
-     - b03a46b
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_inv_gnoise``
-     - Inverter unit by unit
-     - b03a46b
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_inv_single.small``
      - Inverter unit by unit
      - b03a46b
      - stage pipes in ``gmd_inv_stages``, tag with the pair bit, RAM wrapper's macro table moved into ``gmd_ram_pkg``
    * - ``gmd_inv_hline``
-     - Inverter unit by unit
-     - b03a46b
-     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_cmat_mul``
-     - Inverter unit by unit
-     - b03a46b
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_inv_front``
-     - Inverter unit by unit
-     - b03a46b
-     - tag with the pair bit
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
+
+The rows of ``gmd_state_mem``, ``gmd_inv_pack`` and ``gmd_inv_single.small`` come from layouts that referred the port delays to the ideal clock edge, because none of the three could be laid out with the present constraints (Layouts with port delays on a register clock pin).
 
 Results
 -------
@@ -505,7 +508,7 @@ The worst path of each miss, from the final report of the flow:
      - -6.0
 
 The setup path starts at the 700 ps input delay and passes 67 hold buffers, which take 2,206 ps at the slow corner.
-Hold repair put them on the port's net, which selects the rotation that ``rots_in`` writes, because the port's 50 ps minimum input delay is referred to the ideal clock edge while the clock reaches the registers at the fast corner about 370 ps after the clock pin (Constraints).
+Hold repair put them on the port's net, which selects the rotation that ``rots_in`` writes, because the port's 50 ps minimum input delay was referred to the ideal clock edge, while the clock reached the registers at the fast corner about 370 ps after the clock pin.
 The hold miss is one step of the tag delay line in ``gmd_inv_single``, where the routed wires took more than the 20 ps repair margin.
 We kept the clock and the pass marks and changed the RTL instead.
 Every input bit that the inverter uses, other than the clock and the reset, now drives a single register pin, so the hold buffers on an input net delay only that register, and the rotations are written from registered per-rotation enables.
@@ -539,7 +542,7 @@ Every net is routed, the router reports no DRC violation, and the equivalence ch
      - proved
 
 In both the failing path runs from ``rst_n``, with its 700 ps input delay, through a chain of hold buffers into ``u_front.valid_q``, and no register-to-register path misses.
-Hold repair pads the reset net for the same reason as the rotation input of commit 745cd6b above: its 50 ps minimum input delay is referred to the ideal clock edge, while the clock reaches the registers several hundred picoseconds after the clock pin at the fast corner.
+Hold repair padded the reset net for the same reason as the rotation input of commit 745cd6b above: its 50 ps minimum input delay was referred to the ideal clock edge, while the clock reached the registers several hundred picoseconds after the clock pin at the fast corner.
 The second layout's repair found 36,378 hold misses and inserted 73,252 buffers, and keeping setup slack aside during that repair did not keep it after routing.
 The flow took 40 minutes with three threads, at up to 11.9 GB of memory.
 The cure that worked for the data inputs, a single register behind each input pin, applies to ``rst_n`` too, at the cost of a cycle of reset latency inside the unit, and the inverter now has it (Inverter unit by unit).
@@ -549,7 +552,7 @@ Hold repair costs area.
 In ``gmd_perm_chol``, 129,272 hold buffers take 11,520 um2 of the 43,874 um2, and in ``gmd_drsd_front`` 133,776 take 12,116 um2 of the 50,884 um2.
 These are the instances that hold repair named in the routed netlist of ``make pnr``, at their slow-corner Liberty areas.
 In an earlier layout of ``gmd_state_mem`` with the same figures, repair buffers took 6,942 um2.
-The counts hold the buffers of both kinds of hold work (Constraints), those of short register-to-register paths against the 50 ps uncertainty and those of input paths against the ideal port clock, and we did not count the two apart.
+The counts hold the buffers of short register-to-register paths against the 50 ps uncertainty and those of input paths against the ideal clock edge to which these layouts referred the port delays, and we did not count the two apart.
 
 Layouts with a priori input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -695,7 +698,7 @@ The inverter's own module ``gmd_inverter``, with the schedule phase, the input a
 ``gmd_inverter.small`` leaves ``PNR_BLOCKS``, and its row above stays as the record of commit 3f82c8e.
 
 The inverter's ``rst_n`` is now registered at its boundary (Block Hermitian inverter, "Input registers"), so in the whole unit the reset pin drives one register and no reset path runs through the hold buffers of the pin.
-A unit laid out alone still takes its reset from a pin, which hold repair pads against the ideal port clock, and none of the blocks below misses on it.
+A unit laid out alone takes its reset from a pin, which hold repair padded against the ideal clock edge in the layouts below, and none of them misses on it.
 
 We ran the blocks one or two at a time with three threads each (``PNR_CORES=3``), each from a copy of the sources of its commit.
 The rows of commit b03a46b are the integrated RTL with the filtered noise from each antenna's variance, and they replace the earlier rows of ``gmd_inv_gnorm``, ``gmd_inv_gnoise`` and ``gmd_inv_single.small`` from e7fc5b0, whose filtered noise was formed otherwise.
@@ -1034,7 +1037,7 @@ Its 164,792 cells after synthesis are within what one layout takes, so it was la
 
 Its area after layout is twice that of its row of commit c4b6d9b (16,630 um2), and its setup margin at the slow corner is the least of the pair mode rows.
 The latest path starts at the input ``rot.rot[794]``, the imaginary part of z for soft stream b, which the first stage of ``u_pair.u_near_b`` multiplies by 7 with no register between the pin and the adder (``z7_q_q``).
-Hold repair put 20 buffers in that input's path, which take 572 ps at the slow corner, because the pin's 50 ps minimum input delay is referred to the ideal clock edge (Constraints).
+Hold repair put 20 buffers in that input's path, which take 572 ps at the slow corner, because the pin's 50 ps minimum input delay was referred to the ideal clock edge in that layout.
 The small inverter of commit 745cd6b missed setup on its rotation input for the same reason (above), and a register behind each input pin mended it there.
 The whole run, with synthesis and the equivalence proof, took 13.5 minutes with two threads at up to 3.5 GB, and the proof compared the 26 macros at their pins.
 
@@ -1096,6 +1099,365 @@ The reports behind the three rows of ``gmd_chan_ingest`` (commits 9517fdc, b03a4
 The copy of 9517fdc ran the per-block step of ``make pnr`` alone without a margin, as the layouts of its table were made, and the other two ran ``make pnr PNR_BLOCKS=gmd_chan_ingest`` with the thread counts of their sections.
 Each layout gave the cells after synthesis and every figure of its row to the last digit, and the equivalence check proved each routed netlist equal to its RTL.
 Each run took under 4 minutes at up to 1.0 GB.
+
+Layouts with port delays on a register clock pin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These layouts refer every port delay to the clock pin of one of the block's own registers (Constraints).
+A neighbouring unit on the same clock launches and captures on its own branch of the clock tree, about one insertion delay after the clock pin, as the block's registers do.
+A port delay taken from the ideal clock edge would give each input that delay as spare setup time, take it from each output, and make hold repair pad every input path by it.
+With the reference pin the neighbour's clock arrives where the block's own registers see theirs, at each corner.
+
+We laid out the 25 blocks of ``PNR_BLOCKS`` from the RTL of commit 59257f7 with ``make pnr PNR_BLOCKS=<block> PNR_CORES=3``, two at a time and the longest first, each under a 12 GB address-space limit (``ulimit -v 12000000``), on a machine shared with other jobs.
+``gmd_linear_det.small`` ran alone before the others.
+The 22 blocks of the table pass, with every net routed, no DRC violation after detailed routing, no negative slack at either corner and a routed netlist that the equivalence check proved equal to its RTL.
+The last two columns give the clock's arrival at the reference pin, late and early, from path reports of the routed block with its extracted parasitics.
+In every block the constraints written by each step named the same reference pin as the first step's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+     - equivalence
+     - reference pin arrival WC, late / early (ps)
+     - reference pin arrival BC, late / early (ps)
+   * - ``gmd_det_seq``
+     - 59257f7
+     - 25,762
+     - 41,363
+     - 0
+     - 4,260.3
+     - 6.4
+     - 1,158.0
+     - 28.1
+     - 1,239.0
+     - 10.5
+     - proved
+     - 281.1 / 259.2
+     - 170.4 / 157.0
+   * - ``gmd_job_ctrl``
+     - 59257f7
+     - 12,149
+     - 18,466
+     - 0
+     - 2,194.7
+     - 57.8
+     - 958.2
+     - 43.8
+     - 1,149.8
+     - 18.5
+     - proved
+     - 137.7 / 127.6
+     - 79.4 / 74.3
+   * - ``gmd_llr_assembler``
+     - 59257f7
+     - 17,910
+     - 30,489
+     - 7
+     - 5,520.8
+     - 54.3
+     - 1,215.5
+     - 49.7
+     - 1,271.2
+     - 15.5
+     - proved
+     - 188.4 / 169.0
+     - 108.9 / 98.2
+   * - ``gmd_chan_ingest``
+     - 59257f7
+     - 50,716
+     - 66,673
+     - 9
+     - 10,045.9
+     - 50.7
+     - 1,180.9
+     - 41.4
+     - 1,257.7
+     - 13.8
+     - proved
+     - 274.1 / 249.2
+     - 156.8 / 143.2
+   * - ``gmd_min_tracker``
+     - 59257f7
+     - 122,573
+     - 158,360
+     - 0
+     - 19,080.7
+     - 52.0
+     - 1,153.1
+     - 29.5
+     - 1,853.9
+     - 19.5
+     - proved
+     - 253.8 / 233.7
+     - 152.7 / 140.8
+   * - ``gmd_cand_gen``
+     - 59257f7
+     - 143,821
+     - 214,486
+     - 26
+     - 28,743.5
+     - 56.1
+     - 318.0
+     - 42.8
+     - 1,194.9
+     - 5.8
+     - proved
+     - 346.6 / 323.3
+     - 199.2 / 185.9
+   * - ``gmd_gram_array``
+     - 59257f7
+     - 148,508
+     - 168,905
+     - 0
+     - 20,192.8
+     - 48.0
+     - 906.2
+     - 39.0
+     - 1,476.2
+     - 16.9
+     - proved
+     - 282.8 / 262.1
+     - 171.6 / 159.1
+   * - ``gmd_soft_sym``
+     - 59257f7
+     - 138,012
+     - 163,889
+     - 0
+     - 20,980.4
+     - 49.7
+     - 500.3
+     - 50.2
+     - 1,643.6
+     - 13.9
+     - proved
+     - 265.3 / 249.8
+     - 154.1 / 146.1
+   * - ``gmd_linear_det.small``
+     - 59257f7
+     - 150,082
+     - 214,805
+     - 0
+     - 27,792.3
+     - 56.0
+     - 54.7
+     - 49.3
+     - 1,455.9
+     - 13.1
+     - proved
+     - 304.5 / 276.4
+     - 178.1 / 161.6
+   * - ``gmd_drsd_front``
+     - 59257f7
+     - 292,650
+     - 432,625
+     - 0
+     - 52,279.5
+     - 38.4
+     - 1,354.1
+     - 25.1
+     - 1,708.2
+     - 5.8
+     - proved
+     - 371.7 / 344.9
+     - 227.9 / 211.0
+   * - ``gmd_perm_chol``
+     - 59257f7
+     - 202,660
+     - 326,257
+     - 11
+     - 42,146.2
+     - 60.0
+     - 1,466.2
+     - 27.7
+     - 1,746.6
+     - 10.9
+     - proved
+     - 329.8 / 305.6
+     - 193.3 / 179.2
+   * - ``gmd_sic_coef``
+     - 59257f7
+     - 93,266
+     - 134,408
+     - 0
+     - 15,931.4
+     - 31.1
+     - 1,181.1
+     - 16.5
+     - 1,608.0
+     - 6.3
+     - proved
+     - 298.4 / 275.5
+     - 181.4 / 167.1
+   * - ``gmd_sic_lane``
+     - 59257f7
+     - 33,414
+     - 50,335
+     - 0
+     - 5,590.1
+     - 17.5
+     - 1,295.9
+     - 5.5
+     - 1,679.1
+     - 3.9
+     - proved
+     - 209.0 / 189.8
+     - 124.2 / 113.6
+   * - ``gmd_demapper``
+     - 59257f7
+     - 94,530
+     - 118,797
+     - 0
+     - 15,596.2
+     - 51.6
+     - 769.7
+     - 42.2
+     - 1,638.7
+     - 14.5
+     - proved
+     - 238.2 / 216.3
+     - 143.1 / 129.8
+   * - ``gmd_ldl_core``
+     - 59257f7
+     - 335,846
+     - 431,650
+     - 0
+     - 57,092.2
+     - 52.2
+     - 225.5
+     - 26.7
+     - 1,454.2
+     - 8.0
+     - proved
+     - 397.1 / 379.0
+     - 235.9 / 225.1
+   * - ``gmd_inv_cpl``
+     - 59257f7
+     - 53,399
+     - 65,469
+     - 0
+     - 7,843.2
+     - 50.8
+     - 1,469.3
+     - 47.6
+     - 1,739.6
+     - 12.6
+     - proved
+     - 191.7 / 174.5
+     - 114.5 / 104.1
+   * - ``gmd_inv_post``
+     - 59257f7
+     - 55,098
+     - 71,468
+     - 0
+     - 8,986.4
+     - 52.4
+     - 1,098.3
+     - 47.6
+     - 1,574.3
+     - 14.9
+     - proved
+     - 215.3 / 197.0
+     - 131.5 / 120.3
+   * - ``gmd_inv_gnorm``
+     - 59257f7
+     - 171,798
+     - 210,820
+     - 0
+     - 27,232.2
+     - 50.2
+     - 259.3
+     - 16.0
+     - 1,308.5
+     - 9.5
+     - proved
+     - 296.3 / 271.4
+     - 181.1 / 164.7
+   * - ``gmd_inv_gnoise``
+     - 59257f7
+     - 134,837
+     - 158,764
+     - 0
+     - 21,144.2
+     - 49.0
+     - 360.6
+     - 3.9
+     - 1,222.1
+     - 4.5
+     - proved
+     - 256.8 / 233.8
+     - 156.6 / 142.0
+   * - ``gmd_cmat_mul``
+     - 59257f7
+     - 518,703
+     - 607,676
+     - 0
+     - 77,089.5
+     - 48.5
+     - 1,274.9
+     - 6.2
+     - 1,780.6
+     - 6.8
+     - proved
+     - 414.2 / 390.4
+     - 253.9 / 238.5
+   * - ``gmd_inv_front``
+     - 59257f7
+     - 64,422
+     - 86,322
+     - 0
+     - 9,645.4
+     - 53.7
+     - 1,464.6
+     - 28.7
+     - 1,760.7
+     - 12.1
+     - proved
+     - 226.6 / 206.1
+     - 133.7 / 121.6
+   * - ``gmd_inv_hline``
+     - 59257f7
+     - 16,888
+     - 30,836
+     - 18
+     - 8,281.3
+     - 50.9
+     - 1,471.8
+     - 32.4
+     - 1,740.1
+     - 16.7
+     - proved
+     - 327.1 / 302.8
+     - 183.8 / 170.8
+
+Three blocks of the list do not pass:
+
+- ``gmd_inv_pack`` has no registers, so the constraints have no reference pin, and reading them stopped the flow with an error at its first step. The block was not laid out, and its row in Inverter unit by unit stays current.
+- ``gmd_inv_single.small`` stopped twice in detailed routing, when the router ran out of the 12 GB address-space limit. At the default 45 % utilization (core of 188,120 um2) it stopped 41 s into detailed routing with 6.8 GB resident, and at 55 % (153,950 um2) after 70 s with 8.6 GB resident and 11.6 GB of address space. Both attempts had no negative slack after global routing (worst setup slack 980.3 ps and 984.6 ps, worst hold slack 35.0 ps, by the estimate of the global route), so the limit alone stopped the block. Its row in Inverter unit by unit stays current, and the block's file keeps its default utilization.
+- ``gmd_state_mem`` stopped at the start of detailed routing, because the router cannot reserve the address space for the routing grid of its 507,545 um2 core within 12 GB. Global routing left 377.8 ps of setup and 20.0 ps of hold slack. No block setting brings the grid under the limit, so there was no second attempt, and its row of commit 9517fdc stays current.
+
+The first layout of ``gmd_min_tracker`` missed hold at the slow corner by 1.0 ps (setup 1,157.9 ps, hold 4.0 ps at the fast corner, every net routed, no DRC violation, proved equal).
+The failing path runs from the input ``metric.prior[26]`` through its input buffer into ``prior_q[26]``, and routed wires took 21 ps of hold slack from it after the repair had left it 20 ps above zero.
+``pnr/blocks/gmd_min_tracker.mk`` now sets a 35 ps hold margin, and the second layout passes (row above).
+The equivalence proof of ``gmd_soft_sym`` was cut short when the shared disk filled with the step databases of these layouts, and the equivalence step of ``make pnr``, run again alone on the same routed netlist, proved it equal.
+Twelve other runs stopped at their start for the same reason, counted as no attempt, and ran again after the databases were deleted.
+
+Hold repair still inserts many buffers, almost all on register-to-register paths, from 5,035 in ``gmd_sic_lane`` to 116,178 in ``gmd_drsd_front`` (repair logs, equal to the hold buffers of each routed netlist).
+No input has more than five hold buffers between its pin and its first logic cell, and ``rst_n`` at most four.
+The least hold slack, 3.9 ps, is on input paths: ``in_vars[221]`` of ``gmd_inv_gnoise`` at the slow corner and ``in_z[60]`` of ``gmd_sic_lane`` at the fast corner.
+The least setup slack, 54.7 ps at the slow corner, is that of ``gmd_linear_det.small``, between two registers of its SINR stages (``u_sinr.cv_quad[1][2][0]`` to ``u_sinr.cv_pair[1][1][37]``).
+The latest path of ``gmd_cand_gen`` still runs from ``rot.rot[793]`` into the 7 z adder of the pair engine, now through three hold buffers and with 318.0 ps to spare, and its file still keeps 60 ps of setup slack aside during hold repair.
+Each run took between 1.3 and 16.7 minutes for synthesis, layout and the equivalence proof, and its largest process peaked at 8.1 GB (``gmd_cmat_mul``).
 
 Gate-level reset
 ----------------
