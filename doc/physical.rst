@@ -51,7 +51,7 @@ The pin is picked when the constraints are first read, and every step writes its
 The timer gives an input path no credit for the part of the clock tree that the reference pin shares with the capturing register, as it does for register-to-register and output paths.
 An input's hold check therefore sets the early arrival at the reference pin against the late arrival at the capturing register, so hold repair must cover the difference on the input as well, about 26 ps at the slow corner and 17 ps at the fast corner in ``gmd_linear_det.small``.
 
-A block without registers has no reference pin, and reading the constraints stops with an error (``gmd_inv_pack`` in Layouts with port delays on a register clock pin).
+A block without registers (``gmd_inv_pack``) has no clock tree and no reference pin, so its port delays stay on the ideal edge at both ends.
 
 The false path is the only timing exception.
 The synchronous reset fans out to every register, and synthesis leaves its buffers to layout.
@@ -165,8 +165,8 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
    * - ``gmd_inv_pack``
-     - Inverter unit by unit
-     - 80bebaa
+     - Layouts with port delays on a register clock pin
+     - 59257f7
      - none
    * - ``gmd_inv_gnorm``
      - Layouts with port delays on a register clock pin
@@ -193,7 +193,7 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
 
-The rows of ``gmd_state_mem``, ``gmd_inv_pack`` and ``gmd_inv_single.small`` come from layouts that referred the port delays to the ideal clock edge, because none of the three could be laid out with the present constraints (Layouts with port delays on a register clock pin).
+The rows of ``gmd_state_mem`` and ``gmd_inv_single.small`` come from layouts that referred the port delays to the ideal clock edge, because neither could be laid out with the present constraints (Layouts with port delays on a register clock pin).
 
 Results
 -------
@@ -1439,12 +1439,27 @@ In every block the constraints written by each step named the same reference pin
      - proved
      - 327.1 / 302.8
      - 183.8 / 170.8
+   * - ``gmd_inv_pack``
+     - 59257f7
+     - 1,377
+     - 5,219
+     - 0
+     - 380.0
+     - 6.9
+     - 932.9
+     - 50.0
+     - 1,134.8
+     - 50.0
+     - proved
+     - none
+     - none
 
-Three blocks of the list do not pass:
+Two blocks of the list do not pass:
 
-- ``gmd_inv_pack`` has no registers, so the constraints have no reference pin, and reading them stopped the flow with an error at its first step. The block was not laid out, and its row in Inverter unit by unit stays current.
 - ``gmd_inv_single.small`` stopped twice in detailed routing, when the router ran out of the 12 GB address-space limit. At the default 45 % utilization (core of 188,120 um2) it stopped 41 s into detailed routing with 6.8 GB resident, and at 55 % (153,950 um2) after 70 s with 8.6 GB resident and 11.6 GB of address space. Both attempts had no negative slack after global routing (worst setup slack 980.3 ps and 984.6 ps, worst hold slack 35.0 ps, by the estimate of the global route), so the limit alone stopped the block. Its row in Inverter unit by unit stays current, and the block's file keeps its default utilization.
 - ``gmd_state_mem`` stopped at the start of detailed routing, because the router cannot reserve the address space for the routing grid of its 507,545 um2 core within 12 GB. Global routing left 377.8 ps of setup and 20.0 ps of hold slack. No block setting brings the grid under the limit, so there was no second attempt, and its row of commit 9517fdc stays current.
+
+``gmd_inv_pack`` has no registers, and the first reading of the constraints, before they kept such a block's port delays on the ideal edge, stopped its flow at the first step. Synthesis now gives it 1,377 cells, and at its earlier 3 % utilization pin placement asked for a die perimeter of 289.7 um where the core gave 287.8 um, so ``pnr/blocks/gmd_inv_pack.mk`` now sets 2.5 %, and the block passes (row above).
 
 The first layout of ``gmd_min_tracker`` missed hold at the slow corner by 1.0 ps (setup 1,157.9 ps, hold 4.0 ps at the fast corner, every net routed, no DRC violation, proved equal).
 The failing path runs from the input ``metric.prior[26]`` through its input buffer into ``prior_q[26]``, and routed wires took 21 ps of hold slack from it after the repair had left it 20 ps above zero.
