@@ -105,9 +105,9 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
    * - ``gmd_state_mem``
-     - Results
-     - 9517fdc
-     - RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_chan_ingest``
      - Layouts with port delays on a register clock pin
      - 59257f7
@@ -193,7 +193,7 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
 
-The rows of ``gmd_state_mem`` and ``gmd_inv_single.small`` come from layouts that referred the port delays to the ideal clock edge, because neither could be laid out with the present constraints (Layouts with port delays on a register clock pin).
+The row of ``gmd_inv_single.small`` comes from a layout that referred the port delays to the ideal clock edge, because it could not be laid out with the present constraints (Layouts with port delays on a register clock pin).
 
 Results
 -------
@@ -676,7 +676,7 @@ Every one has every net routed, no DRC violation after detailed routing, and a r
 ``gmd_llr_assembler`` with its 128-beat buffer was laid out again as well, with a hook for its new register file macros, and its row and the note on it are in the table of the previous section.
 ``gmd_inverter.small`` synthesizes to 840,938 cells with the coupling terms, and its layout, which took 40 minutes and up to 11.9 GB before and stopped twice at the address-space limit, was not run again.
 
-The state memory, the Gram array and the demapper were not laid out again, so their rows of commit 9517fdc stay current (Blocks).
+The state memory, the Gram array and the demapper were not laid out again then, and their current rows are those of "Layouts with port delays on a register clock pin" (Blocks).
 The ingest, the Cholesky unit and the LDL^H core changed later and were laid out again in the sections below.
 
 Inverter unit by unit
@@ -1110,7 +1110,7 @@ With the reference pin the neighbour's clock arrives where the block's own regis
 
 We laid out the 25 blocks of ``PNR_BLOCKS`` from the RTL of commit 59257f7 with ``make pnr PNR_BLOCKS=<block> PNR_CORES=3``, two at a time and the longest first, each under a 12 GB address-space limit (``ulimit -v 12000000``), on a machine shared with other jobs.
 ``gmd_linear_det.small`` ran alone before the others.
-The 22 blocks of the table pass, with every net routed, no DRC violation after detailed routing, no negative slack at either corner and a routed netlist that the equivalence check proved equal to its RTL.
+The 24 blocks of the table pass, with every net routed, no DRC violation after detailed routing, no negative slack at either corner and a routed netlist that the equivalence check proved equal to its RTL.
 The last two columns give the clock's arrival at the reference pin, late and early, from path reports of the routed block with its extracted parasitics.
 In every block the constraints written by each step named the same reference pin as the first step's.
 
@@ -1453,11 +1453,26 @@ In every block the constraints written by each step named the same reference pin
      - proved
      - none
      - none
+   * - ``gmd_state_mem``
+     - 59257f7
+     - 39,153
+     - 144,122
+     - 80
+     - 234,164.0
+     - 46.1
+     - 578.5
+     - 26.4
+     - 1,243.8
+     - 3.5
+     - proved
+     - not read
+     - not read
 
-Two blocks of the list do not pass:
+One block of the list does not pass:
 
 - ``gmd_inv_single.small`` stopped twice in detailed routing, when the router ran out of the 12 GB address-space limit. At the default 45 % utilization (core of 188,120 um2) it stopped 41 s into detailed routing with 6.8 GB resident, and at 55 % (153,950 um2) after 70 s with 8.6 GB resident and 11.6 GB of address space. Both attempts had no negative slack after global routing (worst setup slack 980.3 ps and 984.6 ps, worst hold slack 35.0 ps, by the estimate of the global route), so the limit alone stopped the block. Its row in Inverter unit by unit stays current, and the block's file keeps its default utilization.
-- ``gmd_state_mem`` stopped at the start of detailed routing, because the router cannot reserve the address space for the routing grid of its 507,545 um2 core within 12 GB. Global routing left 377.8 ps of setup and 20.0 ps of hold slack. No block setting brings the grid under the limit, so there was no second attempt, and its row of commit 9517fdc stays current.
+
+The first layout of ``gmd_state_mem`` stopped at the start of detailed routing, because the router could not reserve the address space for the routing grid of its 507,545 um2 core within the 12 GB limit of these runs (global routing left 377.8 ps of setup and 20.0 ps of hold slack). Laid out again under a 23 GB limit, as its earlier layouts needed, it passes (row above). Its reference pin's arrival was not read from the reports.
 
 ``gmd_inv_pack`` has no registers, and the first reading of the constraints, before they kept such a block's port delays on the ideal edge, stopped its flow at the first step. Synthesis now gives it 1,377 cells, and at its earlier 3 % utilization pin placement asked for a die perimeter of 289.7 um where the core gave 287.8 um, so ``pnr/blocks/gmd_inv_pack.mk`` now sets 2.5 %, and the block passes (row above).
 
