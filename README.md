@@ -222,6 +222,8 @@ Targets are the requirements' figures. Each result names the make target that me
 | the inverter's units that changed since release 1.0 or had no layout of their own, its row delay line and the ingest, laid out from the integrated RTL (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack` on commits with the same RTL; `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`, `gmd_inv_hline`, `gmd_cmat_mul`, `gmd_inv_front`, `gmd_chan_ingest` on b03a46b; `gmd_inv_block` not laid out) | 11 of 11 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 5.2 ps (`gmd_inv_gnorm`). `gmd_inv_single.small` and `gmd_inv_hline` pass at the second attempt, with a 35 ps hold margin and the macro pin hook | all | `make pnr` |
 | units changed by DRSD pair mode, synthesized alone: ideal-clock slack | `gmd_job_ctrl` +972.7 ps, `gmd_det_seq` +1,191.7 ps, `gmd_apb_regs` +1,073.4 ps, `gmd_chan_ingest` +1,133.7 ps and `gmd_llr_assembler` +1,304.4 ps on commit 90466e3. `gmd_cand_gen` with its rotation ring on register files missed by 1.2 ps on commit 20ed7d9 (164,792 cells) and meets with 42.3 ps on commit 9e7d367 (143,821 cells), where level weights replace the squared offsets of its one-stream path. Its four pair modules alone meet with 30.0 ps or more. Every one meets the layout estimate. The Cholesky unit, the front end, the SIC array and the tracker were measured in their own sections | 0 | `make synth-unit` |
 | blocks changed by DRSD pair mode laid out again (`gmd_perm_chol`, `gmd_sic_lane`, `gmd_sic_coef`, `gmd_min_tracker`, `gmd_drsd_front`, `gmd_det_seq`, `gmd_job_ctrl`, `gmd_chan_ingest` and `gmd_llr_assembler` on 90466e3, `gmd_cand_gen` on 20ed7d9) | 10 of 10 pass at both corners at the first attempt, with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 56.2 ps (`gmd_cand_gen`), least hold slack 7.1 ps (`gmd_drsd_front`). `gmd_cand_gen` of commit 9e7d367, with level weights, missed setup by 9.3 ps at the first attempt and passes at both corners with its hold repair keeping 60 ps of setup slack aside (`pnr/blocks/gmd_cand_gen.mk`): setup 57.1 ps, hold 4.0 ps at the fast corner, every net routed, no DRC violation, proved equal | all | `make pnr` |
+| every block of `PNR_BLOCKS` laid out from commit 59257f7 with its port delays referred to the clock pin of one of its registers, so that a port is timed against a neighbour on the same clock tree at each corner (25 blocks) | 24 of 25 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 54.7 ps (`gmd_linear_det.small`), least hold slack 3.9 ps (`gmd_inv_gnoise` at the slow corner, `gmd_sic_lane` at the fast corner). `gmd_min_tracker` passes at the second attempt with a 35 ps hold margin. `gmd_inv_pack`, which has no registers, keeps its port delays on the ideal edge and passes with its core spread to 2.5 %. `gmd_state_mem` passes with 23 GB of address space for the router's grid. `gmd_inv_single.small` stopped twice in detailed routing at the 12 GB address-space limit of one layout on the shared machine, so its current row is the older one of commit b03a46b, with the port delays on the ideal clock edge | all | `make pnr` |
+| clock arrival at the reference pin after clock tree synthesis, latest, in the 22 blocks with registers laid out first | 137.7 to 414.2 ps at the slow corner, 79.4 to 253.9 ps at the fast corner | reported only | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 | the same two and the IDD loop of each mode (a first pass and a pass with priors) on the small build's netlist of commit 909bcd3 | 4 of 4 pass, every record bit-exact (`idd_mmse` 431 s, `idd_drsd` 822 s) | all pass | `make gate-top` |
@@ -244,7 +246,7 @@ Missed targets:
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
-- The port timing of every layout is measured against an ideal clock at the ports. The requirements ask for no negative setup or hold slack at both corners with separate minimum and maximum delays on all ports, and the layout constraints give those delays (700 ps maximum, 50 ps minimum) against the ideal clock edge with no clock latency, while after clock tree synthesis the registers are timed on the propagated clock. That clock reaches the registers about 370 ps after the clock pin at the fast corner in the small inverter's layout, the one figure that the physical design notes give, and none is given for the slow corner. Input setup slack is therefore too large by about the clock insertion delay, output setup slack too small by it and output hold slack too large, and hold repair pads every input path by about that delay: 67 buffers of 2,206 ps at the slow corner on the small inverter's rotation input (commit 745cd6b), a chain on `rst_n` in both release layouts of the small inverter, whose second repair inserted 73,252 buffers in all, and 12 to 20 buffers on the candidate generator's `rot` inputs. The least setup slack of the candidate generator (57.1 ps) and of the pair mode coefficient tables (434.9 ps) lie on input paths. The constraints have not been changed (`make pnr`, physical design notes, "Constraints").
+- `gmd_inv_single.small` has not been laid out with the port delays referred to a register clock pin. Both attempts from commit 59257f7 stopped in detailed routing when the router ran out of the 12 GB address space allowed to one layout on the shared machine (at 45 % and 55 % utilization, with 980.3 ps of setup and 35.0 ps of hold slack after global routing), so its current row, of commit b03a46b, times its ports against the ideal clock edge, which overstates its input setup slack by its clock insertion delay (`make pnr`, physical design notes, "Blocks").
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
@@ -254,7 +256,7 @@ Limitations:
 - The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
 - `make pnr` lays out every unit of the large build whole except the linear detector, the SIC lane array, the inverter and the top level. The linear detector is laid out at the small build's size (`gmd_linear_det.small`) beside its soft-symbol unit whole, and the large build's `gmd_linear_det` (355,920 cells after `make synth-unit`) is not laid out. The SIC lane array is laid out as its coefficient tables and one lane, and the inverter unit by unit. Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. The inverter's own module around its units, the lane array's side memory and valid pipeline and the top level are not laid out. The physical design notes ("Blocks") give the current row of every block with its RTL commit and the rows that are older than their RTL.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
-- Hold repair adds many buffers, on short register-to-register paths against the 50 ps clock uncertainty and on every input path against the ideal port clock (missed targets above): 11,520 of the 43,874 um2 of `gmd_perm_chol` and 12,116 of the 50,884 um2 of `gmd_drsd_front` after their layouts before pair mode, with the two kinds not counted apart, and not measured again on the pair mode layouts. `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
+- Hold repair adds many buffers, almost all on short register-to-register paths against the 50 ps clock uncertainty: from 5,035 in `gmd_sic_lane` to 116,178 in `gmd_drsd_front` and 112,782 in `gmd_perm_chol` on commit 59257f7 (`make pnr`). `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - `make gate-top` needs about 19 GB of memory for the small build's netlist (18.9 GB peak while it compiles on commit ed790a4, where the simulation itself takes under 1 GB), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). `make gate-reset` and `make gate-top` have not run on the RTL with the zero G row flag of the linear detector (commit 777f9c3), whose streams without gain are tested at the top in simulation only.
 - In the permuted Cholesky unit the d_j x q products and the reciprocal square roots still work on one cycle in two, because sharing them between layers would clash when two orders are an odd number of cycles apart.
 - The ill-conditioned count in the completion of a packet aborted before detection covers only the subcarriers retired by then.
@@ -281,7 +283,8 @@ Weaknesses found by probes or by reasoning:
 - A push to a full descriptor queue cannot act in the cycle a repass leaves it, because pushes and pops act at least two cycles apart (verification notes, "A full queue against a repass leaving"). The cases on either side are tested in the job control unit test and at the top (`push_against_repass_leaving_full_queue`, `push_after_pop_frees_repass`). At the top the push is timed from the first pass's noise beat or from the pop, because a repass's start is not seen at the ports, and its outcome is judged by the test, because the chain model starts passes without waiting for the noise beat or the completion reservation.
 - The drained end (the sequencer taking a drain without `KEEP` that still belongs to its chain) has no formal cover trace: the search stalled for minutes with three solvers. It is covered in simulation (`drained_end_closes_chain`). `banks_kind` proves with bitwuzla in about 6 minutes of its 1,200 s limit, because yices gave no answer within 5 minutes, and with the tasks side by side `make formal` takes about as long as `banks_kind`.
 - DRSD sign agreement with priors against float64 is measured where the candidate set is full (QPSK and 16-QAM). 64-QAM with priors is checked bit for bit against the model only. The priors of these tests are synthetic (quantized noisy LLRs of the sent bits). The decoder is in the loop only in `dv/top/test_idd.py`.
-- The pair engine of the candidate generator forms the multiples of z for soft stream b straight from the `rot` input. Hold repair puts the buffers that the ideal port clock asks for on that input in the adder's path, and the layout of commit 9e7d367 keeps 57.1 ps of setup slack at the slow corner with 60 ps of setup slack kept aside during hold repair (`make pnr`, physical design notes).
+- The pair engine of the candidate generator forms the multiples of z for soft stream b straight from the `rot` input. Its layout of commit 59257f7 has its latest path there, through three hold buffers into the adder, with 318.0 ps to spare at the slow corner (`make pnr`, physical design notes).
+- The timer gives an input path no credit for the part of the clock tree that the reference pin shares with the capturing register, so every input hold check carries the spread between the two, about 26 ps at the slow corner and 17 ps at the fast corner in `gmd_linear_det.small` (physical design notes, "Constraints"). The input paths therefore carry a few hold buffers more than a neighbour on the same tree would need, five at most between a pin and its first logic cell.
 - The candidate generator delays each rotation by 8 stages in one flop array of about 9,300 bits (7,300 before the priors), above the 4,096-bit limit the other units keep to by using RAM. It is a fixed delay line.
 - The sequencer with its prior buffer has 25,611 cells, 3.4 times its size before (`make synth-unit`).
 - The filtered noise unit forms 32 exact products of a_ki (34 bits) by X_i' (32 bits) per call, one multiplier for each row and antenna, and the inverter now has 246,779 um2, 7.5 % more than the last recorded row (`make synth-unit UNIT=gmd_inverter`). Sharing the multipliers over the 4 cycles between calls was not tried.
@@ -290,7 +293,7 @@ Weaknesses found by probes or by reasoning:
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
 - With one zero channel column at 40 dB, the 8x8 inverter gives the other streams G rows up to 4.9 % off float64 in direction, against 0.09 % on 8x8 subcarriers with every column present, so their LLR signs agree with float64 on 99.38 % of the confident bits without priors and 99.37 % with random priors, below the 99.9 % of the accuracy targets (listed known failures of `dv/model/test_zero_gain.py`). At 30 dB the rows stay within 0.07 %, and the 4x4 and two-stream shapes meet the sign target at every SNR from 5 to 40 dB. The streams without gain give zero LLRs throughout. A zero column is outside the channels of the accuracy targets, and the step of the inverter that loses the precision was not traced.
-- The linear detector with the soft-symbol unit has 58,897 registers, about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
+- The linear detector with the soft-symbol unit has 59,037 registers (commit 777f9c3), about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - Prior framing faults of two-beat records are tested at the top in the large build only, because the small build's records hold at most 40 LLRs (`dv/top/test_prior_frame.py`, skipped there with that reason).
 - The bound checkers ignore each module's first clock edge and arm only when a later edge samples `rst_n` low, because at 0 ns the simulator's copy of `clk` in one module can rise on random start values that the rest of the block never clocked. A testbench that starts with `rst_n` low for fewer than two edges leaves its checkers unarmed and silent. Every current testbench holds it for three or more (verification section, "Start values and seeds").
