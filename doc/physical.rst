@@ -177,9 +177,9 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
    * - ``gmd_inv_single.small``
-     - Inverter unit by unit
-     - b03a46b
-     - stage pipes in ``gmd_inv_stages``, tag with the pair bit, RAM wrapper's macro table moved into ``gmd_ram_pkg``
+     - Layouts with port delays on a register clock pin
+     - 59257f7
+     - none
    * - ``gmd_inv_hline``
      - Layouts with port delays on a register clock pin
      - 59257f7
@@ -193,7 +193,7 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
 
-The row of ``gmd_inv_single.small`` comes from a layout that referred the port delays to the ideal clock edge, because it could not be laid out with the present constraints (Layouts with port delays on a register clock pin).
+Every block's current row is a layout with the present constraints.
 
 Results
 -------
@@ -1110,7 +1110,7 @@ With the reference pin the neighbour's clock arrives where the block's own regis
 
 We laid out the 25 blocks of ``PNR_BLOCKS`` from the RTL of commit 59257f7 with ``make pnr PNR_BLOCKS=<block> PNR_CORES=3``, two at a time and the longest first, each under a 12 GB address-space limit (``ulimit -v 12000000``), on a machine shared with other jobs.
 ``gmd_linear_det.small`` ran alone before the others.
-The 24 blocks of the table pass, with every net routed, no DRC violation after detailed routing, no negative slack at either corner and a routed netlist that the equivalence check proved equal to its RTL.
+The 25 blocks of the table pass, with every net routed, no DRC violation after detailed routing, no negative slack at either corner and a routed netlist that the equivalence check proved equal to its RTL.
 The last two columns give the clock's arrival at the reference pin, late and early, from path reports of the routed block with its extracted parasitics.
 In every block the constraints written by each step named the same reference pin as the first step's.
 
@@ -1467,10 +1467,22 @@ In every block the constraints written by each step named the same reference pin
      - proved
      - not read
      - not read
+   * - ``gmd_inv_single.small``
+     - 59257f7
+     - 638,391
+     - 764,916
+     - 0
+     - 93,351.4
+     - 49.6
+     - 1,012.2
+     - 31.8
+     - 1,150.9
+     - 19.1
+     - proved
+     - not read
+     - not read
 
-One block of the list does not pass:
-
-- ``gmd_inv_single.small`` stopped twice in detailed routing, when the router ran out of the 12 GB address-space limit. At the default 45 % utilization (core of 188,120 um2) it stopped 41 s into detailed routing with 6.8 GB resident, and at 55 % (153,950 um2) after 70 s with 8.6 GB resident and 11.6 GB of address space. Both attempts had no negative slack after global routing (worst setup slack 980.3 ps and 984.6 ps, worst hold slack 35.0 ps, by the estimate of the global route), so the limit alone stopped the block. Its row in Inverter unit by unit stays current, and the block's file keeps its default utilization.
+The first two layouts of ``gmd_inv_single.small`` stopped in detailed routing when the router ran out of the 12 GB address-space limit of those runs, at the default 45 % utilization and at 55 %, with no negative slack after global routing. Laid out again at 45 % under a 23 GB limit, it passes (row above), and its file keeps its default utilization. Its reference pin's arrival was not read from the reports.
 
 The first layout of ``gmd_state_mem`` stopped at the start of detailed routing, because the router could not reserve the address space for the routing grid of its 507,545 um2 core within the 12 GB limit of these runs (global routing left 377.8 ps of setup and 20.0 ps of hold slack). Laid out again under a 23 GB limit, as its earlier layouts needed, it passes (row above). Its reference pin's arrival was not read from the reports.
 

@@ -222,7 +222,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the inverter's units that changed since release 1.0 or had no layout of their own, its row delay line and the ingest, laid out from the integrated RTL (`gmd_ldl_core`, `gmd_inv_cpl`, `gmd_inv_post`, `gmd_inv_pack` on commits with the same RTL; `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_single.small`, `gmd_inv_hline`, `gmd_cmat_mul`, `gmd_inv_front`, `gmd_chan_ingest` on b03a46b; `gmd_inv_block` not laid out) | 11 of 11 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal; least setup slack 131.8 ps (`gmd_ldl_core`), least hold slack 5.2 ps (`gmd_inv_gnorm`). `gmd_inv_single.small` and `gmd_inv_hline` pass at the second attempt, with a 35 ps hold margin and the macro pin hook | all | `make pnr` |
 | units changed by DRSD pair mode, synthesized alone: ideal-clock slack | `gmd_job_ctrl` +972.7 ps, `gmd_det_seq` +1,191.7 ps, `gmd_apb_regs` +1,073.4 ps, `gmd_chan_ingest` +1,133.7 ps and `gmd_llr_assembler` +1,304.4 ps on commit 90466e3. `gmd_cand_gen` with its rotation ring on register files missed by 1.2 ps on commit 20ed7d9 (164,792 cells) and meets with 42.3 ps on commit 9e7d367 (143,821 cells), where level weights replace the squared offsets of its one-stream path. Its four pair modules alone meet with 30.0 ps or more. Every one meets the layout estimate. The Cholesky unit, the front end, the SIC array and the tracker were measured in their own sections | 0 | `make synth-unit` |
 | blocks changed by DRSD pair mode laid out again (`gmd_perm_chol`, `gmd_sic_lane`, `gmd_sic_coef`, `gmd_min_tracker`, `gmd_drsd_front`, `gmd_det_seq`, `gmd_job_ctrl`, `gmd_chan_ingest` and `gmd_llr_assembler` on 90466e3, `gmd_cand_gen` on 20ed7d9) | 10 of 10 pass at both corners at the first attempt, with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 56.2 ps (`gmd_cand_gen`), least hold slack 7.1 ps (`gmd_drsd_front`). `gmd_cand_gen` of commit 9e7d367, with level weights, missed setup by 9.3 ps at the first attempt and passes at both corners with its hold repair keeping 60 ps of setup slack aside (`pnr/blocks/gmd_cand_gen.mk`): setup 57.1 ps, hold 4.0 ps at the fast corner, every net routed, no DRC violation, proved equal | all | `make pnr` |
-| every block of `PNR_BLOCKS` laid out from commit 59257f7 with its port delays referred to the clock pin of one of its registers, so that a port is timed against a neighbour on the same clock tree at each corner (25 blocks) | 24 of 25 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 54.7 ps (`gmd_linear_det.small`), least hold slack 3.9 ps (`gmd_inv_gnoise` at the slow corner, `gmd_sic_lane` at the fast corner). `gmd_min_tracker` passes at the second attempt with a 35 ps hold margin. `gmd_inv_pack`, which has no registers, keeps its port delays on the ideal edge and passes with its core spread to 2.5 %. `gmd_state_mem` passes with 23 GB of address space for the router's grid. `gmd_inv_single.small` stopped twice in detailed routing at the 12 GB address-space limit of one layout on the shared machine, so its current row is the older one of commit b03a46b, with the port delays on the ideal clock edge | all | `make pnr` |
+| every block of `PNR_BLOCKS` laid out from commit 59257f7 with its port delays referred to the clock pin of one of its registers, so that a port is timed against a neighbour on the same clock tree at each corner (25 blocks) | 25 of 25 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 54.7 ps (`gmd_linear_det.small`), least hold slack 3.9 ps (`gmd_inv_gnoise` at the slow corner, `gmd_sic_lane` at the fast corner). `gmd_min_tracker` passes at the second attempt with a 35 ps hold margin. `gmd_inv_pack`, which has no registers, keeps its port delays on the ideal edge and passes with its core spread to 2.5 %. `gmd_state_mem` passes with 23 GB of address space for the router's grid at its second attempt. `gmd_inv_single.small` passes at its third attempt under the same limit, after two under 12 GB stopped in detailed routing | all | `make pnr` |
 | clock arrival at the reference pin after clock tree synthesis, latest, in the 22 blocks with registers laid out first | 137.7 to 414.2 ps at the slow corner, 79.4 to 253.9 ps at the fast corner | reported only | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
@@ -246,7 +246,6 @@ Missed targets:
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
 - `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
-- `gmd_inv_single.small` has not been laid out with the port delays referred to a register clock pin. Both attempts from commit 59257f7 stopped in detailed routing when the router ran out of the 12 GB address space allowed to one layout on the shared machine (at 45 % and 55 % utilization, with 980.3 ps of setup and 35.0 ps of hold slack after global routing), so its current row, of commit b03a46b, times its ports against the ideal clock edge, which overstates its input setup slack by its clock insertion delay (`make pnr`, physical design notes, "Blocks").
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
