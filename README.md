@@ -253,7 +253,7 @@ Limitations:
 
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
-- `make pnr` lays out every unit of the large build whole except the linear detector, the SIC lane array, the inverter and the top level. The linear detector is laid out at the small build's size (`gmd_linear_det.small`) beside its soft-symbol unit whole, and the large build's `gmd_linear_det` (355,920 cells after `make synth-unit`) is not laid out. The SIC lane array is laid out as its coefficient tables and one lane, and the inverter unit by unit. Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. The inverter's own module around its units, the lane array's side memory and valid pipeline and the top level are not laid out. The physical design notes ("Blocks") give the current row of every block with its RTL commit and the rows that are older than their RTL.
+- `make pnr` lays out every unit of the large build whole except the linear detector, the SIC lane array, the inverter and the top level. The linear detector is laid out at the small build's size (`gmd_linear_det.small`) beside its soft-symbol unit whole, and the large build's `gmd_linear_det` (353,495 cells after `make synth-unit` on commit 777f9c3) is not laid out. The SIC lane array is laid out as its coefficient tables and one lane, and the inverter unit by unit. Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. The inverter's own module around its units, the lane array's side memory and valid pipeline and the top level are not laid out. The physical design notes ("Blocks") give the current row of every block with its RTL commit.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
 - Hold repair adds many buffers, almost all on short register-to-register paths against the 50 ps clock uncertainty: from 5,035 in `gmd_sic_lane` to 116,178 in `gmd_drsd_front` and 112,782 in `gmd_perm_chol` on commit 59257f7 (`make pnr`). `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - `make gate-top` needs about 19 GB of memory for the small build's netlist (18.9 GB peak while it compiles on commit ed790a4, where the simulation itself takes under 1 GB), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). `make gate-reset` and `make gate-top` have not run on the RTL with the zero G row flag of the linear detector (commit 777f9c3), whose streams without gain are tested at the top in simulation only.
