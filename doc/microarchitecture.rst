@@ -198,7 +198,8 @@ Whitening and normalization
 With W the diagonal of whitening factors w_k = sqrt(sigma_min^2 / sigma_k^2) and e the block exponent of the subcarrier, ingest delivers H_n = 2^e W H for the Gram array and H_n W for the inverter's delay line.
 The Gram array forms P = H_n^H H_n + lambda I with lambda = max(4^e sigma_min^2, REG_FLOOR).
 The inverter forms P^-1 and the stored MMSE weights G = 2^e P^-1 H_n^H W, so detection computes G y on the raw received vector.
-The regularization lambda is the noise variance of the scaled, whitened system, and the bias and SINR below use it.
+While the floor does not bind, lambda is the noise variance of the scaled, whitened system.
+The bias uses lambda, and the MMSE SINR uses each antenna's own variance through the filtered noise.
 
 State layout
 ------------

@@ -125,7 +125,7 @@ The LLR of the bit is
 with ls the packet's LLR scale (U4.4), round(v) = floor(v + 1/2) and sat clamping to [-127, 127].
 D is measured on the scaled system, whose noise variance is 4^e sigma_min^2.
 Dividing by lambda therefore gives the natural-log max-log LLR (D1 - D0) 4^-e / sigma_min^2 of the whitened system, and the factor 4^-e is contained in lambda rather than applied separately.
-When REG_FLOOR raises lambda, the MMSE path's SINR uses the same lambda as its noise variance, so both paths keep one LLR scale.
+When REG_FLOOR raises lambda, DRSD still divides by lambda, while the MMSE SINR uses the true filtered noise (Linear detector, SINR), so the MMSE LLRs are then the larger.
 The division is a multiply by the stored 1/lambda.
 
 A bit with an empty partition gets the full-scale LLR toward the partition that has candidates: +127 when only bit-0 candidates exist and -127 when only bit-1 candidates exist.
