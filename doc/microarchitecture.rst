@@ -231,7 +231,7 @@ The block of the j-th stream of a word starts at bit j B.
      - ``ufloat_t``, beta_k = 1 / mu_k with mu_k = 1 - lambda [P^-1]_kk
    * - ``noise``
      - 24 NUM_RX + 49 : 24 NUM_RX + 28
-     - ``ufloat_t``, N_k, the filtered noise of stream k in units of the normalized constellation
+     - ``ufloat_t``, N_k x 4^(b_e + 1), the filtered noise of stream k in units of the normalized constellation scaled by the exponent b_e of ``bias``
 
 The coupling terms c_kj = lambda [P^-1]_kj for k < j form the upper triangle of a Hermitian matrix, so stream k takes c_jk as conj(c_kj) for j < k.
 Each word carries a coupling block after its S/2 stream blocks, at bit S/2 x B (968 in the large build, 292 in the small one):

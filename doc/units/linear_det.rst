@@ -97,17 +97,24 @@ The state's mantissas are used as they are, with no check that ``bias`` is norma
 SINR
 ~~~~
 
-With (n_m, n_e) the ``noise`` of stream k, v_j the U2.14 soft variance, and T = sum over j != k of ((Re c_kj)^2 + (Im c_kj)^2) v_j, exact:
+With (n_m, n_e) the ``noise`` of stream k, which holds N_k x 4^(b_e + 1) (inverter section, "Coupling terms and filtered noise"), (b_m, b_e) its ``bias``, v_j the U2.14 soft variance, and T = sum over j != k of ((Re c_kj)^2 + (Im c_kj)^2) v_j, exact, the residual variance V_k has the value T x 2^(-34 - 2 c_sh) + N_k.
+The unit forms V'' = V_k x 4^(b_e + 1) on the scale of the stored noise, as the sum of two floating-point terms with 18-bit mantissas, each term of value t x 2^(E - 17):
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - value
-   * - residual variance, U2.48
-     - V = min(2^50 - 1, n_m x 2^(n_e + 33) + floor(T x 2^(14 - 2 c_sh)))
+   * - interference term, present when T > 0
+     - p_T = bitlen(T), t_T = floor(T x 2^(18 - p_T)) (an exact left shift when p_T <= 18), E_T = p_T + 2 b_e - 2 c_sh - 33
+   * - noise term, present when n_m > 0
+     - t_N = 4 n_m, E_N = n_e
+   * - alignment
+     - E = the larger exponent of the terms present, and each mantissa is floored to t x 2^(E_own - E), which is 0 when E - E_own >= 18
+   * - sum
+     - u = the sum of the aligned mantissas, in [2^17, 2^19)
    * - normalization
-     - p = bitlen(V), V_m = floor(V x 2^(16 - p)), in [2^15, 2^16)
+     - V_m = floor(u / 8) and E_V = E + 1 when u >= 2^18, otherwise V_m = floor(u / 4) and E_V = E, so V'' is about V_m x 2^(E_V - 15) with V_m in [2^15, 2^16)
    * - times beta squared
      - w = b_m^2 V_m, q = bitlen(w)
    * - reciprocal input
@@ -115,16 +122,17 @@ With (n_m, n_e) the ``noise`` of stream k, v_j the U2.14 soft variance, and T = 
    * - reciprocal
      - y = recip(x) of ``gmd_recip`` with ``IN_W`` = 30 and ``OUT_W`` = 20 (LDL^H core, "Reciprocals and U"), about 2^49 / x
    * - SINR
-     - mantissa floor(y / 16), exponent 94 - q - 2 b_e - p
+     - mantissa floor(y / 16), exponent 47 - q - E_V
 
-The exponent follows from beta_k^2 V_k = x 2^(q + 2 b_e + p - 124).
+The exponent follows from beta_k^2 V_k = b_m^2 V'' 2^-32 = x 2^(q + E_V - 77).
+The SINR therefore does not depend on the sizes of N_k and mu_k apart, only on the stored noise, which holds its range relative to mu_k^2.
 An exponent above 31 gives the largest ``ufloat_t`` and one below -32 gives zero, as in the post-processing.
 A stream whose G row in the state is zero (every mantissa of ``g``) has no gain, as from a zero channel column or an all-zero channel matrix.
 In exact arithmetic its mu_k, V_k and SINR are all zero, but lambda [P^-1]_kk can round to a little below 1 in the inverter, which leaves a large ``bias`` beside V = 0.
 Such a stream, and one with a zero ``bias`` mantissa, gets an SINR of zero, with or without priors, and x is formed as above.
-Otherwise V = 0 gives the largest ``ufloat_t``.
-A stream with gain reaches that only when its N_k falls below the ``ufloat_t`` range in the inverter and T is zero.
-n_e is at most -2 in any state the inverter writes, since N_k <= 1/4, so the noise term needs no more than 50 bits.
+Otherwise, with no term present (V'' = 0), the SINR is the largest ``ufloat_t``.
+A stream with gain reaches that only when T is zero and its stored noise is 0, which the inverter writes only where beta_k^2 N_k < 2^-32, so its true SINR is then above the largest ``ufloat_t``.
+Elsewhere the SINR is mu_k^2 / V_k up to the stored formats wherever it lies within the ``ufloat_t`` range, at any REG_FLOOR, except where the inverter clamped the stored noise to its largest value: there the true SINR is at most 2^-30, and the SINR reads no more than about 2^-30.
 
 Sideband
 ~~~~~~~~
@@ -174,7 +182,7 @@ Implementation notes
 * The soft symbols appear in cycle t + ``SOFT_LATENCY`` for a half 0 on ``det`` in cycle t, which is the cycle in which half 0 reaches the products. Half 0 therefore takes them from the port and half 1 from a copy held one cycle.
 * A term with j < k uses the stored c_jk and flips the signs of the cross products in the complex add, so conj(c_jk) is never formed and a mantissa of -512 needs no extra bit.
 * The sums over antennas and over the other streams are eight terms wide with zero padding in every build, so the latency does not depend on the build.
-* The noise term clamps its shift at 50, and both it and the shifted T clamp at 2^50 before the sum, which keeps min(2^50 - 1, ...) exact with a 52-bit adder.
+* The alignment compares E_T with E_N, and a missing term takes no part, so V'' needs no fixed-point range. E_T needs b_e two stages before the bias product, so the block takes the exponent of ``bias`` from the unit's delay line at an earlier stage as well.
 * Besides the multipliers listed above, the SINR uses S real multipliers for b_m^2 and S for b_m^2 V_m, and each of the S reciprocals has two Newton-Raphson steps with two multipliers each.
 * The flag of a zero G row is formed from the lane's mantissas in the input stage and enters the bias delay line beside ``bias``, one bit per lane. It joins the zero flag of the bias mantissa at stage 27.
 
@@ -230,15 +238,15 @@ The columns give what each stage holds on the estimate path, on the SINR path an
      - soft symbols read
    * - 18 to 21
      - complex add, then three sum levels, C at 21
-     - three sum levels, T at 20, shifted T and the noise term at 21
+     - three sum levels, T at 20, p_T at 21
      -
    * - 22, 23
      - rounding, rnd(C) at 23
-     - V at 22, p at 23
+     - t_T and E_T at 22, aligned mantissas at 23
      -
    * - 24
      - z
-     - V_m and b_m^2
+     - V_m, E_V and b_m^2
      -
    * - 25
      - P
@@ -268,7 +276,7 @@ SINR block
 
 ``gmd_lindet_sinr`` holds the SINR column of the stage table above from the first sum level on, with the noise delay line, the reciprocals and the register of ``est.sinr``.
 The variance products stay in the unit's product stage beside the cancellation products, so the latest path of the unit (above) does not cross into the block.
-The bias runs through the unit's delay line, which the estimate uses as well, and the block takes it at two stages instead of keeping a copy.
+The bias runs through the unit's delay line, which the estimate uses as well, and the block takes it at three stages instead of keeping a copy.
 The zero G row flag comes with it at the later stage.
 Its parameters are ``NUM_STREAMS``, ``PROD_W`` (the product width, 36), ``NOISE_LEAD`` (16) and ``LATENCY`` (23, from the products to ``out_sinr``), and it fails elaboration when its stage count does not match ``LATENCY``.
 
@@ -287,12 +295,15 @@ Its parameters are ``NUM_STREAMS``, ``PROD_W`` (the product width, 36), ``NOISE_
    * - ``in_sh``
      - 20
      - c_sh of the vector
+   * - ``in_bias_exp``
+     - 21
+     - exponent of ``bias`` of every lane, for E_T
    * - ``in_bias``
      - 23
      - ``bias`` of every lane, for b_m^2
    * - ``in_bias_late``
      - 25
-     - the same ``bias``, for the exponent and the zero flag
+     - the same ``bias``, for the zero flag
    * - ``in_row_zero``
      - 25
      - lanes whose G row is zero, for the zero flag
