@@ -87,10 +87,12 @@ SETTINGS = (
     Setting("REG_FLOOR 2^-10 at the noise floor", 0x00100000, 0, 0, (4, 16, 64, 100)),
     Setting("REG_FLOOR 2^-5, not far above the noise", 0x02000000, 0x40000, 0x40000,
             (0.25, 1, 4, 16, 100)),
-    Setting("REG_FLOOR 0.25", 0x10000000, 0x2000, 0x2000, (0.25, 1, 4, 16, 100)),
-    Setting("REG_FLOOR 1.0", 0x40000000, 0x2000, 0x3000, (0.25, 1, 4, 16, 64)),
+    Setting("REG_FLOOR 0.25", 0x10000000, 0x2000, 0x2000, (1, 4, 16, 64, 100)),
+    Setting("REG_FLOOR 1.0 at 2^16 times the noise", 0x40000000, 0x10000, 0x10000,
+            (0.25, 0.5, 1, 2, 4)),
+    Setting("REG_FLOOR 1.0", 0x40000000, 0x2000, 0x3000, (2, 4, 8, 16, 64)),
     Setting("REG_FLOOR 2.0", 0x80000000, 0x4000, 0x4000, (1, 4, 16, 64, 100)),
-    Setting("REG_FLOOR just under 4", 0xFFFFFFFF, 0x8000, 0x8000, (0.25, 1, 4, 16, 100)),
+    Setting("REG_FLOOR just under 4", 0xFFFFFFFF, 0x8000, 0x8000, (2, 4, 16, 32, 100)),
     Setting("REG_FLOOR 2^-20, not binding", 0x00000400, 0x400000, 0x400000,
             (0.25, 1, 4, 16, 100)),
 )
@@ -380,7 +382,7 @@ class Tally:
         reference = float_mmse(packet)
         ranges = bit_ranges(packet)
         row = self.rows.setdefault(label, {"checked": 0, "out": 0, "tight": 0, "open": 0,
-                                           "widths": []})
+                                           "worst": 0.0, "widths": []})
         scale = packet.llr_scale / 2.0**formats.LLR_SCALE_FRAC
         pass_kind = "repass" if packet.repass else "first pass" if packet.prior else "plain"
         for sym in range(packet.num_sym):
@@ -405,6 +407,7 @@ class Tally:
                         deviation = abs(value - np.clip(exact[bit], -formats.LLR_MAX,
                                                         formats.LLR_MAX))
                         self.deviations.append((deviation, place))
+                        row["worst"] = max(row["worst"], deviation)
                         if out[bit] and len(self.examples) < MAX_EXAMPLES:
                             self.examples.append(place)
 
@@ -430,7 +433,8 @@ class Tally:
         for label, row in self.rows.items():
             log.info(f"RESULT: {name}: {label}: {row['out']} of {row['checked']} out of band, "
                      f"{row['tight']} tight, {row['open']} open, median band "
-                     f"{np.median(row['widths']):.0f} steps")
+                     f"{np.median(row['widths']):.0f} steps, largest deviation "
+                     f"{row['worst']:.2f}")
         for deviation, place in sorted(self.deviations, key=lambda item: -item[0])[:MAX_EXAMPLES]:
             log.info(f"RESULT: {name} worst: {deviation:.2f} from float64 at {place}")
         for place in self.examples:
