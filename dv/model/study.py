@@ -163,7 +163,7 @@ def field_errors(channel, snr_db, num_sc=NUM_SC):
     return {
         "sinr": np.abs(ufloat_value(sinr[0, ..., 0], sinr[0, ..., 1]) / exact["sinr"] - 1).max(),
         "bias": np.abs(ufloat_value(fields["bias"][..., 0], fields["bias"][..., 1]) * exact["mu"] - 1).max(),
-        "noise": np.abs(ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1]) / noise - 1).max(),
+        "noise": np.abs(inverter.noise_value(fields["noise"], fields["bias"]) / noise - 1).max(),
         "coupling_steps": (np.abs(coupling - exact_coupling) / step).max(),
     }
 

@@ -169,7 +169,7 @@ def test_noise_tracks_float_filtered_noise(size, channel, snr_db, options):
     pre = preprocess(desc, noise_port, link.h_port, build)
     streams = desc.num_streams
     fields = unpack_states(pre.words, build)
-    noise = ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1])[:, :streams]
+    noise = inverter.noise_value(fields["noise"], fields["bias"])[:, :streams]
     if scale == 0.0:
         assert np.all(pre.ingest["noise_var"][:, :desc.num_rx] == ingest.NOISE_FLOOR)
         assert np.all(pre.ingest["lambda"] == REG_FLOOR_RESET)

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from gmd_model import channels, linear_det, packet, priors, soft_sym, theory
+from gmd_model import channels, inverter, linear_det, packet, priors, soft_sym, theory
 from gmd_model.descriptor import LARGE, PROOF, SMALL, Descriptor, descriptor_error
 from gmd_model.formats import ufloat_unpack, ufloat_value
 
@@ -125,7 +125,7 @@ def test_coupling_terms_and_noise_track_float(build, streams, rho, snr_db, sprea
     assert np.all(largest[fields["c_sh"] == 0] >= 255)
 
     # N_k follows the inverse error of the rows it is taken from
-    noise = ufloat_value(fields["noise"][..., 0], fields["noise"][..., 1])[:, :streams]
+    noise = inverter.noise_value(fields["noise"], fields["bias"])[:, :streams]
     exact_noise = (np.abs(exact["g"]) ** 2 * link.noise_quantized()).sum(axis=-1)
     bound = NOISE_BOUND[0] + NOISE_BOUND[1] * np.linalg.cond(p)[:, None]
     assert np.all(np.abs(noise / exact_noise - 1) <= bound)
@@ -140,12 +140,34 @@ def test_noise_field_rounding():
     assert noise_float((1 << 80) - 1, -80) == (1 << 15, -0)
     assert noise_float(3 << 60, -80) == (3 << 14, -19)
     assert noise_float(1 << 48, -80) == (1 << 15, -32)
-    assert noise_float((1 << 48) - 1, -80) == (1 << 15, -32)  # rounds up into range
-    assert noise_float(1 << 47, -80) == (0, 0)
+    assert noise_float((1 << 48) - 1, -80) == (1 << 15, -32)  # rounds up
     assert noise_float((1 << 60) - 1, -80) == (1 << 15, -20)  # the mantissa rounds up to 2^16
     assert noise_float(5, -2) == (5 << 13, 0)
-    assert noise_float(5, 29) == (5 << 13, 31)
-    assert noise_float(5, 30) == ((1 << 16) - 1, 31)
+
+    # no clamp before the bias scale
+    assert noise_float(1 << 47, -80) == (1 << 15, -33)
+    assert noise_float(5, 30) == (5 << 13, 32)
+    assert noise_float(1, -2048) == (1 << 15, -2048)
+    assert noise_float(1, 2047) == (1 << 15, 2047)
+    with pytest.raises(ValueError):
+        noise_float(1, 2048)
+
+
+def test_stored_noise_scale_and_clamps():
+    from gmd_model.inverter import UFLOAT_MAX, stored_noise
+
+    assert stored_noise(40000, -20, 3) == (40000, -12)
+    assert stored_noise(40000, -20, -1) == (40000, -20)
+    assert stored_noise(1 << 15, -40, 3) == (1 << 15, -32)
+    assert stored_noise(1 << 15, -40, 2) == (0, 0)
+    assert stored_noise(65535, 1, 15) == (65535, 31)
+    assert stored_noise(1 << 15, 2, 15) == UFLOAT_MAX
+    assert stored_noise(1 << 15, 200, -31) == UFLOAT_MAX
+    assert stored_noise(1 << 15, -200, 31) == (0, 0)
+
+    # zero stays zero whatever the bias
+    assert stored_noise(0, 0, 31) == (0, 0)
+    assert stored_noise(0, 0, -32) == (0, 0)
 
 
 def test_row_norm_rounding():

@@ -113,13 +113,13 @@ def test_linear_det_matches_float():
 def test_linear_det_vector_zero_bias_stream():
     entry = state.SubcarrierState(
         streams=[state.StreamState(g=[(1024, 0)] * 8, g_exp=0, bias=ufloat_pack(32768, 0),
-                                   noise=ufloat_pack(32768, -3)) for _ in range(4)]
+                                   noise=ufloat_pack(32768, -1)) for _ in range(4)]
         + [state.StreamState(g=[(0, 0)] * 8) for _ in range(4)],
         order=list(range(8)), ill=1)
     words = state.pack_words(entry, 8, 8)
     y = np.array([[1024, -512]] * 8)
     est, sinr, ill = linear_det.linear_det_vector(words, y, 8, 8)
-    # sum over 8 antennas of 0.5 x y, bias 1, noise 1/8 alone
+    # sum over 8 antennas of 0.5 x y, bias 1, N_k = 1/8 alone (stored as 1/2)
     assert est[0].tolist() == [2048, -1024]
     assert np.all(est[4:] == 0) and ill == 1
     # beta^2 V is exactly 1/8, where the reciprocal saturates just below 2^20
@@ -149,50 +149,58 @@ def test_vector_sinr_matches_float():
     rng = generator("linear det sinr")
     count = 3000
     noise_mant = rng.integers(1 << 15, 1 << 16, (count, 8))
-    noise_exp = rng.integers(-30, -1, (count, 8))
+    noise_exp = rng.integers(-32, 32, (count, 8))
     bias_mant = rng.integers(1 << 15, 1 << 16, (count, 8))
-    bias_exp = rng.integers(0, 4, (count, 8))
+    bias_exp = rng.integers(-4, 24, (count, 8))
     coupling = rng.integers(-512, 512, (count, 8, 8, 2)) * (1 - np.eye(8, dtype=np.int64))[..., None]
     c_sh = rng.integers(0, 16, count)
     variance = rng.integers(0, 1 << 16, (count, 8))
     g = np.ones((count, 8, 8, 2), dtype=np.int64)
     mant, exp = linear_det.vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance)
+
+    # the stored noise is N_k x 4^(b_e + 1)
     power = ((coupling[..., 0] ** 2 + coupling[..., 1] ** 2) * np.exp2(-20.0 - 2 * c_sh)[:, None, None])
-    residual = noise_mant * np.exp2(noise_exp - 15.0) + (power * variance[:, None, :] / 2**14).sum(axis=-1)
+    noise = noise_mant * np.exp2(noise_exp - 17.0 - 2 * bias_exp)
+    interference = (power * variance[:, None, :] / 2**14).sum(axis=-1)
     beta = bias_mant * np.exp2(bias_exp - 15.0)
-    # V saturates just below 4.0, its U2.48 range
-    exact = 1.0 / (beta**2 * np.minimum(residual, 4.0))
+    exact = 1.0 / (beta**2 * (noise + interference))
     inside = (exact < 2.0**31) & (exact > 2.0**-32)
-    assert inside.mean() > 0.9 and (residual > 4.0).any()
+    assert inside.mean() > 0.5
+    ratio = noise[inside] / interference[inside]
+    assert (ratio > 2.0**18).any() and (ratio < 2.0**-18).any() and ((ratio > 0.5) & (ratio < 2)).any()
     value = ufloat_value(mant, exp)
     assert np.abs(value[inside] / exact[inside] - 1).max() < 2.0**-13
     assert np.all((mant[inside] >= 1 << 15) & (mant[inside] < 1 << 16))
+    assert np.all(value[exact >= 2.0**32] == ufloat_value(65535, 31)) and np.all(mant[exact < 2.0**-33] == 0)
 
 
 def test_vector_sinr_limits():
-    zero_pairs = np.zeros((4, 2, 2, 2), dtype=np.int64)
+    pairs = np.zeros((4, 2, 2, 2), dtype=np.int64)
+    pairs[3, 0, 1] = pairs[3, 1, 0] = (-512, 511)
     variance = np.full((4, 2), 1 << 14)
     g = np.zeros((4, 2, 3, 2), dtype=np.int64)
     g[..., 2, 1] = -1
-    noise_mant = np.array([[0, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 0]])
-    noise_exp = np.array([[0, 31], [-32, -32], [-2, -2], [0, 0]])
+    noise_mant = np.array([[0, 65535], [1 << 15, 1 << 15], [1 << 15, 1 << 15], [1 << 15, 0]])
+    noise_exp = np.array([[0, 31], [-32, 10], [-2, -2], [0, 0]])
     bias_mant = np.array([[1 << 15, 1 << 15], [1 << 15, 1 << 15], [0, 1 << 15], [1 << 15, 0]])
-    bias_exp = np.array([[0, 31], [0, 0], [0, 0], [0, 0]])
-    mant, exp = linear_det.vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, zero_pairs,
+    bias_exp = np.array([[0, 0], [0, 31], [0, 0], [31, 0]])
+    mant, exp = linear_det.vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, pairs,
                                        np.zeros(4, dtype=np.int64), variance)
     assert (mant[0, 0], exp[0, 0]) == (65535, 31)  # V = 0
-    assert (mant[0, 1], exp[0, 1]) == (0, 0)  # far below the range
-    assert (mant[1, 0], exp[1, 0]) == (65535, 31)  # 2^32, above the range
+    assert ufloat_value(mant[0, 1], exp[0, 1]) == pytest.approx(2.0**-30, rel=2.0**-14)  # largest stored noise
+    assert (mant[1, 0], exp[1, 0]) == (65535, 31)  # 2^34, above the range
+    assert ufloat_value(mant[1, 1], exp[1, 1]) == pytest.approx(2.0**-8, rel=2.0**-14)  # N_k = 2^-54 at beta = 2^31
     assert (mant[2, 0], exp[2, 0]) == (0, 0)  # zero bias
-    assert (mant[3, 1], exp[3, 1]) == (0, 0)  # zero bias with V = 0
-    assert ufloat_value(mant[2, 1], exp[2, 1]) == pytest.approx(4.0, rel=2.0**-14)
+    assert (mant[3, 0], exp[3, 0]) == (0, 0)  # far below the range
+    assert (mant[3, 1], exp[3, 1]) == (0, 0)  # zero bias
+    assert ufloat_value(mant[2, 1], exp[2, 1]) == pytest.approx(16.0, rel=2.0**-14)
 
 
 def test_vector_sinr_of_a_zero_g_row():
     # lanes 0 to 2 have V = 0 at the largest, a large and a unit bias, lane 3 a zero bias,
     # and lanes 4 and 5 have V > 0 from the noise and from a coupling term
     noise_mant = np.array([0, 0, 0, 0, 1 << 15, 0])
-    noise_exp = np.array([0, 0, 0, 0, -2, 0])
+    noise_exp = np.array([0, 0, 0, 0, 0, 0])
     bias_mant = np.array([65535, 40000, 1 << 15, 0, 1 << 15, 1 << 15])
     bias_exp = np.array([31, 20, 0, 0, 0, 0])
     variance = np.full((2, 6), 1 << 14)

@@ -2,7 +2,7 @@ import numpy as np
 
 from . import blockfloat as bf
 from . import inv_post, ldl, state
-from .formats import CPL_W, FEXP_W, FMANT_W, G_EXP_W, G_MANT_W, P_FRAC, saturate, ufloat_pack
+from .formats import CPL_W, FEXP_W, FMANT_W, G_EXP_W, G_MANT_W, P_FRAC, saturate, ufloat_pack, ufloat_unpack
 
 BLOCK = 4
 Q_SHIFT = 7  # Q1.15 to a mantissa with 22 fraction bits
@@ -165,6 +165,7 @@ def subcarrier_flags(inv, p, lam, num_streams, ill_shift):
 # COUPLING TERMS AND FILTERED NOISE
 CPL_SH_MAX = 15
 NORM_MANT_W = 16  # |q| <= 2^16
+GNOISE_EXP_W = 12
 UFLOAT_MAX = ((1 << FMANT_W) - 1, (1 << (FEXP_W - 1)) - 1)
 
 
@@ -203,7 +204,7 @@ def stored_component(value, x, c_sh):
 
 
 def noise_float(n, weight):
-    """N_k = n x 2^weight as a ufloat_t (mant, exp), n a non-negative Python int."""
+    """N_k = n x 2^weight as a mantissa and a gnoise_t exponent, unclamped, n a non-negative Python int."""
     if n <= 0:
         return 0, 0
     b = n.bit_length()
@@ -211,11 +212,29 @@ def noise_float(n, weight):
     exp = b + weight - 1
     if mant == 1 << FMANT_W:
         mant, exp = 1 << (FMANT_W - 1), exp + 1
+    if not -(1 << (GNOISE_EXP_W - 1)) <= exp < 1 << (GNOISE_EXP_W - 1):
+        raise ValueError(f"filtered noise exponent {exp} outside gnoise_t")
+    return mant, exp
+
+
+def stored_noise(mant, exp, bias_exp):
+    """The state's noise N_k x 4^(b_e + 1) as a ufloat_t (mant, exp), from noise_float() and b_e."""
+    # A zero N_k is stored as zero. Scaling its exponent would clamp it to the largest value at b_e >= 15.
+    if mant == 0:
+        return 0, 0
+    exp += 2 * bias_exp + 2
     if exp < -(1 << (FEXP_W - 1)):
         return 0, 0
     if exp > UFLOAT_MAX[1]:
         return UFLOAT_MAX
     return mant, exp
+
+
+def noise_value(noise, bias):
+    """N_k in float from the state's noise and bias fields, (..., 2) (mant, exp) arrays."""
+    noise = np.asarray(noise, dtype=np.int64)
+    bias_exp = np.asarray(bias, dtype=np.int64)[..., 1]
+    return noise[..., 0] * np.exp2(noise[..., 1] - 15.0 - 2.0 * bias_exp - 2.0)
 
 
 def row_norm(aligned, x, p, e, variance):
@@ -238,19 +257,20 @@ def row_norm(aligned, x, p, e, variance):
     return n, 2 * int(x) + 2 * int(p) + 2 * int(e) - 108
 
 
-def filtered_noise(inv, e, variance, num_streams, num_streams_build):
-    """N_k patterns (n, S) from G's rows before their rounding and the rows' variances (n, NUM_RX)."""
+def filtered_noise(inv, e, variance, num_streams):
+    """N_k of every used stream as noise_float() pairs, int64 (n, S, 2), from G's rows before their
+    rounding and the rows' variances (n, NUM_RX)."""
     aligned, x, p = inv["trace"]["g_aligned"]
-    count, _, rx_padded, _ = aligned.shape
+    count, streams, rx_padded, _ = aligned.shape
     variance = np.asarray(variance, dtype=np.int64).reshape(count, -1)
     padded = np.zeros((count, rx_padded), dtype=np.int64)
     padded[:, :variance.shape[-1]] = variance
     e = np.broadcast_to(np.asarray(e, dtype=np.int64), (count,))
-    noise = np.zeros((count, num_streams_build), dtype=np.int64)
+    noise = np.zeros((count, streams, 2), dtype=np.int64)
     for sc in range(count):
         for k in range(num_streams):
             n, weight = row_norm(aligned[sc, k], x[sc, k], p[sc, k], e[sc], padded[sc])
-            noise[sc, k] = ufloat_pack(*noise_float(n, weight))
+            noise[sc, k] = noise_float(n, weight)
     return noise
 
 
@@ -284,16 +304,18 @@ def state_words(p, h_fold, e, lam, variance, num_streams, ill_shift, num_rx_buil
     inv = invert(p, h_fold, e, lam, num_streams, num_rx_build, num_streams_build)
     post = subcarrier_flags(inv, p, lam, num_streams, ill_shift)
     inv["c_sh"], inv["coupling"] = coupling_terms(inv, lam, num_streams)
-    inv["noise"] = filtered_noise(inv, e, variance, num_streams, num_streams_build)
+    inv["noise"] = filtered_noise(inv, e, variance, num_streams)
     words = []
     for sc in range(inv["g"].shape[0]):
         streams = []
         for k in range(num_streams_build):
             used = k < num_streams
             g = [tuple(int(v) for v in inv["g"][sc, k, j]) if used else (0, 0) for j in range(num_rx_build)]
+            bias = int(post["bias"][sc, k]) if used else 0
+            mant, exp = (int(v) for v in inv["noise"][sc, k])
+            noise = stored_noise(mant, exp, ufloat_unpack(bias)[1]) if used else (0, 0)
             streams.append(state.StreamState(g=g, g_exp=int(inv["g_exp"][sc, k]) if used else 0,
-                                             bias=int(post["bias"][sc, k]) if used else 0,
-                                             noise=int(inv["noise"][sc, k])))
+                                             bias=bias, noise=ufloat_pack(*noise)))
         entry = state.SubcarrierState(streams=streams, order=[int(v) for v in post["order"][sc]],
                                       ill=int(inv["ill"][sc]), c_sh=int(inv["c_sh"][sc]),
                                       coupling=inv["coupling"][sc])

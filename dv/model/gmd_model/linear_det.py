@@ -8,8 +8,7 @@ from .recip import recip_array
 
 S_W = 24  # biased estimate, Q5.19
 LATENCY = 40
-V_W = 50  # residual variance, U2.48
-V_FRAC = 48
+TERM_W = 18  # mantissas of the two terms of V''
 RECIP_IN_W = 30
 RECIP_OUT_W = 20
 EXP_MIN = -(1 << (FEXP_W - 1))
@@ -62,35 +61,50 @@ def linear_det(g, g_exp, bias_mant, bias_exp, y, coupling=None, c_sh=0, xbar=Non
     return unbias(z, bias_mant, bias_exp), z
 
 
-def interference(coupling, c_sh, variance):
-    """floor(T x 2^(14 - 2 c_sh)) with T = sum over j != k of |c_kj|^2 v_j, U2.48 (..., S)."""
+def interference(coupling, variance):
+    """T = sum over j != k of |c_kj|^2 v_j, exact (..., S)."""
     coupling = np.asarray(coupling, dtype=np.int64)
     power = coupling[..., 0] ** 2 + coupling[..., 1] ** 2
-    total = (power * np.asarray(variance, dtype=np.int64)[..., None, :]).sum(axis=-1)
-    return shift_floor(total, 2 * np.asarray(c_sh, dtype=np.int64)[..., None] - 14)
+    return (power * np.asarray(variance, dtype=np.int64)[..., None, :]).sum(axis=-1)
 
 
-def noise_term(noise_mant, noise_exp):
-    """n_m x 2^(n_e + 33), cut at 2^50 where it would only saturate V."""
+def residual_variance(noise_mant, noise_exp, bias_exp, coupling, c_sh, variance):
+    """V'' = V_k x 4^(b_e + 1) as (V_m, E_V), about V_m x 2^(E_V - 15), and whether any term is present."""
     noise_mant = np.asarray(noise_mant, dtype=np.int64)
-    shift = np.asarray(noise_exp, dtype=np.int64) + V_FRAC - 15
-    over = (noise_mant > 0) & (bitlen(noise_mant) + shift > V_W)
-    value = shift_floor(noise_mant, -np.clip(shift, -63, V_W))
-    return np.where(over, 1 << V_W, value)
+    noise_exp = np.asarray(noise_exp, dtype=np.int64)
+    bias_exp = np.asarray(bias_exp, dtype=np.int64)
+
+    # interference term
+    t = interference(coupling, variance)
+    has_t = t > 0
+    p_t = bitlen(t)
+    mant_t = shift_floor(t, p_t - TERM_W)
+    exp_t = p_t + 2 * bias_exp - 2 * np.asarray(c_sh, dtype=np.int64)[..., None] - 33
+
+    # noise term
+    has_n = noise_mant > 0
+    mant_n = 4 * noise_mant
+
+    # alignment and sum
+    exp = np.where(has_t & has_n, np.maximum(exp_t, noise_exp), np.where(has_t, exp_t, noise_exp))
+    u = (np.where(has_t, mant_t >> np.clip(exp - exp_t, 0, TERM_W), 0)
+         + np.where(has_n, mant_n >> np.clip(exp - noise_exp, 0, TERM_W), 0))
+
+    # normalization
+    wide = u >= 1 << TERM_W
+    v_m = np.where(wide, u >> 3, u >> 2)
+    return v_m, np.where(wide, exp + 1, exp), has_t | has_n
 
 
 def vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, variance):
     """Per-vector SINR 1 / (beta_k^2 V_k) as ufloat_t (mant, exp), int64 arrays (..., S).
 
-    g: int64 (..., S, rx, 2) G row mantissas, which only tell whether the stream has gain.
+    noise holds N_k x 4^(b_e + 1) as the inverter stores it. g: int64 (..., S, rx, 2) G row
+    mantissas, which only tell whether the stream has gain.
     """
     bias_mant = np.asarray(bias_mant, dtype=np.int64)
     bias_exp = np.asarray(bias_exp, dtype=np.int64)
-
-    # residual variance
-    v = np.minimum((1 << V_W) - 1, noise_term(noise_mant, noise_exp) + interference(coupling, c_sh, variance))
-    p = bitlen(v)
-    v_m = shift_floor(v, p - 16)
+    v_m, v_exp, present = residual_variance(noise_mant, noise_exp, bias_exp, coupling, c_sh, variance)
 
     # times beta squared
     w = bias_mant * bias_mant * v_m
@@ -100,10 +114,10 @@ def vector_sinr(g, noise_mant, noise_exp, bias_mant, bias_exp, coupling, c_sh, v
     # reciprocal
     y = recip_array(x, RECIP_IN_W, RECIP_OUT_W)
     mant = y >> 4
-    exp = 94 - q - 2 * bias_exp - p
+    exp = 47 - q - v_exp
 
     # limits
-    high = (v == 0) | (exp > EXP_MAX)
+    high = ~present | (exp > EXP_MAX)
     mant = np.where(high, MANT_MAX, np.where(exp < EXP_MIN, 0, mant))
     exp = np.where(high, EXP_MAX, np.where(exp < EXP_MIN, 0, exp))
 
