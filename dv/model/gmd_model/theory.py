@@ -12,26 +12,35 @@ def whiten(h, noise_var):
     return h * weights[:, None], weights, sigma2
 
 
-def mmse(h, noise_var):
+def mmse(h, noise_var, lam=None):
     """Float64 MMSE of every subcarrier of h, shape (..., rx, streams).
 
     Returns G (on the raw received vector), diag(P^-1), the bias mu and the post-detection
     SINR, with lambda = sigma^2 of the whitened system, and which streams have gain.
+    lam (...) replaces that lambda, as where REG_FLOOR binds, and the SINR is then mu^2 over
+    the filtered noise of every antenna plus the interference lambda [P^-1]_kj leaves.
     """
     h_white, weights, sigma2 = whiten(h, noise_var)
     streams = h.shape[-1]
-    gram = np.conj(np.swapaxes(h_white, -1, -2)) @ h_white + sigma2 * np.eye(streams)
+    lam_matrix = sigma2 if lam is None else np.asarray(lam, dtype=np.float64)[..., None, None]
+    gram = np.conj(np.swapaxes(h_white, -1, -2)) @ h_white + lam_matrix * np.eye(streams)
     p_inv = np.linalg.inv(gram)
     g = p_inv @ np.conj(np.swapaxes(h_white, -1, -2)) * weights
     p_inv_diag = np.real(np.diagonal(p_inv, axis1=-2, axis2=-1))
+    lam_diag = sigma2 if lam is None else lam_matrix[..., 0]
 
     # A zero column has mu = [P^-1 H^H H]_kk = 0 exactly, where 1 - lambda [P^-1]_kk only rounds
     # near it, so such a stream gets mu and SINR of zero.
     gain = np.any(h_white != 0, axis=-2)
-    mu = np.where(gain, 1.0 - sigma2 * p_inv_diag, 0.0)
-    sinr = np.where(gain, 1.0 / (sigma2 * p_inv_diag) - 1.0, 0.0)
+    mu = np.where(gain, 1.0 - lam_diag * p_inv_diag, 0.0)
+    if lam is None:
+        sinr = np.where(gain, 1.0 / (sigma2 * p_inv_diag) - 1.0, 0.0)
+    else:
+        noise = (np.abs(g) ** 2 * np.asarray(noise_var, dtype=np.float64)).sum(axis=-1)
+        interference = (np.abs(lam_matrix * p_inv * (1.0 - np.eye(streams))) ** 2).sum(axis=-1)
+        sinr = divide_with_gain(mu**2, noise + interference, gain)
     return {"g": g, "p_inv": p_inv, "p_inv_diag": p_inv_diag, "mu": mu, "sinr": sinr,
-            "sigma2": sigma2, "gain": gain}
+            "sigma2": sigma2, "lambda": lam_diag, "gain": gain}
 
 
 def divide_with_gain(numerator, denominator, gain):
@@ -51,7 +60,7 @@ def unbiased_estimates(h, y, noise_var):
     return divide_with_gain(biased, result["mu"], result["gain"]), result["sinr"]
 
 
-def mmse_with_priors(h, y, noise_var, priors, qam, llr_scale, coupling_format=None):
+def mmse_with_priors(h, y, noise_var, priors, qam, llr_scale, coupling_format=None, lam=None):
     """Float64 MMSE with soft interference cancellation from priors, per vector.
 
     h (sc, rx, S), y (sym, sc, rx) and noise_var (rx,) are the quantized port values, priors
@@ -59,12 +68,14 @@ def mmse_with_priors(h, y, noise_var, priors, qam, llr_scale, coupling_format=No
     every stream and llr_scale the pass's U4.4 scale. The first-pass filter G and
     c_kj = lambda [P^-1]_kj cancel x_bar_j of every other stream, and the SINR of the unbiased
     estimate counts the filtered noise and the residual of each x_j - x_bar_j at variance v_j.
-    coupling_format, if given, maps the coupling matrices (sc, S, S) to the values used.
+    coupling_format, if given, maps the coupling matrices (sc, S, S) to the values used, and
+    lam (sc,) is the regularization of mmse().
     Returns the unbiased estimates (sym, sc, S) and their SINR (sym, sc, S).
     """
-    result = mmse(h, noise_var)
+    result = mmse(h, noise_var, lam)
     streams = h.shape[-1]
-    coupling = result["sigma2"] * result["p_inv"] * (1.0 - np.eye(streams))
+    lam_matrix = result["sigma2"] if lam is None else result["lambda"][..., None]
+    coupling = lam_matrix * result["p_inv"] * (1.0 - np.eye(streams))
     if coupling_format is not None:
         coupling = coupling_format(coupling)
     noise = (np.abs(result["g"]) ** 2 * np.asarray(noise_var, dtype=np.float64)).sum(axis=-1)
