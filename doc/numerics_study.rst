@@ -288,7 +288,7 @@ Stored fields
 -------------
 
 The ``bias`` field scales the estimates of a whole subcarrier, and without priors the per-vector SINR is the same for every vector of a subcarrier, so we compare both with the float64 1 / mu_k and SINR_k of every subcarrier.
-We also compare the ``noise`` field with the float64 filtered noise N_k = sum over antennas of \|G_kr\|^2 sigma_r^2, and the coupling terms with lambda [P^-1]_kj in steps of their stored format, 2^(-10 - c_sh).
+We also compare the N_k that the ``noise`` field holds (as N_k x 4^(b_e + 1), with b_e the exponent of ``bias``) with the float64 filtered noise N_k = sum over antennas of \|G_kr\|^2 sigma_r^2, and the coupling terms with lambda [P^-1]_kj in steps of their stored format, 2^(-10 - c_sh).
 There is no target for them.
 The figures are the largest relative errors (largest errors in steps for the coupling terms) over the 8 streams and 250 channels of each 8x8 point, with one symbol per packet, so the port scale differs slightly from the tables above.
 They come from ``python3 dv/model/study.py fields``.
