@@ -28,7 +28,7 @@ Levels
      - the reset value of ``ILL_SHIFT`` against the corner channels and the i.i.d. grid at 10 and 35 dB, the flag against float64 P_kk [P^-1]_kk on the corners and the accuracy grid at every value, MMSE and DRSD flags alike where the DRSD floor does not bind, see the numerics study
    * - weak streams
      - ``dv/model/test_weak_stream.py``
-     - a stream with gain far below the regularization floor, against float64 MMSE at lambda = ``REG_FLOOR`` with each antenna's own noise: the reported two-stream packet (``REG_FLOOR`` 1.0, noise 2^-19, weak SINR 4) in both builds, and a weak stream at SINR 1/4 to 100 beside strong streams on other antennas, QPSK and 16-QAM, ``REG_FLOOR`` 2^-12 to 4 - 2^-30 and noise 2^-28, 2^-19 and 2^-14, orthogonal and coupled, without priors, with random priors and with saturated priors on the strong streams. Every weak-stream LLR must lie within 1.5 + \|LLR\| / 16 of float64, and no vector may give the weak stream an SINR of zero or the largest value or set ``ill``. 20 of the 28 sweep settings are known failures: every setting at noise 2^-28, where the weak column is below the step of P's 24-bit blocks, ``REG_FLOOR`` 1 and 4 - 2^-30 at noise 2^-19, where mu_k is a few steps of lambda [P^-1]_kk, and 8 coupled settings, where the weak stream's coupling terms fall below the 10-bit step that the strong pairs set
+     - a stream with gain far below the regularization floor, against float64 MMSE at lambda = ``REG_FLOOR`` with each antenna's own noise: a two-stream packet given as port words (``REG_FLOOR`` 1.0, noise 2^-19, weak SINR 4) in both builds, and a weak stream at SINR 1/4 to 100 beside strong streams on other antennas, QPSK and 16-QAM, ``REG_FLOOR`` 2^-12 to 4 - 2^-30 and noise 2^-28, 2^-19 and 2^-14, orthogonal and coupled, without priors, with random priors and with saturated priors on the strong streams. Every weak-stream LLR must lie within 1.5 + \|LLR\| / 16 of float64, and no vector may give the weak stream an SINR of zero or the largest value or set ``ill``. 20 of the 28 sweep settings are known failures: every setting at noise 2^-28, where the weak column is below the step of P's 24-bit blocks, ``REG_FLOOR`` 1 and 4 - 2^-30 at noise 2^-19, where mu_k is a few steps of lambda [P^-1]_kk, and 8 coupled settings, where the weak stream's coupling terms fall below the 10-bit step that the strong pairs set
    * - unit tests
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset

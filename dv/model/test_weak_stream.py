@@ -13,10 +13,10 @@ LLR_TOLERANCE = 1.5
 LLR_RELATIVE = 1 / 16
 LLR_SCALE = 16
 
-# REPORTED PACKET, AS PORT WORDS
-REPORTED_FLOOR = 0x40000000
-REPORTED_NOISE = 0x00002000
-REPORTED = {
+# PACKET OF PORT WORDS
+WORDS_FLOOR = 0x40000000
+WORDS_NOISE = 0x00002000
+PORT_WORDS = {
     "small": (SMALL, (0x10420001, 0x00000009, 0x00020001),
               (0x00006000, 0x20000000, 0, 0), (0, 0, 0x00000040, 0x0000FFC0),
               ((0x43E243E2, 0x16A1E95F, 0x002D002D, 0xFFD3FFD3),
@@ -82,11 +82,11 @@ def model_packet(link, desc, build, floor, records):
     return pre, llrs, ill, sinr
 
 
-# REPORTED PACKET
-def reported_link(build, desc_words, stream0, stream1, vectors):
+# PACKET OF PORT WORDS
+def words_link(build, desc_words, stream0, stream1, vectors):
     desc = Descriptor.from_words(*desc_words)
     num_rx = desc.num_rx
-    chan = [sum(REPORTED_NOISE << (32 * lane) for lane in range(num_rx))]
+    chan = [sum(WORDS_NOISE << (32 * lane) for lane in range(num_rx))]
     chan += [row0 | row1 << 32 for row0, row1 in zip(stream0, stream1)]
     noise_port = np.array(unpack_noise_beat(chan[0], num_rx), dtype=np.int64)
     h_port = np.array([[unpack_iq_beat(word, 2) for word in chan[1:]]], dtype=np.int64)
@@ -102,14 +102,14 @@ def reported_link(build, desc_words, stream0, stream1, vectors):
     return link, desc
 
 
-@pytest.mark.parametrize("size", list(REPORTED))
-def test_reported_packet(size):
-    build, desc_words, stream0, stream1, vectors = REPORTED[size]
-    link, desc = reported_link(build, desc_words, stream0, stream1, vectors)
-    pre, llrs, ill, _ = model_packet(link, desc, build, REPORTED_FLOOR, None)
-    exact, _ = float_llrs(link, REPORTED_FLOOR, None)
+@pytest.mark.parametrize("size", list(PORT_WORDS))
+def test_packet_of_port_words(size):
+    build, desc_words, stream0, stream1, vectors = PORT_WORDS[size]
+    link, desc = words_link(build, desc_words, stream0, stream1, vectors)
+    pre, llrs, ill, _ = model_packet(link, desc, build, WORDS_FLOOR, None)
+    exact, _ = float_llrs(link, WORDS_FLOOR, None)
     assert np.all(pre.ingest["e"] == 0)
-    print(f"RESULT: reported packet, {size} build: stream 1 LLRs {llrs[..., 2:].tolist()}, "
+    print(f"RESULT: packet of port words, {size} build: stream 1 LLRs {llrs[..., 2:].tolist()}, "
           f"float64 {np.round(exact[..., 2:], 2).tolist()}")
 
     # stream 0 saturates, stream 1 near +-7.95
