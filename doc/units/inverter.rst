@@ -291,7 +291,7 @@ Antenna i of the row (0 to 4 ``GROUPS`` - 1) is column i mod 4 of block G_s(i di
 4. n_k = sum over antennas i of a_ki X_i', an exact integer below 2^68.
 5. A stored entry of G is q x 2^(x + p - 38 + e), with e folded in as for ``g_exp``, and a variance X' has the value X' / 2^32, so N_k = n_k x 2^(2x + 2p + 2e - 108).
 6. With b = bitlen(n_k), the mantissa is round(n_k / 2^(b - 16)) = floor((n_k + 2^(b - 17)) / 2^(b - 16)) when b > 16 and n_k x 2^(16 - b) otherwise, and the exponent is b + 2x + 2p + 2e - 109. A mantissa that rounds to 2^16 becomes 2^15 with the exponent one higher, and n_k = 0 gives mantissa and exponent 0. The unit passes the exponent on in 12 signed bits (``gnoise_t``), without a clamp.
-7. The state's ``noise`` of stream k is N_k x 4^(b_e + 1), with b_e the exponent of the stream's ``bias``: the mantissa of step 6 and its exponent plus 2 b_e + 2. After that, an exponent below -32 gives 0 and one above 31 gives the largest value (exponent 31, mantissa 2^16 - 1).
+7. The state's ``noise`` of stream k is N_k x 4^(b_e + 1), with b_e the exponent of the stream's ``bias``: the mantissa of step 6 and its exponent plus 2 b_e + 2. After that, an exponent below -32 gives 0 and one above 31 gives the largest value (exponent 31, mantissa 2^16 - 1), and a zero mantissa gives 0 whatever the exponent.
 
 As beta_k lies in [2^b_e, 2^(b_e + 1)), the stored value lies in (beta_k^2 N_k, 4 beta_k^2 N_k], and beta_k^2 N_k = N_k / mu_k^2 is the inverse SINR of a pass without priors.
 The stored value is therefore 0 only where that SINR is above 2^32, beyond the largest ``ufloat_t``, and it is clamped to the largest value only where that SINR is 2^-30 or less, however small N_k and mu_k are.
