@@ -11,6 +11,7 @@ module gmd_lindet_sinr
     input  logic    [       PROD_W-1:0] in_var_prod [NUM_STREAMS/2][MAX_STREAMS],  // cycle 0
     input  ufloat_t [NUM_STREAMS/2-1:0] in_noise,
     input  logic    [     CPL_SH_W-1:0] in_sh,                                     // cycle 3
+    input  logic    [       FEXP_W-1:0] in_bias_exp [NUM_STREAMS/2],               // cycle 4
     input  ufloat_t [NUM_STREAMS/2-1:0] in_bias,                                   // cycle 6
     input  ufloat_t [NUM_STREAMS/2-1:0] in_bias_late,                              // cycle 8
     input  logic    [NUM_STREAMS/2-1:0] in_row_zero,                               // cycle 8
@@ -25,8 +26,11 @@ module gmd_lindet_sinr
   // which is cycle 0 of the port comments.
   localparam int unsigned RECIP_LATENCY = 13;
   localparam int unsigned ST_T = 3;
-  localparam int unsigned ST_V = ST_T + 2;
-  localparam int unsigned ST_RECIP_IN = ST_V + 4;
+  localparam int unsigned ST_T_LEN = ST_T + 1;  // p_T
+  localparam int unsigned ST_TERMS = ST_T_LEN + 1;  // t_T and E_T
+  localparam int unsigned ST_ALIGN = ST_TERMS + 1;
+  localparam int unsigned ST_V = ST_ALIGN + 1;  // V_m and E_V
+  localparam int unsigned ST_RECIP_IN = ST_V + 2;
   localparam int unsigned ST_RECIP_OUT = ST_RECIP_IN + RECIP_LATENCY;
 
   if (ST_RECIP_OUT + 1 != LATENCY) begin : g_latency_check
@@ -35,22 +39,20 @@ module gmd_lindet_sinr
 
   // DATAPATH WIDTHS
   localparam int unsigned T_SUM_W = PROD_W + 3;
-  localparam int unsigned V_W = 50;  // U2.48
-  localparam int unsigned V_FRAC = 48;
-  localparam int unsigned V_SUM_W = V_W + 2;
+  localparam int unsigned TERM_W = 18;  // mantissa of either term, top bit set when present
+  localparam int unsigned U_W = TERM_W + 1;
   localparam int unsigned V_MANT_W = 16;
   localparam int unsigned BITLEN_W = 6;
   localparam int unsigned W_W = 2 * FMANT_W + V_MANT_W;
   localparam int unsigned RECIP_IN_W = 30;
   localparam int unsigned RECIP_OUT_W = 20;
   localparam int unsigned SINR_EXP_W = 10;
-  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned ALIGN_W = 5;
 
-  localparam int signed T_SHIFT_OFFSET = V_FRAC - 2 * CPL_W - VAR_FRAC;
-  localparam int signed NOISE_SHIFT_OFFSET = V_FRAC - (FMANT_W - 1);
-  localparam int signed SINR_EXP_OFFSET = 94;
+  localparam int signed GAP_MAX = TERM_W;
+  localparam int signed T_EXP_OFFSET = -33;
+  localparam int signed SINR_EXP_OFFSET = 47;
 
-  localparam logic [V_W-1:0] V_MAX = {V_W{1'b1}};
   localparam ufloat_t UFLOAT_MAX = '{exp: {1'b0, {(FEXP_W - 1) {1'b1}}}, mant: {FMANT_W{1'b1}}};
 
   function automatic logic [BITLEN_W-1:0] bitlen(input logic [63:0] value);
@@ -60,6 +62,14 @@ module gmd_lindet_sinr
       if (value[i]) length = BITLEN_W'(i + 1);
     end
     return length;
+  endfunction
+
+  // A shift of TERM_W or more empties a term.
+  function automatic logic [TERM_W-1:0] align(input logic [TERM_W-1:0] mant,
+                                              input logic signed [SINR_EXP_W-1:0] gap);
+    logic [ALIGN_W-1:0] shift;
+    shift = (gap > SINR_EXP_W'(GAP_MAX)) ? ALIGN_W'(GAP_MAX) : ALIGN_W'(gap);
+    return mant >> shift;
   endfunction
 
   // VARIANCE SUM
@@ -80,17 +90,17 @@ module gmd_lindet_sinr
   end
 
   // STATE FIELDS
-  ufloat_t [LANES-1:0] noise_v;
+  ufloat_t [LANES-1:0] noise_t;
   ufloat_t [LANES-1:0] bias_x;
   logic    [LANES-1:0] row_zero_x;
 
   gmd_ldl_delay #(
       .W    (LANES * UFLOAT_W),
-      .DEPTH(NOISE_LEAD + ST_T)
+      .DEPTH(NOISE_LEAD + ST_TERMS)
   ) u_noise_delay (
       .clk     (clk),
       .in_data (in_noise),
-      .out_data(noise_v)
+      .out_data(noise_t)
   );
 
   always_ff @(posedge clk) begin
@@ -98,75 +108,105 @@ module gmd_lindet_sinr
     row_zero_x <= in_row_zero;
   end
 
-  // RESIDUAL VARIANCE
-  logic [       V_W:0] noise_term[LANES];  // clamped to 2^50
-  logic [       V_W:0] t_term    [LANES];  // clamped to 2^50
-  logic [     V_W-1:0] v_value   [LANES];
-  logic [     V_W-1:0] v_norm_in [LANES];
-  logic [BITLEN_W-1:0] v_len     [LANES];
-  logic [   LANES-1:0] v_zero;
+  // INTERFERENCE TERM
+  logic        [   T_SUM_W-1:0] t_hold    [LANES];
+  logic        [  BITLEN_W-1:0] t_len     [LANES];
+  logic        [  CPL_SH_W-1:0] sh_hold;
+  logic        [    TERM_W-1:0] t_mant    [LANES];
+  logic signed [SINR_EXP_W-1:0] t_exp     [LANES];
+  logic        [     LANES-1:0] t_present;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      t_hold[l] <= t_sum[l];
+      t_len[l]  <= bitlen(64'(t_sum[l]));
+    end
+    sh_hold <= in_sh;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_t
+    // The normalized mantissa sits in the low bits of the shifted sum.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [T_SUM_W+TERM_W-1:0] t_shifted;
+    // verilator lint_on UNUSEDSIGNAL
+
+    logic signed [SINR_EXP_W-1:0] bias_exp_twice;
+
+    assign t_shifted = {t_hold[l], TERM_W'(0)} >> t_len[l];
+    assign bias_exp_twice = SINR_EXP_W'($signed(in_bias_exp[l])) <<< 1;
+
+    always_ff @(posedge clk) begin
+      t_mant[l] <= TERM_W'(t_shifted);
+      t_exp[l] <= SINR_EXP_W'(t_len[l]) + bias_exp_twice - SINR_EXP_W'({sh_hold, 1'b0})
+          + SINR_EXP_W'(T_EXP_OFFSET);
+      t_present[l] <= (t_len[l] != '0);
+    end
+  end
+
+  // ALIGNMENT
+  // Each lane keeps the larger exponent of the terms present. A lane with neither term has
+  // V'' = 0 and takes the largest SINR unless it has no gain.
+  logic        [    TERM_W-1:0] t_aligned[LANES];
+  logic        [    TERM_W-1:0] n_aligned[LANES];
+  logic signed [SINR_EXP_W-1:0] sum_exp  [LANES];
+  logic        [     LANES-1:0] v_zero;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_align
+    logic [TERM_W-1:0] n_mant;
+    logic signed [SINR_EXP_W-1:0] n_exp;
+    logic n_present;
+    logic signed [SINR_EXP_W-1:0] gap;  // E_T - E_N
+
+    assign n_mant = {noise_t[l].mant, 2'b00};
+    assign n_exp = SINR_EXP_W'($signed(noise_t[l].exp));
+    assign n_present = (noise_t[l].mant != '0);
+    assign gap = t_exp[l] - n_exp;
+
+    always_ff @(posedge clk) begin
+      if (t_present[l] && (!n_present || gap >= 0)) begin
+        t_aligned[l] <= t_mant[l];
+        n_aligned[l] <= align(n_mant, gap);
+        sum_exp[l]   <= t_exp[l];
+      end else begin
+        t_aligned[l] <= align(t_mant[l], -gap);
+        n_aligned[l] <= n_mant;
+        sum_exp[l]   <= n_exp;
+      end
+      v_zero[l] <= !t_present[l] && !n_present;
+    end
+  end
+
+  // NORMALIZED SUM
+  logic        [  V_MANT_W-1:0] v_mant[LANES];
+  logic signed [SINR_EXP_W-1:0] v_exp [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_v
-    logic signed [SHIFT_W-1:0] noise_shift;
-    logic        [       63:0] noise_wide;
-    logic signed [SHIFT_W-1:0] t_shift;
-    logic        [       63:0] t_wide;
-    logic        [V_SUM_W-1:0] v_sum;
+    logic [U_W-1:0] u;
 
-    assign noise_shift = SHIFT_W'($signed(noise_v[l].exp)) + SHIFT_W'(NOISE_SHIFT_OFFSET);
-    assign t_shift = SHIFT_W'(T_SHIFT_OFFSET) - SHIFT_W'({in_sh, 1'b0});
-
-    // A noise shift above 50 gives at least 2^50 for any nonzero mantissa, as 50 does.
-    always_comb begin
-      if (noise_shift > SHIFT_W'(V_W)) noise_wide = 64'(noise_v[l].mant) << V_W;
-      else noise_wide = 64'(noise_v[l].mant) << noise_shift;
-      if (t_shift >= 0) t_wide = 64'(t_sum[l]) << t_shift;
-      else t_wide = 64'(t_sum[l]) >> (-t_shift);
-    end
+    assign u = U_W'(t_aligned[l]) + U_W'(n_aligned[l]);
 
     always_ff @(posedge clk) begin
-      noise_term[l] <= (noise_wide >= (64'(1) << V_W)) ? (V_W + 1)'(1) << V_W : (V_W + 1)'(noise_wide);
-      t_term[l] <= (t_wide >= (64'(1) << V_W)) ? (V_W + 1)'(1) << V_W : (V_W + 1)'(t_wide);
-    end
-
-    assign v_sum = V_SUM_W'(noise_term[l]) + V_SUM_W'(t_term[l]);
-
-    always_ff @(posedge clk) begin
-      v_value[l] <= (v_sum[V_SUM_W-1:V_W] != '0) ? V_MAX : v_sum[V_W-1:0];
-    end
-
-    always_ff @(posedge clk) begin
-      v_norm_in[l] <= v_value[l];
-      v_len[l]     <= bitlen(64'(v_value[l]));
-      v_zero[l]    <= (v_value[l] == '0);
+      v_mant[l] <= u[U_W-1] ? u[U_W-1-:V_MANT_W] : u[U_W-2-:V_MANT_W];
+      v_exp[l]  <= sum_exp[l] + SINR_EXP_W'(u[U_W-1]);
     end
   end
 
   // BETA SQUARED TIMES V
-  logic [  V_MANT_W-1:0] v_mant  [LANES];
   logic [ 2*FMANT_W-1:0] bias_sq [LANES];
   logic [       W_W-1:0] w_value [LANES];
   logic [RECIP_IN_W-1:0] recip_in[LANES];
   logic [  BITLEN_W-1:0] w_len   [LANES];
 
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) bias_sq[l] <= in_bias[l].mant * in_bias[l].mant;
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane_w
-    // The normalized values sit in the low bits of the shifted ones.
+    // The normalized value sits in the low bits of the shifted one.
     // verilator lint_off UNUSEDSIGNAL
-    logic [     V_W-1:0] v_shifted;
     logic [     W_W-1:0] w_shifted;
     // verilator lint_on UNUSEDSIGNAL
     logic [BITLEN_W-1:0] w_bits;
-
-    always_comb begin
-      if (v_len[l] <= BITLEN_W'(V_MANT_W))
-        v_shifted = v_norm_in[l] << (BITLEN_W'(V_MANT_W) - v_len[l]);
-      else v_shifted = v_norm_in[l] >> (v_len[l] - BITLEN_W'(V_MANT_W));
-    end
-
-    always_ff @(posedge clk) begin
-      v_mant[l]  <= V_MANT_W'(v_shifted);
-      bias_sq[l] <= in_bias[l].mant * in_bias[l].mant;
-    end
 
     always_ff @(posedge clk) begin
       w_value[l] <= bias_sq[l] * v_mant[l];
@@ -190,47 +230,42 @@ module gmd_lindet_sinr
   // Flags of stage ST_RECIP_IN + 1, delayed alongside the reciprocal
   typedef struct packed {
     logic                         zero;     // zero G row or bias mantissa, SINR zero
-    logic                         largest;  // V = 0
+    logic                         largest;  // V'' = 0
     logic signed [SINR_EXP_W-1:0] exp;
   } sinr_side_t;
 
-  sinr_side_t [   LANES-1:0] sinr_side;
-  sinr_side_t [   LANES-1:0] sinr_side_out;
-  logic       [   LANES-1:0] v_zero_x;
-  logic       [BITLEN_W-1:0] v_len_x       [LANES];
+  sinr_side_t  [     LANES-1:0] sinr_side;
+  sinr_side_t  [     LANES-1:0] sinr_side_out;
+  logic        [     LANES-1:0] v_zero_x;
+  logic signed [SINR_EXP_W-1:0] v_exp_x       [LANES];
 
   gmd_ldl_delay #(
       .W    (LANES),
-      .DEPTH(ST_RECIP_IN - (ST_V + 1))
+      .DEPTH(ST_RECIP_IN - ST_ALIGN)
   ) u_v_zero_delay (
       .clk     (clk),
       .in_data (v_zero),
       .out_data(v_zero_x)
   );
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_v_len
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_v_exp
     gmd_ldl_delay #(
-        .W    (BITLEN_W),
-        .DEPTH(ST_RECIP_IN - (ST_V + 1))
-    ) u_v_len_delay (
+        .W    (SINR_EXP_W),
+        .DEPTH(ST_RECIP_IN - ST_V)
+    ) u_v_exp_delay (
         .clk     (clk),
-        .in_data (v_len[l]),
-        .out_data(v_len_x[l])
+        .in_data (v_exp[l]),
+        .out_data(v_exp_x[l])
     );
   end
 
-  // A lane without gain is zero even beside V = 0, because lambda [P^-1]_kk can round to a little
-  // below 1 in the inverter and leave a large bias.
+  // A lane without gain is zero even beside V'' = 0, because lambda [P^-1]_kk can round to a
+  // little below 1 in the inverter and leave a large bias.
   for (genvar l = 0; l < LANES; l++) begin : g_lane_sinr_side
-    logic signed [SINR_EXP_W-1:0] bias_exp_twice;
-
-    assign bias_exp_twice = SINR_EXP_W'($signed(bias_x[l].exp)) <<< 1;
-
     always_ff @(posedge clk) begin
       sinr_side[l].zero <= row_zero_x[l] || (bias_x[l].mant == '0);
       sinr_side[l].largest <= v_zero_x[l];
-      sinr_side[l].exp <= SINR_EXP_W'(SINR_EXP_OFFSET) - SINR_EXP_W'(w_len[l]) - bias_exp_twice
-          - SINR_EXP_W'(v_len_x[l]);
+      sinr_side[l].exp <= SINR_EXP_W'(SINR_EXP_OFFSET) - SINR_EXP_W'(w_len[l]) - v_exp_x[l];
     end
   end
 

@@ -532,21 +532,37 @@ module gmd_linear_det
   always_ff @(posedge clk) sh_c <= sh_t;
 
   // BIAS FOR THE LATER STAGES
+  ufloat_t [LANES-1:0] bias_c;
   ufloat_t [LANES-1:0] bias_v;
   ufloat_t [LANES-1:0] bias_z;
   ufloat_t [LANES-1:0] bias_p;
+  logic    [LANES-1:0] row_zero_c;
   logic    [LANES-1:0] row_zero_v;
   logic    [LANES-1:0] row_zero_z;
   logic    [LANES-1:0] row_zero_p;
+  logic    [FEXP_W-1:0] bias_exp_c[LANES];
 
   gmd_ldl_delay #(
       .W    (LANES * (UFLOAT_W + 1)),
-      .DEPTH(ST_R - 1)
+      .DEPTH(ST_C - 1)
   ) u_bias_delay (
       .clk     (clk),
       .in_data ({row_zero, bias_q}),
+      .out_data({row_zero_c, bias_c})
+  );
+
+  gmd_ldl_delay #(
+      .W    (LANES * (UFLOAT_W + 1)),
+      .DEPTH(ST_R - ST_C)
+  ) u_bias_delay_tail (
+      .clk     (clk),
+      .in_data ({row_zero_c, bias_c}),
       .out_data({row_zero_v, bias_v})
   );
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) bias_exp_c[l] = bias_c[l].exp;
+  end
 
   always_ff @(posedge clk) begin
     bias_z     <= bias_v;
@@ -568,6 +584,7 @@ module gmd_linear_det
       .in_var_prod (cv_prod),
       .in_noise    (noise_q),
       .in_sh       (sh_t),
+      .in_bias_exp (bias_exp_c),
       .in_bias     (bias_v),
       .in_bias_late(bias_p),
       .in_row_zero (row_zero_p),
