@@ -67,9 +67,10 @@ module gmd_lindet_sinr
   // A shift of TERM_W or more empties a term.
   function automatic logic [TERM_W-1:0] align(input logic [TERM_W-1:0] mant,
                                               input logic signed [SINR_EXP_W-1:0] gap);
-    logic [ALIGN_W-1:0] shift;
-    shift = (gap > SINR_EXP_W'(GAP_MAX)) ? ALIGN_W'(GAP_MAX) : ALIGN_W'(gap);
-    return mant >> shift;
+    logic [TERM_W-1:0] aligned;
+    if (gap >= SINR_EXP_W'(GAP_MAX)) aligned = '0;
+    else aligned = mant >> ALIGN_W'(gap);
+    return aligned;
   endfunction
 
   // VARIANCE SUM
@@ -186,8 +187,13 @@ module gmd_lindet_sinr
     assign u = U_W'(t_aligned[l]) + U_W'(n_aligned[l]);
 
     always_ff @(posedge clk) begin
-      v_mant[l] <= u[U_W-1] ? u[U_W-1-:V_MANT_W] : u[U_W-2-:V_MANT_W];
-      v_exp[l]  <= sum_exp[l] + SINR_EXP_W'(u[U_W-1]);
+      if (u[U_W-1]) begin
+        v_mant[l] <= u[U_W-1-:V_MANT_W];
+        v_exp[l]  <= sum_exp[l] + SINR_EXP_W'(1);
+      end else begin
+        v_mant[l] <= u[U_W-2-:V_MANT_W];
+        v_exp[l]  <= sum_exp[l];
+      end
     end
   end
 
