@@ -18,10 +18,11 @@ if str(MODEL) not in sys.path:
 
 from gmd_model import constellation  # noqa: E402
 from gmd_model import linear_det as model  # noqa: E402
+from gmd_model import soft_sym  # noqa: E402
 from gmd_model import state as layout  # noqa: E402
 from gmd_model.formats import (CPLX_W, EST_W, IQ_W, LLR_W, MAX_STREAMS, MAX_SYM_BITS, QAM_W,  # noqa: E402
                                UFLOAT_W, pack_complex, pack_lanes, ufloat_pack, ufloat_unpack,
-                               unpack_lanes)
+                               ufloat_value, unpack_lanes)
 
 LATENCY = model.LATENCY
 UFLOAT_MAX = ufloat_pack(model.MANT_MAX, model.EXP_MAX)
@@ -466,6 +467,134 @@ async def sinr_limits(dut):
             assert all(sinr[k] == UFLOAT_MAX for k in range(used) if k not in zeroed and state.streams[k].bias)
     await bench.drain()
     assert bench.sinr_max > 0 and bench.sinr_zero > 0
+
+
+# E_T - E_N of the lanes that carry both terms, around the equal exponents and the 18-bit mantissas
+TERM_GAPS = [0, 0, 1, -1, 2, -2, 16, -16, 17, -17, 18, -18, 19, -19, 25, -25, 40, -40]
+
+
+def interference_sums(state, prior, qam, num_streams):
+    """T of every stream from the coupling mantissas and the soft variances of the prior record."""
+    coupling = layout.coupling_matrix(state.coupling, num_streams)
+    power = coupling[..., 0] ** 2 + coupling[..., 1] ** 2
+    _, variance = soft_sym.soft_symbols(np.array(prior[:num_streams], dtype=np.int64), qam, num_streams, 16)
+    return [int(total) for total in (power * variance[None, :]).sum(axis=-1)]
+
+
+def bitlen(value):
+    return int(value).bit_length()
+
+
+def interference_exp(total, bias_exp, c_sh):
+    return bitlen(total) + 2 * bias_exp - 2 * c_sh - 33
+
+
+def float_sinr(total, c_sh, bias, noise):
+    """mu^2 / V in float64, with N_k taken back from the stored noise, infinite for V = 0."""
+    bias_mant, bias_exp = ufloat_unpack(bias)
+    noise_mant, noise_exp = ufloat_unpack(noise)
+    beta = bias_mant * 2.0 ** (bias_exp - 15)
+    v = total * 2.0 ** (-34 - 2 * c_sh) + noise_mant * 2.0 ** (noise_exp - 15) / 4.0 ** (bias_exp + 1)
+    return np.inf if v == 0 else 1.0 / (beta * beta * v)
+
+
+def random_mant(rng):
+    return rng.choice([1 << 15, (1 << 16) - 1, rng.randint(1 << 15, (1 << 16) - 1)])
+
+
+def place_terms(rng, total, c_sh, gap):
+    """bias and noise of a lane with T = total whose exponents differ by gap, or None."""
+    for _ in range(40):
+        noise_exp = rng.randint(-32, 31)
+        bias_exp = (noise_exp + gap - bitlen(total) + 2 * c_sh + 33) // 2
+        if not -32 <= bias_exp <= 31:
+            continue
+        noise_exp = interference_exp(total, bias_exp, c_sh) - gap
+        if -32 <= noise_exp <= 31:
+            return ufloat_pack(random_mant(rng), bias_exp), ufloat_pack(random_mant(rng), noise_exp)
+    return None
+
+
+@cocotb.test(**WATCHDOG)
+async def stored_noise_range(dut):
+    """Stored noise and bias exponents across their ranges: tiny N_k on a large b_e, T alone, the noise alone,
+    both terms at exponent gaps around 0, 17 and 18 and beyond, and SINRs past both ends of ufloat_t, bit for
+    bit and against float64."""
+    rng = random.Random(29)
+    bench = Bench(dut)
+    await bench.start()
+    await bench.step()
+    num_streams = bench.num_streams
+    gaps = set()
+    inside = above = below = 0
+    for index in range(240):
+        case = ["both", "weak", "interference", "noise", "limits", "both"][index % 6]
+        qam = random_qam(rng, num_streams, invalid_chance=0.0)
+        state = random_state(rng, bench.num_rx, num_streams, num_streams)
+        if case in ("both", "interference") and index % 4 == 0:
+            # T below 2^17, so t_T is a left shift of T
+            for pair in state.coupling:
+                state.coupling[pair] = (rng.choice([-2, -1, 0, 1]), rng.choice([-1, 0, 1]))
+        if case == "limits":
+            state.c_sh = 0
+            for pair in state.coupling:
+                state.coupling[pair] = (rng.choice([-512, 511]), rng.choice([-512, 511]))
+        prior = random_prior(rng, rng.choice(["zero", "small", "uniform"]))
+        if case in ("weak", "noise"):
+            if index % 2:
+                state.coupling = {}
+            else:
+                # Full-confidence priors at an LLR scale of 1.0 give v = 0 exactly.
+                prior = [[rng.choice([-127, 127]) for _ in range(MAX_SYM_BITS)] for _ in range(MAX_STREAMS)]
+        sums = interference_sums(state, prior, qam, num_streams)
+
+        for k, entry in enumerate(state.streams):
+            if case == "both" and sums[k]:
+                gap = rng.choice(TERM_GAPS)
+                placed = place_terms(rng, sums[k], state.c_sh, gap)
+                if placed:
+                    entry.bias, entry.noise = placed
+                    gaps.add(gap)
+                    continue
+            if case == "weak":
+                # beta_k^2 N_k of a weak stream with the regularization floor binding, N_k down to 2^-110
+                entry.bias = ufloat_pack(random_mant(rng), rng.randint(14, 31))
+                entry.noise = ufloat_pack(random_mant(rng), rng.randint(-32, 8))
+            elif case == "interference":
+                entry.bias = ufloat_pack(random_mant(rng), rng.randint(-32, 31))
+                entry.noise = 0
+            elif case == "limits":
+                # b_e = -32 beside no noise is past the largest ufloat_t, b_e = 31 beside a large T
+                # below the smallest
+                high = (k + index // 6) % 2 == 0
+                entry.bias = ufloat_pack(random_mant(rng), -32 if high else 31)
+                entry.noise = 0 if high else ufloat_pack(random_mant(rng), rng.randint(-32, 31))
+            else:
+                entry.bias = ufloat_pack(random_mant(rng), rng.randint(-32, 31))
+                entry.noise = ufloat_pack(random_mant(rng), rng.randint(-32, 31))
+
+        words = layout.pack_words(state, bench.num_rx, num_streams)
+        tag = pack_tag(qam, llr_scale=16, num_streams=num_streams, pkt_id=index)
+        _, sinr = await bench.vector(words, random_y(rng, bench.num_rx), tag, prior)
+
+        for k, entry in enumerate(state.streams):
+            if not has_gain(entry):
+                continue
+            want = float_sinr(sums[k], state.c_sh, entry.bias, entry.noise)
+            got = ufloat_value(*ufloat_unpack(sinr[k]))
+            if want > 2.0**32.01:
+                assert sinr[k] == UFLOAT_MAX, f"vector {index} stream {k}: {got} for float64 {want}"
+                above += 1
+            elif want < 2.0**-32.01:
+                assert sinr[k] == 0, f"vector {index} stream {k}: {got} for float64 {want}"
+                below += 1
+            elif 2.0**-31.99 < want < 2.0**31.99:
+                assert abs(got / want - 1) < 2.0**-12, f"vector {index} stream {k}: {got} for float64 {want}"
+                inside += 1
+    await bench.drain()
+    dut._log.info(f"float64 SINRs: {inside} inside ufloat_t, {above} above, {below} below")
+    assert gaps == set(TERM_GAPS), f"gaps not reached: {set(TERM_GAPS) - gaps}"
+    assert inside > 0 and above > 0 and below > 0
 
 
 @cocotb.test(**WATCHDOG)
