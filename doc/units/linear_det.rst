@@ -265,10 +265,11 @@ The columns give what each stage holds on the estimate path, on the SINR path an
      - ``est.sinr``
      -
 
-``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 285 ps to spare by the layout estimate and with 70.0 ps of worst slack on the ideal clock (commit 777f9c3, ``SYNTH_THREADS=3``).
-It has 353,495 cells, 59,037 of them registers, in 52,474 um2. The zero G row flag accounts for 100 of the registers and 58 um2, against a run of its parent commit at the same settings.
-The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 215,000 cells, 44,000 registers and 33,400 um2.
+``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 275 ps to spare by the layout estimate and with 50.2 ps of worst slack on the ideal clock (commit c836d3f, ``SYNTH_THREADS=3``).
+It has 354,534 cells, 58,889 of them registers, in 52,541 um2. The zero G row flag accounts for 100 of the registers and 58 um2, from runs of commit 777f9c3 and its parent at the same settings.
+The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 216,000 cells, 44,000 registers and 33,500 um2.
 The latest path runs from the soft-symbol valid, which selects between the port and the held copy for every term, into the variance products.
+On the ideal clock the worst paths end in the bias products and in the squares of the soft-symbol unit, and the worst path of the SINR block, into w, has 113 ps of slack.
 Most registers are delay lines: the sideband and the state fields run for up to 39 stages, s waits 15 stages for the cancellation, and x waits 12 for the SINR.
 
 SINR block
@@ -345,6 +346,9 @@ Random records fill every slot of all eight streams, with -128 among the values,
      - pass at all three sizes
    * - ``sinr_limits``
      - N_k = 0 with zero coupling or full-confidence priors (V = 0, largest SINR), a zero ``bias`` (zero SINR and x), and a zero G row with V = 0 and a large ``bias`` (zero SINR)
+     - pass at all three sizes
+   * - ``stored_noise_range``
+     - 240 vectors of weak streams with a tiny N_k on a large b_e, T alone, the noise alone, both terms with E_T - E_N from 0 to +-40 around the 18-bit mantissas, and SINRs past both ends of ``ufloat_t``, also checked against mu_k^2 / V_k in float64 (relative error below 2^-12 inside the range)
      - pass at all three sizes
    * - ``ill_follows_word_one``
      - alternating ``ill`` with the opposite value planted at the same bit of word 0
