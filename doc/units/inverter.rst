@@ -327,7 +327,7 @@ Each row has a lane of its own, and every step below is a pipeline stage of its 
 * the sum n_k over the row's antennas,
 * the bit length b of n_k,
 * the top bits of n_k,
-* the mantissa's rounding, the exponent and its clamps.
+* the mantissa's rounding and the exponent, registered as ``gnoise_t`` without a clamp.
 
 The variances leave the row delay line with the rows that G is formed from (in the large build, with the second read of each antenna block).
 The schedule copies them into a register that holds for every call of the subcarrier, because the next subcarrier's rows are read before the last call.

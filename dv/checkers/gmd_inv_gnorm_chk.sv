@@ -11,7 +11,7 @@ module gmd_inv_gnorm_chk
     input logic                                            out_en,
     input logic    [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] out_g,
     input logic    [DIM-1:0][   G_EXP_W-1:0]               out_exp,
-    input ufloat_t [DIM-1:0]                               out_noise
+    input gnoise_t [DIM-1:0]                               out_noise
 );
 
   // ARMING

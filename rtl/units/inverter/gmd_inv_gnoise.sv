@@ -12,7 +12,7 @@ module gmd_inv_gnoise
     input mexp_t in_x,  // without the block exponent
     input logic [EXP_W-1:0] in_e,
     input logic [DIM*GROUPS-1:0][NOISE_W-1:0] in_vars,  // U0.32, held 2 cycles after in_en
-    output ufloat_t [DIM-1:0] out_noise  // GNOISE_LATENCY after in_en
+    output gnoise_t [DIM-1:0] out_noise  // GNOISE_LATENCY after in_en
 );
 
   localparam int unsigned ANTENNAS = DIM * GROUPS;
@@ -25,14 +25,16 @@ module gmd_inv_gnoise
   localparam int unsigned P_LEN_W = $clog2(INV_MANT_W + 1);
   localparam int unsigned LEN_W = $clog2(N_W + 1);
   localparam int unsigned SCALED_W = INV_MANT_W + NOISE_Q_FRAC + 2;
-  localparam int unsigned EXPONENT_W = INV_EXP_W + 4;
+  localparam int unsigned EXPONENT_W = GNOISE_EXP_W;
   localparam int unsigned T_MUL = 2;  // the products' operands are registered
   localparam int unsigned T_SUM = T_MUL + 3;  // the products are in place
   localparam int unsigned T_LEN = T_SUM + 1;
   localparam int unsigned T_TOP = T_LEN + 1;
   localparam int unsigned T_OUT = GNOISE_LATENCY - 1;
   localparam int signed EXP_BASE = -(2 * INV_FRAC + 2 * NOISE_Q_FRAC + NOISE_W + 1);
-  localparam ufloat_t UF_MAX = '{exp: 6'sd31, mant: 16'hffff};
+  localparam int signed EXP_LOWEST = 2 * MEXP_MIN + 2 + 1 + EXP_BASE;
+  localparam int signed EXP_HIGHEST =
+      2 * MEXP_MAX + 2 * INV_MANT_W + 2 * (2 ** EXP_W - 1) + N_W + 1 + EXP_BASE;
 
   if (T_OUT < T_TOP + 1) begin : g_latency_check
     $error("GNOISE_LATENCY is shorter than the noise pipeline");
@@ -42,6 +44,10 @@ module gmd_inv_gnoise
   end
   if (T_SUM > 5) begin : g_base_check
     $error("the exponent base is overwritten before the sum takes it");
+  end
+  if (EXP_LOWEST < -(2 ** (EXPONENT_W - 1)) || EXP_HIGHEST >= 2 ** (EXPONENT_W - 1))
+  begin : g_range_check
+    $error("a noise exponent does not fit gnoise_t");
   end
 
   typedef logic signed [EXPONENT_W-1:0] exponent_t;
@@ -190,7 +196,7 @@ module gmd_inv_gnoise
       end
     end
 
-    // ROUNDING AND CLAMPS
+    // ROUNDING
     always_ff @(posedge clk) begin
       if (stage_en[T_OUT]) begin
         logic      [FMANT_W:0] rounded;
@@ -201,12 +207,8 @@ module gmd_inv_gnoise
           rounded  = (FMANT_W + 1)'(2 ** (FMANT_W - 1));
           exponent = exponent + exponent_t'(1);
         end
-        if (n_len_q[r] == '0 || exponent < -32) out_noise[r] <= '0;
-        else if (exponent > 31) out_noise[r] <= UF_MAX;
-        else begin
-          out_noise[r].exp  <= FEXP_W'(exponent);
-          out_noise[r].mant <= rounded[FMANT_W-1:0];
-        end
+        if (n_len_q[r] == '0) out_noise[r] <= '0;
+        else out_noise[r] <= '{exp: exponent, mant: rounded[FMANT_W-1:0]};
       end
     end
   end

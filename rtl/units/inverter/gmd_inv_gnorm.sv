@@ -15,7 +15,7 @@ module gmd_inv_gnorm
     output logic out_en,  // GNORM_LATENCY after in_en
     output logic [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] out_g,
     output logic [DIM-1:0][G_EXP_W-1:0] out_exp,
-    output ufloat_t [DIM-1:0] out_noise
+    output gnoise_t [DIM-1:0] out_noise  // unscaled, not clamped
 );
 
   localparam int unsigned ROW_COMPS = 2 * DIM * GROUPS;

@@ -13,7 +13,7 @@ module gmd_inv_pack
     input  logic    [         DIM-1:0][  DIM*GROUPS-1:0][G_CPLX_W-1:0] g_rows,
     input  logic    [         DIM-1:0][     G_EXP_W-1:0]               g_exp,
     input  ufloat_t [ NUM_STREAMS-1:0]                                 bias,
-    input  ufloat_t [ NUM_STREAMS-1:0]                                 noise,
+    input  gnoise_t [ NUM_STREAMS-1:0]                                 noise,        // unscaled
     input  logic    [    CPL_SH_W-1:0]                                 c_sh,
     input  logic    [       PAIRS-1:0][  CPL_PAIR_W-1:0]               pairs,        // row-major, k < j
     input  logic    [ NUM_STREAMS-1:0][STREAM_IDX_W-1:0]               order,
@@ -79,6 +79,19 @@ module gmd_inv_pack
   localparam pair_list_t LIST_0 = pair_list(0);
   localparam pair_list_t LIST_1 = pair_list(1);
 
+  // NOISE SCALING
+  // The state holds N_k x 4^(b_e + 1), with b_e the exponent of the stream's bias.
+  typedef logic signed [GNOISE_EXP_W:0] scaled_exp_t;
+
+  function automatic ufloat_t scaled_noise(input gnoise_t unscaled,
+                                           input logic signed [FEXP_W-1:0] bias_exp);
+    scaled_exp_t exponent;
+    exponent = scaled_exp_t'(unscaled.exp) + (scaled_exp_t'(bias_exp) <<< 1) + scaled_exp_t'(2);
+    if (unscaled.mant == '0 || exponent < -(2 ** (FEXP_W - 1))) return '0;
+    if (exponent >= 2 ** (FEXP_W - 1)) return '{exp: {1'b0, {(FEXP_W - 1) {1'b1}}}, mant: '1};
+    return '{exp: FEXP_W'(exponent), mant: unscaled.mant};
+  endfunction
+
   always_comb begin
     data = '0;
 
@@ -94,7 +107,7 @@ module gmd_inv_pack
         for (int unsigned a = 0; a < NUM_RX; a++) block.g[G_CPLX_W*a+:G_CPLX_W] = g_rows[row][a];
         block.g_exp = g_exp[row];
         block.bias  = bias[stream];
-        block.noise = noise[stream];
+        block.noise = scaled_noise(noise[stream], bias[stream].exp);
       end
       data[BLOCK_W*j+:BLOCK_W] = block;
     end

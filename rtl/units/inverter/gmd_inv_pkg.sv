@@ -16,6 +16,7 @@ package gmd_inv_pkg;
   localparam int signed MEXP_MAX = 2 ** (INV_EXP_W - 1) - 1;
   localparam int unsigned ALIGN_MAX = 31;
   localparam int unsigned G_CPLX_W = 2 * G_MANT_W;  // stored G entry, real part low
+  localparam int unsigned GNOISE_EXP_W = 12;  // signed exponent of the unscaled filtered noise
 
   // TYPES
   typedef logic signed [INV_MANT_W-1:0] mant_t;
@@ -30,6 +31,12 @@ package gmd_inv_pkg;
   typedef cmant_t [CELLS-1:0] cmat_t;  // entry (i, j) at index DIM i + j
   typedef cmant_t [UPPER-1:0] cupper_t;  // upper triangle, row-major
   typedef logic [CELLS-1:0] conj_t;  // entries taken conjugated
+
+  // Filtered noise before the bias scaling: value mant x 2^(exp - 15), zero as mant and exp 0
+  typedef struct packed {
+    logic signed [GNOISE_EXP_W-1:0] exp;
+    logic [FMANT_W-1:0]             mant;
+  } gnoise_t;
 
   // INDEX HELPERS
   function automatic int unsigned upper_index(input int unsigned i, input int unsigned j,

@@ -257,7 +257,7 @@ module gmd_inverter
   logic                                            unused_g_ready;
   logic    [DIM-1:0][DIM*GROUPS-1:0][G_CPLX_W-1:0] g_rows;
   logic    [DIM-1:0][   G_EXP_W-1:0]               g_exp;
-  ufloat_t [DIM-1:0]                               g_noise;
+  gnoise_t [DIM-1:0]                               g_noise;
 
   gmd_inv_gnorm #(
       .GROUPS(GROUPS)
@@ -393,7 +393,7 @@ module gmd_inverter
   // The post-processing result stays in place for both words, so its weak-stream flag joins the core's here.
   logic                      word_ill;
   logic    [     WORD_W-1:0] mmse_data;
-  ufloat_t [NUM_STREAMS-1:0] word_noise;
+  gnoise_t [NUM_STREAMS-1:0] word_noise;
 
   assign word_ill = wr_ill || weak_q;
 
