@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from common.runner import run
 from common.watchdog import WATCHDOG
 from gmd_model import inverter
-from gmd_model.formats import G_EXP_W, G_MANT_W, pack_complex, to_unsigned, ufloat_pack
+from gmd_model.formats import FMANT_W, G_EXP_W, G_MANT_W, pack_complex, to_signed, to_unsigned
 
 DIM = 4
 MANT_W = 24
@@ -21,7 +21,9 @@ EXP_W = 4
 NOISE_W = 32
 LATENCY = 11  # call to rows and noise, GNORM_LATENCY of the inverter section
 G_CPLX_W = 2 * G_MANT_W
-UFLOAT_W = 22
+GNOISE_EXP_W = 12
+GNOISE_W = FMANT_W + GNOISE_EXP_W
+UFLOAT_EXP_RANGE = range(-32, 32)
 
 
 class Call:
@@ -43,9 +45,9 @@ class Call:
                 for row in range(DIM)]
 
     def expected(self):
-        """Rows, exponents and noise patterns from the model, row by row."""
+        """Rows, exponents and unclamped noise (mant, exp) from the model, row by row."""
         mant, g_exp = inverter.g_rows(self.blocks(), np.array([self.e], dtype=np.int64))
-        noise = [ufloat_pack(*inverter.noise_float(n, weight)) for n, weight in self.norms()]
+        noise = [inverter.noise_float(n, weight) for n, weight in self.norms()]
         return mant[0], g_exp[0], noise
 
 
@@ -134,7 +136,8 @@ def unpack_rows(dut, groups):
     for row in range(DIM):
         value = (exps >> (G_EXP_W * row)) & ((1 << G_EXP_W) - 1)
         g_exp.append(value - (1 << G_EXP_W) if value >> (G_EXP_W - 1) else value)
-    return mant, g_exp, [(noise >> (UFLOAT_W * row)) & ((1 << UFLOAT_W) - 1) for row in range(DIM)]
+    fields = [(noise >> (GNOISE_W * row)) & ((1 << GNOISE_W) - 1) for row in range(DIM)]
+    return mant, g_exp, [(field & ((1 << FMANT_W) - 1), to_signed(field >> FMANT_W, GNOISE_EXP_W)) for field in fields]
 
 
 async def run_calls(dut, calls, spacing):
@@ -185,8 +188,8 @@ async def random_calls(dut):
     rng = random.Random(23)
     calls = [random_call(rng, groups) for _ in range(210)]
     norms = [(n, inverter.noise_float(n, weight)) for call in calls for n, weight in call.norms()]
-    assert any(value == inverter.UFLOAT_MAX for _, value in norms), "no noise clamped to the largest value"
-    assert any(n > 0 and value == (0, 0) for n, value in norms), "no nonzero noise flushed to zero"
+    assert any(exp > UFLOAT_EXP_RANGE[-1] for _, (_, exp) in norms), "no noise above the ufloat_t range"
+    assert any(n > 0 and exp < UFLOAT_EXP_RANGE[0] for n, (_, exp) in norms), "no nonzero noise below it"
     assert any(not any(call.variances) for call in calls), "no call without variances"
     widest = Call(np.full((groups, DIM, DIM, 2), -(1 << (MANT_W - 1)), dtype=np.int64), [0] * groups, 15,
                   [(1 << NOISE_W) - 1] * (DIM * groups))
@@ -205,6 +208,48 @@ async def mantissa_carry(dut):
     rng = random.Random(29)
     await start(dut)
     await run_calls(dut, [carry_call(rng, groups) for _ in range(20)], 4)
+
+
+def exponent_call(rng, groups, target):
+    """A call whose row 0 has N_k with exponent target, from one component of 1 and a power-of-two variance.
+
+    With p = 1, q = 2^15 and X_0' = 2^(L - 1), n_k = 2^(29 + L) and the exponent is L + 2x + 2e - 77.
+    The other rows are random.
+    """
+    while True:
+        e = rng.randrange(1 << EXP_W)
+        length = rng.randrange(5, NOISE_W + 1)
+        twice_x = target + 77 - length - 2 * e
+        if twice_x % 2 == 0 and -128 <= twice_x // 2 < 128:
+            break
+    call = random_call(rng, groups)
+    call.mants[:, 0] = 0
+    call.mants[0, 0, 0] = (1, 0)
+    call.exps = [twice_x // 2] * groups
+    call.e = e
+    call.variances[0] = 1 << (length - 1)
+    return call
+
+
+@cocotb.test(**WATCHDOG)
+async def exponent_range(dut):
+    """N_k exponents across the whole gnoise_t range, on both sides of the ufloat_t range and at its edges."""
+    groups = int(dut.GROUPS.value)
+    rng = random.Random(31)
+    targets = [-328, -250, -120, -64, -34, -33, -32, -31, 0, 30, 31, 32, 33, 64, 120, 200]
+    calls = []
+    for target in targets:
+        for _ in range(3):
+            call = exponent_call(rng, groups, target)
+            assert call.expected()[2][0][1] == target, f"row 0 does not reach exponent {target}"
+            calls.append(call)
+    for x, e in ((127, 15), (-128, 0)):
+        calls.append(Call(np.full((groups, DIM, DIM, 2), -(1 << (MANT_W - 1)), dtype=np.int64), [x] * groups, e,
+                          [(1 << NOISE_W) - 1] * (DIM * groups)))
+    exps = [exp for call in calls for _, exp in call.expected()[2]]
+    assert max(exps) > 280, "the largest exponent is not reached"
+    await start(dut)
+    await run_calls(dut, calls, 4)
 
 
 @pytest.mark.parametrize("groups", [2, 1])
