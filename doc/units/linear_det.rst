@@ -132,7 +132,10 @@ In exact arithmetic its mu_k, V_k and SINR are all zero, but lambda [P^-1]_kk ca
 Such a stream, and one with a zero ``bias`` mantissa, gets an SINR of zero, with or without priors, and x is formed as above.
 Otherwise, with no term present (V'' = 0), the SINR is the largest ``ufloat_t``.
 A stream with gain reaches that only when T is zero and its stored noise is 0, which the inverter writes only where beta_k^2 N_k < 2^-32, so its true SINR is then above the largest ``ufloat_t``.
-Elsewhere the SINR is mu_k^2 / V_k up to the stored formats wherever it lies within the ``ufloat_t`` range, at any REG_FLOOR, except where the inverter clamped the stored noise to its largest value: there the true SINR is at most 2^-30, and the SINR reads no more than about 2^-30.
+Elsewhere the SINR is 1 / (beta_k^2 V_k) of the stored ``bias``, ``noise`` and coupling terms wherever it lies within the ``ufloat_t`` range, at any REG_FLOOR, except where the inverter clamped the stored noise to its largest value: there the true SINR is at most 2^-30, and the SINR reads no more than about 2^-30.
+The stored fields carry the inverter's own limits for a stream far weaker than the others.
+Where its column's power is within a few steps of P's 24-bit blocks beside the strong columns (below about 2^-17 of P's largest entry), its bias, G row and N_k are lost, and where its coupling terms are a few steps of the 10-bit format whose shift the strongest pair sets, T and the cancellation miss interference.
+Where lambda exceeds about 2^19 sigma^2, the step of the Q5.19 biased estimate adds LLR errors of one or more units on such a stream.
 
 Sideband
 ~~~~~~~~
@@ -265,10 +268,11 @@ The columns give what each stage holds on the estimate path, on the SINR path an
      - ``est.sinr``
      -
 
-``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 285 ps to spare by the layout estimate and with 70.0 ps of worst slack on the ideal clock (commit 777f9c3, ``SYNTH_THREADS=3``).
-It has 353,495 cells, 59,037 of them registers, in 52,474 um2. The zero G row flag accounts for 100 of the registers and 58 um2, against a run of its parent commit at the same settings.
-The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 215,000 cells, 44,000 registers and 33,400 um2.
+``make synth-unit UNIT=gmd_linear_det`` of the large build, soft-symbol unit included, meets the 2.78 ns clock at the ASAP7 slow corner with 275 ps to spare by the layout estimate and with 50.2 ps of worst slack on the ideal clock (commit c836d3f, ``SYNTH_THREADS=3``).
+It has 354,534 cells, 58,889 of them registers, in 52,541 um2. The zero G row flag accounts for 100 of the registers and 58 um2, from runs of commit 777f9c3 and its parent at the same settings.
+The soft-symbol unit alone (``make synth-unit UNIT=gmd_soft_sym``) has 138,045 cells, 14,716 of them registers, in 19,038 um2, so the linear detector around it takes about 216,000 cells, 44,000 registers and 33,500 um2.
 The latest path runs from the soft-symbol valid, which selects between the port and the held copy for every term, into the variance products.
+On the ideal clock the worst paths end in the bias products and in the squares of the soft-symbol unit, and the worst path of the SINR block, into w, has 113 ps of slack.
 Most registers are delay lines: the sideband and the state fields run for up to 39 stages, s waits 15 stages for the cancellation, and x waits 12 for the SINR.
 
 SINR block
@@ -345,6 +349,9 @@ Random records fill every slot of all eight streams, with -128 among the values,
      - pass at all three sizes
    * - ``sinr_limits``
      - N_k = 0 with zero coupling or full-confidence priors (V = 0, largest SINR), a zero ``bias`` (zero SINR and x), and a zero G row with V = 0 and a large ``bias`` (zero SINR)
+     - pass at all three sizes
+   * - ``stored_noise_range``
+     - 240 vectors of weak streams with a tiny N_k on a large b_e, T alone, the noise alone, both terms with E_T - E_N from 0 to +-40 around the 18-bit mantissas, and SINRs past both ends of ``ufloat_t``, also checked against mu_k^2 / V_k in float64 (relative error below 2^-12 inside the range)
      - pass at all three sizes
    * - ``ill_follows_word_one``
      - alternating ``ill`` with the opposite value planted at the same bit of word 0
