@@ -139,6 +139,9 @@ SLOW_ITEMS = {
     "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_small[zero_column]": 20,
     "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_prior_sweep]": 29,
     "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_sweep]": 23,
+    # Weak-stream items, without coverage at 2 workers and a load average of about 14
+    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_prior_sweep]": 98,
+    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_sweep]": 78,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.
