@@ -33,7 +33,7 @@ Levels
      - ``dv/unit/<unit>/``
      - each unit against the bit-true model at 8/8, 4/4 and 2/2, with random gaps, full rate, corner values, reset in traffic and the first cycle after reset
    * - top-level tests
-     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes), ``dv/top/test_zero_gain.py`` (MMSE streams without gain), ``dv/top/test_zero_gain_drsd.py`` (zero-gain streams in both DRSD forms)
+     - ``dv/top/test_top.py`` (MMSE), ``dv/top/test_drsd.py`` (DRSD and mode changes), ``dv/top/test_drsd_corners.py`` (flags and DRSD corners), ``dv/top/test_ill.py`` (ill-conditioning flag), ``dv/top/test_chain.py`` (retained chains, repasses, releases, prior framing), ``dv/top/test_prior.py`` (DRSD and MMSE with priors), ``dv/top/test_idd.py`` (detection and decoding loop), ``dv/top/test_cover.py`` (shapes, abort phases, full detection order, chain rule corners, a drained end), ``dv/top/test_prior_frame.py`` (prior framing on two-beat MMSE records), ``dv/top/test_ill_count.py`` (``ILL_COUNT`` of drained and aborted first passes), ``dv/top/test_zero_gain.py`` (MMSE streams without gain), ``dv/top/test_zero_gain_drsd.py`` (zero-gain streams in both DRSD forms), ``dv/top/test_weak_stream.py`` (weak streams under a binding regularization floor)
      - ``gmd_top`` in the large and small builds against the model, every record bit for bit, throughput and accuracy targets, descriptor errors, framing, aborts and reset
    * - bound checkers
      - ``dv/checkers/``
@@ -194,6 +194,12 @@ Top-level tests
    * - ``zero_gain_sweep``, ``zero_gain_prior_sweep``
      - MMSE passes for each ``REG_FLOOR`` of 0x1, 0x400, 0x12345 and 0x3000000, each with one zero column, a zero column beside two equal columns and an all-zero matrix, QPSK to 1,024-QAM on the zero-gain stream, 8x8, 4x4, 3 streams on 8 antennas and 2 on 6 (4x4, 2x2, 3 on 4 and 2 on 3 in the small build), SNR from 5 to 40 dB across the subcarriers, under output backpressure, without priors, and as a first pass with ``PRIOR`` and ``KEEP`` followed by a repass with ``PRIOR`` (random priors)
      - records bit-exact, the ``ill`` bits, completions and chain state, every LLR of a stream without gain within 1 of zero, no lambda of a zero-column subcarrier a power of two
+   * - ``reported_case`` of ``dv/top/test_weak_stream.py``
+     - the MMSE packet of two QPSK streams on 4 antennas whose stream 1 is at SINR 4 under ``REG_FLOOR`` 1.0 and noise 2^-19, sent as its port words, and the same packet on 8 antennas in the large build, under random gaps on every input and output backpressure
+     - records bit-exact, every LLR of stream 1 in its float64 band (below), stream 0 at +-127, no record flagged
+   * - ``weak_stream_sweep``, ``weak_stream_prior_sweep``
+     - one packet of 4 or 5 subcarriers and 2 symbols for each of ten settings of ``REG_FLOOR`` from 2^-12 to 0xFFFFFFFF and noise from its floor up, 1 to 4 strong streams alone on their antennas and 1 to 4 coupled weak streams of QPSK and 16-QAM on the others at SINR 1/4 to 100 by subcarrier, under random gaps on every input and output backpressure. The first test sends plain passes, the second a first pass with random priors and ``KEEP`` and a repass whose priors hold every weak stream at +-127, so that T is zero
+     - records bit-exact, every weak-stream LLR in its float64 band, no record flagged where float64 keeps the noise enhancement below 2^ILL_SHIFT, completions and chain state, the largest deviations logged
    * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_flag_equality_low_shift``, ``ill_shift_register``
      - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, the packets of ``flag_equality`` at ``ILL_SHIFT`` 2, and writes of 15, 0 and all ones to ``CONFIG``
      - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), equal flags in both modes where lambda_D = lambda and no Cholesky pivot is clamped with 10 to 90 % of those subcarriers flagged, ``CONFIG`` reading its reset value after reset and 4 bits back
@@ -336,6 +342,97 @@ We test the cases next to it instead, in ``full_queue_against_repass_start`` of 
    * - a pop and the push back to back, so the repass leaves in the cycle between them
      - 7
      - taken
+
+Weak streams against float64
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A weak stream under a binding floor has a small mu, and the steps of the stored formats reach its estimate and its SINR magnified by 1/mu, so no fixed LLR tolerance fits every setting.
+``dv/top/test_weak_stream.py`` therefore gives each weak-stream LLR a band.
+The reference is float64 MMSE on the whitened, normalized channel with lambda = max(lambda_0, ``REG_FLOOR``), N_k = lambda_0 \|g_k\|^2 and T from the exact soft symbols of the priors.
+The band runs from the lowest to the highest float64 max-log LLR over every biased estimate, mu and V within the bounds below, rounded and saturated as the record is, and one step wider for the demapper's own rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - bound
+     - from
+   * - biased estimate z, per component
+     - 2^-19 + (sqrt(2 ``NUM_RX``) 2^-11 + 2^-20 cond(P)) \|g_k\| \|y\| + sqrt(2) sum over j != k of (e_c \|x_bar_j\| + 2^-12 \|c_kj\|)
+     - the Q5.19 rounding before and after the cancellation, the G bound of the inverter's verification, the soft-symbol bound at LLR scale 1.0
+   * - coupling component, e_c
+     - 2^-(9 + c_sh) + 2^-20 cond(P)
+     - the inverter's bound, with two steps because c_sh is taken from the float64 terms
+   * - mu
+     - 2^-20 cond(P) + 2^-15 mu
+     - the LDL^H core's residual bound on lambda [P^-1]_kk and the 16-bit ``bias`` mantissa
+   * - V
+     - the inverter's bound on N_k without its 2^-32 term, because N_k is passed on unclamped, the bound on T from e_c and from v_j within 2^-12, and 2^-12 V
+     - the inverter's verification, the 16-bit stored noise, the 18-bit terms of V'' and the 20-bit reciprocal
+   * - unbiased estimate
+     - 2^-14, saturated to Q4.14
+     - the linear detector's output
+
+We ran ``python3 -m pytest -q -n 2 dv/top/test_weak_stream.py`` without coverage, and all six items passed.
+Every record was bit-exact, and none was flagged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - weak-stream LLRs
+     - out of band
+     - band of at most 8 steps
+     - band over the whole range
+     - largest deviation from float64, the open setting left out
+   * - ``reported_case``
+     - small
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0.05 (-8 and 8 against -7.95 and 7.95)
+   * - ``reported_case``
+     - large
+     - 8
+     - 0
+     - 0
+     - 0
+     - 1.05 (-9 and 9 on 8 antennas)
+   * - ``weak_stream_sweep``
+     - small
+     - 568
+     - 0
+     - 361
+     - 45
+     - 2.09
+   * - ``weak_stream_sweep``
+     - large
+     - 876
+     - 0
+     - 634
+     - 66
+     - 2.40
+   * - ``weak_stream_prior_sweep``
+     - small
+     - 1,136
+     - 0
+     - 615
+     - 160
+     - 2.64
+   * - ``weak_stream_prior_sweep``
+     - large
+     - 1,752
+     - 0
+     - 891
+     - 64
+     - 2.85
+
+Most open bands belong to the setting at ``REG_FLOOR`` 2^-10 with the noise at its floor and the strong column at full scale.
+There the power of a weak column is 2^-21 to 2^-25 of P's largest entry, beyond the inverter's resolution (Linear detector, "SINR"), and 2^-20 cond(P) exceeds mu.
+The setting still checks the records against the model, and the log shows LLRs up to 106 steps from float64, some of them of the opposite sign.
+The other open bands, 2 % of the plain-pass LLRs in the small build and 6 % in the large one, belong to coupled weak streams at SINR 4 or less, where the bound on T reaches V, and to three LLRs at SINR 1/4 and ``REG_FLOOR`` 2^-12, where the bound on mu reaches mu.
 
 Known failures
 ~~~~~~~~~~~~~~
