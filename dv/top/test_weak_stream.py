@@ -27,7 +27,7 @@ EST_STEP = 2.0**-19  # Q5.19 biased estimate, rounded before and after the cance
 G_STEP = 2.0**-11  # 12-bit G mantissas, sqrt(2 NUM_RX) times this of the row's norm
 INVERSE_ERROR = 2.0**-20  # LDL^H residual bound over cond(P), on lambda [P^-1]_kj and so on mu
 BIAS_STEP = 2.0**-15  # 16-bit bias mantissa, truncated
-COUPLING_STEP = 2.0**-9  # two steps of a 10-bit coupling component, for c_sh one off the float level
+COUPLING_STEP = 2.0**-9  # two 10-bit coupling steps, for a c_sh one off the float64 level
 SOFT_ERROR = 2.0**-12  # x_bar and v at LLR scale 1.0 (Soft-symbol unit)
 NOISE_STEP = 2.0**-16  # 16-bit q of the rows that N_k is formed from, and the stored mantissa
 SINR_ERROR = 2.0**-12  # V'' of 18 bits, V_m, bias and SINR of 16, the 20-bit reciprocal
@@ -114,9 +114,9 @@ def port_link(h_port, y_port, noise_port, qam, x=None, bits=None):
     if x is None:
         x = np.zeros((num_sym, num_sc, streams), dtype=np.complex128)
         bits = [np.zeros((num_sym, num_sc, 2 * code), dtype=np.int8) for code in qam]
-    link = channels.Link(qam=np.asarray(qam, dtype=np.int64), h=None,
-                         noise_var=np.maximum(noise_port, ingest.NOISE_FLOOR) / 2.0**32,
-                         x=x, bits=bits, y=None, scale=1.0, h_port=h_port, y_port=y_port,
+    noise_var = np.maximum(noise_port, ingest.NOISE_FLOOR) / 2.0**formats.NOISE_FRAC
+    link = channels.Link(qam=np.asarray(qam, dtype=np.int64), h=None, noise_var=noise_var, x=x,
+                         bits=bits, y=None, scale=1.0, h_port=h_port, y_port=y_port,
                          noise_port=np.asarray(noise_port, dtype=np.int64))
     link.h = link.h_quantized()
     link.y = link.y_quantized()
@@ -129,7 +129,7 @@ def reported_packet(pkt_id, build, num_rx):
     for antenna, row in enumerate(words["rows"]):
         for stream, word in enumerate(row):
             h_port[0, antenna, stream] = unpack_iq(word)
-    y_port = np.zeros((SWEEP_SYM, 1, num_rx, 2), dtype=np.int64)
+    y_port = np.zeros((len(words["vectors"]), 1, num_rx, 2), dtype=np.int64)
     for sym, vector in enumerate(words["vectors"]):
         for antenna, word in enumerate(vector):
             y_port[sym, 0, antenna] = unpack_iq(word)
@@ -526,9 +526,9 @@ async def sweep(dut, seed, name, chain):
         weak = weak_streams(shape)
         if chain:
             packet.keep = True
-            shape_of = (packet.num_sym, packet.num_sc, packet.llr_count)
+            record_shape = (packet.num_sym, packet.num_sc, packet.llr_count)
             first = with_priors(packet, priors.random_priors(
-                f"weak-random-{build.num_rx}-{packet.pkt_id}", shape_of))
+                f"weak-random-{build.num_rx}-{packet.pkt_id}", record_shape))
             repass = make_repass(first, packet.pkt_id + 1, prior=True, model=False)
             repass.priors = full_confidence(repass, weak, f"weak-{build.num_rx}-{packet.pkt_id}")
             passes = [first, packets.run_model(repass)]
