@@ -545,7 +545,7 @@ Independently of the model, each subcarrier is also checked against float64 arit
 * P times the P^-1 that G gives back through the folded rows, when they are square, within twice the first term times cond(P) cond(H_f),
 * the post-detection SINR of G, and the error-vector SINR of the unbiased estimates beta_k G y, each within 0.3 dB of float64 MMSE on the port channel and noise,
 * every stored coupling component within one step 2^-(10 + c_sh) plus 2^-20 cond(P) of float64 lambda [P^-1]_kj, the largest component in [2^(-c_sh - 2), 2^(-c_sh - 1)) with the same slack (only the lower bound at c_sh = 0 and the upper at 15), and every pair of an unused stream zero,
-* N_k against float64 sum over antennas i of \|G_ki\|^2 X_i' / 2^32, with G = 2^e P^-1 H_f^H, within v_max (2 \|g_k\| d + d^2) + 2^-16 N_k + 2^-32, where g_k is row k of G, v_max the largest X_i' / 2^32 and d = sqrt(2 ``NUM_RX``) 2^-16 \|g_k\| + 2^-20 cond(P) \|G\| bounds the error of the row,
+* N_k, read as the stored ``noise`` over 4^(b_e + 1), against float64 sum over antennas i of \|G_ki\|^2 X_i' / 2^32, with G = 2^e P^-1 H_f^H, within v_max (2 \|g_k\| d + d^2) + 2^-16 N_k + 2^-32 / 4^(b_e + 1), where g_k is row k of G, v_max the largest X_i' / 2^32 and d = sqrt(2 ``NUM_RX``) 2^-16 \|g_k\| + 2^-20 cond(P) \|G\| bounds the error of the row, and the last term covers a stored value below 2^-32 that is flushed to zero,
 * the ill flag against the float64 noise enhancement P_kk [P^-1]_kk over 2^ILL_SHIFT and the float64 LDL^H pivots of A and E over lambda, where none is within 10 % of 1.
 
 The G bound was re-derived for the 12-bit mantissas.
@@ -567,6 +567,9 @@ The inverter's own arithmetic adds 2^-20 cond(P), the term kept from the earlier
    * - ``noise_spread_iid_35db``
      - antenna noise variances up to 10 dB apart, i.i.d. at 35 dB
      - 0.336 dB for the unbiased estimates of one stream, a known failure at 8/8
+   * - ``weak_stream_floor``
+     - i.i.d. at 50 dB with the last stream's column scaled by 2^-8, and a regularization floor of 1.0 and of 0.25 that binds, on which the loss targets do not apply
+     - N_k within 0.041 %, with N_k below 2^-32 on the weak stream
    * - ``stream_counts``
      - every stream count of the build, half the antennas, random gaps, ``ILL_SHIFT`` of 7 x streams + 3 mod 16
      - 0.005 dB, N_k within 0.019 %
@@ -589,13 +592,15 @@ The inverter's own arithmetic adds 2^-20 cond(P), the term kept from the earlier
 In DRSD mode the test stands in for the permuted Cholesky unit.
 It checks every order against the model's V-BLAST order and the inverter's flag, and answers ``CHOL_LATENCY`` cycles later with the model's ``perm_chol`` rotations.
 The DRSD words are compared field by field with the model's ``pack_state``.
-All nine tests pass at 4/4, and the losses in the table are the largest that the test logged at 8/8.
+All ten tests pass at 4/4, and the losses in the table are the largest that the test logged at 8/8.
 At 8/8 ``noise_spread_iid_35db`` is a strict known failure: stream 3 of subcarrier 4 has a float64 SINR of 6.4 dB and cond(P) of 5,927, and its unbiased estimate loses 0.336 dB against the 0.3 dB target.
 G and the bias of that subcarrier match the model bit for bit, and neither depends on the filtered noise.
 The largest relative G error was 2.6 x 10^-3 against the bound of 2^-9 + 2^-20 cond(P).
-The 2/2 build runs the six MMSE tests only, because the model forms DRSD state from a P of at least four streams, and they pass.
+The 2/2 build runs the seven MMSE tests only, because the model forms DRSD state from a P of at least four streams, and they pass.
 
+``dv/unit/inv_gnorm`` checks ``gmd_inv_gnorm`` against the model's G rows and unclamped N_k, with calls 4 and 8 cycles apart, N_k exponents from -328 to 290 and mantissas that round up to 2^16.
 ``dv/unit/inv_pack/test_inv_pack.py`` checks ``gmd_inv_pack`` alone against the model's ``pack_words`` at 8/8, 4/4 and 2/2, 200 cases each, with live values offered for unused streams and a random coupling block.
+Its noise and bias pairs take b_e from 0 to 31, a few negative b_e and zero N_k, and reach both clamps of step 7.
 ``dv/unit/inv_pack/test_inv_drsd_pack.py`` checks ``gmd_inv_drsd_pack`` alone against the model's ``hw_rows`` and ``pack_state`` at 8 and 4 antennas, 240 cases each.
 The cases include every normalization case of a row and live rows and rotations above the stream count.
 ``dv/unit/pre_chain`` runs channel ingest, the Gram array, the inverter, the permuted Cholesky unit and the state memory from the channel port, with MMSE and DRSD packets alternating.

@@ -35,7 +35,7 @@ SINR_LOSS_DB = 0.3
 INVERSE_ERROR = 2.0**-20  # times cond(P): the inverter's own error on lambda P^-1 and on G
 CPL_SH_MAX = 15
 NOISE_ROUNDING = 2.0**-16  # relative, the ufloat_t mantissa
-NOISE_FLUSH = 2.0**-32  # ufloat_t exponents below -32 store zero
+NOISE_FLUSH = 2.0**-32  # stored values below the smallest ufloat_t store zero
 FLUSH_CYCLES = 420
 BANK_TURNAROUND = 340  # first row of a bank's last subcarrier to the first row of its next packet
 REPO = Path(__file__).resolve().parents[3]
@@ -129,11 +129,20 @@ def float_ill(p_float, lam, num_streams, ill_shift):
 
 
 def make_packet(build, name, num_streams, num_sc, snr_db, rho=0.0, sc_gain=None, num_rx=None,
-                duplicate=False, bank=0, mode=0, ill_shift=ILL_SHIFT, spread_db=0.0, floor=REG_FLOOR_RESET):
-    """Subcarriers of one packet from a fixed-seed link, with the model's state words."""
+                duplicate=False, bank=0, mode=0, ill_shift=ILL_SHIFT, spread_db=0.0, floor=REG_FLOOR_RESET,
+                weak_gain=None):
+    """Subcarriers of one packet from a fixed-seed link, with the model's state words.
+
+    weak_gain scales the last stream's column of the same channel, and the noise stays as drawn.
+    """
     num_rx = num_rx or build.num_rx
     link = channels.make_link(name, num_rx, num_streams, 2, num_sc, 1, snr_db, rho=rho,
                               sc_gain=sc_gain, fit="h", spread_db=spread_db)
+    if weak_gain is not None:
+        h = link.h.copy()
+        h[:, :, -1] *= weak_gain
+        link = channels.make_link(name, num_rx, num_streams, 2, num_sc, 1, snr_db, rho=rho, fit="h",
+                                  spread_db=spread_db, h=h)
     h_port = link.h_port.copy()
     if duplicate:
         h_port[:, :, 1] = h_port[:, :, 0]
@@ -511,10 +520,12 @@ def check_coupling(entry, got, scaled_inverse, cond):
 def check_noise(entry, got, g_exact, cond, num_rx):
     """N_k against float64 sum over antennas of |G_ki|^2 X_i' / 2^32, with G = 2^e P^-1 H_f^H.
 
-    The RTL rounds each row to 16 bits of magnitude before squaring, which moves the row by at most
-    sqrt(2 NUM_RX) 2^-16 of its norm, and the inverter's own error adds 2^-20 cond(P) of the norm of G.
-    Each squared antenna term weighs at most the largest variance. The 16-bit mantissa rounds to
-    2^-16, and values below 2^-32 may be flushed to zero.
+    The state holds N_k x 4^(b_e + 1), with b_e the exponent of the stream's bias, so N_k is read back
+    as the stored value over that factor. The RTL rounds each row to 16 bits of magnitude before
+    squaring, which moves the row by at most sqrt(2 NUM_RX) 2^-16 of its norm, and the inverter's own
+    error adds 2^-20 cond(P) of the norm of G. Each squared antenna term weighs at most the largest
+    variance. The 16-bit mantissa rounds to 2^-16, and a stored value below 2^-32, which is an N_k
+    below 2^-32 / 4^(b_e + 1), may be flushed to zero.
     """
     failures = []
     whole = np.linalg.norm(g_exact)
@@ -524,12 +535,14 @@ def check_noise(entry, got, g_exact, cond, num_rx):
         norm = np.linalg.norm(g_exact[k])
         want = float(np.sum(np.abs(g_exact[k]) ** 2 * variance))
         spread = np.sqrt(2 * num_rx) * NOISE_ROUNDING * norm + INVERSE_ERROR * cond * whole
-        bound = largest * (2 * norm * spread + spread**2) + NOISE_ROUNDING * want + NOISE_FLUSH
-        have = ufloat_value(*ufloat_unpack(got.streams[k].noise))
+        scale = 4.0 ** (ufloat_unpack(got.streams[k].bias)[1] + 1)
+        bound = largest * (2 * norm * spread + spread**2) + NOISE_ROUNDING * want + NOISE_FLUSH / scale
+        have = ufloat_value(*ufloat_unpack(got.streams[k].noise)) / scale
         if abs(have - want) > bound:
             failures.append(f"stream {k} N_k {have:.6e} != {want:.6e} (bound {bound:.1e})")
         if want > 0:
             entry.checks["noise_error"] = max(entry.checks.get("noise_error", 0.0), abs(have - want) / want)
+            entry.checks["noise_least"] = min(entry.checks.get("noise_least", np.inf), want)
     return failures
 
 
@@ -631,6 +644,23 @@ async def noise_spread_iid_35db(dut):
     packets = [("spread iid 35", dict(num_streams=bench.build.num_streams, num_sc=8, snr_db=35, spread_db=10.0))]
     subcarriers, _ = await run_packets(bench, packets, lambda count: [8] * count)
     check_all(bench.build, subcarriers, bench.writes, "spread iid 35")
+
+
+@cocotb.test(**WATCHDOG)
+async def weak_stream_floor(dut):
+    """A stream 48 dB weaker than the others under a regularization floor far above the noise, so its
+    filtered noise lies below 2^-32."""
+    bench = Bench(dut, build_of_dut())
+    await bench.start()
+    streams = bench.build.num_streams
+    packets = [(f"weak floor {floor >> 28}", dict(num_streams=streams, num_sc=8, snr_db=50, weak_gain=2.0**-8,
+                                                  floor=floor))
+               for floor in (1 << 30, 1 << 28)]
+    subcarriers, _ = await run_packets(bench, packets, lambda count: [8] * count)
+    assert all(entry.checks["floor_binds"] for entry in subcarriers), "the floor does not bind"
+    check_all(bench.build, subcarriers, bench.writes, "weak")
+    assert any(entry.checks.get("noise_least", np.inf) < 2.0**-32 for entry in subcarriers), \
+        "no filtered noise below 2^-32"
 
 
 @cocotb.test(**WATCHDOG)
@@ -764,8 +794,8 @@ async def modes_back_to_back(dut):
 
 
 # The model forms DRSD state from a P of at least four streams, so the 2/2 build runs the MMSE cases.
-MMSE_CASES = ["accuracy_back_to_back", "noise_spread", "noise_spread_iid_35db", "stream_counts", "rank_deficient",
-              "reset_in_traffic"]
+MMSE_CASES = ["accuracy_back_to_back", "noise_spread", "noise_spread_iid_35db", "weak_stream_floor", "stream_counts",
+              "rank_deficient", "reset_in_traffic"]
 DRSD_CASES = ["drsd_subcarriers", "drsd_singular", "modes_back_to_back"]
 
 # KNOWN FAILURES
