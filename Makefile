@@ -118,8 +118,8 @@ synth:
 
 # LAYOUT
 # The list holds the blocks whose layouts the physical design notes give as current, each whole or
-# at the small build's size (UNIT.small). The large build's linear detector (355,920 cells with its
-# soft-symbol unit) is not laid out, and gmd_linear_det.small and gmd_soft_sym stand for it. The
+# at the small build's size (UNIT.small). The large build's linear detector with its soft-symbol
+# unit is not laid out, and gmd_linear_det.small and gmd_soft_sym stand for it. The
 # SIC lane array is laid out as its coefficient tables and one of its identical lanes. The inverter
 # is laid out unit by unit, because its small build alone is past the machine's memory, and its
 # large schedule gmd_inv_block is not laid out.

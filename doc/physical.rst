@@ -77,7 +77,7 @@ Blocks
 The default ``PNR_BLOCKS`` of ``make pnr`` holds the 25 blocks of the table below, each named with the section that gives its current row.
 Every unit of the large build is laid out whole, except these:
 
-- The linear detector is laid out at the small build's size (``gmd_linear_det.small``), and its soft-symbol unit ``gmd_soft_sym`` whole. The large build's ``gmd_linear_det`` is not laid out. Its last layout, from commit 4deed7b with 141,298 cells after synthesis, predates the soft-symbol unit, and with that unit it has 355,920 cells after ``make synth-unit``.
+- The linear detector is laid out at the small build's size (``gmd_linear_det.small``), and its soft-symbol unit ``gmd_soft_sym`` whole. The large build's ``gmd_linear_det`` is not laid out. Its last layout, from commit 4deed7b with 141,298 cells after synthesis, predates the soft-symbol unit, and with that unit it has 354,534 cells after ``make synth-unit`` on commit c836d3f.
 - The SIC lane array is laid out as its coefficient tables ``gmd_sic_coef`` and one lane ``gmd_sic_lane``, because its 18 lanes are identical instances. The array's own side memory and valid pipeline are not laid out.
 - The inverter is laid out unit by unit (Inverter unit by unit). Its single-block schedule is laid out at the small build's size (``gmd_inv_single.small``), and the large build's schedule ``gmd_inv_block`` is not laid out, nor is the inverter's own module around its units. The LDL^H core takes no build parameters, so ``gmd_ldl_core`` is the full-size core.
 - The top level, which only connects the units, is not laid out.

@@ -253,7 +253,7 @@ Limitations:
 
 - The requirements name 24 SIC lanes. The lane array has 18, one per candidate slot, because a rotation brings at most 18 candidates and the next rotation follows in the next cycle (DRSD section of the specification).
 - The formal record proof leaves out the detection datapaths, whose one record per vector in order is asserted in simulation. Queue depths stay at 8 in the proofs because they are package constants.
-- `make pnr` lays out every unit of the large build whole except the linear detector, the SIC lane array, the inverter and the top level. The linear detector is laid out at the small build's size (`gmd_linear_det.small`) beside its soft-symbol unit whole, and the large build's `gmd_linear_det` (353,495 cells after `make synth-unit` on commit 777f9c3) is not laid out. The SIC lane array is laid out as its coefficient tables and one lane, and the inverter unit by unit. Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. The inverter's own module around its units, the lane array's side memory and valid pipeline and the top level are not laid out. The physical design notes ("Blocks") give the current row of every block with its RTL commit.
+- `make pnr` lays out every unit of the large build whole except the linear detector, the SIC lane array, the inverter and the top level. The linear detector is laid out at the small build's size (`gmd_linear_det.small`) beside its soft-symbol unit whole, and the large build's `gmd_linear_det` (354,534 cells after `make synth-unit` on commit c836d3f) is not laid out. The SIC lane array is laid out as its coefficient tables and one lane, and the inverter unit by unit. Of the inverter's units, the large build's schedule `gmd_inv_block` (850,314 cells after synthesis) is not laid out, because it is about as large as the small build's whole inverter, and `gmd_inv_single.small` stands for the same kind of logic at the small build's size. The inverter's own module around its units, the lane array's side memory and valid pipeline and the top level are not laid out. The physical design notes ("Blocks") give the current row of every block with its RTL commit.
 - `rst_n` must be held low for at least two cycles (`RESET_LATENCY` + 1), and no port accepts or offers a transfer in the first cycle after it rises (interface, "Reset").
 - Hold repair adds many buffers, almost all on short register-to-register paths against the 50 ps clock uncertainty: from 5,035 in `gmd_sic_lane` to 116,178 in `gmd_drsd_front` and 112,782 in `gmd_perm_chol` on commit 59257f7 (`make pnr`). `gmd_drsd_front` is laid out at 30 % utilization, because global routing overflowed at 45 %.
 - `make gate-top` needs about 19 GB of memory for the small build's netlist (18.9 GB peak while it compiles on commit ed790a4, where the simulation itself takes under 1 GB), so it passes only on a machine with that much to spare. Only the ports are visible on the netlist, so no checker is bound there, and no test has run on a routed netlist (verification section). `make gate-reset` and `make gate-top` have not run on the RTL with the zero G row flag of the linear detector (commit 777f9c3), whose streams without gain are tested at the top in simulation only.
@@ -292,7 +292,7 @@ Weaknesses found by probes or by reasoning:
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
 - With one zero channel column at 40 dB, the 8x8 inverter gives the other streams G rows up to 4.9 % off float64 in direction, against 0.09 % on 8x8 subcarriers with every column present, so their LLR signs agree with float64 on 99.38 % of the confident bits without priors and 99.37 % with random priors, below the 99.9 % of the accuracy targets (listed known failures of `dv/model/test_zero_gain.py`). At 30 dB the rows stay within 0.07 %, and the 4x4 and two-stream shapes meet the sign target at every SNR from 5 to 40 dB. The streams without gain give zero LLRs throughout. A zero column is outside the channels of the accuracy targets, and the step of the inverter that loses the precision was not traced.
-- The linear detector with the soft-symbol unit has 59,037 registers (commit 777f9c3), about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
+- The linear detector with the soft-symbol unit has 58,889 registers (commit c836d3f), about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
 - Prior framing faults of two-beat records are tested at the top in the large build only, because the small build's records hold at most 40 LLRs (`dv/top/test_prior_frame.py`, skipped there with that reason).
 - The bound checkers ignore each module's first clock edge and arm only when a later edge samples `rst_n` low, because at 0 ns the simulator's copy of `clk` in one module can rise on random start values that the rest of the block never clocked. A testbench that starts with `rst_n` low for fewer than two edges leaves its checkers unarmed and silent. Every current testbench holds it for three or more (verification section, "Start values and seeds").
