@@ -129,8 +129,8 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
    * - ``gmd_linear_det.small``
-     - Layouts with port delays on a register clock pin
-     - 59257f7
+     - Layouts with the filtered noise on the bias scale
+     - f61585a
      - none
    * - ``gmd_drsd_front``
      - Layouts with port delays on a register clock pin
@@ -165,16 +165,16 @@ Package constants and functions that a block does not use are not counted.
      - 59257f7
      - none
    * - ``gmd_inv_pack``
-     - Layouts with port delays on a register clock pin
-     - 59257f7
+     - Layouts with the filtered noise on the bias scale
+     - f61585a
      - none
    * - ``gmd_inv_gnorm``
-     - Layouts with port delays on a register clock pin
-     - 59257f7
+     - Layouts with the filtered noise on the bias scale
+     - f61585a
      - none
    * - ``gmd_inv_gnoise``
-     - Layouts with port delays on a register clock pin
-     - 59257f7
+     - Layouts with the filtered noise on the bias scale
+     - f61585a
      - none
    * - ``gmd_inv_single.small``
      - Layouts with port delays on a register clock pin
@@ -1500,6 +1500,103 @@ The least hold slack, 3.9 ps, is on input paths: ``in_vars[221]`` of ``gmd_inv_g
 The least setup slack, 54.7 ps at the slow corner, is that of ``gmd_linear_det.small``, between two registers of its SINR stages (``u_sinr.cv_quad[1][2][0]`` to ``u_sinr.cv_pair[1][1][37]``).
 The latest path of ``gmd_cand_gen`` still runs from ``rot.rot[793]`` into the 7 z adder of the pair engine, now through three hold buffers and with 318.0 ps to spare, and its file still keeps 60 ps of setup slack aside during hold repair.
 Each run took between 1.3 and 16.7 minutes for synthesis, layout and the equivalence proof, and its largest process peaked at 8.1 GB (``gmd_cmat_mul``).
+
+Layouts with the filtered noise on the bias scale
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The filtered noise unit ``gmd_inv_gnoise`` now passes N_k on without a clamp, with a 12-bit exponent (``gnoise_t``), through ``gmd_inv_gnorm`` to the packer ``gmd_inv_pack``, which scales it by the stream's bias exponent and clamps it into the state's ``noise`` field (Block Hermitian inverter, "Coupling terms and filtered noise").
+The linear detector's SINR block forms V'' as a float sum of the interference and noise terms on that scale, and takes the bias exponent from an earlier stage of the unit's delay line (Linear detector, "SINR").
+We laid the four blocks out from commit f61585a with ``make pnr PNR_BLOCKS=<block> PNR_CORES=3`` under a 12 GB address-space limit, with the constraints and flow unchanged, on a machine shared with other jobs.
+``gmd_linear_det.small`` ran alone first, then ``gmd_inv_gnorm`` beside ``gmd_inv_gnoise``, then ``gmd_inv_pack``.
+
+All four pass at the first attempt, with every net routed, no DRC violation after detailed routing, no negative slack at either corner and a routed netlist that the equivalence check proved equal to its RTL.
+The last two columns give the clock's arrival at the reference pin, late and early, from the path reports of the worst input paths at each corner, in the routed block with its extracted parasitics.
+In each block with registers the constraints written by each step named the same reference pin as the first step's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - RTL commit
+     - cells after synthesis
+     - cells after layout
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup slack WC (ps)
+     - hold slack WC (ps)
+     - setup slack BC (ps)
+     - hold slack BC (ps)
+     - equivalence
+     - reference pin arrival WC, late / early (ps)
+     - reference pin arrival BC, late / early (ps)
+   * - ``gmd_linear_det.small``
+     - f61585a
+     - 149,373
+     - 213,355
+     - 0
+     - 27,636.7
+     - 55.9
+     - 49.7
+     - 29.9
+     - 1,462.0
+     - 11.5
+     - proved
+     - 262.4 / 240.6
+     - 154.9 / 142.7
+   * - ``gmd_inv_gnorm``
+     - f61585a
+     - 171,018
+     - 209,885
+     - 0
+     - 27,201.9
+     - 50.3
+     - 274.9
+     - 28.4
+     - 1,239.0
+     - 11.9
+     - proved
+     - 299.0 / 276.0
+     - 173.4 / 159.7
+   * - ``gmd_inv_gnoise``
+     - f61585a
+     - 134,653
+     - 159,087
+     - 0
+     - 21,148.6
+     - 49.0
+     - 333.5
+     - 38.8
+     - 1,219.6
+     - 12.9
+     - proved
+     - 246.8 / 226.8
+     - 140.6 / 129.7
+   * - ``gmd_inv_pack``
+     - f61585a
+     - 1,985
+     - 6,163
+     - 0
+     - 447.4
+     - 5.7
+     - 721.7
+     - 50.0
+     - 1,034.1
+     - 50.0
+     - proved
+     - none
+     - none
+
+The packer has no registers and so no reference pin, and its hold figures are the 50 ps of the port constraints.
+It grew from 1,377 to 1,985 cells after synthesis with the exponent sum and the clamps of each stream, and its pins still fit the die at the 2.5 % of its own file.
+The other three blocks are within 0.5 % of their cells after synthesis from commit 59257f7.
+
+The least setup slack, 49.7 ps at the slow corner, is still that of ``gmd_linear_det.small`` between the same two registers of its SINR stages (``u_sinr.cv_quad[1][2][0]`` to ``u_sinr.cv_pair[1][1][37]``), 5.0 ps less than from commit 59257f7.
+The least hold slack, 11.5 ps at the fast corner, is in its soft-symbol unit (``u_soft_sym.scaled_q[589]`` to ``u_soft_sym.g_lane[1].g_axis[1].u_axis.g_index_delay[4].index_q[5]``).
+Hold repair inserted 49,439 buffers in ``gmd_linear_det.small``, 17,615 in ``gmd_inv_gnorm`` and 9,560 in ``gmd_inv_gnoise``.
+With synthesis and the equivalence proof, the run took 8.7 minutes for ``gmd_linear_det.small``, 15.3 and 13.2 minutes for ``gmd_inv_gnorm`` and ``gmd_inv_gnoise`` side by side, and 1.2 minutes for the packer.
+The largest process peaked at 4.1 GB of resident memory (``gmd_linear_det.small``), and 2.9 GB, 2.4 GB and 0.4 GB in the other three.
+After ``pnr/report.py`` had read each block we deleted its step databases, layouts and parasitics, and kept the logs, reports and constraints.
 
 Gate-level reset
 ----------------
