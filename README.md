@@ -78,7 +78,7 @@ With this input the `ID` register read 0x474D0101, and pair mode (next section) 
 - A first pass pushed with `KEEP` keeps its bank after detection and opens a retained chain named by its packet ID. A repass (`REPASS` with `SOURCE_ID`) is a detection-only pass of the chain with its own packet ID, symbol count, LLR scale and vectors, and no channel stream. The last repass has `KEEP` clear, or software ends the chain with `RELEASE`. At most two chains are open, one per bank, and a push that could leave the descriptor queue's head waiting forever for a bank is refused (registers, "Retained chains and repasses").
 - A pass with `PRIOR` takes one prior record per vector on `s_axis_prior`, in the layout of its LLR record and at its LLR scale. `tlast` is checked per pass with `STATUS.PRIOR_FRAME`, `FRAME_ID.PRIOR_ID` and `CMPL0.PRIOR_FRAME`, and the stream realigns at the pass boundary (interface, "Prior stream").
 - A DRSD pass with `PRIOR` adds the prior terms of every lane's whole hypothesis to its metric, takes the partition minima over the augmented metrics and returns the extrinsic LLRs L_D - L_A, saturated, with full-scale extrinsics on bits with a missing partition. With every prior at zero its records equal those of the same pass without `PRIOR`, bit for bit.
-- An MMSE pass with `PRIOR` turns each stream's priors into a soft mean and variance (soft-symbol unit), cancels the other streams' interference with the first-pass filter, z_k = [G y]_k + sum over j != k of lambda [P^-1]_kj x_bar_j, and demaps the unbiased estimate at its per-vector SINR. Stream k's own prior is not used, so its LLRs are extrinsic. To hold the coupling terms and each stream's filtered noise, the MMSE state has 12-bit G mantissas and no stored SINR (2,529 of the 2,560 bits per subcarrier), and every MMSE packet, with or without priors, uses this layout and datapath. Each stream's filtered noise N_k is formed in the inverter as the sum over antennas of \|G_kr\|^2 times that antenna's noise variance, which the ingest carries with the rows, so the per-vector variance is a sum of non-negative terms from the state to the demapper. A pass without priors equals one with zero priors bit for bit, and the first release's MMSE targets are measured again on it (results below).
+- An MMSE pass with `PRIOR` turns each stream's priors into a soft mean and variance (soft-symbol unit), cancels the other streams' interference with the first-pass filter, z_k = [G y]_k + sum over j != k of lambda [P^-1]_kj x_bar_j, and demaps the unbiased estimate at its per-vector SINR. Stream k's own prior is not used, so its LLRs are extrinsic. To hold the coupling terms and each stream's filtered noise, the MMSE state has 12-bit G mantissas and no stored SINR (2,529 of the 2,560 bits per subcarrier), and every MMSE packet, with or without priors, uses this layout and datapath. Each stream's filtered noise N_k is formed in the inverter as the sum over antennas of \|G_kr\|^2 times that antenna's noise variance, which the ingest carries with the rows, so the per-vector variance is a sum of non-negative terms from the state to the demapper. The state holds N_k scaled by 4^(b_e + 1), with b_e the exponent of the stream's bias, so that it keeps its range against mu_k^2 however far `REG_FLOOR` binds above the noise, and detection adds the interference on the same scale as a floating-point sum (linear detector, "SINR"). A pass without priors equals one with zero priors bit for bit, and the first release's MMSE targets are measured again on it (results below).
 - The inverter registers its reset at its boundary, as it registers its data inputs, so every register has left reset one cycle after `rst_n` rises. The handshake outputs stay low for that cycle as well (`RESET_LATENCY`, interface, "Reset").
 - The testbench has an LDPC decoder model (a rate-1/2 (3,6)-regular code of 2,016 bits built on a fixed seed, sum-product decoding with extrinsic output) and runs the whole iterative loop on the RTL: encode, map, channel, first pass, decode, priors from the decoder's extrinsic LLRs at the packet's scale, a repass with `PRIOR`, decode again (`dv/top/test_idd.py`).
 
@@ -184,6 +184,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | MMSE prior passes against the bit-true model: 1 to 8 streams, QPSK to 1024-QAM and both in one packet, first passes and repasses, priors random, large and agreeing, large and disagreeing, saturated | 2,016 records of 62 passes (large) and 1,056 of 32 (small) bit-exact | all | `make test`, `dv/top/test_prior.py` `mmse_prior_bit_exact` |
 | MMSE streams without gain (a zero channel column at a lambda that is not a power of two, beside equal columns, and all-zero matrices), four `REG_FLOOR` values, 5 to 40 dB, QPSK to 1024-QAM, without priors and as first passes and repasses with random priors | 436 (small) and 440 (large) records bit-exact, every LLR of a stream without gain 0 | 0, as float64 | `make test`, `dv/top/test_zero_gain.py` |
 | DRSD and pair mode streams with a zero channel column at every layer and pair position, and all-zero matrices, with full candidate sets, without and with priors | 1,600 records bit-exact in each build, every LLR of a zero-gain stream 0, no confident wrong sign on the other streams against float64 DRSD; with cut candidate sets the DRSD rules give such a stream confident LLRs (known issues) | 0, as exhaustive max-log | `make test`, `dv/top/test_zero_gain_drsd.py` |
+| MMSE weak streams with `REG_FLOOR` far above the noise, bit-true model against float64 MMSE at lambda = `REG_FLOOR` with each antenna's own noise: a two-stream packet given as port words (weak stream at SINR 4, `REG_FLOOR` 1.0, noise 2^-19) in both builds, and a weak stream at SINR 1/4 to 100 beside strong streams on other antennas, QPSK and 16-QAM, `REG_FLOOR` 2^-12 to 4 - 2^-30, noise 2^-28, 2^-19 and 2^-14, orthogonal and coupled columns, without priors, with random priors and with saturated priors on the strong streams | packet: -8 -8, -8 8 (small) and -9 -9, -9 9 (large) against -7.95 and 7.95, stream 0 saturated, no flag. Sweep: 8 of 28 settings within 1.5 + \|LLR\| / 16 of float64 on all 3,456 weak-stream LLRs with no SINR of 0 or of the largest value; the other 20 are known failures of the stored fields' own limits (known issues) | every weak-stream LLR within 1.5 + \|LLR\| / 16 | `make test`, `dv/model/test_weak_stream.py` |
 | MMSE passes with every prior at 0 against the same pass without `PRIOR` | equal bit for bit, LLRs and `ill`, in both builds | equal | `make test`, `dv/top/test_prior.py` `mmse_prior_zero` |
 | bit-true model with the new MMSE layout against float64 MMSE, 8x8 and 4x4, i.i.d. and rho 0.7, 10 to 35 dB; with random, agreeing and disagreeing priors against float64 MMSE with priors | worst stream deviation 0.015 dB and 100.000 % agreement without priors; 0.016 dB and at least 99.998 % with priors | within 0.3 dB, at least 99.9 % | `make test`, `dv/model/test_wordlength.py` |
 | per-vector SINR given to the demapper by the bit-true model against float64 MMSE with priors, every vector of the same 24 points with random, agreeing, disagreeing, strong and saturated priors | 23 of 24 points within 0.3 dB, worst 0.449 dB (8x8, rho 0.7, 30 dB, known issues), 0.209 dB at every other point. With the difference form of N_k 22 of 24, worst 0.551 dB | within 0.3 dB | `make test`, `dv/model/test_vector_sinr.py` `test_vector_sinr_tracks_float` |
@@ -224,6 +225,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | blocks changed by DRSD pair mode laid out again (`gmd_perm_chol`, `gmd_sic_lane`, `gmd_sic_coef`, `gmd_min_tracker`, `gmd_drsd_front`, `gmd_det_seq`, `gmd_job_ctrl`, `gmd_chan_ingest` and `gmd_llr_assembler` on 90466e3, `gmd_cand_gen` on 20ed7d9) | 10 of 10 pass at both corners at the first attempt, with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 56.2 ps (`gmd_cand_gen`), least hold slack 7.1 ps (`gmd_drsd_front`). `gmd_cand_gen` of commit 9e7d367, with level weights, missed setup by 9.3 ps at the first attempt and passes at both corners with its hold repair keeping 60 ps of setup slack aside (`pnr/blocks/gmd_cand_gen.mk`): setup 57.1 ps, hold 4.0 ps at the fast corner, every net routed, no DRC violation, proved equal | all | `make pnr` |
 | every block of `PNR_BLOCKS` laid out from commit 59257f7 with its port delays referred to the clock pin of one of its registers, so that a port is timed against a neighbour on the same clock tree at each corner (25 blocks) | 25 of 25 pass at both corners with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 54.7 ps (`gmd_linear_det.small`), least hold slack 3.9 ps (`gmd_inv_gnoise` at the slow corner, `gmd_sic_lane` at the fast corner). `gmd_min_tracker` passes at the second attempt with a 35 ps hold margin. `gmd_inv_pack`, which has no registers, keeps its port delays on the ideal edge and passes with its core spread to 2.5 %. `gmd_state_mem` passes with 23 GB of address space for the router's grid at its second attempt. `gmd_inv_single.small` passes at its third attempt under the same limit, after two under 12 GB stopped in detailed routing | all | `make pnr` |
 | clock arrival at the reference pin after clock tree synthesis, latest, in the 22 blocks with registers laid out first | 137.7 to 414.2 ps at the slow corner, 79.4 to 253.9 ps at the fast corner | reported only | `make pnr` |
+| the four blocks whose RTL changed with the filtered noise on the bias scale, laid out again from commit f61585a with the same constraints (`gmd_linear_det.small`, `gmd_inv_gnorm`, `gmd_inv_gnoise`, `gmd_inv_pack`) | 4 of 4 pass at both corners at the first attempt, with every net routed, no DRC violation and the routed netlist proved equal. Least setup slack 49.7 ps (`gmd_linear_det.small`, 54.7 ps on 59257f7), least hold slack 11.5 ps (`gmd_linear_det.small` at the fast corner) | all | `make pnr` |
 | handshake and status outputs of the small build's netlist, started from unknown values, through 16 reset and 200 idle cycles | all known, and all but `pslverr` low during reset, on the RTL of commit 434b84b | known | `make gate-reset` |
 | one MMSE and one DRSD top-level test on the small build's netlist, every record bit-exact | both pass (`streams_and_constellations`, `drsd_streams_and_constellations`), RTL of commit 434b84b | both pass | `make gate-top` |
 | the same two and the IDD loop of each mode (a first pass and a pass with priors) on the small build's netlist of commit 909bcd3 | 4 of 4 pass, every record bit-exact (`idd_mmse` 431 s, `idd_drsd` 822 s) | all pass | `make gate-top` |
