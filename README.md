@@ -215,6 +215,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same on the RTL of commit a82de01 (candidate generator on level weights, inverter with shared modules) | 1,834 ps and 679.1 ps, 3,676,965 cells, 773,369 um2, 10 minutes and 12.2 GB with `SYNTH_THREADS=4`, worst ideal-clock path in the Gram array | 2,780 ps and 0 | `make synth` |
 | units changed by the MMSE path with priors and its closing changes, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps before and after the split of its SINR stages (commit 6aa2fe5), `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_chan_ingest` +1,006.9 ps (commit 43849c9), `gmd_inverter` +32.8 ps with the filtered noise from the antennas' variances (commit b03a46b, 1,577,140 cells; -43.2 ps on 8068437 before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
 | units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
+| units changed by the filtered noise on the bias scale, synthesized alone: ideal-clock slack | `gmd_linear_det` +50.2 ps on commit c836d3f (354,534 cells, +70.0 ps for c510980 at the same settings), `gmd_inv_gnorm` +45.5 ps and `gmd_inv_pack` +939.9 ps on commit a577c54 (+77.8 ps and +1,138.9 ps for c510980), `gmd_inverter` -25.6 ps on commit bc66d8f (1,578,076 cells) on four endpoints of the LDL^H core's `u_solve`, whose RTL did not change (known issues), and no negative slack on the packer's paths into the word delay. Every one meets the layout estimate, `gmd_inverter` with 241 ps to spare | 0 | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
 | blocks of release 1.0 laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passed and `gmd_inverter.small` missed setup at the slow corner by 6.3 ps on its reset input, which is now registered, and the inverter is now laid out unit by unit (row below) | all | `make pnr` |
 | least setup and hold slack of those blocks, slow and fast corners | 47.0 ps setup (`gmd_inverter.small` of commit 3f82c8e), 5.4 ps hold (`gmd_drsd_front`) | 0 | `make pnr` |
@@ -247,7 +248,7 @@ Missed targets:
 - DRSD pair mode makes 1.7 % and 0.8 % more uncoded bit errors than MMSE at 64-QAM 10 and 15 dB on the rho 0.7 4x4 grid, where exhaustive max-log is no worse than MMSE by the same test. The model test counts pair mode as worse only when z, over the bits that only one of the two gets wrong, is above 3, a threshold fixed before the runs, and these points have z of +2.0 and +0.9. Under the plain count of the one-stream grid both would miss (numerics study, "BER in pair mode").
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
-- `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both meet, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification).
+- `gmd_inverter` and `gmd_ldl_core` synthesized alone without the area recovery margin (`SYNTH_AIM=`) miss the ideal clock by 193.9 ps and 75.8 ps, on the wide products and sums of the LDL^H core's `u_solve`, the block multiplier and the flag's product in `gmd_inv_post` (`make synth-unit`). With the default margin both met, the inverter with 8.3 ps to spare, and both meet the layout estimate either way. This was the last attempt at the units alone (synthesis section of the specification). With the default margin on the RTL of commit bc66d8f (filtered noise on the bias scale, LDL^H core unchanged) the inverter misses the ideal clock by 25.6 ps on four endpoints of the same `u_solve` products, and meets the layout estimate with 241 ps to spare. No third attempt was made, because the core is laid out alone and passes (physical design notes).
 - The inverter unit test's i.i.d. 8x8 packet at 35 dB with antenna noise variances up to 10 dB apart misses the 0.3 dB target for the unbiased estimates on one stream of one subcarrier, with 0.336 dB (strict known failure `test_inverter[8x8-spread-iid-35db]`). That stream has a float64 SINR of 6.4 dB and cond(P) is 5,927. G and the bias match the model bit for bit and do not depend on the filtered noise, and the other noise-spread packets meet the target (inverter section, Verification).
 - The per-vector SINR of the bit-true model misses 0.3 dB at one of the 24 accuracy-grid points, 8x8 rho 0.7 at 30 dB, with 0.449 dB on one subcarrier and stream (listed known failure of `dv/model/test_vector_sinr.py`). There cond(P) is 13,202 and G's row is 4.3 % too long, so N_k is 8.8 % high and the LLRs of that stream are 10 % too small, with their signs unchanged (numerics study, MMSE with priors).
 
