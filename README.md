@@ -214,7 +214,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | the same two figures with DRSD pair mode, every branch merged (RTL of commit 8e56266) | 1,771 ps and 702.2 ps, 3,705,616 cells, 778,554 um2, 247 macros, 12.4 minutes and 11.75 GB with `SYNTH_THREADS=3`, worst ideal-clock path in the linear detector | 2,780 ps and 0 | `make synth` |
 | the same on the RTL of commit a82de01 (candidate generator on level weights, inverter with shared modules) | 1,834 ps and 679.1 ps, 3,676,965 cells, 773,369 um2, 10 minutes and 12.2 GB with `SYNTH_THREADS=4`, worst ideal-clock path in the Gram array | 2,780 ps and 0 | `make synth` |
 | units changed by the MMSE path with priors and its closing changes, synthesized alone: ideal-clock slack | `gmd_soft_sym` +14.4 ps, `gmd_linear_det` (with the soft-symbol unit inside) +51.3 ps before and after the split of its SINR stages (commit 6aa2fe5), `gmd_det_seq` +1,205.5 ps and `gmd_llr_assembler` +1,304.4 ps with 128 credits, `gmd_job_ctrl` +906.8 ps (commit c749314, 11,280 cells), `gmd_chan_ingest` +1,006.9 ps (commit 43849c9), `gmd_inverter` +32.8 ps with the filtered noise from the antennas' variances (commit b03a46b, 1,577,140 cells; -43.2 ps on 8068437 before the second timing attempt); every one meets the layout estimate | 0 | `make synth-unit` |
-| units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 (`gmd_inverter` with 8.3 ps to spare on the ideal clock) | all | `make synth-unit` |
+| units synthesized alone that meet the ideal clock and the layout estimate, large build | 14 of 14 when last measured together (`gmd_inverter` with 8.3 ps to spare on the ideal clock). `gmd_inverter` of commit bc66d8f misses the ideal clock by 25.6 ps (row below, known issues) | all | `make synth-unit` |
 | units changed by the filtered noise on the bias scale, synthesized alone: ideal-clock slack | `gmd_linear_det` +50.2 ps on commit c836d3f (354,534 cells, +70.0 ps for c510980 at the same settings), `gmd_inv_gnorm` +45.5 ps and `gmd_inv_pack` +939.9 ps on commit a577c54 (+77.8 ps and +1,138.9 ps for c510980), `gmd_inverter` -25.6 ps on commit bc66d8f (1,578,076 cells) on four endpoints of the LDL^H core's `u_solve`, whose RTL did not change (known issues), and no negative slack on the packer's paths into the word delay. Every one meets the layout estimate, `gmd_inverter` with 241 ps to spare | 0 | `make synth-unit` |
 | the inverter and its LDL^H core synthesized alone without the area recovery margin (`SYNTH_AIM=`) | `gmd_inverter` -193.9 ps, `gmd_ldl_core` -75.8 ps on the ideal clock, both meet the layout estimate (known issues) | 0 | `make synth-unit` |
 | blocks of release 1.0 laid out to GDS with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (12 units of the large build whole, the LDL^H core alone, the SIC lane array as its coefficient tables and one lane, the inverter at the small build's size) | 16 of 16 on the RTL commits that `doc/physical.rst` gives. Laid out again from the release RTL, `gmd_ldl_core` passed and `gmd_inverter.small` missed setup at the slow corner by 6.3 ps on its reset input, which is now registered, and the inverter is now laid out unit by unit (row below) | all | `make pnr` |
