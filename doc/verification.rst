@@ -196,10 +196,13 @@ Top-level tests
      - records bit-exact, the ``ill`` bits, completions and chain state, every LLR of a stream without gain within 1 of zero, no lambda of a zero-column subcarrier a power of two
    * - ``reported_case`` of ``dv/top/test_weak_stream.py``
      - the MMSE packet of two QPSK streams on 4 antennas whose stream 1 is at SINR 4 under ``REG_FLOOR`` 1.0 and noise 2^-19, sent as its port words, and the same packet on 8 antennas in the large build, under random gaps on every input and output backpressure
-     - records bit-exact, every LLR of stream 1 in its float64 band (below), stream 0 at +-127, no record flagged
+     - records bit-exact, every LLR of stream 1 in its float64 band (below) and within 1.5 + \|LLR\| / 16 of float64, stream 0 at +-127, no record flagged
    * - ``weak_stream_sweep``, ``weak_stream_prior_sweep``
-     - one packet of 4 or 5 subcarriers and 2 symbols for each of ten settings of ``REG_FLOOR`` from 2^-12 to 0xFFFFFFFF and noise from its floor up, 1 to 4 strong streams alone on their antennas and 1 to 4 coupled weak streams of QPSK and 16-QAM on the others at SINR 1/4 to 100 by subcarrier, under random gaps on every input and output backpressure. The first test sends plain passes, the second a first pass with random priors and ``KEEP`` and a repass whose priors hold every weak stream at +-127, so that T is zero
-     - records bit-exact, every weak-stream LLR in its float64 band, no record flagged where float64 keeps the noise enhancement below 2^ILL_SHIFT, completions and chain state, the largest deviations logged
+     - one packet of 4 or 5 subcarriers and 2 symbols for each of seven settings of ``REG_FLOOR`` from 2^-20 to 2.0 and noise from its floor up, 1 to 4 strong streams alone on their antennas and 1 to 4 coupled weak streams of QPSK and 16-QAM on the others at SINR 1/4 to 100 by subcarrier, under random gaps on every input and output backpressure. The first test sends plain passes, the second a first pass with random priors and ``KEEP`` and a repass whose priors hold every weak stream at +-127, so that T is zero
+     - records bit-exact, every weak-stream LLR in its float64 band and within 1.5 + \|LLR\| / 16 of float64, no record flagged where float64 keeps the noise enhancement below 2^ILL_SHIFT, completions and chain state, the largest deviations and the misses per setting logged
+   * - ``weak_stream_below_blocks``, ``weak_stream_estimate_step``
+     - the same packets, both kinds of pass in one test, at ``REG_FLOOR`` 2^-10 with the noise at its floor (the first test) and at ``REG_FLOOR`` 1.0 and 0xFFFFFFFF with lambda about 2^19 sigma^2 (the second)
+     - the checks of ``weak_stream_sweep``, and LLRs beyond the fixed tolerance (known failures, below)
    * - ``ill_flag_mmse``, ``ill_flag_drsd``, ``ill_threshold_sweep``, ``ill_flag_equality_low_shift``, ``ill_shift_register``
      - at the reset ``ILL_SHIFT`` in each mode, 24 subcarriers of duplicated columns (MMSE) or of a column combining three others (DRSD) with the noise beat at zero, then 24 subcarriers of an i.i.d. channel at 10 dB with ``STATUS.ILL`` cleared between them, a channel whose column 1 approaches column 0 over 10 octaves across 48 subcarriers at ``ILL_SHIFT`` 15 and 9, the packets of ``flag_equality`` at ``ILL_SHIFT`` 2, and writes of 15, 0 and all ones to ``CONFIG``
      - records bit-exact with the model's ill bits, every corner subcarrier and no grid subcarrier flagged, ``STATUS.ILL`` set by the corner and not by the grid packet, ``ILL_COUNT`` equal to the model's count, the model's flags equal to float64 P_kk [P^-1]_kk >= 2^ILL_SHIFT on its Gram matrices wherever that is not within 0.1 % of the threshold (in the sweep, not within 2^-20 cond(P), the LDL^H core's residual bound), equal flags in both modes where lambda_D = lambda and no Cholesky pivot is clamped with 10 to 90 % of those subcarriers flagged, ``CONFIG`` reading its reset value after reset and 4 bits back
@@ -373,7 +376,10 @@ The band runs from the lowest to the highest float64 max-log LLR over every bias
      - 2^-14, saturated to Q4.14
      - the linear detector's output
 
-We ran ``python3 -m pytest -q -n 2 dv/top/test_weak_stream.py`` without coverage, and all six items passed.
+Every weak-stream LLR must also lie within 1.5 + \|LLR\| / 16 of float64, the tolerance of the model's weak-stream test, because a band can open over the whole LLR range and then cannot fail.
+The three settings where the design misses that tolerance run in two tests of their own, marked as known failures (below).
+
+We ran ``python3 -m pytest -q -n 2 -rP dv/top/test_weak_stream.py`` without coverage, and all ten items passed in 127 s, the two known failures among them as expected failures of cocotb.
 Every record was bit-exact, and none was flagged.
 
 .. list-table::
@@ -385,10 +391,12 @@ Every record was bit-exact, and none was flagged.
      - out of band
      - band of at most 8 steps
      - band over the whole range
-     - largest deviation from float64, the open setting left out
+     - beyond 1.5 + \|LLR\| / 16
+     - largest deviation from float64
    * - ``reported_case``
      - small
      - 4
+     - 0
      - 0
      - 0
      - 0
@@ -399,40 +407,76 @@ Every record was bit-exact, and none was flagged.
      - 0
      - 0
      - 0
+     - 0
      - 1.05 (-9 and 9 on 8 antennas)
    * - ``weak_stream_sweep``
      - small
-     - 568
+     - 328
      - 0
-     - 361
-     - 45
-     - 2.09
+     - 288
+     - 4
+     - 0
+     - 1.69
    * - ``weak_stream_sweep``
      - large
-     - 876
+     - 624
      - 0
-     - 634
-     - 66
-     - 2.40
+     - 537
+     - 11
+     - 0
+     - 1.42
    * - ``weak_stream_prior_sweep``
      - small
-     - 1,136
+     - 656
      - 0
-     - 615
-     - 160
-     - 2.64
+     - 582
+     - 0
+     - 0
+     - 1.69
    * - ``weak_stream_prior_sweep``
      - large
-     - 1,752
+     - 1,248
      - 0
-     - 891
-     - 64
+     - 869
+     - 0
+     - 0
+     - 1.42
+   * - ``weak_stream_below_blocks``
+     - small
+     - 240
+     - 0
+     - 0
+     - 193
+     - 183
+     - 106.14
+   * - ``weak_stream_below_blocks``
+     - large
+     - 96
+     - 0
+     - 0
+     - 81
+     - 57
+     - 103.13
+   * - ``weak_stream_estimate_step``
+     - small
+     - 480
+     - 0
+     - 106
+     - 8
+     - 4 (``REG_FLOOR`` 1.0)
+     - 2.64
+   * - ``weak_stream_estimate_step``
+     - large
+     - 660
+     - 0
+     - 119
+     - 38
+     - 16 (5 at 1.0, 11 at 0xFFFFFFFF)
      - 2.85
 
-Most open bands belong to the setting at ``REG_FLOOR`` 2^-10 with the noise at its floor and the strong column at full scale.
-There the power of a weak column is 2^-21 to 2^-25 of P's largest entry, beyond the inverter's resolution (Linear detector, "SINR"), and 2^-20 cond(P) exceeds mu.
-The setting still checks the records against the model, and the log shows LLRs up to 106 steps from float64, some of them of the opposite sign.
-The other open bands, 2 % of the plain-pass LLRs in the small build and 6 % in the large one, belong to coupled weak streams at SINR 4 or less, where the bound on T reaches V, and to three LLRs at SINR 1/4 and ``REG_FLOOR`` 2^-12, where the bound on mu reaches mu.
+Most open bands belong to the setting at ``REG_FLOOR`` 2^-10 with the noise at its floor and the strong column at full scale, where 2^-20 cond(P) exceeds mu.
+The fixed tolerance still fails there on LLRs up to 106 steps from float64, some of them of the opposite sign.
+The other open bands belong to coupled weak streams at SINR 4 or less, where the bound on T reaches V, and to LLRs at SINR 1/4 and ``REG_FLOOR`` 2^-12, where the bound on mu reaches mu.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -442,7 +486,7 @@ No top-level test of the flags or the DRSD corners is a known failure.
 At the reset value of 10 these subcarriers are flagged, and the test sends 8 symbols per packet so that at least 10,000 confident unflagged bits are still checked (11,874 in the small build and 29,342 in the large one), none of the wrong sign.
 ``dr16_family_sweep`` sends 8 symbols per point for the same reason (7,168 bits per reference in each build).
 ``flag_equality`` and ``dr16_family_sweep`` pass with the flag rule of the interface section and the 20-bit stored factor.
-The BER points below and the two zero-gain tests that follow are the only known failures of the top-level tests.
+The BER points below, the two zero-gain tests and the two weak-stream tests that follow are the only known failures of the top-level tests.
 
 A stream whose channel column is zero has an LLR of zero in exact max-log, with and without priors, and ``zero_column`` and ``zero_column_prior`` find exactly zero on every zero-gain LLR of a full candidate set in both builds.
 The DRSD rules give other values where the set is cut, and ``zero_column_empty_partition`` and ``zero_column_cut_set`` fail on those values alone in both builds:
@@ -451,6 +495,12 @@ The DRSD rules give other values where the set is cut, and ``zero_column_empty_p
 * With ``COUNTER_HYP`` set, a cut set is not a product over the stream's bits. Because the candidates stay prior-free (DRSD detector, "Priors"), priors move the partition minima of the zero-gain stream apart, so that 39 to 51 of the 96 zero-gain LLRs of a one-stream 64-QAM pass lie beyond 1 of zero, up to 127. In pair mode this happens also without priors, because a counter-hypothesis of the zero-gain stream meets only b's first point (DRSD pair mode, "Candidates", rule 4) while its other partition takes the minimum over all of B, up to 32 at an LLR scale of 255. The test finds 253 such LLRs in the small build and 266 in the large one.
 
 Each of these values equals the full-scale value of the missing partition, or float64 DRSD with the same candidate rule within 1, and every record is bit-exact with the model, so the design follows the specification here and the rules themselves give a confident LLR where the channel carries no information.
+
+The weak-stream tests ``weak_stream_below_blocks`` and ``weak_stream_estimate_step`` fail in both builds on the fixed tolerance of float64 alone, with every record bit-exact and every LLR in its band.
+We traced both to the stored state by comparing the model's fields with float64 on every missed LLR:
+
+* At ``REG_FLOOR`` 2^-10 with the noise at its floor, the weak columns' power is 2^-20 to 2^-26 of P's largest entry, within a few steps of P's 24-bit blocks beside the strong columns (Linear detector, "SINR"). The weak streams' ``bias`` is zero on 42 of the 86 missed stream vectors, which gives an SINR of zero and LLRs of zero, and elsewhere gives a mu 0.006 to 1.8 times float64. Their coupling terms are zero, so T and the cancellation are lost. The G rows and N_k lie within 0.1 % of float64.
+* At ``REG_FLOOR`` 1.0 and 0xFFFFFFFF, lambda is about 2^18.8 sigma^2 and the weak streams' mu 2^-18 to 2^-15, a few steps of lambda [P^-1]_kk. The biased estimate then spans only 1 to 22 steps of Q5.19 and is within about one step of float64, and the ``bias`` is 1 to 20 % off. In 19 of the 20 misses the float64 SINR with the model's estimate gives the record's LLR within the tolerance, so the estimate's step decides them. The small build misses only at 1.0, so it fails through that setting.
 
 A prior record takes two beats only above 40 LLRs, which the small build never reaches, so the items of ``dv/top/test_prior_frame.py`` run in the large build only and the small build's items are skipped with that reason, which the pytest summary lists.
 The registers section states that ``ILL_COUNT`` stops at the completion only for a packet aborted before detection took it.

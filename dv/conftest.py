@@ -139,9 +139,17 @@ SLOW_ITEMS = {
     "dv/top/test_zero_gain_drsd.py::test_zero_gain_drsd_small[zero_column]": 20,
     "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_prior_sweep]": 29,
     "dv/top/test_zero_gain.py::test_zero_gain_large[zero_gain_sweep]": 23,
-    # Weak-stream items, without coverage at 2 workers and a load average of about 14
-    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_prior_sweep]": 98,
-    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_sweep]": 78,
+    # Weak-stream items, without coverage at 2 workers and a load average of about 8
+    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_prior_sweep]": 65,
+    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_estimate_step]": 50,
+    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_sweep]": 50,
+    "dv/top/test_weak_stream.py::test_weak_stream_small[weak_stream_prior_sweep]": 25,
+    "dv/top/test_weak_stream.py::test_weak_stream_small[weak_stream_sweep]": 22,
+    "dv/top/test_weak_stream.py::test_weak_stream_large[reported_case]": 20,
+    "dv/top/test_weak_stream.py::test_weak_stream_small[weak_stream_estimate_step]": 15,
+    "dv/top/test_weak_stream.py::test_weak_stream_large[weak_stream_below_blocks]": 15,
+    "dv/top/test_weak_stream.py::test_weak_stream_small[weak_stream_below_blocks]": 9,
+    "dv/top/test_weak_stream.py::test_weak_stream_small[reported_case]": 5,
 }
 
 # A top-level simulation that is not in the table yet starts among the long ones.

@@ -38,6 +38,12 @@ LLR_SLACK = 1  # the demapper's grid rounding and 16-bit scale mantissa
 TIGHT_BAND = 8  # band width, in LLR steps, up to which a check counts as tight
 MAX_EXAMPLES = 6
 
+# Fixed tolerance, as in the model's weak-stream test
+# record rounding, demapper grid and the Q5.19 biased estimate's step at lambda up to 2^17 sigma^2
+LLR_TOLERANCE = 1.5
+# SINR and bias where the weak column's power is at least 2^-17 of P's largest entry (24-bit blocks)
+LLR_RELATIVE = 1 / 16
+
 # REPORTED PACKET, AS PORT WORDS
 REPORTED_FLOOR = 0x40000000  # 1.0
 REPORTED_NOISE = 0x00002000  # 2^-19
@@ -61,6 +67,27 @@ SWEEP_SYM = 2
 LLR_SCALE = 16  # 1.0, where the soft-symbol bound holds
 STRONG_PEAK = 0.7  # largest strong component, before the scale of a setting
 COUPLING = (0.05, 0.3)  # range of the weak columns' mixing
+
+
+# KNOWN FAILURES
+BELOW_BLOCKS = (2,)  # settings by index
+ESTIMATE_STEP = (6, 8)
+BELOW_BLOCKS_REASON = (
+    "At REG_FLOOR 2^-10 with the noise at its floor, the weak columns' power is 2^-20 to 2^-26 "
+    "of P's largest entry, within a few steps of P's 24-bit blocks beside the strong columns. The "
+    "weak streams' bias is zero (SINR 0) or gives a mu 0.006 to 1.8 times float64, and their "
+    "coupling terms are zero, so T and the cancellation are lost. The G rows and N_k stay within "
+    "0.1 % of float64")
+ESTIMATE_STEP_REASON = (
+    "At REG_FLOOR 1.0 and just under 4, lambda is about 2^19 sigma^2 and the weak streams' mu "
+    "is 2^-18 to 2^-15, a few steps of lambda [P^-1]_kk. The biased estimate is then only 1 to "
+    "22 steps of its Q5.19 format and the bias a few percent off, so LLRs of a few units miss "
+    "the fixed tolerance")
+
+
+class OffFloat(Exception):
+    """Weak-stream LLRs beyond the fixed tolerance of float64, in settings where a format
+    limit of the specification puts them."""
 
 
 class Setting:
@@ -194,17 +221,19 @@ def weak_link(name, setting, shape, qam):
     return port_link(h_port, channels.to_port_iq(y, 1.0), noise_port, qam, x, bits)
 
 
-def sweep_cases(build):
-    """One packet per setting, the shapes of the build in turn."""
+def sweep_cases(build, chosen, first_id=1):
+    """One packet per chosen setting, the shapes of the build in turn by setting index."""
     shapes = SHAPES[build.num_rx]
     cases = []
-    for index, setting in enumerate(SETTINGS):
+    for index in chosen:
+        setting = SETTINGS[index]
         shape = shapes[index % len(shapes)]
         streams = shape[0] + shape[2]
         qam = [1 + (stream + index) % 2 for stream in range(streams)]
         name = f"weak-stream-{build.num_rx}-{index}"
         link = weak_link(name, setting, shape, qam)
-        packet = Packet(2 * index + 1, link, build, llr_scale=LLR_SCALE, reg_floor=setting.floor)
+        packet = Packet(first_id + 2 * index, link, build, llr_scale=LLR_SCALE,
+                        reg_floor=setting.floor)
         cases.append((setting, shape, packet))
     return cases
 
@@ -365,6 +394,7 @@ class Tally:
     def __init__(self):
         self.rows = {}  # counts and band widths by setting
         self.deviations = []
+        self.misses = {}  # LLRs beyond the fixed tolerance by setting, and the worst of them
         self.examples = []
         self.records = 0
         self.missing = 0
@@ -399,17 +429,27 @@ class Tally:
                     row["open"] += int(np.count_nonzero((low < -formats.LLR_MAX)
                                                         & (high > formats.LLR_MAX)))
                     row["widths"] += list(high - low)
+                    miss = self.misses.setdefault(label, {"count": 0, "excess": 0.0,
+                                                          "worst": None})
                     for bit, value in enumerate(values):
                         place = (f"{label}, {pass_kind}, packet {packet.pkt_id} symbol {sym} "
                                  f"subcarrier {sc} stream {stream} bit {bit}: seen {value}, "
                                  f"float64 {exact[bit]:.2f}, band [{low[bit]:.0f}, "
                                  f"{high[bit]:.0f}]")
-                        deviation = abs(value - np.clip(exact[bit], -formats.LLR_MAX,
-                                                        formats.LLR_MAX))
+                        expected = np.clip(exact[bit], -formats.LLR_MAX, formats.LLR_MAX)
+                        deviation = abs(value - expected)
                         self.deviations.append((deviation, place))
                         row["worst"] = max(row["worst"], deviation)
                         if out[bit] and len(self.examples) < MAX_EXAMPLES:
                             self.examples.append(place)
+
+                        # Fixed tolerance
+                        excess = deviation - LLR_TOLERANCE - LLR_RELATIVE * abs(expected)
+                        if excess > 0:
+                            miss["count"] += 1
+                            if excess > miss["excess"]:
+                                miss["excess"] = excess
+                                miss["worst"] = place
 
         # No subcarrier flagged where float64 keeps the noise enhancement below 2^ILL_SHIFT
         largest = enhancement(packet)
@@ -439,6 +479,18 @@ class Tally:
             log.info(f"RESULT: {name} worst: {deviation:.2f} from float64 at {place}")
         for place in self.examples:
             log.info(f"RESULT: {name} out of band: {place}")
+        for label, miss in self.misses.items():
+            checked = self.rows[label]["checked"]
+            text = f", worst {miss['excess']:.2f} beyond at {miss['worst']}" if miss["count"] else ""
+            log.info(f"RESULT: {name}: {label}: {miss['count']} of {checked} beyond "
+                     f"{LLR_TOLERANCE} + |LLR| x {LLR_RELATIVE} of float64{text}")
+
+    def off_float(self, name):
+        """Settings with LLRs beyond the fixed tolerance, or an empty string."""
+        found = [f"{label}: {miss['count']}, worst at {miss['worst']}"
+                 for label, miss in self.misses.items() if miss["count"]]
+        return f"{name}: weak-stream LLRs beyond the fixed tolerance in " + "; ".join(found) \
+            if found else ""
 
     def failures(self, name):
         found = []
@@ -510,42 +562,60 @@ async def reported_case(dut):
                 failures.append(f"{label}: symbol {record.sym} flagged")
     tally.report(dut._log, "reported packet")
     failures += tally.failures("reported packet")
+    off = tally.off_float("reported packet")
+    if off:
+        failures.append(off)
     failures += await chain_problems(env)
     env.finish(*failures)
 
 
 # SWEEPS
-async def sweep(dut, seed, name, chain):
+PASSING = tuple(index for index in range(len(SETTINGS))
+                if index not in BELOW_BLOCKS + ESTIMATE_STEP)
+PLAIN_IDS = 2 * len(SETTINGS) + 1  # plain passes beside chains in one test
+
+
+def chain_passes(build, packet, weak):
+    """A first pass with random priors and KEEP, and a repass with the weak streams certain."""
+    packet.keep = True
+    record_shape = (packet.num_sym, packet.num_sc, packet.llr_count)
+    first = with_priors(packet, priors.random_priors(
+        f"weak-random-{build.num_rx}-{packet.pkt_id}", record_shape))
+    repass = make_repass(first, packet.pkt_id + 1, prior=True, model=False)
+    repass.priors = full_confidence(repass, weak, f"weak-{build.num_rx}-{packet.pkt_id}")
+    return [first, packets.run_model(repass)]
+
+
+async def sweep(dut, seed, name, chosen, modes):
+    """Send the chosen settings in each mode (plain passes, chains) and check every pass.
+
+    Returns the environment's failures and the fixed-tolerance misses, which the caller
+    treats as a failure or as the known one.
+    """
     env = await start_chains(dut, seed)
     build = build_of(env)
     backpressure(env, 100 + seed)
 
     # REG_FLOOR is taken when a packet starts, so every setting runs alone
     runs = []
-    for setting, shape, packet in sweep_cases(build):
-        weak = weak_streams(shape)
-        if chain:
-            packet.keep = True
-            record_shape = (packet.num_sym, packet.num_sc, packet.llr_count)
-            first = with_priors(packet, priors.random_priors(
-                f"weak-random-{build.num_rx}-{packet.pkt_id}", record_shape))
-            repass = make_repass(first, packet.pkt_id + 1, prior=True, model=False)
-            repass.priors = full_confidence(repass, weak, f"weak-{build.num_rx}-{packet.pkt_id}")
-            passes = [first, packets.run_model(repass)]
-        else:
-            passes = [packets.run_model(packet)]
-        dut._log.info(f"RESULT: {name}: {setting.name}: REG_FLOOR {setting.floor:#010x}, noise "
-                      f"beats {[int(value) for value in packet.link.noise_port]}, {shape[0]} "
-                      f"strong streams on {shape[1]} antennas and {shape[2]} weak on {shape[3]}, "
-                      f"qam {packet.qam[:packet.num_streams]}, weak SINR {setting.sinr}, block "
-                      f"exponents {sorted(set(int(value) for value in packet.exponents))}")
-        await env.write("REG_FLOOR", setting.floor)
-        if chain:
-            await wait_for_slot(env)
-        for item in passes:
-            await env.submit(item)
-        await env.wait_records(budget(passes, slowdown=4))
-        runs.append((setting, shape, passes))
+    for chain in modes:
+        first_id = 1 if chain or len(modes) == 1 else PLAIN_IDS
+        for setting, shape, packet in sweep_cases(build, chosen, first_id):
+            weak = weak_streams(shape)
+            passes = chain_passes(build, packet, weak) if chain else [packets.run_model(packet)]
+            dut._log.info(f"RESULT: {name}: {setting.name}: REG_FLOOR {setting.floor:#010x}, "
+                          f"noise beats {[int(value) for value in packet.link.noise_port]}, "
+                          f"{shape[0]} strong streams on {shape[1]} antennas and {shape[2]} weak "
+                          f"on {shape[3]}, qam {packet.qam[:packet.num_streams]}, weak SINR "
+                          f"{setting.sinr}, block exponents "
+                          f"{sorted(set(int(value) for value in packet.exponents))}")
+            await env.write("REG_FLOOR", setting.floor)
+            if chain:
+                await wait_for_slot(env)
+            for item in passes:
+                await env.submit(item)
+            await env.wait_records(budget(passes, slowdown=4))
+            runs.append((setting, shape, passes))
 
     tally = Tally()
     for setting, shape, passes in runs:
@@ -557,20 +627,44 @@ async def sweep(dut, seed, name, chain):
     tally.report(dut._log, name)
     failures = tally.failures(name)
     failures += await chain_problems(env)
-    env.finish(*failures)
+    return env, failures, tally.off_float(name)
 
 
 @cocotb.test()
 async def weak_stream_sweep(dut):
     """Weak streams beside strong ones in plain passes, REG_FLOOR 2^-12 to just under 4."""
-    await sweep(dut, 92, "sweep without priors", chain=False)
+    env, failures, off = await sweep(dut, 92, "sweep without priors", PASSING, (False,))
+    env.finish(*failures, *([off] if off else []))
 
 
 @cocotb.test()
 async def weak_stream_prior_sweep(dut):
     """The same channels as a first pass with random priors and KEEP, then a repass whose
     priors hold every weak stream at full confidence, so that T is zero."""
-    await sweep(dut, 93, "sweep with priors", chain=True)
+    env, failures, off = await sweep(dut, 93, "sweep with priors", PASSING, (True,))
+    env.finish(*failures, *([off] if off else []))
+
+
+async def known_miss(dut, seed, name, chosen):
+    """Both kinds of pass of the chosen settings, where only the fixed tolerance may fail."""
+    env, failures, off = await sweep(dut, seed, name, chosen, (False, True))
+    env.finish(*failures)
+    if off:
+        raise OffFloat(off)
+
+
+@cocotb.xfail(raises=OffFloat, reason=BELOW_BLOCKS_REASON)
+@cocotb.test()
+async def weak_stream_below_blocks(dut):
+    """REG_FLOOR 2^-10 with the noise at its floor, plain passes and chains."""
+    await known_miss(dut, 94, "weak columns below P's blocks", BELOW_BLOCKS)
+
+
+@cocotb.xfail(raises=OffFloat, reason=ESTIMATE_STEP_REASON)
+@cocotb.test()
+async def weak_stream_estimate_step(dut):
+    """REG_FLOOR 1.0 and just under 4 at about 2^19 times the noise, plain passes and chains."""
+    await known_miss(dut, 95, "lambda at 2^19 sigma^2", ESTIMATE_STEP)
 
 
 # RUNNERS
