@@ -134,7 +134,7 @@ Otherwise, with no term present (V'' = 0), the SINR is the largest ``ufloat_t``.
 A stream with gain reaches that only when T is zero and its stored noise is 0, which the inverter writes only where beta_k^2 N_k < 2^-32, so its true SINR is then above the largest ``ufloat_t``.
 Elsewhere the SINR is 1 / (beta_k^2 V_k) of the stored ``bias``, ``noise`` and coupling terms wherever it lies within the ``ufloat_t`` range, at any REG_FLOOR, except where the inverter clamped the stored noise to its largest value: there the true SINR is at most 2^-30, and the SINR reads no more than about 2^-30.
 The stored fields carry the inverter's own limits for a stream far weaker than the others.
-Where its column's power is within a few steps of P's 24-bit blocks beside the strong columns (below about 2^-17 of P's largest entry), its bias, G row and N_k are lost, and where its coupling terms are a few steps of the 10-bit format whose shift the strongest pair sets, T and the cancellation miss interference.
+Where its column's power is within a few steps of P's 24-bit blocks beside the strong columns (below about 2^-17 of P's largest entry), P_kk holds little more than lambda and its bias is lost or far off, and where its coupling terms are a few steps of their 10-bit format or below, T and the cancellation miss interference.
 Where lambda exceeds about 2^19 sigma^2, the step of the Q5.19 biased estimate adds LLR errors of one or more units on such a stream.
 
 Sideband

@@ -43,7 +43,7 @@ SINR_RANGE = (0.25, 100.0)
 STRONG_PEAK = 0.55  # largest component of the strong streams, so that the block exponent is 0
 WEAK_SPREAD_DB = 3.0  # extra noise on the weak stream's antennas
 RANGE_MISS = ("the weak column's power is 2^-30 to 2^-21, below the 2^-23 step of P's 24-bit blocks beside the "
-              "strong columns, so the weak stream's mu, G row and N_k are lost")
+              "strong columns, so P_kk holds lambda alone and the weak stream's bias is lost or far off")
 MU_MISS = ("at SINR 1/4 the weak stream's mu is about 2^-21 / lambda, a few steps of lambda [P^-1]_kk, which gives "
            "zero or wrong biases, and the Q5.19 biased estimate's step reaches several LLRs at lambda >= 2^19 sigma^2")
 COUPLING_MISS = ("the weak stream's coupling terms are a few steps or less of the 10-bit format whose shift the "
