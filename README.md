@@ -185,7 +185,7 @@ Targets are the requirements' figures. Each result names the make target that me
 | MMSE streams without gain (a zero channel column at a lambda that is not a power of two, beside equal columns, and all-zero matrices), four `REG_FLOOR` values, 5 to 40 dB, QPSK to 1024-QAM, without priors and as first passes and repasses with random priors | 436 (small) and 440 (large) records bit-exact, every LLR of a stream without gain 0 | 0, as float64 | `make test`, `dv/top/test_zero_gain.py` |
 | DRSD and pair mode streams with a zero channel column at every layer and pair position, and all-zero matrices, with full candidate sets, without and with priors | 1,600 records bit-exact in each build, every LLR of a zero-gain stream 0, no confident wrong sign on the other streams against float64 DRSD; with cut candidate sets the DRSD rules give such a stream confident LLRs (known issues) | 0, as exhaustive max-log | `make test`, `dv/top/test_zero_gain_drsd.py` |
 | MMSE weak streams with `REG_FLOOR` far above the noise, bit-true model against float64 MMSE at lambda = `REG_FLOOR` with each antenna's own noise: a two-stream packet given as port words (weak stream at SINR 4, `REG_FLOOR` 1.0, noise 2^-19) in both builds, and a weak stream at SINR 1/4 to 100 beside strong streams on other antennas, QPSK and 16-QAM, `REG_FLOOR` 2^-12 to 4 - 2^-30, noise 2^-28, 2^-19 and 2^-14, orthogonal and coupled columns, without priors, with random priors and with saturated priors on the strong streams | packet: -8 -8, -8 8 (small) and -9 -9, -9 9 (large) against -7.95 and 7.95, stream 0 saturated, no flag. Sweep: 8 of 28 settings within 1.5 + \|LLR\| / 16 of float64 on all 3,456 weak-stream LLRs with no SINR of 0 or of the largest value; the other 20 are known failures of the stored fields' own limits (known issues) | every weak-stream LLR within 1.5 + \|LLR\| / 16 | `make test`, `dv/model/test_weak_stream.py` |
-| MMSE weak streams under a binding `REG_FLOOR` on the RTL, both builds: the same two-stream packet as port words (and its 8-antenna form in the large build), and ten settings of `REG_FLOOR` 2^-20 (not binding) and 2^-12 to 0xFFFFFFFF with the noise from its floor up, weak streams at SINR 1/4 to 100 beside strong ones, QPSK and 16-QAM, plain passes, and first passes with random priors followed by repasses with the weak streams at full confidence, random gaps and backpressure | every record bit-exact (290 small, 292 large), none flagged, and every weak-stream LLR inside the band of float64 max-log over what the formats allow. Packet -8 -8, -8 8 (-9, 9 on 8 antennas) against -7.95 and 7.95. 7 of 10 settings within 1.5 + \|LLR\| / 16 of float64 on every weak-stream LLR. `REG_FLOOR` 2^-10 with the noise at its floor (183 and 57 LLRs off, up to 106 steps) and `REG_FLOOR` 1.0 and 0xFFFFFFFF (4 and 16 LLRs off, a few units) are known failures (known issues). Before the mend all six items of the module failed, the packet reading -127 | every weak-stream LLR within 1.5 + \|LLR\| / 16 | `make test`, `dv/top/test_weak_stream.py` |
+| MMSE weak streams under a binding `REG_FLOOR` on the RTL, both builds: the same two-stream packet as port words (and its 8-antenna form in the large build), and ten settings of `REG_FLOOR` 2^-20 (not binding) and 2^-12 to 0xFFFFFFFF with the noise from its floor up, weak streams at SINR 1/4 to 100 beside strong ones, QPSK and 16-QAM, plain passes, and first passes with random priors followed by repasses with the weak streams at full confidence, random gaps and backpressure | every record bit-exact (290 small, 292 large), none flagged, and every weak-stream LLR inside the band of float64 max-log over what the formats allow. Packet -8 -8, -8 8 (-9, 9 on 8 antennas) against -7.95 and 7.95. 7 of 10 settings within 1.5 + \|LLR\| / 16 of float64 on every weak-stream LLR. `REG_FLOOR` 2^-10 with the noise at its floor (183 and 57 LLRs off, up to 106 steps) and `REG_FLOOR` 1.0 and 0xFFFFFFFF (4 and 16 LLRs off, a few units) are known failures (known issues). | every weak-stream LLR within 1.5 + \|LLR\| / 16 | `make test`, `dv/top/test_weak_stream.py` |
 | MMSE passes with every prior at 0 against the same pass without `PRIOR` | equal bit for bit, LLRs and `ill`, in both builds | equal | `make test`, `dv/top/test_prior.py` `mmse_prior_zero` |
 | bit-true model with the new MMSE layout against float64 MMSE, 8x8 and 4x4, i.i.d. and rho 0.7, 10 to 35 dB; with random, agreeing and disagreeing priors against float64 MMSE with priors | worst stream deviation 0.015 dB and 100.000 % agreement without priors; 0.016 dB and at least 99.998 % with priors | within 0.3 dB, at least 99.9 % | `make test`, `dv/model/test_wordlength.py` |
 | per-vector SINR given to the demapper by the bit-true model against float64 MMSE with priors, every vector of the same 24 points with random, agreeing, disagreeing, strong and saturated priors | 23 of 24 points within 0.3 dB, worst 0.449 dB (8x8, rho 0.7, 30 dB, known issues), 0.209 dB at every other point. With the difference form of N_k 22 of 24, worst 0.551 dB | within 0.3 dB | `make test`, `dv/model/test_vector_sinr.py` `test_vector_sinr_tracks_float` |
@@ -295,7 +295,7 @@ Weaknesses found by probes or by reasoning:
 - N_k is the sum over antennas of \|G_kr\|^2 X_r' with each antenna's floored variance (inverter section), so a noise spread no longer raises the per-vector SINR. With a 20 dB noise spread two 8x8 rho 0.7 points of the bit-true model miss 0.3 dB, 0.310 dB at 35 dB with zero priors and 0.306 dB at 30 dB with saturated priors, each on one subcarrier and stream where cond(P) is near 3,000, N_k is 3.4 to 3.8 % high and the bias 0.9 to 1.7 % off (listed known failures of `dv/model/test_vector_sinr.py`). With a 10 dB spread the worst is 0.207 dB. The spreads are outside the channels of the accuracy targets, they are measured at 30 and 35 dB with zero and saturated priors only, and only on the bit-true model (numerics study, Stored fields, "Noise spread").
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
-- A stream far weaker than the others keeps the limits of the stored fields (linear detector, "SINR"), although its SINR is now formed on the scale of its own bias. Where its column's power is within a few steps of P's 24-bit blocks beside the strong columns, P_kk holds little more than lambda and its bias is lost or far off. On the RTL, `REG_FLOOR` 2^-10 with the noise at its floor (weak columns 2^-20 to 2^-26 of P's largest entry) gives zero or wrong biases and zero coupling terms, and LLRs up to 106 steps from float64, some with the wrong sign (known failure `weak_stream_below_blocks` of `dv/top/test_weak_stream.py`). At `REG_FLOOR` 1.0 and 0xFFFFFFFF, about 2^19 sigma^2, the weak stream's biased estimate spans a few Q5.19 steps and LLRs of a few units miss the tolerance (`weak_stream_estimate_step`). The bit-true model's sweep (`dv/model/test_weak_stream.py`) lists 20 of its 28 settings as known failures for these causes and for coupled weak streams whose coupling terms fall below their 10-bit step: every setting with the noise at 2^-28, `REG_FLOOR` 1 and 4 - 2^-30 at noise 2^-19, and 8 coupled settings. The causes were traced with the model's fields on the failing points of the top-level test and on a few points of the model sweep, not on every setting, and no subcarrier of these tests is flagged.
+- A stream far weaker than the others keeps the limits of the stored fields (linear detector, "SINR"). Where its column's power is within a few steps of P's 24-bit blocks beside the strong columns, P_kk holds little more than lambda and its bias is lost or far off. On the RTL, `REG_FLOOR` 2^-10 with the noise at its floor (weak columns 2^-20 to 2^-26 of P's largest entry) gives zero or wrong biases and zero coupling terms, and LLRs up to 106 steps from float64, some with the wrong sign (known failure `weak_stream_below_blocks` of `dv/top/test_weak_stream.py`). At `REG_FLOOR` 1.0 and 0xFFFFFFFF, about 2^19 sigma^2, the weak stream's biased estimate spans a few Q5.19 steps and LLRs of a few units miss the tolerance (`weak_stream_estimate_step`). The bit-true model's sweep (`dv/model/test_weak_stream.py`) lists 20 of its 28 settings as known failures for these causes and for coupled weak streams whose coupling terms fall below their 10-bit step: every setting with the noise at 2^-28, `REG_FLOOR` 1 and 4 - 2^-30 at noise 2^-19, and 8 coupled settings. The causes were traced with the model's fields on the failing points of the top-level test and on a few points of the model sweep, not on every setting, and no subcarrier of these tests is flagged.
 - With one zero channel column at 40 dB, the 8x8 inverter gives the other streams G rows up to 4.9 % off float64 in direction, against 0.09 % on 8x8 subcarriers with every column present, so their LLR signs agree with float64 on 99.38 % of the confident bits without priors and 99.37 % with random priors, below the 99.9 % of the accuracy targets (listed known failures of `dv/model/test_zero_gain.py`). At 30 dB the rows stay within 0.07 %, and the 4x4 and two-stream shapes meet the sign target at every SNR from 5 to 40 dB. The streams without gain give zero LLRs throughout. A zero column is outside the channels of the accuracy targets, and the step of the inverter that loses the precision was not traced.
 - The linear detector with the soft-symbol unit has 58,889 registers (commit c836d3f), about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
 - The IDD loop runs 32 codewords per point, so a second-pass BER of 0 only shows that it is below about 10^-4. Its feedback takes the decoder's extrinsic LLRs after 4 iterations, weighted by 0.5, a choice made on DRSD points before the MMSE path took priors. The first pass of MMSE 4x4 64-QAM lies at 4.5 x 10^-3, the nearest of the six points to the lower edge of its range.
