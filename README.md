@@ -295,6 +295,7 @@ Weaknesses found by probes or by reasoning:
 - N_k is the sum over antennas of \|G_kr\|^2 X_r' with each antenna's floored variance (inverter section), so a noise spread no longer raises the per-vector SINR. With a 20 dB noise spread two 8x8 rho 0.7 points of the bit-true model miss 0.3 dB, 0.310 dB at 35 dB with zero priors and 0.306 dB at 30 dB with saturated priors, each on one subcarrier and stream where cond(P) is near 3,000, N_k is 3.4 to 3.8 % high and the bias 0.9 to 1.7 % off (listed known failures of `dv/model/test_vector_sinr.py`). With a 10 dB spread the worst is 0.207 dB. The spreads are outside the channels of the accuracy targets, they are measured at 30 and 35 dB with zero and saturated priors only, and only on the bit-true model (numerics study, Stored fields, "Noise spread").
 - The soft-symbol table index rounds |L| / 2 to 1/32 in natural units, so away from an LLR scale of 1.0 the soft means and variances can be up to about 0.016 off exact tanh. Random priors at a scale of 2.5 still meet both targets on the model.
 - A repass placed directly behind its own first pass waits until the first pass's last state read has retained the bank (registers, "Banks and detection order"), which costs 2 output cycles in both builds. The throughput tests put another packet between the two and report that boundary without a target.
+- `make gate-reset` and `make gate-top` have not been run on the RTL with the zero G row flag and the filtered noise on the bias scale. Their latest rows are of the netlists of commits b03a46b (reset) and ed790a4 (top-level tests). The changed blocks are laid out and their routed netlists proved equal to the RTL (physical design notes).
 - A stream far weaker than the others keeps the limits of the stored fields (linear detector, "SINR"). Where its column's power is within a few steps of P's 24-bit blocks beside the strong columns, P_kk holds little more than lambda and its bias is lost or far off. On the RTL, `REG_FLOOR` 2^-10 with the noise at its floor (weak columns 2^-20 to 2^-26 of P's largest entry) gives zero or wrong biases and zero coupling terms, and LLRs up to 106 steps from float64, some with the wrong sign (known failure `weak_stream_below_blocks` of `dv/top/test_weak_stream.py`). At `REG_FLOOR` 1.0 and 0xFFFFFFFF, about 2^19 sigma^2, the weak stream's biased estimate spans a few Q5.19 steps and LLRs of a few units miss the tolerance (`weak_stream_estimate_step`). The bit-true model's sweep (`dv/model/test_weak_stream.py`) lists 20 of its 28 settings as known failures for these causes and for coupled weak streams whose coupling terms fall below their 10-bit step: every setting with the noise at 2^-28, `REG_FLOOR` 1 and 4 - 2^-30 at noise 2^-19, and 8 coupled settings. The causes were traced with the model's fields on the failing points of the top-level test and on a few points of the model sweep, not on every setting, and no subcarrier of these tests is flagged.
 - With one zero channel column at 40 dB, the 8x8 inverter gives the other streams G rows up to 4.9 % off float64 in direction, against 0.09 % on 8x8 subcarriers with every column present, so their LLR signs agree with float64 on 99.38 % of the confident bits without priors and 99.37 % with random priors, below the 99.9 % of the accuracy targets (listed known failures of `dv/model/test_zero_gain.py`). At 30 dB the rows stay within 0.07 %, and the 4x4 and two-stream shapes meet the sign target at every SNR from 5 to 40 dB. The streams without gain give zero LLRs throughout. A zero column is outside the channels of the accuracy targets, and the step of the inverter that loses the precision was not traced.
 - The linear detector with the soft-symbol unit has 58,889 registers (commit c836d3f), about 4.5 times its release size, mostly delay lines of up to 39 stages for the tag, bias and noise. The soft-symbol unit alone meets the ideal clock with 14.4 ps to spare.
