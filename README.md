@@ -114,16 +114,16 @@ It installs the Debian packages it uses when they are missing (make, g++, perl, 
 A failed lint stops CI. Every other step runs to its end, and a failure of any of them fails CI.
 The output of `test`, `formal` and `mutants` goes to `build/ci/<step>.log`, and the CI log shows each step's summary lines, or the last 60 lines of its log if it failed, and its wall time (`ci: STEP took N s`).
 The parallelism of every step is derived from the number of cores that the process may use (`nproc`), and no step assumes 8. The flow has not been run on 2 cores.
-The last full run of `.ci/run`, on a clean clone of commit cfda9b8 with an empty HOME, passed in 52 minutes on 8 cores, against the 30 minutes we aim for. The machine was shared with layouts run at a lower priority for most of that time. The table gives each step's wall time as `make ci` printed it. The test step took 37 minutes, of which the model tests took under 3 minutes beside the two top-level model builds, and the proofs and mutants started in its tail and ended about 15 minutes after it. After that run only documents, the layout constraints and the layout's block settings changed, none of which CI reads. The run before it, on commit e7ef635 on an idle machine, took 60 minutes.
+The last full run of `.ci/run`, on a clean clone of commit f5258ef with an empty HOME, passed in 87 minutes on 8 cores with no other job, against the 30 minutes we aim for. The table gives each step's wall time as `make ci` printed it. The test step took 63 minutes, of which the model tests took 3 minutes beside the two top-level model builds, and the proofs and mutants started in its tail and ended about 24 minutes after it. After that run only documents changed, none of which CI reads. The run before it, on commit cfda9b8 on a machine shared with layouts at a lower priority, took 52 minutes.
 
 | target | what it runs | last full run |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds | 36 s |
-| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first, and `reset_when_idle` of both builds again at seeds 2, 5 and 10 | 2,211 s (with coverage): 1,687 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 21 known failures
+| `make lint` | Verilator `-Wall` and slang on the large and small builds | 59 s |
+| `make test` | pytest over `dv/`: model self-tests and studies beside the two top-level model builds, then unit tests and top-level tests under Verilator with assertions on, each model built once and shared, the longest items first, and `reset_when_idle` of both builds again at seeds 2, 5 and 10 | 3,805 s (with coverage): 1,709 passed, 10 skipped (two-beat prior records in the small build, 64-QAM max-log of the pair BER list without `GMD_LONG`), 41 known failures (the cocotb known failures of the top-level tests pass at pytest level as expected failures)
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets on both builds | 2 s |
-| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 20 s (judging the test run's files) |
-| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 261 s |
-| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent, `MUTANT_JOBS` rows at a time (half the cores), longest first | 901 s: 56 killed, 11 proved equivalent, 2 waived |
+| `make coverage` | the same tests with line, branch and user coverage, then the merged figures against 90 % of RTL lines and branches and every functional point (`make coverage-report` judges an earlier run's files) | 39 s (judging the test run's files) |
+| `make formal` | SymbiYosys proofs at 2 RX and 2 streams of record order and count, a progress bound with and without priors, bank ownership and the chain rules, every task of `dv/formal/gmd_formal.sby` side by side, `FORMAL_JOBS` tasks at a time (half the cores) | 501 s |
+| `make mutants` | every mutant row marked `yes` against its test, and every row marked `equiv` proved equivalent, `MUTANT_JOBS` rows at a time (half the cores), longest first | 1,323 s: 56 killed, 11 proved equivalent, 2 waived |
 | `make test-event [EVENT_SIM_MODULE=...]` | a top-level test module (`test_top` unless named) in the event-driven simulator, small build, every checker bound | not in CI |
 | `make synth-unit UNIT=...` | synthesis of one unit at the ASAP7 slow corner against 2.78 ns | not in CI |
 | `make synth` | synthesis of the whole large build at the same corner | not in CI (28 minutes and 9.1 GB with `SYNTH_THREADS=2`) |
@@ -201,12 +201,12 @@ Targets are the requirements' figures. Each result names the make target that me
 | uncoded BER on rho 0.7 4x4 channels, DRSD against MMSE over the same channels and vectors, bit-true model, QPSK to 64-QAM from 10 to 35 dB in steps of 5 dB, at least 200 MMSE bit errors per point | no worse at 14 of 18 points. Worse at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, by 10 %, 3.5 %, 1.5 % and 1.5 % more errors | DRSD no worse | `make test`, `dv/model/test_drsd_ber.py` |
 | the same on the RTL at LLR scale 255: QPSK, 16-QAM and 64-QAM at 10, 20 and 30 dB, 1,024 vectors per point | no worse at 6 of 9 points. Worse at 16-QAM 10 dB, 4,646 against 4,256 of 16,384 bits, and 64-QAM 10 dB, 8,572 against 8,353, and 20 dB, 5,540 against 5,470 of 24,576 | DRSD no worse | `make test`, `dv/top/test_drsd.py` `drsd_ber_against_mmse_*` (both builds) |
 | DRSD pair mode on the RTL, the same packets at 16-QAM 20 dB and 64-QAM 20 and 25 dB, against one-stream DRSD and MMSE | 811, 5,380 and 2,517 bit errors, against 1,068, 5,540 and 2,899 (one-stream DRSD) and 2,092, 5,472 and 3,502 (MMSE), on commit 5b45d2b (both builds) | pair no worse than either | `make test`, `dv/top/test_drsd.py` `pair_ber_against_drsd_*` |
-| RTL line and branch coverage, unit and top-level tests, both builds | 5,428 of 5,576 lines (97.3 %) and 6,146 of 6,257 branches (98.2 %) on commit cfda9b8 (5,419 of 5,567 and 6,135 of 6,247 on e7ef635, 5,419 of 5,584 and 6,141 of 6,285 on the first pair mode RTL, 4,827 of 4,992 and 5,477 of 5,615 before it) | 90 % and 90 % | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests, both builds | 5,447 of 5,595 lines (97.4 %) and 6,159 of 6,272 branches (98.2 %) on commit f5258ef (5,428 of 5,576 and 6,146 of 6,257 on cfda9b8, 5,419 of 5,567 and 6,135 of 6,247 on e7ef635, 5,419 of 5,584 and 6,141 of 6,285 on the first pair mode RTL, 4,827 of 4,992 and 5,477 of 5,615 before it) | 90 % and 90 % | `make coverage` |
 | functional cover points hit | 218 of 218 with pair mode (173 of 173 before it) | all | `make coverage` |
 | pair mode cover points, the unit tests of the pair path alone with coverage | 39 of 39 as the report counts them (45 cover properties, the nine stream mixes merged into three), all 56 points of those tests' checkers hit, 38 items passed | all | `GMD_COVERAGE=1 pytest` of nine unit test folders, `dv/coverage/report.py` (verification section, "Pair mode points") |
 | record order, record count per packet and progress within 12 cycles in the assembler, sequencer ordering and bank reads, and a prior stream that holds back only vectors (every vector after a pass's first at full rate while the prior stream keeps up), at 2 RX and 2 streams | proved by k-induction (depths 12 and 16) | proved | `make formal` |
 | no bank written while it is read, at 2 RX and 2 streams, with retained chains, repasses, releases and aborts driven freely through APB | proved by k-induction (depth 12) for input sequences of any length, with the chain counts, retained-bank ownership and the head's way out to a free bank; cover traces reach an MMSE and a DRSD packet with a bank swap and an abort, and a chain with a release of a queued pass, a refused push with both chains open, a release with a pass running and a repass on its retained bank | proved | `make formal` |
-| deliberate one-line RTL faults (mutants) | 67 rows run by `make mutants` in CI on commit cfda9b8 (and on e7ef635 before it): 56 test rows killed and 11 rows proved equivalent, none neither; 2 rows waived (71, 74), rows 65 to 76 drawn over the pair path. Rows 39 and 46 are proved through the tracker's harness cut at its LLR register and record table. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
+| deliberate one-line RTL faults (mutants) | 67 rows run by `make mutants` in CI on commit f5258ef (and on cfda9b8 and e7ef635 before it): 56 test rows killed and 11 rows proved equivalent, none neither; 2 rows waived (71, 74), rows 65 to 76 drawn over the pair path. Rows 39 and 46 are proved through the tracker's harness cut at its LLR register and record table. Before pair mode: 47 of 47 test rows killed, 8 rows proved equivalent, 2 waived | every row, at most 2 waived | `dv/mutants/run.py` and `dv/mutants/equiv.py` row by row (verification section, "Pair mode rows"); `make mutants` before pair mode |
 | estimated clock period of the large build after synthesis, slow corner | 1,648 ps, with synthesis aiming at 92 % of the period | 2,780 ps | `make synth` |
 | worst setup slack with an ideal clock and unbuffered wires, large build | 895.3 ps | 0 | `make synth` |
 | the same two figures with chains and priors (RTL of commit 273b1c8): estimated period and ideal-clock slack | 1,652 ps and 888.2 ps, 3,197,777 cells (3,015,267 at the release) | 2,780 ps and 0 | `make synth` |
@@ -245,7 +245,7 @@ None of them loses, duplicates or misplaces a record, mixes the state of two pac
 
 Missed targets:
 
-- CI aims at half an hour once coverage, formal and mutants are in it. The last full run of `.ci/run` (commit cfda9b8) took 52 minutes on 8 cores shared with layouts at a lower priority: 37 minutes of tests built for coverage, then about 15 minutes of proofs and mutant rows that started in the tests' tail. The run before it (commit e7ef635) took 60 minutes with no other job. Earlier runs took 36 minutes before the MMSE path with priors and 58 minutes with pair mode on a shared machine. The top-level tests of both builds dominate, and they have grown with every feature since.
+- CI aims at half an hour once coverage, formal and mutants are in it. The last full run of `.ci/run` (commit f5258ef) took 87 minutes on 8 cores with no other job: 63 minutes of tests built for coverage, then about 24 minutes of proofs and mutant rows that started in the tests' tail. The runs before it took 52 minutes (commit cfda9b8, shared with layouts at a lower priority) and 60 minutes (commit e7ef635, no other job). Why the last run's tests took 26 minutes longer than those of cfda9b8 was not traced; the weak-stream tests add about 10 items of up to 100 s. Earlier runs took 36 minutes before the MMSE path with priors and 58 minutes with pair mode on a shared machine. The top-level tests of both builds dominate, and they have grown with every feature since.
 - DRSD pair mode makes 1.7 % and 0.8 % more uncoded bit errors than MMSE at 64-QAM 10 and 15 dB on the rho 0.7 4x4 grid, where exhaustive max-log is no worse than MMSE by the same test. The model test counts pair mode as worse only when z, over the bits that only one of the two gets wrong, is above 3, a threshold fixed before the runs, and these points have z of +2.0 and +0.9. Under the plain count of the one-stream grid both would miss (numerics study, "BER in pair mode").
 - DRSD makes more uncoded bit errors than MMSE on rho 0.7 4x4 channels at 16-QAM 10 dB and 64-QAM 10, 15 and 20 dB, against the target that it be no worse (listed known failures of `dv/model/test_drsd_ber.py` and of the top-level `drsd_ber_against_mmse_*`). At the first three, exhaustive float64 max-log makes more errors than MMSE as well. At 64-QAM 20 dB it makes fewer, so the SIC is the cause there. Ordering each rotation's hard layers for the reduced problem does not help, and the SIC in all six orders closes only 64-QAM 20 dB at six times the lanes (numerics study, hard-layer order).
 - On the one-antenna grid of the numerics study (one antenna raised 8 times, the others lowered 8, 16 or 64 times) 7 of 36 points miss the 99.5 % sign agreement with float64 DRSD (listed known failures of `dv/model/test_drsd_wordlength.py`). Six of them lower the others 64 times, and their wrong signs lie on flagged subcarriers whose weak streams have an SINR near 0 dB. The seventh (others lowered 16 times, 30 dB, 4 streams of 16-QAM) agrees on 99.28 %, most of the misses on one subcarrier whose fixed-point V-BLAST order differs from float64's. No point has a confident wrong sign on an unflagged subcarrier at the reset `ILL_SHIFT`, and the RTL has none either (`one_antenna_corner`).
